@@ -17,13 +17,17 @@ TESTS :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
--include dv/formal/formal.mk
+FORMAL :=
+-include $(sort $(wildcard dv/formal/*/formal.mk))
 -include syn/syn.mk
 
-.PHONY: test lint elab clean $(addprefix test-,$(TESTS))
+.PHONY: test formal lint elab clean $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
 
 test:
 	@dv/run_tests $(TESTS)
+
+formal:
+	@dv/run_tests --prefix formal- $(FORMAL)
 
 clean:
 	rm -rf $(BUILD)
