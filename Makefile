@@ -21,10 +21,27 @@ FORMAL :=
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include syn/syn.mk
 
-.PHONY: test formal lint elab clean $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
+.PHONY: test check formal lint elab clean $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
 
 test:
 	@dv/run_tests $(TESTS)
+
+# every check that ci runs, with one closing count
+check:
+	@dv/run_tests --prefix '' lint elab $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
+
+LINT := $(VERILATOR) --lint-only -Wall rtl/lint/knp.vlt --top-module knp_ifu
+
+lint:
+	$(LINT) -f $(RTL_F)
+	$(LINT) -DSYNTHESIS -f $(RTL_F) -f syn/knp_syn.f
+	slang -q --top knp_ifu -f $(RTL_F)
+	@echo PASS lint
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo PASS elab
 
 formal:
 	@dv/run_tests --prefix formal- $(FORMAL)

@@ -1,0 +1,156 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work started,
+by working concrete cases through it. A second set of cases came from a later
+reading of the plan and the requirements. Each finding below was fixed in the
+plan, and the table names the test or run that covers it. A covering test
+that does not exist yet is marked as not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-1
+     - A block ends at its window end with a 32-bit instruction in its last
+       parcel. The next block started at the next window and decoded the
+       upper half of that instruction as an instruction
+     - Data corruption
+     - Blocks carry their fall-through length. The BTBs record a straddler,
+       even for a block without branches, and the aligner corrects a wrong
+       fall-through with an override
+     - STATUS_DR1
+   * - DR-2
+     - A block's first instruction traps after the previous block had been
+       freed and its entry reused, so a redirect naming the previous block hit
+       a live younger entry
+     - Data corruption or hang
+     - The redirect names the trapping instruction itself with a keep bit.
+       Commit records follow every redirect that names the block, and an
+       emptied block gets a record that trains nothing
+     - STATUS_DR2
+   * - DR-3
+     - Re-reading the perceptron at commit on single-port arrays halved the
+       prediction rate in a hot loop
+     - Target missed
+     - Training decides from values stored at prediction and touches a RAM
+       only when something changes
+     - STATUS_DR3
+   * - DR-4
+     - Perceptron indexes depended on when BTB training landed, so weights
+       were not a function of the committed stream
+     - Verification blocked
+     - History is updated at S1 from the complete L0 prediction. Indexes are
+       stored in the FTQ and used for training
+     - Perceptron not built: the bit-exact sum and weight check of the
+       reference model is not built either
+   * - DR-5
+     - An L0 tagged by window lost entries when two taken blocks or a call
+       and its continuation shared a window
+     - Target missed
+     - L0 is tagged by the block start PC and holds a complete prediction
+     - STATUS_DR5
+   * - DR-6
+     - Window-bounded blocks gave 5.33 micro-ops per cycle on a loop at offset
+       16
+     - Target missed
+     - Blocks are 32 bytes from any parcel. The micro-op cache reads two
+       windows and the I-cache two halves per access
+     - Micro-op cache not built: the 7.0 measurement at four alignments is not
+       built. The I-cache two-half read is covered by ``icache``
+   * - DR-7
+     - Copy-40 branch: long folded segments hid the source branch
+     - Target missed
+     - Short disjoint history segments, path history only in the newest ones
+     - Perceptron not built: the copy-40 program is not built
+   * - DR-8
+     - Prefetch kept two MSHRs for demand, so only six fills streamed
+     - Minor
+     - Prefetch may use all 8 MSHRs and allocates none while a demand miss
+       waits
+     - STATUS_DR8
+   * - DR-9
+     - A refetch after FENCE.I merged into the marked MSHR, which never
+       writes, and waited forever
+     - Hang
+     - A marked MSHR never matches a merge
+     - STATUS_DR9
+   * - DR-10
+     - Two SFENCE.VMA of different scope within one sweep left stale lines
+     - Data corruption
+     - The second fence restarts the sweep at set 0 with scope "every line"
+       unless both name the same ASID
+     - Micro-op cache not built: the rule is in the interface specification,
+       the test is not built
+   * - DR-11
+     - An Sv48 512 GiB leaf split into two 1 GiB entries kept a stale half
+       after an address-specific SFENCE.VMA
+     - Data corruption
+     - Split entries carry a bit and an address-specific fence drops every
+       split entry of the ASID
+     - ITLB not built: the test is not built
+   * - DR-12
+     - A satp switch from Bare to Sv39 without SFENCE.VMA left untranslated
+       lines hitting
+     - Data corruption
+     - ITLB entries and micro-op cache lines record the translation mode
+     - ITLB and micro-op cache not built: the test is not built
+   * - DR-13
+     - After a mispredict the named entry stays live, so the FTQ was never
+       empty and the fetch bypass never applied
+     - Target missed
+     - Fetch bypasses the FTQ whenever the fetch pointer equals the write
+       pointer
+     - STATUS_DR13
+   * - SR-1
+     - A micro-op cache hit follows a BTB prediction, made under another
+       address space, that a non-branch instruction is taken. The hit bypasses
+       the aligner's check and the wrong path commits
+     - Data corruption
+     - Micro-op cache lines will keep instruction ends and CFI classes, and a
+       hit overrides a taken end that is not a CFI. The testbench's back end
+       redirects only from control-flow micro-ops and fails a non-CFI micro-op
+       whose next PC is wrong
+     - Micro-op cache not built. The back-end rule is in every top-level test
+   * - SR-2
+     - A block that ends between the two instructions of a fused pair
+       delivered the fused micro-op and then the second instruction again
+     - Data corruption
+     - Fusion is limited to pairs whose first parcels lie in one 32-byte
+       window, inside one block. Micro-op cache lines will mark fused
+       micro-ops and treat a block end inside one as a miss
+     - STATUS_SR2
+   * - SR-3
+     - The back end could not form the parcel offset of a fused AUIPC+JALR
+       from its PC, so the FTQ cut the block after the AUIPC
+     - Data corruption of predictor state
+     - Every micro-op carries the start-relative offset of its last parcel,
+       which the back end returns unchanged in redirects and commit records
+     - STATUS_SR3
+   * - SR-4
+     - An L0 miss on the first block after a redirect refetched the block at
+       the S2 override and missed both latency limits
+     - Target missed
+     - The I-cache always reads the block's whole 34-byte span and the
+       aligner applies the S2 end read from the FTQ, so an override of a
+       block's end never refetches it
+     - STATUS_SR4
+   * - SR-5
+     - A 64-byte PMP granule cannot enforce an NA4 region
+     - Security
+     - The interface fixes the PMP granule at 64 bytes (G = 4), and an NA4
+       entry is treated as OFF, as the ISA manual allows for that granule
+     - PMP not built: the rule is in the interface specification, the test is
+       not built
+   * - SR-6
+     - Two non-canonical targets with the same low 48 bits gave the same
+       fault PC
+     - Wrong trap value
+     - The BPU keeps bits 63:48 of the latest redirect target, and a fault
+       micro-op at an unrepresentable target carries them
+     - STATUS_SR6

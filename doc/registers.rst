@@ -1,0 +1,140 @@
+Register map
+============
+
+``knp_regs`` holds the control registers and event counters of the front end
+on a 32-bit APB port with no wait states. Addresses are byte offsets and every
+register is 32 bits wide and 32-bit aligned. An access to an unmapped or
+unaligned address, and a write to a read-only register, completes with
+``PSLVERR`` and has no effect. Reads of an unmapped address return 0. The C
+header ``sw/knp_regs.h`` carries the same offsets and fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B4E5001
+     - Block identifier and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x0000007F
+     - Enables, below
+   * - 0x008
+     - ``FLUSH``
+     - RW1S
+     - 0
+     - Flush commands, below. Reads return the flushes still in progress
+   * - 0x00C
+     - ``THETA``
+     - RW
+     - 0x00000028
+     - Bits 7:0: perceptron training threshold (unsigned). Bits 31:8 read 0
+   * - 0x010
+     - ``EVCTL``
+     - RW
+     - 0
+     - Bit 0 (write 1): clear every counter. Bit 1: freeze the counters
+   * - 0x100 to 0x14C
+     - Event counters
+     - RO
+     - 0
+     - Ten 64-bit counters, below
+
+.. list-table:: ``CTRL``
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Description
+   * - 0
+     - ``L0_EN``
+     - L0 BTB predicts
+   * - 1
+     - ``L1_EN``
+     - L1 BTB predicts
+   * - 2
+     - ``PERC_EN``
+     - Perceptron overrides the bimodal direction
+   * - 3
+     - ``IND_EN``
+     - Indirect predictor supplies targets
+   * - 4
+     - ``RAS_EN``
+     - Return-address stack supplies return targets
+   * - 5
+     - ``UC_EN``
+     - Micro-op cache lookups and line builds
+   * - 6
+     - ``PF_EN``
+     - Fetch-directed prefetch
+
+A disabled predictor still trains, so enabling it later predicts from the
+committed history. A change of ``CTRL`` takes effect for blocks predicted
+after the write.
+
+.. list-table:: ``FLUSH``
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Description
+   * - 0
+     - ``UC``
+     - Invalidate every micro-op cache line in one cycle and cancel line
+       builds
+   * - 1
+     - ``IC``
+     - Invalidate every I-cache line in one cycle. Fills in flight are
+       discarded, as after FENCE.I
+   * - 2
+     - ``PRED``
+     - Clear the BTBs, perceptron and indirect tables by a sweep of 1,024
+       cycles. The bit reads 1 until the sweep ends
+
+Each counter occupies two words, the low word at the lower address. A read
+of the low word captures the high word, so a following read of the high word
+returns the value of the same instant. Counters wrap at 2^64.
+
+.. list-table:: Event counters
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x100
+     - ``CYCLES``
+     - Cycles out of reset
+   * - 0x108
+     - ``UOPS_UC``
+     - Micro-ops delivered from the micro-op cache
+   * - 0x110
+     - ``UOPS_DEC``
+     - Micro-ops delivered from the decoder
+   * - 0x118
+     - ``MISP_COND``
+     - Mispredict redirects on conditional branches
+   * - 0x120
+     - ``MISP_IND``
+     - Mispredict redirects on indirect jumps and calls
+   * - 0x128
+     - ``MISP_RET``
+     - Mispredict redirects on returns
+   * - 0x130
+     - ``MISP_OTHER``
+     - Other mispredict redirects
+   * - 0x138
+     - ``IC_MISS``
+     - I-cache demand misses
+   * - 0x140
+     - ``UC_MISS``
+     - Micro-op cache lookups that missed
+   * - 0x148
+     - ``ITLB_MISS``
+     - ITLB misses

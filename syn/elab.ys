@@ -1,0 +1,7 @@
+read_slang -D SYNTHESIS -f rtl/knp_ifu.f -f syn/knp_syn.f --top knp_ifu
+hierarchy -check -top knp_ifu
+proc
+flatten
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+tee -o build/elab/stat.txt stat
