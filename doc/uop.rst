@@ -144,7 +144,8 @@ Classes
      - Fetch fault at the instruction
      - Exception code: 1 (access fault) or 12 (page fault)
      - Bit 0: the fault is in the upper parcel of a 32-bit instruction whose
-       lower parcel was fetched. Other bits 0
+       lower parcel was fetched. Other bits 0. ``npar`` is 0, and the
+       micro-op's ``ofs`` is the offset of the instruction's first parcel
 
 OP-FP register files follow the ISA: FADD to FDIV, FSGNJ, FMIN and FMAX,
 FSQRT and FCVT.S.D/FCVT.D.S read and write ``RF_FP``. FEQ, FLT, FLE,
