@@ -1,0 +1,215 @@
+Branch prediction unit
+======================
+
+``knp_bpu`` chooses the start of one fetch block per cycle, predicts where
+the block ends and where the next one starts, and keeps the speculative global
+and path histories. It holds no predictor arrays of its own. The L0 and L1 BTB
+live in ``knp_btb``, and the blocks are written into ``knp_ftq``.
+
+A block starts at any parcel and covers up to 16 parcels. It ends at the last
+parcel of a predicted-taken control-flow instruction or at a 4 KiB page
+boundary, and a 32-bit instruction that starts in its last parcel extends it
+by one parcel. A block that falls through continues at
+``start + 2 * (end_ofs + 1)``, so at ``start + 32`` for a full block and at
+``start + 34`` after a straddler.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work for block B
+   * - S0
+     - The next-PC mux picks B's start. The L1 BTB lookup is issued with it
+       (``o_s0_valid``, ``o_s0_pc``)
+   * - S1
+     - The L0 BTB is looked up with B's registered start (``o_s1_pc``). A hit
+       gives B's complete prediction, a miss gives the fall-through block.
+       The prediction selects the next start in the same cycle, so a chain of
+       L0 hits runs at one block per cycle. B is written into the FTQ at the
+       end of S1 together with its history checkpoint
+   * - S2
+     - The L1 result for B arrives. B's FTQ entry takes the L1 prediction and
+       metadata. When the L1 disagrees with S1 in the next start or in the
+       history bits, B is overridden
+   * - S3
+     - Pass-through stage. B becomes final at the end of S3 and the L0 write
+       for B is issued
+
+The next-PC mux has this priority: FTQ restart (back-end redirect, then
+predecode override), S2 override, the prediction of the block in S1, and the
+held start. The S3 override of the perceptron will take the place between the
+restart and the S2 override.
+
+A block leaves S0 only when the FTQ will have a free entry for it
+(``i_room``) and the BTB does not need its RAM (``i_s0_block`` low). A start
+that cannot leave is held in S0 and chosen again in the next cycle. While the
+BTB reports ``i_btb_ready`` low after reset, blocks leave S0 without an L1
+lookup, S1 predicts fall-through and S2 checks nothing, so fetch runs during
+the BTB sweep.
+
+Overrides
+---------
+
+S2 compares the L1 prediction with the one S1 used. The entry is always
+rewritten with the L1 prediction and metadata (``o_s2_valid``), which keeps
+the block end exact for the aligner even when only the end offset differs.
+The block is overridden (``o_s2_override``) when one of these differs:
+
+* the next start, including the flag of an unrepresentable start,
+* the number and values of the conditional-branch bits the block pushes,
+* whether the block ends taken and, if so, bits 2:1 of the taken
+  instruction's last parcel.
+
+An override squashes the block in S1, which is not written to the FTQ, and
+restarts S0 at the L1's next start with the history restored from B's
+checkpoint and advanced by the L1 prediction. This costs one bubble. The FTQ
+turns the override into a flush of every block younger than B.
+
+A restart from the FTQ (back-end redirect or predecode override) squashes S1,
+S2 and S3 and starts S0 in the same cycle.
+
+L0 writes
+---------
+
+The L0 write for B is issued in S3 from the L1 prediction seen in S2, and is
+dropped if a restart squashes B. Let a block qualify when its L1 entry hits
+and has a valid slot or its straddle bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - S1 used the L0
+     - L1 prediction
+     - L0 write
+   * - no
+     - qualifies
+     - install (``keep`` = 1)
+   * - no
+     - does not qualify
+     - none
+   * - yes
+     - equal to the L0 prediction
+     - none
+   * - yes
+     - differs, qualifies
+     - update (``keep`` = 1)
+   * - yes
+     - differs, does not qualify (includes an L1 miss)
+     - invalidate (``keep`` = 0)
+
+Histories
+---------
+
+The global history has 128 bits and the path history 16 bits, bit 0 being the
+newest. A prediction pushes one global bit per entry of its branch list
+(``br_valid``, in order, the bit being ``br_taken``). A prediction that ends
+taken shifts the path history left by two and inserts bits 2:1 of
+``start + 2 * end_ofs``.
+
+The histories are updated in S1 from the prediction S1 uses, so the block
+behind it sees every branch of its predecessor. Each block's FTQ entry keeps
+the histories from before the block (its checkpoint). An S2 override restores
+B's checkpoint and applies the L1 prediction. A restart from the FTQ restores
+the named block's checkpoint and applies the block's corrected prediction
+(``i_restart_pred``), so the first block after any redirect is predicted with
+the repaired history. No predictor reads the histories yet.
+
+Representable addresses
+-----------------------
+
+A PC is 48 bits inside the front end. A back-end redirect target is checked
+against the translation mode of ``i_csr``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Representable when
+   * - Sv39, privilege below M
+     - bits 63:38 are all equal
+   * - Sv48, privilege below M
+     - bits 63:47 are all equal
+   * - Bare, or M-mode
+     - bits 63:48 are zero
+
+An unrepresentable target gives a block with ``bad`` set whose start is the
+target's low 48 bits, and ``o_pc_hi`` takes target bits 63:48 on every
+back-end redirect. A fall-through start is unrepresentable when the addition
+carries out of bit 47 in Bare or M-mode (``o_pc_hi`` becomes 1) or carries
+into bit 47 from a start below it in a paged mode (``o_pc_hi`` becomes 0). A
+carry out of bit 47 in a paged mode is the legal wrap of the 64-bit PC. The
+BPU predicts nothing after a bad block until the next restart, so at most one
+bad block is live and ``o_pc_hi`` belongs to it.
+
+Reset
+-----
+
+Reset clears the stage valid bits and both histories and loads the S0 hold
+register with ``i_boot_addr`` (bad when its bits 63:48 are not zero), so the
+first block leaves S0 in the first cycle after reset and is written to the
+FTQ and offered to fetch in the second.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_boot_addr``
+     - in
+     - Start address after reset (64 bits)
+   * - ``i_csr``
+     - in
+     - Privilege and ``satp`` mode for the representability check
+   * - ``o_pc_hi``
+     - out
+     - Bits 63:48 of the PC of the live bad block
+   * - ``o_s1_pc``, ``i_l0_hit``, ``i_l0_pred``
+     - out, in
+     - L0 lookup in S1
+   * - ``o_s0_valid``, ``o_s0_pc``
+     - out
+     - L1 lookup in S0
+   * - ``i_l1_valid``, ``i_l1_pc``, ``i_l1_hit``, ``i_l1_pred``,
+       ``i_l1_meta``
+     - in
+     - L1 result in S2
+   * - ``i_s0_block``, ``i_btb_ready``
+     - in
+     - BTB RAM busy this cycle, BTB sweep finished
+   * - ``o_l0_wr_valid``, ``o_l0_wr_pc``, ``o_l0_wr_keep``, ``o_l0_wr_pred``
+     - out
+     - L0 write in S3
+   * - ``o_wr_valid``, ``o_wr_start``, ``o_wr_bad``, ``o_wr_pred``,
+       ``o_wr_ghist``, ``o_wr_phist``
+     - out
+     - FTQ write of the block in S1 at the FTQ's write pointer
+   * - ``i_wr_ptr``, ``i_room``
+     - in
+     - FTQ write pointer, and room for a block leaving S0 now
+   * - ``o_s2_valid``, ``o_s2_ptr``, ``o_s2_pred``, ``o_s2_meta``,
+       ``o_s2_override``
+     - out
+     - Entry update from the L1, and the override of that block
+   * - ``o_s3_valid``, ``o_s3_ptr``
+     - out
+     - The block becomes final
+   * - ``i_restart_*``
+     - in
+     - FTQ restart: redirect or predecode override, target, the named
+       entry's start, corrected prediction and checkpoint
+
+Assertions
+----------
+
+The module asserts that no L1 lookup is issued while ``i_s0_block`` is high,
+that the L1 answers every lookup of a live S2 block with its start, that a
+block leaves S0 only with room, that the hold register and S1 are never both
+valid, that S2 and S3 hold consecutive pointers, and that nothing follows a
+bad block.

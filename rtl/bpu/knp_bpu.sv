@@ -1,0 +1,367 @@
+module knp_bpu
+  import knp_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic     [     XLEN-1:0] i_boot_addr,
+    // only the translation mode and privilege are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  knp_csr_t                 i_csr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [XLEN-VA_W-1:0] o_pc_hi,
+
+    // btb lookup
+    output knp_vaddr_t    o_s1_pc,
+    input  logic          i_l0_hit,
+    input  knp_pred_t     i_l0_pred,
+    output logic          o_s0_valid,
+    output knp_vaddr_t    o_s0_pc,
+    input  logic          i_l1_valid,
+    input  knp_vaddr_t    i_l1_pc,
+    input  logic          i_l1_hit,
+    input  knp_pred_t     i_l1_pred,
+    input  knp_btb_meta_t i_l1_meta,
+    input  logic          i_s0_block,
+    input  logic          i_btb_ready,
+
+    // l0 write
+    output logic       o_l0_wr_valid,
+    output knp_vaddr_t o_l0_wr_pc,
+    output logic       o_l0_wr_keep,
+    output knp_pred_t  o_l0_wr_pred,
+
+    // ftq write in s1
+    output logic                       o_wr_valid,
+    output knp_vaddr_t                 o_wr_start,
+    output logic                       o_wr_bad,
+    output knp_pred_t                  o_wr_pred,
+    output logic         [GHIST_W-1:0] o_wr_ghist,
+    output logic         [PHIST_W-1:0] o_wr_phist,
+    input  knp_ftq_ptr_t               i_wr_ptr,
+    input  logic                       i_room,
+
+    // ftq update in s2
+    output logic          o_s2_valid,
+    output knp_ftq_ptr_t  o_s2_ptr,
+    output knp_pred_t     o_s2_pred,
+    output knp_btb_meta_t o_s2_meta,
+    output logic          o_s2_override,
+
+    // final in s3
+    output logic         o_s3_valid,
+    output knp_ftq_ptr_t o_s3_ptr,
+
+    // restart from the ftq
+    input logic                     i_restart_valid,
+    input logic                     i_restart_redirect,
+    input logic       [   XLEN-1:0] i_restart_target,
+    input knp_vaddr_t               i_restart_start,
+    input knp_pred_t                i_restart_pred,
+    input logic       [GHIST_W-1:0] i_restart_ghist,
+    input logic       [PHIST_W-1:0] i_restart_phist
+);
+
+  localparam int unsigned HI_W = XLEN - VA_W;
+  localparam int unsigned PAGE_PARCEL_W = 11;
+
+  // functions take whole packed types and read a few fields of them
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // fall-through end of a block that no predictor knows
+  function automatic knp_ofs_t default_end(knp_vaddr_t start);
+    logic [PAGE_PARCEL_W-1:0] page_parcel;
+    page_parcel = start[PAGE_PARCEL_W:1];
+    if (&page_parcel[PAGE_PARCEL_W-1:4]) return {1'b0, ~page_parcel[3:0]};
+    return knp_ofs_t'(WINDOW_PARCELS - 1);
+  endfunction
+
+  function automatic knp_pred_t default_pred(knp_vaddr_t start);
+    knp_pred_t p;
+    p = '0;
+    p.end_ofs = default_end(start);
+    p.cfi = CFI_NONE;
+    return p;
+  endfunction
+
+  // next block start, with the flag of an unrepresentable sequential pc
+  function automatic logic [VA_W:0] next_of(knp_vaddr_t start, knp_pred_t p, logic paged);
+    logic [VA_W:0] sum;
+    logic          bad;
+    sum = {1'b0, start} + (VA_W + 1)'({p.end_ofs + 1'b1, 1'b0});
+    if (p.taken) return {1'b0, p.target};
+    bad = paged ? (!start[VA_W-1] && sum[VA_W-1]) : sum[VA_W];
+    return {bad, sum[VA_W-1:0]};
+  endfunction
+
+  // what a prediction adds to the histories
+  function automatic logic [6:0] hist_effect(knp_vaddr_t start, knp_pred_t p);
+    logic [1:0] count;
+    logic [1:0] bits;
+    logic [1:0] path;
+    count = 2'(p.br_valid[0]) + 2'(p.br_valid[1]);
+    bits  = '0;
+    if (p.br_valid[0] && p.br_valid[1]) bits = p.br_taken;
+    else if (p.br_valid[0]) bits = {1'b0, p.br_taken[0]};
+    else if (p.br_valid[1]) bits = {1'b0, p.br_taken[1]};
+    path = p.taken ? start[2:1] + p.end_ofs[1:0] : 2'b00;
+    return {count, bits, p.taken, path};
+  endfunction
+
+  function automatic logic [GHIST_W-1:0] ghist_advance(logic [GHIST_W-1:0] g, knp_pred_t p);
+    logic [GHIST_W-1:0] h;
+    h = g;
+    for (int i = 0; i < 2; i++) begin
+      if (p.br_valid[i]) h = {h[GHIST_W-2:0], p.br_taken[i]};
+    end
+    return h;
+  endfunction
+
+  // path history takes bits 2:1 of the taken cfi's last parcel
+  function automatic logic [PHIST_W-1:0] phist_advance(logic [PHIST_W-1:0] h, knp_vaddr_t start,
+                                                       knp_pred_t p);
+    logic [1:0] path;
+    path = start[2:1] + p.end_ofs[1:0];
+    if (p.taken) return {h[PHIST_W-3:0], path};
+    return h;
+  endfunction
+
+  logic                       paged;
+
+  // s1 state
+  logic                       s1_valid_r;
+  knp_vaddr_t                 s1_pc_r;
+  logic                       s1_bad_r;
+  logic                       s1_lookup_r;
+  logic         [GHIST_W-1:0] ghist_r;
+  logic         [PHIST_W-1:0] phist_r;
+
+  // s0 hold
+  logic                       hold_valid_r;
+  knp_vaddr_t                 hold_pc_r;
+  logic                       hold_bad_r;
+  logic         [   HI_W-1:0] pc_hi_r;
+
+  // s2 state
+  logic                       s2_valid_r;
+  knp_ftq_ptr_t               s2_ptr_r;
+  knp_vaddr_t                 s2_start_r;
+  knp_pred_t                  s2_pred_r;
+  logic                       s2_l0_hit_r;
+  logic                       s2_lookup_r;
+  logic         [     VA_W:0] s2_next_r;
+  logic         [        6:0] s2_effect_r;
+  logic         [GHIST_W-1:0] s2_ghist_r;
+  logic         [PHIST_W-1:0] s2_phist_r;
+
+  // s3 state
+  logic                       s3_valid_r;
+  knp_ftq_ptr_t               s3_ptr_r;
+  logic                       s3_l0_wr_r;
+  logic                       s3_l0_keep_r;
+  knp_vaddr_t                 s3_l0_pc_r;
+  knp_pred_t                  s3_l0_pred_r;
+
+  logic                       s1_l0_use;
+  knp_pred_t                  s1_pred;
+  logic         [     VA_W:0] s1_next;
+  logic                       s1_write;
+
+  logic                       s2_check;
+  logic         [     VA_W:0] s2_next;
+  logic                       s2_differ;
+  logic                       s2_override;
+  logic                       s2_update;
+  logic                       s2_qualify;
+  logic                       s2_l0_wr;
+
+  logic                       s0_want;
+  knp_vaddr_t                 s0_pc;
+  logic                       s0_bad;
+  logic         [GHIST_W-1:0] s0_ghist;
+  logic         [PHIST_W-1:0] s0_phist;
+  logic                       s0_hi_wr;
+  logic                       s0_seq;
+  logic         [   HI_W-1:0] s0_hi;
+  logic                       s0_fire;
+  logic                       s0_lookup;
+
+  logic                       restart_canonical;
+  logic         [     VA_W:0] restart_next;
+
+  assign paged = (i_csr.satp_mode == SATP_SV39 || i_csr.satp_mode == SATP_SV48) &&
+      (i_csr.priv != PRIV_M);
+
+  // s1: l0 prediction and block write
+  assign s1_l0_use = i_btb_ready && s1_lookup_r && i_l0_hit;
+  assign s1_pred = s1_l0_use ? i_l0_pred : default_pred(s1_pc_r);
+  assign s1_next = next_of(s1_pc_r, s1_pred, paged);
+  assign s1_write = s1_valid_r && !i_restart_valid && !s2_override;
+
+  assign o_s1_pc = s1_pc_r;
+  assign o_wr_valid = s1_write;
+  assign o_wr_start = s1_pc_r;
+  assign o_wr_bad = s1_bad_r;
+  assign o_wr_pred = s1_pred;
+  assign o_wr_ghist = ghist_r;
+  assign o_wr_phist = phist_r;
+
+  // s2: l1 check and override
+  assign s2_check = s2_valid_r && s2_lookup_r;
+  assign s2_next = next_of(s2_start_r, i_l1_pred, paged);
+  assign s2_differ = (s2_next != s2_next_r) || (hist_effect(s2_start_r, i_l1_pred) != s2_effect_r);
+  assign s2_update = s2_check && !i_restart_valid;
+  assign s2_override = s2_update && s2_differ;
+  assign s2_qualify = i_l1_hit && (|i_l1_meta.slot_valid || i_l1_meta.straddle);
+  assign s2_l0_wr = s2_l0_hit_r ? (i_l1_pred != s2_pred_r) : s2_qualify;
+
+  assign o_s2_valid = s2_update;
+  assign o_s2_ptr = s2_ptr_r;
+  assign o_s2_pred = i_l1_pred;
+  assign o_s2_meta = i_l1_meta;
+  assign o_s2_override = s2_override;
+
+  // s3: final
+  assign o_s3_valid = s3_valid_r && !i_restart_valid;
+  assign o_s3_ptr = s3_ptr_r;
+  assign o_l0_wr_valid = s3_valid_r && s3_l0_wr_r && !i_restart_valid;
+  assign o_l0_wr_pc = s3_l0_pc_r;
+  assign o_l0_wr_keep = s3_l0_keep_r;
+  assign o_l0_wr_pred = s3_l0_pred_r;
+
+  // restart target
+  always_comb begin
+    if (!paged) restart_canonical = (i_restart_target[XLEN-1:VA_W] == '0);
+    else if (i_csr.satp_mode == SATP_SV39)
+      restart_canonical = (&i_restart_target[XLEN-1:38]) || (i_restart_target[XLEN-1:38] == '0);
+    else
+      restart_canonical = (&i_restart_target[XLEN-1:VA_W-1]) ||
+        (i_restart_target[XLEN-1:VA_W-1] == '0);
+    restart_next = next_of(i_restart_start, i_restart_pred, paged);
+  end
+
+  // s0: next-pc mux
+  always_comb begin
+    s0_want = 1'b0;
+    s0_pc = hold_pc_r;
+    s0_bad = hold_bad_r;
+    s0_ghist = ghist_r;
+    s0_phist = phist_r;
+    s0_hi_wr = 1'b0;
+    s0_hi = pc_hi_r;
+    s0_seq = 1'b0;
+    if (i_restart_valid) begin
+      s0_want  = 1'b1;
+      s0_ghist = ghist_advance(i_restart_ghist, i_restart_pred);
+      s0_phist = phist_advance(i_restart_phist, i_restart_start, i_restart_pred);
+      if (i_restart_redirect) begin
+        s0_pc = i_restart_target[VA_W-1:0];
+        s0_bad = !restart_canonical;
+        s0_hi_wr = 1'b1;
+        s0_hi = i_restart_target[XLEN-1:VA_W];
+      end else begin
+        {s0_bad, s0_pc} = restart_next;
+        s0_seq = 1'b1;
+      end
+    end else if (s2_override) begin
+      s0_want = 1'b1;
+      {s0_bad, s0_pc} = s2_next;
+      s0_seq = 1'b1;
+      s0_ghist = ghist_advance(s2_ghist_r, i_l1_pred);
+      s0_phist = phist_advance(s2_phist_r, s2_start_r, i_l1_pred);
+    end else if (s1_valid_r) begin
+      s0_want = !s1_bad_r;
+      {s0_bad, s0_pc} = s1_next;
+      s0_seq = 1'b1;
+      s0_ghist = ghist_advance(ghist_r, s1_pred);
+      s0_phist = phist_advance(phist_r, s1_pc_r, s1_pred);
+    end else begin
+      s0_want = hold_valid_r;
+    end
+
+    // the upper bits of a pc that left the 48-bit space sequentially
+    if (s0_want && s0_bad && s0_seq) begin
+      s0_hi_wr = 1'b1;
+      s0_hi = paged ? '0 : HI_W'(1);
+    end
+  end
+
+  // the btb is skipped while it sweeps, so fetch runs on fall-through
+  assign s0_fire = s0_want && i_room && (!i_btb_ready || !i_s0_block);
+  assign s0_lookup = s0_fire && i_btb_ready && !s0_bad;
+  assign o_s0_valid = s0_lookup;
+  assign o_s0_pc = s0_pc;
+  assign o_pc_hi = pc_hi_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_lookup_r <= 1'b0;
+      hold_valid_r <= 1'b1;
+      hold_pc_r <= i_boot_addr[VA_W-1:0];
+      hold_bad_r <= (i_boot_addr[XLEN-1:VA_W] != '0);
+      pc_hi_r <= i_boot_addr[XLEN-1:VA_W];
+      ghist_r <= '0;
+      phist_r <= '0;
+      s2_valid_r <= 1'b0;
+      s2_lookup_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+      s3_l0_wr_r <= 1'b0;
+    end else begin
+      s1_valid_r <= s0_fire;
+      s1_lookup_r <= s0_lookup;
+      hold_valid_r <= s0_want && !s0_fire;
+      hold_pc_r <= s0_pc;
+      hold_bad_r <= s0_bad;
+      ghist_r <= s0_ghist;
+      phist_r <= s0_phist;
+      if (s0_hi_wr) pc_hi_r <= s0_hi;
+      s2_valid_r  <= s1_write;
+      s2_lookup_r <= s1_write && s1_lookup_r;
+      s3_valid_r  <= s2_valid_r && !i_restart_valid;
+      s3_l0_wr_r  <= s2_update && s2_l0_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_pc_r <= s0_pc;
+    s1_bad_r <= s0_bad;
+    s2_ptr_r <= i_wr_ptr;
+    s2_start_r <= s1_pc_r;
+    s2_pred_r <= s1_pred;
+    s2_l0_hit_r <= s1_l0_use;
+    s2_next_r <= s1_next;
+    s2_effect_r <= hist_effect(s1_pc_r, s1_pred);
+    s2_ghist_r <= ghist_r;
+    s2_phist_r <= phist_r;
+    s3_ptr_r <= s2_ptr_r;
+    s3_l0_keep_r <= s2_qualify;
+    s3_l0_pc_r <= s2_start_r;
+    s3_l0_pred_r <= i_l1_pred;
+  end
+
+  a_no_lookup_when_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s0_valid |-> !i_s0_block);
+
+  a_l1_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_check |-> (i_l1_valid && i_l1_pc == s2_start_r));
+
+  a_room_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_fire |-> i_room);
+
+  a_hold_or_s1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hold_valid_r && s1_valid_r));
+
+  a_stage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s2_valid_r && s3_valid_r) |-> (s2_ptr_r == s3_ptr_r + 1'b1));
+
+  a_s2_follows_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> (i_wr_ptr == s2_ptr_r + 1'b1));
+
+  a_no_block_after_bad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && s1_bad_r && !i_restart_valid && !s2_override) |=> !s1_valid_r);
+
+endmodule

@@ -1,0 +1,98 @@
+package knp_btb_pkg;
+
+  import knp_pkg::*;
+
+  // l0 geometry
+  localparam int unsigned L0_ENTRIES = 64;
+  localparam int unsigned L0_IDX_W = $clog2(L0_ENTRIES);
+
+  // l1 geometry
+  localparam int unsigned L1_SETS = 1024;
+  localparam int unsigned L1_WAYS = 4;
+  localparam int unsigned L1_SET_W = $clog2(L1_SETS);
+  localparam int unsigned L1_WAY_W = $clog2(L1_WAYS);
+  localparam int unsigned L1_SLOTS = 2;
+
+  // the tag keeps start[47:15] and start[4:1]; with the set index it names the start exactly
+  localparam int unsigned L1_TAG_W = (VA_W - 15) + 4;
+
+  // a slot keeps target[20:1] and takes target[47:21] from the block start
+  localparam int unsigned TGT_LO = 1;
+  localparam int unsigned TGT_W = 20;
+  localparam int unsigned TGT_HI = TGT_LO + TGT_W;
+
+  // counters
+  localparam logic [1:0] CTR_INIT = 2'd2;
+  localparam logic [1:0] CTR_MAX = 2'd3;
+  localparam int unsigned TRAIN_QUEUE_DEPTH = 4;
+  localparam int unsigned FORCE_WAIT = 8;
+  localparam int unsigned WAIT_W = $clog2(FORCE_WAIT + 1);
+
+  typedef logic [L1_SET_W-1:0] knp_btb_set_t;
+  typedef logic [L1_TAG_W-1:0] knp_btb_tag_t;
+
+  typedef struct packed {
+    logic             valid;
+    knp_ofs_t         ofs;
+    knp_cfi_e         cfi;
+    logic [1:0]       ctr;
+    logic [TGT_W-1:0] target;
+  } knp_btb_slot_t;
+
+  typedef struct packed {
+    logic                         valid;
+    knp_btb_tag_t                 tag;
+    logic                         straddle;
+    knp_btb_slot_t [L1_SLOTS-1:0] slot;
+  } knp_btb_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(knp_btb_entry_t);
+
+  typedef knp_btb_entry_t [L1_WAYS-1:0] knp_btb_row_t;
+
+  // training work kept in the queue, reduced to what the read-modify-write needs
+  typedef struct packed {
+    knp_vaddr_t       start;
+    knp_ofs_t         last_ofs;
+    logic             taken;
+    knp_ofs_t         taken_ofs;
+    knp_cfi_e         cfi;
+    logic             target_fits;
+    logic [TGT_W-1:0] target;
+    logic             learn_straddle;
+    logic             straddle;
+  } knp_btb_work_t;
+
+  // the address helpers read only some bits of a full address
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // set index: low bits of the window number, upper four folded with the parcel
+  function automatic knp_btb_set_t btb_set(knp_vaddr_t pc);
+    return {pc[14:11] ^ pc[4:1], pc[10:5]};
+  endfunction
+
+  function automatic knp_btb_tag_t btb_tag(knp_vaddr_t pc);
+    return {pc[VA_W-1:15], pc[4:1]};
+  endfunction
+
+  // last parcel of a block that falls through, before any straddler
+  function automatic knp_ofs_t nominal_end(knp_vaddr_t pc);
+    return (&pc[11:5]) ? {1'b0, ~pc[4:1]} : knp_ofs_t'(WINDOW_PARCELS - 1);
+  endfunction
+
+  function automatic logic target_fits(knp_vaddr_t start, knp_vaddr_t target);
+    return (target[VA_W-1:TGT_HI] == start[VA_W-1:TGT_HI]) && !target[0];
+  endfunction
+
+  function automatic knp_vaddr_t expand_target(knp_vaddr_t start, logic [TGT_W-1:0] target);
+    return {start[VA_W-1:TGT_HI], target, 1'b0};
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [1:0] ctr_step(logic [1:0] ctr, logic taken);
+    if (taken) return (ctr == CTR_MAX) ? ctr : ctr + 2'd1;
+    return (ctr == 2'd0) ? ctr : ctr - 2'd1;
+  endfunction
+
+endpackage

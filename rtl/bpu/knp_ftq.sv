@@ -1,0 +1,402 @@
+module knp_ftq
+  import knp_pkg::*;
+(
+    input logic     i_clk,
+    input logic     i_rst_n,
+    // only the translation mode and privilege are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input knp_csr_t i_csr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // back end
+    input  logic          i_redirect_valid,
+    // the fence operands and the cause are for other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  knp_redirect_t i_redirect,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          i_commit_valid,
+    output logic          o_commit_ready,
+    input  knp_commit_t   i_commit,
+
+    // fetch request
+    output logic           o_fetch_valid,
+    output knp_fetch_req_t o_fetch,
+    input  logic           i_fetch_ready,
+
+    // aligner
+    // the wrap bit does not select an entry
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  knp_ftq_ptr_t     i_pred_rd_ptr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output knp_pred_t        o_pred_rd,
+    input  logic             i_pd_redirect_valid,
+    input  knp_pd_redirect_t i_pd_redirect,
+
+    output knp_ftq_ptr_t o_final_ptr,
+    output knp_flush_t   o_flush,
+
+    // btb training
+    output logic           o_btb_train_valid,
+    output knp_btb_train_t o_btb_train,
+    input  logic           i_btb_train_ready,
+
+    // bpu block write in s1
+    input  logic                       i_wr_valid,
+    input  knp_vaddr_t                 i_wr_start,
+    input  logic                       i_wr_bad,
+    input  knp_pred_t                  i_wr_pred,
+    input  logic         [GHIST_W-1:0] i_wr_ghist,
+    input  logic         [PHIST_W-1:0] i_wr_phist,
+    output knp_ftq_ptr_t               o_wr_ptr,
+    output logic                       o_room,
+
+    // bpu update in s2 and final in s3
+    input logic          i_s2_valid,
+    input knp_ftq_ptr_t  i_s2_ptr,
+    input knp_pred_t     i_s2_pred,
+    input knp_btb_meta_t i_s2_meta,
+    input logic          i_s2_override,
+    input logic          i_s3_valid,
+    input knp_ftq_ptr_t  i_s3_ptr,
+
+    // bpu restart
+    output logic                     o_restart_valid,
+    output logic                     o_restart_redirect,
+    output logic       [   XLEN-1:0] o_restart_target,
+    output knp_vaddr_t               o_restart_start,
+    output knp_pred_t                o_restart_pred,
+    output logic       [GHIST_W-1:0] o_restart_ghist,
+    output logic       [PHIST_W-1:0] o_restart_phist
+);
+
+  // one entry stays empty, so no pointer is 32 ahead of the oldest entry, where ptr_younger
+  // would read the distance as a wrap
+  localparam int unsigned FTQ_USABLE = FTQ_DEPTH - 1;
+
+  // entry storage
+  knp_vaddr_t                    start_r        [FTQ_DEPTH];
+  logic          [FTQ_DEPTH-1:0] bad_r;
+  knp_pred_t                     pred_r         [FTQ_DEPTH];
+  logic          [  GHIST_W-1:0] ghist_r        [FTQ_DEPTH];
+  logic          [  PHIST_W-1:0] phist_r        [FTQ_DEPTH];
+  knp_btb_meta_t                 meta_r         [FTQ_DEPTH];
+  logic          [FTQ_DEPTH-1:0] written_r;
+  logic          [FTQ_DEPTH-1:0] final_r;
+  logic          [FTQ_DEPTH-1:0] fetched_r;
+
+  // pointers
+  knp_ftq_ptr_t                  wr_ptr_r;
+  knp_ftq_ptr_t                  fetch_ptr_r;
+  knp_ftq_ptr_t                  commit_ptr_r;
+  knp_ftq_ptr_t                  final_ptr_r;
+  knp_ftq_ptr_t                  wr_ptr_nxt;
+  knp_ftq_ptr_t                  fetch_ptr_nxt;
+  knp_ftq_ptr_t                  commit_ptr_nxt;
+  knp_ftq_ptr_t                  final_ptr_nxt;
+
+  knp_ftq_ptr_t                  redirect_ptr;
+  knp_ftq_idx_t                  redirect_idx;
+  knp_pred_t                     redirect_old;
+  knp_pred_t                     redirect_pred;
+  logic          [          1:0] redirect_kept;
+  logic                          pd_valid;
+  knp_ftq_ptr_t                  pd_ptr;
+  knp_ftq_idx_t                  pd_idx;
+  logic                          restart_any;
+  knp_ftq_ptr_t                  restart_ptr;
+  knp_ftq_idx_t                  restart_idx;
+
+  logic                          bypass;
+  logic                          fetch_fire;
+  knp_ftq_idx_t                  fetch_idx;
+  knp_ftq_idx_t                  wr_idx;
+  knp_ftq_idx_t                  commit_idx;
+  logic                          commit_fire;
+  logic                          paged;
+  logic          [FTQ_DEPTH-1:0] drop;
+  logic          [FTQ_DEPTH-1:0] written_nxt;
+  logic          [FTQ_DEPTH-1:0] final_nxt;
+  logic          [FTQ_DEPTH-1:0] fetched_nxt;
+  knp_ftq_ptr_t                  occupancy_nxt;
+
+  assign wr_idx = wr_ptr_r[FTQ_IDX_W-1:0];
+  assign fetch_idx = fetch_ptr_r[FTQ_IDX_W-1:0];
+  assign commit_idx = commit_ptr_r[FTQ_IDX_W-1:0];
+  assign paged = (i_csr.satp_mode == SATP_SV39 || i_csr.satp_mode == SATP_SV48) &&
+      (i_csr.priv != PRIV_M);
+
+  // back-end redirect: full pointer of the named entry
+  assign redirect_ptr = commit_ptr_r +
+      FTQ_PTR_W'(FTQ_IDX_W'(i_redirect.ftq_idx - commit_ptr_r[FTQ_IDX_W-1:0]));
+  assign redirect_idx = redirect_ptr[FTQ_IDX_W-1:0];
+  assign redirect_old = pred_r[redirect_idx];
+
+  // cut the entry at the named instruction
+  always_comb begin
+    redirect_pred = redirect_old;
+    for (int i = 0; i < 2; i++) begin
+      redirect_kept[i] = redirect_old.br_valid[i] && (redirect_old.br_ofs[i] < i_redirect.ofs);
+      if (!redirect_kept[i]) begin
+        redirect_pred.br_ofs[i]   = '0;
+        redirect_pred.br_taken[i] = 1'b0;
+      end
+    end
+    redirect_pred.br_valid = redirect_kept;
+    redirect_pred.end_ofs  = i_redirect.ofs;
+    if (i_redirect.keep) begin
+      redirect_pred.taken = i_redirect.taken;
+      redirect_pred.cfi = i_redirect.cfi;
+      redirect_pred.target = i_redirect.target[VA_W-1:0];
+
+      // the instruction's own history bit, dropped when two older branches fill the list
+      if (i_redirect.cfi == CFI_BRANCH && !redirect_kept[1]) begin
+        if (redirect_kept[0]) begin
+          redirect_pred.br_valid[1] = 1'b1;
+          redirect_pred.br_ofs[1]   = i_redirect.ofs;
+          redirect_pred.br_taken[1] = i_redirect.taken;
+        end else begin
+          redirect_pred.br_valid[0] = 1'b1;
+          redirect_pred.br_ofs[0]   = i_redirect.ofs;
+          redirect_pred.br_taken[0] = i_redirect.taken;
+        end
+      end
+    end else begin
+      redirect_pred.taken = 1'b0;
+      redirect_pred.cfi   = CFI_NONE;
+    end
+  end
+
+  // predecode override, ignored under a back-end redirect
+  assign pd_valid = i_pd_redirect_valid && !i_redirect_valid;
+  assign pd_ptr = i_pd_redirect.ptr;
+  assign pd_idx = pd_ptr[FTQ_IDX_W-1:0];
+
+  assign restart_any = i_redirect_valid || pd_valid;
+  assign restart_ptr = i_redirect_valid ? redirect_ptr : pd_ptr;
+  assign restart_idx = restart_ptr[FTQ_IDX_W-1:0];
+
+  assign o_restart_valid = restart_any;
+  assign o_restart_redirect = i_redirect_valid;
+  assign o_restart_target = i_redirect.target;
+  assign o_restart_start = start_r[restart_idx];
+  assign o_restart_pred = i_redirect_valid ? redirect_pred : i_pd_redirect.pred;
+  assign o_restart_ghist = ghist_r[restart_idx];
+  assign o_restart_phist = phist_r[restart_idx];
+
+  // flush
+  always_comb begin
+    o_flush = '0;
+    if (i_redirect_valid) begin
+      o_flush.valid = 1'b1;
+      o_flush.all   = 1'b1;
+      o_flush.ptr   = redirect_ptr;
+    end else if (pd_valid) begin
+      o_flush.valid = 1'b1;
+      o_flush.ptr   = pd_ptr;
+    end else if (i_s2_override) begin
+      o_flush.valid = 1'b1;
+      o_flush.ptr   = i_s2_ptr;
+    end
+  end
+
+  // fetch request, bypassing the block written this cycle
+  assign bypass = (fetch_ptr_r == wr_ptr_r);
+  assign o_fetch_valid = i_rst_n && !o_flush.valid && (!bypass || i_wr_valid);
+  always_comb begin
+    if (bypass) begin
+      o_fetch.ptr   = wr_ptr_r;
+      o_fetch.start = i_wr_start;
+      o_fetch.bad   = i_wr_bad;
+    end else begin
+      o_fetch.ptr   = fetch_ptr_r;
+      o_fetch.start = start_r[fetch_idx];
+      o_fetch.bad   = bad_r[fetch_idx];
+    end
+  end
+  assign fetch_fire = o_fetch_valid && i_fetch_ready;
+
+  assign o_pred_rd = pred_r[i_pred_rd_ptr[FTQ_IDX_W-1:0]];
+  assign o_final_ptr = final_ptr_r;
+  assign o_wr_ptr = wr_ptr_r;
+
+  // commit and training
+  assign o_commit_ready = i_rst_n && i_btb_train_ready;
+  assign commit_fire = i_commit_valid && o_commit_ready;
+  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty;
+  always_comb begin
+    o_btb_train.start = start_r[commit_idx];
+    o_btb_train.meta = meta_r[commit_idx];
+    o_btb_train.pred = pred_r[commit_idx];
+    o_btb_train.taken = i_commit.taken;
+    o_btb_train.taken_ofs = i_commit.taken_ofs;
+    o_btb_train.cfi = i_commit.cfi;
+    o_btb_train.target = i_commit.target[VA_W-1:0];
+    o_btb_train.last_ofs = i_commit.last_ofs;
+    if (paged)
+      o_btb_train.target_ok = (&i_commit.target[XLEN-1:VA_W-1]) ||
+        (i_commit.target[XLEN-1:VA_W-1] == '0);
+    else o_btb_train.target_ok = (i_commit.target[XLEN-1:VA_W] == '0);
+  end
+
+  // pointers
+  always_comb begin
+    if (i_redirect_valid || pd_valid) begin
+      wr_ptr_nxt = restart_ptr + 1'b1;
+      fetch_ptr_nxt = restart_ptr + 1'b1;
+      final_ptr_nxt = restart_ptr + 1'b1;
+    end else begin
+      wr_ptr_nxt = wr_ptr_r + FTQ_PTR_W'(i_wr_valid);
+      fetch_ptr_nxt = fetch_ptr_r + FTQ_PTR_W'(fetch_fire);
+      final_ptr_nxt = i_s3_valid ? i_s3_ptr + 1'b1 : final_ptr_r;
+    end
+    commit_ptr_nxt = commit_ptr_r + FTQ_PTR_W'(commit_fire);
+  end
+
+  // the block in s1 counts as written even if s2 squashes it, which keeps the l1 compare out of
+  // the s0 enable at the cost of one entry in that cycle
+  assign occupancy_nxt = (restart_any ? restart_ptr : wr_ptr_r) + 1'b1 - commit_ptr_r;
+  assign o_room = (occupancy_nxt < FTQ_PTR_W'(FTQ_USABLE));
+
+  // entries younger than the restarting one
+  always_comb begin
+    for (int i = 0; i < FTQ_DEPTH; i++) begin
+      drop[i] = restart_any &&
+          (FTQ_IDX_W'(i - restart_idx) != '0) &&
+          (FTQ_PTR_W'(FTQ_IDX_W'(i - restart_idx)) < FTQ_PTR_W'(wr_ptr_r - restart_ptr));
+    end
+  end
+
+  // state bits
+  always_comb begin
+    written_nxt = written_r & ~drop;
+    final_nxt   = final_r;
+    fetched_nxt = fetched_r;
+    if (i_wr_valid) begin
+      written_nxt[wr_idx] = 1'b1;
+      final_nxt[wr_idx]   = 1'b0;
+      fetched_nxt[wr_idx] = bypass && fetch_fire;
+    end
+    if (fetch_fire && !bypass) fetched_nxt[fetch_idx] = 1'b1;
+    if (i_s3_valid) final_nxt[i_s3_ptr[FTQ_IDX_W-1:0]] = 1'b1;
+    if (restart_any) final_nxt[restart_idx] = 1'b1;
+    if (commit_fire) written_nxt[commit_idx] = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      fetch_ptr_r <= '0;
+      commit_ptr_r <= '0;
+      final_ptr_r <= '0;
+      written_r <= '0;
+      final_r <= '0;
+      fetched_r <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_nxt;
+      fetch_ptr_r <= fetch_ptr_nxt;
+      commit_ptr_r <= commit_ptr_nxt;
+      final_ptr_r <= final_ptr_nxt;
+
+      written_r <= written_nxt;
+      final_r <= final_nxt;
+      fetched_r <= fetched_nxt;
+    end
+  end
+
+  // entry payload
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) begin
+      start_r[wr_idx] <= i_wr_start;
+      bad_r[wr_idx]   <= i_wr_bad;
+      pred_r[wr_idx]  <= i_wr_pred;
+      ghist_r[wr_idx] <= i_wr_ghist;
+      phist_r[wr_idx] <= i_wr_phist;
+      meta_r[wr_idx]  <= '0;
+    end
+    if (i_s2_valid) begin
+      pred_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_pred;
+      meta_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_meta;
+    end
+    if (i_redirect_valid) pred_r[redirect_idx] <= redirect_pred;
+    else if (pd_valid) pred_r[pd_idx] <= i_pd_redirect.pred;
+  end
+
+  function automatic logic ptr_le(knp_ftq_ptr_t a, knp_ftq_ptr_t b);
+    return !ptr_younger(a, b);
+  endfunction
+
+  function automatic logic live(knp_ftq_ptr_t p, knp_ftq_ptr_t oldest, knp_ftq_ptr_t next);
+    return ptr_le(oldest, p) && ptr_younger(next, p);
+  endfunction
+
+  a_pointer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_le(
+      commit_ptr_r, fetch_ptr_r
+  ) && ptr_le(
+      fetch_ptr_r, wr_ptr_r
+  ) && ptr_le(
+      final_ptr_r, wr_ptr_r
+  ) && ptr_le(
+      commit_ptr_r, final_ptr_r
+  ));
+
+  a_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      FTQ_PTR_W'(wr_ptr_r - commit_ptr_r) <= FTQ_PTR_W'(FTQ_USABLE));
+
+  a_write_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid |-> (FTQ_PTR_W'(wr_ptr_r - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE)));
+
+  a_redirect_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_redirect_valid |-> (live(
+      redirect_ptr, commit_ptr_r, wr_ptr_r
+  ) && written_r[redirect_idx]));
+
+  a_pd_redirect_fetched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pd_valid |-> (live(
+      pd_ptr, commit_ptr_r, fetch_ptr_r
+  ) && fetched_r[pd_idx]));
+
+  a_commit_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_valid |-> ((i_commit.ftq_idx == commit_idx) && (commit_ptr_r != wr_ptr_r) &&
+                          written_r[commit_idx] && final_r[commit_idx]));
+
+  a_one_write_per_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(restart_any && (i_wr_valid || i_s2_valid)) &&
+      !(i_wr_valid && i_s2_valid && i_s2_ptr == wr_ptr_r));
+
+  a_s2_names_youngest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid |-> (i_s2_ptr + 1'b1 == wr_ptr_r && written_r[i_s2_ptr[FTQ_IDX_W-1:0]]));
+
+  a_branch_list_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_wr_valid || i_wr_pred.br_valid != 2'b10) &&
+      (!i_s2_valid || i_s2_pred.br_valid != 2'b10) &&
+      (!pd_valid || i_pd_redirect.pred.br_valid != 2'b10));
+
+  a_fetch_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_fetch_valid && !bypass) |-> written_r[fetch_idx]);
+
+  a_fetch_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_fetch_valid && !i_fetch_ready) |=> (o_flush.valid || (o_fetch_valid && $stable(
+      o_fetch
+  ))));
+
+  a_no_fetch_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush.valid |-> !o_fetch_valid);
+
+  a_final_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s3_valid |-> (i_s3_ptr == final_ptr_r && written_r[i_s3_ptr[FTQ_IDX_W-1:0]]));
+
+  a_train_follows_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_btb_train_valid && i_btb_train_ready |-> commit_fire);
+
+endmodule
