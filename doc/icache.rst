@@ -1,0 +1,383 @@
+Instruction cache
+=================
+
+``knp_icache`` is a 64 KiB, 4-way, virtually indexed and physically tagged
+instruction cache with 64-byte lines. It takes fetch blocks from the FTQ in
+order and hands each one to the aligner as 17 parcels starting at the block
+start, with the predecode bits and a fault code per parcel. Misses are served
+by 8 MSHRs over a 128-bit AXI4 read master. The cache is read-only, so
+synonyms are allowed and nothing is ever written back.
+
+The unit consists of ``knp_icache`` (pipeline, wait queue, block assembly),
+``knp_icache_data`` (arrays, valid bits, replacement, fill write),
+``knp_icache_mshr`` (MSHRs and the AXI channels) and ``knp_itlb`` (the
+translation port, of which only the untranslated path is built).
+
+Arrays
+------
+
+A set is indexed by VA[13:6] and tagged with PA[47:12]. Every line is held as
+two 32-byte halves, so any two consecutive halves (34 bytes from any parcel,
+in one line or across two lines) are read in one access. Tags are split by set
+parity, so the tags of both lines of such an access are read together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Instances
+     - Rows by bits
+     - Read address
+   * - Data, lower half
+     - one per way
+     - 256 x 256
+     - set of the access, or the next set when the access starts in an upper
+       half
+   * - Data, upper half
+     - one per way
+     - 256 x 256
+     - set of the access
+   * - Predecode, lower and upper half
+     - one per way and half
+     - 256 x 48 (16 parcels of 3 bits)
+     - as the data of the same half
+   * - Tags, even and odd sets
+     - one per way and parity
+     - 128 x 36
+     - the even and the odd set among the set of the access and the next one
+
+Every array sits behind ``knp_ram_sp``. Valid bits (256 x 4) and tree
+pseudo-LRU state (256 x 3) are flops. Predecode (``predecode()`` of
+``knp_pkg``, length and CFI class assuming an instruction starts in the
+parcel) is computed from the line when it is written. A 32-bit instruction
+that starts in the last parcel of a line gets its predecode from that parcel
+alone, which is all that ``knp_pd_t`` holds.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_fetch_valid``, ``i_fetch``, ``o_fetch_ready``
+     - in, in, out
+     - Fetch block (``knp_fetch_req_t``), accepted in C1
+   * - ``i_flush``
+     - in
+     - Drops every block with ``flush_hits(i_flush, ptr)``
+   * - ``i_fence_i``
+     - in
+     - One-cycle pulse with the FENCE.I redirect
+   * - ``o_tlb_req_valid``, ``o_tlb_req``
+     - out
+     - Translation request in C1 (``knp_tlb_req_t``)
+   * - ``i_tlb_resp``
+     - in
+     - Translation answer in C2 (``knp_tlb_resp_t``), ``hit`` = 0 asks for a
+       retry
+   * - ``o_blk_valid``, ``o_blk``, ``i_blk_ready``
+     - out, out, in
+     - Block to the aligner (``knp_fetch_blk_t``), from a register
+   * - ``o_axi_ar*``, ``i_axi_arready``
+     - out, in
+     - AXI read address channel
+   * - ``i_axi_r*``, ``o_axi_rready``
+     - in, out
+     - AXI read data channel
+   * - ``o_evict_valid``, ``o_evict_set``, ``o_evict_way``
+     - out
+     - A valid line was replaced by a fill in this cycle
+   * - ``o_miss``
+     - out
+     - One pulse when a block first misses (and again when its second access
+       into the next page misses)
+
+Parameters are ``QUEUE_DEPTH`` (32, blocks waiting in the cache) and
+``RETRY_DEPTH`` (8, lines waiting for an MSHR). Both must be powers of two.
+
+Pipeline
+--------
+
+In C1 the cache accepts a block, sends the translation request and reads
+every array at the addresses derived from the block start. In C2 it compares
+both tags of every way with the physical address, selects the ways, merges
+faults and assembles the 17 parcels. A block that is complete and whose turn
+has come is written into the output register at the end of C2, so the
+aligner sees it in C3. With hits and the aligner ready, one block per cycle
+is delivered.
+
+C1 has three sources, in this priority: a line fill (the write takes the
+array ports, so nothing is read in that cycle), a replay from the wait queue,
+and a new block from the FTQ. ``o_fetch_ready`` depends only on registers of
+the cache.
+
+Block contents
+--------------
+
+A block always carries the 17 parcels from its start, except parcels beyond
+the end of the 4 KiB page that holds the start. When the last parcel of that
+page has predecode ``len32`` set, the block is a page straddler and a second
+access reads the first line of the next page with its own translation, fault
+check and miss handling. Its parcels are merged behind the parcels of the
+first page in the output register, and the block is shown to the aligner
+only when both parts are complete. Without a straddler, parcels past the page
+end carry data 0, predecode 0 and ``FAULT_NONE``. A straddler is not looked
+for when the parcels of the first page are faulted.
+
+Faulted parcels carry data 0 and predecode 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Parcels affected
+     - Fault
+   * - Translation fault reported by the ITLB
+     - every parcel of that access
+     - the ITLB fault
+   * - Any beat of a line answered with RRESP other than OKAY
+     - every parcel of that line
+     - ``FAULT_ACCESS``
+   * - ``bad`` set in the request
+     - all 17 parcels
+     - ``FAULT_PAGE`` in a paged mode, else ``FAULT_ACCESS``
+
+A block with ``bad`` set reads no array and starts no fill. The ITLB
+supplies its fault code, because only the ITLB knows the translation mode.
+
+Wait queue and replay
+---------------------
+
+Blocks leave the cache in FTQ order. A block that cannot leave in C2 (a line
+missed, the translation asked for a retry, the output register is full, or an
+older block is still waiting) is placed in the wait queue. A block from the
+FTQ can leave directly only when the queue is empty. The queue records, per
+line of the block, the MSHR it waits on, a line error, and the retry slot of a
+line that found every MSHR busy.
+
+Blocks are replayed from the head of the queue through C1 and C2 when
+nothing is left to wait for. The replay of the next entry is started while
+the head is in C2. If the head cannot leave, the next replay is discarded in
+C2 and replay resumes at the head, so order is kept. A block that misses
+while it waits in the queue still starts its own fill, so misses of younger
+blocks overlap.
+
+A replayed block looks up the arrays again, so a line replaced in the
+meantime is simply fetched again.
+
+Miss handling
+-------------
+
+A missed line is first looked up in the MSHRs. If an MSHR that is not marked
+holds the same physical line for the same set, the block waits on it.
+Otherwise a free MSHR is allocated. A marked MSHR never matches.
+
+Lines that find every MSHR busy enter a retry list of ``RETRY_DEPTH`` entries.
+The oldest listed line takes the next free MSHR, and while the list holds a
+line, new misses may only merge and never allocate, so MSHRs are given out in
+program order. A block waiting on a retry slot learns its MSHR when the slot
+is served. The FTQ is held off (``o_fetch_ready`` low) while fewer than three
+retry slots are free. A line that finds the list full leaves its block
+waiting for the next completion of any MSHR, after which it is replayed and
+looked up again.
+
+An MSHR is free again at the end of the cycle in which its line is written,
+and it can be allocated in that same cycle. Its old line still merges in that
+cycle, so a line being written is never requested again.
+
+The prefetcher is to be added as a further request port of ``knp_icache_mshr``
+whose allocation input is held low while the retry list holds a line, which
+is the condition of a demand miss waiting for an MSHR.
+
+AXI use
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ARID
+     - MSHR index
+   * - ARADDR
+     - physical address of the 16-byte beat holding the first parcel the
+       block needs in the line (the start parcel for the first line, beat 0
+       for the following line)
+   * - ARLEN
+     - 3 (4 beats)
+   * - ARSIZE
+     - 4 (16 bytes)
+   * - ARBURST
+     - WRAP
+   * - ARPROT
+     - 3'b100 (instruction, secure, unprivileged)
+   * - RREADY
+     - high whenever ``i_rst_n`` is high
+
+ARPROT is fixed because a line is shared by every privilege level that
+fetches it.
+
+Every MSHR issues exactly one burst. ARVALID is held with a stable payload
+until ARREADY, and the address register is loaded from the lowest-numbered
+MSHR waiting to issue. Beats are collected per RID into the line buffer of
+that MSHR, at the position that follows the wrapping order, and bursts of
+different IDs may interleave. RLAST must arrive on the fourth beat of the ID.
+
+Fill
+----
+
+When RLAST arrives in cycle t, the complete line is written in cycle t+1
+(data, predecode, tag of the victim way, valid bit) and the fetch read of
+that cycle is skipped. The victim is chosen at write time: the lowest invalid
+way, else the pseudo-LRU way. When the victim was valid, ``o_evict_valid``
+is asserted in the same cycle with its set and way. Blocks waiting on the
+line are replayed from cycle t+2.
+
+A redirect never cancels an MSHR. Its line is installed, and the blocks that
+waited on it have been dropped by the flush.
+
+A line with an error beat is not written. Every block waiting on it records
+the error and is delivered with ``FAULT_ACCESS`` on the parcels of that
+line.
+
+FENCE.I
+-------
+
+``i_fence_i`` clears every valid bit in one cycle and marks every busy MSHR,
+including one allocated in the same cycle. A marked MSHR keeps its ID busy
+until RLAST but never writes its line, because the data may predate the
+stores that FENCE.I orders. A fill due in the same cycle as the fence is
+dropped as well. The retry list is emptied. FENCE.I must come together with
+a flush with ``all`` set, which removes every waiting block.
+
+Flush
+-----
+
+A flush drops the block accepted in C1, the block in C2, the block in the
+output register and every waiting block for which ``flush_hits`` is true.
+Those blocks are always the youngest entries of the wait queue. MSHRs, fills
+and the retry list are not affected.
+
+Reset
+-----
+
+During reset no fetch is accepted, no block or translation request is
+presented, ARVALID and RREADY are low, and no line is written. Reset clears
+the valid bits, the replacement state, the MSHRs, the wait queue and the
+retry list. The AXI slave must be reset with the cache, because bursts in
+flight are forgotten. A fetch is accepted in the first cycle after reset.
+
+Translation (knp_itlb)
+----------------------
+
+Paged translation and the PMP are not built yet. ``knp_itlb`` implements only
+the untranslated path used in Bare mode and in M-mode: the physical address
+equals the virtual address and ``hit`` is 1 one cycle after the request. In
+Sv39 or Sv48 below M-mode it reports ``FAULT_PAGE`` for every access, so
+nothing runs untranslated. The walker request is held idle and the walker
+response and SFENCE.VMA inputs are not used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_csr``
+     - in
+     - Privilege and satp mode (``knp_csr_t``)
+   * - ``i_req_valid``, ``i_req``
+     - in
+     - Request in C1 (``knp_tlb_req_t``)
+   * - ``o_resp``
+     - out
+     - Answer in C2 (``knp_tlb_resp_t``)
+   * - ``o_ptw_req_valid``, ``i_ptw_req_ready``, ``o_ptw_req``
+     - out, in, out
+     - Walker request, held low
+   * - ``i_ptw_resp_valid``, ``i_ptw_resp``
+     - in
+     - Walker response, not used
+   * - ``i_sfence_valid``, ``i_sfence_asid_valid``, ``i_sfence_asid``,
+       ``i_sfence_addr_valid``, ``i_sfence_addr``
+     - in
+     - SFENCE.VMA, not used
+
+Verification
+------------
+
+The testbench (``dv/unit/icache``) connects the cache to ``knp_itlb`` and to
+its own AXI slave and memory model. The expected block is computed from the
+memory model, the error ranges and ``predecode()``, never from the cache. Both
+tests run with assertions on and from a random initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``icache``
+     - 150,000 cycles of sequential and jumping blocks from every start
+       parcel, page-end blocks, ``bad`` blocks, Sv39 windows, random ARREADY
+       and aligner backpressure, latency 22 to 38 cycles with random gaps and
+       interleaved IDs, error lines, flushes of all three kinds, FENCE.I with
+       code changes in lines in flight (also in the cycle of a beat and of
+       RLAST), 4 resets with bursts in flight
+     - every delivered block (parcels, predecode, faults) in FTQ order, AR
+       attributes and stability, one burst per ID, RREADY, eviction only in a
+       fill of its set, nothing during reset, fetch accepted in the first
+       cycle after reset, cycle watchdog
+   * - ``icache_stream``
+     - 320 sequential 32-byte blocks over 160 cold lines, slave latency 30
+       cycles from AR to the first beat, then the same blocks again
+     - every block, 32 beats in flight at the peak, and the hit pass at one
+       block per cycle
+
+Measured results (seed 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+   * - R beats per cycle, streaming misses
+     - 0.813 (644 beats in 792 cycles)
+   * - Beats in flight, streaming misses
+     - peak 32, mean 26.2
+   * - Blocks per cycle, streaming hits
+     - 1.0 (320 blocks in 320 cycles)
+
+Streaming misses stay below one beat per cycle for two reasons. An MSHR is
+busy for the 30-cycle latency, the 4 beats and about 3 cycles of turnaround,
+so 8 MSHRs cannot carry more than about 0.86 beats per cycle. Every line also
+costs C1 one fill cycle, two replays and two first lookups of its blocks,
+which is 5 cycles per 4 beats. The retry list makes up part of that by
+finding misses ahead while C1 is idle.
+
+The formal proof (``dv/formal/mshr``, ``make formal-mshr``) runs
+``knp_icache_mshr`` with 8 MSHRs, 2 request ports, a 2-bit line address,
+1 set bit and 16-bit beats against free inputs and an AXI slave that answers
+only open bursts and ends each with RLAST on the fourth beat. A shadow of every
+MSHR is kept from the ports alone. The properties are immediate assertions:
+no line and set are held by two unmarked MSHRs, a merge names the MSHR that
+holds the line, an allocation takes a free MSHR and only when no unmarked
+MSHR holds the line, every MSHR issues exactly one burst for its own line and
+first beat, and every burst completes exactly one MSHR, the one it was issued
+for, in the cycle after RLAST, with the line written only when it is unmarked,
+error-free and not hit by a fence in that cycle. ``abc pdr`` proves them
+unbounded (about 30 seconds), and a cover task reaches all MSHRs busy, a
+written line, a marked completion, an error completion and reuse of an MSHR
+in its completion cycle. The same rules are concurrent assertions in the RTL
+and run in simulation. The proof leaves out the line data, the wait queue,
+the retry list and the arrays, which the simulation tests cover.
+
+Limitations
+-----------
+
+Paged translation and the PMP are not built (see above). The fetch-directed
+prefetcher is not built. Streaming misses reach 0.813 beats per cycle rather
+than one.

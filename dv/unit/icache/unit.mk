@@ -1,0 +1,20 @@
+ICACHE_RTL := $(PKG_FILES) $(LIB_FILES) rtl/icache/knp_icache_mshr.sv rtl/icache/knp_icache_data.sv \
+	rtl/icache/knp_itlb.sv rtl/icache/knp_icache.sv
+ICACHE_TB := dv/unit/icache/tb_icache.sv
+
+TESTS += icache icache_stream
+
+.PHONY: build-icache build-icache_stream test-icache test-icache_stream
+
+build-icache:
+	$(VSIM) --top-module tb_icache --Mdir $(BUILD)/icache -o tb_icache $(ICACHE_RTL) $(ICACHE_TB)
+
+build-icache_stream:
+	$(VSIM) --top-module tb_icache --Mdir $(BUILD)/icache_stream -o tb_icache -DSTREAM \
+		$(ICACHE_RTL) $(ICACHE_TB)
+
+test-icache: build-icache
+	$(BUILD)/icache/tb_icache $(RUN_ARGS)
+
+test-icache_stream: build-icache_stream
+	$(BUILD)/icache_stream/tb_icache $(RUN_ARGS)

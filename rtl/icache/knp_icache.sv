@@ -1,0 +1,719 @@
+module knp_icache
+  import knp_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 32,
+    parameter int unsigned RETRY_DEPTH = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // fetch requests
+    input  logic           i_fetch_valid,
+    input  knp_fetch_req_t i_fetch,
+    output logic           o_fetch_ready,
+
+    input knp_flush_t i_flush,
+    input logic       i_fence_i,
+
+    // itlb
+    output logic          o_tlb_req_valid,
+    output knp_tlb_req_t  o_tlb_req,
+    input  knp_tlb_resp_t i_tlb_resp,
+
+    // blocks to the aligner
+    output logic           o_blk_valid,
+    output knp_fetch_blk_t o_blk,
+    input  logic           i_blk_ready,
+
+    // axi4 read master
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [           7:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic [           2:0] o_axi_arprot,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
+
+    // line replaced by a fill
+    output logic       o_evict_valid,
+    output logic [7:0] o_evict_set,
+    output logic [1:0] o_evict_way,
+
+    output logic o_miss
+);
+
+  localparam int unsigned WAYS = 4;
+  localparam int unsigned SETS = 256;
+  localparam int unsigned SET_W = 8;
+  localparam int unsigned WAY_W = 2;
+  localparam int unsigned TAG_W = PA_W - 12;
+  localparam int unsigned LINE_ADDR_W = PA_W - 6;
+  localparam int unsigned HALF_PARCELS = WINDOW_PARCELS;
+  localparam int unsigned HALF_W = HALF_PARCELS * PARCEL_W;
+  localparam int unsigned HALF_PD_W = HALF_PARCELS * $bits(knp_pd_t);
+  localparam int unsigned ID_W = AXI_ID_W;
+  localparam int unsigned Q_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned Q_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned RETRY_W = LINE_ADDR_W + SET_W + 2;
+  localparam int unsigned RETRY_CNT_W = $clog2(RETRY_DEPTH + 1);
+  localparam int unsigned RETRY_PTR_W = $clog2(RETRY_DEPTH);
+
+  // arprot: unprivileged, secure, instruction
+  localparam logic [2:0] FETCH_PROT = 3'b100;
+
+  // block waiting for a fill, an mshr or its turn
+  typedef struct packed {
+    knp_ftq_ptr_t                ptr;
+    knp_vaddr_t                  start;
+    logic                        bad;
+    logic                        part;
+    logic                        missed;
+    logic [1:0]                  wait_line;
+    logic [1:0][ID_W-1:0]        wait_id;
+    logic [1:0]                  wait_slot;
+    logic [1:0][RETRY_PTR_W-1:0] slot;
+    logic                        wait_any;
+    logic [1:0]                  err;
+  } entry_t;
+
+  // completion from the mshrs
+  logic done_valid;
+  logic [ID_W-1:0] done_id;
+  logic done_write;
+  logic done_err;
+  logic [LINE_ADDR_W-1:0] done_line;
+  logic [SET_W-1:0] done_set;
+  logic [2*HALF_W-1:0] done_data;
+
+  // wait queue
+  entry_t [QUEUE_DEPTH-1:0] queue_r;
+  entry_t [QUEUE_DEPTH-1:0] queue_nxt;
+  logic [Q_PTR_W-1:0] head_r;
+  logic [Q_PTR_W-1:0] head_nxt;
+  logic [Q_CNT_W-1:0] count_r;
+  logic [Q_CNT_W-1:0] count_nxt;
+  logic [Q_PTR_W-1:0] tail;
+  logic [Q_PTR_W-1:0] replay_idx;
+  entry_t replay_entry;
+  logic replay_ready;
+
+  // c1
+  logic fill_stall;
+  logic replay_go;
+  logic fetch_go;
+  logic c1_valid;
+  entry_t c1_entry;
+  logic c1_from_queue;
+  knp_vaddr_t c1_va;
+  logic space_ok;
+
+  // c2
+  logic c2_valid_r;
+  logic c2_from_queue_r;
+  logic c2_kill_r;
+  entry_t c2_r;
+  knp_vaddr_t c2_va_r;
+  logic c2_replay;
+  logic c2_live;
+  logic [3:0] c2_ofs;
+  logic c2_upper;
+  logic c2_cross;
+  logic need_a;
+  logic need_b;
+  logic tlb_ok;
+  knp_fault_e tlb_fault;
+  logic lookup;
+  logic [TAG_W-1:0] pa_tag;
+  logic [LINE_ADDR_W-1:0] pa_line_a;
+  logic [WAYS-1:0] hit_way_a;
+  logic [WAYS-1:0] hit_way_b;
+  logic hit_a;
+  logic hit_b;
+  logic miss_a;
+  logic miss_b;
+  logic ok_a;
+  logic ok_b;
+  logic complete;
+  logic straddle;
+  logic order_ok;
+  logic out_accept;
+  logic deliver_full;
+  logic deliver_part;
+  logic fail;
+  entry_t c2_entry;
+
+  // array read data
+  logic [WAYS-1:0][TAG_W-1:0] tag_a;
+  logic [WAYS-1:0][TAG_W-1:0] tag_b;
+  logic [WAYS-1:0] valid_a;
+  logic [WAYS-1:0] valid_b;
+  logic [WAYS-1:0][HALF_W-1:0] half0_data;
+  logic [WAYS-1:0][HALF_W-1:0] half1_data;
+  logic [WAYS-1:0][HALF_PD_W-1:0] half0_pd;
+  logic [WAYS-1:0][HALF_PD_W-1:0] half1_pd;
+  logic [1:0] touch_valid;
+  logic [1:0][SET_W-1:0] touch_set;
+  logic [1:0][WAY_W-1:0] touch_way;
+
+  // block assembly
+  logic [2*HALF_PARCELS-1:0][PARCEL_W-1:0] span_parcel;
+  knp_pd_t [2*HALF_PARCELS-1:0] span_pd;
+  knp_fault_e [2*HALF_PARCELS-1:0] span_fault;
+  logic [2*HALF_PARCELS-1:0] span_past_page;
+  knp_fault_e half0_fault;
+  knp_fault_e half1_fault;
+  knp_fetch_blk_t blk;
+  knp_fetch_blk_t merged;
+
+  // output register
+  logic out_valid_r;
+  logic out_pending_r;
+  knp_fetch_blk_t out_r;
+
+  // mshr requests: a retried miss, then lines a and b of c2
+  logic [2:0] req_valid;
+  logic [2:0][LINE_ADDR_W-1:0] req_line;
+  logic [2:0][SET_W-1:0] req_set;
+  logic [2:0][1:0] req_beat;
+  logic [2:0] req_ok;
+  logic [2:0][ID_W-1:0] req_id;
+  logic [2:0] req_new;
+  logic [2:0] req_done;
+  logic [RETRY_DEPTH-1:0][RETRY_W-1:0] retry_r;
+  logic [RETRY_PTR_W-1:0] retry_head_r;
+  logic [RETRY_CNT_W-1:0] retry_count_r;
+  logic [RETRY_PTR_W-1:0] retry_tail;
+  logic [RETRY_PTR_W-1:0] retry_newest;
+  logic retry_valid;
+  logic retry_pop;
+  logic retry_push;
+  logic retry_push_line;
+  logic [RETRY_W-1:0] retry_push_data;
+  logic [1:0] refused;
+  logic [1:0] repeated;
+  logic demand_alloc;
+  logic [MSHR_COUNT-1:0] mshr_busy;
+
+  function automatic logic [WAY_W-1:0] way_of(logic [WAYS-1:0] onehot);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (onehot[w]) way = WAY_W'(w);
+    end
+    return way;
+  endfunction
+
+  // the next page starts where a straddler's upper parcel lies
+  function automatic knp_vaddr_t access_va(logic part, knp_vaddr_t start);
+    return part ? {start[VA_W-1:12] + 1'b1, 12'h000} : start;
+  endfunction
+
+  // c1 source: fills first, then replays, then new blocks
+  assign fill_stall = done_valid;
+  assign tail = head_r + Q_PTR_W'(count_r);
+  assign c2_replay = c2_valid_r && c2_from_queue_r && !c2_kill_r;
+  assign replay_idx = head_r + Q_PTR_W'(c2_replay);
+  assign replay_entry = queue_r[replay_idx];
+  assign replay_ready = (32'(count_r) > 32'(c2_replay)) && (replay_entry.wait_line == '0) &&
+      (replay_entry.wait_slot == '0) && !replay_entry.wait_any;
+  assign space_ok = (32'(count_r) + 32'(c2_valid_r && !c2_from_queue_r)) < QUEUE_DEPTH;
+
+  assign replay_go = i_rst_n && !fill_stall && replay_ready;
+  assign o_fetch_ready = i_rst_n && !fill_stall && !replay_ready && space_ok &&
+      (32'(retry_count_r) + 2 < RETRY_DEPTH);
+  assign fetch_go = i_fetch_valid && o_fetch_ready;
+  assign c1_valid = replay_go || fetch_go;
+  assign c1_from_queue = replay_go;
+
+  always_comb begin
+    if (replay_go) begin
+      c1_entry = replay_entry;
+    end else begin
+      c1_entry = '0;
+      c1_entry.ptr = i_fetch.ptr;
+      c1_entry.start = i_fetch.start;
+      c1_entry.bad = i_fetch.bad;
+    end
+  end
+
+  assign c1_va = access_va(c1_entry.part, c1_entry.start);
+
+  assign o_tlb_req_valid = c1_valid;
+  assign o_tlb_req.vaddr = c1_va;
+  assign o_tlb_req.bad = c1_entry.bad;
+
+  knp_icache_data #(
+      .WAYS(WAYS),
+      .SETS(SETS)
+  ) u_data (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rd_valid   (c1_valid && !c1_entry.bad),
+      .i_rd_set     (c1_va[13:6]),
+      .i_rd_upper   (c1_va[5]),
+      .o_tag_a      (tag_a),
+      .o_tag_b      (tag_b),
+      .o_valid_a    (valid_a),
+      .o_valid_b    (valid_b),
+      .o_half0_data (half0_data),
+      .o_half1_data (half1_data),
+      .o_half0_pd   (half0_pd),
+      .o_half1_pd   (half1_pd),
+      .i_touch_valid(touch_valid),
+      .i_touch_set  (touch_set),
+      .i_touch_way  (touch_way),
+      .i_fill_valid (done_write),
+      .i_fill_set   (done_set),
+      .i_fill_tag   (done_line[LINE_ADDR_W-1:6]),
+      .i_fill_line  (done_data),
+      .i_fence      (i_fence_i),
+      .o_evict_valid(o_evict_valid),
+      .o_evict_set  (o_evict_set),
+      .o_evict_way  (o_evict_way)
+  );
+
+  // c1 to c2
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_valid_r <= 1'b0;
+      c2_from_queue_r <= 1'b0;
+      c2_kill_r <= 1'b0;
+    end else begin
+      c2_valid_r <= c1_valid && !flush_hits(i_flush, c1_entry.ptr);
+      c2_from_queue_r <= c1_from_queue;
+      c2_kill_r <= c2_replay && (fail || deliver_part);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c1_valid) begin
+      c2_r <= c1_entry;
+      c2_va_r <= c1_va;
+    end
+  end
+
+  // c2 lookup
+  assign c2_live  = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !flush_hits(i_flush, c2_r.ptr);
+  assign c2_ofs   = c2_va_r[4:1];
+  assign c2_upper = c2_va_r[5];
+  assign c2_cross = (c2_va_r[11:5] == '1);
+  assign need_a   = !c2_r.bad;
+  assign need_b   = !c2_r.bad && c2_upper && !c2_cross;
+
+  assign tlb_ok   = i_tlb_resp.hit;
+  always_comb begin
+    tlb_fault = i_tlb_resp.fault;
+    if (c2_r.bad && (tlb_fault == FAULT_NONE)) tlb_fault = FAULT_ACCESS;
+  end
+
+  assign lookup = c2_live && tlb_ok && (tlb_fault == FAULT_NONE);
+  assign pa_tag = i_tlb_resp.paddr[PA_W-1:12];
+  assign pa_line_a = i_tlb_resp.paddr[PA_W-1:6];
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      hit_way_a[w] = valid_a[w] && (tag_a[w] == pa_tag);
+      hit_way_b[w] = valid_b[w] && (tag_b[w] == pa_tag);
+    end
+  end
+
+  assign hit_a = (hit_way_a != '0);
+  assign hit_b = (hit_way_b != '0);
+  assign miss_a = lookup && need_a && !c2_r.err[0] && !hit_a;
+  assign miss_b = lookup && need_b && !c2_r.err[1] && !hit_b;
+  assign ok_a = !need_a || (tlb_fault != FAULT_NONE) || c2_r.err[0] || hit_a;
+  assign ok_b = !need_b || (tlb_fault != FAULT_NONE) || c2_r.err[1] || hit_b;
+  assign complete = tlb_ok && ok_a && ok_b;
+
+  // misses go to the mshrs, the oldest refused line first
+  assign req_valid = {miss_b, miss_a, retry_valid};
+  assign {req_line[0], req_set[0], req_beat[0]} = retry_r[retry_head_r];
+  assign req_line[1] = pa_line_a;
+  assign req_line[2] = pa_line_a + 1'b1;
+  assign req_set[1] = c2_va_r[13:6];
+  assign req_set[2] = c2_va_r[13:6] + 1'b1;
+  assign req_beat[1] = c2_va_r[5:4];
+  assign req_beat[2] = 2'd0;
+
+  // lines refused for want of an mshr are kept in order and take the next
+  // free one. New misses may allocate only when none is kept, because a
+  // younger block would otherwise take every mshr that frees. A block waits
+  // on the slot of its refused line and learns the mshr when the slot leaves.
+  assign retry_valid = (retry_count_r != '0);
+  assign retry_pop = retry_valid && req_ok[0];
+  assign retry_tail = retry_head_r + RETRY_PTR_W'(retry_count_r);
+  assign retry_newest = retry_tail - 1'b1;
+  assign demand_alloc = !retry_valid;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      refused[l] = req_valid[l+1] && !req_ok[l+1];
+      repeated[l] = retry_valid &&
+          ({req_line[l+1], req_set[l+1]} == retry_r[retry_newest][RETRY_W-1:2]);
+    end
+  end
+
+  assign retry_push_line = !(refused[0] && !repeated[0]);
+  assign retry_push = ((refused[0] && !repeated[0]) || (refused[1] && !repeated[1])) &&
+      (32'(retry_count_r) < RETRY_DEPTH);
+  assign retry_push_data = retry_push_line ? {req_line[2], req_set[2], req_beat[2]} :
+      {req_line[1], req_set[1], req_beat[1]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_fence_i) begin
+      retry_head_r  <= '0;
+      retry_count_r <= '0;
+    end else begin
+      retry_head_r  <= retry_head_r + RETRY_PTR_W'(retry_pop);
+      retry_count_r <= retry_count_r + RETRY_CNT_W'(retry_push) - RETRY_CNT_W'(retry_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (retry_push) retry_r[retry_tail] <= retry_push_data;
+  end
+
+  knp_icache_mshr #(
+      .COUNT (MSHR_COUNT),
+      .REQS  (3),
+      .LINE_W(LINE_ADDR_W),
+      .SET_W (SET_W),
+      .BEAT_W(AXI_DATA_W),
+      .BEATS (AXI_BEATS)
+  ) u_mshr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req_valid (req_valid),
+      .i_req_alloc ({demand_alloc, demand_alloc, 1'b1}),
+      .i_req_line  (req_line),
+      .i_req_set   (req_set),
+      .i_req_beat  (req_beat),
+      .o_req_ok    (req_ok),
+      .o_req_id    (req_id),
+      .o_req_new   (req_new),
+      .o_req_done  (req_done),
+      .i_fence     (i_fence_i),
+      .o_ar_valid  (o_axi_arvalid),
+      .i_ar_ready  (i_axi_arready),
+      .o_ar_addr   (o_axi_araddr),
+      .o_ar_id     (o_axi_arid),
+      .i_r_valid   (i_axi_rvalid),
+      .o_r_ready   (o_axi_rready),
+      .i_r_id      (i_axi_rid),
+      .i_r_data    (i_axi_rdata),
+      .i_r_resp    (i_axi_rresp),
+      .i_r_last    (i_axi_rlast),
+      .o_done_valid(done_valid),
+      .o_done_id   (done_id),
+      .o_done_write(done_write),
+      .o_done_err  (done_err),
+      .o_done_line (done_line),
+      .o_done_set  (done_set),
+      .o_done_data (done_data),
+      .o_busy      (mshr_busy)
+  );
+
+  assign o_axi_arlen = AXI_ARLEN;
+  assign o_axi_arsize = AXI_ARSIZE;
+  assign o_axi_arburst = AXI_BURST_WRAP;
+  assign o_axi_arprot = FETCH_PROT;
+
+  // replacement update on hits
+  assign touch_valid = {lookup && need_b && hit_b, lookup && need_a && hit_a};
+  assign touch_set = req_set[2:1];
+  assign touch_way[0] = way_of(hit_way_a);
+  assign touch_way[1] = way_of(hit_way_b);
+
+  // span of 32 parcels: the start half, then the next one
+  always_comb begin
+    logic [HALF_W-1:0] data0;
+    logic [HALF_W-1:0] data1;
+    logic [HALF_PD_W-1:0] pd0;
+    logic [HALF_PD_W-1:0] pd1;
+    data0 = '0;
+    data1 = '0;
+    pd0   = '0;
+    pd1   = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (hit_way_a[w]) begin
+        data0 |= half0_data[w];
+        pd0 |= half0_pd[w];
+      end
+      if (c2_upper ? hit_way_b[w] : hit_way_a[w]) begin
+        data1 |= half1_data[w];
+        pd1 |= half1_pd[w];
+      end
+    end
+
+    half0_fault = FAULT_NONE;
+    half1_fault = FAULT_NONE;
+    if (tlb_fault != FAULT_NONE) begin
+      half0_fault = tlb_fault;
+      half1_fault = tlb_fault;
+    end else begin
+      if (c2_r.err[0]) half0_fault = FAULT_ACCESS;
+      half1_fault = c2_upper ? (c2_r.err[1] ? FAULT_ACCESS : FAULT_NONE) : half0_fault;
+    end
+
+    for (int p = 0; p < HALF_PARCELS; p++) begin
+      span_parcel[p] = data0[p*PARCEL_W+:PARCEL_W];
+      span_parcel[HALF_PARCELS+p] = data1[p*PARCEL_W+:PARCEL_W];
+      span_pd[p] = pd0[p*3+:3];
+      span_pd[HALF_PARCELS+p] = pd1[p*3+:3];
+      span_fault[p] = half0_fault;
+      span_fault[HALF_PARCELS+p] = half1_fault;
+      span_past_page[p] = 1'b0;
+      span_past_page[HALF_PARCELS+p] = c2_cross && !c2_r.bad;
+    end
+
+    // faulted parcels and parcels past the page end carry zero
+    for (int p = 0; p < 2 * HALF_PARCELS; p++) begin
+      if (span_past_page[p]) span_fault[p] = FAULT_NONE;
+      if ((span_fault[p] != FAULT_NONE) || span_past_page[p]) begin
+        span_parcel[p] = '0;
+        span_pd[p] = '0;
+      end
+    end
+  end
+
+  // a straddler at the page end needs the next page
+  assign straddle = !c2_r.part && c2_cross && lookup && hit_a && !c2_r.err[0] &&
+      span_pd[HALF_PARCELS-1].len32;
+
+  always_comb begin
+    blk.ptr   = c2_r.ptr;
+    blk.start = c2_r.start;
+    blk.bad   = c2_r.bad;
+    for (int j = 0; j < FETCH_PARCELS; j++) begin
+      blk.parcel[j] = span_parcel[32'(c2_ofs)+j];
+      blk.pd[j] = span_pd[32'(c2_ofs)+j];
+      blk.fault[j] = span_fault[32'(c2_ofs)+j];
+    end
+  end
+
+  // second access: parcels from the page start follow the first part
+  always_comb begin
+    int unsigned in_page;
+    merged  = out_r;
+    in_page = HALF_PARCELS - 32'(c2_r.start[4:1]);
+    for (int j = 0; j < FETCH_PARCELS; j++) begin
+      if (j >= in_page) begin
+        merged.parcel[j] = span_parcel[j-in_page];
+        merged.pd[j] = span_pd[j-in_page];
+        merged.fault[j] = span_fault[j-in_page];
+      end
+    end
+  end
+
+  // c2 outcome
+  assign order_ok   = c2_from_queue_r || (count_r == '0);
+  assign out_accept = !out_valid_r || (o_blk_valid && i_blk_ready);
+  always_comb begin
+    deliver_full = 1'b0;
+    deliver_part = 1'b0;
+    if (c2_live && complete) begin
+      if (c2_r.part) begin
+        deliver_full = 1'b1;
+      end else if (order_ok && out_accept) begin
+        deliver_full = !straddle;
+        deliver_part = straddle;
+      end
+    end
+  end
+  assign fail = c2_live && !deliver_full && !deliver_part;
+
+  // entry kept for the block, with the answers of this cycle
+  always_comb begin
+    c2_entry = c2_r;
+    c2_entry.missed = c2_r.missed || miss_a || miss_b;
+    c2_entry.wait_slot = '0;
+    c2_entry.wait_any = 1'b0;
+    for (int l = 0; l < 2; l++) begin
+      c2_entry.wait_line[l] = 1'b0;
+      c2_entry.wait_id[l] = req_id[l+1];
+      c2_entry.slot[l] = retry_tail;
+      if (req_valid[l+1] && req_ok[l+1]) begin
+        if (req_done[l+1]) begin
+          c2_entry.err[l] = c2_r.err[l] || done_err;
+        end else begin
+          c2_entry.wait_line[l] = 1'b1;
+        end
+      end
+
+      // a refused line waits on its slot, or on any completion when it has none
+      if (refused[l]) begin
+        if (repeated[l]) begin
+          c2_entry.wait_slot[l] = 1'b1;
+          c2_entry.slot[l] = retry_newest;
+        end else if (retry_push && (retry_push_line == 1'(l))) begin
+          c2_entry.wait_slot[l] = 1'b1;
+        end else begin
+          c2_entry.wait_any = !done_valid;
+        end
+      end
+    end
+
+    if (deliver_part) begin
+      c2_entry.part = 1'b1;
+      c2_entry.missed = 1'b0;
+      c2_entry.err = '0;
+      c2_entry.wait_line = '0;
+      c2_entry.wait_slot = '0;
+      c2_entry.wait_any = 1'b0;
+    end
+  end
+
+  // wait queue update
+  always_comb begin
+    logic [Q_CNT_W-1:0] flushed;
+    queue_nxt = queue_r;
+    head_nxt  = head_r;
+    count_nxt = count_r;
+
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (done_valid) begin
+        queue_nxt[i].wait_any = 1'b0;
+        for (int l = 0; l < 2; l++) begin
+          if (queue_r[i].wait_line[l] && (queue_r[i].wait_id[l] == done_id)) begin
+            queue_nxt[i].wait_line[l] = 1'b0;
+            if (done_err) queue_nxt[i].err[l] = 1'b1;
+          end
+        end
+      end
+
+      // the refused line got its mshr
+      for (int l = 0; l < 2; l++) begin
+        if (retry_pop && queue_r[i].wait_slot[l] && (queue_r[i].slot[l] == retry_head_r)) begin
+          queue_nxt[i].wait_slot[l] = 1'b0;
+          if (req_done[0]) begin
+            if (done_err) queue_nxt[i].err[l] = 1'b1;
+          end else begin
+            queue_nxt[i].wait_line[l] = 1'b1;
+            queue_nxt[i].wait_id[l]   = req_id[0];
+          end
+        end
+      end
+    end
+
+    // flushed entries form the young end of the queue
+    flushed = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if ((32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) && flush_hits(
+              i_flush, queue_r[i].ptr
+          )) begin
+        flushed = flushed + 1'b1;
+      end
+    end
+    count_nxt = count_r - flushed;
+
+    if (c2_from_queue_r && c2_live) begin
+      if (deliver_full) begin
+        head_nxt  = head_r + 1'b1;
+        count_nxt = count_nxt - 1'b1;
+      end else begin
+        queue_nxt[head_r] = c2_entry;
+      end
+    end else if (c2_live && !deliver_full) begin
+      queue_nxt[tail] = c2_entry;
+      count_nxt = count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r  <= '0;
+      count_r <= '0;
+    end else begin
+      head_r  <= head_nxt;
+      count_r <= count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
+  end
+
+  // output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r   <= 1'b0;
+      out_pending_r <= 1'b0;
+    end else if (out_valid_r && flush_hits(i_flush, out_r.ptr)) begin
+      out_valid_r   <= 1'b0;
+      out_pending_r <= 1'b0;
+    end else if (deliver_full && c2_r.part) begin
+      out_pending_r <= 1'b0;
+    end else if (deliver_full || deliver_part) begin
+      out_valid_r   <= 1'b1;
+      out_pending_r <= deliver_part;
+    end else if (o_blk_valid && i_blk_ready) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (deliver_full && c2_r.part) begin
+      out_r <= merged;
+    end else if (deliver_full || deliver_part) begin
+      out_r <= blk;
+    end
+  end
+
+  assign o_blk_valid = i_rst_n && out_valid_r && !out_pending_r;
+  assign o_blk = out_r;
+  assign o_miss = i_rst_n && c2_live && (miss_a || miss_b) && !c2_r.missed;
+
+  /* verilator lint_off UNUSED */
+  // offset bits repeat the set, busy and allocation flags wait for the prefetcher
+  logic unused;
+  assign unused = ^{
+    mshr_busy, req_new, i_tlb_resp.paddr[11:0], done_line[5:0], c2_va_r[VA_W-1:14], c2_va_r[0]
+  };
+  /* verilator lint_on UNUSED */
+
+  a_blk_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_blk_valid && !i_blk_ready && !flush_hits(
+      i_flush, o_blk.ptr
+  )) |=> (o_blk_valid && $stable(
+      o_blk
+  )));
+
+  a_depths_pow2 :
+  assert property (@(posedge i_clk)
+      ((QUEUE_DEPTH & (QUEUE_DEPTH - 1)) == 0) && ((RETRY_DEPTH & (RETRY_DEPTH - 1)) == 0));
+
+  a_fence_flushes_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fence_i |-> (i_flush.valid && i_flush.all));
+
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= QUEUE_DEPTH);
+
+  a_replay_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (c2_replay && c2_live) |-> (queue_r[head_r].ptr == c2_r.ptr));
+
+  a_part_waits_for_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (c2_live && c2_r.part) |-> (out_valid_r && out_pending_r && (out_r.ptr == c2_r.ptr)));
+
+  a_pending_heads_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (out_valid_r && out_pending_r) |-> ((count_r != '0) && queue_r[head_r].part));
+
+  a_no_read_during_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> !c1_valid);
+
+  a_ar_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid |-> (o_axi_araddr[3:0] == 4'h0));
+
+endmodule

@@ -1,0 +1,313 @@
+module knp_icache_mshr
+  import knp_pkg::*;
+#(
+    parameter int unsigned COUNT = MSHR_COUNT,
+    parameter int unsigned REQS = 2,
+    parameter int unsigned LINE_W = PA_W - 6,
+    parameter int unsigned SET_W = 8,
+    parameter int unsigned BEAT_W = AXI_DATA_W,
+    parameter int unsigned BEATS = AXI_BEATS,
+    localparam int unsigned ID_W = (COUNT > 1) ? $clog2(COUNT) : 1,
+    localparam int unsigned BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1,
+    localparam int unsigned BYTE_IDX_W = $clog2(BEAT_W / 8),
+    localparam int unsigned ADDR_W = LINE_W + BEAT_IDX_W + BYTE_IDX_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // lookup and allocation
+    input  logic [REQS-1:0]                 i_req_valid,
+    input  logic [REQS-1:0]                 i_req_alloc,
+    input  logic [REQS-1:0][    LINE_W-1:0] i_req_line,
+    input  logic [REQS-1:0][     SET_W-1:0] i_req_set,
+    input  logic [REQS-1:0][BEAT_IDX_W-1:0] i_req_beat,
+    output logic [REQS-1:0]                 o_req_ok,
+    output logic [REQS-1:0][      ID_W-1:0] o_req_id,
+    output logic [REQS-1:0]                 o_req_new,
+    output logic [REQS-1:0]                 o_req_done,
+
+    input logic i_fence,
+
+    // read address channel
+    output logic              o_ar_valid,
+    input  logic              i_ar_ready,
+    output logic [ADDR_W-1:0] o_ar_addr,
+    output logic [  ID_W-1:0] o_ar_id,
+
+    // read data channel
+    input  logic              i_r_valid,
+    output logic              o_r_ready,
+    input  logic [  ID_W-1:0] i_r_id,
+    input  logic [BEAT_W-1:0] i_r_data,
+    input  logic [       1:0] i_r_resp,
+    input  logic              i_r_last,
+
+    // completed line
+    output logic                    o_done_valid,
+    output logic [        ID_W-1:0] o_done_id,
+    output logic                    o_done_write,
+    output logic                    o_done_err,
+    output logic [      LINE_W-1:0] o_done_line,
+    output logic [       SET_W-1:0] o_done_set,
+    output logic [BEATS*BEAT_W-1:0] o_done_data,
+
+    output logic [COUNT-1:0] o_busy
+);
+
+  typedef enum logic [1:0] {
+    MSHR_FREE  = 2'd0,
+    MSHR_ALLOC = 2'd1,
+    MSHR_ADDR  = 2'd2,
+    MSHR_DATA  = 2'd3
+  } mshr_state_e;
+
+  mshr_state_e [COUNT-1:0] state_r;
+  mshr_state_e [COUNT-1:0] state_nxt;
+  logic [COUNT-1:0] marked_r;
+  logic [COUNT-1:0] marked_nxt;
+  logic [COUNT-1:0] err_r;
+  logic [COUNT-1:0][LINE_W-1:0] line_r;
+  logic [COUNT-1:0][SET_W-1:0] set_r;
+  logic [COUNT-1:0][BEAT_IDX_W-1:0] first_r;
+  logic [COUNT-1:0][BEAT_IDX_W-1:0] beats_r;
+  logic [COUNT-1:0][BEATS-1:0][BEAT_W-1:0] data_r;
+
+  logic [COUNT-1:0] busy;
+  logic [COUNT-1:0] live;
+  logic [COUNT-1:0] leaving;
+  logic [COUNT-1:0] alloc;
+  logic [COUNT-1:0][LINE_W-1:0] alloc_line;
+  logic [COUNT-1:0][SET_W-1:0] alloc_set;
+  logic [COUNT-1:0][BEAT_IDX_W-1:0] alloc_beat;
+
+  logic ar_valid_r;
+  logic [ADDR_W-1:0] ar_addr_r;
+  logic [ID_W-1:0] ar_id_r;
+  logic ar_load;
+  logic [COUNT-1:0] ar_pending;
+  logic [ID_W-1:0] ar_pick;
+
+  logic r_beat;
+  logic [BEAT_IDX_W-1:0] r_slot;
+  logic done_valid_r;
+  logic [ID_W-1:0] done_id_r;
+
+  function automatic logic [ID_W-1:0] first_one(logic [COUNT-1:0] v);
+    logic [ID_W-1:0] idx;
+    idx = '0;
+    for (int i = COUNT - 1; i >= 0; i--) begin
+      if (v[i]) idx = ID_W'(i);
+    end
+    return idx;
+  endfunction
+
+  always_comb begin
+    for (int m = 0; m < COUNT; m++) begin
+      busy[m] = (state_r[m] != MSHR_FREE);
+      live[m] = busy[m] && !marked_r[m];
+      leaving[m] = done_valid_r && (done_id_r == ID_W'(m));
+    end
+  end
+
+  // merge or allocate, in request order. The entry whose line leaves this
+  // cycle can be taken again, but its old line still merges so that line is
+  // never fetched twice.
+  always_comb begin
+    logic [COUNT-1:0] held;
+    logic [COUNT-1:0] placed;
+    logic [COUNT-1:0] taken;
+    taken = busy & ~leaving;
+    alloc = '0;
+    alloc_line = line_r;
+    alloc_set = set_r;
+    alloc_beat = first_r;
+    o_req_ok = '0;
+    o_req_id = '0;
+    o_req_new = '0;
+    o_req_done = '0;
+    for (int r = 0; r < REQS; r++) begin
+      for (int m = 0; m < COUNT; m++) begin
+        held[m]   = live[m] && (line_r[m] == i_req_line[r]) && (set_r[m] == i_req_set[r]);
+        placed[m] = alloc[m] && (alloc_line[m] == i_req_line[r]) && (alloc_set[m] == i_req_set[r]);
+      end
+      if (i_req_valid[r]) begin
+        if (held != '0) begin
+          o_req_ok[r]   = 1'b1;
+          o_req_id[r]   = first_one(held);
+          o_req_done[r] = leaving[o_req_id[r]];
+        end else if (placed != '0) begin
+          o_req_ok[r] = 1'b1;
+          o_req_id[r] = first_one(placed);
+        end else if (i_req_alloc[r] && (taken != '1)) begin
+          o_req_ok[r] = 1'b1;
+          o_req_new[r] = 1'b1;
+          o_req_id[r] = first_one(~taken);
+          taken[o_req_id[r]] = 1'b1;
+          alloc[o_req_id[r]] = 1'b1;
+          alloc_line[o_req_id[r]] = i_req_line[r];
+          alloc_set[o_req_id[r]] = i_req_set[r];
+          alloc_beat[o_req_id[r]] = i_req_beat[r];
+        end
+      end
+    end
+  end
+
+  // read address channel
+  always_comb begin
+    for (int m = 0; m < COUNT; m++) begin
+      ar_pending[m] = (state_r[m] == MSHR_ALLOC);
+    end
+  end
+
+  assign ar_pick = first_one(ar_pending);
+  assign ar_load = (!ar_valid_r || i_ar_ready) && (ar_pending != '0);
+
+  // read data channel
+  assign o_r_ready = i_rst_n;
+  assign r_beat = i_r_valid && o_r_ready;
+  assign r_slot = first_r[i_r_id] + beats_r[i_r_id];
+
+  always_comb begin
+    state_nxt  = state_r;
+    marked_nxt = marked_r;
+
+    if (ar_valid_r && i_ar_ready) state_nxt[ar_id_r] = MSHR_DATA;
+    if (ar_load) state_nxt[ar_pick] = MSHR_ADDR;
+
+    // free after the fill cycle unless allocated again in it
+    if (done_valid_r) begin
+      state_nxt[done_id_r]  = MSHR_FREE;
+      marked_nxt[done_id_r] = 1'b0;
+    end
+
+    for (int m = 0; m < COUNT; m++) begin
+      if (alloc[m]) begin
+        state_nxt[m]  = MSHR_ALLOC;
+        marked_nxt[m] = 1'b0;
+      end
+    end
+
+    if (i_fence) begin
+      for (int m = 0; m < COUNT; m++) begin
+        if (state_nxt[m] != MSHR_FREE) marked_nxt[m] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= '{default: MSHR_FREE};
+      marked_r <= '0;
+      err_r <= '0;
+      beats_r <= '0;
+      ar_valid_r <= 1'b0;
+      done_valid_r <= 1'b0;
+      done_id_r <= '0;
+    end else begin
+      state_r  <= state_nxt;
+      marked_r <= marked_nxt;
+
+      if (ar_load) begin
+        ar_valid_r <= 1'b1;
+      end else if (i_ar_ready) begin
+        ar_valid_r <= 1'b0;
+      end
+
+      if (r_beat) begin
+        beats_r[i_r_id] <= beats_r[i_r_id] + 1'b1;
+        if (i_r_resp != AXI_RESP_OKAY) err_r[i_r_id] <= 1'b1;
+      end
+
+      for (int m = 0; m < COUNT; m++) begin
+        if (alloc[m]) begin
+          err_r[m]   <= 1'b0;
+          beats_r[m] <= '0;
+        end
+      end
+
+      done_valid_r <= r_beat && i_r_last;
+      done_id_r <= i_r_id;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < COUNT; m++) begin
+      if (alloc[m]) begin
+        line_r[m]  <= alloc_line[m];
+        set_r[m]   <= alloc_set[m];
+        first_r[m] <= alloc_beat[m];
+      end
+    end
+
+    if (ar_load) begin
+      ar_id_r   <= ar_pick;
+      ar_addr_r <= {line_r[ar_pick], first_r[ar_pick], BYTE_IDX_W'(0)};
+    end
+
+    if (r_beat) data_r[i_r_id][r_slot] <= i_r_data;
+  end
+
+  assign o_ar_valid = ar_valid_r && i_rst_n;
+  assign o_ar_addr = ar_addr_r;
+  assign o_ar_id = ar_id_r;
+
+  assign o_done_valid = done_valid_r && i_rst_n;
+  assign o_done_id = done_id_r;
+  assign o_done_err = err_r[done_id_r];
+  assign o_done_write = o_done_valid && !marked_r[done_id_r] && !err_r[done_id_r] && !i_fence;
+  assign o_done_line = line_r[done_id_r];
+  assign o_done_set = set_r[done_id_r];
+  assign o_done_data = data_r[done_id_r];
+  assign o_busy = busy;
+
+  // duplicate line among unmarked entries
+  logic duplicate;
+  always_comb begin
+    duplicate = 1'b0;
+    for (int m = 0; m < COUNT; m++) begin
+      for (int n = m + 1; n < COUNT; n++) begin
+        if (live[m] && live[n] && (line_r[m] == line_r[n]) && (set_r[m] == set_r[n])) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  // the formal harness checks these from the ports with immediate assertions
+`ifndef FORMAL
+  a_no_duplicate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate);
+
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_ar_valid && !i_ar_ready) |=> (o_ar_valid && $stable(
+      o_ar_addr
+  ) && $stable(
+      o_ar_id
+  )));
+
+  a_ar_id_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ar_valid |-> (state_r[o_ar_id] == MSHR_ADDR));
+
+  a_r_for_busy_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_r_valid |-> (state_r[i_r_id] == MSHR_DATA));
+
+  a_r_not_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_r_valid |-> !(done_valid_r && (done_id_r == i_r_id)));
+
+  a_rlast_on_fourth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_r_valid |-> (i_r_last == (32'(beats_r[i_r_id]) == BEATS - 1)));
+
+  a_done_after_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid |-> (state_r[o_done_id] == MSHR_DATA));
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & busy & ~leaving) == '0);
+`endif
+
+endmodule
