@@ -1,0 +1,285 @@
+Aligner
+=======
+
+The aligner (``knp_align``) turns a fetch block from the I-cache into groups
+of up to six instructions for the decoder. It takes one block at a time. In
+the cycle the block arrives (C3) it reads the block's prediction from the FTQ,
+finds the instruction boundaries, applies the predecode checks and registers
+the first group, so the decoder sees the first group in C4. A block with more
+than one group is held, and each later cycle registers its next group. The
+next block is taken in the cycle after the held block's last group has been
+registered, so blocks follow each other without a bubble.
+
+The block analysis is combinational and sits in ``knp_align_scan``. The
+holding register, the group selection and the output registers are in
+``knp_align``. The analysed block type ``knp_align_blk_t`` is in
+``knp_align_pkg``, which must be compiled before both modules.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``i_blk_valid``, ``o_blk_ready``
+     - in, out
+     - logic
+     - Block handshake with the I-cache
+   * - ``i_blk``
+     - in
+     - ``knp_fetch_blk_t``
+     - Pointer, start, bad flag, 17 parcels with predecode and fault codes
+   * - ``o_pred_rd_ptr``
+     - out
+     - ``knp_ftq_ptr_t``
+     - Pointer of the block on ``i_blk``, combinational
+   * - ``i_pred_rd``
+     - in
+     - ``knp_pred_t``
+     - Prediction of that block, combinational from the FTQ
+   * - ``i_flush``
+     - in
+     - ``knp_flush_t``
+     - Squash of the fetch pipeline
+   * - ``o_pd_redirect_valid``
+     - out
+     - logic
+     - One-cycle predecode override, registered
+   * - ``o_pd_redirect``
+     - out
+     - ``knp_pd_redirect_t``
+     - Pointer and corrected prediction of the overridden block
+   * - ``o_grp_valid``, ``i_grp_ready``
+     - out, in
+     - logic
+     - Group handshake with the decoder
+   * - ``o_grp``
+     - out
+     - ``knp_align_grp_t``
+     - One group, registered
+
+``o_blk_ready`` is asserted when no block is held and the output register is
+empty or being read (``i_grp_ready``), so it depends combinationally on
+``i_grp_ready``. While later blocks are being dropped after a fault it is
+asserted whatever the decoder does. ``o_blk_ready``, ``o_grp_valid`` and
+``o_pd_redirect_valid`` are low while ``i_rst_n`` is low.
+
+Boundaries and block end
+------------------------
+
+Parcel 0 starts an instruction, and each instruction starts in the parcel
+after the previous one ends, according to the predecode ``len32`` bit of its
+first parcel. The boundaries of all 17 parcels come from one prefix chain over
+the ``len32`` bits, together with the instruction number of each parcel.
+
+The nominal last parcel is 15, or the last parcel before the 4 KiB page end
+when that comes first. When a 32-bit instruction starts in the nominal last
+parcel, the block's fall-through end is one parcel later (a straddler);
+otherwise it is the nominal last parcel. The instructions that start at or
+before the nominal last parcel form the fall-through block.
+
+The instructions of the fall-through block are then scanned in program order
+for three events, and the first event decides how the block ends:
+
+1. The instruction touches a faulting parcel (its first parcel, or the second
+   parcel of a 32-bit instruction).
+2. The block is predicted taken and ``end_ofs`` lies in this instruction.
+3. The instruction is a direct jump (predecode ``PD_JAL``: JAL or C.J).
+
+At a single instruction a fault comes first, then a correct predicted-taken
+end, then a direct jump. A predicted-taken end is correct when ``end_ofs`` is
+the last parcel of the instruction and its predecode class is not ``PD_NONE``.
+
+Predecode checks
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Block delivered up to
+     - Corrected prediction
+   * - Predicted-taken end correct, no earlier event
+     - the predicted end
+     - none
+   * - Not predicted taken, no event, ``end_ofs`` equal to the fall-through
+       end
+     - the fall-through end
+     - none
+   * - Direct jump before the predicted end, or at the end without a correct
+       predicted-taken end
+     - the jump
+     - taken at the jump's last parcel, ``CFI_CALL`` for a 32-bit JAL whose
+       ``rd`` is x1 or x5, else ``CFI_JUMP``, target the jump's PC plus its
+       immediate (48-bit wrap)
+   * - Predicted-taken end that is not the last parcel of a control transfer,
+       or that lies beyond the fall-through end
+     - the fall-through end
+     - not taken, ends at the fall-through end
+   * - Not predicted taken, ``end_ofs`` different from the fall-through end
+     - the fall-through end
+     - not taken, ends at the fall-through end
+   * - Fault before any other event
+     - the faulting instruction
+     - none
+
+A corrected fall-through prediction has ``cfi`` set to ``CFI_NONE`` and
+``target`` set to the fall-through address, start plus twice the end offset
+plus two. In every corrected prediction a branch entry stays, unchanged, when
+it is valid and its offset is at or before the new end; every other entry is
+cleared to zero. The predicted CFI type is not checked, nor is the predicted
+target of a direct jump, so a wrong one is left to the back end.
+
+The override is sent on ``o_pd_redirect`` in the cycle after the block is
+taken. The aligner applies the corrected end to the block itself, so the
+block is not fetched again and the FTQ answers with a flush of the younger
+blocks only. A jump found after an incorrect predicted-taken end is not
+reported, because only the first event of a block acts. The block then falls
+through past that jump, which the back end later redirects.
+
+Groups
+------
+
+The delivered instructions are sent in program order, up to six per group,
+with valid lanes contiguous from lane 0. The group also carries the block's
+pointer, start address, bad flag and the target of its final prediction, and
+``last`` is set on the block's final group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane field
+     - Value
+   * - ``raw``
+     - The instruction bits, a compressed instruction in bits 15:0 with the
+       upper bits zero. Zero on a fault lane
+   * - ``len32``
+     - 32-bit instruction. Zero on a fault lane
+   * - ``first_ofs``
+     - Start-relative offset of the first parcel
+   * - ``fault``, ``fault_upper``
+     - See below
+   * - ``pred_taken``
+     - The instruction ends a block whose final prediction is taken
+   * - ``fuse_next``
+     - The instruction and the next lane form a fused pair
+
+Pairs are found greedily from the block's first instruction with the
+package functions ``fuse_key`` and ``fuse_pair``. Both instructions must be
+delivered, neither may be a fault lane, and both first parcels must lie in
+the same aligned 32-byte window. A pair is never split across groups. When
+the first instruction of a pair would take lane 5, the group stops at five
+instructions and the pair opens the next group. A block has at most 16
+instructions and takes at most three cycles, with or without pairs.
+
+Faults
+------
+
+The first instruction that touches a faulting parcel becomes the block's last
+lane, with ``fault`` set to the code of the first faulting parcel it touches.
+``fault_upper`` is set when its first parcel was fetched and only its second
+parcel faulted, as for a straddler into a faulting page. Predecode checks do
+not act at or after a faulting instruction. A block with ``bad`` set gives
+one fault lane at parcel 0 with the fault code of parcel 0, or an access
+fault when parcel 0 carries none.
+
+After a block with a fault lane has been taken, every later block is taken
+and dropped. Dropping stops with the first flush that hits the faulting
+block. A back-end redirect (``all`` set) always does. A flush of an older
+block also does, because the faulting block was then on a wrong path and
+fetch continues at the corrected address.
+
+Flush and reset
+---------------
+
+A flush drops the held block and the registered group when it hits their
+pointer, and a block that arrives in the flush cycle is taken and dropped when
+it is hit. A group shown in the flush cycle can still be taken by the decoder
+in that cycle, so the decoder must apply the same flush to its input. An
+override for a block already taken is still sent if a flush hits the block in
+the following cycle.
+
+Reset clears the held block, the output register, the override register and
+the drop state. A block can be taken in the first cycle after reset.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_grp_stable``
+     - A group that is not taken stays unchanged unless a flush hits it
+   * - ``a_blk_stable``
+     - A block that is not taken stays on the input unless a flush is
+       present (a requirement on the I-cache)
+   * - ``a_lanes_contiguous``
+     - Valid lanes start at lane 0 and have no gaps
+   * - ``a_pair_whole``
+     - A lane with ``fuse_next`` is followed by a valid lane, and lane 5 never
+       has it
+   * - ``a_lane_order``
+     - Each lane starts in the parcel after the previous lane ends
+   * - ``a_group_follows``
+     - A group continues its block where the previous group ended, or starts
+       at parcel 0
+   * - ``a_lane_in_block``
+     - Every lane starts before parcel 16 and ends by parcel 16
+   * - ``a_fault_last``
+     - A fault lane is the last lane of the block's last group
+   * - ``a_held_after_group``, ``a_no_use_while_dropping``,
+       ``a_ready_in_reset``
+     - Control invariants
+   * - ``a_stop_onehot``, ``a_keep_on_bound``, ``a_first_kept``,
+       ``a_one_check``, ``a_end_in_block``, ``a_pair_inside``
+     - Invariants of the block analysis in ``knp_align_scan``
+
+Testbench
+---------
+
+The unit test ``align`` (``make test-align``) drives blocks with random
+valid and ready timing, plays the FTQ read port, and compares every group and
+every override against a reference model that walks the block one
+instruction at a time. The read port returns the block's prediction only
+while the block is on the input, and random data otherwise. The testbench
+answers an override with a flush of the younger blocks and a delivered fault
+with a back-end flush, and it fetches squashed blocks again with new
+pointers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Stimulus
+   * - shapes
+     - All-compressed, all-32-bit and mixed blocks at every start parcel
+   * - straddlers
+     - Full blocks with a 32-bit instruction in parcel 15, with right and
+       wrong fall-through lengths, and a predicted-taken straddling branch
+   * - page ends
+     - Blocks cut at the page end, straddlers into a faulting next page
+       (page and access faults), faults inside the page
+   * - overrides
+     - Direct jumps with every link register before a predicted end, in a
+       fall-through block and as the last instruction; predicted ends on
+       non-CFIs, inside 32-bit instructions and beyond the block; wrong
+       fall-through lengths; jump targets that wrap at 48 bits
+   * - fusion
+     - Pairs at every lane of the first two groups, pairs across a window
+       edge and blocks made of pairs only
+   * - random (three phases)
+     - 6,000 random blocks with random predictions, faults and bad blocks,
+       random flushes, decoder backpressure, and resets in mid-traffic
+
+The test fails when any stimulus class above was never reached, as counted
+from the model.

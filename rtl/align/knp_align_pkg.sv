@@ -1,0 +1,27 @@
+package knp_align_pkg;
+
+  import knp_pkg::*;
+
+  // instruction number within a block, 0 to FETCH_PARCELS
+  localparam int unsigned INST_IDX_W = 5;
+  localparam int unsigned LANE_CNT_W = 3;
+
+  // one block after boundary finding and predecode checks
+  typedef struct packed {
+    knp_ftq_ptr_t                             ptr;
+    knp_vaddr_t                               start;
+    logic                                     bad;
+    knp_vaddr_t                               pred_target;
+    logic [FETCH_PARCELS-1:0][PARCEL_W-1:0]   parcel;
+    logic [FETCH_PARCELS-1:0]                 len32;
+    logic [FETCH_PARCELS-1:0]                 bound;
+    logic [FETCH_PARCELS-1:0][INST_IDX_W-1:0] idx;
+    logic [FETCH_PARCELS-1:0]                 fuse;
+    logic [FETCH_PARCELS-1:0]                 taken;
+    logic [FETCH_PARCELS-1:0]                 fault_at;
+    knp_fault_e                               fault;
+    logic                                     fault_upper;
+    logic [INST_IDX_W-1:0]                    count;
+  } knp_align_blk_t;
+
+endpackage
