@@ -1,4 +1,4 @@
-read_slang -D SYNTHESIS -f rtl/knp_ifu.f -f syn/knp_syn.f --top knp_ifu
+read_slang --ignore-assertions -D SYNTHESIS -f rtl/knp_ifu.f -f syn/knp_syn.f --top knp_ifu
 hierarchy -check -top knp_ifu
 proc
 flatten

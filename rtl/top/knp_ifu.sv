@@ -58,4 +58,332 @@ module knp_ifu
     output logic                                o_apb_pslverr
 );
 
+  // predict side
+  logic           btb_l0_hit;
+  knp_pred_t      btb_l0_pred;
+  knp_vaddr_t     bpu_s1_pc;
+  logic           bpu_s0_valid;
+  knp_vaddr_t     bpu_s0_pc;
+  logic           btb_s0_block;
+  logic           btb_ready;
+  logic           btb_l1_valid;
+  knp_vaddr_t     btb_l1_pc;
+  logic           btb_l1_hit;
+  knp_pred_t      btb_l1_pred;
+  knp_btb_meta_t  btb_l1_meta;
+  logic           l0_wr_valid;
+  knp_vaddr_t     l0_wr_pc;
+  logic           l0_wr_keep;
+  knp_pred_t      l0_wr_pred;
+  logic           train_valid;
+  logic           train_ready;
+  knp_btb_train_t train;
+  logic [XLEN-VA_W-1:0] pc_hi;
+
+  logic                 wr_valid;
+  knp_vaddr_t           wr_start;
+  logic                 wr_bad;
+  knp_pred_t            wr_pred;
+  logic [GHIST_W-1:0]   wr_ghist;
+  logic [PHIST_W-1:0]   wr_phist;
+  knp_ftq_ptr_t         wr_ptr;
+  logic                 ftq_room;
+  logic                 s2_valid;
+  knp_ftq_ptr_t         s2_ptr;
+  knp_pred_t            s2_pred;
+  knp_btb_meta_t        s2_meta;
+  logic                 s2_override;
+  logic                 s3_valid;
+  knp_ftq_ptr_t         s3_ptr;
+  logic                 restart_valid;
+  logic                 restart_redirect;
+  logic [XLEN-1:0]      restart_target;
+  knp_vaddr_t           restart_start;
+  knp_pred_t            restart_pred;
+  logic [GHIST_W-1:0]   restart_ghist;
+  logic [PHIST_W-1:0]   restart_phist;
+
+  // fetch side
+  logic             fetch_valid;
+  knp_fetch_req_t   fetch;
+  logic             fetch_ready;
+  knp_ftq_ptr_t     pred_rd_ptr;
+  knp_pred_t        pred_rd;
+  knp_ftq_ptr_t     final_ptr;
+  knp_flush_t       flush;
+  logic             pd_redirect_valid;
+  knp_pd_redirect_t pd_redirect;
+  logic             tlb_req_valid;
+  knp_tlb_req_t     tlb_req;
+  knp_tlb_resp_t    tlb_resp;
+  logic             blk_valid;
+  knp_fetch_blk_t   blk;
+  logic             blk_ready;
+  logic             evict_valid;
+  logic [7:0]       evict_set;
+  logic [1:0]       evict_way;
+  logic             icache_miss;
+  logic             arvalid;
+  logic             ptw_req_valid;
+
+  // decode and queue
+  logic                           grp_valid;
+  knp_align_grp_t                 grp;
+  logic                           grp_ready;
+  logic                           dec_valid;
+  logic           [DEC_WIDTH-1:0] dec_lane_valid;
+  knp_uop_t       [DEC_WIDTH-1:0] dec_uop;
+  logic                           dec_last;
+  logic                           dec_ready;
+  logic                           uc_ready;
+  logic                           uq_valid;
+  logic           [OUT_WIDTH-1:0] uq_lane_valid;
+  logic [$clog2(UQ_DEPTH + 1)-1:0] uq_count;
+
+  logic fence_i;
+  logic sfence;
+
+  assign fence_i = i_redirect_valid && (i_redirect.cause == CAUSE_FENCE_I);
+  assign sfence = i_redirect_valid && (i_redirect.cause == CAUSE_SFENCE_VMA);
+
+  knp_btb u_btb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_l0_en      (1'b1),
+      .i_l1_en      (1'b1),
+      .i_s1_pc      (bpu_s1_pc),
+      .o_l0_hit     (btb_l0_hit),
+      .o_l0_pred    (btb_l0_pred),
+      .i_s0_valid   (bpu_s0_valid),
+      .i_s0_pc      (bpu_s0_pc),
+      .o_s0_block   (btb_s0_block),
+      .o_ready      (btb_ready),
+      .o_l1_valid   (btb_l1_valid),
+      .o_l1_pc      (btb_l1_pc),
+      .o_l1_hit     (btb_l1_hit),
+      .o_l1_pred    (btb_l1_pred),
+      .o_l1_meta    (btb_l1_meta),
+      .i_l0_wr_valid(l0_wr_valid),
+      .i_l0_wr_pc   (l0_wr_pc),
+      .i_l0_wr_keep (l0_wr_keep),
+      .i_l0_wr_pred (l0_wr_pred),
+      .i_train_valid(train_valid),
+      .o_train_ready(train_ready),
+      .i_train      (train)
+  );
+
+  knp_bpu u_bpu (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_boot_addr       (i_boot_addr),
+      .i_csr             (i_csr),
+      .o_pc_hi           (pc_hi),
+      .o_s1_pc           (bpu_s1_pc),
+      .i_l0_hit          (btb_l0_hit),
+      .i_l0_pred         (btb_l0_pred),
+      .o_s0_valid        (bpu_s0_valid),
+      .o_s0_pc           (bpu_s0_pc),
+      .i_l1_valid        (btb_l1_valid),
+      .i_l1_pc           (btb_l1_pc),
+      .i_l1_hit          (btb_l1_hit),
+      .i_l1_pred         (btb_l1_pred),
+      .i_l1_meta         (btb_l1_meta),
+      .i_s0_block        (btb_s0_block),
+      .i_btb_ready       (btb_ready),
+      .o_l0_wr_valid     (l0_wr_valid),
+      .o_l0_wr_pc        (l0_wr_pc),
+      .o_l0_wr_keep      (l0_wr_keep),
+      .o_l0_wr_pred      (l0_wr_pred),
+      .o_wr_valid        (wr_valid),
+      .o_wr_start        (wr_start),
+      .o_wr_bad          (wr_bad),
+      .o_wr_pred         (wr_pred),
+      .o_wr_ghist        (wr_ghist),
+      .o_wr_phist        (wr_phist),
+      .i_wr_ptr          (wr_ptr),
+      .i_room            (ftq_room),
+      .o_s2_valid        (s2_valid),
+      .o_s2_ptr          (s2_ptr),
+      .o_s2_pred         (s2_pred),
+      .o_s2_meta         (s2_meta),
+      .o_s2_override     (s2_override),
+      .o_s3_valid        (s3_valid),
+      .o_s3_ptr          (s3_ptr),
+      .i_restart_valid   (restart_valid),
+      .i_restart_redirect(restart_redirect),
+      .i_restart_target  (restart_target),
+      .i_restart_start   (restart_start),
+      .i_restart_pred    (restart_pred),
+      .i_restart_ghist   (restart_ghist),
+      .i_restart_phist   (restart_phist)
+  );
+
+  knp_ftq u_ftq (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_csr              (i_csr),
+      .i_redirect_valid   (i_redirect_valid),
+      .i_redirect         (i_redirect),
+      .i_commit_valid     (i_commit_valid),
+      .o_commit_ready     (o_commit_ready),
+      .i_commit           (i_commit),
+      .o_fetch_valid      (fetch_valid),
+      .o_fetch            (fetch),
+      .i_fetch_ready      (fetch_ready),
+      .i_pred_rd_ptr      (pred_rd_ptr),
+      .o_pred_rd          (pred_rd),
+      .i_pd_redirect_valid(pd_redirect_valid),
+      .i_pd_redirect      (pd_redirect),
+      .o_final_ptr        (final_ptr),
+      .o_flush            (flush),
+      .o_btb_train_valid  (train_valid),
+      .o_btb_train        (train),
+      .i_btb_train_ready  (train_ready),
+      .i_wr_valid         (wr_valid),
+      .i_wr_start         (wr_start),
+      .i_wr_bad           (wr_bad),
+      .i_wr_pred          (wr_pred),
+      .i_wr_ghist         (wr_ghist),
+      .i_wr_phist         (wr_phist),
+      .o_wr_ptr           (wr_ptr),
+      .o_room             (ftq_room),
+      .i_s2_valid         (s2_valid),
+      .i_s2_ptr           (s2_ptr),
+      .i_s2_pred          (s2_pred),
+      .i_s2_meta          (s2_meta),
+      .i_s2_override      (s2_override),
+      .i_s3_valid         (s3_valid),
+      .i_s3_ptr           (s3_ptr),
+      .o_restart_valid    (restart_valid),
+      .o_restart_redirect (restart_redirect),
+      .o_restart_target   (restart_target),
+      .o_restart_start    (restart_start),
+      .o_restart_pred     (restart_pred),
+      .o_restart_ghist    (restart_ghist),
+      .o_restart_phist    (restart_phist)
+  );
+
+  knp_itlb u_itlb (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_csr              (i_csr),
+      .i_req_valid        (tlb_req_valid),
+      .i_req              (tlb_req),
+      .o_resp             (tlb_resp),
+      .o_ptw_req_valid    (ptw_req_valid),
+      .i_ptw_req_ready    (i_ptw_req_ready),
+      .o_ptw_req          (o_ptw_req),
+      .i_ptw_resp_valid   (i_ptw_resp_valid),
+      .i_ptw_resp         (i_ptw_resp),
+      .i_sfence_valid     (sfence),
+      .i_sfence_asid_valid(i_redirect.asid_valid),
+      .i_sfence_asid      (i_redirect.asid),
+      .i_sfence_addr_valid(i_redirect.addr_valid),
+      .i_sfence_addr      (i_redirect.addr[VA_W-1:0])
+  );
+
+  knp_icache u_icache (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_fetch_valid  (fetch_valid),
+      .i_fetch        (fetch),
+      .o_fetch_ready  (fetch_ready),
+      .i_flush        (flush),
+      .i_fence_i      (fence_i),
+      .o_tlb_req_valid(tlb_req_valid),
+      .o_tlb_req      (tlb_req),
+      .i_tlb_resp     (tlb_resp),
+      .o_blk_valid    (blk_valid),
+      .o_blk          (blk),
+      .i_blk_ready    (blk_ready),
+      .o_axi_arvalid  (arvalid),
+      .i_axi_arready  (i_axi_arready),
+      .o_axi_araddr   (o_axi_araddr),
+      .o_axi_arid     (o_axi_arid),
+      .o_axi_arlen    (o_axi_arlen),
+      .o_axi_arsize   (o_axi_arsize),
+      .o_axi_arburst  (o_axi_arburst),
+      .o_axi_arprot   (o_axi_arprot),
+      .i_axi_rvalid   (i_axi_rvalid),
+      .o_axi_rready   (o_axi_rready),
+      .i_axi_rdata    (i_axi_rdata),
+      .i_axi_rid      (i_axi_rid),
+      .i_axi_rresp    (i_axi_rresp),
+      .i_axi_rlast    (i_axi_rlast),
+      .o_evict_valid  (evict_valid),
+      .o_evict_set    (evict_set),
+      .o_evict_way    (evict_way),
+      .o_miss         (icache_miss)
+  );
+
+  knp_align u_align (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_blk_valid        (blk_valid),
+      .i_blk              (blk),
+      .o_blk_ready        (blk_ready),
+      .o_pred_rd_ptr      (pred_rd_ptr),
+      .i_pred_rd          (pred_rd),
+      .i_flush            (flush),
+      .o_pd_redirect_valid(pd_redirect_valid),
+      .o_pd_redirect      (pd_redirect),
+      .o_grp_valid        (grp_valid),
+      .o_grp              (grp),
+      .i_grp_ready        (grp_ready)
+  );
+
+  knp_dec u_dec (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_grp_valid (grp_valid),
+      .i_grp       (grp),
+      .o_grp_ready (grp_ready),
+      .i_flush     (flush),
+      .o_valid     (dec_valid),
+      .o_lane_valid(dec_lane_valid),
+      .o_uop       (dec_uop),
+      .o_last      (dec_last),
+      .i_ready     (dec_ready)
+  );
+
+  // the micro-op cache stream is idle until that cache exists
+  knp_uq u_uq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dec_valid     (dec_valid),
+      .i_dec_lane_valid(dec_lane_valid),
+      .i_dec_uop       (dec_uop),
+      .i_dec_last      (dec_last),
+      .o_dec_ready     (dec_ready),
+      .i_uc_valid      (1'b0),
+      .i_uc_lane_valid ('0),
+      .i_uc_uop        ('0),
+      .i_uc_last       (1'b0),
+      .o_uc_ready      (uc_ready),
+      .i_flush         (flush),
+      .i_final_ptr     (final_ptr),
+      .i_csr           (i_csr),
+      .i_pc_hi         (pc_hi),
+      .o_valid         (uq_valid),
+      .o_lane_valid    (uq_lane_valid),
+      .o_uop           (o_uop),
+      .i_ready         (i_uop_ready),
+      .o_count         (uq_count)
+  );
+
+  // no valid leaves while the block is in reset
+  assign o_uop_valid = uq_valid && i_rst_n;
+  assign o_uop_lane_valid = i_rst_n ? uq_lane_valid : '0;
+  assign o_axi_arvalid = arvalid && i_rst_n;
+  assign o_ptw_req_valid = ptw_req_valid && i_rst_n;
+
+  // the register block is not built, so every access completes with an error
+  assign o_apb_prdata = '0;
+  assign o_apb_pready = i_rst_n;
+  assign o_apb_pslverr = i_rst_n && i_apb_psel && i_apb_penable;
+
+  logic unused;
+  assign unused = ^{uc_ready, uq_count, evict_valid, evict_set, evict_way, icache_miss,
+                    i_apb_pwrite, i_apb_paddr, i_apb_pwdata};
+
 endmodule

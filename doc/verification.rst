@@ -1,0 +1,366 @@
+Verification
+============
+
+The top-level testbench runs RISC-V programs written by the team through
+``knp_ifu`` and compares every micro-op delivered on the correct path with
+the reference model's expansion of Spike's commit trace of the same program.
+The back end, the L2, the page-table walker and the APB master are testbench
+models behind the ports of ``knp_ifu``. Expected values come from Spike and
+from the reference model package ``knp_ref_pkg``, never from the design.
+
+The unit testbenches under ``dv/unit`` and the proofs under ``dv/formal`` are
+described with their units. This document covers the top level.
+
+Flow
+----
+
+Each program in ``dv/tests/cases`` is assembled together with the shared
+start-up code ``crt.S`` and linked at 0x8000_0000 with ``link.ld`` by
+``riscv64-unknown-elf-gcc`` (``-march=rv64gc -mabi=lp64d``). The ELF file is
+turned into a byte image for ``$readmemh`` with ``objcopy -O verilog``. Spike
+runs the ELF file with the same memory map as the L2 model and writes a log
+with ``-l --log-commits``, and ``dv/top/spike_trace.py`` reduces the log to
+the trace that the back-end model replays. Spike comes from the PyPI package
+``spike``, which needs ``dtc`` (Debian package ``device-tree-compiler``).
+
+The instructions of Spike's boot ROM are dropped, and the trace ends with the
+store to ``tohost`` that the start-up code makes when ``main`` returns.
+Programs, images, logs and traces are built under ``build/progs/TEST``. The
+testbench is built once into ``build/top``.
+
+.. list-table:: Trace line, one per instruction, fields in hexadecimal
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``pc``
+     - Address of the instruction
+   * - ``raw``
+     - Encoding, 16 bits for a compressed instruction, 0 for a fetch fault
+   * - ``next_pc``
+     - Address of the next instruction in program order, the handler after a
+       trap
+   * - ``trap``
+     - 0 committed, 1 the instruction raised an exception (illegal, ECALL,
+       EBREAK), 2 instruction access fault at fetch
+   * - ``tval``
+     - Faulting address of a fetch fault
+   * - ``store_addr``, ``store_bytes``, ``store_data``
+     - The instruction's store, applied to the memory image when its
+       micro-op is matched
+   * - ``rs1_value``, ``rs2_value``
+     - Register operands before the instruction, used for SFENCE.VMA
+
+Every test is a make target ``test-NAME`` in ``dv/top/top.mk`` and runs with
+the Makefile's seed and random initial state. ``make test`` runs them with the
+unit tests. A test passes when the trace is consumed, every commit record but
+the last block's has been taken, every cover point that the test asks for is
+reached and every figure meets its limit.
+
+Back-end model
+--------------
+
+The back end takes micro-op groups with a random ``i_uop_ready`` (80% by
+default) and walks the trace. A micro-op is on the correct path when it
+arrives while no redirect is pending. Its PC must be the PC of the next trace
+instruction, and its ``op`` must equal ``ref_decode`` of that instruction, or
+``ref_fused_op`` of it and the next one when the pair is fusable (adjacent,
+first parcels in one 32-byte window, ``ref_fuse`` not ``FUSE_NONE``) and the
+micro-op is fused. A fusable pair that is delivered unfused must be split by a
+block boundary. A fetch fault in the trace expects ``ref_fault_op`` with the
+upper flag set when the faulting address is ``pc + 2``.
+
+The model also checks on every correct-path micro-op:
+
+* the first micro-op after reset is block 0 at the boot address, and the
+  first micro-op after a redirect is block ``ftq_idx + 1`` at the target,
+* consecutive blocks have consecutive FTQ indexes, a block's first micro-op
+  has offset 0 and offsets within a block are contiguous (``ofs - npar`` of a
+  micro-op is the previous ``ofs`` plus one),
+* every micro-op of a block lies in the block's page and within 16 parcels of
+  its start, and ``pc - 2 * (ofs - npar)`` is the block start,
+* ``pred_taken`` is set only on a control-flow instruction and ends its
+  block,
+* the implied next PC (``pred_target`` when ``pred_taken``, otherwise the
+  address after the micro-op) equals the trace's next PC, or the micro-op is
+  a control-flow instruction and gets a mispredict redirect.
+
+The model checks on every offered group, taken or not, that
+``o_uop_valid`` equals lane 0's valid bit, that lanes are contiguous from lane
+0, that ``pred_target`` is 0 without ``pred_taken``, and that a group that is
+not taken is offered again unchanged unless a redirect was taken in between.
+
+Redirects follow a random delay of 0 to 4 cycles. Micro-ops that arrive
+before the redirect is taken, and in the cycle it is taken, are discarded.
+Every later micro-op must belong to the new path.
+
+.. list-table:: Redirects sent by the back-end model
+   :header-rows: 1
+
+   * - Event in the trace
+     - ``cause``
+     - ``keep``
+     - ``target``
+   * - Control-flow micro-op whose implied next PC differs from the trace
+     - ``CAUSE_MISPREDICT``, with ``taken`` and ``cfi`` of the instruction
+     - 1
+     - Trace next PC
+   * - Illegal instruction, ECALL, EBREAK, fetch access fault
+     - ``CAUSE_EXCEPTION``
+     - 0
+     - Trap handler
+   * - FENCE.I
+     - ``CAUSE_FENCE_I``
+     - 1
+     - ``pc + 4``
+   * - SFENCE.VMA
+     - ``CAUSE_SFENCE_VMA``, ASID and address from ``rs2`` and ``rs1``
+     - 1
+     - ``pc + 4``
+
+The ``cfi`` of an instruction follows the link-register rule of the interface
+specification, and a fused AUIPC and JALR takes the type of its JALR.
+
+A block's commit record is queued when the first micro-op of the next block
+arrives or when a redirect naming the block is sent, and it is sent 1 to 8
+cycles later in FTQ order with ``i_commit_valid`` held until
+``o_commit_ready``. It carries the offset of the last committed micro-op, the
+taken control-flow instruction when one committed, and ``empty`` when an
+exception cut the block at its first instruction. The block holding the store
+to ``tohost`` is not committed, because the front end goes on delivering the
+idle loop after it.
+
+Memory and bus models
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Behaviour
+     - Checks
+   * - AXI L2 (``knp_tb_axi_l2``)
+     - Image of ``mem_size`` bytes at 0x8000_0000. Random ARREADY (70%, held
+       high in reset). Data is read at AR acceptance. First beat after 30
+       cycles plus up to 8 of jitter. Beats of different IDs interleave at
+       random and 10% of cycles carry no beat. SLVERR on every beat of a line
+       outside the image or inside ``axi_err_lo`` to ``axi_err_hi``
+     - ARLEN 3, ARSIZE 4, ARBURST WRAP, ARPROT 3'b100, 16-byte aligned
+       address, one burst per ID, ARVALID and payload held until ARREADY,
+       RREADY high from the second cycle out of reset
+   * - Walker (``knp_tb_ptw``)
+     - Sv39 and Sv48 walk of the image, leaf or fault after 12 cycles, one
+       walk at a time
+     - No second request while a walk is outstanding
+   * - APB
+     - Held idle
+     - None beyond the reset check
+   * - Reset
+     - ``tb_top`` holds reset for 6 cycles at the start and, with
+       ``reset_at``, once more in mid-traffic, then reloads the image and the
+       back end restarts the trace
+     - From the second cycle of reset: ``o_uop_valid``, ``o_axi_arvalid``
+       and ``o_ptw_req_valid`` low, ``o_axi_rready``, ``o_commit_ready`` and
+       ``o_apb_pready`` low
+
+A cycle watchdog fails the run when no correct-path micro-op is matched for
+20,000 cycles, and a cycle limit of 2,000,000 ends any run. The first
+mismatch stops the simulation with a ``FAIL`` line that names the cycle, the
+trace position and the expected and delivered micro-op.
+
+Programs and tests
+------------------
+
+Every program is in M-mode with translation off. The trap handler in
+``crt.S`` returns past the trapping instruction, or to ``ra`` after a fetch
+fault, with an indirect jump instead of MRET, so no xRET instruction appears
+in any trace. It uses ``t5`` and ``t6``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 45 25
+
+   * - Test
+     - Program
+     - Covers
+     - Cover points required
+   * - ``top_smoke``
+     - ``smoke.S``
+     - Counted loop with a data-dependent branch, loads and stores
+     - a mispredict
+   * - ``top_alu_fp``
+     - ``alu_fp.S``
+     - M extension and word forms, single and double FP including FMA,
+       conversions and moves, FP loads and stores, AMOs, LR/SC, CSRs, FENCE
+     - a mispredict
+   * - ``top_rvc``
+     - ``rvc.S``
+     - Dense compressed code with 32-bit instructions at odd parcel offsets,
+       every RV64 compressed format except C.EBREAK, compressed calls and
+       returns
+     - a fused micro-op
+   * - ``top_fusion``
+     - ``fusion.S``
+     - Every pair in 32-bit and compressed forms (C.LUI, C.ADDI, C.ADDI16SP,
+       C.SLLI, C.SRLI, C.JALR), AUIPC+JALR calls, pairs with mismatched
+       registers or ``x0``, pairs whose first parcels lie in two windows,
+       greedy pairing of three candidates
+     - 30 fused micro-ops
+   * - ``top_straddle``
+     - ``straddle.S``
+     - Branch-free runs entered at window offsets 0, 2, 6 and 30 with a
+       32-bit instruction in every block's last parcel, and a run whose last
+       instruction straddles a 4 KiB page end (DR-1)
+     - 20 block-end and 6 page-end straddlers
+   * - ``top_calls``
+     - ``calls.S``
+     - Calls and returns, ``x5`` as link register, nested calls, recursion 40
+       deep (past the 32-entry RAS)
+     - a mispredict
+   * - ``top_indirect``
+     - ``indirect.S``
+     - Jump table with a pseudo-random index, indirect calls through
+       function pointers (JALR and C.JALR)
+     - 100 mispredicts
+   * - ``top_illegal``
+     - ``illegal.S``
+     - Reserved and unsupported 16- and 32-bit encodings, each trapping and
+       skipped
+     - 40 exception redirects
+   * - ``top_fencei``
+     - ``fencei.S``
+     - Patching code that has just run, patching the next line while its
+       fill may be in flight, and patching a line just jumped to with
+       FENCE.I at once (DR-9). SFENCE.VMA with the four operand scopes back
+       to back
+     - 18 FENCE.I and 24 SFENCE.VMA redirects, a line requested again while
+       its previous fill is in flight
+   * - ``top_axi_error``
+     - ``axi_error.S``
+     - Fetch beyond the image, fetch from an error range inside the image, a
+       32-bit instruction whose upper parcel is the first of the error range
+       (upper-half fault), and a sequential run that ends in that
+       instruction
+     - 12 fault micro-ops, 12 error bursts
+   * - ``top_traps``
+     - ``traps.S``
+     - ECALL, EBREAK, C.EBREAK and an illegal instruction as the first
+       instruction of functions reached by JAL, run with a slow back end
+       (15% ready, commits 20 to 60 cycles late) so the FTQ fills (DR-2)
+     - 60 exception redirects
+   * - ``top_branches``
+     - generated by ``gen_branches.py``
+     - About 3,000 dynamic conditional branches over 64 sites driven by an
+       LCG, biased and unbiased, with copies of earlier outcomes, forward
+       jumps and calls
+     - 100 mispredicts
+   * - ``top_reset``
+     - ``calls.S``
+     - Reset in mid-traffic at cycle 1,500 with fills in flight, then the
+       program again from the start with an AR accepted in the first cycle
+       after reset
+     - the reset happened
+   * - ``top_perf``
+     - ``perf.S``
+     - The two figures below, with the back end always ready
+     - both figures measured
+
+Figures
+-------
+
+``top_perf`` prints each figure as ``FIGURE name value limit`` and fails
+when a limit is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Measurement
+   * - ``l0_taken_blocks_per_cycle``
+     - 1.0
+     - A loop of 8 blocks that each end with a taken jump (two of them in one
+       window), 400 times. From the 200th block on, blocks are counted by
+       their first correct-path micro-op at the output until the loop is
+       left, and divided by the cycles between the first and the last
+   * - ``l0_taken_uops_per_cycle``
+     - none
+     - Micro-ops in the same window per cycle, printed for reference
+   * - ``redirect_to_uop_icache_hit``
+     - 8 cycles
+     - A hot loop with a branch on a random bit. For every mispredict
+       redirect into the loop after the first 20, the cycles from the edge
+       at which ``i_redirect_valid`` is taken to the first edge at which an
+       offered lane of the new block carries the target PC. The maximum is
+       reported. Older blocks are still uncommitted because commits lag by 4
+       to 8 cycles
+
+Testbench options
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``image``, ``trace``
+     - none
+     - Memory image and trace files
+   * - ``mem_size``
+     - 100000 (hex)
+     - Bytes of memory behind the L2 model
+   * - ``axi_err_lo``, ``axi_err_hi``
+     - 0, 0
+     - Address range answered with SLVERR (hex)
+   * - ``axi_arready_pct``, ``axi_latency``, ``axi_jitter``
+     - 70, 30, 8
+     - L2 timing
+   * - ``ready_pct``
+     - 80
+     - Probability of ``i_uop_ready`` in a cycle
+   * - ``commit_delay_min``, ``commit_delay_max``
+     - 1, 8
+     - Cycles from a block's end to its commit record
+   * - ``redirect_delay_max``
+     - 4
+     - Largest delay of a redirect
+   * - ``reset_at``
+     - 0
+     - Cycle of the mid-traffic reset, none when 0
+   * - ``watchdog``, ``max_cycles``
+     - 20000, 2000000
+     - Hang limits
+   * - ``min_*``
+     - 0
+     - Cover points a test requires (``fused``, ``mispredicts``,
+       ``exceptions``, ``fence_i``, ``sfence_vma``, ``faults``,
+       ``block_straddlers``,
+       ``page_straddlers``, ``axi_errors``, ``refetched_lines``)
+   * - ``verbose``
+     - off
+     - Print every matched micro-op
+
+Not covered
+-----------
+
+* Paged translation. Every program runs in M-mode with ``satp`` Bare, so the
+  walker model is never used and no page fault, ITLB, PMP or ASID case is
+  exercised. SFENCE.VMA reaches the front end only as a redirect (DR-10, DR-11, DR-12, the page-fault variant of
+  DR-2 and the faulting second page of a straddler). The walker model itself
+  is not checked by any run.
+* Interrupts. The back-end model never sends ``CAUSE_INTERRUPT``.
+* The APB registers. The port is held idle, so register reads and writes,
+  the flushes and the event counters are not exercised.
+* The micro-op cache. ``src_uc`` is counted but not checked, and the
+  figures for micro-op cache throughput (7.0 micro-ops per cycle) and
+  redirect latency on a micro-op cache hit (4 cycles) are not measured.
+* The perceptron. Its sums and training are not compared with a model, and
+  the copy-40 accuracy target is not measured. ``top_branches`` checks only
+  that every branch is delivered and redirected correctly.
+* Prediction quality. Mispredict counts are reported but have no limit.
+* Which beat an AR request starts at, and whether a fill is discarded after
+  FENCE.I, are seen only through the delivered micro-ops.
+* The commit record of the block holding the store to ``tohost``.
+* xRET, WFI and CSR side effects on fetch. The programs use none of them on
+  the fetch path.

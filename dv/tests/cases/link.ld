@@ -1,0 +1,36 @@
+OUTPUT_ARCH(riscv)
+ENTRY(_start)
+
+SECTIONS
+{
+  . = 0x80000000;
+  .text : {
+    *(.text.init)
+    *(.text .text.*)
+  }
+
+  . = ALIGN(0x1000);
+  .tohost : {
+    *(.tohost)
+  }
+
+  . = ALIGN(0x40);
+  .data : {
+    *(.rodata .rodata.*)
+    *(.data .data.*)
+    *(.sdata .sdata.*)
+  }
+
+  .bss (NOLOAD) : {
+    *(.bss .bss.*)
+    *(.sbss .sbss.*)
+    . = ALIGN(16);
+    . += 0x4000;
+    stack_top = .;
+  }
+
+  /* code placed against the end of the first 256 KiB of memory */
+  .edge 0x8003ffc0 : {
+    KEEP(*(.edge))
+  }
+}

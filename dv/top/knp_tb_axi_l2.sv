@@ -1,0 +1,183 @@
+module knp_tb_axi_l2
+  import knp_pkg::*;
+  import knp_tb_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_arvalid,
+    output logic                  o_arready,
+    input  logic [AXI_ADDR_W-1:0] i_araddr,
+    input  logic [  AXI_ID_W-1:0] i_arid,
+    input  logic [           7:0] i_arlen,
+    input  logic [           2:0] i_arsize,
+    input  logic [           1:0] i_arburst,
+    input  logic [           2:0] i_arprot,
+    output logic                  o_rvalid,
+    input  logic                  i_rready,
+    output logic [AXI_DATA_W-1:0] o_rdata,
+    output logic [  AXI_ID_W-1:0] o_rid,
+    output logic [           1:0] o_rresp,
+    output logic                  o_rlast
+);
+
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [63:0]           line;
+    longint unsigned       ready_at;
+    int unsigned           beat;
+    logic [1:0]            resp;
+    logic [AXI_DATA_W-1:0] data[AXI_BEATS];
+  } knp_tb_burst_t;
+
+  knp_tb_burst_t bursts[$];
+  logic [IDS-1:0] busy;
+  int unsigned arready_pct;
+  int unsigned latency;
+  int unsigned jitter;
+  logic [63:0] error_lo;
+  logic [63:0] error_hi;
+  logic [63:0] slow_lo;
+  logic [63:0] slow_hi;
+  int unsigned slow_latency;
+
+  // previous ar state for the stability check
+  logic ar_waiting;
+  logic [AXI_ADDR_W-1:0] ar_addr_held;
+  logic [AXI_ID_W-1:0] ar_id_held;
+  logic [7:0] ar_len_held;
+  logic out_of_reset;
+
+  int unsigned bursts_accepted;
+  int unsigned error_bursts;
+  int unsigned beats_sent;
+  int unsigned max_outstanding;
+  int unsigned interleaved_beats;
+  int unsigned refetched_lines;
+  logic [AXI_ID_W-1:0] last_rid;
+
+  initial begin
+    arready_pct = int'(plusarg_num("axi_arready_pct", 70));
+    latency = int'(plusarg_num("axi_latency", 30));
+    jitter = int'(plusarg_num("axi_jitter", 8));
+    error_lo = plusarg_hex("axi_err_lo", '0);
+    error_hi = plusarg_hex("axi_err_hi", '0);
+    slow_lo = plusarg_hex("slow_lo", '0);
+    slow_hi = plusarg_hex("slow_hi", '0);
+    slow_latency = int'(plusarg_num("axi_slow_latency", 300));
+    bursts_accepted = 0;
+    error_bursts = 0;
+    beats_sent = 0;
+    max_outstanding = 0;
+    interleaved_beats = 0;
+    refetched_lines = 0;
+  end
+
+  function automatic logic [1:0] resp_of(logic [63:0] line);
+    if (!in_image(line) || (line >= error_lo && line < error_hi)) return RESP_SLVERR;
+    return AXI_RESP_OKAY;
+  endfunction
+
+  task automatic accept_ar();
+    knp_tb_burst_t burst;
+    logic [63:0] line;
+    int unsigned first_beat;
+
+    if (i_arlen != AXI_ARLEN || i_arsize != AXI_ARSIZE || i_arburst != AXI_BURST_WRAP)
+      tb_fail($sformatf(
+              "axi ar id %0d: len %0d size %0d burst %0d, expected a wrapping 4x16 burst",
+              i_arid,
+              i_arlen,
+              i_arsize,
+              i_arburst
+              ));
+    if (i_arprot != 3'b100) tb_fail($sformatf("axi arprot %b, expected 100", i_arprot));
+    if (i_araddr[3:0] != 4'h0) tb_fail($sformatf("axi ar address %h not beat aligned", i_araddr));
+    if (busy[i_arid]) tb_fail($sformatf("axi ar id %0d reused before its rlast", i_arid));
+
+    line = 64'({i_araddr[AXI_ADDR_W-1:6], 6'h0});
+    foreach (bursts[k]) if (bursts[k].line == line) refetched_lines++;
+    first_beat = int'(i_araddr[5:4]);
+    burst.id = i_arid;
+    burst.line = line;
+    burst.ready_at = cycle + latency + (jitter == 0 ? 0 : $urandom_range(jitter));
+    burst.beat = 0;
+    if (line >= slow_lo && line < slow_hi) burst.ready_at += slow_latency;
+    burst.resp = resp_of(line);
+    for (int unsigned k = 0; k < AXI_BEATS; k++)
+      burst.data[k] = mem_read16(line + 64'(16 * ((first_beat + k) % AXI_BEATS)));
+    bursts.push_back(burst);
+    busy[i_arid] = 1'b1;
+    bursts_accepted++;
+    if (burst.resp != AXI_RESP_OKAY) error_bursts++;
+    if (bursts.size() > max_outstanding) max_outstanding = bursts.size();
+  endtask
+
+  task automatic present_beat();
+    int candidates[$];
+    int pick;
+    foreach (bursts[k]) if (bursts[k].ready_at <= cycle) candidates.push_back(k);
+    if (candidates.size() == 0 || $urandom_range(99) < 10) begin
+      o_rvalid <= 1'b0;
+      return;
+    end
+    pick = candidates[$urandom_range(candidates.size()-1)];
+    o_rvalid <= 1'b1;
+    o_rid <= bursts[pick].id;
+    o_rdata <= bursts[pick].data[bursts[pick].beat];
+    o_rresp <= bursts[pick].resp;
+    o_rlast <= (bursts[pick].beat == AXI_BEATS - 1);
+  endtask
+
+  task automatic retire_beat();
+    int index;
+    index = -1;
+    foreach (bursts[k]) if (bursts[k].id == o_rid && index < 0) index = k;
+    if (index < 0) tb_fail($sformatf("axi r beat for id %0d without a burst", o_rid));
+    if (beats_sent != 0 && o_rid != last_rid && bursts[index].beat != 0) interleaved_beats++;
+    last_rid = o_rid;
+    beats_sent++;
+    bursts[index].beat++;
+    if (bursts[index].beat == AXI_BEATS) begin
+      busy[o_rid] = 1'b0;
+      bursts.delete(index);
+    end
+  endtask
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      // ready during reset so that an ar in the first cycle after it is taken at once
+      bursts.delete();
+      busy = '0;
+      ar_waiting = 1'b0;
+      out_of_reset = 1'b0;
+      o_arready <= 1'b1;
+      o_rvalid <= 1'b0;
+      o_rid <= '0;
+      o_rdata <= '0;
+      o_rresp <= '0;
+      o_rlast <= 1'b0;
+    end else begin
+      // master rules
+      if (ar_waiting && (!i_arvalid || i_araddr != ar_addr_held || i_arid != ar_id_held
+                         || i_arlen != ar_len_held))
+        tb_fail("axi arvalid dropped or payload changed before arready");
+      if (out_of_reset && !i_rready) tb_fail("axi rready low out of reset");
+      out_of_reset = 1'b1;
+
+      if (o_rvalid && i_rready) retire_beat();
+      if (i_arvalid && o_arready) accept_ar();
+
+      ar_waiting   = i_arvalid && !o_arready;
+      ar_addr_held = i_araddr;
+      ar_id_held   = i_arid;
+      ar_len_held  = i_arlen;
+
+      if (!(o_rvalid && !i_rready)) present_beat();
+      o_arready <= ($urandom_range(99) < arready_pct);
+    end
+  end
+
+endmodule

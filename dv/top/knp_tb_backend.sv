@@ -1,0 +1,650 @@
+module knp_tb_backend
+  import knp_pkg::*;
+  import knp_uop_pkg::*;
+  import knp_ref_pkg::*;
+  import knp_tb_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic          [     XLEN-1:0] i_boot_addr,
+    input  logic                          i_uop_valid,
+    input  logic          [OUT_WIDTH-1:0] i_uop_lane_valid,
+    input  knp_uop_out_t  [OUT_WIDTH-1:0] i_uop,
+    output logic                          o_uop_ready,
+    output logic                          o_redirect_valid,
+    output knp_redirect_t                 o_redirect,
+    output logic                          o_commit_valid,
+    input  logic                          i_commit_ready,
+    output knp_commit_t                   o_commit,
+    output logic                          o_done
+);
+
+  typedef enum int {
+    PATH_AWAIT,
+    PATH_RUN,
+    PATH_WRONG,
+    PATH_DONE
+  } knp_tb_path_e;
+
+  // a block of the correct path, turned into a commit record when it ends
+  typedef struct {
+    knp_commit_t     rec;
+    longint unsigned ready_at;
+  } knp_tb_commit_t;
+
+  // knobs
+  int unsigned ready_pct;
+  int unsigned commit_delay_min;
+  int unsigned commit_delay_max;
+  int unsigned redirect_delay_max;
+  int unsigned interrupt_permille;
+  longint unsigned watchdog_cycles;
+  logic verbose;
+
+  // trace walk
+  knp_tb_path_e path;
+  int unsigned trace_pos;
+  knp_ftq_idx_t await_idx;
+  logic [63:0] await_pc;
+  longint unsigned redirect_cycle;
+  logic must_end_block;
+
+  // current block
+  logic block_open;
+  knp_ftq_idx_t block_idx;
+  logic [63:0] block_start;
+  knp_ofs_t block_last_ofs;
+  logic block_taken_end;
+  knp_commit_t block_rec;
+
+  // pending redirect
+  logic redirect_pending;
+  int unsigned redirect_wait;
+  knp_redirect_t redirect_next;
+
+  knp_tb_commit_t commits[$];
+  longint unsigned last_progress;
+
+  // offered group held for the stability check
+  logic group_held;
+  logic [OUT_WIDTH-1:0] held_lane_valid;
+  knp_uop_out_t [OUT_WIDTH-1:0] held_uop;
+
+  // counts
+  longint unsigned uops_matched;
+  longint unsigned uops_discarded;
+  longint unsigned uops_from_uc;
+  longint unsigned fused_uops;
+  longint unsigned blocks_committed;
+  longint unsigned redirects_sent[5];
+  longint unsigned block_straddlers;
+  longint unsigned page_straddlers;
+  longint unsigned fault_uops;
+  longint unsigned interrupts_at_block_start;
+
+  // figures
+  logic [63:0] chain_lo;
+  logic [63:0] chain_hi;
+  logic [63:0] miss_lo;
+  logic [63:0] miss_hi;
+  int unsigned warm_blocks;
+  int unsigned warm_redirects;
+  int unsigned chain_seen;
+  logic chain_open;
+  logic chain_closed;
+  longint unsigned chain_first_cycle;
+  longint unsigned chain_last_cycle;
+  longint unsigned chain_blocks;
+  longint unsigned chain_uops;
+  int unsigned miss_seen;
+  logic latency_open;
+  logic [63:0] latency_target;
+  longint unsigned latency_start;
+  int unsigned latency_count;
+  longint unsigned latency_max;
+  longint unsigned latency_sum;
+
+  initial begin
+    ready_pct = int'(plusarg_num("ready_pct", 80));
+    commit_delay_min = int'(plusarg_num("commit_delay_min", 1));
+    commit_delay_max = int'(plusarg_num("commit_delay_max", 8));
+    redirect_delay_max = int'(plusarg_num("redirect_delay_max", 4));
+    interrupt_permille = int'(plusarg_num("interrupt_permille", 0));
+    watchdog_cycles = plusarg_num("watchdog", 20000);
+    verbose = $test$plusargs("verbose");
+    chain_lo = plusarg_hex("chain_lo", '0);
+    chain_hi = plusarg_hex("chain_hi", '0);
+    miss_lo = plusarg_hex("miss_lo", '0);
+    miss_hi = plusarg_hex("miss_hi", '0);
+    warm_blocks = int'(plusarg_num("warm_blocks", 200));
+    warm_redirects = int'(plusarg_num("warm_redirects", 20));
+    uops_matched = 0;
+    uops_discarded = 0;
+    uops_from_uc = 0;
+    fused_uops = 0;
+    blocks_committed = 0;
+    foreach (redirects_sent[k]) redirects_sent[k] = 0;
+    block_straddlers = 0;
+    page_straddlers = 0;
+    fault_uops = 0;
+    interrupts_at_block_start = 0;
+    chain_seen = 0;
+    chain_open = 1'b0;
+    chain_closed = 1'b0;
+    chain_blocks = 0;
+    chain_uops = 0;
+    miss_seen = 0;
+    latency_open = 1'b0;
+    latency_count = 0;
+    latency_max = 0;
+    latency_sum = 0;
+  end
+
+  function automatic string uop_text(knp_uop_out_t u);
+    return $sformatf(
+        "pc %h idx %0d ofs %0d cls %0d op %0d fuse %0d npar %0d imm %h rd %0d/%0d rs1 %0d/%0d rs2 %0d/%0d rs3 %0d/%0d pred %0d->%h",
+        u.pc,
+        u.ftq_idx,
+        u.ofs,
+        u.op.cls,
+        u.op.op,
+        u.op.fuse,
+        u.op.npar,
+        u.op.imm,
+        u.op.rd_rf,
+        u.op.rd,
+        u.op.rs1_rf,
+        u.op.rs1,
+        u.op.rs2_rf,
+        u.op.rs2,
+        u.op.rs3_rf,
+        u.op.rs3,
+        u.pred_taken,
+        u.pred_target
+    );
+  endfunction
+
+  function automatic string op_text(knp_op_t o);
+    return $sformatf(
+        "cls %0d op %0d word %0d use_pc %0d use_imm %0d rd %0d/%0d rs1 %0d/%0d rs2 %0d/%0d rs3 %0d/%0d rm %0d fmt %0d imm %h fuse %0d npar %0d",
+        o.cls,
+        o.op,
+        o.word,
+        o.use_pc,
+        o.use_imm,
+        o.rd_rf,
+        o.rd,
+        o.rs1_rf,
+        o.rs1,
+        o.rs2_rf,
+        o.rs2,
+        o.rs3_rf,
+        o.rs3,
+        o.rm,
+        o.fmt,
+        o.imm,
+        o.fuse,
+        o.npar
+    );
+  endfunction
+
+  task automatic restart();
+    path = PATH_AWAIT;
+    trace_pos = 0;
+    await_idx = '0;
+    await_pc = i_boot_addr;
+    redirect_cycle = 0;
+    must_end_block = 1'b0;
+    block_open = 1'b0;
+    redirect_pending = 1'b0;
+    commits.delete();
+    last_progress = cycle;
+    group_held = 1'b0;
+    latency_open = 1'b0;
+  endtask
+
+  task automatic queue_commit(knp_commit_t rec);
+    knp_tb_commit_t entry;
+    entry.rec = rec;
+    // at least one cycle, so a record never meets the redirect that ended its block
+    entry.ready_at = cycle + 64'($urandom_range(commit_delay_max, commit_delay_min));
+    if (entry.ready_at == cycle) entry.ready_at++;
+    commits.push_back(entry);
+  endtask
+
+  task automatic close_block();
+    if (block_open) queue_commit(block_rec);
+    block_open = 1'b0;
+  endtask
+
+  task automatic schedule_redirect(knp_cause_e cause, knp_uop_out_t u, logic keep,
+                                   logic [63:0] target, logic taken, knp_cfi_e cfi,
+                                   knp_tb_rec_t rec);
+    redirect_next = '0;
+    redirect_next.cause = cause;
+    redirect_next.ftq_idx = u.ftq_idx;
+    redirect_next.ofs = u.ofs;
+    redirect_next.keep = keep;
+    redirect_next.target = target;
+    redirect_next.taken = taken;
+    redirect_next.cfi = cfi;
+    if (cause == CAUSE_SFENCE_VMA) begin
+      redirect_next.asid_valid = (rec.raw[24:20] != 5'd0);
+      redirect_next.asid = rec.rs2_value[ASID_W-1:0];
+      redirect_next.addr_valid = (rec.raw[19:15] != 5'd0);
+      redirect_next.addr = rec.rs1_value;
+    end
+    redirect_pending = 1'b1;
+    redirect_wait = $urandom_range(redirect_delay_max);
+    path = PATH_WRONG;
+  endtask
+
+  // block bookkeeping for a micro-op of the correct path
+  task automatic track_block(knp_uop_out_t u, int unsigned first_ofs);
+    if (block_open && u.ftq_idx == block_idx) begin
+      if (block_taken_end)
+        tb_fail($sformatf(
+                "micro-op after a predicted-taken end in block %0d: %s", block_idx, uop_text(u)));
+      if (must_end_block)
+        tb_fail($sformatf("fusable pair not fused inside block %0d: %s", block_idx, uop_text(u)));
+      if (first_ofs != int'(block_last_ofs) + 1)
+        tb_fail($sformatf(
+                "offset gap in block %0d after ofs %0d: %s", block_idx, block_last_ofs, uop_text(u)
+                ));
+      if (u.pc != block_start + 64'(2 * first_ofs))
+        tb_fail($sformatf("pc and offset disagree with block start %h: %s", block_start, uop_text(u)
+                ));
+    end else begin
+      if (block_open) begin
+        if (u.ftq_idx != knp_ftq_idx_t'(block_idx + 1))
+          tb_fail($sformatf("block %0d follows block %0d: %s", u.ftq_idx, block_idx, uop_text(u)));
+        close_block();
+      end
+      if (first_ofs != 0)
+        tb_fail($sformatf(
+                "block %0d does not start at its first micro-op: %s", u.ftq_idx, uop_text(u)));
+      block_open = 1'b1;
+      block_idx = u.ftq_idx;
+      block_start = u.pc;
+      block_taken_end = 1'b0;
+      block_rec = '0;
+      block_rec.ftq_idx = u.ftq_idx;
+      block_rec.empty = 1'b1;
+      chain_block(u);
+    end
+    if (u.pc[63:12] != block_start[63:12])
+      tb_fail($sformatf("block %0d crosses a page: %s", block_idx, uop_text(u)));
+    if (first_ofs > WINDOW_PARCELS - 1 || u.ofs > WINDOW_PARCELS)
+      tb_fail($sformatf("micro-op beyond the block span: %s", uop_text(u)));
+    must_end_block  = 1'b0;
+    block_last_ofs  = u.ofs;
+    block_taken_end = u.pred_taken;
+  endtask
+
+  // blocks per cycle on the jump chain, once warm
+  task automatic chain_block(knp_uop_out_t u);
+    if (chain_hi == 0 || chain_closed) return;
+    if (u.pc < chain_lo || u.pc >= chain_hi) begin
+      if (chain_open) chain_closed = 1'b1;
+      return;
+    end
+    chain_seen++;
+    if (chain_seen < warm_blocks) return;
+    if (!chain_open) begin
+      chain_open = 1'b1;
+      chain_first_cycle = cycle;
+    end
+    chain_blocks++;
+    chain_last_cycle = cycle;
+  endtask
+
+  task automatic match_uop(knp_uop_out_t u);
+    knp_tb_rec_t rec;
+    knp_tb_rec_t second;
+    knp_tb_rec_t last;
+    knp_op_t expected;
+    knp_fuse_e pair;
+    logic fusable;
+    int unsigned covered;
+    int unsigned first_ofs;
+    logic [63:0] implied;
+    logic [63:0] fall_through;
+    knp_cfi_e cfi;
+    logic taken;
+    logic [63:0] last_parcel;
+
+    rec = trace[trace_pos];
+    first_ofs = int'(u.ofs) - int'(u.op.npar);
+    if (u.pc != rec.pc)
+      tb_fail($sformatf("trace %0d expects pc %h: %s", trace_pos, rec.pc, uop_text(u)));
+    track_block(u, first_ofs);
+    if (chain_open && !chain_closed) chain_uops++;
+
+    // expected micro-op
+    covered = 1;
+    fusable = 1'b0;
+    pair = FUSE_NONE;
+    if (rec.trap == TRAP_FETCH) begin
+      expected = ref_fault_op(FAULT_ACCESS, rec.tval != rec.pc);
+    end else begin
+      if (trace_pos + 1 < trace.size()) begin
+        second = trace[trace_pos+1];
+        pair = ref_fuse(rec.raw, second.raw);
+        fusable = rec.trap == TRAP_NONE && second.trap == TRAP_NONE
+            && second.pc == rec.pc + 64'(inst_bytes(rec.raw)) && second.pc[63:5] == rec.pc[63:5] &&
+            pair != FUSE_NONE;
+      end
+      if (fusable && u.op.fuse != FUSE_NONE) begin
+        expected = ref_fused_op(rec.raw, second.raw, pair);
+        covered  = 2;
+      end else begin
+        expected = ref_decode(rec.raw);
+      end
+    end
+    if (u.op != expected)
+      tb_fail($sformatf(
+              "trace %0d raw %h: expected %s, seen %s (%s)",
+              trace_pos,
+              rec.raw,
+              op_text(
+                  expected
+              ),
+              op_text(
+                  u.op
+              ),
+              uop_text(
+                  u
+              )
+              ));
+
+    uops_matched++;
+    last_progress = cycle;
+    last_parcel   = u.pc + 64'(2 * int'(u.op.npar));
+    if (u.src_uc) uops_from_uc++;
+    if (covered == 2) fused_uops++;
+    if (rec.trap == TRAP_FETCH) fault_uops++;
+    if (u.ofs == WINDOW_PARCELS) block_straddlers++;
+    if (rec.trap == TRAP_NONE && u.pc[63:12] != last_parcel[63:12]) page_straddlers++;
+    if (verbose) $display("uop %0d: %s", cycle, uop_text(u));
+
+    // the rest of a fusable pair must start the next block
+    if (fusable && covered == 1) must_end_block = 1'b1;
+
+    last = trace[trace_pos+covered-1];
+    cfi  = (rec.trap == TRAP_FETCH) ? CFI_NONE : cfi_of(last.raw);
+    if (u.pred_taken && cfi == CFI_NONE)
+      tb_fail($sformatf("predicted taken on an instruction that is not a jump: %s", uop_text(u)));
+
+    // an interrupt cuts the block before the micro-op, which is fetched again
+    if (interrupt_permille != 0 && trace_pos + covered < trace.size() && $urandom_range(
+            999
+        ) < interrupt_permille) begin
+      if (block_rec.empty) interrupts_at_block_start++;
+      schedule_redirect(CAUSE_INTERRUPT, u, 1'b0, u.pc, 1'b0, CFI_NONE, rec);
+      return;
+    end
+
+    // exceptions cut the block before the instruction
+    if (rec.trap != TRAP_NONE) begin
+      schedule_redirect(CAUSE_EXCEPTION, u, 1'b0, rec.next_pc, 1'b0, CFI_NONE, rec);
+      trace_pos++;
+      return;
+    end
+
+    for (int unsigned k = 0; k < covered; k++) begin
+      knp_tb_rec_t done_rec;
+      done_rec = trace[trace_pos+k];
+      if (done_rec.store_bytes != 0)
+        mem_write(done_rec.store_addr, done_rec.store_bytes, done_rec.store_data);
+    end
+    trace_pos += covered;
+
+    fall_through = last.pc + 64'(inst_bytes(last.raw));
+    taken = (cfi != CFI_NONE && cfi != CFI_BRANCH) || last.next_pc != fall_through;
+    block_rec.empty = 1'b0;
+    block_rec.last_ofs = u.ofs;
+    if (cfi != CFI_NONE && taken) begin
+      block_rec.taken = 1'b1;
+      block_rec.taken_ofs = u.ofs;
+      block_rec.cfi = cfi;
+      block_rec.target = last.next_pc;
+    end
+
+    implied = u.pred_taken ? u.pred_target : u.pc + 64'(2 * (int'(u.op.npar) + 1));
+    if (trace_pos == trace.size()) begin
+      path = PATH_DONE;
+      return;
+    end
+    if (implied != last.next_pc) begin
+      if (cfi == CFI_NONE)
+        tb_fail($sformatf(
+                "next pc %h implied by a non-jump, trace goes to %h: %s",
+                implied,
+                last.next_pc,
+                uop_text(
+                    u
+                )
+                ));
+      schedule_redirect(CAUSE_MISPREDICT, u, 1'b1, last.next_pc, taken, cfi, last);
+    end else if (is_fence_i(last.raw)) begin
+      schedule_redirect(CAUSE_FENCE_I, u, 1'b1, fall_through, 1'b0, CFI_NONE, last);
+    end else if (is_sfence_vma(last.raw)) begin
+      schedule_redirect(CAUSE_SFENCE_VMA, u, 1'b1, fall_through, 1'b0, CFI_NONE, last);
+    end
+  endtask
+
+  task automatic take_uop(knp_uop_out_t u);
+    if (path == PATH_AWAIT && cycle > redirect_cycle) begin
+      if (u.ftq_idx != await_idx || u.pc != await_pc)
+        tb_fail($sformatf(
+                "first micro-op after the redirect should be block %0d pc %h: %s",
+                await_idx,
+                await_pc,
+                uop_text(
+                    u
+                )
+                ));
+      path = PATH_RUN;
+    end
+    if (path == PATH_RUN) match_uop(u);
+    else uops_discarded++;
+  endtask
+
+  // output rules that hold whether or not the group is taken
+  task automatic check_output();
+    if (i_uop_valid != i_uop_lane_valid[0])
+      tb_fail($sformatf("uop valid %b with lane valid %b", i_uop_valid, i_uop_lane_valid));
+    if (group_held && (!i_uop_valid || i_uop_lane_valid != held_lane_valid || i_uop != held_uop))
+      tb_fail("offered group changed before it was taken");
+    for (int lane = 0; lane < OUT_WIDTH; lane++) begin
+      if (i_uop_lane_valid[lane] && !i_uop[lane].pred_taken && i_uop[lane].pred_target != '0)
+        tb_fail($sformatf("pred_target set without pred_taken: %s", uop_text(i_uop[lane])));
+    end
+
+    // a redirect taken at this edge releases the group
+    group_held = i_uop_valid && !o_uop_ready && !o_redirect_valid;
+    held_lane_valid = i_uop_lane_valid;
+    held_uop = i_uop;
+  endtask
+
+  // redirect latency to the first micro-op with the target pc
+  task automatic watch_latency();
+    if (!latency_open || !i_uop_valid || cycle <= latency_start) return;
+    for (int lane = 0; lane < OUT_WIDTH; lane++) begin
+      if (i_uop_lane_valid[lane] && i_uop[lane].pc == latency_target
+          && i_uop[lane].ftq_idx == await_idx) begin
+        latency_open = 1'b0;
+        latency_count++;
+        latency_sum += cycle - latency_start;
+        if (cycle - latency_start > latency_max) latency_max = cycle - latency_start;
+        return;
+      end
+    end
+  endtask
+
+  // a cover point that the test asks for
+  function automatic logic cover_at_least(string name, longint unsigned count, string knob);
+    longint unsigned wanted;
+    wanted = plusarg_num(knob, 0);
+    if (count >= wanted) return 1'b1;
+    $display("FAIL cover point %s: %0d, at least %0d expected", name, count, wanted);
+    return 1'b0;
+  endfunction
+
+  // counts and figures at the end of a run, 0 when a figure misses its limit
+  function automatic logic report();
+    logic pass;
+    longint unsigned span;
+    pass = 1'b1;
+    if (path != PATH_DONE || trace_pos != trace.size()) begin
+      $display("FAIL trace not consumed: %0d of %0d", trace_pos, trace.size());
+      pass = 1'b0;
+    end
+    $display("uops matched %0d, discarded %0d, fused %0d, from the micro-op cache %0d",
+             uops_matched, uops_discarded, fused_uops, uops_from_uc);
+    $display(
+        "blocks committed %0d, redirects: mispredict %0d exception %0d interrupt %0d fence.i %0d sfence.vma %0d",
+        blocks_committed, redirects_sent[CAUSE_MISPREDICT], redirects_sent[CAUSE_EXCEPTION],
+        redirects_sent[CAUSE_INTERRUPT], redirects_sent[CAUSE_FENCE_I],
+        redirects_sent[CAUSE_SFENCE_VMA]);
+    $display(
+        "covered: block-end straddlers %0d, page-end straddlers %0d, fault micro-ops %0d, interrupts at a block start %0d",
+        block_straddlers, page_straddlers, fault_uops, interrupts_at_block_start);
+    pass &= cover_at_least("fused micro-ops", fused_uops, "min_fused");
+    pass &= cover_at_least(
+        "interrupt redirects", redirects_sent[CAUSE_INTERRUPT], "min_interrupts"
+    );
+    pass &= cover_at_least(
+        "interrupts at a block start", interrupts_at_block_start, "min_block_start_interrupts"
+    );
+    pass &= cover_at_least(
+        "mispredict redirects", redirects_sent[CAUSE_MISPREDICT], "min_mispredicts"
+    );
+    pass &= cover_at_least(
+        "exception redirects", redirects_sent[CAUSE_EXCEPTION], "min_exceptions"
+    );
+    pass &= cover_at_least("fence.i redirects", redirects_sent[CAUSE_FENCE_I], "min_fence_i");
+    pass &= cover_at_least(
+        "sfence.vma redirects", redirects_sent[CAUSE_SFENCE_VMA], "min_sfence_vma"
+    );
+    pass &= cover_at_least("fault micro-ops", fault_uops, "min_faults");
+    pass &= cover_at_least("block-end straddlers", block_straddlers, "min_block_straddlers");
+    pass &= cover_at_least("page-end straddlers", page_straddlers, "min_page_straddlers");
+    if (chain_hi != 0) begin
+      span = chain_last_cycle - chain_first_cycle;
+      if (chain_blocks < 100 || span == 0) begin
+        $display("FAIL jump chain window too short: %0d blocks", chain_blocks);
+        pass = 1'b0;
+      end else begin
+        $display("FIGURE l0_taken_blocks_per_cycle %.3f 1.0",
+                 real'(chain_blocks - 1) / real'(span));
+        $display("FIGURE l0_taken_uops_per_cycle %.3f -", real'(chain_uops) / real'(span + 1));
+        $display("jump chain: %0d blocks in cycles %0d to %0d", chain_blocks, chain_first_cycle,
+                 chain_last_cycle);
+        if (chain_blocks - 1 != span) begin
+          $display("FAIL jump chain below one block per cycle");
+          pass = 1'b0;
+        end
+      end
+    end
+    if (miss_hi != 0) begin
+      if (latency_count == 0) begin
+        $display("FAIL no redirect latency measured");
+        pass = 1'b0;
+      end else begin
+        $display("FIGURE redirect_to_uop_icache_hit %0d 8", latency_max);
+        $display("redirect latency: %0d redirects, mean %.2f, max %0d", latency_count,
+                 real'(latency_sum) / real'(latency_count), latency_max);
+        if (latency_max > 8) begin
+          $display("FAIL redirect to first micro-op above 8 cycles");
+          pass = 1'b0;
+        end
+      end
+    end
+    return pass;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart();
+      o_uop_ready <= 1'b1;
+      o_redirect_valid <= 1'b0;
+      o_redirect <= '0;
+      o_commit_valid <= 1'b0;
+      o_commit <= '0;
+      o_done <= 1'b0;
+    end else begin
+      // a redirect driven last cycle is taken by the front end at this edge
+      if (o_redirect_valid) begin
+        redirect_cycle = cycle;
+        await_idx = knp_ftq_idx_t'(o_redirect.ftq_idx + 1);
+        await_pc = o_redirect.target;
+        if (o_redirect.cause == CAUSE_MISPREDICT && miss_hi != 0 && o_redirect.target >= miss_lo
+            && o_redirect.target < miss_hi) begin
+          miss_seen++;
+          if (miss_seen > warm_redirects) begin
+            latency_open   = 1'b1;
+            latency_target = o_redirect.target;
+            latency_start  = cycle;
+          end
+        end
+      end
+      watch_latency();
+      check_output();
+
+      if (o_commit_valid && i_commit_ready) begin
+        void'(commits.pop_front());
+        blocks_committed++;
+      end
+
+      // micro-ops
+      if (i_uop_valid && o_uop_ready) begin
+        if (i_uop_lane_valid == '0 || (i_uop_lane_valid & (i_uop_lane_valid + 1'b1)) != '0)
+          tb_fail($sformatf("lane valid %b not contiguous from lane 0", i_uop_lane_valid));
+        for (int lane = 0; lane < OUT_WIDTH; lane++) begin
+          if (i_uop_lane_valid[lane]) take_uop(i_uop[lane]);
+        end
+      end
+
+      // redirect after its delay, the named block ends with it
+      o_redirect_valid <= 1'b0;
+      if (redirect_pending) begin
+        if (redirect_wait == 0) begin
+          redirect_pending = 1'b0;
+          o_redirect_valid <= 1'b1;
+          o_redirect <= redirect_next;
+          redirects_sent[redirect_next.cause]++;
+          close_block();
+          path = PATH_AWAIT;
+          redirect_cycle = cycle + 1;
+          chain_closed = chain_closed || chain_open;
+        end else begin
+          redirect_wait--;
+        end
+      end
+
+      // commit records in order
+      if (!(o_commit_valid && !i_commit_ready)) begin
+        if (commits.size() != 0 && commits[0].ready_at <= cycle) begin
+          o_commit_valid <= 1'b1;
+          o_commit <= commits[0].rec;
+        end else begin
+          o_commit_valid <= 1'b0;
+        end
+      end
+
+      o_uop_ready <= ($urandom_range(99) < ready_pct);
+
+      if (path != PATH_DONE && cycle - last_progress > watchdog_cycles)
+        tb_fail($sformatf(
+                "watchdog: no micro-op of the correct path for %0d cycles (trace %0d of %0d, pc %h)",
+                watchdog_cycles,
+                trace_pos,
+                trace.size(),
+                trace_pos < trace.size() ? trace[trace_pos].pc : 64'h0
+                ));
+      o_done <= (path == PATH_DONE) && commits.size() == 0 && !redirect_pending;
+    end
+  end
+
+endmodule

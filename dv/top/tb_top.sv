@@ -1,0 +1,250 @@
+module tb_top;
+
+  import knp_pkg::*;
+  import knp_uop_pkg::*;
+  import knp_tb_pkg::*;
+
+  localparam logic [XLEN-1:0] BOOT_ADDR = 64'h8000_0000;
+  localparam int unsigned RESET_CYCLES = 6;
+
+  logic clk;
+  logic rst_n;
+
+  logic redirect_valid;
+  knp_redirect_t redirect;
+  logic commit_valid;
+  logic commit_ready;
+  knp_commit_t commit;
+  knp_csr_t csr;
+
+  logic uop_valid;
+  logic [OUT_WIDTH-1:0] uop_lane_valid;
+  knp_uop_out_t [OUT_WIDTH-1:0] uop;
+  logic uop_ready;
+
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AXI_ADDR_W-1:0] axi_araddr;
+  logic [AXI_ID_W-1:0] axi_arid;
+  logic [7:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic [2:0] axi_arprot;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic [AXI_DATA_W-1:0] axi_rdata;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+
+  logic ptw_req_valid;
+  logic ptw_req_ready;
+  knp_ptw_req_t ptw_req;
+  logic ptw_resp_valid;
+  knp_ptw_resp_t ptw_resp;
+
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+
+  logic done;
+  logic covers_met;
+  int unsigned redirects_on_fill;
+
+  string image_path;
+  string trace_path;
+  longint unsigned max_cycles;
+  longint unsigned reset_at;
+  int unsigned resets_done;
+  longint unsigned reset_end;
+  logic reset_held;
+
+  // m-mode, bare, no pmp entry
+  always_comb begin
+    csr = '0;
+    csr.priv = PRIV_M;
+    csr.satp_mode = SATP_BARE;
+  end
+
+  knp_ifu dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_boot_addr(BOOT_ADDR),
+      .i_redirect_valid(redirect_valid),
+      .i_redirect(redirect),
+      .i_commit_valid(commit_valid),
+      .o_commit_ready(commit_ready),
+      .i_commit(commit),
+      .i_csr(csr),
+      .o_uop_valid(uop_valid),
+      .o_uop_lane_valid(uop_lane_valid),
+      .o_uop(uop),
+      .i_uop_ready(uop_ready),
+      .o_axi_arvalid(axi_arvalid),
+      .i_axi_arready(axi_arready),
+      .o_axi_araddr(axi_araddr),
+      .o_axi_arid(axi_arid),
+      .o_axi_arlen(axi_arlen),
+      .o_axi_arsize(axi_arsize),
+      .o_axi_arburst(axi_arburst),
+      .o_axi_arprot(axi_arprot),
+      .i_axi_rvalid(axi_rvalid),
+      .o_axi_rready(axi_rready),
+      .i_axi_rdata(axi_rdata),
+      .i_axi_rid(axi_rid),
+      .i_axi_rresp(axi_rresp),
+      .i_axi_rlast(axi_rlast),
+      .o_ptw_req_valid(ptw_req_valid),
+      .i_ptw_req_ready(ptw_req_ready),
+      .o_ptw_req(ptw_req),
+      .i_ptw_resp_valid(ptw_resp_valid),
+      .i_ptw_resp(ptw_resp),
+      .i_apb_psel(1'b0),
+      .i_apb_penable(1'b0),
+      .i_apb_pwrite(1'b0),
+      .i_apb_paddr('0),
+      .i_apb_pwdata('0),
+      .o_apb_prdata(apb_prdata),
+      .o_apb_pready(apb_pready),
+      .o_apb_pslverr(apb_pslverr)
+  );
+
+  knp_tb_axi_l2 l2 (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_arvalid(axi_arvalid),
+      .o_arready(axi_arready),
+      .i_araddr(axi_araddr),
+      .i_arid(axi_arid),
+      .i_arlen(axi_arlen),
+      .i_arsize(axi_arsize),
+      .i_arburst(axi_arburst),
+      .i_arprot(axi_arprot),
+      .o_rvalid(axi_rvalid),
+      .i_rready(axi_rready),
+      .o_rdata(axi_rdata),
+      .o_rid(axi_rid),
+      .o_rresp(axi_rresp),
+      .o_rlast(axi_rlast)
+  );
+
+  knp_tb_ptw ptw (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_req_valid(ptw_req_valid),
+      .o_req_ready(ptw_req_ready),
+      .i_req(ptw_req),
+      .o_resp_valid(ptw_resp_valid),
+      .o_resp(ptw_resp)
+  );
+
+  knp_tb_backend backend (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_boot_addr(BOOT_ADDR),
+      .i_uop_valid(uop_valid),
+      .i_uop_lane_valid(uop_lane_valid),
+      .i_uop(uop),
+      .o_uop_ready(uop_ready),
+      .o_redirect_valid(redirect_valid),
+      .o_redirect(redirect),
+      .o_commit_valid(commit_valid),
+      .i_commit_ready(commit_ready),
+      .o_commit(commit),
+      .o_done(done)
+  );
+
+  // clock and cycle count
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+  always @(negedge clk) cycle++;
+
+  // image, trace and reset
+  initial begin
+    if (!$value$plusargs("image=%s", image_path)) tb_fail("no +image");
+    if (!$value$plusargs("trace=%s", trace_path)) tb_fail("no +trace");
+    mem_size = plusarg_hex("mem_size", 64'(MEM_MAX_BYTES));
+    if (mem_size > MEM_MAX_BYTES) tb_fail("+mem_size above the model's memory");
+    max_cycles = plusarg_num("max_cycles", 2_000_000);
+    reset_at = plusarg_num("reset_at", 0);
+    resets_done = 0;
+    mem_load(image_path);
+    trace_load(trace_path);
+    $display("trace %s: %0d instructions", trace_path, trace.size());
+    rst_n = 1'b0;
+    reset_held = 1'b1;
+    reset_end = RESET_CYCLES;
+  end
+
+  // reset at start and once more in mid-traffic when asked
+  always @(posedge clk) begin
+    if (reset_held && cycle >= reset_end) begin
+      reset_held = 1'b0;
+      rst_n <= 1'b1;
+      if (resets_done != 0) mem_load(image_path);
+    end else if (!reset_held && reset_at != 0 && resets_done == 0 && cycle >= reset_at) begin
+      resets_done++;
+      reset_held = 1'b1;
+      reset_end  = cycle + RESET_CYCLES;
+      rst_n <= 1'b0;
+      $display("reset asserted at cycle %0d with %0d micro-ops matched", cycle,
+               backend.uops_matched);
+    end
+  end
+
+  // no handshake completes in reset; outputs are checked from the second reset cycle
+  logic rst_n_past;
+  initial rst_n_past = 1'b1;
+  always @(posedge clk) begin
+    rst_n_past <= rst_n;
+    if (!rst_n && !rst_n_past) begin
+      if (uop_valid !== 1'b0 || axi_arvalid !== 1'b0 || ptw_req_valid !== 1'b0)
+        tb_fail($sformatf(
+                "valid in reset: uop %b arvalid %b ptw %b", uop_valid, axi_arvalid, ptw_req_valid));
+      if (axi_rready !== 1'b0 || commit_ready !== 1'b0 || apb_pready !== 1'b0)
+        tb_fail(
+            $sformatf(
+            "ready in reset: rready %b commit %b pready %b", axi_rready, commit_ready, apb_pready));
+    end
+  end
+
+  // a redirect taken in the cycle a fill completes
+  initial redirects_on_fill = 0;
+  always @(posedge clk) begin
+    if (rst_n && redirect_valid && axi_rvalid && axi_rready && axi_rlast) redirects_on_fill++;
+    if (rst_n && redirect_valid && commit_valid && commit.ftq_idx == redirect.ftq_idx)
+      tb_fail($sformatf(
+              "testbench sent a redirect and a commit record for entry %0d together", commit.ftq_idx
+              ));
+  end
+
+  // end of run
+  always @(posedge clk) begin
+    if (rst_n && done) begin
+      $display(
+          "cycles %0d, axi bursts %0d (%0d errors, at most %0d outstanding, %0d interleaved beats, %0d lines requested again while in flight), walks %0d",
+          cycle, l2.bursts_accepted, l2.error_bursts, l2.max_outstanding, l2.interleaved_beats,
+          l2.refetched_lines, ptw.walks);
+      if (reset_at != 0 && resets_done == 0) tb_fail("the run ended before the reset");
+      covers_met = 1'b1;
+      if (l2.error_bursts < plusarg_num("min_axi_errors", 0)) begin
+        $display("FAIL cover point axi error bursts: %0d", l2.error_bursts);
+        covers_met = 1'b0;
+      end
+      $display("redirects in the cycle of a last beat: %0d", redirects_on_fill);
+      if (redirects_on_fill < plusarg_num("min_redirects_on_fill", 0)) begin
+        $display("FAIL cover point redirects in the cycle of a last beat: %0d", redirects_on_fill);
+        covers_met = 1'b0;
+      end
+      if (l2.refetched_lines < plusarg_num("min_refetched_lines", 0)) begin
+        $display("FAIL cover point lines requested again while in flight: %0d", l2.refetched_lines);
+        covers_met = 1'b0;
+      end
+      if (backend.report() && covers_met) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
+    if (cycle > max_cycles) tb_fail($sformatf("cycle limit %0d reached", max_cycles));
+  end
+
+endmodule

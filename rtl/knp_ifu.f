@@ -1,0 +1,23 @@
+rtl/pkg/knp_pkg.sv
+rtl/pkg/knp_uop_pkg.sv
+rtl/bpu/knp_btb_pkg.sv
+rtl/align/knp_align_pkg.sv
+rtl/lib/knp_ram_sp.sv
+rtl/lib/knp_fifo.sv
+rtl/bpu/knp_btb_l0.sv
+rtl/bpu/knp_btb_l1.sv
+rtl/bpu/knp_btb_train.sv
+rtl/bpu/knp_btb.sv
+rtl/bpu/knp_bpu.sv
+rtl/bpu/knp_ftq.sv
+rtl/icache/knp_itlb.sv
+rtl/icache/knp_icache_data.sv
+rtl/icache/knp_icache_mshr.sv
+rtl/icache/knp_icache.sv
+rtl/align/knp_align_scan.sv
+rtl/align/knp_align.sv
+rtl/dec/knp_dec_rvc.sv
+rtl/dec/knp_dec_inst.sv
+rtl/dec/knp_dec.sv
+rtl/uq/knp_uq.sv
+rtl/top/knp_ifu.sv
