@@ -178,8 +178,9 @@ Otherwise a free MSHR is allocated. A marked MSHR never matches.
 Lines that find every MSHR busy enter a retry list of ``RETRY_DEPTH`` entries.
 The oldest listed line takes the next free MSHR, and while the list holds a
 line, new misses may only merge and never allocate, so MSHRs are given out in
-program order. A block waiting on a retry slot learns its MSHR when the slot
-is served. The FTQ is held off (``o_fetch_ready`` low) while fewer than three
+program order. A line is listed at most once, because a second entry would
+fetch it again after the first fill and place it in a second way. A block
+waiting on a retry slot learns its MSHR when the slot is served. The FTQ is held off (``o_fetch_ready`` low) while fewer than three
 retry slots are free. A line that finds the list full leaves its block
 waiting for the next completion of any MSHR, after which it is replayed and
 looked up again.
@@ -324,7 +325,9 @@ tests run with assertions on and from a random initial state.
      - 150,000 cycles of sequential and jumping blocks from every start
        parcel, page-end blocks, ``bad`` blocks, Sv39 windows, random ARREADY
        and aligner backpressure, latency 22 to 38 cycles with random gaps and
-       interleaved IDs, error lines, flushes of all three kinds, FENCE.I with
+       interleaved IDs, a slow phase of 80 to 140 cycles, revisits of recent
+       targets, translation retries, error lines, flushes of all three
+       kinds, FENCE.I with
        code changes in lines in flight (also in the cycle of a beat and of
        RLAST), 4 resets with bursts in flight
      - every delivered block (parcels, predecode, faults) in FTQ order, AR

@@ -190,7 +190,6 @@ module knp_icache
   logic [RETRY_PTR_W-1:0] retry_head_r;
   logic [RETRY_CNT_W-1:0] retry_count_r;
   logic [RETRY_PTR_W-1:0] retry_tail;
-  logic [RETRY_PTR_W-1:0] retry_newest;
   logic retry_valid;
   logic retry_pop;
   logic retry_push;
@@ -198,6 +197,7 @@ module knp_icache
   logic [RETRY_W-1:0] retry_push_data;
   logic [1:0] refused;
   logic [1:0] repeated;
+  logic [1:0][RETRY_PTR_W-1:0] repeated_slot;
   logic demand_alloc;
   logic [MSHR_COUNT-1:0] mshr_busy;
 
@@ -349,14 +349,21 @@ module knp_icache
   assign retry_valid = (retry_count_r != '0);
   assign retry_pop = retry_valid && req_ok[0];
   assign retry_tail = retry_head_r + RETRY_PTR_W'(retry_count_r);
-  assign retry_newest = retry_tail - 1'b1;
   assign demand_alloc = !retry_valid;
 
+  // a line is listed once, so it is never fetched twice
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       refused[l] = req_valid[l+1] && !req_ok[l+1];
-      repeated[l] = retry_valid &&
-          ({req_line[l+1], req_set[l+1]} == retry_r[retry_newest][RETRY_W-1:2]);
+      repeated[l] = 1'b0;
+      repeated_slot[l] = '0;
+      for (int i = 0; i < RETRY_DEPTH; i++) begin
+        if ((32'(RETRY_PTR_W'(32'(i) - 32'(retry_head_r))) < 32'(retry_count_r)) &&
+            ({req_line[l+1], req_set[l+1]} == retry_r[i][RETRY_W-1:2])) begin
+          repeated[l] = 1'b1;
+          repeated_slot[l] = RETRY_PTR_W'(i);
+        end
+      end
     end
   end
 
@@ -551,7 +558,7 @@ module knp_icache
       if (refused[l]) begin
         if (repeated[l]) begin
           c2_entry.wait_slot[l] = 1'b1;
-          c2_entry.slot[l] = retry_newest;
+          c2_entry.slot[l] = repeated_slot[l];
         end else if (retry_push && (retry_push_line == 1'(l))) begin
           c2_entry.wait_slot[l] = 1'b1;
         end else begin
@@ -693,6 +700,31 @@ module knp_icache
   a_fence_flushes_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fence_i |-> (i_flush.valid && i_flush.all));
+
+  // listed lines are distinct
+  logic retry_twice;
+  always_comb begin
+    retry_twice = 1'b0;
+    for (int i = 0; i < RETRY_DEPTH; i++) begin
+      for (int j = i + 1; j < RETRY_DEPTH; j++) begin
+        if ((32'(RETRY_PTR_W'(32'(i) - 32'(retry_head_r))) < 32'(retry_count_r)) &&
+            (32'(RETRY_PTR_W'(32'(j) - 32'(retry_head_r))) < 32'(retry_count_r)) &&
+            (retry_r[i][RETRY_W-1:2] == retry_r[j][RETRY_W-1:2])) begin
+          retry_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_retry_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retry_twice);
+
+  a_one_way_per_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_valid_r |-> ($onehot0(
+      hit_way_a
+  ) && $onehot0(
+      hit_way_b
+  )));
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= QUEUE_DEPTH);

@@ -260,6 +260,8 @@ module knp_icache_mshr
   assign o_done_data = data_r[done_id_r];
   assign o_busy = busy;
 
+  // the formal harness checks these from the ports with immediate assertions
+`ifndef FORMAL
   // duplicate line among unmarked entries
   logic duplicate;
   always_comb begin
@@ -273,8 +275,6 @@ module knp_icache_mshr
     end
   end
 
-  // the formal harness checks these from the ports with immediate assertions
-`ifndef FORMAL
   a_no_duplicate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate);
 

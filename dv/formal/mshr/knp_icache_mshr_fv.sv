@@ -81,7 +81,10 @@ module knp_icache_mshr_fv #(
   );
 
   // shadow of every mshr, kept from the ports alone
+  // the solver starts from this value, so reset is assumed in the first step
+  /* verilator lint_off PROCASSINIT */
   logic init_r = 1'b1;
+  /* verilator lint_on PROCASSINIT */
   logic [COUNT-1:0] g_busy;
   logic [COUNT-1:0] g_marked;
   logic [COUNT-1:0] g_err;
@@ -234,6 +237,7 @@ module knp_icache_mshr_fv #(
   end
 
   /* verilator lint_off UNUSED */
+  // line data is left to the simulation tests
   logic unused;
   assign unused = ^{done_data};
   /* verilator lint_on UNUSED */

@@ -266,15 +266,22 @@ module tb_icache;
     if (errors > 10) $fatal(1, "FAIL too many errors");
   endtask
 
+  // recent jump targets, revisited like loops
+  longint unsigned recent[$];
+
   function automatic knp_vaddr_t random_start();
     int unsigned r;
     longint unsigned a;
     r = $urandom_range(99);
-    if (r < 55) a = HOT_BASE + 64'($urandom_range(32'(HOT_SIZE) - 1));
+    if (r < 20 && recent.size() > 0) a = recent[$urandom_range(recent.size()-1)];
+    else if (r < 55) a = HOT_BASE + 64'($urandom_range(32'(HOT_SIZE) - 1));
     else if (r < 80) a = 64'($urandom_range(32'(REGION) - 1));
     else if (r < 88) a = 64'h30000 + 64'($urandom_range(32'h1fff));
     else a = (64'($urandom_range(32'(REGION) - 1)) | 64'hfff) + 1 - 64'(2 * $urandom_range(1, 18));
-    return knp_vaddr_t'(a & ~64'h1);
+    a = a & ~64'h1;
+    recent.push_back(a);
+    if (recent.size() > 8) void'(recent.pop_front());
+    return knp_vaddr_t'(a);
   endfunction
 
   function automatic knp_vaddr_t sequential(knp_vaddr_t start);
@@ -392,7 +399,11 @@ module tb_icache;
         b.line = 64'(araddr) & ~64'h3f;
         b.first = 32'(araddr[5:4]);
         b.sent = 0;
-        b.due = cycle + (STREAM ? 30 : 64'(22 + $urandom_range(16)));
+        // a slow phase keeps every mshr busy for long
+        if (STREAM) b.due = cycle + 30;
+        else if (cycle % 50000 >= 20000 && cycle % 50000 < 30000)
+          b.due = cycle + 64'(80 + $urandom_range(60));
+        else b.due = cycle + 64'(22 + $urandom_range(16));
         b.err_beat = err_line(b.line) ? $urandom_range(3) : 4;
         for (int k = 0; k < 4; k++) begin
           for (int p = 0; p < 8; p++) begin
