@@ -1,4 +1,5 @@
 BUILD     ?= build
+export BUILD
 VERILATOR ?= verilator
 SEED      ?= 1
 JOBS      ?= $(shell nproc)
@@ -24,11 +25,15 @@ FORMAL :=
 .PHONY: test check formal lint elab clean $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
 
 test:
-	@dv/run_tests $(TESTS)
+	@dv/run_tests --jobs 4 $(TESTS)
 
 # every check that ci runs, with one closing count
+# builds first, so that tests sharing a binary never build it twice at once
 check:
-	@dv/run_tests --prefix '' lint elab $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
+	@mkdir -p $(BUILD)
+	-@$(MAKE) --no-print-directory -k -j 4 JOBS=2 $(addprefix build-,$(TESTS)) >$(BUILD)/build.log 2>&1
+	@dv/run_tests --jobs 4 --prefix '' lint elab $(addprefix test-,$(TESTS)) \
+		$(addprefix formal-,$(FORMAL))
 
 LINT := $(VERILATOR) --lint-only -Wall rtl/lint/knp.vlt --top-module knp_ifu
 
@@ -44,7 +49,7 @@ elab:
 	@echo PASS elab
 
 formal:
-	@dv/run_tests --prefix formal- $(FORMAL)
+	@dv/run_tests --jobs 2 --prefix formal- $(FORMAL)
 
 clean:
 	rm -rf $(BUILD)
