@@ -282,3 +282,20 @@ type changes, returns, unrepresentable targets, straddle learning and
 unlearning, page-cut blocks, nine blocks in one set, training with S0 busy
 in every cycle, random traffic with and without a reset in mid-traffic, and
 the L1 enable.
+
+.. list-table:: Results of ``test-btb`` (seeds 1 to 4)
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - Cycles from the end of reset to ``o_ready``
+     - 1,024
+   * - RAM cycles of a request that changes nothing
+     - 0 in every case
+   * - RAM cycles of a request that changes an entry
+     - 2, or 1 when the entry already holds the change
+   * - Longest stretch without a training access while work is queued, S0
+       busy in every cycle
+     - 10 cycles
+   * - ``o_s0_block`` in consecutive cycles
+     - never

@@ -47,9 +47,9 @@ package btb_model_pkg;
   } rmw_m;
 
   class btb_model;
-    l0_entry_m l0[L0_SIZE];
+    l0_entry_m l0         [L0_SIZE];
     int        l0_pointer;
-    entry_m    l1[SETS][WAYS];
+    entry_m    l1         [   SETS] [WAYS];
     int        l1_pointer;
     int        swept;
 
@@ -118,12 +118,12 @@ package btb_model_pkg;
 
     // l0
     function void l0_lookup(knp_vaddr_t pc, bit en, output bit hit, output knp_pred_t pred);
-      hit = 0;
+      hit  = 0;
       pred = '0;
       if (!en) return;
       foreach (l0[i]) begin
         if (l0[i].valid && l0[i].pc == pc) begin
-          hit = 1;
+          hit  = 1;
           pred = l0[i].pred;
         end
       end
@@ -189,9 +189,9 @@ package btb_model_pkg;
       r.meta.straddle = e.straddle;
       for (int s = 0; s < 2; s++) begin
         r.meta.slot_valid[s] = e.slot[s].valid;
-        r.meta.slot_ofs[s] = knp_ofs_t'(e.slot[s].ofs);
-        r.meta.slot_cfi[s] = e.slot[s].cfi;
-        r.meta.slot_ctr[s] = 2'(e.slot[s].ctr);
+        r.meta.slot_ofs[s]   = knp_ofs_t'(e.slot[s].ofs);
+        r.meta.slot_cfi[s]   = e.slot[s].cfi;
+        r.meta.slot_ctr[s]   = 2'(e.slot[s].ctr);
       end
       if (e.straddle) last++;
       r.pred.end_ofs = knp_ofs_t'(last);
@@ -202,7 +202,7 @@ package btb_model_pkg;
         taken = (e.slot[s].cfi != CFI_BRANCH) || (e.slot[s].ctr >= 2);
         if (e.slot[s].cfi == CFI_BRANCH) begin
           r.pred.br_valid[nbr] = 1;
-          r.pred.br_ofs[nbr] = knp_ofs_t'(e.slot[s].ofs);
+          r.pred.br_ofs[nbr]   = knp_ofs_t'(e.slot[s].ofs);
           r.pred.br_taken[nbr] = taken;
           nbr++;
         end
@@ -294,7 +294,7 @@ package btb_model_pkg;
       create = (t.taken && installable(t)) || (learns_straddle(t) && straddle_of(t));
       if (way < 0 && !create) begin
         r.write = 0;
-        r.way = 0;
+        r.way   = 0;
         r.entry = empty_entry();
         return r;
       end
@@ -320,7 +320,8 @@ package btb_model_pkg;
       // taken cfi
       if (t.taken) begin
         match = -1;
-        for (int s = 0; s < 2; s++) if (e.slot[s].valid && e.slot[s].ofs == int'(t.taken_ofs)) match = s;
+        for (int s = 0; s < 2; s++)
+        if (e.slot[s].valid && e.slot[s].ofs == int'(t.taken_ofs)) match = s;
         if (match >= 0) begin
           if (installable(t)) begin
             if (e.slot[match].cfi != t.cfi) e.slot[match].ctr = 2;
@@ -349,7 +350,7 @@ package btb_model_pkg;
 
       if (learns_straddle(t)) e.straddle = straddle_of(t);
 
-      r.way = way;
+      r.way   = way;
       r.entry = e;
       r.write = !same_entry(e, l1[set][way]);
       return r;

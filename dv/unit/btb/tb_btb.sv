@@ -81,10 +81,10 @@ module tb_btb;
 
   // checker state
   btb_model       model;
-  lookup_m        pipe              [2];
-  knp_btb_train_t train_q           [$];
-  knp_btb_train_t work_q            [$];
-  rmw_m           write_pending     [$];
+  lookup_m        pipe                  [2];
+  knp_btb_train_t train_q               [$];
+  knp_btb_train_t work_q                [$];
+  rmw_m           write_pending         [$];
   int             errors = 0;
   int             cycle = 0;
   int             train_ram_cycles = 0;
@@ -106,7 +106,7 @@ module tb_btb;
   bit             s0_busy = 0;
   int             p_l0_lookup = 0;
   int             p_l0_write = 0;
-  knp_vaddr_t     pc_pool           [$];
+  knp_vaddr_t     pc_pool               [$];
   knp_vaddr_t     l1_next_pc;
   bit             l1_next_valid = 0;
   knp_vaddr_t     l0_next_pc;
@@ -128,7 +128,7 @@ module tb_btb;
   endtask
 
   function automatic knp_vaddr_t pick_pc();
-    return pc_pool[$urandom_range(pc_pool.size() - 1)];
+    return pc_pool[$urandom_range(pc_pool.size()-1)];
   endfunction
 
   function automatic knp_pred_t random_pred();
@@ -195,13 +195,13 @@ module tb_btb;
 
   // checker: runs after the inputs settle, before the rising edge
   task automatic check();
-    bit            exp_hit;
-    knp_pred_t     exp_pred;
-    lookup_m       expect_now;
-    bit            rd;
-    bit            wr;
-    bit            train_rd;
-    bit            train_access;
+    bit        exp_hit;
+    knp_pred_t exp_pred;
+    lookup_m   expect_now;
+    bit        rd;
+    bit        wr;
+    bit        train_rd;
+    bit        train_access;
 
     if (!rst_n) begin
       model.reset();
@@ -210,9 +210,9 @@ module tb_btb;
       work_q.delete();
       write_pending.delete();
       train_q.delete();
-      idle_wait = 0;
+      idle_wait  = 0;
       last_block = 0;
-      was_reset = 1;
+      was_reset  = 1;
       if (train_ready) fail("train ready in reset");
       if (s0_block) fail("s0 blocked in reset");
       return;
@@ -220,7 +220,8 @@ module tb_btb;
 
     // l0 lookup and write
     model.l0_lookup(s1_pc, l0_en, exp_hit, exp_pred);
-    if (l0_hit !== exp_hit) fail($sformatf("l0 hit %0d expected %0d pc %h", l0_hit, exp_hit, s1_pc));
+    if (l0_hit !== exp_hit)
+      fail($sformatf("l0 hit %0d expected %0d pc %h", l0_hit, exp_hit, s1_pc));
     else if (exp_hit && l0_pred !== exp_pred) fail($sformatf("l0 pred pc %h", s1_pc));
     if (exp_hit) l0_hits++;
     if (l0_wr_valid) model.l0_write(l0_wr_pc, l0_wr_keep, l0_wr_pred);
@@ -289,7 +290,8 @@ module tb_btb;
       end else begin
         rmw_m r = write_pending.pop_front();
         if (ram_addr !== 10'(r.set)) fail("training write to the wrong set");
-        if (ram_we !== 4'(1 << r.way)) fail($sformatf("training write way %b expected %0d", ram_we, r.way));
+        if (ram_we !== 4'(1 << r.way))
+          fail($sformatf("training write way %b expected %0d", ram_we, r.way));
         model.apply(r);
         writes++;
         if (r.evict) evictions++;
@@ -438,7 +440,7 @@ module tb_btb;
           t.target = ($urandom_range(3) == 0) ? far_target(b.start) : near_target(b.start);
         end
         t.target_ok = b.target_ok[i];
-        t.last_ofs = knp_ofs_t'(b.ofs[i]);
+        t.last_ofs  = knp_ofs_t'(b.ofs[i]);
         break;
       end
     end
@@ -467,8 +469,8 @@ module tb_btb;
 
   // one request on its own, with its ram cycles counted against the model
   task automatic train_alone(knp_btb_train_t t, string name, output int used);
-    int count_start;
-    int expected;
+    int   count_start;
+    int   expected;
     rmw_m r;
     wait_quiet();
     expected = 0;
@@ -481,7 +483,8 @@ module tb_btb;
     wait_quiet();
     used = train_ram_cycles - count_start;
     $display("  %s: %0d ram cycles", name, used);
-    if (used != expected) fail($sformatf("%s used %0d ram cycles, model %0d", name, used, expected));
+    if (used != expected)
+      fail($sformatf("%s used %0d ram cycles, model %0d", name, used, expected));
   endtask
 
   // tests
@@ -503,13 +506,14 @@ module tb_btb;
   task automatic test_first_lookup();
     lookup_m r;
     knp_vaddr_t pc;
-    knp_btb_train_t t;
-    int used;
     $display("lookup in the first cycle after the sweep");
     pc = 48'h0000_4000_1236;
-    // the request is accepted during the sweep and waits for it
+    // a reset in the middle of the sweep starts it again
     do_reset(3);
+    cycles(300);
+    do_reset(2);
     cycles(5);
+    // the request is accepted during the sweep and waits for it
     r.meta = '0;
     r.pred = '0;
     train_q.push_back(request(pc, r, 1, 3, CFI_JUMP, pc + 48'h200, 3));
@@ -525,7 +529,6 @@ module tb_btb;
 
   task automatic test_l0();
     knp_vaddr_t pcs[$];
-    knp_pred_t p;
     $display("l0 install, hit, replace, invalidate");
     p_l0_lookup = 0;
     for (int i = 0; i < 80; i++) pcs.push_back(48'h0000_0100_0000 + knp_vaddr_t'(i * 6));
@@ -556,9 +559,9 @@ module tb_btb;
       cycles(1);
     end
     for (int i = 60; i < 80; i += 2) begin
-      l0_next_pc = pcs[i];
+      l0_next_pc   = pcs[i];
       l0_next_keep = 0;
-      l0_next_wr = 1;
+      l0_next_wr   = 1;
       cycles(1);
       l0_next_pc = pcs[i];
       l0_next_valid = 1;
@@ -566,10 +569,10 @@ module tb_btb;
     end
     // refill the holes, then look everything up with the level disabled and enabled
     for (int i = 0; i < 20; i++) begin
-      l0_next_pc = pcs[i];
+      l0_next_pc   = pcs[i];
       l0_next_keep = 1;
       l0_next_pred = random_pred();
-      l0_next_wr = 1;
+      l0_next_wr   = 1;
       cycles(1);
     end
     l0_en_want = 0;
@@ -590,7 +593,7 @@ module tb_btb;
     p_l0_write = 40;
     cycles(3000);
     p_l0_lookup = 0;
-    p_l0_write = 0;
+    p_l0_write  = 0;
     $display("  l0 hits %0d", l0_hits);
   endtask
 
@@ -605,9 +608,9 @@ module tb_btb;
     train_alone(request(pc, r, 1, 5, CFI_BRANCH, pc + 48'h80, 5), "install branch", used);
     foreach (dirs[i]) begin
       look(pc, r);
-      train_alone(request(pc, r, dirs[i], 5, CFI_BRANCH, pc + 48'h80, dirs[i] ? 5 : 15),
-                  $sformatf("branch %s, counter %0d", dirs[i] ? "taken" : "not taken",
-                            r.meta.slot_ctr[0]), used);
+      train_alone(request(pc, r, dirs[i], 5, CFI_BRANCH, pc + 48'h80, dirs[i] ? 5 : 15), $sformatf(
+                  "branch %s, counter %0d", dirs[i] ? "taken" : "not taken", r.meta.slot_ctr[0]),
+                  used);
     end
     // a strong branch that turns out to be a jump
     for (int i = 0; i < 2; i++) begin
@@ -675,8 +678,8 @@ module tb_btb;
     look(pc, r);
     train_alone(request(pc, r, 1, 8, CFI_CALL, pc + 48'h50, 8), "second slot", used);
     look(pc, r);
-    train_alone(request(pc, r, 1, 3, CFI_JUMP_IND, far_target(pc), 3), "first slot target moves far",
-                used);
+    train_alone(request(pc, r, 1, 3, CFI_JUMP_IND, far_target(pc), 3),
+                "first slot target moves far", used);
     look(pc, r);
     if (r.meta.slot_valid != 2'b01 || r.meta.slot_ofs[0] != 8) fail("remaining slot not moved");
   endtask
@@ -709,11 +712,14 @@ module tb_btb;
       if (r.pred.end_ofs != knp_ofs_t'(btb_model::fall_end(pc))) fail("page cut end");
       t = request(pc, r, 0, 0, CFI_NONE, '0, btb_model::fall_end(pc) + 1);
       t.pred.end_ofs = knp_ofs_t'(btb_model::fall_end(pc) + 1);
-      train_alone(t, $sformatf("page cut at %0d, straddler into the next page", btb_model::fall_end(pc)), used);
+      train_alone(t, $sformatf(
+                  "page cut at %0d, straddler into the next page", btb_model::fall_end(pc)), used);
       look(pc, r);
       // a 32-bit jump in the straddling position
-      train_alone(request(pc, r, 1, btb_model::fall_end(pc) + 1, CFI_JUMP, pc + 48'h100,
-                          btb_model::fall_end(pc) + 1), "straddling jump", used);
+      train_alone(
+          request(
+          pc, r, 1, btb_model::fall_end(pc) + 1, CFI_JUMP, pc + 48'h100, btb_model::fall_end(pc) + 1
+          ), "straddling jump", used);
       look(pc, r);
     end
     // a jump in the straddling position of a block without a straddle bit
@@ -735,8 +741,7 @@ module tb_btb;
     for (int i = 0; i < 9; i++) begin
       pc = 48'h0000_0080_0000 + knp_vaddr_t'(i) * 48'h0001_0000 + 48'h0000_0000_0242;
       look(pc, r);
-      train_alone(request(pc, r, 1, 3, CFI_CALL, pc + 48'h100, 3), $sformatf("block %0d", i),
-                  used);
+      train_alone(request(pc, r, 1, 3, CFI_CALL, pc + 48'h100, 3), $sformatf("block %0d", i), used);
     end
     for (int i = 0; i < 9; i++) begin
       pc = 48'h0000_0080_0000 + knp_vaddr_t'(i) * 48'h0001_0000 + 48'h0000_0000_0242;
@@ -769,7 +774,7 @@ module tb_btb;
 
   task automatic test_random(int rounds, bit with_reset);
     lookup_m r;
-    string name;
+    string   name;
     name = with_reset ? "random traffic with reset" : "random traffic";
     $display("%s", name);
     blocks.delete();
