@@ -77,13 +77,16 @@ Boundaries and block end
 
 Parcel 0 starts an instruction, and each instruction starts in the parcel
 after the previous one ends, according to the predecode ``len32`` bit of its
-first parcel. The boundaries of all 17 parcels come from one prefix chain over
-the ``len32`` bits, together with the instruction number of each parcel.
+first parcel. The boundaries are found in segments of four parcels. Each
+segment is evaluated for both ways it can be entered, at an instruction start
+or in the upper half of a 32-bit instruction from the previous segment, and a
+chain of five selects joins the segments. The instruction number of each
+parcel, which the group selection uses, is formed the same way.
 
 The nominal last parcel is 15, or the last parcel before the 4 KiB page end
 when that comes first. When a 32-bit instruction starts in the nominal last
-parcel, the block's fall-through end is one parcel later (a straddler);
-otherwise it is the nominal last parcel. The instructions that start at or
+parcel (a straddler), the block's fall-through end is one parcel later.
+Otherwise it is the nominal last parcel. The instructions that start at or
 before the nominal last parcel form the fall-through block.
 
 The instructions of the fall-through block are then scanned in program order
@@ -122,7 +125,8 @@ Predecode checks
        immediate (48-bit wrap)
    * - Predicted-taken end that is not the last parcel of a control transfer,
        or that lies beyond the fall-through end
-     - the fall-through end
+     - the fall-through end, or the first faulting instruction after the
+       rejected end
      - not taken, ends at the fall-through end
    * - Not predicted taken, ``end_ofs`` different from the fall-through end
      - the fall-through end
@@ -133,8 +137,8 @@ Predecode checks
 
 A corrected fall-through prediction has ``cfi`` set to ``CFI_NONE`` and
 ``target`` set to the fall-through address, start plus twice the end offset
-plus two. In every corrected prediction a branch entry stays, unchanged, when
-it is valid and its offset is at or before the new end; every other entry is
+plus two. In every corrected prediction a branch entry stays unchanged when
+it is valid and its offset is at or before the new end. Every other entry is
 cleared to zero. The predicted CFI type is not checked, nor is the predicted
 target of a direct jump, so a wrong one is left to the back end.
 
@@ -187,7 +191,10 @@ The first instruction that touches a faulting parcel becomes the block's last
 lane, with ``fault`` set to the code of the first faulting parcel it touches.
 ``fault_upper`` is set when its first parcel was fetched and only its second
 parcel faulted, as for a straddler into a faulting page. Predecode checks do
-not act at or after a faulting instruction. A block with ``bad`` set gives
+not act at or after a faulting instruction. A block whose predicted-taken end
+is rejected is extended towards its fall-through end, and it still ends at
+the first instruction after the rejected end that touches a faulting parcel.
+The override is sent for such a block as well. A block with ``bad`` set gives
 one fault lane at parcel 0 with the fault code of parcel 0, or an access
 fault when parcel 0 carries none.
 
@@ -209,6 +216,19 @@ the following cycle.
 
 Reset clears the held block, the output register, the override register and
 the drop state. A block can be taken in the first cycle after reset.
+
+Timing
+------
+
+The aligner holds four groups of flops: the group register, the held block
+with its next instruction number, the drop state and the override register.
+Two paths set the cycle time. One starts at the block input and runs through
+the boundary segments, the instruction numbering, the lane selection and the
+raw-bit select into the group register. The other starts at the FTQ read data
+and runs through the event scan and the instruction count into the lane
+limits, ``last`` and the held-block valid bit. The jump target adder starts
+from the first direct jump in the block, which does not depend on the
+prediction, so it runs alongside the event scan.
 
 Assertions
 ----------
@@ -271,9 +291,10 @@ pointers.
        (page and access faults), faults inside the page
    * - overrides
      - Direct jumps with every link register before a predicted end, in a
-       fall-through block and as the last instruction; predicted ends on
-       non-CFIs, inside 32-bit instructions and beyond the block; wrong
-       fall-through lengths; jump targets that wrap at 48 bits
+       fall-through block and as the last instruction. Predicted ends on
+       non-CFIs, inside 32-bit instructions and beyond the block, also with
+       a fault further on. Wrong fall-through lengths. Jump targets that wrap
+       at 48 bits
    * - fusion
      - Pairs at every lane of the first two groups, pairs across a window
        edge and blocks made of pairs only

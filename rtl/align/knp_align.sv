@@ -128,16 +128,17 @@ module knp_align
       end
     end
 
+    // one-hot and-or select, to keep an encode and decode off the arrival path
     always_comb begin
       lane[k] = '0;
       lane[k].first_ofs = lane_ofs[k];
-      lane[k].raw = cur_raw[lane_ofs[k]];
-      lane[k].len32 = cur.len32[lane_ofs[k]];
-      lane[k].pred_taken = cur.taken[lane_ofs[k]];
-      lane[k].fuse_next = cur.fuse[lane_ofs[k]] && (remaining > INST_IDX_W'(k + 1));
-      if (cur.fault_at[lane_ofs[k]]) begin
-        lane[k].raw = '0;
-        lane[k].len32 = 1'b0;
+      for (int p = 0; p < FETCH_PARCELS; p++) begin
+        lane[k].raw = lane[k].raw | ({32{sel[k][p] && !cur.fault_at[p]}} & cur_raw[p]);
+      end
+      lane[k].len32 = |(sel[k] & cur.len32 & ~cur.fault_at);
+      lane[k].pred_taken = |(sel[k] & cur.taken);
+      lane[k].fuse_next = |(sel[k] & cur.fuse) && (remaining > INST_IDX_W'(k + 1));
+      if (|(sel[k] & cur.fault_at)) begin
         lane[k].fault = cur.fault;
         lane[k].fault_upper = cur.fault_upper;
       end
@@ -147,8 +148,8 @@ module knp_align
   // a pair that would start in the top lane waits for the next group
   assign split_pair = lane[ALIGN_LANES-1].fuse_next;
   assign lane_valid = lane_found & ~{split_pair, (ALIGN_LANES - 1)'(0)};
-  assign grp_last = remaining <= INST_IDX_W'(ALIGN_LANES);
-  assign base_step = split_pair ? INST_IDX_W'(ALIGN_LANES - 1) : INST_IDX_W'(ALIGN_LANES);
+  assign grp_last   = remaining <= INST_IDX_W'(ALIGN_LANES);
+  assign base_step  = split_pair ? INST_IDX_W'(ALIGN_LANES - 1) : INST_IDX_W'(ALIGN_LANES);
 
   always_comb begin
     grp_nxt.ptr = cur.ptr;

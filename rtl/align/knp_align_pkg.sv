@@ -4,7 +4,6 @@ package knp_align_pkg;
 
   // instruction number within a block, 0 to FETCH_PARCELS
   localparam int unsigned INST_IDX_W = 5;
-  localparam int unsigned LANE_CNT_W = 3;
 
   // one block after boundary finding and predecode checks
   typedef struct packed {

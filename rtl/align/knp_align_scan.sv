@@ -21,61 +21,71 @@ module knp_align_scan
   localparam int unsigned PAGE_OFS_W = $clog2(PAGE_BYTES);
   localparam int unsigned WINDOW_OFS_W = $clog2(WINDOW_BYTES);
   localparam int unsigned SLOT_W = $clog2(WINDOW_PARCELS);
+  localparam int unsigned SEG_PARCELS = 4;
+  localparam int unsigned SEG_COUNT = (FETCH_PARCELS + SEG_PARCELS - 1) / SEG_PARCELS;
+  localparam int unsigned SEG_COUNT_W = $clog2(SEG_PARCELS + 1);
 
-  logic       [FETCH_PARCELS-1:0]                 len32;
-  logic       [FETCH_PARCELS-1:0]                 cfi;
-  logic       [FETCH_PARCELS-1:0]                 jal;
-  logic       [FETCH_PARCELS-1:0][          31:0] raw;
-  knp_fkey_t  [FETCH_PARCELS-1:0]                 key;
-  logic       [FETCH_PARCELS-1:0]                 window;
-  logic       [FETCH_PARCELS-1:0]                 bound;
-  logic       [FETCH_PARCELS-1:0][INST_IDX_W-1:0] idx;
-  logic       [FETCH_PARCELS-1:0]                 in_range;
-  logic       [FETCH_PARCELS-1:0][     OFS_W-1:0] last_ofs;
+  logic       [FETCH_PARCELS-1:0]                                                   len32;
+  logic       [FETCH_PARCELS-1:0]                                                   cfi;
+  logic       [FETCH_PARCELS-1:0]                                                   jal;
+  logic       [FETCH_PARCELS-1:0][          31:0]                                   raw;
+  knp_fkey_t  [FETCH_PARCELS-1:0]                                                   key;
+  logic       [FETCH_PARCELS-1:0]                                                   window;
+  logic       [FETCH_PARCELS-1:0]                                                   bound;
+  logic       [    SEG_COUNT-1:0][           1:0][SEG_PARCELS-1:0]                  seg_bound;
+  logic       [    SEG_COUNT-1:0][           1:0][SEG_PARCELS-1:0][SEG_COUNT_W-1:0] seg_before;
+  logic       [    SEG_COUNT-1:0][           1:0][SEG_COUNT_W-1:0]                  seg_count;
+  logic       [    SEG_COUNT-1:0][           1:0]                                   seg_exit;
+  logic       [FETCH_PARCELS-1:0][INST_IDX_W-1:0]                                   idx;
+  logic       [FETCH_PARCELS-1:0]                                                   in_range;
+  logic       [FETCH_PARCELS-1:0][     OFS_W-1:0]                                   last_ofs;
 
-  logic                                           page_tail;
-  logic       [       SLOT_W-1:0]                 nominal_last;
-  logic                                           straddle;
-  knp_ofs_t                                       fall_end;
+  logic                                                                             page_tail;
+  logic       [       SLOT_W-1:0]                                                   nominal_last;
+  logic                                                                             straddle;
+  knp_ofs_t                                                                         fall_end;
 
-  logic       [FETCH_PARCELS-1:0]                 touch_fault;
-  logic       [FETCH_PARCELS-1:0]                 touch_upper;
-  knp_fault_e [FETCH_PARCELS-1:0]                 touch_code;
-  logic       [FETCH_PARCELS-1:0]                 end_inside;
-  logic       [FETCH_PARCELS-1:0]                 end_ok;
-  logic       [FETCH_PARCELS-1:0]                 event_at;
-  logic       [FETCH_PARCELS-1:0]                 event_before;
-  logic       [FETCH_PARCELS-1:0]                 stop;
-  logic                                           any_event;
+  logic       [FETCH_PARCELS-1:0]                                                   touch_fault;
+  logic       [FETCH_PARCELS-1:0]                                                   touch_upper;
+  knp_fault_e [FETCH_PARCELS-1:0]                                                   touch_code;
+  logic       [FETCH_PARCELS-1:0]                                                   end_inside;
+  logic       [FETCH_PARCELS-1:0]                                                   end_ok;
+  logic       [FETCH_PARCELS-1:0]                                                   event_at;
+  logic       [FETCH_PARCELS-1:0]                                                   event_before;
+  logic       [FETCH_PARCELS-1:0]                                                   stop;
+  logic                                                                             any_event;
 
-  logic                                           stop_fault;
-  logic                                           stop_ok;
-  logic                                           stop_jal;
-  logic                                           stop_not_cfi;
-  logic                                           tail_taken;
-  logic                                           tail_length;
-  logic                                           cut;
+  logic                                                                             stop_fault;
+  logic                                                                             stop_ok;
+  logic                                                                             stop_jal;
+  logic                                                                             stop_not_cfi;
+  logic                                                                             tail_taken;
+  logic                                                                             tail_length;
+  logic                                                                             taken_cut;
+  logic       [FETCH_PARCELS-1:0]                                                   fault_cand;
+  logic       [FETCH_PARCELS-1:0]                                                   fault_first;
 
-  logic       [FETCH_PARCELS-1:0]                 keep;
-  logic       [FETCH_PARCELS-1:0]                 fault_at;
-  logic       [FETCH_PARCELS-1:0]                 next_touch;
-  logic       [FETCH_PARCELS-1:0]                 can_fuse;
-  logic       [FETCH_PARCELS-1:0]                 pair_first;
-  logic       [FETCH_PARCELS-1:0]                 fuse;
-  logic       [   INST_IDX_W-1:0]                 count;
-  logic       [   INST_IDX_W-1:0]                 count_cut;
-  logic       [   INST_IDX_W-1:0]                 count_fall;
+  logic       [FETCH_PARCELS-1:0]                                                   keep;
+  logic       [FETCH_PARCELS-1:0]                                                   fault_at;
+  logic       [FETCH_PARCELS-1:0]                                                   next_touch;
+  logic       [FETCH_PARCELS-1:0]                                                   can_fuse;
+  logic       [FETCH_PARCELS-1:0]                                                   pair_first;
+  logic       [FETCH_PARCELS-1:0]                                                   fuse;
+  logic       [   INST_IDX_W-1:0]                                                   count;
+  logic       [   INST_IDX_W-1:0]                                                   count_cut;
+  logic       [   INST_IDX_W-1:0]                                                   count_fall;
+  logic       [   INST_IDX_W-1:0]                                                   count_fault;
 
-  logic       [FETCH_PARCELS-1:0]                 jal_first;
-  logic       [             31:2]                 jal_raw;
-  knp_ofs_t                                       jal_ofs;
-  logic                                           jal_len32;
-  logic       [         VA_W-1:0]                 jal_imm;
-  knp_vaddr_t                                     jal_target;
-  knp_vaddr_t                                     fall_pc;
-  knp_ofs_t                                       stop_last;
-  knp_ofs_t                                       new_end;
-  knp_fault_e                                     fault_code;
+  logic       [FETCH_PARCELS-1:0]                                                   jal_first;
+  logic       [             31:2]                                                   jal_raw;
+  knp_ofs_t                                                                         jal_ofs;
+  logic                                                                             jal_len32;
+  logic       [         VA_W-1:0]                                                   jal_imm;
+  knp_vaddr_t                                                                       jal_target;
+  knp_vaddr_t                                                                       fall_pc;
+  knp_ofs_t                                                                         stop_last;
+  knp_ofs_t                                                                         new_end;
+  knp_fault_e                                                                       fault_code;
 
   // per-parcel predecode, raw bits and fusion keys
   for (genvar p = 0; p < FETCH_PARCELS; p++) begin : g_parcel
@@ -98,24 +108,58 @@ module knp_align_scan
     assign last_ofs[p] = OFS_W'(p) + OFS_W'(len32[p]);
   end
 
-  // boundary chain
+  // boundaries per segment of parcels for both entry states, then a short chain across segments
   always_comb begin
     logic at;
     logic at_back1;
     logic at_back2;
-    logic [INST_IDX_W-1:0] number;
-    bound[0] = 1'b1;
-    idx[0]   = '0;
-    at_back1 = 1'b1;
-    at_back2 = 1'b0;
-    number   = INST_IDX_W'(1);
-    for (int p = 1; p < FETCH_PARCELS; p++) begin
-      at = (at_back1 && !len32[p-1]) || (at_back2 && (p >= 2) && len32[p-2]);
-      bound[p] = at;
-      idx[p] = number;
-      number = number + INST_IDX_W'(at);
-      at_back2 = at_back1;
-      at_back1 = at;
+    logic len_back1;
+    logic len_back2;
+    logic [SEG_COUNT_W-1:0] number;
+    for (int seg = 0; seg < SEG_COUNT; seg++) begin
+      for (int entry = 0; entry < 2; entry++) begin
+        // the parcel before the segment acts as a 16-bit start, or as a 32-bit one that spills
+        at_back1 = 1'b1;
+        len_back1 = (entry == 1);
+        at_back2 = 1'b0;
+        len_back2 = 1'b0;
+        number = '0;
+        seg_bound[seg][entry] = '0;
+        seg_before[seg][entry] = '0;
+        for (int i = 0; i < SEG_PARCELS; i++) begin
+          if (seg * SEG_PARCELS + i < FETCH_PARCELS) begin
+            at = (at_back1 && !len_back1) || (at_back2 && len_back2);
+            seg_bound[seg][entry][i] = at;
+            seg_before[seg][entry][i] = number;
+            number = number + SEG_COUNT_W'(at);
+            at_back2 = at_back1;
+            len_back2 = len_back1;
+            at_back1 = at;
+            len_back1 = len32[seg*SEG_PARCELS+i];
+          end
+        end
+        seg_count[seg][entry] = number;
+        seg_exit[seg][entry]  = at_back1 && len_back1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic entry;
+    logic [INST_IDX_W-1:0] base;
+    entry = 1'b0;
+    base  = '0;
+    bound = '0;
+    idx   = '0;
+    for (int seg = 0; seg < SEG_COUNT; seg++) begin
+      for (int i = 0; i < SEG_PARCELS; i++) begin
+        if (seg * SEG_PARCELS + i < FETCH_PARCELS) begin
+          bound[seg*SEG_PARCELS+i] = seg_bound[seg][entry][i];
+          idx[seg*SEG_PARCELS+i]   = base + INST_IDX_W'(seg_before[seg][entry][i]);
+        end
+      end
+      base  = base + INST_IDX_W'(seg_count[seg][entry]);
+      entry = seg_exit[seg][entry];
     end
   end
 
@@ -167,36 +211,49 @@ module knp_align_scan
   assign stop_not_cfi = any_event && !stop_fault && !stop_ok && !stop_jal;
   assign tail_taken = !any_event && i_pred.taken;
   assign tail_length = !any_event && !i_pred.taken && (i_pred.end_ofs != fall_end);
-  assign cut = stop_fault || stop_ok || stop_jal;
 
-  // delivered instructions, kept for the count check
+  // first faulting instruction, which also ends a block whose predicted end was rejected
+  assign taken_cut = stop_ok || stop_jal;
+  assign fault_cand = bound & in_range & touch_fault;
+  assign fault_first = fault_cand & ~(fault_cand - 1'b1);
+
   always_comb begin
-    if (i_blk.bad) begin
-      keep = FETCH_PARCELS'(1);
-      fault_at = FETCH_PARCELS'(1);
-    end else begin
-      keep = bound & in_range & (cut ? ~event_before : '1);
-      fault_at = stop_fault ? stop : '0;
-    end
+    if (i_blk.bad) fault_at = FETCH_PARCELS'(1);
+    else fault_at = taken_cut ? '0 : fault_first;
   end
 
   always_comb begin
     fault_code = FAULT_NONE;
     for (int p = 0; p < FETCH_PARCELS; p++) begin
-      if (stop[p]) fault_code = touch_code[p];
+      if (fault_first[p]) fault_code = touch_code[p];
     end
     if (i_blk.bad) fault_code = (i_blk.fault[0] != FAULT_NONE) ? i_blk.fault[0] : FAULT_ACCESS;
   end
 
   // instruction count from the numbering, to keep a popcount off the late path
   always_comb begin
-    count_cut = '0;
+    count_cut   = '0;
+    count_fault = '0;
     for (int p = 0; p < FETCH_PARCELS; p++) begin
-      count_cut = count_cut | (stop[p] ? idx[p] + 1'b1 : '0);
+      count_cut   = count_cut | (stop[p] ? idx[p] + 1'b1 : '0);
+      count_fault = count_fault | (fault_first[p] ? idx[p] + 1'b1 : '0);
     end
     count_fall = idx[OFS_W'(nominal_last)] + INST_IDX_W'(bound[OFS_W'(nominal_last)]);
     if (i_blk.bad) count = INST_IDX_W'(1);
-    else count = cut ? count_cut : count_fall;
+    else if (taken_cut) count = count_cut;
+    else if (|fault_first) count = count_fault;
+    else count = count_fall;
+  end
+
+  // delivered instructions, for the count check
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int p = 0; p < FETCH_PARCELS; p++) begin
+      keep[p] = bound[p] && in_range[p] && !seen;
+      seen = seen || (taken_cut ? stop[p] : fault_first[p]);
+    end
+    if (i_blk.bad) keep = FETCH_PARCELS'(1);
   end
 
   // fusion candidates inside one window
@@ -325,11 +382,11 @@ module knp_align_scan
     o_blk.taken = (!i_blk.bad && (stop_ok || stop_jal)) ? stop : '0;
     o_blk.fault_at = fault_at;
     o_blk.fault = fault_code;
-    o_blk.fault_upper = !i_blk.bad && |(stop & touch_fault & touch_upper);
+    o_blk.fault_upper = !i_blk.bad && |(fault_at & touch_upper);
     o_blk.count = count;
   end
 
-  assign o_fault = i_blk.bad || stop_fault;
+  assign o_fault = |fault_at;
 
   a_stop_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(stop));
@@ -342,6 +399,10 @@ module knp_align_scan
   a_end_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_redirect |-> (o_redirect_pred.end_ofs <= OFS_W'(LAST_PARCEL)));
+
+  a_fault_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && stop_fault) |-> (stop == fault_first));
 
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (count == $countones(keep)));

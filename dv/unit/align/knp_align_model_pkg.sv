@@ -121,6 +121,7 @@ package knp_align_model_pkg;
       logic fuse[$];
       knp_align_grp_t g;
       int lanes;
+      int fault_lane;
 
       res = new();
       boundaries(b, firsts, lens, nominal, fall_end);
@@ -180,10 +181,31 @@ package knp_align_model_pkg;
         end
       end
 
-      if (res.kind inside {END_FAULT, END_BAD, END_TAKEN, END_JAL}) delivered = stop + 1;
+      // a rejected predicted end extends the block, which still ends at its first fault
+      fault_lane = (res.kind inside {END_FAULT, END_BAD}) ? stop : -1;
+      if (res.kind == END_NOT_CFI) begin
+        for (int i = stop + 1; i < firsts.size(); i++) begin
+          int f;
+          f = firsts[i];
+          if (b.fault[f] != FAULT_NONE) begin
+            code = b.fault[f];
+            fault_lane = i;
+            break;
+          end
+          if (lens[i] == 2 && b.fault[f+1] != FAULT_NONE) begin
+            code = b.fault[f+1];
+            upper = 1'b1;
+            fault_lane = i;
+            break;
+          end
+        end
+      end
+
+      if (res.kind inside {END_TAKEN, END_JAL}) delivered = stop + 1;
+      else if (fault_lane >= 0) delivered = fault_lane + 1;
       else delivered = firsts.size();
       res.inst_count = delivered;
-      res.fault = res.kind inside {END_FAULT, END_BAD};
+      res.fault = fault_lane >= 0;
       res.fault_upper = upper;
 
       // corrected prediction
@@ -220,7 +242,7 @@ package knp_align_model_pkg;
         knp_inst_t in;
         in = '0;
         in.first_ofs = knp_ofs_t'(firsts[i]);
-        if (res.fault && i == stop) begin
+        if (res.fault && i == fault_lane) begin
           in.raw = '0;
           in.len32 = 1'b0;
           in.fault = code;

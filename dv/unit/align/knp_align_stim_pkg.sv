@@ -475,6 +475,19 @@ package knp_align_stim_pkg;
         q.push_back(item(b, p));
       end
 
+      // a rejected predicted end, then a fault further on
+      for (int k = 0; k < 8; k++) begin
+        prog = {};
+        repeat_inst(prog, 17, 2);
+        b = place(start_at(rnd(0, 15)), prog);
+        align_model::boundaries(b, firsts, lens, nominal, fall_end);
+        p = taken_at(b, firsts[1]);
+        for (int parcel = firsts[2] + rnd(0, 1) + k % 4; parcel < FETCH_PARCELS; parcel++) begin
+          b.fault[parcel] = k[0] ? FAULT_PAGE : FAULT_ACCESS;
+        end
+        q.push_back(item(b, p));
+      end
+
       // fall-through lengths that disagree
       for (int k = 0; k < 16; k++) begin
         prog = {};

@@ -122,6 +122,7 @@ module knp_align_tb;
   int           cov_deferred;
   int           cov_window_refused;
   int           cov_fault_upper;
+  int           cov_rejected_then_fault;
   int           cov_dr1;
   int           cov_page_straddle_fault;
   int           cov_groups              [          4];
@@ -237,6 +238,7 @@ module knp_align_tb;
     cov_deferred += r.deferred_pairs;
     cov_window_refused += r.window_refusals;
     if (r.fault_upper) cov_fault_upper++;
+    if (r.kind == END_NOT_CFI && r.fault) cov_rejected_then_fault++;
     if (r.nominal_last == 15 && r.fall_end == 16 && r.inst_count > 1 && !r.fault) cov_dr1++;
     if (r.fault_upper && r.nominal_last < 15) cov_page_straddle_fault++;
     cov_groups[(r.groups.size()<4)?r.groups.size() : 0]++;
@@ -565,6 +567,7 @@ module knp_align_tb;
     end
     $display("coverage: %0d pairs deferred from lane 5, %0d refused at a window edge",
              cov_deferred, cov_window_refused);
+    $display("coverage: %0d faults after a rejected predicted end", cov_rejected_then_fault);
     $display("coverage: fault_upper %0d (page %0d), dr1 %0d, blocks of 1/2/3 groups %0d/%0d/%0d",
              cov_fault_upper, cov_page_straddle_fault, cov_dr1, cov_groups[1], cov_groups[2],
              cov_groups[3]);
@@ -580,6 +583,7 @@ module knp_align_tb;
     require("pair deferred from lane 5", cov_deferred);
     require("pair refused at a window edge", cov_window_refused);
     require("straddler with faulting upper parcel", cov_fault_upper);
+    require("fault after a rejected predicted end", cov_rejected_then_fault);
     require("straddler into a faulting page", cov_page_straddle_fault);
     require("full block ending in a straddler", cov_dr1);
     require("block of three groups", cov_groups[3]);
