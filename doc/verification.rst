@@ -42,7 +42,8 @@ testbench is built once into ``build/top``.
        trap
    * - ``trap``
      - 0 committed, 1 the instruction raised an exception (illegal, ECALL,
-       EBREAK), 2 instruction access fault at fetch
+       EBREAK), 2 instruction access fault at fetch, 3 instruction page
+       fault at fetch
    * - ``tval``
      - Faulting address of a fetch fault
    * - ``store_addr``, ``store_bytes``, ``store_data``
@@ -67,8 +68,8 @@ instruction, and its ``op`` must equal ``ref_decode`` of that instruction, or
 ``ref_fused_op`` of it and the next one when the pair is fusable (adjacent,
 first parcels in one 32-byte window, ``ref_fuse`` not ``FUSE_NONE``) and the
 micro-op is fused. A fusable pair that is delivered unfused must be split by a
-block boundary. A fetch fault in the trace expects ``ref_fault_op`` with the
-upper flag set when the faulting address is ``pc + 2``.
+block boundary. A fetch fault in the trace expects ``ref_fault_op`` (access or page
+fault) with the upper flag set when the faulting address is ``pc + 2``.
 
 The model also checks on every correct-path micro-op:
 
@@ -105,7 +106,7 @@ Every later micro-op must belong to the new path.
      - ``CAUSE_MISPREDICT``, with ``taken`` and ``cfi`` of the instruction
      - 1
      - Trace next PC
-   * - Illegal instruction, ECALL, EBREAK, fetch access fault
+   * - Illegal instruction, ECALL, EBREAK, fetch access or page fault
      - ``CAUSE_EXCEPTION``
      - 0
      - Trap handler
@@ -117,6 +118,12 @@ Every later micro-op must belong to the new path.
      - ``CAUSE_SFENCE_VMA``, ASID and address from ``rs2`` and ``rs1``
      - 1
      - ``pc + 4``
+   * - Interrupt injected at a random correct-path micro-op
+       (``interrupt_permille``)
+     - ``CAUSE_INTERRUPT``
+     - 0
+     - The micro-op's own PC, so the same instruction is fetched again and
+       the trace stays valid
 
 The ``cfi`` of an instruction follows the link-register rule of the interface
 specification, and a fused AUIPC and JALR takes the type of its JALR.
@@ -126,7 +133,10 @@ arrives or when a redirect naming the block is sent, and it is sent 1 to 8
 cycles later in FTQ order with ``i_commit_valid`` held until
 ``o_commit_ready``. It carries the offset of the last committed micro-op, the
 taken control-flow instruction when one committed, and ``empty`` when an
-exception cut the block at its first instruction. The block holding the store
+exception or an interrupt cut the block at its first instruction. A record
+is never sent in the cycle of the redirect that ended its block, and
+``tb_top`` fails the run if a redirect and a record for one entry are ever
+driven together. The block holding the store
 to ``tohost`` is not committed, because the front end goes on delivering the
 idle loop after it.
 
@@ -142,15 +152,17 @@ Memory and bus models
    * - AXI L2 (``knp_tb_axi_l2``)
      - Image of ``mem_size`` bytes at 0x8000_0000. Random ARREADY (70%, held
        high in reset). Data is read at AR acceptance. First beat after 30
-       cycles plus up to 8 of jitter. Beats of different IDs interleave at
+       cycles plus up to 8 of jitter, and after ``axi_slow_latency`` more
+       cycles for lines between the program's ``slow_lo`` and ``slow_hi``
+       labels. Beats of different IDs interleave at
        random and 10% of cycles carry no beat. SLVERR on every beat of a line
        outside the image or inside ``axi_err_lo`` to ``axi_err_hi``
      - ARLEN 3, ARSIZE 4, ARBURST WRAP, ARPROT 3'b100, 16-byte aligned
        address, one burst per ID, ARVALID and payload held until ARREADY,
        RREADY high from the second cycle out of reset
    * - Walker (``knp_tb_ptw``)
-     - Sv39 and Sv48 walk of the image, leaf or fault after 12 cycles, one
-       walk at a time
+     - Sv39 and Sv48 walk of the image, leaf as found or fault after 12
+       cycles, one walk at a time. Used by ``top_sv39`` only
      - No second request while a walk is outstanding
    * - APB
      - Held idle
@@ -164,17 +176,23 @@ Memory and bus models
        ``o_apb_pready`` low
 
 A cycle watchdog fails the run when no correct-path micro-op is matched for
-20,000 cycles, and a cycle limit of 2,000,000 ends any run. The first
+20,000 cycles, or, once the trace is consumed, no commit record is taken for
+as long. A cycle limit of 2,000,000 ends any run. The first
 mismatch stops the simulation with a ``FAIL`` line that names the cycle, the
 trace position and the expected and delivered micro-op.
 
 Programs and tests
 ------------------
 
-Every program is in M-mode with translation off. The trap handler in
-``crt.S`` returns past the trapping instruction, or to ``ra`` after a fetch
-fault, with an indirect jump instead of MRET, so no xRET instruction appears
-in any trace. It uses ``t5`` and ``t6``.
+Every program but ``sv39.S`` runs in M-mode with translation off. The trap
+handler in ``crt.S`` returns past the trapping instruction, or to ``ra`` after
+a fetch fault, with an indirect jump instead of MRET, so no xRET instruction
+appears in any trace. It uses ``t5`` and ``t6``. ``sv39.S`` sets up its page
+tables, delegates fetch page faults and enters S-mode with MRET before its
+entry label ``s_main``. ``spike_trace.py`` starts the trace at that label,
+and the testbench drives the same CSR state from reset (``priv``,
+``satp_mode``, ``satp_ppn`` and ``pmp_open``), so the state never changes
+during the run.
 
 .. list-table::
    :header-rows: 1
@@ -229,41 +247,66 @@ in any trace. It uses ``t5`` and ``t6``.
      - 40 exception redirects
    * - ``top_fencei``
      - ``fencei.S``
-     - Patching code that has just run, patching the next line while its
-       fill may be in flight, and patching a line just jumped to with
-       FENCE.I at once (DR-9). SFENCE.VMA with the four operand scopes back
-       to back
+     - Patching code that has just run, patching a line whose first fill
+       is still in flight when FENCE.I is taken (the line is answered 300
+       cycles late, so the refetch after the fence must use another ID), and
+       patching a line just jumped to with FENCE.I at once (DR-9).
+       SFENCE.VMA with the four operand scopes back to back
      - 18 FENCE.I and 24 SFENCE.VMA redirects, a line requested again while
-       its previous fill is in flight
+       its previous fill is in flight, a redirect in the cycle of a last
+       beat
    * - ``top_axi_error``
      - ``axi_error.S``
      - Fetch beyond the image, fetch from an error range inside the image, a
        32-bit instruction whose upper parcel is the first of the error range
        (upper-half fault), and a sequential run that ends in that
        instruction
-     - 12 fault micro-ops, 12 error bursts
+     - 12 fault micro-ops, 12 error bursts, a redirect in the cycle of a
+       last beat
    * - ``top_traps``
      - ``traps.S``
      - ECALL, EBREAK, C.EBREAK and an illegal instruction as the first
        instruction of functions reached by JAL, run with a slow back end
        (15% ready, commits 20 to 60 cycles late) so the FTQ fills (DR-2)
      - 60 exception redirects
+   * - ``top_sv39``
+     - ``sv39.S``
+     - Supervisor mode with Sv39 from the first fetch: a 1 GiB leaf, a 4 KiB
+       page reached through three levels, a fetch from an unmapped page and
+       a 32-bit instruction whose upper parcel lies in the unmapped page
+       (upper-half page fault). The machine-mode set-up before ``s_main`` is
+       not part of the trace, and the front end boots at ``s_main``
+     - 8 fault micro-ops
+   * - ``top_stream``
+     - ``stream.S``
+     - 96 KiB of straight-line code run twice, so every line is evicted
+       before its second use, and six lines of one I-cache set called in a
+       loop 40 times
+     - 1,000 lines requested again after their fill
    * - ``top_branches``
-     - generated by ``gen_branches.py``
+     - generated by ``gen_branches.py``, seed 1
      - About 3,000 dynamic conditional branches over 64 sites driven by an
        LCG, biased and unbiased, with copies of earlier outcomes, forward
-       jumps and calls
-     - 100 mispredicts
+       jumps, computed jumps and calls, and fusable pairs and 32-bit
+       instructions at odd offsets between them
+     - 100 mispredicts, 100 fused micro-ops
+   * - ``top_interrupts``
+     - generated by ``gen_branches.py``, seed 2
+     - The same kind of program with an interrupt redirect at 2% of the
+       correct-path micro-ops, including interrupts at a block's first
+       micro-op (DR-2)
+     - 200 interrupts, 20 of them at a block start, 100 fused micro-ops
    * - ``top_reset``
      - ``calls.S``
      - Reset in mid-traffic at cycle 1,500 with fills in flight, then the
-       program again from the start with an AR accepted in the first cycle
-       after reset
+       program again from the start. ARREADY and ``i_uop_ready`` are high in
+       the first cycle after reset, and the cycle of the first ARVALID after
+       reset is printed
      - the reset happened
    * - ``top_perf``
      - ``perf.S``
-     - The two figures below, with the back end always ready
-     - both figures measured
+     - The figures below, with the back end always ready
+     - every figure measured
 
 Figures
 -------
@@ -286,6 +329,13 @@ when a limit is missed.
    * - ``l0_taken_uops_per_cycle``
      - none
      - Micro-ops in the same window per cycle, printed for reference
+   * - ``l0_taken_call_blocks_per_cycle``
+     - 1.0
+     - The same measurement on a loop of 5 taken blocks that holds a call
+       and its return (DR-5)
+   * - ``l0_taken_call_uops_per_cycle``
+     - none
+     - Micro-ops per cycle in that window
    * - ``redirect_to_uop_icache_hit``
      - 8 cycles
      - A hot loop with a branch on a random bit. For every mispredict
@@ -294,6 +344,11 @@ when a limit is missed.
        offered lane of the new block carries the target PC. The maximum is
        reported. Older blocks are still uncommitted because commits lag by 4
        to 8 cycles
+
+``top_stream`` also prints ``stream_r_beats_per_cycle``, the R-channel
+beats per cycle while the straight-line code is fetched, without a limit. The
+L2 model leaves 10% of the cycles without a beat, so the model alone allows
+at most 0.9.
 
 Testbench options
 -----------------
@@ -328,15 +383,39 @@ Testbench options
    * - ``reset_at``
      - 0
      - Cycle of the mid-traffic reset, none when 0
+   * - ``boot_addr``
+     - 80000000
+     - ``i_boot_addr`` (hex, from the label ``s_main`` when the program has one)
+   * - ``priv``, ``satp_mode``, ``satp_ppn``, ``pmp_open``
+     - 3, 0, 0, off
+     - CSR state driven from reset. ``pmp_open`` makes PMP entry 0 a NAPOT
+       region over every address with R, W and X
+   * - ``interrupt_permille``
+     - 0
+     - Interrupt redirects per thousand correct-path micro-ops
+   * - ``slow_lo``, ``slow_hi``, ``axi_slow_latency``
+     - 0, 0, 300
+     - Lines answered late (hex addresses, from the program's labels)
+   * - ``stream_lo``, ``stream_hi``
+     - 0, 0
+     - Lines whose beats are counted for ``stream_r_beats_per_cycle``
+   * - ``chain_lo``, ``chain_hi``, ``call_chain_lo``, ``call_chain_hi``,
+       ``miss_lo``, ``miss_hi``
+     - 0
+     - Code ranges of the figures of ``top_perf``, from the program's labels
+   * - ``warm_blocks``, ``warm_redirects``
+     - 200, 20
+     - Blocks and redirects skipped before a figure is measured
    * - ``watchdog``, ``max_cycles``
      - 20000, 2000000
      - Hang limits
    * - ``min_*``
      - 0
      - Cover points a test requires (``fused``, ``mispredicts``,
-       ``exceptions``, ``fence_i``, ``sfence_vma``, ``faults``,
-       ``block_straddlers``,
-       ``page_straddlers``, ``axi_errors``, ``refetched_lines``)
+       ``exceptions``, ``interrupts``, ``block_start_interrupts``,
+       ``fence_i``, ``sfence_vma``, ``faults``, ``block_straddlers``,
+       ``page_straddlers``, ``axi_errors``, ``refetched_lines``,
+       ``repeated_lines``, ``redirects_on_fill``)
    * - ``verbose``
      - off
      - Print every matched micro-op
@@ -344,12 +423,21 @@ Testbench options
 Not covered
 -----------
 
-* Paged translation. Every program runs in M-mode with ``satp`` Bare, so the
-  walker model is never used and no page fault, ITLB, PMP or ASID case is
-  exercised. SFENCE.VMA reaches the front end only as a redirect (DR-10, DR-11, DR-12, the page-fault variant of
+* Paged translation beyond ``top_sv39``. No test switches privilege or
+  ``satp`` during a run, because the interface does not say how the back end
+  redirects on MRET and SRET. Sv48, 2 MiB pages, U-mode, the permission
+  checks, PMP denial, ASIDs and SFENCE.VMA with translation on are not
+  exercised (DR-10, DR-11, DR-12). SFENCE.VMA reaches the front end only as a
+  redirect (DR-10, DR-11, DR-12, the page-fault variant of
   DR-2 and the faulting second page of a straddler). The walker model itself
   is not checked by any run.
-* Interrupts. The back-end model never sends ``CAUSE_INTERRUPT``.
+* Interrupts with a handler. An injected interrupt returns to the
+  interrupted instruction at once.
+* The APB port in the first cycle after reset. No access is made because
+  the registers are not built.
+* A redirect in the cycle of a fill's last beat is required in
+  ``top_fencei`` and ``top_axi_error``, but whether the fill belongs to a
+  squashed block is not visible at the ports.
 * The APB registers. The port is held idle, so register reads and writes,
   the flushes and the event counters are not exercised.
 * The micro-op cache. ``src_uc`` is counted but not checked, and the

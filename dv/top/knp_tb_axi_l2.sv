@@ -56,6 +56,16 @@ module knp_tb_axi_l2
   int unsigned max_outstanding;
   int unsigned interleaved_beats;
   int unsigned refetched_lines;
+  int unsigned repeated_lines;
+  bit lines_seen[logic [63:0]];
+  logic [63:0] stream_lo;
+  logic [63:0] stream_hi;
+  longint unsigned stream_beats;
+  longint unsigned stream_first;
+  longint unsigned stream_last;
+  int unsigned cycles_out_of_reset;
+  int unsigned first_ar_cycle;
+  logic first_ar_seen;
   logic [AXI_ID_W-1:0] last_rid;
 
   initial begin
@@ -73,6 +83,10 @@ module knp_tb_axi_l2
     max_outstanding = 0;
     interleaved_beats = 0;
     refetched_lines = 0;
+    repeated_lines = 0;
+    stream_lo = plusarg_hex("stream_lo", '0);
+    stream_hi = plusarg_hex("stream_hi", '0);
+    stream_beats = 0;
   end
 
   function automatic logic [1:0] resp_of(logic [63:0] line);
@@ -99,6 +113,8 @@ module knp_tb_axi_l2
 
     line = 64'({i_araddr[AXI_ADDR_W-1:6], 6'h0});
     foreach (bursts[k]) if (bursts[k].line == line) refetched_lines++;
+    if (lines_seen.exists(line)) repeated_lines++;
+    lines_seen[line] = 1'b1;
     first_beat = int'(i_araddr[5:4]);
     burst.id = i_arid;
     burst.line = line;
@@ -139,6 +155,11 @@ module knp_tb_axi_l2
     if (beats_sent != 0 && o_rid != last_rid && bursts[index].beat != 0) interleaved_beats++;
     last_rid = o_rid;
     beats_sent++;
+    if (bursts[index].line >= stream_lo && bursts[index].line < stream_hi) begin
+      if (stream_beats == 0) stream_first = cycle;
+      stream_beats++;
+      stream_last = cycle;
+    end
     bursts[index].beat++;
     if (bursts[index].beat == AXI_BEATS) begin
       busy[o_rid] = 1'b0;
@@ -153,6 +174,8 @@ module knp_tb_axi_l2
       busy = '0;
       ar_waiting = 1'b0;
       out_of_reset = 1'b0;
+      cycles_out_of_reset = 0;
+      first_ar_seen = 1'b0;
       o_arready <= 1'b1;
       o_rvalid <= 1'b0;
       o_rid <= '0;
@@ -166,6 +189,11 @@ module knp_tb_axi_l2
         tb_fail("axi arvalid dropped or payload changed before arready");
       if (out_of_reset && !i_rready) tb_fail("axi rready low out of reset");
       out_of_reset = 1'b1;
+      cycles_out_of_reset++;
+      if (i_arvalid && !first_ar_seen) begin
+        first_ar_seen  = 1'b1;
+        first_ar_cycle = cycles_out_of_reset;
+      end
 
       if (o_rvalid && i_rready) retire_beat();
       if (i_arvalid && o_arready) accept_ar();

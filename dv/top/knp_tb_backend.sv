@@ -26,7 +26,7 @@ module knp_tb_backend
     PATH_DONE
   } knp_tb_path_e;
 
-  // a block of the correct path, turned into a commit record when it ends
+  // commit record and the cycle it may be sent
   typedef struct {
     knp_commit_t     rec;
     longint unsigned ready_at;
@@ -83,19 +83,20 @@ module knp_tb_backend
   longint unsigned interrupts_at_block_start;
 
   // figures
-  logic [63:0] chain_lo;
-  logic [63:0] chain_hi;
+  localparam int unsigned CHAINS = 2;
+  logic [63:0] chain_lo[CHAINS];
+  logic [63:0] chain_hi[CHAINS];
   logic [63:0] miss_lo;
   logic [63:0] miss_hi;
   int unsigned warm_blocks;
   int unsigned warm_redirects;
-  int unsigned chain_seen;
-  logic chain_open;
-  logic chain_closed;
-  longint unsigned chain_first_cycle;
-  longint unsigned chain_last_cycle;
-  longint unsigned chain_blocks;
-  longint unsigned chain_uops;
+  int unsigned chain_seen[CHAINS];
+  logic chain_open[CHAINS];
+  logic chain_closed[CHAINS];
+  longint unsigned chain_first_cycle[CHAINS];
+  longint unsigned chain_last_cycle[CHAINS];
+  longint unsigned chain_blocks[CHAINS];
+  longint unsigned chain_uops[CHAINS];
   int unsigned miss_seen;
   logic latency_open;
   logic [63:0] latency_target;
@@ -112,8 +113,10 @@ module knp_tb_backend
     interrupt_permille = int'(plusarg_num("interrupt_permille", 0));
     watchdog_cycles = plusarg_num("watchdog", 20000);
     verbose = $test$plusargs("verbose");
-    chain_lo = plusarg_hex("chain_lo", '0);
-    chain_hi = plusarg_hex("chain_hi", '0);
+    chain_lo[0] = plusarg_hex("chain_lo", '0);
+    chain_hi[0] = plusarg_hex("chain_hi", '0);
+    chain_lo[1] = plusarg_hex("call_chain_lo", '0);
+    chain_hi[1] = plusarg_hex("call_chain_hi", '0);
     miss_lo = plusarg_hex("miss_lo", '0);
     miss_hi = plusarg_hex("miss_hi", '0);
     warm_blocks = int'(plusarg_num("warm_blocks", 200));
@@ -128,11 +131,13 @@ module knp_tb_backend
     page_straddlers = 0;
     fault_uops = 0;
     interrupts_at_block_start = 0;
-    chain_seen = 0;
-    chain_open = 1'b0;
-    chain_closed = 1'b0;
-    chain_blocks = 0;
-    chain_uops = 0;
+    for (int k = 0; k < CHAINS; k++) begin
+      chain_seen[k]   = 0;
+      chain_open[k]   = 1'b0;
+      chain_closed[k] = 1'b0;
+      chain_blocks[k] = 0;
+      chain_uops[k]   = 0;
+    end
     miss_seen = 0;
     latency_open = 1'b0;
     latency_count = 0;
@@ -281,21 +286,23 @@ module knp_tb_backend
     block_taken_end = u.pred_taken;
   endtask
 
-  // blocks per cycle on the jump chain, once warm
+  // blocks per cycle on the jump chains, once warm
   task automatic chain_block(knp_uop_out_t u);
-    if (chain_hi == 0 || chain_closed) return;
-    if (u.pc < chain_lo || u.pc >= chain_hi) begin
-      if (chain_open) chain_closed = 1'b1;
-      return;
+    for (int k = 0; k < CHAINS; k++) begin
+      if (chain_hi[k] == 0 || chain_closed[k]) continue;
+      if (u.pc < chain_lo[k] || u.pc >= chain_hi[k]) begin
+        if (chain_open[k]) chain_closed[k] = 1'b1;
+        continue;
+      end
+      chain_seen[k]++;
+      if (chain_seen[k] < warm_blocks) continue;
+      if (!chain_open[k]) begin
+        chain_open[k] = 1'b1;
+        chain_first_cycle[k] = cycle;
+      end
+      chain_blocks[k]++;
+      chain_last_cycle[k] = cycle;
     end
-    chain_seen++;
-    if (chain_seen < warm_blocks) return;
-    if (!chain_open) begin
-      chain_open = 1'b1;
-      chain_first_cycle = cycle;
-    end
-    chain_blocks++;
-    chain_last_cycle = cycle;
   endtask
 
   task automatic match_uop(knp_uop_out_t u);
@@ -318,14 +325,15 @@ module knp_tb_backend
     if (u.pc != rec.pc)
       tb_fail($sformatf("trace %0d expects pc %h: %s", trace_pos, rec.pc, uop_text(u)));
     track_block(u, first_ofs);
-    if (chain_open && !chain_closed) chain_uops++;
+    for (int k = 0; k < CHAINS; k++) if (chain_open[k] && !chain_closed[k]) chain_uops[k]++;
 
     // expected micro-op
     covered = 1;
     fusable = 1'b0;
     pair = FUSE_NONE;
-    if (rec.trap == TRAP_FETCH) begin
-      expected = ref_fault_op(FAULT_ACCESS, rec.tval != rec.pc);
+    if (rec.trap == TRAP_FETCH || rec.trap == TRAP_FETCH_PAGE) begin
+      expected =
+          ref_fault_op(rec.trap == TRAP_FETCH ? FAULT_ACCESS : FAULT_PAGE, rec.tval != rec.pc);
     end else begin
       if (trace_pos + 1 < trace.size()) begin
         second = trace[trace_pos+1];
@@ -362,7 +370,7 @@ module knp_tb_backend
     last_parcel   = u.pc + 64'(2 * int'(u.op.npar));
     if (u.src_uc) uops_from_uc++;
     if (covered == 2) fused_uops++;
-    if (rec.trap == TRAP_FETCH) fault_uops++;
+    if (rec.trap == TRAP_FETCH || rec.trap == TRAP_FETCH_PAGE) fault_uops++;
     if (u.ofs == WINDOW_PARCELS) block_straddlers++;
     if (rec.trap == TRAP_NONE && u.pc[63:12] != last_parcel[63:12]) page_straddlers++;
     if (verbose) $display("uop %0d: %s", cycle, uop_text(u));
@@ -371,7 +379,7 @@ module knp_tb_backend
     if (fusable && covered == 1) must_end_block = 1'b1;
 
     last = trace[trace_pos+covered-1];
-    cfi  = (rec.trap == TRAP_FETCH) ? CFI_NONE : cfi_of(last.raw);
+    cfi  = (rec.trap == TRAP_FETCH || rec.trap == TRAP_FETCH_PAGE) ? CFI_NONE : cfi_of(last.raw);
     if (u.pred_taken && cfi == CFI_NONE)
       tb_fail($sformatf("predicted taken on an instruction that is not a jump: %s", uop_text(u)));
 
@@ -530,21 +538,24 @@ module knp_tb_backend
     pass &= cover_at_least("fault micro-ops", fault_uops, "min_faults");
     pass &= cover_at_least("block-end straddlers", block_straddlers, "min_block_straddlers");
     pass &= cover_at_least("page-end straddlers", page_straddlers, "min_page_straddlers");
-    if (chain_hi != 0) begin
-      span = chain_last_cycle - chain_first_cycle;
-      if (chain_blocks < 100 || span == 0) begin
-        $display("FAIL jump chain window too short: %0d blocks", chain_blocks);
+    for (int k = 0; k < CHAINS; k++) begin
+      string name;
+      name = (k == 0) ? "l0_taken" : "l0_taken_call";
+      if (chain_hi[k] == 0) continue;
+      span = chain_last_cycle[k] - chain_first_cycle[k];
+      if (chain_blocks[k] < 100 || span == 0) begin
+        $display("FAIL %s window too short: %0d blocks", name, chain_blocks[k]);
         pass = 1'b0;
-      end else begin
-        $display("FIGURE l0_taken_blocks_per_cycle %.3f 1.0",
-                 real'(chain_blocks - 1) / real'(span));
-        $display("FIGURE l0_taken_uops_per_cycle %.3f -", real'(chain_uops) / real'(span + 1));
-        $display("jump chain: %0d blocks in cycles %0d to %0d", chain_blocks, chain_first_cycle,
-                 chain_last_cycle);
-        if (chain_blocks - 1 != span) begin
-          $display("FAIL jump chain below one block per cycle");
-          pass = 1'b0;
-        end
+        continue;
+      end
+      $display("FIGURE %s_blocks_per_cycle %.3f 1.0", name,
+               real'(chain_blocks[k] - 1) / real'(span));
+      $display("FIGURE %s_uops_per_cycle %.3f -", name, real'(chain_uops[k]) / real'(span + 1));
+      $display("%s: %0d blocks in cycles %0d to %0d", name, chain_blocks[k], chain_first_cycle[k],
+               chain_last_cycle[k]);
+      if (chain_blocks[k] - 1 != span) begin
+        $display("FAIL %s below one block per cycle", name);
+        pass = 1'b0;
       end
     end
     if (miss_hi != 0) begin
@@ -595,6 +606,7 @@ module knp_tb_backend
       if (o_commit_valid && i_commit_ready) begin
         void'(commits.pop_front());
         blocks_committed++;
+        if (path == PATH_DONE) last_progress = cycle;
       end
 
       // micro-ops
@@ -617,7 +629,7 @@ module knp_tb_backend
           close_block();
           path = PATH_AWAIT;
           redirect_cycle = cycle + 1;
-          chain_closed = chain_closed || chain_open;
+          for (int k = 0; k < CHAINS; k++) chain_closed[k] = chain_closed[k] || chain_open[k];
         end else begin
           redirect_wait--;
         end
@@ -635,9 +647,9 @@ module knp_tb_backend
 
       o_uop_ready <= ($urandom_range(99) < ready_pct);
 
-      if (path != PATH_DONE && cycle - last_progress > watchdog_cycles)
+      if (cycle - last_progress > watchdog_cycles)
         tb_fail($sformatf(
-                "watchdog: no micro-op of the correct path for %0d cycles (trace %0d of %0d, pc %h)",
+                "watchdog: no micro-op of the correct path or final commit for %0d cycles (trace %0d of %0d, pc %h)",
                 watchdog_cycles,
                 trace_pos,
                 trace.size(),

@@ -9,7 +9,8 @@ package knp_tb_pkg;
   typedef enum int {
     TRAP_NONE        = 0,
     TRAP_INSTRUCTION = 1,
-    TRAP_FETCH       = 2
+    TRAP_FETCH       = 2,
+    TRAP_FETCH_PAGE  = 3
   } knp_tb_trap_e;
 
   // one line of the spike trace

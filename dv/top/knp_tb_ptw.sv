@@ -80,6 +80,22 @@ module knp_tb_ptw
         resp_at = cycle + LATENCY;
         resp_held = walk(i_req);
         walks++;
+        if ($test$plusargs("verbose"))
+          $display(
+              "walk %0d: vpn %h mode %0d root %h -> ppn %h size %0d xwr %b%b%b a %b pf %b af %b",
+              cycle,
+              i_req.vpn,
+              i_req.mode,
+              i_req.root_ppn,
+              resp_held.ppn,
+              resp_held.size,
+              resp_held.x,
+              resp_held.w,
+              resp_held.r,
+              resp_held.a,
+              resp_held.page_fault,
+              resp_held.access_fault
+          );
       end
       if (busy && cycle >= resp_at) begin
         busy = 1'b0;

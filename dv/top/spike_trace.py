@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Turn a Spike -l --log-commits log into the testbench trace.
-
-One line per instruction that left program order, all fields in hex:
-pc raw next_pc trap tval store_addr store_bytes store_data rs1_value rs2_value
-trap is 0 for a committed instruction, 1 for an instruction that raised an
-exception and 2 for a fetch access fault (raw is then 0). The trace ends with
-the store to tohost.
-"""
+"""Reduce a Spike -l --log-commits log to the testbench trace."""
 
 import argparse
 import re
@@ -21,7 +14,7 @@ TVAL_LINE = re.compile(r"^core\s+\d+:\s+tval 0x([0-9a-f]+)")
 SYMBOL_LINE = re.compile(r"^core\s+\d+: >>>>")
 INT_REG = re.compile(r"^x(\d+)$")
 
-FETCH_FAULTS = ("trap_instruction_access_fault",)
+FETCH_FAULTS = {"trap_instruction_access_fault": 2, "trap_instruction_page_fault": 3}
 INSTRUCTION_TRAPS = ("trap_illegal_instruction", "trap_breakpoint", "trap_machine_ecall",
                      "trap_supervisor_ecall", "trap_user_ecall")
 
@@ -35,7 +28,7 @@ def length_of(raw):
     return 4 if raw & 3 == 3 else 2
 
 
-def parse(log_path, tohost):
+def parse(log_path, tohost, start):
     regs = [0] * 32
     records = []
     pending_trap = None
@@ -51,20 +44,28 @@ def parse(log_path, tohost):
         records.append([pc, raw, next_pc, kind, tval, 0, 0, 0, 0, 0])
         pending_trap = None
 
+    # the boot rom runs below BOOT_END before the program starts
+    started = False
     with open(log_path) as log:
         for line in log:
             line = line.rstrip("\n")
+            if not started:
+                match = COMMIT_LINE.match(line) or FETCH_LINE.match(line)
+                if not match:
+                    continue
+                pc = int(match.group(1), 16)
+                if pc < BOOT_END or (start is not None and pc != start):
+                    continue
+                started = True
             if SYMBOL_LINE.match(line):
                 continue
 
             match = TRAP_LINE.match(line)
             if match:
                 name, epc = match.group(1), int(match.group(2), 16)
-                if epc < BOOT_END:
-                    continue
                 set_next(epc)
                 if name in FETCH_FAULTS:
-                    pending_trap = [2, epc, 0, epc]
+                    pending_trap = [FETCH_FAULTS[name], epc, 0, epc]
                 elif name in INSTRUCTION_TRAPS:
                     if last_fetch is None or last_fetch[0] != epc:
                         fail(f"no fetch line for the trap at {epc:#x}")
@@ -82,8 +83,6 @@ def parse(log_path, tohost):
             match = COMMIT_LINE.match(line)
             if match:
                 pc, raw = int(match.group(1), 16), int(match.group(2), 16)
-                if pc < BOOT_END:
-                    continue
                 if pending_trap is not None:
                     close_trap(pc)
                 set_next(pc)
@@ -118,8 +117,6 @@ def parse(log_path, tohost):
             match = FETCH_LINE.match(line)
             if match:
                 pc, raw = int(match.group(1), 16), int(match.group(2), 16)
-                if pc < BOOT_END:
-                    continue
                 if pending_trap is not None:
                     close_trap(pc)
                 set_next(pc)
@@ -133,9 +130,10 @@ def main():
     parser.add_argument("log")
     parser.add_argument("trace")
     parser.add_argument("--tohost", required=True, type=lambda text: int(text, 16))
+    parser.add_argument("--start", default="", help="first pc of the trace, hex")
     args = parser.parse_args()
 
-    records = parse(args.log, args.tohost)
+    records = parse(args.log, args.tohost, int(args.start, 16) if args.start else None)
     with open(args.trace, "w") as out:
         for record in records:
             out.write(" ".join(f"{field:x}" for field in record) + "\n")

@@ -4,11 +4,15 @@ module tb_top;
   import knp_uop_pkg::*;
   import knp_tb_pkg::*;
 
-  localparam logic [XLEN-1:0] BOOT_ADDR = 64'h8000_0000;
   localparam int unsigned RESET_CYCLES = 6;
 
   logic clk;
   logic rst_n;
+  logic [XLEN-1:0] boot_addr;
+  logic [1:0] csr_priv;
+  logic [3:0] csr_satp_mode;
+  logic [PPN_W-1:0] csr_satp_ppn;
+  logic csr_pmp_open;
 
   logic redirect_valid;
   knp_redirect_t redirect;
@@ -59,17 +63,22 @@ module tb_top;
   longint unsigned reset_end;
   logic reset_held;
 
-  // m-mode, bare, no pmp entry
+  // m-mode and bare unless asked, pmp entry 0 optionally covers everything
   always_comb begin
     csr = '0;
-    csr.priv = PRIV_M;
-    csr.satp_mode = SATP_BARE;
+    csr.priv = csr_priv;
+    csr.satp_mode = csr_satp_mode;
+    csr.satp_ppn = csr_satp_ppn;
+    if (csr_pmp_open) begin
+      csr.pmpcfg[0]  = 8'h1f;
+      csr.pmpaddr[0] = '1;
+    end
   end
 
   knp_ifu dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_boot_addr(BOOT_ADDR),
+      .i_boot_addr(boot_addr),
       .i_redirect_valid(redirect_valid),
       .i_redirect(redirect),
       .i_commit_valid(commit_valid),
@@ -141,7 +150,7 @@ module tb_top;
   knp_tb_backend backend (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_boot_addr(BOOT_ADDR),
+      .i_boot_addr(boot_addr),
       .i_uop_valid(uop_valid),
       .i_uop_lane_valid(uop_lane_valid),
       .i_uop(uop),
@@ -161,6 +170,11 @@ module tb_top;
 
   // image, trace and reset
   initial begin
+    boot_addr = plusarg_hex("boot_addr", MEM_BASE);
+    csr_priv = 2'(plusarg_num("priv", PRIV_M));
+    csr_satp_mode = 4'(plusarg_num("satp_mode", SATP_BARE));
+    csr_satp_ppn = PPN_W'(plusarg_hex("satp_ppn", '0));
+    csr_pmp_open = $test$plusargs("pmp_open");
     if (!$value$plusargs("image=%s", image_path)) tb_fail("no +image");
     if (!$value$plusargs("trace=%s", trace_path)) tb_fail("no +trace");
     mem_size = plusarg_hex("mem_size", 64'(MEM_MAX_BYTES));
@@ -222,18 +236,28 @@ module tb_top;
   always @(posedge clk) begin
     if (rst_n && done) begin
       $display(
-          "cycles %0d, axi bursts %0d (%0d errors, at most %0d outstanding, %0d interleaved beats, %0d lines requested again while in flight), walks %0d",
+          "cycles %0d, axi bursts %0d (%0d errors, at most %0d outstanding, %0d interleaved beats, %0d lines requested again while in flight, %0d after their fill), walks %0d",
           cycle, l2.bursts_accepted, l2.error_bursts, l2.max_outstanding, l2.interleaved_beats,
-          l2.refetched_lines, ptw.walks);
+          l2.refetched_lines, l2.repeated_lines, ptw.walks);
       if (reset_at != 0 && resets_done == 0) tb_fail("the run ended before the reset");
       covers_met = 1'b1;
       if (l2.error_bursts < plusarg_num("min_axi_errors", 0)) begin
         $display("FAIL cover point axi error bursts: %0d", l2.error_bursts);
         covers_met = 1'b0;
       end
-      $display("redirects in the cycle of a last beat: %0d", redirects_on_fill);
+      $display("redirects in the cycle of a last beat: %0d, first arvalid in cycle %0d after reset",
+               redirects_on_fill, l2.first_ar_cycle);
       if (redirects_on_fill < plusarg_num("min_redirects_on_fill", 0)) begin
         $display("FAIL cover point redirects in the cycle of a last beat: %0d", redirects_on_fill);
+        covers_met = 1'b0;
+      end
+      if (l2.stream_beats > 1)
+        $display(
+            "FIGURE stream_r_beats_per_cycle %.3f -",
+            real'(l2.stream_beats - 1) / real'(l2.stream_last - l2.stream_first)
+        );
+      if (l2.repeated_lines < plusarg_num("min_repeated_lines", 0)) begin
+        $display("FAIL cover point lines requested again after their fill: %0d", l2.repeated_lines);
         covers_met = 1'b0;
       end
       if (l2.refetched_lines < plusarg_num("min_refetched_lines", 0)) begin

@@ -1,5 +1,5 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
-	top_illegal top_fencei top_axi_error top_traps top_branches top_interrupts top_reset top_perf
+	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -15,41 +15,47 @@ TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/top/knp_tb_pkg.sv dv/top/knp_tb_axi_l
 	dv/top/knp_tb_ptw.sv dv/top/knp_tb_backend.sv dv/top/tb_top.sv
 
 # program, spike memory map and testbench options of each test
-PROG_top_smoke     := smoke
-PROG_top_alu_fp    := alu_fp
-PROG_top_rvc       := rvc
-PROG_top_fusion    := fusion
-PROG_top_straddle  := straddle
-PROG_top_calls     := calls
-PROG_top_indirect  := indirect
-PROG_top_illegal   := illegal
-PROG_top_fencei    := fencei
-PROG_top_axi_error := axi_error
-PROG_top_traps     := traps
-PROG_top_branches  := branches
+PROG_top_smoke      := smoke
+PROG_top_alu_fp     := alu_fp
+PROG_top_rvc        := rvc
+PROG_top_fusion     := fusion
+PROG_top_straddle   := straddle
+PROG_top_calls      := calls
+PROG_top_indirect   := indirect
+PROG_top_illegal    := illegal
+PROG_top_fencei     := fencei
+PROG_top_axi_error  := axi_error
+PROG_top_traps      := traps
+PROG_top_sv39       := sv39
+PROG_top_stream     := stream
+PROG_top_branches   := branches
 PROG_top_interrupts := branches
-PROG_top_reset     := calls
-PROG_top_perf      := perf
+PROG_top_reset      := calls
+PROG_top_perf       := perf
 
-MEM_top_axi_error  := 0x80000000:0x40000,0x80080000:0x40000
+MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
-ARGS_top_smoke     := +min_mispredicts=1
-ARGS_top_alu_fp    := +min_mispredicts=1
-ARGS_top_rvc       := +min_fused=1
-ARGS_top_fusion    := +min_fused=30
-ARGS_top_straddle  := +min_block_straddlers=20 +min_page_straddlers=6
-ARGS_top_calls     := +min_mispredicts=1
-ARGS_top_indirect  := +min_mispredicts=100
-ARGS_top_illegal   := +min_exceptions=40
-ARGS_top_fencei    := +min_fence_i=18 +min_sfence_vma=24 +min_refetched_lines=1
-ARGS_top_axi_error := +mem_size=c0000 +axi_err_lo=80040000 +axi_err_hi=80080000 \
-	+min_faults=12 +min_axi_errors=12
-ARGS_top_traps     := +ready_pct=15 +commit_delay_min=20 +commit_delay_max=60 +min_exceptions=60
-ARGS_top_branches  := +min_mispredicts=100 +min_fused=100
+ARGS_top_smoke      := +min_mispredicts=1
+ARGS_top_alu_fp     := +min_mispredicts=1
+ARGS_top_rvc        := +min_fused=1
+ARGS_top_fusion     := +min_fused=30
+ARGS_top_straddle   := +min_block_straddlers=20 +min_page_straddlers=6
+ARGS_top_calls      := +min_mispredicts=1
+ARGS_top_indirect   := +min_mispredicts=100
+ARGS_top_illegal    := +min_exceptions=40
+ARGS_top_fencei     := +min_fence_i=18 +min_sfence_vma=24 +min_refetched_lines=1 \
+	+min_redirects_on_fill=1
+ARGS_top_axi_error  := +mem_size=c0000 +axi_err_lo=80040000 +axi_err_hi=80080000 \
+	+min_faults=12 +min_axi_errors=12 +min_redirects_on_fill=1
+ARGS_top_traps      := +ready_pct=15 +commit_delay_min=20 +commit_delay_max=60 +min_exceptions=60
+ARGS_top_sv39       := +priv=1 +satp_mode=8 +satp_ppn=80030 +pmp_open +min_faults=12 \
+	+ready_pct=15 +commit_delay_min=20 +commit_delay_max=60
+ARGS_top_stream     := +min_repeated_lines=1000
+ARGS_top_branches   := +min_mispredicts=100 +min_fused=100
 ARGS_top_interrupts := +interrupt_permille=20 +min_interrupts=200 +min_block_start_interrupts=20 \
 	+min_fused=100
-ARGS_top_reset     := +reset_at=1500
-ARGS_top_perf      := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
+ARGS_top_reset      := +reset_at=1500
+ARGS_top_perf       := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
 	+commit_delay_min=4 +commit_delay_max=8
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
@@ -67,10 +73,13 @@ $(PROG_BUILD)/%/image.hex: $(PROG_BUILD)/%/prog.elf
 	$(RV_PREFIX)objcopy -O verilog --change-addresses=-0x80000000 $< $@
 
 $(PROG_BUILD)/%/trace.txt: $(PROG_BUILD)/%/prog.elf dv/top/spike_trace.py
+	@test -x "$(SPIKE)" || { echo "FAIL spike not found (PyPI package spike)"; exit 1; }
+	@command -v dtc > /dev/null || { echo "FAIL dtc not found (Debian package device-tree-compiler)"; exit 1; }
 	timeout 120 $(SPIKE) --isa=rv64gc -m$(or $(MEM_$*),$(SPIKE_MEM)) -l --log-commits \
 		--log=$(@D)/spike.log $< > $(@D)/spike.out 2>&1
 	python3 dv/top/spike_trace.py $(@D)/spike.log $@ \
-		--tohost $$($(RV_PREFIX)nm $< | awk '$$3 == "tohost" {print $$1}')
+		--tohost $$($(RV_PREFIX)nm $< | awk '$$3 == "tohost" {print $$1}') \
+		--start=$$($(RV_PREFIX)nm $< | awk '$$3 == "s_main" {print $$1}')
 
 # generated programs, one generator seed per test
 GEN_TESTS := top_branches top_interrupts
@@ -88,9 +97,10 @@ $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S
 endef
 $(foreach t,$(filter-out $(GEN_TESTS),$(TOP_TESTS)),$(eval $(call TOP_PROG,$(t))))
 
-# labels that bound the measured windows of top_perf and the slow lines of top_fencei
+# labels that bound measured windows and slow lines, and a supervisor entry
 $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
-	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|miss|slow)_(lo|hi)$$/ {printf "+%s=%s ", $$3, $$1}' > $@
+	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream)_(lo|hi)$$/ \
+		{printf "+%s=%s ", $$3, $$1} $$3 == "s_main" {printf "+boot_addr=%s ", $$1}' > $@
 
 define TOP_TEST
 build-$(1): $(TOP_BUILD)/tb_top

@@ -1,6 +1,3 @@
-# traps return past the trapping instruction (or to ra after a fetch fault)
-# and clobber t5 and t6, so the programs keep nothing live in them
-
   .section .text.init, "ax"
   .globl _start
 _start:
@@ -20,7 +17,9 @@ finish:
 1:
   j 1b
 
-  # handler without mret, so the return is an ordinary indirect jump
+  # the handler returns past the trapping instruction, or to ra after a fetch
+  # fault, with an indirect jump instead of mret. It clobbers t5 and t6, so
+  # the programs keep nothing live in them.
   .balign 4
 trap_entry:
   csrr t6, mcause

@@ -29,6 +29,15 @@ SECTIONS
     stack_top = .;
   }
 
+  /* page tables and a remapped code page at fixed addresses */
+  .pt 0x80030000 : {
+    KEEP(*(.pt))
+  }
+
+  .remap 0x80033000 : {
+    KEEP(*(.remap))
+  }
+
   /* code placed against the end of the first 256 KiB of memory */
   .edge 0x8003ffc0 : {
     KEEP(*(.edge))

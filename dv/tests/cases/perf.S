@@ -1,6 +1,8 @@
   .text
   .globl main
 main:
+  addi sp, sp, -16
+  sd ra, 8(sp)
   li s0, 400
   j chain_lo
 
@@ -36,6 +38,26 @@ chain7:
   bnez s0, chain_lo
 chain_hi:
 
+  # the same with a call and its return in the loop
+  li s0, 400
+  j call_chain_lo
+  .balign 64
+call_chain_lo:
+  c.j call_chain1
+  c.nop
+call_chain1:
+  jal ra, call_chain_leaf
+  c.j call_chain2
+  .balign 32
+call_chain_leaf:
+  c.addi a3, 1
+  ret
+  .balign 32
+call_chain2:
+  addi s0, s0, -1
+  bnez s0, call_chain_lo
+call_chain_hi:
+
   # a random branch in a hot loop, half of them mispredicted
   li s1, 400
   li s2, 0x1234567
@@ -54,4 +76,6 @@ miss_lo:
   addi s1, s1, -1
   bnez s1, miss_lo
 miss_hi:
+  ld ra, 8(sp)
+  addi sp, sp, 16
   ret

@@ -31,7 +31,10 @@ illegal_first:
   ret
 
 ebreak_first:
+  .option push
+  .option norvc
   ebreak
+  .option pop
   addi a1, a1, 3
   ret
 
