@@ -22,7 +22,7 @@ FORMAL :=
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include syn/syn.mk
 
-.PHONY: test check formal lint elab clean $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
+.PHONY: test check formal lint elab mutants clean $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
 
 test:
 	@dv/run_tests --jobs 4 $(TESTS)
@@ -33,7 +33,7 @@ check:
 	@mkdir -p $(BUILD)
 	-@$(MAKE) --no-print-directory -k -j 4 JOBS=2 $(addprefix build-,$(TESTS)) >$(BUILD)/build.log 2>&1
 	@dv/run_tests --jobs 4 --prefix '' lint elab $(addprefix test-,$(TESTS)) \
-		$(addprefix formal-,$(FORMAL))
+		$(addprefix formal-,$(FORMAL)) mutants
 
 LINT := $(VERILATOR) --lint-only -Wall rtl/lint/knp.vlt --top-module knp_ifu
 
@@ -42,6 +42,9 @@ lint:
 	$(LINT) -DSYNTHESIS -f $(RTL_F) -f syn/knp_syn.f
 	slang -q --top knp_ifu -f $(RTL_F)
 	@echo PASS lint
+
+mutants:
+	dv/mutants/run
 
 elab:
 	@mkdir -p $(BUILD)/elab

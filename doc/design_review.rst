@@ -24,7 +24,7 @@ that does not exist yet is marked as not built.
      - Blocks carry their fall-through length. The BTBs record a straddler,
        even for a block without branches, and the aligner corrects a wrong
        fall-through with an override
-     - STATUS_DR1
+     - ``btb`` (straddle learning), ``ftq_directed`` (fall-through of start+34 after training), ``align`` and ``top_straddle`` (straddlers at block ends and page ends)
    * - DR-2
      - A block's first instruction traps after the previous block had been
        freed and its entry reused, so a redirect naming the previous block hit
@@ -33,14 +33,14 @@ that does not exist yet is marked as not built.
      - The redirect names the trapping instruction itself with a keep bit.
        Commit records follow every redirect that names the block, and an
        emptied block gets a record that trains nothing
-     - STATUS_DR2
+     - ``top_traps`` (ECALL and an illegal instruction at a function entry reached by JAL with a slow back end that fills the FTQ), ``top_interrupts``, ``ftq_random``
    * - DR-3
      - Re-reading the perceptron at commit on single-port arrays halved the
        prediction rate in a hot loop
      - Target missed
      - Training decides from values stored at prediction and touches a RAM
        only when something changes
-     - STATUS_DR3
+     - ``btb`` counts RAM cycles per training request and fails on one without a change. The perceptron and the 7.0 measurement are not built
    * - DR-4
      - Perceptron indexes depended on when BTB training landed, so weights
        were not a function of the committed stream
@@ -54,7 +54,7 @@ that does not exist yet is marked as not built.
        and its continuation shared a window
      - Target missed
      - L0 is tagged by the block start PC and holds a complete prediction
-     - STATUS_DR5
+     - ``ftq_directed`` (two taken blocks and a call continuation in one window, 1.0 blocks per cycle) and ``top_perf`` (loop with a call)
    * - DR-6
      - Window-bounded blocks gave 5.33 micro-ops per cycle on a loop at offset
        16
@@ -73,13 +73,13 @@ that does not exist yet is marked as not built.
      - Minor
      - Prefetch may use all 8 MSHRs and allocates none while a demand miss
        waits
-     - STATUS_DR8
+     - Prefetch not built. ``icache_stream`` measures the demand-miss stream, which falls short (see the known issues)
    * - DR-9
      - A refetch after FENCE.I merged into the marked MSHR, which never
        writes, and waited forever
      - Hang
      - A marked MSHR never matches a merge
-     - STATUS_DR9
+     - ``top_fencei`` (the patched line's old fill is in flight at FENCE.I), ``formal-mshr`` (a marked MSHR never takes a merge) and ``icache``
    * - DR-10
      - Two SFENCE.VMA of different scope within one sweep left stale lines
      - Data corruption
@@ -106,7 +106,7 @@ that does not exist yet is marked as not built.
      - Target missed
      - Fetch bypasses the FTQ whenever the fetch pointer equals the write
        pointer
-     - STATUS_DR13
+     - ``ftq_directed`` (fetch request one cycle after a redirect with 29 older entries live) and ``top_perf`` (redirect to first micro-op)
    * - SR-1
      - A micro-op cache hit follows a BTB prediction, made under another
        address space, that a non-branch instruction is taken. The hit bypasses
@@ -124,14 +124,14 @@ that does not exist yet is marked as not built.
      - Fusion is limited to pairs whose first parcels lie in one 32-byte
        window, inside one block. Micro-op cache lines will mark fused
        micro-ops and treat a block end inside one as a miss
-     - STATUS_SR2
+     - ``dec_group`` and ``align`` (pairs split at a window edge), ``top_fusion``
    * - SR-3
      - The back end could not form the parcel offset of a fused AUIPC+JALR
        from its PC, so the FTQ cut the block after the AUIPC
      - Data corruption of predictor state
      - Every micro-op carries the start-relative offset of its last parcel,
        which the back end returns unchanged in redirects and commit records
-     - STATUS_SR3
+     - Every top-level test: the back-end model copies ``ofs`` from the micro-op into redirects and commit records, and ``top_fusion`` and ``top_calls`` contain fused and unfused calls
    * - SR-4
      - An L0 miss on the first block after a redirect refetched the block at
        the S2 override and missed both latency limits
@@ -139,7 +139,7 @@ that does not exist yet is marked as not built.
      - The I-cache always reads the block's whole 34-byte span and the
        aligner applies the S2 end read from the FTQ, so an override of a
        block's end never refetches it
-     - STATUS_SR4
+     - ``ftq_directed`` (a block known only to the L1 BTB with a taken branch at byte 12 is fetched once, and the flush spares it)
    * - SR-5
      - A 64-byte PMP granule cannot enforce an NA4 region
      - Security
@@ -153,4 +153,4 @@ that does not exist yet is marked as not built.
      - Wrong trap value
      - The BPU keeps bits 63:48 of the latest redirect target, and a fault
        micro-op at an unrepresentable target carries them
-     - STATUS_SR6
+     - ``ftq_directed`` (two redirects to non-canonical targets with the same low bits give different upper bits). No top-level program jumps to a non-canonical address yet

@@ -81,7 +81,7 @@ Back-end redirect
    * - ``cause``
      - 3
      - ``CAUSE_MISPREDICT`` (0), ``CAUSE_EXCEPTION`` (1), ``CAUSE_INTERRUPT``
-       (2), ``CAUSE_FENCE_I`` (3), ``CAUSE_SFENCE_VMA`` (4)
+       (2), ``CAUSE_FENCE_I`` (3), ``CAUSE_SFENCE_VMA`` (4), ``CAUSE_CSR`` (5)
    * - ``ftq_idx``
      - 5
      - FTQ index of the redirecting instruction, copied from its micro-op
@@ -91,8 +91,8 @@ Back-end redirect
        micro-op's ``ofs`` field
    * - ``keep``
      - 1
-     - 1 for mispredict, FENCE.I and SFENCE.VMA: the redirecting instruction
-       is kept. 0 for exceptions and interrupts: it is not
+     - 1 for mispredict, FENCE.I, SFENCE.VMA and CSR: the redirecting
+       instruction is kept. 0 for exceptions and interrupts: it is not
    * - ``target``
      - 64
      - Address of the next instruction to fetch
@@ -125,6 +125,11 @@ micro-op in flight or in the micro-op queue is dropped, and fetch restarts at
 ``target`` in the same cycle. Micro-ops offered at the output in the redirect
 cycle may still be accepted by the back end, which discards them. From the
 next cycle on no micro-op fetched before the redirect is offered.
+
+An instruction that changes the privilege, ``satp`` or the PMP (MRET, SRET
+or a CSR write) commits and is followed by a redirect with cause
+``CAUSE_CSR``, ``keep`` set, ``cfi`` ``CFI_NONE`` and ``target`` the next
+instruction under the new state, which ``i_csr`` carries from that cycle on.
 
 A mispredict redirect must name a control-flow instruction. ``cfi`` uses the
 RISC-V return-address hints (``x1`` and ``x5`` are link registers):
@@ -268,8 +273,8 @@ CSR state
      - 16 x 54
      - PMP addresses
 
-The CSR state changes only in the cycle of a redirect, so every block is
-fetched under one state. Translation applies when ``priv`` is below 3 and
+The CSR state changes only in the cycle of a redirect (normally one with
+cause ``CAUSE_CSR``, or a trap), so every block is fetched under one state. Translation applies when ``priv`` is below 3 and
 ``satp_mode`` is not Bare. The PMP granule is 64 bytes (G = 4): the back end
 implements ``pmpaddr`` so that the low bits read as the ISA manual specifies
 for that granule, and NA4 cannot be selected. A ``pmpcfg`` entry with A set

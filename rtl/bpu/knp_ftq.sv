@@ -363,6 +363,10 @@ module knp_ftq
       i_commit_valid |-> ((i_commit.ftq_idx == commit_idx) && (commit_ptr_r != wr_ptr_r) &&
                           written_r[commit_idx] && final_r[commit_idx]));
 
+  a_redirect_commit_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_redirect_valid && i_commit_valid && i_commit.ftq_idx == i_redirect.ftq_idx));
+
   a_one_write_per_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(restart_any && (i_wr_valid || i_s2_valid)) &&

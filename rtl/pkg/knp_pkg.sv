@@ -76,7 +76,8 @@ package knp_pkg;
     CAUSE_EXCEPTION  = 3'd1,
     CAUSE_INTERRUPT  = 3'd2,
     CAUSE_FENCE_I    = 3'd3,
-    CAUSE_SFENCE_VMA = 3'd4
+    CAUSE_SFENCE_VMA = 3'd4,
+    CAUSE_CSR        = 3'd5
   } knp_cause_e;
 
   typedef enum logic [2:0] {
