@@ -239,12 +239,40 @@ Formal proof
 ------------
 
 ``make formal-uq`` runs SymbiYosys on ``knp_uq`` with ``DEPTH`` 8, 2 decoder
-lanes, 4 micro-op cache lanes and 2 output lanes. The harness is an abstract
-FTQ that creates blocks of 1 to 7 micro-ops, hands each block to one stream,
-advances the final pointer, and issues flushes of all three kinds. Each
-micro-op is tagged with its block pointer and its sequence number in the
-block (``ofs``), and the block's last micro-op is marked. Immediate
-assertions over the harness state check that every delivered micro-op is the
-next one in program order among the surviving micro-ops and is final, that
-the queue takes a group only from the expected block, and that the ring
-holds exactly the micro-ops between the delivery and write cursors.
+lanes, 4 micro-op cache lanes and 2 output lanes. The harness
+(``dv/formal/uq/knp_uq_fv.sv``) is an abstract FTQ that creates blocks of 1 to
+7 micro-ops, hands each block to one of the two streams (each stream holds
+one block at a time, so a stream can hold a block younger than the expected
+one), advances the final pointer, and issues flushes of all three kinds: a
+back-end redirect naming any block from the one before the delivery cursor
+to the newest, and overrides of any block that is not final. Live pointers
+stay within 12 blocks. Stream group sizes, valid, back-end ready and reset
+are free inputs at every cycle.
+
+Each micro-op is tagged with its block pointer, its sequence number in the
+block (carried in ``ofs``) and an end-of-block mark (carried in
+``op.word``). The harness keeps a delivery cursor and a write cursor, both a
+block and a sequence number, and checks these immediate assertions:
+
+* Every micro-op taken by the back end is the one at the delivery cursor,
+  and its block is final. Together with the cursor update on a flush this is
+  exactly-once delivery in program order of the surviving micro-ops.
+* A stream handshake for a block that is not flushed in that cycle is for
+  the block at the write cursor.
+* The ring holds exactly the micro-ops from the delivery cursor up to the
+  write cursor, ``expected`` equals the write cursor's block, and the output
+  register is a copy of the first ring entries, all final.
+* The harness state is consistent (pointer window, one block per stream,
+  stream progress equal to the write cursor).
+
+The last three are the strengthening that makes the property inductive. The
+proof is complete: the base case and 1-step induction both pass with
+``smtbmc`` and Bitwuzla, in about 5 minutes. The unit testbench runs the same
+harness with random choices, where the four checks are concurrent
+assertions.
+
+The proof does not cover progress. A queue that stops taking groups or
+stops delivering is caught by the testbench, which checks each stream's
+``ready`` against the model and has a cycle watchdog. Groups that arrive for
+a block after it was flushed (stale groups) and the PC extension are covered
+by simulation only.

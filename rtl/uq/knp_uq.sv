@@ -333,6 +333,37 @@ module knp_uq
   a_one_stream_per_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_uc_valid && uc_turn && i_dec_valid && dec_turn));
 
+  // last micro-op taken by the back end, forgotten at a flush
+  knp_ftq_ptr_t last_ptr_r;
+  knp_ofs_t     last_ofs_r;
+  logic         last_valid_r;
+  knp_ftq_ptr_t first_ptr;
+  knp_ofs_t     first_ofs;
+
+  assign first_ptr = out_ptr_r[0];
+  assign first_ofs = out_uop_r[0].ofs;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush.valid) begin
+      last_valid_r <= 1'b0;
+    end else if (pop) begin
+      last_valid_r <= 1'b1;
+      for (int unsigned j = 0; j < OUT_LANES; j++) begin
+        if (out_valid_r[j]) begin
+          last_ptr_r <= out_ptr_r[j];
+          last_ofs_r <= out_uop_r[j].ofs;
+        end
+      end
+    end
+  end
+
+  a_program_order_across_groups :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && last_valid_r) |-> ((first_ptr == last_ptr_r) && (first_ofs > last_ofs_r)) ||
+                                    ptr_younger(
+      first_ptr, last_ptr_r
+  ));
+
   for (genvar j = 1; j < OUT_LANES; j++) begin : g_order
     a_program_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

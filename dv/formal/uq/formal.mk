@@ -1,5 +1,8 @@
 FORMAL += uq
 
 formal-uq:
-	sby -f dv/formal/uq/knp_uq.sby -d $(BUILD)/formal-uq prove
-	@grep -q 'DONE (PASS' $(BUILD)/formal-uq/prove/logfile.txt && echo "PASS formal-uq"
+	rm -rf $(BUILD)/formal-uq
+	mkdir -p $(BUILD)
+	sby dv/formal/uq/knp_uq.sby -d $(BUILD)/formal-uq prove
+	grep -q PASS $(BUILD)/formal-uq/status
+	@echo "PASS formal-uq"

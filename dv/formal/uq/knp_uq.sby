@@ -1,12 +1,9 @@
 [tasks]
 prove
-bmc
 
 [options]
 prove: mode prove
 prove: depth 1
-bmc: mode bmc
-bmc: depth 20
 
 [engines]
 smtbmc bitwuzla

@@ -31,6 +31,7 @@ module knp_uq_fv
   localparam int unsigned STREAMS = 2;
   localparam int unsigned DEC = 0;
   localparam int unsigned UC = 1;
+  localparam int unsigned MAX_LENGTH = 7;
 
   typedef logic [2:0] seq_t;
 
@@ -288,30 +289,36 @@ module knp_uq_fv
 
   // the queue holds exactly the micro-ops from the delivery cursor to the write cursor
   always_comb begin
-    knp_ftq_ptr_t block;
-    seq_t seq;
-    block = deliver_block_r;
-    seq = deliver_seq_r;
+    knp_uop_t entry;
+    knp_uop_t next;
     queue_ok = (u_dut.expected_r == write_block_r) && (32'(u_dut.count_r) <= DEPTH) &&
                (u_dut.out_count_r <= u_dut.count_r) && (32'(u_dut.out_count_r) <= OUT_LANES) &&
                (count == u_dut.count_r) &&
                (u_dut.head_out_r == u_dut.head_r + IDX_W'(u_dut.out_count_r));
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      knp_uop_t entry;
+    entry = u_dut.entry_r[u_dut.head_r];
+    if (u_dut.count_r != '0 && (entry.ptr != deliver_block_r ||
+                                entry.ofs != knp_ofs_t'(deliver_seq_r)))
+      queue_ok = 1'b0;
+    if (u_dut.count_r == '0 && (deliver_block_r != write_block_r || deliver_seq_r != write_seq_r))
+      queue_ok = 1'b0;
+    entry = u_dut.entry_r[u_dut.head_r+IDX_W'(u_dut.count_r)-1'b1];
+    if (u_dut.count_r != '0 && (entry.op.word ?
+        (write_block_r != entry.ptr + 1'b1 || write_seq_r != '0) :
+        (write_block_r != entry.ptr || knp_ofs_t'(write_seq_r) != entry.ofs + 1'b1)))
+      queue_ok = 1'b0;
+    for (int unsigned i = 0; i + 1 < DEPTH; i++) begin
       entry = u_dut.entry_r[u_dut.head_r+IDX_W'(i)];
-      if (i < 32'(u_dut.count_r)) begin
-        if (entry.ptr != block || entry.ofs != knp_ofs_t'(seq)) queue_ok = 1'b0;
-        if (entry.op.word) begin
-          block = block + 1'b1;
-          seq   = '0;
-        end else begin
-          seq = seq + 1'b1;
-        end
-      end
+      next  = u_dut.entry_r[u_dut.head_r+IDX_W'(i+1)];
+      if (i + 1 < 32'(u_dut.count_r) && (entry.op.word ?
+          (next.ptr != entry.ptr + 1'b1 || next.ofs != '0) :
+          (next.ptr != entry.ptr || next.ofs != entry.ofs + 1'b1)))
+        queue_ok = 1'b0;
     end
-    if (block != write_block_r || seq != write_seq_r) queue_ok = 1'b0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      entry = u_dut.entry_r[u_dut.head_r+IDX_W'(i)];
+      if (i < 32'(u_dut.count_r) && entry.ofs >= knp_ofs_t'(MAX_LENGTH)) queue_ok = 1'b0;
+    end
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      knp_uop_t entry;
       entry = u_dut.entry_r[u_dut.head_r+IDX_W'(j)];
       if (out_lane_valid[j] != (j < 32'(u_dut.out_count_r))) queue_ok = 1'b0;
       if (out_lane_valid[j]) begin

@@ -149,6 +149,9 @@ module tb_uq;
   int           min_latency;
   int           last_stream;
   int           peak_lanes;
+  bit           no_harness;
+  bit           first_after_reset;
+  int           cnt_after_reset;
 
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -225,11 +228,6 @@ module tb_uq;
   // the oldest block that is not completely written
   function automatic int writing_block();
     foreach (live[i]) if (live[i].written < live[i].length) return i;
-    return -1;
-  endfunction
-
-  function automatic int find_live(knp_ftq_ptr_t p);
-    foreach (live[i]) if (live[i].ptr == p) return i;
     return -1;
   endfunction
 
@@ -463,7 +461,7 @@ module tb_uq;
              model_count);
     end
 
-    fv_rst_n  = !(cycle < 3 || chance(1) && chance(5));
+    fv_rst_n  = !(cycle < 3 || chance(1) && chance(5) || no_harness);
     fv_choice = 10'($urandom);
     fv_size   = 9'($urandom);
     fv_dist   = knp_ftq_ptr_t'($urandom % 8);
@@ -484,6 +482,12 @@ module tb_uq;
       model_reset();
       reset_left--;
       last_progress = cycle;
+
+      // offer a block in the first cycle out of reset
+      if (reset_left == 0 && p_create != 0) begin
+        create_block(pick(min_length, max_length), chance(p_uc) ? UC : DEC);
+        first_after_reset = 1'b1;
+      end
       return;
     end
     rst_n = 1'b1;
@@ -508,6 +512,10 @@ module tb_uq;
     space = UQ_DEPTH - model_count;
 
     check_output(csr_now, hi_now);
+    if (first_after_reset && ((dec_valid && dec_ready) || (uc_valid && uc_ready))) begin
+      cnt_after_reset++;
+    end
+    first_after_reset = 1'b0;
     // both streams see the queue state of this cycle
     w = writing_block();
     stream_accept(UC, uc_items, uc_valid, uc_ready, uc_size, space, w);
@@ -530,7 +538,7 @@ module tb_uq;
     end
   endtask
 
-  // the sequencer below acts between falling edges, so step() has one call site
+  // step() has one call site, so Verilator does not inline it at every wait below
   task automatic next_cycle();
     @(posedge clk);
   endtask
@@ -568,6 +576,9 @@ module tb_uq;
     int delivered_before;
     real rate;
 
+    no_harness = $test$plusargs("no_harness");
+    first_after_reset = 1'b0;
+    cnt_after_reset = 0;
     rst_n = 1'b0;
     fv_rst_n = 1'b0;
     dec_valid = 1'b0;
@@ -682,11 +693,13 @@ module tb_uq;
              cnt_written, cnt_delivered, cnt_flush_all, cnt_flush_override, cnt_flush_inclusive);
     $display("coverage: younger waits %0d, stale drops %0d, stream switches %0d, resets %0d",
              cnt_wait_younger, cnt_stale_drop, cnt_switch, cnt_reset);
+    $display("coverage: groups taken in the first cycle after reset %0d", cnt_after_reset);
     $display("coverage: bad pc %0d, paged csr %0d, backpressure %0d, harness deliveries %0d",
              cnt_bad_pc, cnt_paged, cnt_backpressure, cnt_fv_deliver);
+    if (no_harness) $display("the formal harness was held in reset");
     if (cnt_flush_all == 0 || cnt_flush_override == 0 || cnt_flush_inclusive == 0 ||
-        cnt_wait_younger == 0 || cnt_stale_drop == 0 || cnt_switch == 0 || cnt_reset == 0 ||
-        cnt_bad_pc == 0 || cnt_paged == 0 || cnt_backpressure == 0 || cnt_fv_deliver == 0) begin
+        cnt_wait_younger == 0 || cnt_stale_drop == 0 || cnt_switch == 0 || cnt_reset == 0 || cnt_after_reset == 0 ||
+        cnt_bad_pc == 0 || cnt_paged == 0 || cnt_backpressure == 0 || (cnt_fv_deliver == 0 && !no_harness)) begin
       fail("a stimulus class was never exercised");
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
