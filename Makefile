@@ -1,5 +1,6 @@
 BUILD     ?= build
 export BUILD
+$(shell mkdir -p $(BUILD))
 VERILATOR ?= verilator
 SEED      ?= 1
 JOBS      ?= $(shell nproc)

@@ -10,9 +10,9 @@ committed block to the BTB.
 Storage
 -------
 
-The queue has 32 entries in flops. At most 31 are live, so that every pointer
-lies less than 32 ahead of the oldest live entry, where ``ptr_younger`` of
-``knp_pkg`` compares ages exactly.
+The queue has 32 entries in flops, and all 32 can be live. Pointers carry two
+bits above the index, so ``ptr_younger`` of ``knp_pkg`` compares ages exactly
+up to a distance of 63, which covers a pointer one past a full queue.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +46,7 @@ will join the entry with the return address stack.
 Pointers
 --------
 
-Pointers are ``knp_ftq_ptr_t`` (index and wrap bit) and reset to 0.
+Pointers are ``knp_ftq_ptr_t`` (index and two wrap bits) and reset to 0.
 
 .. list-table::
    :header-rows: 1

@@ -71,7 +71,7 @@ module knp_ftq
 
   // one entry stays empty, so no pointer is 32 ahead of the oldest entry, where ptr_younger
   // would read the distance as a wrap
-  localparam int unsigned FTQ_USABLE = FTQ_DEPTH - 1;
+  localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
 
   // entry storage
   knp_vaddr_t                    start_r        [FTQ_DEPTH];

@@ -20,7 +20,7 @@ package knp_pkg;
   // ftq
   localparam int unsigned FTQ_DEPTH = 32;
   localparam int unsigned FTQ_IDX_W = 5;
-  localparam int unsigned FTQ_PTR_W = FTQ_IDX_W + 1;
+  localparam int unsigned FTQ_PTR_W = FTQ_IDX_W + 2;
 
   // widths of the streams
   localparam int unsigned DEC_WIDTH = 6;

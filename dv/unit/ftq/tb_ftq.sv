@@ -853,12 +853,12 @@ module tb_ftq;
     ef = '0;
     if (drive_rv) begin
       e_ptr = exp_wr_ptr;
-      for (int k = 0; k < 64; k++) begin
+      for (int k = 0; k < (1 << FTQ_PTR_W); k++) begin
         knp_ftq_ptr_t q;
         q = knp_ftq_ptr_t'(k);
         if (q[4:0] == drive_r.ftq_idx && ptr_younger(
                 exp_wr_ptr, q
-            ) && (FTQ_PTR_W'(exp_wr_ptr - q) <= 6'd32))
+            ) && (FTQ_PTR_W'(exp_wr_ptr - q) <= FTQ_PTR_W'(FTQ_DEPTH)))
           e_ptr = q;
       end
       ef = '{valid: 1, all: 1, inclusive: 0, ptr: e_ptr};
