@@ -109,10 +109,12 @@ has come is written into the output register at the end of C2, so the
 aligner sees it in C3. With hits and the aligner ready, one block per cycle
 is delivered.
 
-C1 has three sources, in this priority: a line fill (the write takes the
-array ports, so nothing is read in that cycle), a replay from the wait queue,
-and a new block from the FTQ. ``o_fetch_ready`` depends only on registers of
-the cache.
+C1 has four sources, in this priority: a line fill (the write takes the
+array ports, so nothing is read in that cycle), the hold register, a replay
+from the wait queue, and a new block from the FTQ. A block from the FTQ that
+arrives while C1 replays is placed in the hold register and enters C1 in the
+next cycle ahead of further replays. ``o_fetch_ready`` depends only on
+registers of the cache.
 
 Block contents
 --------------
@@ -168,6 +170,16 @@ blocks overlap.
 A replayed block looks up the arrays again, so a line replaced in the
 meantime is simply fetched again.
 
+A block that starts in the lower half of the line following the previous block
+is not looked up when the previous block has already passed C1 and starts in
+an upper half of the same page. Such a block is taken into the hold register
+during a replay and written into the queue in the next cycle with the wait and
+the line error of the previous block on its second line, which is the line
+this block needs. It reads no array, sends no translation request and does not
+pulse ``o_miss`` for that line. The copied wait only delays the replay, and
+the replay checks the block in full. In a sequential stream this removes one
+of the two first lookups of every line.
+
 Miss handling
 -------------
 
@@ -185,9 +197,13 @@ retry slots are free. A line that finds the list full leaves its block
 waiting for the next completion of any MSHR, after which it is replayed and
 looked up again.
 
-An MSHR is free again at the end of the cycle in which its line is written,
-and it can be allocated in that same cycle. Its old line still merges in that
-cycle, so a line being written is never requested again.
+An MSHR is free again in the cycle in which RLAST arrives, and it can be
+allocated in that same cycle. Its line, set, error and fence mark are kept
+aside for the write in the next cycle. In both cycles a request for that line
+merges as a completed line and takes its error, so a line being written is
+never requested again. Blocks waiting on the MSHR are released in the RLAST
+cycle too, so that a wait recorded for a new line of the same MSHR is not
+released by the old one.
 
 The prefetcher is to be added as a further request port of ``knp_icache_mshr``
 whose allocation input is held low while the retry list holds a line, which
@@ -222,20 +238,23 @@ ARPROT is fixed because a line is shared by every privilege level that
 fetches it.
 
 Every MSHR issues exactly one burst. ARVALID is held with a stable payload
-until ARREADY, and the address register is loaded from the lowest-numbered
-MSHR waiting to issue. Beats are collected per RID into the line buffer of
-that MSHR, at the position that follows the wrapping order, and bursts of
-different IDs may interleave. RLAST must arrive on the fourth beat of the ID.
+until ARREADY. The address register is loaded from the lowest-numbered MSHR
+waiting to issue, or, when none is waiting, directly from an MSHR in the cycle
+it is allocated, so ARVALID follows the allocation by one cycle. Beats are
+collected per RID into the line buffer of that MSHR, at the position that
+follows the wrapping order, and bursts of different IDs may interleave. RLAST
+must arrive on the fourth beat of the ID.
 
 Fill
 ----
 
 When RLAST arrives in cycle t, the complete line is written in cycle t+1
-(data, predecode, tag of the victim way, valid bit) and the fetch read of
-that cycle is skipped. The victim is chosen at write time: the lowest invalid
-way, else the pseudo-LRU way. When the victim was valid, ``o_evict_valid``
-is asserted in the same cycle with its set and way. Blocks waiting on the
-line are replayed from cycle t+2.
+(data, predecode, tag of the victim way, valid bit) and the fetch read of that
+cycle is skipped. The MSHR has been free since cycle t, and its line buffer is
+read in cycle t+1 before a beat of a new burst can arrive. The victim is
+chosen at write time: the lowest invalid way, else the pseudo-LRU way. When
+the victim was valid, ``o_evict_valid`` is asserted in the same cycle with its
+set and way. Blocks waiting on the line are replayed from cycle t+2.
 
 A redirect never cancels an MSHR. Its line is installed, and the blocks that
 waited on it have been dropped by the flush.
@@ -348,39 +367,45 @@ Measured results (seed 1):
    * - Measurement
      - Result
    * - R beats per cycle, streaming misses
-     - 0.813 (644 beats in 792 cycles)
+     - 0.915 (644 beats in 704 cycles)
    * - Beats in flight, streaming misses
-     - peak 32, mean 26.2
+     - peak 32, mean 29.0
    * - Blocks per cycle, streaming hits
      - 1.0 (320 blocks in 320 cycles)
 
-Streaming misses stay below one beat per cycle for two reasons. An MSHR is
-busy for the 30-cycle latency, the 4 beats and about 3 cycles of turnaround,
-so 8 MSHRs cannot carry more than about 0.86 beats per cycle. Every line also
-costs C1 one fill cycle, two replays and two first lookups of its blocks,
-which is 5 cycles per 4 beats. The retry list makes up part of that by
-finding misses ahead while C1 is idle.
+Streaming misses reach the limit of the ID count, not one beat per cycle.
+An ID carries one burst at a time. The testbench slave returns the first
+beat 31 cycles after the AR handshake, RLAST comes 3 cycles later, and the
+next AR on that ID follows RLAST by one cycle, so a burst holds its ID for
+35 cycles. Eight IDs then carry at most 32 beats in 35 cycles (0.914 beats
+per cycle), and the stream runs at that rate with one ID allocated in every
+RLAST cycle. One beat per cycle would need an ID to be held for no more than
+32 cycles. C1 is no longer the limit, because every line costs it one fill
+cycle, two replays and one first lookup, which is 4 cycles per 4 beats.
 
 The formal proof (``dv/formal/mshr``, ``make formal-mshr``) runs
-``knp_icache_mshr`` with 8 MSHRs, 2 request ports, a 2-bit line address,
-1 set bit and 16-bit beats against free inputs and an AXI slave that answers
-only open bursts and ends each with RLAST on the fourth beat. A shadow of every
-MSHR is kept from the ports alone. The properties are immediate assertions:
-no line and set are held by two unmarked MSHRs, a merge names the MSHR that
-holds the line, an allocation takes a free MSHR and only when no unmarked
-MSHR holds the line, every MSHR issues exactly one burst for its own line and
-first beat, and every burst completes exactly one MSHR, the one it was issued
-for, in the cycle after RLAST, with the line written only when it is unmarked,
-error-free and not hit by a fence in that cycle. ``abc pdr`` proves them
-unbounded (about 30 seconds), and a cover task reaches all MSHRs busy, a
-written line, a marked completion, an error completion and reuse of an MSHR
-in its completion cycle. The same rules are concurrent assertions in the RTL
-and run in simulation. The proof leaves out the line data, the wait queue,
-the retry list and the arrays, which the simulation tests cover.
+``knp_icache_mshr`` with 8 MSHRs, 2 request ports, a 2-bit line address, 1 set
+bit and 16-bit beats against free inputs and an AXI slave that answers only
+open bursts and ends each with RLAST on the fourth beat. A shadow of every
+MSHR is kept from the ports alone. The properties are immediate assertions: no
+line and set are held by two unmarked MSHRs, a merge names the MSHR that holds
+the line or the line completed in this or the previous cycle with its error,
+an allocation takes a free MSHR and only when no unmarked MSHR holds the line
+and the line is not being written, every MSHR issues exactly one burst for its
+own line and first beat, and every burst frees exactly one MSHR, the one it
+was issued for, in the RLAST cycle, with the line written in the next cycle
+only when it is unmarked, error-free and not hit by a fence in that cycle.
+``abc pdr`` proves them unbounded (about 30 seconds), and a cover task reaches
+all MSHRs busy, a written line, a marked completion, an error completion,
+merges with a completing line in both cycles and reuse of an MSHR in its RLAST
+cycle. The same rules are concurrent assertions in the RTL and run in
+simulation. The proof leaves out the line data, the wait queue, the retry list
+and the arrays, which the simulation tests cover.
 
 Limitations
 -----------
 
 Paged translation and the PMP are not built (see above). The fetch-directed
-prefetcher is not built. Streaming misses reach 0.813 beats per cycle rather
-than one.
+prefetcher is not built. Streaming misses reach 0.915 beats per cycle rather
+than one, because 8 IDs with one burst each cannot cover the 35 cycles for
+which a burst holds its ID against the testbench slave.

@@ -55,6 +55,7 @@ module knp_icache
   localparam int unsigned WAY_W = 2;
   localparam int unsigned TAG_W = PA_W - 12;
   localparam int unsigned LINE_ADDR_W = PA_W - 6;
+  localparam int unsigned VA_LINE_W = VA_W - 6;
   localparam int unsigned HALF_PARCELS = WINDOW_PARCELS;
   localparam int unsigned HALF_W = HALF_PARCELS * PARCEL_W;
   localparam int unsigned HALF_PD_W = HALF_PARCELS * $bits(knp_pd_t);
@@ -84,6 +85,9 @@ module knp_icache
   } entry_t;
 
   // completion from the mshrs
+  logic free_valid;
+  logic [ID_W-1:0] free_id;
+  logic free_err;
   logic done_valid;
   logic [ID_W-1:0] done_id;
   logic done_write;
@@ -103,6 +107,22 @@ module knp_icache
   logic [Q_PTR_W-1:0] replay_idx;
   entry_t replay_entry;
   logic replay_ready;
+
+  // fetch held while c1 replays
+  logic hold_valid_r;
+  logic hold_follow_r;
+  entry_t hold_r;
+  knp_ftq_ptr_t hold_prev_r;
+  logic hold_go;
+  logic hold_push;
+  logic hold_keep;
+  logic hold_load;
+  logic fetch_hold;
+  logic follow_ok_r;
+  logic [VA_LINE_W-1:0] follow_line_r;
+  knp_ftq_ptr_t follow_ptr_r;
+  entry_t fetch_entry;
+  logic fetch_follows;
 
   // c1
   logic fill_stall;
@@ -186,6 +206,7 @@ module knp_icache
   logic [2:0][ID_W-1:0] req_id;
   logic [2:0] req_new;
   logic [2:0] req_done;
+  logic [2:0] req_err;
   logic [RETRY_DEPTH-1:0][RETRY_W-1:0] retry_r;
   logic [RETRY_PTR_W-1:0] retry_head_r;
   logic [RETRY_CNT_W-1:0] retry_count_r;
@@ -223,23 +244,65 @@ module knp_icache
   assign replay_entry = queue_r[replay_idx];
   assign replay_ready = (32'(count_r) > 32'(c2_replay)) && (replay_entry.wait_line == '0) &&
       (replay_entry.wait_slot == '0) && !replay_entry.wait_any;
-  assign space_ok = (32'(count_r) + 32'(c2_valid_r && !c2_from_queue_r)) < QUEUE_DEPTH;
+  assign space_ok = (32'(count_r) + 32'(c2_valid_r && !c2_from_queue_r) + 32'(hold_valid_r)) <
+      QUEUE_DEPTH;
 
-  assign replay_go = i_rst_n && !fill_stall && replay_ready;
-  assign o_fetch_ready = i_rst_n && !fill_stall && !replay_ready && space_ok &&
+  // a held block that needs a lookup goes ahead of replays
+  assign hold_go = i_rst_n && !fill_stall && hold_valid_r && !hold_follow_r;
+  assign replay_go = i_rst_n && !fill_stall && !hold_go && replay_ready;
+  assign o_fetch_ready = i_rst_n && !fill_stall && space_ok &&
       (32'(retry_count_r) + 2 < RETRY_DEPTH);
   assign fetch_go = i_fetch_valid && o_fetch_ready;
-  assign c1_valid = replay_go || fetch_go;
+  assign fetch_hold = fetch_go && (hold_go || replay_ready);
+  assign c1_valid = replay_go || hold_go || (fetch_go && !fetch_hold);
   assign c1_from_queue = replay_go;
 
   always_comb begin
-    if (replay_go) begin
-      c1_entry = replay_entry;
+    fetch_entry = '0;
+    fetch_entry.ptr = i_fetch.ptr;
+    fetch_entry.start = i_fetch.start;
+    fetch_entry.bad = i_fetch.bad;
+  end
+
+  always_comb begin
+    if (replay_go) c1_entry = replay_entry;
+    else if (hold_go) c1_entry = hold_r;
+    else c1_entry = fetch_entry;
+  end
+
+  // A block in the lower half of the line that the previous block waits on
+  // as its second line is queued without a lookup and takes over that wait.
+  // The previous block must have left c1 already, so it is in the queue when
+  // this one is written. The replay still looks the block up in full.
+  assign fetch_follows = follow_ok_r && !hold_go && !i_fetch.bad && !i_fetch.start[5] &&
+      (i_fetch.start[VA_W-1:6] == follow_line_r);
+
+  assign hold_keep = hold_valid_r && !hold_go && !hold_push && !flush_hits(i_flush, hold_r.ptr);
+  assign hold_load = fetch_hold && !flush_hits(i_flush, i_fetch.ptr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+      follow_ok_r  <= 1'b0;
     end else begin
-      c1_entry = '0;
-      c1_entry.ptr = i_fetch.ptr;
-      c1_entry.start = i_fetch.start;
-      c1_entry.bad = i_fetch.bad;
+      hold_valid_r <= hold_keep || hold_load;
+      if (i_flush.valid || fetch_hold) begin
+        follow_ok_r <= 1'b0;
+      end else if (c1_valid && !c1_from_queue) begin
+        follow_ok_r <= c1_entry.start[5] && (c1_entry.start[11:6] != '1) && !c1_entry.bad;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_hold) begin
+      hold_r <= fetch_entry;
+      hold_follow_r <= fetch_follows;
+      hold_prev_r <= follow_ptr_r;
+    end
+    if (c1_valid && !c1_from_queue) begin
+      follow_line_r <= c1_entry.start[VA_W-1:6] + 1'b1;
+      follow_ptr_r  <= c1_entry.ptr;
     end
   end
 
@@ -406,6 +469,7 @@ module knp_icache
       .o_req_id    (req_id),
       .o_req_new   (req_new),
       .o_req_done  (req_done),
+      .o_req_err   (req_err),
       .i_fence     (i_fence_i),
       .o_ar_valid  (o_axi_arvalid),
       .i_ar_ready  (i_axi_arready),
@@ -417,6 +481,9 @@ module knp_icache
       .i_r_data    (i_axi_rdata),
       .i_r_resp    (i_axi_rresp),
       .i_r_last    (i_axi_rlast),
+      .o_free_valid(free_valid),
+      .o_free_id   (free_id),
+      .o_free_err  (free_err),
       .o_done_valid(done_valid),
       .o_done_id   (done_id),
       .o_done_write(done_write),
@@ -548,7 +615,7 @@ module knp_icache
       c2_entry.slot[l] = retry_tail;
       if (req_valid[l+1] && req_ok[l+1]) begin
         if (req_done[l+1]) begin
-          c2_entry.err[l] = c2_r.err[l] || done_err;
+          c2_entry.err[l] = c2_r.err[l] || req_err[l+1];
         end else begin
           c2_entry.wait_line[l] = 1'b1;
         end
@@ -562,7 +629,7 @@ module knp_icache
         end else if (retry_push && (retry_push_line == 1'(l))) begin
           c2_entry.wait_slot[l] = 1'b1;
         end else begin
-          c2_entry.wait_any = !done_valid;
+          c2_entry.wait_any = !free_valid;
         end
       end
     end
@@ -577,20 +644,24 @@ module knp_icache
     end
   end
 
+  assign hold_push = hold_valid_r && hold_follow_r;
+
   // wait queue update
   always_comb begin
     logic [Q_CNT_W-1:0] flushed;
+    logic [Q_PTR_W-1:0] prev;
+    entry_t held;
     queue_nxt = queue_r;
     head_nxt  = head_r;
     count_nxt = count_r;
 
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (done_valid) begin
+      if (free_valid) begin
         queue_nxt[i].wait_any = 1'b0;
         for (int l = 0; l < 2; l++) begin
-          if (queue_r[i].wait_line[l] && (queue_r[i].wait_id[l] == done_id)) begin
+          if (queue_r[i].wait_line[l] && (queue_r[i].wait_id[l] == free_id)) begin
             queue_nxt[i].wait_line[l] = 1'b0;
-            if (done_err) queue_nxt[i].err[l] = 1'b1;
+            if (free_err) queue_nxt[i].err[l] = 1'b1;
           end
         end
       end
@@ -600,7 +671,7 @@ module knp_icache
         if (retry_pop && queue_r[i].wait_slot[l] && (queue_r[i].slot[l] == retry_head_r)) begin
           queue_nxt[i].wait_slot[l] = 1'b0;
           if (req_done[0]) begin
-            if (done_err) queue_nxt[i].err[l] = 1'b1;
+            if (req_err[0]) queue_nxt[i].err[l] = 1'b1;
           end else begin
             queue_nxt[i].wait_line[l] = 1'b1;
             queue_nxt[i].wait_id[l]   = req_id[0];
@@ -629,6 +700,22 @@ module knp_icache
       end
     end else if (c2_live && !deliver_full) begin
       queue_nxt[tail] = c2_entry;
+      count_nxt = count_nxt + 1'b1;
+    end
+
+    // a following block copies the wait on the shared line
+    prev = tail - 1'b1;
+    held = hold_r;
+    if ((count_r != '0) && (queue_r[prev].ptr == hold_prev_r)) begin
+      held.wait_line[0] = queue_nxt[prev].wait_line[1];
+      held.wait_id[0]   = queue_nxt[prev].wait_id[1];
+      held.wait_slot[0] = queue_nxt[prev].wait_slot[1];
+      held.slot[0]      = queue_nxt[prev].slot[1];
+      held.wait_any     = queue_nxt[prev].wait_any;
+      held.err[0]       = queue_nxt[prev].err[1];
+    end
+    if (hold_push && !flush_hits(i_flush, hold_r.ptr)) begin
+      queue_nxt[tail] = held;
       count_nxt = count_nxt + 1'b1;
     end
   end
@@ -681,7 +768,14 @@ module knp_icache
   // offset bits repeat the set, busy and allocation flags wait for the prefetcher
   logic unused;
   assign unused = ^{
-    mshr_busy, req_new, i_tlb_resp.paddr[11:0], done_line[5:0], c2_va_r[VA_W-1:14], c2_va_r[0]
+    mshr_busy,
+    req_new,
+    done_id,
+    done_err,
+    i_tlb_resp.paddr[11:0],
+    done_line[5:0],
+    c2_va_r[VA_W-1:14],
+    c2_va_r[0]
   };
   /* verilator lint_on UNUSED */
 
@@ -740,6 +834,10 @@ module knp_icache
   a_pending_heads_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (out_valid_r && out_pending_r) |-> ((count_r != '0) && queue_r[head_r].part));
+
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_push |-> !(c2_live && !c2_from_queue_r));
 
   a_no_read_during_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> !c1_valid);

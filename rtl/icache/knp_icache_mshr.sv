@@ -25,6 +25,7 @@ module knp_icache_mshr
     output logic [REQS-1:0][      ID_W-1:0] o_req_id,
     output logic [REQS-1:0]                 o_req_new,
     output logic [REQS-1:0]                 o_req_done,
+    output logic [REQS-1:0]                 o_req_err,
 
     input logic i_fence,
 
@@ -41,6 +42,11 @@ module knp_icache_mshr
     input  logic [BEAT_W-1:0] i_r_data,
     input  logic [       1:0] i_r_resp,
     input  logic              i_r_last,
+
+    // entry freed by the last beat
+    output logic            o_free_valid,
+    output logic [ID_W-1:0] o_free_id,
+    output logic            o_free_err,
 
     // completed line
     output logic                    o_done_valid,
@@ -84,13 +90,20 @@ module knp_icache_mshr
   logic [ADDR_W-1:0] ar_addr_r;
   logic [ID_W-1:0] ar_id_r;
   logic ar_load;
+  logic ar_direct;
   logic [COUNT-1:0] ar_pending;
   logic [ID_W-1:0] ar_pick;
 
   logic r_beat;
+  logic r_last;
+  logic last_err;
   logic [BEAT_IDX_W-1:0] r_slot;
   logic done_valid_r;
   logic [ID_W-1:0] done_id_r;
+  logic done_marked_r;
+  logic done_err_r;
+  logic [LINE_W-1:0] done_line_r;
+  logic [SET_W-1:0] done_set_r;
 
   function automatic logic [ID_W-1:0] first_one(logic [COUNT-1:0] v);
     logic [ID_W-1:0] idx;
@@ -105,17 +118,19 @@ module knp_icache_mshr
     for (int m = 0; m < COUNT; m++) begin
       busy[m] = (state_r[m] != MSHR_FREE);
       live[m] = busy[m] && !marked_r[m];
-      leaving[m] = done_valid_r && (done_id_r == ID_W'(m));
+      leaving[m] = r_last && (i_r_id == ID_W'(m));
     end
   end
 
-  // merge or allocate, in request order. The entry whose line leaves this
-  // cycle can be taken again, but its old line still merges so that line is
+  // merge or allocate, in request order. An entry is free again in the cycle
+  // of its last beat and can be taken in that cycle. Its line is written one
+  // cycle later, so it still merges as a done line in both cycles and is
   // never fetched twice.
   always_comb begin
     logic [COUNT-1:0] held;
     logic [COUNT-1:0] placed;
     logic [COUNT-1:0] taken;
+    logic written;
     taken = busy & ~leaving;
     alloc = '0;
     alloc_line = line_r;
@@ -125,16 +140,25 @@ module knp_icache_mshr
     o_req_id = '0;
     o_req_new = '0;
     o_req_done = '0;
+    o_req_err = '0;
     for (int r = 0; r < REQS; r++) begin
       for (int m = 0; m < COUNT; m++) begin
         held[m]   = live[m] && (line_r[m] == i_req_line[r]) && (set_r[m] == i_req_set[r]);
         placed[m] = alloc[m] && (alloc_line[m] == i_req_line[r]) && (alloc_set[m] == i_req_set[r]);
       end
+      written = done_valid_r && !done_marked_r && (done_line_r == i_req_line[r]) &&
+          (done_set_r == i_req_set[r]);
       if (i_req_valid[r]) begin
         if (held != '0) begin
           o_req_ok[r]   = 1'b1;
           o_req_id[r]   = first_one(held);
           o_req_done[r] = leaving[o_req_id[r]];
+          o_req_err[r]  = last_err;
+        end else if (written) begin
+          o_req_ok[r]   = 1'b1;
+          o_req_id[r]   = done_id_r;
+          o_req_done[r] = 1'b1;
+          o_req_err[r]  = done_err_r;
         end else if (placed != '0) begin
           o_req_ok[r] = 1'b1;
           o_req_id[r] = first_one(placed);
@@ -159,12 +183,16 @@ module knp_icache_mshr
     end
   end
 
-  assign ar_pick = first_one(ar_pending);
-  assign ar_load = (!ar_valid_r || i_ar_ready) && (ar_pending != '0);
+  // a new entry goes straight to the address register when none is waiting
+  assign ar_direct = (ar_pending == '0);
+  assign ar_pick = ar_direct ? first_one(alloc) : first_one(ar_pending);
+  assign ar_load = (!ar_valid_r || i_ar_ready) && ((ar_pending | alloc) != '0);
 
   // read data channel
   assign o_r_ready = i_rst_n;
   assign r_beat = i_r_valid && o_r_ready;
+  assign r_last = r_beat && i_r_last;
+  assign last_err = err_r[i_r_id] || (i_r_resp != AXI_RESP_OKAY);
   assign r_slot = first_r[i_r_id] + beats_r[i_r_id];
 
   always_comb begin
@@ -174,10 +202,10 @@ module knp_icache_mshr
     if (ar_valid_r && i_ar_ready) state_nxt[ar_id_r] = MSHR_DATA;
     if (ar_load) state_nxt[ar_pick] = MSHR_ADDR;
 
-    // free after the fill cycle unless allocated again in it
-    if (done_valid_r) begin
-      state_nxt[done_id_r]  = MSHR_FREE;
-      marked_nxt[done_id_r] = 1'b0;
+    // free at the last beat unless allocated again in it
+    if (r_last) begin
+      state_nxt[i_r_id]  = MSHR_FREE;
+      marked_nxt[i_r_id] = 1'b0;
     end
 
     for (int m = 0; m < COUNT; m++) begin
@@ -186,6 +214,7 @@ module knp_icache_mshr
         marked_nxt[m] = 1'b0;
       end
     end
+    if (ar_load && ar_direct) state_nxt[ar_pick] = MSHR_ADDR;
 
     if (i_fence) begin
       for (int m = 0; m < COUNT; m++) begin
@@ -203,6 +232,8 @@ module knp_icache_mshr
       ar_valid_r <= 1'b0;
       done_valid_r <= 1'b0;
       done_id_r <= '0;
+      done_marked_r <= 1'b0;
+      done_err_r <= 1'b0;
     end else begin
       state_r  <= state_nxt;
       marked_r <= marked_nxt;
@@ -225,8 +256,11 @@ module knp_icache_mshr
         end
       end
 
-      done_valid_r <= r_beat && i_r_last;
+      // the entry may be taken again, so the done line is kept aside
+      done_valid_r <= r_last;
       done_id_r <= i_r_id;
+      done_marked_r <= marked_r[i_r_id] || i_fence;
+      done_err_r <= last_err;
     end
   end
 
@@ -241,7 +275,12 @@ module knp_icache_mshr
 
     if (ar_load) begin
       ar_id_r   <= ar_pick;
-      ar_addr_r <= {line_r[ar_pick], first_r[ar_pick], BYTE_IDX_W'(0)};
+      ar_addr_r <= {alloc_line[ar_pick], alloc_beat[ar_pick], BYTE_IDX_W'(0)};
+    end
+
+    if (r_last) begin
+      done_line_r <= line_r[i_r_id];
+      done_set_r  <= set_r[i_r_id];
     end
 
     if (r_beat) data_r[i_r_id][r_slot] <= i_r_data;
@@ -251,12 +290,16 @@ module knp_icache_mshr
   assign o_ar_addr = ar_addr_r;
   assign o_ar_id = ar_id_r;
 
+  assign o_free_valid = r_last;
+  assign o_free_id = i_r_id;
+  assign o_free_err = last_err;
+
   assign o_done_valid = done_valid_r && i_rst_n;
   assign o_done_id = done_id_r;
-  assign o_done_err = err_r[done_id_r];
-  assign o_done_write = o_done_valid && !marked_r[done_id_r] && !err_r[done_id_r] && !i_fence;
-  assign o_done_line = line_r[done_id_r];
-  assign o_done_set = set_r[done_id_r];
+  assign o_done_err = done_err_r;
+  assign o_done_write = o_done_valid && !done_marked_r && !done_err_r && !i_fence;
+  assign o_done_line = done_line_r;
+  assign o_done_set = done_set_r;
   assign o_done_data = data_r[done_id_r];
   assign o_busy = busy;
 
@@ -302,9 +345,9 @@ module knp_icache_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_r_valid |-> (i_r_last == (32'(beats_r[i_r_id]) == BEATS - 1)));
 
-  a_done_after_data :
+  a_last_from_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done_valid |-> (state_r[o_done_id] == MSHR_DATA));
+      r_last |-> (state_r[i_r_id] == MSHR_DATA));
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & busy & ~leaving) == '0);

@@ -27,6 +27,10 @@ module knp_icache_mshr_fv #(
   logic [1:0][ID_W-1:0] req_id;
   logic [1:0] req_new;
   logic [1:0] req_done;
+  logic [1:0] req_err;
+  logic free_valid;
+  logic [ID_W-1:0] free_id;
+  logic free_err;
   logic ar_valid;
   logic [ADDR_W-1:0] ar_addr;
   logic [ID_W-1:0] ar_id;
@@ -59,6 +63,7 @@ module knp_icache_mshr_fv #(
       .o_req_id    (req_id),
       .o_req_new   (req_new),
       .o_req_done  (req_done),
+      .o_req_err   (req_err),
       .i_fence     (i_fence),
       .o_ar_valid  (ar_valid),
       .i_ar_ready  (i_ar_ready),
@@ -70,6 +75,9 @@ module knp_icache_mshr_fv #(
       .i_r_data    (i_r_data),
       .i_r_resp    (i_r_resp),
       .i_r_last    (i_r_last),
+      .o_free_valid(free_valid),
+      .o_free_id   (free_id),
+      .o_free_err  (free_err),
       .o_done_valid(done_valid),
       .o_done_id   (done_id),
       .o_done_write(done_write),
@@ -96,9 +104,24 @@ module knp_icache_mshr_fv #(
   logic [COUNT-1:0][1:0] g_first;
   logic g_last_r;
   logic [ID_W-1:0] g_last_id_r;
+  logic g_last_marked_r;
+  logic g_last_err_r;
+  logic [LINE_W-1:0] g_last_line_r;
+  logic [SET_W-1:0] g_last_set_r;
   logic r_beat;
+  logic r_last;
+  logic r_err;
+  logic [COUNT-1:0] freeing;
 
   assign r_beat = i_r_valid && r_ready;
+  assign r_last = r_beat && i_r_last;
+  assign r_err  = i_r_resp != 2'b00;
+
+  always_comb begin
+    for (int m = 0; m < COUNT; m++) begin
+      freeing[m] = r_last && (i_r_id == ID_W'(m));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -111,10 +134,23 @@ module knp_icache_mshr_fv #(
       g_beats <= '0;
       g_last_r <= 1'b0;
     end else begin
-      if (done_valid) begin
-        g_busy[done_id]   <= 1'b0;
-        g_marked[done_id] <= 1'b0;
+      // an entry is free from its last beat
+      if (r_beat) begin
+        g_beats[i_r_id] <= g_beats[i_r_id] + 1'b1;
+        if (r_err) g_err[i_r_id] <= 1'b1;
+        if (i_r_last) begin
+          g_out[i_r_id] <= 1'b0;
+          g_busy[i_r_id] <= 1'b0;
+          g_marked[i_r_id] <= 1'b0;
+        end
       end
+      g_last_r <= r_last;
+      g_last_id_r <= i_r_id;
+      g_last_marked_r <= g_marked[i_r_id] || i_fence;
+      g_last_err_r <= g_err[i_r_id] || r_err;
+      g_last_line_r <= g_line[i_r_id];
+      g_last_set_r <= g_set[i_r_id];
+
       for (int r = 0; r < 2; r++) begin
         if (i_req_valid[r] && req_new[r]) begin
           g_busy[req_id[r]] <= 1'b1;
@@ -129,20 +165,13 @@ module knp_icache_mshr_fv #(
       end
       if (i_fence) begin
         for (int m = 0; m < COUNT; m++) begin
-          if (g_busy[m] && !(done_valid && done_id == ID_W'(m))) g_marked[m] <= 1'b1;
+          if (g_busy[m] && !freeing[m]) g_marked[m] <= 1'b1;
         end
       end
       if (ar_valid && i_ar_ready) begin
         g_sent[ar_id] <= 1'b1;
         g_out[ar_id]  <= 1'b1;
       end
-      if (r_beat) begin
-        g_beats[i_r_id] <= g_beats[i_r_id] + 1'b1;
-        if (i_r_resp != 2'b00) g_err[i_r_id] <= 1'b1;
-        if (i_r_last) g_out[i_r_id] <= 1'b0;
-      end
-      g_last_r <= r_beat && i_r_last;
-      g_last_id_r <= i_r_id;
     end
   end
 
@@ -175,25 +204,38 @@ module knp_icache_mshr_fv #(
       assert (!duplicate);
       assert (busy == g_busy);
 
-      // a merge names the entry that holds the line, an allocation a free one
+      // A merge names the entry that holds the line. A line that completed
+      // in this cycle or the last one merges as done, with its error.
       for (int r = 0; r < 2; r++) begin
         if (i_req_valid[r] && req_ok[r] && !req_new[r]) begin
           if (!(r == 1 && i_req_valid[0] && req_new[0] && req_id[0] == req_id[1])) begin
-            assert (g_busy[req_id[r]] && !g_marked[req_id[r]]);
-            assert (g_line[req_id[r]] == i_req_line[r] && g_set[req_id[r]] == i_req_set[r]);
-            assert (req_done[r] == (done_valid && done_id == req_id[r]));
+            if (req_done[r] && !freeing[req_id[r]]) begin
+              assert (g_last_r && g_last_id_r == req_id[r] && !g_last_marked_r);
+              assert (g_last_line_r == i_req_line[r] && g_last_set_r == i_req_set[r]);
+              assert (req_err[r] == g_last_err_r);
+            end else begin
+              assert (g_busy[req_id[r]] && !g_marked[req_id[r]]);
+              assert (g_line[req_id[r]] == i_req_line[r] && g_set[req_id[r]] == i_req_set[r]);
+              assert (req_done[r] == freeing[req_id[r]]);
+              if (req_done[r]) assert (req_err[r] == (g_err[req_id[r]] || r_err));
+            end
           end
         end
+
+        // an allocation takes a free entry for a line that is neither held
+        // nor being written
         if (i_req_valid[r] && req_new[r]) begin
-          assert (!g_busy[req_id[r]] || (done_valid && done_id == req_id[r]));
+          assert (!g_busy[req_id[r]] || freeing[req_id[r]]);
           for (int m = 0; m < COUNT; m++) begin
             assert (!(g_busy[m] && !g_marked[m] && g_line[m] == i_req_line[r] &&
                       g_set[m] == i_req_set[r]));
           end
+          assert (!(g_last_r && !g_last_marked_r && g_last_line_r == i_req_line[r] &&
+                    g_last_set_r == i_req_set[r]));
         end
         if (i_req_valid[r] && !req_ok[r] && i_req_alloc[r]) begin
           for (int m = 0; m < COUNT; m++) begin
-            assert ((g_busy[m] && !(done_valid && done_id == ID_W'(m))) ||
+            assert ((g_busy[m] && !freeing[m]) ||
                     (r == 1 && i_req_valid[0] && req_new[0] && req_id[0] == ID_W'(m)));
           end
         end
@@ -209,14 +251,19 @@ module knp_icache_mshr_fv #(
         assert (ar_addr == {g_line[ar_id], g_first[ar_id], 1'b0});
       end
 
-      // every burst completes exactly one entry, the one it was issued for
+      // Every burst frees exactly one entry, the one it was issued for, and
+      // its line is written in the next cycle.
+      assert (free_valid == r_last);
+      if (free_valid) begin
+        assert (free_id == i_r_id);
+        assert (free_err == (g_err[i_r_id] || r_err));
+      end
       assert (done_valid == g_last_r);
       if (done_valid) begin
         assert (done_id == g_last_id_r);
-        assert (g_busy[done_id] && g_sent[done_id] && !g_out[done_id]);
-        assert (done_line == g_line[done_id] && done_set == g_set[done_id]);
-        assert (done_err == g_err[done_id]);
-        assert (done_write == (!g_marked[done_id] && !g_err[done_id] && !i_fence));
+        assert (done_line == g_last_line_r && done_set == g_last_set_r);
+        assert (done_err == g_last_err_r);
+        assert (done_write == (!g_last_marked_r && !g_last_err_r && !i_fence));
       end
       for (int m = 0; m < COUNT; m++) begin
         if (g_out[m]) assert (g_busy[m] && g_sent[m]);
@@ -231,8 +278,9 @@ module knp_icache_mshr_fv #(
       cover (done_write);
       cover (done_valid && g_marked[done_id]);
       cover (done_valid && done_err);
-      cover (i_req_valid[0] && req_done[0]);
-      cover (i_req_valid[0] && req_new[0] && done_valid && req_id[0] == done_id);
+      cover (i_req_valid[0] && req_done[0] && free_valid);
+      cover (i_req_valid[0] && req_done[0] && done_valid);
+      cover (i_req_valid[0] && req_new[0] && free_valid && req_id[0] == free_id);
     end
   end
 
