@@ -30,7 +30,8 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
      - ``FLUSH``
      - RW1S
      - 0
-     - Flush commands, below. Reads return the flushes still in progress
+     - Flush commands, below. Reads return the flushes still in progress.
+       Bits 31:3 read 0
    * - 0x00C
      - ``THETA``
      - RW
@@ -40,7 +41,8 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
      - ``EVCTL``
      - RW
      - 0
-     - Bit 0 (write 1): clear every counter. Bit 1: freeze the counters
+     - Bit 0 (write 1, reads 0): clear every counter. Bit 1: freeze the
+       counters. Bits 31:2 read 0
    * - 0x100 to 0x14C
      - Event counters
      - RO
@@ -75,8 +77,8 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
      - ``PF_EN``
      - Fetch-directed prefetch
 
-A disabled predictor still trains, so enabling it later predicts from the
-committed history. A change of ``CTRL`` takes effect for blocks predicted
+Bits 31:7 read 0. A disabled predictor still trains, so enabling it later
+predicts from the committed history. A change of ``CTRL`` takes effect for blocks predicted
 after the write.
 
 .. list-table:: ``FLUSH``
@@ -96,11 +98,32 @@ after the write.
    * - 2
      - ``PRED``
      - Clear the BTBs, perceptron and indirect tables by a sweep of 1,024
-       cycles. The bit reads 1 until the sweep ends
+       cycles. The bit reads 1 until the sweep ends, including the sweep
+       that follows reset
+
+Writing 0 to a ``FLUSH`` bit has no effect. Bits 0 and 1 always read 0,
+because those flushes are complete in the cycle after the write. A read of
+``FLUSH`` that follows a write of bit 2 returns bit 2 set.
 
 Each counter occupies two words, the low word at the lower address. A read
-of the low word captures the high word, so a following read of the high word
-returns the value of the same instant. Counters wrap at 2^64.
+of the low word also copies the high word of the same counter, as it stands
+at that read, into a shadow register, and a read of the high word of any
+counter returns the shadow. All counters share the one shadow, so software
+reads the low word of a counter and then its high word, with no low-word
+read of another counter in between. A high-word read returns 0 when no low
+word has been read since reset. A clear leaves the shadow unchanged.
+Counters wrap at 2^64.
+
+Events are sampled in every cycle out of reset, and an event sampled in
+cycle *t* is included in a counter read in cycle *t* + 2 or later. The cycle
+of a write is its access phase. A write of ``EVCTL`` with bit 0 set in cycle
+*w* removes from every counter the events sampled up to and including cycle
+*w*. The counters are frozen from the cycle after a write that sets bit 1
+up to and including the cycle of the write that clears it, and events
+sampled in those cycles are never counted. A clear also works while the
+counters are frozen. ``CYCLES`` counts one event per cycle, so a read in
+cycle *t* out of reset, counting from 0 in the first cycle, returns *t* - 1,
+and 0 in cycle 0.
 
 .. list-table:: Event counters
    :header-rows: 1
@@ -113,22 +136,23 @@ returns the value of the same instant. Counters wrap at 2^64.
      - Cycles out of reset
    * - 0x108
      - ``UOPS_UC``
-     - Micro-ops delivered from the micro-op cache
+     - Micro-ops taken by the back end with ``src_uc`` set
    * - 0x110
      - ``UOPS_DEC``
-     - Micro-ops delivered from the decoder
+     - Micro-ops taken by the back end with ``src_uc`` clear
    * - 0x118
      - ``MISP_COND``
-     - Mispredict redirects on conditional branches
+     - Mispredict redirects with ``cfi`` ``CFI_BRANCH``
    * - 0x120
      - ``MISP_IND``
-     - Mispredict redirects on indirect jumps and calls
+     - Mispredict redirects with ``cfi`` ``CFI_JUMP_IND`` or
+       ``CFI_CALL_IND``
    * - 0x128
      - ``MISP_RET``
-     - Mispredict redirects on returns
+     - Mispredict redirects with ``cfi`` ``CFI_RET``
    * - 0x130
      - ``MISP_OTHER``
-     - Other mispredict redirects
+     - Mispredict redirects with any other ``cfi``
    * - 0x138
      - ``IC_MISS``
      - I-cache demand misses

@@ -20,4 +20,5 @@ rtl/dec/knp_dec_rvc.sv
 rtl/dec/knp_dec_inst.sv
 rtl/dec/knp_dec.sv
 rtl/uq/knp_uq.sv
+rtl/regs/knp_regs.sv
 rtl/top/knp_ifu.sv

@@ -4,6 +4,7 @@ module knp_btb
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
     input logic i_l0_en,
     input logic i_l1_en,
 
@@ -48,6 +49,7 @@ module knp_btb
   knp_btb_l0 u_l0 (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
       .i_en      (i_l0_en),
       .i_pc      (i_s1_pc),
       .o_hit     (o_l0_hit),
@@ -61,6 +63,7 @@ module knp_btb
   knp_btb_l1 u_l1 (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
       .i_en         (i_l1_en),
       .o_ready      (o_ready),
       .i_s0_valid   (i_s0_valid),

@@ -4,6 +4,7 @@ module knp_btb_l0
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
     input logic i_en,
 
     // lookup
@@ -94,6 +95,9 @@ module knp_btb_l0
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      valid_r  <= '0;
+      victim_r <= '0;
+    end else if (i_flush) begin
       valid_r  <= '0;
       victim_r <= '0;
     end else begin

@@ -4,6 +4,7 @@ module knp_btb_l1
 (
     input  logic i_clk,
     input  logic i_rst_n,
+    input  logic i_flush,
     input  logic i_en,
     output logic o_ready,
 
@@ -76,6 +77,9 @@ module knp_btb_l1
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      sweep_r     <= 1'b1;
+      sweep_set_r <= '0;
+    end else if (i_flush) begin
       sweep_r     <= 1'b1;
       sweep_set_r <= '0;
     end else begin

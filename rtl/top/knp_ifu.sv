@@ -139,9 +139,21 @@ module knp_ifu
   logic                           uq_valid;
   logic           [OUT_WIDTH-1:0] uq_lane_valid;
   logic [$clog2(UQ_DEPTH + 1)-1:0] uq_count;
+  logic           [OUT_WIDTH-1:0] uop_src_uc;
 
   logic fence_i;
   logic sfence;
+
+  // registers
+  localparam int unsigned CTRL_W = 7;
+  localparam int unsigned CTRL_L0_EN = 0;
+  localparam int unsigned CTRL_L1_EN = 1;
+  localparam int unsigned THETA_W = 8;
+  logic [CTRL_W-1:0]  ctrl;
+  logic [THETA_W-1:0] theta;
+  logic               flush_pred;
+  logic               flush_ic;
+  logic               flush_uc;
 
   assign fence_i = i_redirect_valid && (i_redirect.cause == CAUSE_FENCE_I);
   assign sfence = i_redirect_valid && (i_redirect.cause == CAUSE_SFENCE_VMA);
@@ -149,8 +161,9 @@ module knp_ifu
   knp_btb u_btb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_l0_en      (1'b1),
-      .i_l1_en      (1'b1),
+      .i_flush      (flush_pred),
+      .i_l0_en      (ctrl[CTRL_L0_EN]),
+      .i_l1_en      (ctrl[CTRL_L1_EN]),
       .i_s1_pc      (bpu_s1_pc),
       .o_l0_hit     (btb_l0_hit),
       .o_l0_pred    (btb_l0_pred),
@@ -377,13 +390,41 @@ module knp_ifu
   assign o_axi_arvalid = arvalid && i_rst_n;
   assign o_ptw_req_valid = ptw_req_valid && i_rst_n;
 
-  // the register block is not built, so every access completes with an error
-  assign o_apb_prdata = '0;
-  assign o_apb_pready = i_rst_n;
-  assign o_apb_pslverr = i_rst_n && i_apb_psel && i_apb_penable;
+  knp_regs u_regs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_psel           (i_apb_psel),
+      .i_penable        (i_apb_penable),
+      .i_pwrite         (i_apb_pwrite),
+      .i_paddr          (i_apb_paddr),
+      .i_pwdata         (i_apb_pwdata),
+      .o_prdata         (o_apb_prdata),
+      .o_pready         (o_apb_pready),
+      .o_pslverr        (o_apb_pslverr),
+      .o_ctrl           (ctrl),
+      .o_flush_uc       (flush_uc),
+      .o_flush_ic       (flush_ic),
+      .o_flush_pred     (flush_pred),
+      .i_flush_pred_busy(!btb_ready),
+      .o_theta          (theta),
+      .i_uop_fire       (o_uop_valid && i_uop_ready),
+      .i_uop_lane_valid (o_uop_lane_valid),
+      .i_uop_src_uc     (uop_src_uc),
+      .i_redirect_valid (i_redirect_valid),
+      .i_redirect       (i_redirect),
+      .i_ic_miss        (icache_miss),
+      .i_uc_miss        (1'b0),
+      .i_itlb_miss      (1'b0)
+  );
 
+  for (genvar lane = 0; lane < OUT_WIDTH; lane++) begin : g_src
+    assign uop_src_uc[lane] = o_uop[lane].src_uc;
+  end
+
+  // the micro-op cache, the perceptron, the indirect predictor, the prefetcher and the i-cache
+  // flush command are not built, so their controls have no effect yet
   logic unused;
-  assign unused = ^{uc_ready, uq_count, evict_valid, evict_set, evict_way, icache_miss,
-                    i_apb_pwrite, i_apb_paddr, i_apb_pwdata};
+  assign unused = ^{uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, theta, flush_ic,
+                    flush_uc};
 
 endmodule

@@ -34,6 +34,7 @@ module tb_btb;
   knp_btb dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_flush      (1'b0),
       .i_l0_en      (l0_en),
       .i_l1_en      (l1_en),
       .i_s1_pc      (s1_pc),

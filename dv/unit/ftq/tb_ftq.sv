@@ -189,6 +189,7 @@ module tb_ftq;
   knp_btb u_btb (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_flush      (1'b0),
       .i_l0_en      (l0_en),
       .i_l1_en      (1'b1),
       .i_s1_pc      (s1_pc),
