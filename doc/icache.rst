@@ -71,6 +71,9 @@ Ports
    * - ``i_fence_i``
      - in
      - One-cycle pulse with the FENCE.I redirect
+   * - ``i_invalidate``
+     - in
+     - One-cycle pulse of the APB I-cache flush
    * - ``o_tlb_req_valid``, ``o_tlb_req``
      - out
      - Translation request in C1 (``knp_tlb_req_t``)
@@ -272,6 +275,12 @@ until RLAST but never writes its line, because the data may predate the
 stores that FENCE.I orders. A fill due in the same cycle as the fence is
 dropped as well. The retry list is emptied. FENCE.I must come together with
 a flush with ``all`` set, which removes every waiting block.
+
+``i_invalidate`` (the ``FLUSH.IC`` register command) clears the valid bits and
+marks the MSHRs in the same way but comes without a flush, so the retry list
+is kept and every waiting block stays. A block whose MSHR was marked looks up
+again when that MSHR completes, misses and allocates another MSHR. Blocks past
+the lookup are delivered.
 
 Flush
 -----

@@ -69,7 +69,10 @@ instruction, and its ``op`` must equal ``ref_decode`` of that instruction, or
 first parcels in one 32-byte window, ``ref_fuse`` not ``FUSE_NONE``) and the
 micro-op is fused. A fusable pair that is delivered unfused must be split by a
 block boundary. A fetch fault in the trace expects ``ref_fault_op`` (access or page
-fault) with the upper flag set when the faulting address is ``pc + 2``.
+fault) with the upper flag set when the faulting address is ``pc + 2``. The
+trace's faulting address must be the PC or ``pc + 2`` and is compared on all
+64 bits, as is the micro-op's PC, so a fault at a redirect target with bits
+63:48 set is checked against the full target.
 
 The model also checks on every correct-path micro-op:
 
@@ -159,14 +162,18 @@ Memory and bus models
        outside the image or inside ``axi_err_lo`` to ``axi_err_hi``
      - ARLEN 3, ARSIZE 4, ARBURST WRAP, ARPROT 3'b100, 16-byte aligned
        address, one burst per ID, ARVALID and payload held until ARREADY,
-       RREADY high from the second cycle out of reset
+       RREADY high from the second cycle out of reset, no AR address
+       between ``axi_forbid_lo`` and ``axi_forbid_hi``
    * - Walker (``knp_tb_ptw``)
      - Sv39 and Sv48 walk of the image, leaf as found or fault after 12
        cycles, one walk at a time. Used by ``top_sv39`` only
      - No second request while a walk is outstanding
-   * - APB
-     - Held idle
-     - None beyond the reset check
+   * - APB master (``knp_tb_apb``)
+     - Idle unless ``apb_regs`` is given, then the register sequence of
+       ``top_regs``. Each transfer has a setup phase, an access phase and
+       one idle cycle, with outputs driven on the falling edge
+     - PREADY in the first access cycle (no wait states), PRDATA and PSLVERR
+       per access, PREADY low while a transfer is held through reset
    * - Reset
      - ``tb_top`` holds reset for 6 cycles at the start and, with
        ``reset_at``, once more in mid-traffic, then reloads the image and the
@@ -187,9 +194,10 @@ Programs and tests
 Every program but ``sv39.S`` runs in M-mode with translation off. The trap
 handler in ``crt.S`` returns past the trapping instruction, or to ``ra`` after
 a fetch fault, with an indirect jump instead of MRET, so no xRET instruction
-appears in any trace. It uses ``t5`` and ``t6``. ``sv39.S`` sets up its page
-tables, delegates fetch page faults and enters S-mode with MRET before its
-entry label ``s_main``. ``spike_trace.py`` starts the trace at that label,
+appears in any trace. It uses ``t5`` and ``t6``. ``noncanon.S`` installs its
+own handler of the same kind, which resumes at an address held in ``s5``.
+``sv39.S`` sets up its page tables, delegates fetch page faults and enters
+S-mode with MRET before its entry label ``s_main``. ``spike_trace.py`` starts the trace at that label,
 and the testbench drives the same CSR state from reset (``priv``,
 ``satp_mode``, ``satp_ppn`` and ``pmp_open``), so the state never changes
 during the run.
@@ -307,6 +315,23 @@ during the run.
      - ``perf.S``
      - The figures below, with the back end always ready
      - every figure measured
+   * - ``top_noncanon``
+     - ``noncanon.S``
+     - Indirect jumps in M-mode to targets with bits 63:48 set (0x1234, 0x5678,
+       0x8000, 0xFFFF and 0x0001 above the same low bits, 2^48 itself), to
+       the same upper bits above the address of real code, and to
+       representable addresses outside the memory map. The program installs
+       its own handler, which stores ``mcause``, ``mtval`` and ``mepc`` and
+       resumes at a continuation. No line below 0x2000 may be requested, so
+       a target whose upper bits were dropped is caught on AXI as well as at
+       the output
+     - 42 fault micro-ops, 36 of them above bit 47
+   * - ``top_regs``
+     - ``regs.S``
+     - The APB register sequence below, with a mid-traffic reset at cycle
+       9,000. The program mixes random conditional branches, a jump table,
+       indirect calls and recursion 36 deep
+     - 100 mispredicts, the sequence finished
 
 Figures
 -------
@@ -349,6 +374,75 @@ when a limit is missed.
 beats per cycle while the straight-line code is fetched, without a limit. The
 L2 model leaves 10% of the cycles without a beat, so the model alone allows
 at most 0.9.
+
+Register sequence
+-----------------
+
+``knp_tb_apb`` runs the sequence of ``top_regs`` against the register map.
+The back end counts every micro-op it takes by ``src_uc``, wrong-path ones
+included, and every mispredict redirect by ``cfi`` at the edge at which the
+front end takes it. The master reads these totals after the edge that ends
+the access phase of each write, so a counted interval follows the timing
+rules of the register map exactly. A clear in cycle *w* removes the events of
+cycle *w*, and a freeze in cycle *w* still counts them. The first interval
+is run with a quiet window instead, in which the back end's ``hold`` input
+keeps ``i_uop_ready`` low and postpones redirects for 8 cycles on each side of
+the clear and the freeze, so it does not depend on those rules. Reads of a
+counter take the low word first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Check
+   * - Each reset
+     - A write of ``THETA`` is held in the access phase through reset, with
+       PREADY low in every cycle. The bus is idle in the last reset cycle
+       and a read of ``ID`` starts in the first cycle after reset. It
+       completes with no wait states and reads 0x4B4E5001
+   * - Reset values
+     - ``CTRL`` 0x7F, ``THETA`` 0x28 (so the held write did not land, and
+       the values written before the mid-traffic reset are gone), ``EVCTL``
+       0. A high word read before any low word reads 0. ``CYCLES`` read in
+       cycle *t* out of reset is *t* - 1
+   * - Sweep after reset
+     - ``FLUSH`` reads 4 and bit 2 clears between 1,020 and 1,056 cycles
+       after reset. ``IC_MISS`` is then at least 1
+   * - Running counters
+     - Two reads of ``CYCLES`` 20 cycles apart differ by exactly the cycles
+       between them
+   * - ``CTRL`` and ``THETA``
+     - Written values read back within the defined bits, and the other bits
+       read 0 after a write of all ones
+   * - Errors
+     - A write of ``ID`` or of a counter word, every access to 0x014, 0x018,
+       0x0FC, 0x150 and 0xFFC, and every access to 0x001, 0x006, 0x00E and
+       0x102 completes with PSLVERR. Reads with PSLVERR return 0. ``ID``,
+       ``CTRL`` and ``THETA`` are unchanged afterwards
+   * - Counted interval
+     - Between a clear and a freeze 2,000 cycles later (twice, with and
+       without the quiet window) and 1,000 cycles later after the
+       mid-traffic reset, ``UOPS_DEC``, ``UOPS_UC``, ``MISP_COND``,
+       ``MISP_IND``, ``MISP_RET`` and ``MISP_OTHER`` equal the back end's
+       counts and ``CYCLES`` equals the cycles between the two writes.
+       ``EVCTL`` reads 0 after the clear and 2 after the freeze. The frozen
+       ``CYCLES`` does not move, and it runs again once the freeze is lifted
+   * - Clear while frozen
+     - After a write of all ones ``EVCTL`` reads 2 and every counter reads 0
+   * - Predictor flush
+     - ``FLUSH`` reads 0 before the write and 4 after it, and bit 2 clears
+       between 1,020 and 1,056 cycles after the write
+   * - Cache flush in mid-traffic
+     - After ``FLUSH`` with ``UC`` and ``IC`` the register reads 0, a line
+       is requested on AXI within 300 cycles and ``IC_MISS`` is at least 1.
+       The delivered stream is checked as usual
+
+``IC_MISS``, ``UC_MISS`` and ``ITLB_MISS`` are printed but not compared.
+Whether a fetch misses depends on the cache contents, the prefetcher and
+whether a request meets a fill in flight, none of which the back end can
+see, so only a lower bound after a cold start or a flush is checked. The
+register map does not give the cycle at which a predictor sweep starts,
+hence the window of 4 cycles below and 32 above its 1,024 cycles.
 
 Testbench options
 -----------------
@@ -393,6 +487,12 @@ Testbench options
    * - ``interrupt_permille``
      - 0
      - Interrupt redirects per thousand correct-path micro-ops
+   * - ``apb_regs``, ``apb_interval``
+     - off, 2000
+     - Run the register sequence, with the length of its counted interval
+   * - ``axi_forbid_lo``, ``axi_forbid_hi``
+     - 0, 0
+     - Address range that no AR request may reach (hex)
    * - ``slow_lo``, ``slow_hi``, ``axi_slow_latency``
      - 0, 0, 300
      - Lines answered late (hex addresses, from the program's labels)
@@ -413,7 +513,8 @@ Testbench options
      - 0
      - Cover points a test requires (``fused``, ``mispredicts``,
        ``exceptions``, ``interrupts``, ``block_start_interrupts``,
-       ``fence_i``, ``sfence_vma``, ``faults``, ``block_straddlers``,
+       ``fence_i``, ``sfence_vma``, ``faults``, ``wide_faults``,
+       ``block_straddlers``,
        ``page_straddlers``, ``axi_errors``, ``refetched_lines``,
        ``repeated_lines``, ``redirects_on_fill``)
    * - ``verbose``
@@ -433,13 +534,25 @@ Not covered
   is not checked by any run.
 * Interrupts with a handler. An injected interrupt returns to the
   interrupted instruction at once.
-* The APB port in the first cycle after reset. No access is made because
-  the registers are not built.
 * A redirect in the cycle of a fill's last beat is required in
   ``top_fencei`` and ``top_axi_error``, but whether the fill belongs to a
   squashed block is not visible at the ports.
-* The APB registers. The port is held idle, so register reads and writes,
-  the flushes and the event counters are not exercised.
+* The effect of ``CTRL`` and ``THETA`` on prediction. Only the register
+  values are checked, and the stream is checked as in every test while
+  ``CTRL`` takes other values. ``MISP_OTHER`` stays 0 in ``top_regs``
+  because direct jumps that miss the BTB are redirected at predecode.
+* The high word of a counter past 2^32. Every counter stays far below it,
+  so the shared shadow of the high word is only ever seen holding 0.
+* ``UC_MISS`` and ``ITLB_MISS``, and an exact ``IC_MISS``. The ``UC`` flush
+  has no visible effect while the micro-op cache delivers nothing.
+* Reset in the middle of an APB transfer whose setup phase came out of
+  reset, and APB accesses in the cycle of a redirect during the quiet
+  window.
+* Non-canonical targets under Sv39 and Sv48 (page-fault micro-ops). Whether
+  the front end ever predicts a target with bits 63:48 set is not observed.
+  Spike maps its boot ROM at 0x1000, so a representable twin of
+  0x1234_0000_0000_1000 is not a fault there, and ``top_noncanon`` pairs
+  0x1234_0000_4000_1000 with 0x4000_1000 instead.
 * The micro-op cache. ``src_uc`` is counted but not checked, and the
   figures for micro-op cache throughput (7.0 micro-ops per cycle) and
   redirect latency on a micro-op cache hit (4 cycles) are not measured.

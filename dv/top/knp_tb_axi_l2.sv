@@ -42,6 +42,8 @@ module knp_tb_axi_l2
   logic [63:0] slow_lo;
   logic [63:0] slow_hi;
   int unsigned slow_latency;
+  logic [63:0] forbid_lo;
+  logic [63:0] forbid_hi;
 
   // previous ar state for the stability check
   logic ar_waiting;
@@ -77,6 +79,8 @@ module knp_tb_axi_l2
     slow_lo = plusarg_hex("slow_lo", '0);
     slow_hi = plusarg_hex("slow_hi", '0);
     slow_latency = int'(plusarg_num("axi_slow_latency", 300));
+    forbid_lo = plusarg_hex("axi_forbid_lo", '0);
+    forbid_hi = plusarg_hex("axi_forbid_hi", '0);
     bursts_accepted = 0;
     error_bursts = 0;
     beats_sent = 0;
@@ -109,6 +113,8 @@ module knp_tb_axi_l2
               ));
     if (i_arprot != 3'b100) tb_fail($sformatf("axi arprot %b, expected 100", i_arprot));
     if (i_araddr[3:0] != 4'h0) tb_fail($sformatf("axi ar address %h not beat aligned", i_araddr));
+    if (64'(i_araddr) >= forbid_lo && 64'(i_araddr) < forbid_hi)
+      tb_fail($sformatf("axi ar address %h lies in the range that no fetch may reach", i_araddr));
     if (busy[i_arid]) tb_fail($sformatf("axi ar id %0d reused before its rlast", i_arid));
 
     line = 64'({i_araddr[AXI_ADDR_W-1:6], 6'h0});

@@ -4,19 +4,21 @@ module knp_tb_backend
   import knp_ref_pkg::*;
   import knp_tb_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic          [     XLEN-1:0] i_boot_addr,
-    input  logic                          i_uop_valid,
-    input  logic          [OUT_WIDTH-1:0] i_uop_lane_valid,
-    input  knp_uop_out_t  [OUT_WIDTH-1:0] i_uop,
-    output logic                          o_uop_ready,
-    output logic                          o_redirect_valid,
-    output knp_redirect_t                 o_redirect,
-    output logic                          o_commit_valid,
-    input  logic                          i_commit_ready,
-    output knp_commit_t                   o_commit,
-    output logic                          o_done
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic           [     XLEN-1:0] i_boot_addr,
+    input  logic                           i_hold,
+    input  logic                           i_uop_valid,
+    input  logic           [OUT_WIDTH-1:0] i_uop_lane_valid,
+    input  knp_uop_out_t   [OUT_WIDTH-1:0] i_uop,
+    output logic                           o_uop_ready,
+    output logic                           o_redirect_valid,
+    output knp_redirect_t                  o_redirect,
+    output logic                           o_commit_valid,
+    input  logic                           i_commit_ready,
+    output knp_commit_t                    o_commit,
+    output logic                           o_done,
+    output knp_tb_events_t                 o_events
 );
 
   typedef enum int {
@@ -80,7 +82,9 @@ module knp_tb_backend
   longint unsigned block_straddlers;
   longint unsigned page_straddlers;
   longint unsigned fault_uops;
+  longint unsigned wide_faults;
   longint unsigned interrupts_at_block_start;
+  knp_tb_events_t events;
 
   // figures
   localparam int unsigned CHAINS = 2;
@@ -130,6 +134,8 @@ module knp_tb_backend
     block_straddlers = 0;
     page_straddlers = 0;
     fault_uops = 0;
+    wide_faults = 0;
+    events = '0;
     interrupts_at_block_start = 0;
     for (int k = 0; k < CHAINS; k++) begin
       chain_seen[k]   = 0;
@@ -332,6 +338,13 @@ module knp_tb_backend
     fusable = 1'b0;
     pair = FUSE_NONE;
     if (rec.trap == TRAP_FETCH || rec.trap == TRAP_FETCH_PAGE) begin
+      if (rec.tval != rec.pc && rec.tval != rec.pc + 64'd2)
+        tb_fail($sformatf(
+                "trace %0d: fetch fault tval %h is neither pc %h nor pc + 2",
+                trace_pos,
+                rec.tval,
+                rec.pc
+                ));
       expected =
           ref_fault_op(rec.trap == TRAP_FETCH ? FAULT_ACCESS : FAULT_PAGE, rec.tval != rec.pc);
     end else begin
@@ -370,7 +383,10 @@ module knp_tb_backend
     last_parcel   = u.pc + 64'(2 * int'(u.op.npar));
     if (u.src_uc) uops_from_uc++;
     if (covered == 2) fused_uops++;
-    if (rec.trap == TRAP_FETCH || rec.trap == TRAP_FETCH_PAGE) fault_uops++;
+    if (rec.trap == TRAP_FETCH || rec.trap == TRAP_FETCH_PAGE) begin
+      fault_uops++;
+      if (rec.pc[XLEN-1:VA_W] != '0) wide_faults++;
+    end
     if (u.ofs == WINDOW_PARCELS) block_straddlers++;
     if (rec.trap == TRAP_NONE && u.pc[63:12] != last_parcel[63:12]) page_straddlers++;
     if (verbose) $display("uop %0d: %s", cycle, uop_text(u));
@@ -490,6 +506,16 @@ module knp_tb_backend
     end
   endtask
 
+  // mispredict redirects by the kinds of the event counters
+  task automatic count_mispredict(knp_cfi_e cfi);
+    unique case (cfi)
+      CFI_BRANCH: events.misp_cond++;
+      CFI_JUMP_IND, CFI_CALL_IND: events.misp_ind++;
+      CFI_RET: events.misp_ret++;
+      default: events.misp_other++;
+    endcase
+  endtask
+
   // a cover point that the test asks for
   function automatic logic cover_at_least(string name, longint unsigned count, string knob);
     longint unsigned wanted;
@@ -516,8 +542,8 @@ module knp_tb_backend
         redirects_sent[CAUSE_INTERRUPT], redirects_sent[CAUSE_FENCE_I],
         redirects_sent[CAUSE_SFENCE_VMA]);
     $display(
-        "covered: block-end straddlers %0d, page-end straddlers %0d, fault micro-ops %0d, interrupts at a block start %0d",
-        block_straddlers, page_straddlers, fault_uops, interrupts_at_block_start);
+        "covered: block-end straddlers %0d, page-end straddlers %0d, fault micro-ops %0d (%0d above bit 47), interrupts at a block start %0d",
+        block_straddlers, page_straddlers, fault_uops, wide_faults, interrupts_at_block_start);
     pass &= cover_at_least("fused micro-ops", fused_uops, "min_fused");
     pass &= cover_at_least(
         "interrupt redirects", redirects_sent[CAUSE_INTERRUPT], "min_interrupts"
@@ -536,6 +562,7 @@ module knp_tb_backend
         "sfence.vma redirects", redirects_sent[CAUSE_SFENCE_VMA], "min_sfence_vma"
     );
     pass &= cover_at_least("fault micro-ops", fault_uops, "min_faults");
+    pass &= cover_at_least("fault micro-ops above bit 47", wide_faults, "min_wide_faults");
     pass &= cover_at_least("block-end straddlers", block_straddlers, "min_block_straddlers");
     pass &= cover_at_least("page-end straddlers", page_straddlers, "min_page_straddlers");
     for (int k = 0; k < CHAINS; k++) begin
@@ -587,6 +614,7 @@ module knp_tb_backend
     end else begin
       // a redirect driven last cycle is taken by the front end at this edge
       if (o_redirect_valid) begin
+        if (o_redirect.cause == CAUSE_MISPREDICT) count_mispredict(o_redirect.cfi);
         redirect_cycle = cycle;
         await_idx = knp_ftq_idx_t'(o_redirect.ftq_idx + 1);
         await_pc = o_redirect.target;
@@ -614,13 +642,16 @@ module knp_tb_backend
         if (i_uop_lane_valid == '0 || (i_uop_lane_valid & (i_uop_lane_valid + 1'b1)) != '0)
           tb_fail($sformatf("lane valid %b not contiguous from lane 0", i_uop_lane_valid));
         for (int lane = 0; lane < OUT_WIDTH; lane++) begin
-          if (i_uop_lane_valid[lane]) take_uop(i_uop[lane]);
+          if (!i_uop_lane_valid[lane]) continue;
+          if (i_uop[lane].src_uc) events.uops_uc++;
+          else events.uops_dec++;
+          take_uop(i_uop[lane]);
         end
       end
 
       // redirect after its delay, the named block ends with it
       o_redirect_valid <= 1'b0;
-      if (redirect_pending) begin
+      if (redirect_pending && !i_hold) begin
         if (redirect_wait == 0) begin
           redirect_pending = 1'b0;
           o_redirect_valid <= 1'b1;
@@ -645,7 +676,7 @@ module knp_tb_backend
         end
       end
 
-      o_uop_ready <= ($urandom_range(99) < ready_pct);
+      o_uop_ready <= ($urandom_range(99) < ready_pct) && !i_hold;
 
       if (cycle - last_progress > watchdog_cycles)
         tb_fail($sformatf(
@@ -658,5 +689,7 @@ module knp_tb_backend
       o_done <= (path == PATH_DONE) && commits.size() == 0 && !redirect_pending;
     end
   end
+
+  assign o_events = events;
 
 endmodule

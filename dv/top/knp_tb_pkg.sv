@@ -27,6 +27,16 @@ package knp_tb_pkg;
     logic [63:0]  rs2_value;
   } knp_tb_rec_t;
 
+  // events that the back end sees, as the register block counts them
+  typedef struct packed {
+    logic [63:0] uops_uc;
+    logic [63:0] uops_dec;
+    logic [63:0] misp_cond;
+    logic [63:0] misp_ind;
+    logic [63:0] misp_ret;
+    logic [63:0] misp_other;
+  } knp_tb_events_t;
+
   // memory image shared by the l2 and walker models and the back end
   logic [7:0] mem[MEM_MAX_BYTES];
   longint unsigned mem_size = MEM_MAX_BYTES;

@@ -47,11 +47,19 @@ module tb_top;
   logic ptw_resp_valid;
   knp_ptw_resp_t ptw_resp;
 
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
   logic [APB_DATA_W-1:0] apb_prdata;
   logic apb_pready;
   logic apb_pslverr;
 
   logic done;
+  logic apb_done;
+  logic backend_hold;
+  knp_tb_events_t backend_events;
   logic covers_met;
   int unsigned redirects_on_fill;
 
@@ -108,11 +116,11 @@ module tb_top;
       .o_ptw_req(ptw_req),
       .i_ptw_resp_valid(ptw_resp_valid),
       .i_ptw_resp(ptw_resp),
-      .i_apb_psel(1'b0),
-      .i_apb_penable(1'b0),
-      .i_apb_pwrite(1'b0),
-      .i_apb_paddr('0),
-      .i_apb_pwdata('0),
+      .i_apb_psel(apb_psel),
+      .i_apb_penable(apb_penable),
+      .i_apb_pwrite(apb_pwrite),
+      .i_apb_paddr(apb_paddr),
+      .i_apb_pwdata(apb_pwdata),
       .o_apb_prdata(apb_prdata),
       .o_apb_pready(apb_pready),
       .o_apb_pslverr(apb_pslverr)
@@ -147,10 +155,29 @@ module tb_top;
       .o_resp(ptw_resp)
   );
 
+  knp_tb_apb apb (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_reset_end(reset_end),
+      .o_psel(apb_psel),
+      .o_penable(apb_penable),
+      .o_pwrite(apb_pwrite),
+      .o_paddr(apb_paddr),
+      .o_pwdata(apb_pwdata),
+      .i_prdata(apb_prdata),
+      .i_pready(apb_pready),
+      .i_pslverr(apb_pslverr),
+      .i_events(backend_events),
+      .i_bursts(l2.bursts_accepted),
+      .o_hold(backend_hold),
+      .o_done(apb_done)
+  );
+
   knp_tb_backend backend (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_boot_addr(boot_addr),
+      .i_hold(backend_hold),
       .i_uop_valid(uop_valid),
       .i_uop_lane_valid(uop_lane_valid),
       .i_uop(uop),
@@ -160,7 +187,8 @@ module tb_top;
       .o_commit_valid(commit_valid),
       .i_commit_ready(commit_ready),
       .o_commit(commit),
-      .o_done(done)
+      .o_done(done),
+      .o_events(backend_events)
   );
 
   // clock and cycle count
@@ -262,6 +290,10 @@ module tb_top;
       end
       if (l2.refetched_lines < plusarg_num("min_refetched_lines", 0)) begin
         $display("FAIL cover point lines requested again while in flight: %0d", l2.refetched_lines);
+        covers_met = 1'b0;
+      end
+      if (!apb_done) begin
+        $display("FAIL the register sequence did not finish");
         covers_met = 1'b0;
       end
       if (backend.report() && covers_met) $display("PASS");

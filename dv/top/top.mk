@@ -1,5 +1,6 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
-	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf
+	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
+	top_noncanon top_regs
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -12,7 +13,7 @@ SPIKE     ?= $(shell python3 -c "import riscv, os; print(os.path.join(os.path.di
 SPIKE_MEM ?= 0x80000000:0x100000
 
 TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/top/knp_tb_pkg.sv dv/top/knp_tb_axi_l2.sv \
-	dv/top/knp_tb_ptw.sv dv/top/knp_tb_backend.sv dv/top/tb_top.sv
+	dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv dv/top/knp_tb_backend.sv dv/top/tb_top.sv
 
 # program, spike memory map and testbench options of each test
 PROG_top_smoke      := smoke
@@ -32,6 +33,8 @@ PROG_top_branches   := branches
 PROG_top_interrupts := branches
 PROG_top_reset      := calls
 PROG_top_perf       := perf
+PROG_top_noncanon   := noncanon
+PROG_top_regs       := regs
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
@@ -57,6 +60,8 @@ ARGS_top_interrupts := +interrupt_permille=20 +min_interrupts=200 +min_block_sta
 ARGS_top_reset      := +reset_at=1500
 ARGS_top_perf       := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
 	+commit_delay_min=4 +commit_delay_max=8
+ARGS_top_noncanon   := +min_faults=42 +min_wide_faults=36 +axi_forbid_hi=2000
+ARGS_top_regs       := +apb_regs +reset_at=9000 +min_mispredicts=100
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
 

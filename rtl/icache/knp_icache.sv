@@ -14,6 +14,7 @@ module knp_icache
 
     input knp_flush_t i_flush,
     input logic       i_fence_i,
+    input logic       i_invalidate,
 
     // itlb
     output logic          o_tlb_req_valid,
@@ -85,6 +86,7 @@ module knp_icache
   } entry_t;
 
   // completion from the mshrs
+  logic invalidate;
   logic free_valid;
   logic [ID_W-1:0] free_id;
   logic free_err;
@@ -336,11 +338,15 @@ module knp_icache
       .i_fill_set   (done_set),
       .i_fill_tag   (done_line[LINE_ADDR_W-1:6]),
       .i_fill_line  (done_data),
-      .i_fence      (i_fence_i),
+      .i_fence      (invalidate),
       .o_evict_valid(o_evict_valid),
       .o_evict_set  (o_evict_set),
       .o_evict_way  (o_evict_way)
   );
+
+  // the apb flush invalidates like fence.i but keeps the retry list, because no flush drops the
+  // blocks that wait on it
+  assign invalidate = i_fence_i || i_invalidate;
 
   // c1 to c2
   always_ff @(posedge i_clk) begin
@@ -470,7 +476,7 @@ module knp_icache
       .o_req_new   (req_new),
       .o_req_done  (req_done),
       .o_req_err   (req_err),
-      .i_fence     (i_fence_i),
+      .i_fence     (invalidate),
       .o_ar_valid  (o_axi_arvalid),
       .i_ar_ready  (i_axi_arready),
       .o_ar_addr   (o_axi_araddr),

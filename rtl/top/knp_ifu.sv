@@ -303,6 +303,7 @@ module knp_ifu
       .o_fetch_ready  (fetch_ready),
       .i_flush        (flush),
       .i_fence_i      (fence_i),
+      .i_invalidate   (flush_ic),
       .o_tlb_req_valid(tlb_req_valid),
       .o_tlb_req      (tlb_req),
       .i_tlb_resp     (tlb_resp),
@@ -421,10 +422,9 @@ module knp_ifu
     assign uop_src_uc[lane] = o_uop[lane].src_uc;
   end
 
-  // the micro-op cache, the perceptron, the indirect predictor, the prefetcher and the i-cache
-  // flush command are not built, so their controls have no effect yet
+  // the micro-op cache, the perceptron, the indirect predictor and the prefetcher are not built,
+  // so their controls have no effect yet
   logic unused;
-  assign unused = ^{uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, theta, flush_ic,
-                    flush_uc};
+  assign unused = ^{uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, theta, flush_uc};
 
 endmodule

@@ -63,6 +63,7 @@ module tb_icache;
       .o_fetch_ready  (fetch_ready),
       .i_flush        (flush),
       .i_fence_i      (fence_i),
+      .i_invalidate   (1'b0),
       .o_tlb_req_valid(tlb_req_valid),
       .o_tlb_req      (tlb_req),
       .i_tlb_resp     (tlb_answer),
@@ -255,6 +256,11 @@ module tb_icache;
   longint unsigned last_line_q = 0;
   int unsigned resets_in_burst = 0;
 
+  // lines asked for by blocks since the last reset and since the last fence.i
+  bit demand_reset[longint unsigned];
+  bit demand_fence[longint unsigned];
+  bit [7:0] ar_grace;
+
   // ar hold check
   logic ar_wait_q = 1'b0;
   logic [AXI_ADDR_W-1:0] ar_addr_q;
@@ -304,12 +310,20 @@ module tb_icache;
     issued++;
   endfunction
 
+  function automatic void demand(longint unsigned addr);
+    demand_reset[addr&~64'h3f] = 1'b1;
+    demand_fence[addr&~64'h3f] = 1'b1;
+  endfunction
+
   function automatic void reset_model();
     expected.delete();
     bursts.delete();
     id_busy   = '0;
     next_ptr  = '0;
     in_flight = 0;
+    demand_reset.delete();
+    demand_fence.delete();
+    ar_grace = '0;
   endfunction
 
   initial begin
@@ -388,6 +402,7 @@ module tb_icache;
       ar_id_q   <= arid;
       if (arvalid && arready) begin
         burst_t b;
+        bit asked;
         if ($test$plusargs("trace")) $display("%0d AR id %0d addr %h", cycle, arid, araddr);
         ar_count++;
         if (arlen != 8'd3 || arsize != 3'd4 || arburst != 2'b10 || arprot != 3'b100)
@@ -397,6 +412,9 @@ module tb_icache;
         id_busy[arid] = 1'b1;
         b.id = arid;
         b.line = 64'(araddr) & ~64'h3f;
+        asked = demand_fence.exists(b.line) || (ar_grace[arid] && demand_reset.exists(b.line));
+        if (!asked) fail($sformatf("ar for line %h that no block asked for", b.line));
+        ar_grace[arid] = 1'b0;
         b.first = 32'(araddr[5:4]);
         b.sent = 0;
         // a slow phase keeps every mshr busy for long
@@ -462,8 +480,18 @@ module tb_icache;
         end
       end
 
+      // an mshr idle at fence.i may still hold a line from before it and issue its burst
+      if (fence_i) begin
+        demand_fence.delete();
+        ar_grace = ~id_busy;
+      end
+
       // fetch accepted
       if (fetch_valid && fetch_ready) begin
+        if (!fetch.bad) begin
+          demand(64'(fetch.start));
+          demand(64'(fetch.start) + 64'(2 * FETCH_PARCELS - 2));
+        end
         if (!flush_hits(flush, fetch.ptr)) begin
           req_t r;
           r.ptr   = fetch.ptr;
