@@ -153,4 +153,4 @@ that does not exist yet is marked as not built.
      - Wrong trap value
      - The BPU keeps bits 63:48 of the latest redirect target, and a fault
        micro-op at an unrepresentable target carries them
-     - ``ftq_directed`` (two redirects to non-canonical targets with the same low bits give different upper bits). No top-level program jumps to a non-canonical address yet
+     - ``ftq_directed`` (two redirects to non-canonical targets with the same low bits give different upper bits) and ``top_noncanon`` (fault micro-ops at targets with bits 63:48 set carry the full PC, checked against Spike's trap value)

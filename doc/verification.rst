@@ -525,8 +525,9 @@ Not covered
 -----------
 
 * Paged translation beyond ``top_sv39``. No test switches privilege or
-  ``satp`` during a run, because the interface does not say how the back end
-  redirects on MRET and SRET. Sv48, 2 MiB pages, U-mode, the permission
+  ``satp`` during a run, and the back-end model does not yet send the
+  ``CAUSE_CSR`` redirect that the interface specifies for MRET, SRET and CSR
+  writes. Sv48, 2 MiB pages, U-mode, the permission
   checks, PMP denial, ASIDs and SFENCE.VMA with translation on are not
   exercised (DR-10, DR-11, DR-12). SFENCE.VMA reaches the front end only as a
   redirect (DR-10, DR-11, DR-12, the page-fault variant of
@@ -565,3 +566,35 @@ Not covered
 * The commit record of the block holding the store to ``tohost``.
 * xRET, WFI and CSR side effects on fetch. The programs use none of them on
   the fetch path.
+
+Planned tests
+-------------
+
+These cases are specified but wait for units that are not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - Two address spaces with different code at one virtual address. The BTB,
+       trained by one, predicts a taken branch at a non-branch of the other,
+       whose micro-op cache line covers the window (SR-1)
+     - A program that switches ASID with ``CAUSE_CSR`` redirects and runs both
+       code images from the micro-op cache. The back-end model already fails a
+       non-CFI micro-op whose implied next PC is wrong
+   * - A block that ends between the two instructions of a fused pair, with
+       a line for the pair built by another block (SR-2)
+     - Two entry points into one window, one at the pair's second instruction,
+       run hot from the micro-op cache
+   * - The S3 perceptron override of the first block after a redirect, on the
+       micro-op cache and the I-cache paths (SR-4)
+     - The redirect-latency measurement with a cold L0 and a perceptron that
+       disagrees with the bimodal hint
+   * - A PMP region narrower than the 64-byte granule (SR-5)
+     - Spike configured with the same granule (G = 4), an NA4 entry that must
+       act as OFF, and a TOR boundary inside a line
+   * - Two SFENCE.VMA of different scope within one sweep (DR-10), an Sv48
+       512 GiB leaf split in two (DR-11), a Bare-to-Sv39 switch without a fence
+       (DR-12)
+     - Programs for the micro-op cache and the ITLB once they exist
