@@ -144,7 +144,7 @@ weakness found by a test, a proof or by reading the design.
 | Demand-miss stream at 0.915 beats per cycle, not 1.0 | Two attempts. With 8 IDs, one burst per ID and a first beat 31 cycles after the request, an ID turns over every 35 cycles, so 32 beats per 35 cycles is the ceiling against the test's slave |
 | Coverage, synthesis, timing and layout not run | `make coverage`, `make synth` and `make pnr` do not exist yet, so no clock figure has been measured |
 | Timing risks found by reading | The queue-to-I-cache ready chain is combinational, the aligner's unit estimate left almost no margin, and the MSHR release depends on the AXI R inputs in the same cycle |
-| Unit models by the unit's designer | The BTB, FTQ, aligner, I-cache, queue and register tests use models written by the designer of the unit. The decoder and the top level are checked against models written apart from the RTL |
+| Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder and the top level are checked against independent models |
 | Top level: no privilege or `satp` change in mid-run | `CAUSE_CSR` is specified but no program changes privilege after its start |
 | Top level: interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
 | Mutant M09 survives | No test yet checks that a full L0 always replaces an entry, and the row is not equivalent (listed in `dv/known_failures`) |
