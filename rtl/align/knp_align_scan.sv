@@ -6,7 +6,10 @@ module knp_align_scan
     input  logic           i_clk,
     input  logic           i_rst_n,
     input  logic           i_valid,
+    // the source ways are for the micro-op cache
+    /* verilator lint_off UNUSEDSIGNAL */
     input  knp_fetch_blk_t i_blk,
+    /* verilator lint_on UNUSEDSIGNAL */
     // the predicted cfi type is not checked at predecode
     /* verilator lint_off UNUSEDSIGNAL */
     input  knp_pred_t      i_pred,

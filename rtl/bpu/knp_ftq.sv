@@ -30,6 +30,14 @@ module knp_ftq
     /* verilator lint_on UNUSEDSIGNAL */
     output knp_pred_t        o_pred_rd,
     input  logic             i_pd_redirect_valid,
+
+    // micro-op cache
+    // the wrap bit does not select an entry
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  knp_ftq_ptr_t     i_uc_pred_rd_ptr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output knp_pred_t        o_uc_pred_rd,
+
     input  knp_pd_redirect_t i_pd_redirect,
 
     output knp_ftq_ptr_t o_final_ptr,
@@ -216,6 +224,7 @@ module knp_ftq
   assign fetch_fire = o_fetch_valid && i_fetch_ready;
 
   assign o_pred_rd = pred_r[i_pred_rd_ptr[FTQ_IDX_W-1:0]];
+  assign o_uc_pred_rd = pred_r[i_uc_pred_rd_ptr[FTQ_IDX_W-1:0]];
   assign o_final_ptr = final_ptr_r;
   assign o_wr_ptr = wr_ptr_r;
 

@@ -16,10 +16,14 @@ module knp_icache
     input logic       i_fence_i,
     input logic       i_invalidate,
 
+    // blocks served by the micro-op cache, by ftq index
+    input logic [FTQ_DEPTH-1:0] i_uc_served,
+
     // itlb
     output logic          o_tlb_req_valid,
     output knp_tlb_req_t  o_tlb_req,
     input  knp_tlb_resp_t i_tlb_resp,
+    output logic          o_tlb_walk_ok,
 
     // blocks to the aligner
     output logic           o_blk_valid,
@@ -383,6 +387,7 @@ module knp_icache
   end
 
   assign lookup = c2_live && tlb_ok && (tlb_fault == FAULT_NONE);
+  assign o_tlb_walk_ok = c2_live;
   assign pa_tag = i_tlb_resp.paddr[PA_W-1:12];
   assign pa_line_a = i_tlb_resp.paddr[PA_W-1:6];
 
@@ -576,6 +581,8 @@ module knp_icache
       blk.pd[j] = span_pd[32'(c2_ofs)+j];
       blk.fault[j] = span_fault[32'(c2_ofs)+j];
     end
+    blk.way[0] = way_of(hit_way_a);
+    blk.way[1] = c2_upper ? way_of(hit_way_b) : way_of(hit_way_a);
   end
 
   // second access: parcels from the page start follow the first part
@@ -590,6 +597,7 @@ module knp_icache
         merged.fault[j] = span_fault[j-in_page];
       end
     end
+    merged.way[1] = way_of(hit_way_a);
   end
 
   // c2 outcome
@@ -774,6 +782,7 @@ module knp_icache
   // offset bits repeat the set, busy and allocation flags wait for the prefetcher
   logic unused;
   assign unused = ^{
+    i_uc_served,
     mshr_busy,
     req_new,
     done_id,

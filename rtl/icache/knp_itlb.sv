@@ -10,6 +10,8 @@ module knp_itlb
     input  logic          i_req_valid,
     input  knp_tlb_req_t  i_req,
     output knp_tlb_resp_t o_resp,
+    // the c2 lookup belongs to a live demand block, so a miss may start a walk
+    input  logic          i_walk_ok,
 
     // page-table walker
     output logic          o_ptw_req_valid,
@@ -69,6 +71,7 @@ module knp_itlb
     i_csr.satp_ppn,
     i_csr.pmpcfg,
     i_csr.pmpaddr,
+    i_walk_ok,
     i_ptw_req_ready,
     i_ptw_resp_valid,
     i_ptw_resp,

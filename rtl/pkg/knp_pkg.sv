@@ -208,6 +208,7 @@ package knp_pkg;
     logic [FETCH_PARCELS-1:0][PARCEL_W-1:0] parcel;
     knp_pd_t [FETCH_PARCELS-1:0]          pd;
     knp_fault_e [FETCH_PARCELS-1:0]       fault;
+    logic [1:0][1:0]                      way;
   } knp_fetch_blk_t;
 
   // aligner override of a block at predecode

@@ -137,6 +137,26 @@ package knp_uop_pkg;
     knp_ofs_t               last_ofs;
   } knp_uc_slot_t;
 
+  // one micro-op of a micro-op cache line, parcel offsets relative to the window
+  typedef struct packed {
+    knp_op_t    op;
+    logic [4:0] first;
+    logic [4:0] last;
+  } knp_uc_uop_t;
+
+  // a line as the builder writes it: the window's micro-ops from the entry offset on
+  typedef struct packed {
+    logic [VA_W-6:0]                  window;
+    logic [3:0]                       entry;
+    logic [4:0]                       last;
+    logic                             straddle;
+    logic [ASID_W-1:0]                asid;
+    logic [1:0]                       priv;
+    logic [3:0]                       mode;
+    logic [4:0]                       count;
+    knp_uc_uop_t [WINDOW_PARCELS-1:0] uop;
+  } knp_uc_line_t;
+
   // an immediate needs the extension slot unless it is the sign extension of its low bits
   function automatic logic imm_is_short(knp_op_t o);
     return (o.fuse == FUSE_NONE) && (o.imm == {{(IMM_W - SHORT_IMM_W) {o.imm[SHORT_IMM_W-1]}},
@@ -180,22 +200,24 @@ package knp_uop_pkg;
         default: k.kind = FK_NONE;
       endcase
     end else begin
-      unique case ({raw[15:13], raw[1:0]})
+      unique case ({
+        raw[15:13], raw[1:0]
+      })
         // c.addi4spn
         5'b000_00: begin
           k.kind = (raw[12:5] != 8'd0) ? FK_ADDI : FK_NONE;
-          k.rd = {2'b01, raw[4:2]};
-          k.rs1 = 5'd2;
+          k.rd   = {2'b01, raw[4:2]};
+          k.rs1  = 5'd2;
         end
         // c.addi
         5'b000_01: begin
           k.kind = FK_ADDI;
-          k.rs1 = raw[11:7];
+          k.rs1  = raw[11:7];
         end
         // c.li
         5'b010_01: begin
           k.kind = FK_ADDI;
-          k.rs1 = 5'd0;
+          k.rs1  = 5'd0;
         end
         // c.lui and c.addi16sp
         5'b011_01: begin
@@ -206,19 +228,19 @@ package knp_uop_pkg;
         // c.srli
         5'b100_01: begin
           k.kind = (raw[11:10] == 2'b00) ? FK_SRLI : FK_NONE;
-          k.rd = rc;
-          k.rs1 = rc;
+          k.rd   = rc;
+          k.rs1  = rc;
         end
         // c.slli
         5'b000_10: begin
           k.kind = FK_SLLI;
-          k.rs1 = raw[11:7];
+          k.rs1  = raw[11:7];
         end
         // c.jalr
         5'b100_10: begin
           k.kind = (raw[12] && raw[6:2] == 5'd0 && raw[11:7] != 5'd0) ? FK_JALR : FK_NONE;
-          k.rd = 5'd1;
-          k.rs1 = raw[11:7];
+          k.rd   = 5'd1;
+          k.rs1  = raw[11:7];
         end
         default: k.kind = FK_NONE;
       endcase
@@ -229,7 +251,7 @@ package knp_uop_pkg;
   // two adjacent instructions of one block and one window form one micro-op
   function automatic knp_fuse_e fuse_pair(knp_fkey_t a, knp_fkey_t b);
     logic regs_ok;
-    regs_ok = (a.rd != 5'd0) && (b.rd == a.rd) && (b.rs1 == a.rd);
+    regs_ok   = (a.rd != 5'd0) && (b.rd == a.rd) && (b.rs1 == a.rd);
     fuse_pair = FUSE_NONE;
     if (regs_ok) begin
       if (a.kind == FK_LUI && b.kind == FK_ADDI) fuse_pair = FUSE_LUI_ADDI;

@@ -116,6 +116,8 @@ module knp_ifu
   logic             tlb_req_valid;
   knp_tlb_req_t     tlb_req;
   knp_tlb_resp_t    tlb_resp;
+  logic             tlb_walk_ok;
+  knp_pred_t        uc_pred_rd;
   logic             blk_valid;
   knp_fetch_blk_t   blk;
   logic             blk_ready;
@@ -247,6 +249,8 @@ module knp_ifu
       .o_pred_rd          (pred_rd),
       .i_pd_redirect_valid(pd_redirect_valid),
       .i_pd_redirect      (pd_redirect),
+      .i_uc_pred_rd_ptr   ('0),
+      .o_uc_pred_rd       (uc_pred_rd),
       .o_final_ptr        (final_ptr),
       .o_flush            (flush),
       .o_btb_train_valid  (train_valid),
@@ -283,6 +287,7 @@ module knp_ifu
       .i_req_valid        (tlb_req_valid),
       .i_req              (tlb_req),
       .o_resp             (tlb_resp),
+      .i_walk_ok          (tlb_walk_ok),
       .o_ptw_req_valid    (ptw_req_valid),
       .i_ptw_req_ready    (i_ptw_req_ready),
       .o_ptw_req          (o_ptw_req),
@@ -304,9 +309,11 @@ module knp_ifu
       .i_flush        (flush),
       .i_fence_i      (fence_i),
       .i_invalidate   (flush_ic),
+      .i_uc_served    ('0),
       .o_tlb_req_valid(tlb_req_valid),
       .o_tlb_req      (tlb_req),
       .i_tlb_resp     (tlb_resp),
+      .o_tlb_walk_ok  (tlb_walk_ok),
       .o_blk_valid    (blk_valid),
       .o_blk          (blk),
       .i_blk_ready    (blk_ready),
@@ -425,6 +432,6 @@ module knp_ifu
   // the micro-op cache, the perceptron, the indirect predictor and the prefetcher are not built,
   // so their controls have no effect yet
   logic unused;
-  assign unused = ^{uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, theta, flush_uc};
+  assign unused = ^{uc_pred_rd, uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, theta, flush_uc};
 
 endmodule

@@ -157,6 +157,8 @@ module tb_ftq;
       .o_pred_rd          (pred_rd),
       .i_pd_redirect_valid(pd_valid),
       .i_pd_redirect      (pd),
+      .i_uc_pred_rd_ptr   ('0),
+      .o_uc_pred_rd       (),
       .o_final_ptr        (final_ptr),
       .o_flush            (flush),
       .o_btb_train_valid  (train_valid),
