@@ -10,6 +10,7 @@ rtl/bpu/knp_btb_train.sv
 rtl/bpu/knp_btb.sv
 rtl/bpu/knp_bpu.sv
 rtl/bpu/knp_ftq.sv
+rtl/icache/knp_pmp.sv
 rtl/icache/knp_itlb.sv
 rtl/icache/knp_icache_data.sv
 rtl/icache/knp_icache_mshr.sv

@@ -18,7 +18,8 @@ module knp_tb_backend
     input  logic                           i_commit_ready,
     output knp_commit_t                    o_commit,
     output logic                           o_done,
-    output knp_tb_events_t                 o_events
+    output knp_tb_events_t                 o_events,
+    output knp_csr_t                       o_csr
 );
 
   typedef enum int {
@@ -65,6 +66,15 @@ module knp_tb_backend
   knp_redirect_t redirect_next;
 
   knp_tb_commit_t commits[$];
+
+  // csr state of the trace from a record on, and the state in effect
+  typedef struct {
+    int unsigned pos;
+    knp_csr_t    csr;
+  } knp_tb_csr_t;
+  knp_tb_csr_t csr_changes[$];
+  knp_csr_t csr_now;
+  longint unsigned csr_redirects;
   longint unsigned last_progress;
 
   // offered group held for the stability check
@@ -145,6 +155,8 @@ module knp_tb_backend
       chain_uops[k]   = 0;
     end
     miss_seen = 0;
+    csr_redirects = 0;
+    csr_load();
     latency_open = 1'b0;
     latency_count = 0;
     latency_max = 0;
@@ -199,6 +211,57 @@ module knp_tb_backend
     );
   endfunction
 
+  // one line per change: record index, privilege, satp, pmpcfg0, pmpcfg2, pmpaddr0 to 15
+  function automatic void csr_load();
+    string path;
+    int fd;
+    int fields;
+    int unsigned pos;
+    logic [63:0] priv;
+    logic [63:0] satp;
+    logic [63:0] cfg[2];
+    logic [63:0] addr[PMP_ENTRIES];
+    knp_tb_csr_t change;
+    csr_changes.delete();
+    if (!$value$plusargs("csr=%s", path)) tb_fail("no +csr");
+    fd = $fopen(path, "r");
+    if (fd == 0) tb_fail($sformatf("cannot open csr changes %s", path));
+    while (!$feof(
+        fd
+    )) begin
+      fields = $fscanf(fd, "%h %h %h %h %h", pos, priv, satp, cfg[0], cfg[1]);
+      if (fields <= 0) break;
+      for (int i = 0; i < PMP_ENTRIES; i++) fields += $fscanf(fd, "%h", addr[i]);
+      if (fields != 5 + PMP_ENTRIES) tb_fail($sformatf("unparsed csr line in %s", path));
+      change.pos = pos;
+      change.csr = '0;
+      change.csr.priv = priv[1:0];
+      change.csr.satp_mode = satp[63:60];
+      change.csr.asid = satp[59:44];
+      change.csr.satp_ppn = satp[43:0];
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        change.csr.pmpcfg[i] = cfg[i/8][8*(i%8)+:8];
+        change.csr.pmpaddr[i] = addr[i][PMPADDR_W-1:0];
+      end
+      csr_changes.push_back(change);
+    end
+    $fclose(fd);
+    if (csr_changes.size() == 0 || csr_changes[0].pos != 0)
+      tb_fail($sformatf("csr changes %s do not start at the first record", path));
+  endfunction
+
+  // state under which the record at pos is fetched
+  function automatic knp_csr_t csr_at(int unsigned pos);
+    knp_csr_t state;
+    state = csr_changes[0].csr;
+    foreach (csr_changes[k]) if (csr_changes[k].pos <= pos) state = csr_changes[k].csr;
+    return state;
+  endfunction
+
+  function automatic logic is_xret(logic [31:0] raw);
+    return raw == 32'h3020_0073 || raw == 32'h1020_0073;
+  endfunction
+
   task automatic restart();
     path = PATH_AWAIT;
     trace_pos = 0;
@@ -212,6 +275,7 @@ module knp_tb_backend
     last_progress = cycle;
     group_held = 1'b0;
     latency_open = 1'b0;
+    csr_now = csr_at(0);
   endtask
 
   task automatic queue_commit(knp_commit_t rec);
@@ -439,7 +503,11 @@ module knp_tb_backend
       path = PATH_DONE;
       return;
     end
-    if (implied != last.next_pc) begin
+
+    // privilege, satp or pmp changed: the new state comes with the redirect
+    if (is_xret(last.raw) || csr_at(trace_pos) != csr_now) begin
+      schedule_redirect(CAUSE_CSR, u, 1'b1, last.next_pc, 1'b0, CFI_NONE, last);
+    end else if (implied != last.next_pc) begin
       if (cfi == CFI_NONE)
         tb_fail($sformatf(
                 "next pc %h implied by a non-jump, trace goes to %h: %s",
@@ -557,6 +625,8 @@ module knp_tb_backend
     pass &= cover_at_least(
         "exception redirects", redirects_sent[CAUSE_EXCEPTION], "min_exceptions"
     );
+    $display("csr redirects %0d", csr_redirects);
+    pass &= cover_at_least("csr redirects", csr_redirects, "min_csr_redirects");
     pass &= cover_at_least("fence.i redirects", redirects_sent[CAUSE_FENCE_I], "min_fence_i");
     pass &= cover_at_least(
         "sfence.vma redirects", redirects_sent[CAUSE_SFENCE_VMA], "min_sfence_vma"
@@ -611,6 +681,7 @@ module knp_tb_backend
       o_commit_valid <= 1'b0;
       o_commit <= '0;
       o_done <= 1'b0;
+      o_csr <= csr_now;
     end else begin
       // a redirect driven last cycle is taken by the front end at this edge
       if (o_redirect_valid) begin
@@ -656,7 +727,10 @@ module knp_tb_backend
           redirect_pending = 1'b0;
           o_redirect_valid <= 1'b1;
           o_redirect <= redirect_next;
-          redirects_sent[redirect_next.cause]++;
+          if (redirect_next.cause == CAUSE_CSR) csr_redirects++;
+          else redirects_sent[redirect_next.cause]++;
+          csr_now = csr_at(trace_pos);
+          o_csr <= csr_now;
           close_block();
           path = PATH_AWAIT;
           redirect_cycle = cycle + 1;

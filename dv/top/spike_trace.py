@@ -13,6 +13,13 @@ TRAP_LINE = re.compile(r"^core\s+\d+: exception (\w+), epc 0x([0-9a-f]+)")
 TVAL_LINE = re.compile(r"^core\s+\d+:\s+tval 0x([0-9a-f]+)")
 SYMBOL_LINE = re.compile(r"^core\s+\d+: >>>>")
 INT_REG = re.compile(r"^x(\d+)$")
+CSR_REG = re.compile(r"^c(\d+)_\w+$")
+
+# csr numbers that the front end sees: satp, pmpcfg0, pmpcfg2, pmpaddr0 to 15
+CSR_SATP = 0x180
+CSR_PMPCFG = {0x3A0: 0, 0x3A2: 1}
+CSR_PMPADDR = 0x3B0
+PRIV_M = 3
 
 FETCH_FAULTS = {"trap_instruction_access_fault": 2, "trap_instruction_page_fault": 3}
 INSTRUCTION_TRAPS = ("trap_illegal_instruction", "trap_breakpoint", "trap_machine_ecall",
@@ -24,6 +31,24 @@ def fail(message):
     sys.exit(1)
 
 
+def track_csr(csr, number, value):
+    if number == CSR_SATP:
+        csr[1] = value
+    elif number in CSR_PMPCFG:
+        csr[2 + CSR_PMPCFG[number]] = value
+    elif CSR_PMPADDR <= number < CSR_PMPADDR + 16:
+        csr[4 + number - CSR_PMPADDR] = value
+
+
+def track_line(csr, commit, line):
+    csr[0] = int(line.split(":", 1)[1].split()[0])
+    tokens = commit.group(3).split()
+    for name, value in zip(tokens, tokens[1:]):
+        reg = CSR_REG.match(name)
+        if reg and value.startswith("0x"):
+            track_csr(csr, int(reg.group(1)), int(value, 16))
+
+
 def length_of(raw):
     return 4 if raw & 3 == 3 else 2
 
@@ -31,6 +56,9 @@ def length_of(raw):
 def parse(log_path, tohost, start):
     regs = [0] * 32
     records = []
+    # privilege, satp, pmpcfg0, pmpcfg2 and pmpaddr0 to 15, after reset
+    csr = [PRIV_M, 0, 0, 0] + [0] * 16
+    states = []
     pending_trap = None
     last_fetch = None
 
@@ -40,8 +68,9 @@ def parse(log_path, tohost, start):
 
     def close_trap(next_pc):
         nonlocal pending_trap
-        kind, pc, raw, tval = pending_trap
+        kind, pc, raw, tval, state = pending_trap
         records.append([pc, raw, next_pc, kind, tval, 0, 0, 0, 0, 0])
+        states.append(state)
         pending_trap = None
 
     # the boot rom runs below BOOT_END before the program starts
@@ -55,6 +84,9 @@ def parse(log_path, tohost, start):
                     continue
                 pc = int(match.group(1), 16)
                 if pc < BOOT_END or (start is not None and pc != start):
+                    commit = COMMIT_LINE.match(line)
+                    if commit:
+                        track_line(csr, commit, line)
                     continue
                 started = True
             if SYMBOL_LINE.match(line):
@@ -65,11 +97,11 @@ def parse(log_path, tohost, start):
                 name, epc = match.group(1), int(match.group(2), 16)
                 set_next(epc)
                 if name in FETCH_FAULTS:
-                    pending_trap = [FETCH_FAULTS[name], epc, 0, epc]
+                    pending_trap = [FETCH_FAULTS[name], epc, 0, epc, list(csr)]
                 elif name in INSTRUCTION_TRAPS:
                     if last_fetch is None or last_fetch[0] != epc:
                         fail(f"no fetch line for the trap at {epc:#x}")
-                    pending_trap = [1, epc, last_fetch[1], epc]
+                    pending_trap = [1, epc, last_fetch[1], epc, list(csr)]
                 else:
                     fail(f"unexpected trap {name} at {epc:#x}")
                 continue
@@ -86,6 +118,8 @@ def parse(log_path, tohost, start):
                 if pending_trap is not None:
                     close_trap(pc)
                 set_next(pc)
+                csr[0] = int(line.split(":", 1)[1].split()[0])
+                fetch_state = list(csr)
                 rs1_value = regs[(raw >> 15) & 31]
                 rs2_value = regs[(raw >> 20) & 31]
                 tokens = match.group(3).split()
@@ -106,12 +140,16 @@ def parse(log_path, tohost, start):
                     reg = INT_REG.match(tokens[index])
                     if reg and int(reg.group(1)) != 0:
                         regs[int(reg.group(1))] = int(tokens[index + 1], 16)
+                    reg = CSR_REG.match(tokens[index])
+                    if reg:
+                        track_csr(csr, int(reg.group(1)), int(tokens[index + 1], 16))
                     index += 2
                 records.append([pc, raw, None, 0, 0, store[0], store[1], store[2], rs1_value,
                                 rs2_value])
+                states.append(fetch_state)
                 if store[1] and store[0] == tohost:
                     records[-1][2] = pc + length_of(raw)
-                    return records
+                    return records, states
                 continue
 
             match = FETCH_LINE.match(line)
@@ -131,12 +169,21 @@ def main():
     parser.add_argument("trace")
     parser.add_argument("--tohost", required=True, type=lambda text: int(text, 16))
     parser.add_argument("--start", default="", help="first pc of the trace, hex")
+    parser.add_argument("--csr", default="", help="output file of the csr state changes")
     args = parser.parse_args()
 
-    records = parse(args.log, args.tohost, int(args.start, 16) if args.start else None)
+    records, states = parse(args.log, args.tohost, int(args.start, 16) if args.start else None)
     with open(args.trace, "w") as out:
         for record in records:
             out.write(" ".join(f"{field:x}" for field in record) + "\n")
+
+    # csr state from each record on where it changes: index, privilege, satp, pmpcfg0, pmpcfg2,
+    # pmpaddr0 to 15
+    if args.csr:
+        with open(args.csr, "w") as out:
+            for index, state in enumerate(states):
+                if index == 0 or state != states[index - 1]:
+                    out.write(" ".join(f"{field:x}" for field in [index] + state) + "\n")
     print(f"spike_trace: {len(records)} instructions")
 
 

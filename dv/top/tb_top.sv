@@ -9,10 +9,6 @@ module tb_top;
   logic clk;
   logic rst_n;
   logic [XLEN-1:0] boot_addr;
-  logic [1:0] csr_priv;
-  logic [3:0] csr_satp_mode;
-  logic [PPN_W-1:0] csr_satp_ppn;
-  logic csr_pmp_open;
 
   logic redirect_valid;
   knp_redirect_t redirect;
@@ -70,18 +66,6 @@ module tb_top;
   int unsigned resets_done;
   longint unsigned reset_end;
   logic reset_held;
-
-  // m-mode and bare unless asked, pmp entry 0 optionally covers everything
-  always_comb begin
-    csr = '0;
-    csr.priv = csr_priv;
-    csr.satp_mode = csr_satp_mode;
-    csr.satp_ppn = csr_satp_ppn;
-    if (csr_pmp_open) begin
-      csr.pmpcfg[0]  = 8'h1f;
-      csr.pmpaddr[0] = '1;
-    end
-  end
 
   knp_ifu dut (
       .i_clk(clk),
@@ -188,7 +172,8 @@ module tb_top;
       .i_commit_ready(commit_ready),
       .o_commit(commit),
       .o_done(done),
-      .o_events(backend_events)
+      .o_events(backend_events),
+      .o_csr(csr)
   );
 
   // clock and cycle count
@@ -199,10 +184,6 @@ module tb_top;
   // image, trace and reset
   initial begin
     boot_addr = plusarg_hex("boot_addr", MEM_BASE);
-    csr_priv = 2'(plusarg_num("priv", PRIV_M));
-    csr_satp_mode = 4'(plusarg_num("satp_mode", SATP_BARE));
-    csr_satp_ppn = PPN_W'(plusarg_hex("satp_ppn", '0));
-    csr_pmp_open = $test$plusargs("pmp_open");
     if (!$value$plusargs("image=%s", image_path)) tb_fail("no +image");
     if (!$value$plusargs("trace=%s", trace_path)) tb_fail("no +trace");
     mem_size = plusarg_hex("mem_size", 64'(MEM_MAX_BYTES));
@@ -250,6 +231,13 @@ module tb_top;
     end
   end
 
+  // an sfence.vma while a walk is outstanding
+  int unsigned fences_in_walk;
+  initial fences_in_walk = 0;
+  always @(posedge clk) begin
+    if (rst_n && redirect_valid && redirect.cause == CAUSE_SFENCE_VMA && ptw.busy) fences_in_walk++;
+  end
+
   // a redirect taken in the cycle a fill completes
   initial redirects_on_fill = 0;
   always @(posedge clk) begin
@@ -269,10 +257,19 @@ module tb_top;
           l2.refetched_lines, l2.repeated_lines, ptw.walks);
       if (reset_at != 0 && resets_done == 0) tb_fail("the run ended before the reset");
       covers_met = 1'b1;
+      if (ptw.walks < plusarg_num("min_walks", 0)) begin
+        $display("FAIL cover point walks: %0d", ptw.walks);
+        covers_met = 1'b0;
+      end
+      if (fences_in_walk < plusarg_num("min_fences_in_walk", 0)) begin
+        $display("FAIL cover point sfence.vma during a walk: %0d", fences_in_walk);
+        covers_met = 1'b0;
+      end
       if (l2.error_bursts < plusarg_num("min_axi_errors", 0)) begin
         $display("FAIL cover point axi error bursts: %0d", l2.error_bursts);
         covers_met = 1'b0;
       end
+      $display("sfence.vma during a walk: %0d", fences_in_walk);
       $display("redirects in the cycle of a last beat: %0d, first arvalid in cycle %0d after reset",
                redirects_on_fill, l2.first_ar_cycle);
       if (redirects_on_fill < plusarg_num("min_redirects_on_fill", 0)) begin

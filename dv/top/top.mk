@@ -51,7 +51,7 @@ ARGS_top_fencei     := +min_fence_i=18 +min_sfence_vma=24 +min_refetched_lines=1
 ARGS_top_axi_error  := +mem_size=c0000 +axi_err_lo=80040000 +axi_err_hi=80080000 \
 	+min_faults=12 +min_axi_errors=12 +min_redirects_on_fill=1
 ARGS_top_traps      := +ready_pct=15 +commit_delay_min=20 +commit_delay_max=60 +min_exceptions=60
-ARGS_top_sv39       := +priv=1 +satp_mode=8 +satp_ppn=80030 +pmp_open +min_faults=12 \
+ARGS_top_sv39       := +min_faults=12 +min_walks=2 \
 	+ready_pct=15 +commit_delay_min=20 +commit_delay_max=60
 ARGS_top_stream     := +min_repeated_lines=1000
 ARGS_top_branches   := +min_mispredicts=100 +min_fused=100
@@ -80,9 +80,9 @@ $(PROG_BUILD)/%/image.hex: $(PROG_BUILD)/%/prog.elf
 $(PROG_BUILD)/%/trace.txt: $(PROG_BUILD)/%/prog.elf dv/top/spike_trace.py
 	@test -x "$(SPIKE)" || { echo "FAIL spike not found (PyPI package spike)"; exit 1; }
 	@command -v dtc > /dev/null || { echo "FAIL dtc not found (Debian package device-tree-compiler)"; exit 1; }
-	timeout 120 $(SPIKE) --isa=rv64gc -m$(or $(MEM_$*),$(SPIKE_MEM)) -l --log-commits \
+	timeout 120 $(SPIKE) --isa=rv64gc --pmpgranularity=64 -m$(or $(MEM_$*),$(SPIKE_MEM)) -l --log-commits \
 		--log=$(@D)/spike.log $< > $(@D)/spike.out 2>&1
-	python3 dv/top/spike_trace.py $(@D)/spike.log $@ \
+	python3 dv/top/spike_trace.py $(@D)/spike.log $@ --csr $(@D)/csr.txt \
 		--tohost $$($(RV_PREFIX)nm $< | awk '$$3 == "tohost" {print $$1}') \
 		--start=$$($(RV_PREFIX)nm $< | awk '$$3 == "s_main" {print $$1}')
 
@@ -113,6 +113,6 @@ build-$(1): $(TOP_BUILD)/tb_top
 test-$(1): build-$(1) $(PROG_BUILD)/$(1)/image.hex $(PROG_BUILD)/$(1)/trace.txt \
 		$(PROG_BUILD)/$(1)/symbols.args
 	$(TOP_BUILD)/tb_top $(RUN_ARGS) +image=$(PROG_BUILD)/$(1)/image.hex \
-		+trace=$(PROG_BUILD)/$(1)/trace.txt $$$$(cat $(PROG_BUILD)/$(1)/symbols.args) $(ARGS_$(1))
+		+trace=$(PROG_BUILD)/$(1)/trace.txt +csr=$(PROG_BUILD)/$(1)/csr.txt $$$$(cat $(PROG_BUILD)/$(1)/symbols.args) $(ARGS_$(1))
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t))))

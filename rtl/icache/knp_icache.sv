@@ -401,9 +401,10 @@ module knp_icache
   assign hit_a = (hit_way_a != '0);
   assign hit_b = (hit_way_b != '0);
   assign miss_a = lookup && need_a && !c2_r.err[0] && !hit_a;
-  assign miss_b = lookup && need_b && !c2_r.err[1] && !hit_b;
+  assign miss_b = lookup && need_b && !c2_r.err[1] && !hit_b && (i_tlb_resp.fault_next == FAULT_NONE);
   assign ok_a = !need_a || (tlb_fault != FAULT_NONE) || c2_r.err[0] || hit_a;
-  assign ok_b = !need_b || (tlb_fault != FAULT_NONE) || c2_r.err[1] || hit_b;
+  assign ok_b = !need_b || (tlb_fault != FAULT_NONE) || (i_tlb_resp.fault_next != FAULT_NONE) ||
+      c2_r.err[1] || hit_b;
   assign complete = tlb_ok && ok_a && ok_b;
 
   // misses go to the mshrs, the oldest refused line first
@@ -542,6 +543,9 @@ module knp_icache
     if (tlb_fault != FAULT_NONE) begin
       half0_fault = tlb_fault;
       half1_fault = tlb_fault;
+    end else if (c2_upper && (i_tlb_resp.fault_next != FAULT_NONE)) begin
+      if (c2_r.err[0]) half0_fault = FAULT_ACCESS;
+      half1_fault = i_tlb_resp.fault_next;
     end else begin
       if (c2_r.err[0]) half0_fault = FAULT_ACCESS;
       half1_fault = c2_upper ? (c2_r.err[1] ? FAULT_ACCESS : FAULT_NONE) : half0_fault;

@@ -58,6 +58,7 @@ package knp_pkg;
   localparam logic [3:0] SATP_SV39 = 4'd8;
   localparam logic [3:0] SATP_SV48 = 4'd9;
   localparam int unsigned PMP_ENTRIES = 16;
+  localparam int unsigned ITLB_ENTRIES = 48;
   localparam int unsigned PMPADDR_W = 54;
 
   // exception codes carried by fault micro-ops
@@ -223,10 +224,12 @@ package knp_pkg;
     logic       bad;
   } knp_tlb_req_t;
 
+  // fault_next covers the line after the one addressed, in the same page
   typedef struct packed {
     logic       hit;
     knp_paddr_t paddr;
     knp_fault_e fault;
+    knp_fault_e fault_next;
   } knp_tlb_resp_t;
 
   // l1 btb state seen at prediction, kept in the ftq for training

@@ -117,6 +117,7 @@ module knp_ifu
   knp_tlb_req_t     tlb_req;
   knp_tlb_resp_t    tlb_resp;
   logic             tlb_walk_ok;
+  logic             itlb_miss;
   knp_pred_t        uc_pred_rd;
   logic             blk_valid;
   knp_fetch_blk_t   blk;
@@ -297,7 +298,8 @@ module knp_ifu
       .i_sfence_asid_valid(i_redirect.asid_valid),
       .i_sfence_asid      (i_redirect.asid),
       .i_sfence_addr_valid(i_redirect.addr_valid),
-      .i_sfence_addr      (i_redirect.addr[VA_W-1:0])
+      .i_sfence_addr      (i_redirect.addr[VA_W-1:0]),
+      .o_miss             (itlb_miss)
   );
 
   knp_icache u_icache (
@@ -422,7 +424,7 @@ module knp_ifu
       .i_redirect       (i_redirect),
       .i_ic_miss        (icache_miss),
       .i_uc_miss        (1'b0),
-      .i_itlb_miss      (1'b0)
+      .i_itlb_miss      (itlb_miss)
   );
 
   for (genvar lane = 0; lane < OUT_WIDTH; lane++) begin : g_src
