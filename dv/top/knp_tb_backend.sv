@@ -75,6 +75,7 @@ module knp_tb_backend
   knp_tb_csr_t csr_changes[$];
   knp_csr_t csr_now;
   longint unsigned csr_redirects;
+  longint unsigned upper_faults;
   longint unsigned last_progress;
 
   // offered group held for the stability check
@@ -156,6 +157,7 @@ module knp_tb_backend
     end
     miss_seen = 0;
     csr_redirects = 0;
+    upper_faults = 0;
     csr_load();
     latency_open = 1'b0;
     latency_count = 0;
@@ -450,6 +452,7 @@ module knp_tb_backend
     if (rec.trap == TRAP_FETCH || rec.trap == TRAP_FETCH_PAGE) begin
       fault_uops++;
       if (rec.pc[XLEN-1:VA_W] != '0) wide_faults++;
+      if (rec.tval != rec.pc) upper_faults++;
     end
     if (u.ofs == WINDOW_PARCELS) block_straddlers++;
     if (rec.trap == TRAP_NONE && u.pc[63:12] != last_parcel[63:12]) page_straddlers++;
@@ -625,8 +628,10 @@ module knp_tb_backend
     pass &= cover_at_least(
         "exception redirects", redirects_sent[CAUSE_EXCEPTION], "min_exceptions"
     );
-    $display("csr redirects %0d", csr_redirects);
+    $display("csr redirects %0d, faults in the upper half of a straddler %0d", csr_redirects,
+             upper_faults);
     pass &= cover_at_least("csr redirects", csr_redirects, "min_csr_redirects");
+    pass &= cover_at_least("upper-half faults", upper_faults, "min_upper_faults");
     pass &= cover_at_least("fence.i redirects", redirects_sent[CAUSE_FENCE_I], "min_fence_i");
     pass &= cover_at_least(
         "sfence.vma redirects", redirects_sent[CAUSE_SFENCE_VMA], "min_sfence_vma"

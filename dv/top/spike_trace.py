@@ -20,6 +20,15 @@ CSR_SATP = 0x180
 CSR_PMPCFG = {0x3A0: 0, 0x3A2: 1}
 CSR_PMPADDR = 0x3B0
 PRIV_M = 3
+PMPADDR_MASK = (1 << 54) - 1
+PMP_LOCK = 0x80
+PMP_TOR = 0x08
+CSRRW = 1
+CSRRWI = 5
+
+# Spike opens pmp entry 0 (NAPOT over everything, RWX) at reset for software that ignores the PMP
+RESET_PMPCFG0 = 0x1F
+RESET_PMPADDR0 = PMPADDR_MASK
 
 FETCH_FAULTS = {"trap_instruction_access_fault": 2, "trap_instruction_page_fault": 3}
 INSTRUCTION_TRAPS = ("trap_illegal_instruction", "trap_breakpoint", "trap_machine_ecall",
@@ -31,22 +40,45 @@ def fail(message):
     sys.exit(1)
 
 
-def track_csr(csr, number, value):
+def pmp_cfg(csr, entry):
+    return (csr[2 + entry // 8] >> (8 * (entry % 8))) & 0xFF
+
+
+def track_csr(csr, number, value, raw, rs1_value):
     if number == CSR_SATP:
         csr[1] = value
     elif number in CSR_PMPCFG:
         csr[2 + CSR_PMPCFG[number]] = value
     elif CSR_PMPADDR <= number < CSR_PMPADDR + 16:
-        csr[4 + number - CSR_PMPADDR] = value
+        # the log shows pmpaddr as read under the mode of that moment, which hides low bits
+        # that a later NAPOT mode uses, so a plain write is taken from its operand
+        entry = number - CSR_PMPADDR
+        locked = pmp_cfg(csr, entry) & PMP_LOCK
+        if entry < 15 and pmp_cfg(csr, entry + 1) & (PMP_LOCK | 0x18) == PMP_LOCK | PMP_TOR:
+            locked = True
+        funct3 = (raw >> 12) & 7
+        if funct3 == CSRRW:
+            value = rs1_value
+        elif funct3 == CSRRWI:
+            value = (raw >> 15) & 31
+        if not locked:
+            csr[4 + entry] = value & PMPADDR_MASK
 
 
-def track_line(csr, commit, line):
+def track_line(csr, regs, commit, line):
     csr[0] = int(line.split(":", 1)[1].split()[0])
+    raw = int(commit.group(2), 16)
+    rs1_value = regs[(raw >> 15) & 31]
     tokens = commit.group(3).split()
     for name, value in zip(tokens, tokens[1:]):
+        if not value.startswith("0x"):
+            continue
         reg = CSR_REG.match(name)
-        if reg and value.startswith("0x"):
-            track_csr(csr, int(reg.group(1)), int(value, 16))
+        if reg:
+            track_csr(csr, int(reg.group(1)), int(value, 16), raw, rs1_value)
+        reg = INT_REG.match(name)
+        if reg and int(reg.group(1)) != 0:
+            regs[int(reg.group(1))] = int(value, 16)
 
 
 def length_of(raw):
@@ -57,7 +89,7 @@ def parse(log_path, tohost, start):
     regs = [0] * 32
     records = []
     # privilege, satp, pmpcfg0, pmpcfg2 and pmpaddr0 to 15, after reset
-    csr = [PRIV_M, 0, 0, 0] + [0] * 16
+    csr = [PRIV_M, 0, RESET_PMPCFG0, 0, RESET_PMPADDR0] + [0] * 15
     states = []
     pending_trap = None
     last_fetch = None
@@ -86,7 +118,7 @@ def parse(log_path, tohost, start):
                 if pc < BOOT_END or (start is not None and pc != start):
                     commit = COMMIT_LINE.match(line)
                     if commit:
-                        track_line(csr, commit, line)
+                        track_line(csr, regs, commit, line)
                     continue
                 started = True
             if SYMBOL_LINE.match(line):
@@ -142,7 +174,8 @@ def parse(log_path, tohost, start):
                         regs[int(reg.group(1))] = int(tokens[index + 1], 16)
                     reg = CSR_REG.match(tokens[index])
                     if reg:
-                        track_csr(csr, int(reg.group(1)), int(tokens[index + 1], 16))
+                        track_csr(csr, int(reg.group(1)), int(tokens[index + 1], 16), raw,
+                                  rs1_value)
                     index += 2
                 records.append([pc, raw, None, 0, 0, store[0], store[1], store[2], rs1_value,
                                 rs2_value])

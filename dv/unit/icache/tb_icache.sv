@@ -104,8 +104,8 @@ module tb_icache;
       .o_ptw_req_valid    (ptw_req_valid),
       .i_ptw_req_ready    (1'b1),
       .o_ptw_req          (ptw_req),
-      .i_ptw_resp_valid   (1'b0),
-      .i_ptw_resp         ('0),
+      .i_ptw_resp_valid   (ptw_resp_valid),
+      .i_ptw_resp         (ptw_resp),
       .i_sfence_valid     (1'b0),
       .i_sfence_asid_valid(1'b0),
       .i_sfence_asid      ('0),
@@ -114,6 +114,15 @@ module tb_icache;
   );
 
   always #5 clk = !clk;
+
+  // every walk finds no mapping, one cycle after its request
+  logic ptw_resp_valid;
+  knp_ptw_resp_t ptw_resp;
+  always_comb begin
+    ptw_resp = '0;
+    ptw_resp.page_fault = 1'b1;
+  end
+  always @(posedge clk) ptw_resp_valid <= rst_n && ptw_req_valid;
 
   // the itlb asks for a retry now and then, as a miss of the full itlb would
   always_comb begin
