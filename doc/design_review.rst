@@ -93,13 +93,14 @@ that does not exist yet is marked as not built.
      - Data corruption
      - Split entries carry a bit and an address-specific fence drops every
        split entry of the ASID
-     - ITLB not built: the test is not built
+     - ``top_sv48``
    * - DR-12
      - A satp switch from Bare to Sv39 without SFENCE.VMA left untranslated
        lines hitting
      - Data corruption
      - ITLB entries and micro-op cache lines record the translation mode
-     - ITLB and micro-op cache not built: the test is not built
+     - ``top_vm_switch`` for the ITLB. Micro-op cache not built: its test is
+       not built
    * - DR-13
      - After a mispredict the named entry stays live, so the FTQ was never
        empty and the fetch bypass never applied
@@ -145,8 +146,8 @@ that does not exist yet is marked as not built.
      - Security
      - The interface fixes the PMP granule at 64 bytes (G = 4), and an NA4
        entry is treated as OFF, as the ISA manual allows for that granule
-     - PMP not built: the rule is in the interface specification, the test is
-       not built
+     - The PMP applies the rule. No test: Spike turns NA4 into NAPOT at this
+       granule, so a trace never carries NA4
    * - SR-6
      - Two non-canonical targets with the same low 48 bits gave the same
        fault PC

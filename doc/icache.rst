@@ -11,7 +11,7 @@ synonyms are allowed and nothing is ever written back.
 The unit consists of ``knp_icache`` (pipeline, wait queue, block assembly),
 ``knp_icache_data`` (arrays, valid bits, replacement, fill write),
 ``knp_icache_mshr`` (MSHRs and the AXI channels) and ``knp_itlb`` (the
-translation port, of which only the untranslated path is built).
+translation port and PMP check, described in the ITLB document).
 
 Arrays
 ------
@@ -143,6 +143,9 @@ Faulted parcels carry data 0 and predecode 0.
    * - Translation fault reported by the ITLB
      - every parcel of that access
      - the ITLB fault
+   * - ``fault_next`` of an access that starts in the upper half of a line
+     - every parcel of the next line
+     - ``fault_next``, and the next line is not requested
    * - Any beat of a line answered with RRESP other than OKAY
      - every parcel of that line
      - ``FAULT_ACCESS``

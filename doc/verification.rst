@@ -23,8 +23,21 @@ with ``-l --log-commits``, and ``dv/top/spike_trace.py`` reduces the log to
 the trace that the back-end model replays. Spike comes from the PyPI package
 ``spike``, which needs ``dtc`` (Debian package ``device-tree-compiler``).
 
+Spike runs with ``--pmpgranularity=64``, the PMP granule of the front end.
 The instructions of Spike's boot ROM are dropped, and the trace ends with the
 store to ``tohost`` that the start-up code makes when ``main`` returns.
+
+``spike_trace.py`` also writes ``csr.txt``, the CSR state under which each
+trace instruction is fetched. It has a line for the first instruction and
+for every instruction whose state differs from the one before, with the
+trace index, the privilege, ``satp``, ``pmpcfg0``, ``pmpcfg2`` and
+``pmpaddr0`` to ``pmpaddr15`` in hexadecimal. The privilege comes from each
+commit line. ``satp`` and ``pmpcfg`` come from the logged CSR writes. Spike
+logs ``pmpaddr`` as read under the address-matching mode of that moment,
+which hides low bits that a later NAPOT mode uses, so a CSRRW or CSRRWI to
+``pmpaddr`` takes its operand instead, and a write to a locked entry is
+ignored. The state starts from Spike's reset, in which PMP entry 0 is a
+NAPOT region over every address with R, W and X.
 Programs, images, logs and traces are built under ``build/progs/TEST``. The
 testbench is built once into ``build/top``.
 
@@ -121,6 +134,11 @@ Every later micro-op must belong to the new path.
      - ``CAUSE_SFENCE_VMA``, ASID and address from ``rs2`` and ``rs1``
      - 1
      - ``pc + 4``
+   * - MRET or SRET, or an instruction after which the CSR state of the
+       next trace instruction differs
+     - ``CAUSE_CSR``
+     - 1
+     - Trace next PC
    * - Interrupt injected at a random correct-path micro-op
        (``interrupt_permille``)
      - ``CAUSE_INTERRUPT``
@@ -130,6 +148,11 @@ Every later micro-op must belong to the new path.
 
 The ``cfi`` of an instruction follows the link-register rule of the interface
 specification, and a fused AUIPC and JALR takes the type of its JALR.
+
+The back-end model drives ``i_csr`` from ``csr.txt``. Every redirect it sends
+carries the state of the next trace instruction, set in the cycle of the
+redirect, so a trap switches privilege with its exception redirect and an
+MRET, SRET, ``satp`` or PMP write with a ``CAUSE_CSR`` redirect.
 
 A block's commit record is queued when the first micro-op of the next block
 arrives or when a redirect naming the block is sent, and it is sent 1 to 8
@@ -165,8 +188,10 @@ Memory and bus models
        RREADY high from the second cycle out of reset, no AR address
        between ``axi_forbid_lo`` and ``axi_forbid_hi``
    * - Walker (``knp_tb_ptw``)
-     - Sv39 and Sv48 walk of the image, leaf as found or fault after 12
-       cycles, one walk at a time. Used by ``top_sv39`` only
+     - Sv39 and Sv48 walk of the image as the back end has updated it, leaf
+       as found or fault after 12 cycles, one walk at a time. A leaf whose
+       PPN is not aligned to its size and a table outside the image give a
+       page fault and an access fault
      - No second request while a walk is outstanding
    * - APB master (``knp_tb_apb``)
      - Idle unless ``apb_regs`` is given, then the register sequence of
@@ -191,16 +216,21 @@ trace position and the expected and delivered micro-op.
 Programs and tests
 ------------------
 
-Every program but ``sv39.S`` runs in M-mode with translation off. The trap
-handler in ``crt.S`` returns past the trapping instruction, or to ``ra`` after
-a fetch fault, with an indirect jump instead of MRET, so no xRET instruction
-appears in any trace. It uses ``t5`` and ``t6``. ``noncanon.S`` installs its
-own handler of the same kind, which resumes at an address held in ``s5``.
-``sv39.S`` sets up its page tables, delegates fetch page faults and enters
-S-mode with MRET before its entry label ``s_main``. ``spike_trace.py`` starts the trace at that label,
-and the testbench drives the same CSR state from reset (``priv``,
-``satp_mode``, ``satp_ppn`` and ``pmp_open``), so the state never changes
-during the run.
+The programs of the translation tests (``sv39.S``, ``sv48.S``,
+``vm_perm.S`` and ``vm_switch.S``) set up their page tables and PMP in M-mode
+and change privilege during the run. The others run in M-mode with
+translation off. The trap handler in ``crt.S`` returns past the trapping
+instruction, or to ``ra`` after a fetch fault, with an indirect jump instead
+of MRET. It uses ``t5`` and ``t6``. ``noncanon.S`` installs its own handler of
+the same kind, which resumes at an address held in ``s5``. ``sv48.S``,
+``vm_perm.S`` and ``vm_switch.S`` install an M-mode handler that returns to
+``ra`` in the trapping mode with MRET after a fetch fault, and that continues
+at the address in ``a6`` in the privilege in ``a7`` after an ECALL, which the
+programs use to switch privilege. ``sv39.S`` enters S-mode before its label
+``s_main``, where ``spike_trace.py`` starts the trace and the front end
+boots, so its first CSR state is already S-mode with Sv39. The page tables
+and the code pages that they map are placed at fixed addresses in the
+``.pt`` section from 0x8003_0000.
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +314,33 @@ during the run.
        a 32-bit instruction whose upper parcel lies in the unmapped page
        (upper-half page fault). The machine-mode set-up before ``s_main`` is
        not part of the trace, and the front end boots at ``s_main``
-     - 8 fault micro-ops
+     - 12 fault micro-ops, 2 walks
+   * - ``top_sv48``
+     - ``sv48.S``
+     - S-mode under Sv48 with a 1 GiB, a 2 MiB and 64 pages of 4 KiB
+       mapping one code page, called twice in turn so the 48 entries are
+       replaced, and a 512 GiB leaf touched in a region with memory and in
+       one denied by the PMP, then invalidated and fenced by the address of
+       the denied region before the first region is called again (DR-11)
+     - 6 fault micro-ops, 140 walks, 6 SFENCE.VMA redirects
+   * - ``top_vm_perm``
+     - ``vm_perm.S``
+     - Under Sv39: a U-mode fetch from a supervisor page, an S-mode fetch from
+       a user page, a block that runs into a 32-bit instruction whose upper
+       parcel lies in an unmapped page. PMP: an S-mode call into a line
+       without X (fault at the block start), an S-mode block whose 32-bit
+       instruction crosses into a line without X (fault in the upper half),
+       the same two lines run in M-mode, and an M-mode call into a locked
+       line without X
+     - 17 fault micro-ops, 6 upper-half faults, 20 CSR redirects, 4 walks
+   * - ``top_vm_switch``
+     - ``vm_switch.S``
+     - One VA with one code page untranslated and under Sv48 and another
+       under Sv39, switched in S-mode between Bare, Sv39 and Sv48 without a
+       fence (DR-12). One VA with different code in two ASIDs, switched
+       without a fence, then remapped in ASID 1 and fenced for that ASID
+       alone
+     - 20 CSR redirects, 4 SFENCE.VMA redirects, 8 walks
    * - ``top_stream``
      - ``stream.S``
      - 96 KiB of straight-line code run twice, so every line is evicted
@@ -480,10 +536,9 @@ Testbench options
    * - ``boot_addr``
      - 80000000
      - ``i_boot_addr`` (hex, from the label ``s_main`` when the program has one)
-   * - ``priv``, ``satp_mode``, ``satp_ppn``, ``pmp_open``
-     - 3, 0, 0, off
-     - CSR state driven from reset. ``pmp_open`` makes PMP entry 0 a NAPOT
-       region over every address with R, W and X
+   * - ``csr``
+     - none
+     - The CSR state file of the trace, required
    * - ``interrupt_permille``
      - 0
      - Interrupt redirects per thousand correct-path micro-ops
@@ -516,7 +571,8 @@ Testbench options
        ``fence_i``, ``sfence_vma``, ``faults``, ``wide_faults``,
        ``block_straddlers``,
        ``page_straddlers``, ``axi_errors``, ``refetched_lines``,
-       ``repeated_lines``, ``redirects_on_fill``)
+       ``repeated_lines``, ``redirects_on_fill``, ``csr_redirects``,
+       ``upper_faults``, ``walks``, ``fences_in_walk``)
    * - ``verbose``
      - off
      - Print every matched micro-op
@@ -524,15 +580,18 @@ Testbench options
 Not covered
 -----------
 
-* Paged translation beyond ``top_sv39``. No test switches privilege or
-  ``satp`` during a run, and the back-end model does not yet send the
-  ``CAUSE_CSR`` redirect that the interface specifies for MRET, SRET and CSR
-  writes. Sv48, 2 MiB pages, U-mode, the permission
-  checks, PMP denial, ASIDs and SFENCE.VMA with translation on are not
-  exercised (DR-10, DR-11, DR-12). SFENCE.VMA reaches the front end only as a
-  redirect (DR-10, DR-11, DR-12, the page-fault variant of
-  DR-2 and the faulting second page of a straddler). The walker model itself
-  is not checked by any run.
+* An SFENCE.VMA while a walk is outstanding. No program makes one, so the
+  dropped and retried walk is not exercised (the cover point
+  ``fences_in_walk`` is reported and stays 0). The walker model itself is
+  not checked by any run, and the page-fault variant of DR-2 is not run.
+* That an SFENCE.VMA for one ASID keeps the entries of other ASIDs. The
+  trace shows only that every fetch is translated correctly, and spared
+  entries are seen only in the walk count, which has no expected value.
+* An NA4 PMP entry and a TOR bound inside a line (SR-5). Spike turns an NA4
+  write into NAPOT when the granule is above 4 bytes, so its trace never
+  carries NA4, and the TOR case is not in a program.
+* Walker access faults, a leaf beyond 48 bits of PA, and A = 0 or X = 0
+  leaves.
 * Interrupts with a handler. An injected interrupt returns to the
   interrupted instruction at once.
 * A redirect in the cycle of a fill's last beat is required in
@@ -564,8 +623,8 @@ Not covered
 * Which beat an AR request starts at, and whether a fill is discarded after
   FENCE.I, are seen only through the delivered micro-ops.
 * The commit record of the block holding the store to ``tohost``.
-* xRET, WFI and CSR side effects on fetch. The programs use none of them on
-  the fetch path.
+* WFI, and CSR side effects on fetch other than privilege, ``satp`` and the
+  PMP.
 
 Planned tests
 -------------
@@ -594,7 +653,6 @@ These cases are specified but wait for units that are not built.
    * - A PMP region narrower than the 64-byte granule (SR-5)
      - Spike configured with the same granule (G = 4), an NA4 entry that must
        act as OFF, and a TOR boundary inside a line
-   * - Two SFENCE.VMA of different scope within one sweep (DR-10), an Sv48
-       512 GiB leaf split in two (DR-11), a Bare-to-Sv39 switch without a fence
-       (DR-12)
-     - Programs for the micro-op cache and the ITLB once they exist
+   * - Two SFENCE.VMA of different scope within one sweep (DR-10), and the
+       translation-mode switch of DR-12 run from the micro-op cache
+     - Programs for the micro-op cache once it exists
