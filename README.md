@@ -23,7 +23,7 @@ end.
   +-----+------+
         | fetch (bypass when the queue is empty)
   +-----v------+     +----------+
-  | knp_icache +-----> knp_itlb | (untranslated path only)
+  | knp_icache +-----> knp_itlb +-----> walker port, Sv39 and Sv48
   | 64 KiB     |     +----------+
   | 8 MSHRs    +-----> AXI4 read, 128 bits, 8 IDs
   +-----+------+
@@ -51,15 +51,15 @@ end.
 | `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block, bimodal counters, training by read-modify-write only when something changes | L0 flops, L1 `knp_ram_sp` |
 | `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit and training requests | flops |
 | `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, error responses as access faults | `knp_ram_sp` |
-| `knp_itlb` | Untranslated path only (Bare mode and M-mode) | none |
+| `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits and 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, U/S execute checks, 16-entry PMP with a 64-byte granule checked per line | flops |
 | `knp_align` | Instruction boundaries over 17 parcels, straddlers, three predecode overrides, fusion pairing, fault micro-ops | flops |
 | `knp_dec` | 6-wide RV64GC with Zicsr and Zifencei, every compressed encoding, illegal encodings, LUI+ADDI, AUIPC+JALR and SLLI+SRLI fusion | none |
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
 | `knp_regs` | APB registers with no wait states, ten 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
 
 Not built yet: the micro-op cache, the hashed perceptron, the indirect
-predictor and return-address stack, paged translation with the PMP and the
-prefetcher (see the known issues).
+predictor and return-address stack and the prefetcher (see the known
+issues).
 
 ## Measured results
 
@@ -78,9 +78,11 @@ Every figure below is printed by the make target named in its row as a
 | Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | micro-op cache not built |
 | Copy-40 branch accuracy | not measured | 99% | perceptron not built |
 
-`make check` runs 35 checks: `lint`, `elab`, 30 simulations, the two
-SymbiYosys proofs and the mutant table. At this revision 34 pass, and
-`top_sv39` fails as listed in the known issues.
+`make check` runs 38 checks: `lint`, `elab`, 33 simulations, the two
+SymbiYosys proofs and the mutant table. With the ITLB in place, `lint`,
+`elab`, `test-icache` and every top-level test except `top_stream`,
+`top_branches` and `top_perf` were run and pass. The full `make check` has
+not been run at this revision.
 
 | Proof or table | Result | Target |
 |---|---|---|
@@ -137,7 +139,8 @@ weakness found by a test, a proof or by reading the design.
 | Micro-op cache (`knp_uc`) not built | The queue's cache stream is tied off. The 7.0 micro-ops per cycle and 4-cycle redirect targets are not measured, and the micro-op cache proof is not written |
 | Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
 | Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
-| Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
+| ITLB timing not measured | The 48-entry CAM in C1 and the I-cache tag compare behind the ITLB answer in C2 have not been synthesized or timed |
+| SFENCE.VMA during a walk not exercised | No program fences while a walk is outstanding, so the dropped and retried walk is not run |
 | Fetch-directed prefetch not built | `PF_EN` has no effect |
 | `FLUSH.UC` has no effect | The micro-op cache is not built |
 | `CTRL` bits 2 to 6 have no effect | The units they enable are not built |
