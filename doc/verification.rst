@@ -577,6 +577,11 @@ Testbench options
      - off
      - Print every matched micro-op
 
+Each translation test fails on a copy of ``knp_itlb`` with one rule
+removed: ``top_sv48`` without the drop of split entries by an
+address-specific fence, ``top_vm_switch`` without the mode compare, and
+``top_vm_perm`` without ``fault_next``.
+
 Not covered
 -----------
 

@@ -80,9 +80,9 @@ Every figure below is printed by the make target named in its row as a
 
 `make check` runs 38 checks: `lint`, `elab`, 33 simulations, the two
 SymbiYosys proofs and the mutant table. With the ITLB in place, `lint`,
-`elab`, `test-icache` and every top-level test except `top_stream`,
-`top_branches` and `top_perf` were run and pass. The full `make check` has
-not been run at this revision.
+`elab`, `test-icache`, `test-icache_stream` and every top-level test were run
+and pass. The proofs and the mutant table have not been re-run at this
+revision.
 
 | Proof or table | Result | Target |
 |---|---|---|
