@@ -1,6 +1,7 @@
 rtl/pkg/knp_pkg.sv
 rtl/pkg/knp_uop_pkg.sv
 rtl/bpu/knp_btb_pkg.sv
+rtl/bpu/knp_perc_pkg.sv
 rtl/align/knp_align_pkg.sv
 rtl/lib/knp_ram_sp.sv
 rtl/lib/knp_fifo.sv

@@ -1,0 +1,160 @@
+package knp_perc_pkg;
+
+  import knp_pkg::*;
+
+  // geometry
+  localparam int unsigned PERC_TABLES = 16;
+  localparam int unsigned PERC_BANKS = 2;
+  localparam int unsigned PERC_ENTRIES = 1024;
+  localparam int unsigned PERC_IDX_W = 10;
+  localparam int unsigned PERC_ROW_ENTRIES = 4;
+  localparam int unsigned PERC_COL_W = 2;
+  localparam int unsigned PERC_ROWS = PERC_ENTRIES / PERC_ROW_ENTRIES;
+  localparam int unsigned PERC_ROW_IDX_W = PERC_IDX_W - PERC_COL_W;
+
+  // arithmetic
+  localparam int unsigned WEIGHT_W = 6;
+  localparam int unsigned HALF_SUM_W = 9;
+  localparam int unsigned SUM_W = 10;
+  localparam int unsigned THETA_W = 8;
+  localparam int unsigned PERC_ROW_W = PERC_ROW_ENTRIES * PERC_BANKS * WEIGHT_W;
+
+  // sweep and training
+  localparam int unsigned PERC_SWEEP_CYCLES = 1024;
+  localparam int unsigned PERC_SWEEP_W = $clog2(PERC_SWEEP_CYCLES);
+  localparam int unsigned PERC_QUEUE_DEPTH = 4;
+  localparam int unsigned PERC_FORCE_WAIT = 8;
+  localparam int unsigned PERC_WAIT_W = $clog2(PERC_FORCE_WAIT + 1);
+
+  // global history segments of the tables, bit 0 being the newest branch; table 0 has none
+  localparam int unsigned SEG_LO[PERC_TABLES] = '{
+      0,
+      0,
+      8,
+      16,
+      24,
+      32,
+      40,
+      48,
+      56,
+      65,
+      74,
+      83,
+      92,
+      101,
+      110,
+      119
+  };
+  localparam int unsigned SEG_W[PERC_TABLES] = '{0, 8, 8, 8, 8, 8, 8, 8, 9, 9, 9, 9, 9, 9, 9, 9};
+
+  // path history enters tables 1 and 2 only, eight bits each, at index bits 9:2
+  localparam int unsigned PATH_TABLES = 2;
+  localparam int unsigned PATH_BITS = 8;
+  localparam int unsigned PATH_SHIFT = 2;
+
+  typedef logic [PERC_IDX_W-1:0] knp_perc_idx_t;
+  typedef logic [PERC_ROW_IDX_W-1:0] knp_perc_row_idx_t;
+  typedef logic [WEIGHT_W-1:0] knp_perc_weight_t;
+  typedef logic [SUM_W-1:0] knp_perc_sum_t;
+  typedef knp_perc_idx_t [PERC_TABLES-1:0] knp_perc_idxs_t;
+
+  // one ram row: entry (index bits 1:0) outside, bank (slot) inside
+  typedef knp_perc_weight_t [PERC_ROW_ENTRIES-1:0][PERC_BANKS-1:0] knp_perc_row_t;
+
+  // what the ftq keeps per block
+  typedef struct packed {
+    logic                           valid;
+    knp_perc_idxs_t                 idx;
+    knp_perc_sum_t [PERC_BANKS-1:0] sum;
+  } knp_perc_meta_t;
+
+  // commit-time request for one block
+  typedef struct packed {
+    knp_perc_meta_t        meta;
+    logic [PERC_BANKS-1:0] exec;
+    logic [PERC_BANKS-1:0] taken;
+  } knp_perc_train_t;
+
+  // queued read-modify-write
+  typedef struct packed {
+    knp_perc_idxs_t        idx;
+    logic [PERC_BANKS-1:0] update;
+    logic [PERC_BANKS-1:0] taken;
+  } knp_perc_work_t;
+
+  // monitor: sums in s3
+  typedef struct packed {
+    knp_ftq_ptr_t                   ptr;
+    knp_perc_idxs_t                 idx;
+    knp_perc_sum_t [PERC_BANKS-1:0] sum;
+  } knp_perc_mon_pred_t;
+
+  // monitor: request accepted at commit
+  typedef struct packed {
+    knp_perc_idxs_t                 idx;
+    knp_perc_sum_t [PERC_BANKS-1:0] sum;
+    logic [PERC_BANKS-1:0]          exec;
+    logic [PERC_BANKS-1:0]          taken;
+    logic [PERC_BANKS-1:0]          update;
+  } knp_perc_mon_train_t;
+
+  // monitor: one training write, a row in every table
+  typedef struct packed {
+    knp_perc_row_idx_t [PERC_TABLES-1:0] row;
+    knp_perc_row_t [PERC_TABLES-1:0]     data;
+  } knp_perc_mon_write_t;
+
+  // the hash helpers read only some bits of the address and histories
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // start pc folded to ten bits
+  function automatic knp_perc_idx_t pc_fold(knp_vaddr_t pc);
+    return pc[10:1] ^ pc[20:11] ^ pc[30:21] ^ pc[40:31] ^ knp_perc_idx_t'(pc[VA_W-1:41]);
+  endfunction
+
+  // each table turns the fold by its own number so that aliasing differs between tables
+  function automatic knp_perc_idx_t pc_turn(knp_perc_idx_t fold, int unsigned t);
+    logic [2*PERC_IDX_W-1:0] twice;
+    twice = {fold, fold} << (t % PERC_IDX_W);
+    return twice[2*PERC_IDX_W-1:PERC_IDX_W];
+  endfunction
+
+  function automatic knp_perc_idx_t perc_index(
+      int unsigned t, knp_vaddr_t pc, logic [GHIST_W-1:0] ghist, logic [PHIST_W-1:0] phist);
+    knp_perc_idx_t idx;
+    idx = pc_turn(pc_fold(pc), t);
+    for (int unsigned b = 0; b < SEG_W[t]; b++) idx[b] ^= ghist[SEG_LO[t]+b];
+    if (t >= 1 && t <= PATH_TABLES) begin
+      for (int unsigned b = 0; b < PATH_BITS; b++) begin
+        idx[PATH_SHIFT+b] ^= phist[(t-1)*PATH_BITS+b];
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic knp_perc_idxs_t perc_indexes(knp_vaddr_t pc, logic [GHIST_W-1:0] ghist,
+                                                  logic [PHIST_W-1:0] phist);
+    knp_perc_idxs_t idxs;
+    for (int unsigned t = 0; t < PERC_TABLES; t++) idxs[t] = perc_index(t, pc, ghist, phist);
+    return idxs;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // sat(w + t): a sign change towards the step is an overflow and keeps the old weight
+  function automatic knp_perc_weight_t weight_step(knp_perc_weight_t w, logic taken);
+    knp_perc_weight_t next;
+    next = taken ? w + 1'b1 : w - 1'b1;
+    if (taken && !w[WEIGHT_W-1] && next[WEIGHT_W-1]) return w;
+    if (!taken && w[WEIGHT_W-1] && !next[WEIGHT_W-1]) return w;
+    return next;
+  endfunction
+
+  // |sum| <= theta, with -512 kept as 512
+  function automatic logic low_confidence(knp_perc_sum_t sum, logic [THETA_W-1:0] theta);
+    logic [SUM_W:0] magnitude;
+    magnitude = sum[SUM_W-1] ? (SUM_W + 1)'(-$signed({sum[SUM_W-1], sum})) : {1'b0, sum};
+    return magnitude <= (SUM_W + 1)'(theta);
+  endfunction
+
+endpackage
