@@ -9,6 +9,7 @@ rtl/bpu/knp_btb_l0.sv
 rtl/bpu/knp_btb_l1.sv
 rtl/bpu/knp_btb_train.sv
 rtl/bpu/knp_btb.sv
+rtl/bpu/knp_perc.sv
 rtl/bpu/knp_bpu.sv
 rtl/bpu/knp_ftq.sv
 rtl/icache/knp_itlb.sv

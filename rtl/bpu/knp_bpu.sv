@@ -1,5 +1,7 @@
 module knp_bpu
   import knp_pkg::*;
+  import knp_btb_pkg::*;
+  import knp_perc_pkg::*;
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -11,18 +13,30 @@ module knp_bpu
     output logic     [XLEN-VA_W-1:0] o_pc_hi,
 
     // btb lookup
-    output knp_vaddr_t    o_s1_pc,
-    input  logic          i_l0_hit,
-    input  knp_pred_t     i_l0_pred,
-    output logic          o_s0_valid,
-    output knp_vaddr_t    o_s0_pc,
-    input  logic          i_l1_valid,
-    input  knp_vaddr_t    i_l1_pc,
-    input  logic          i_l1_hit,
-    input  knp_pred_t     i_l1_pred,
-    input  knp_btb_meta_t i_l1_meta,
-    input  logic          i_s0_block,
-    input  logic          i_btb_ready,
+    output knp_vaddr_t                   o_s1_pc,
+    input  logic                         i_l0_hit,
+    input  knp_pred_t                    i_l0_pred,
+    output logic                         o_s0_valid,
+    output knp_vaddr_t                   o_s0_pc,
+    input  logic                         i_l1_valid,
+    input  knp_vaddr_t                   i_l1_pc,
+    input  logic                         i_l1_hit,
+    input  knp_pred_t                    i_l1_pred,
+    input  knp_btb_meta_t                i_l1_meta,
+    input  knp_vaddr_t    [L1_SLOTS-1:0] i_l1_target,
+    input  logic                         i_s0_block,
+    input  logic                         i_btb_ready,
+
+    // perceptron
+    input  logic                            i_perc_en,
+    output logic                            o_perc_s0_valid,
+    output logic           [   GHIST_W-1:0] o_perc_s0_ghist,
+    output logic           [   PHIST_W-1:0] o_perc_s0_phist,
+    input  logic                            i_perc_ready,
+    input  logic                            i_perc_block,
+    input  knp_perc_idxs_t                  i_perc_s1_idx,
+    input  knp_perc_sum_t  [PERC_BANKS-1:0] i_perc_s3_sum,
+    output logic                            o_perc_s3_valid,
 
     // l0 write
     output logic       o_l0_wr_valid,
@@ -31,14 +45,16 @@ module knp_bpu
     output knp_pred_t  o_l0_wr_pred,
 
     // ftq write in s1
-    output logic                       o_wr_valid,
-    output knp_vaddr_t                 o_wr_start,
-    output logic                       o_wr_bad,
-    output knp_pred_t                  o_wr_pred,
-    output logic         [GHIST_W-1:0] o_wr_ghist,
-    output logic         [PHIST_W-1:0] o_wr_phist,
-    input  knp_ftq_ptr_t               i_wr_ptr,
-    input  logic                       i_room,
+    output logic                         o_wr_valid,
+    output knp_vaddr_t                   o_wr_start,
+    output logic                         o_wr_bad,
+    output knp_pred_t                    o_wr_pred,
+    output logic           [GHIST_W-1:0] o_wr_ghist,
+    output logic           [PHIST_W-1:0] o_wr_phist,
+    output logic                         o_wr_perc_valid,
+    output knp_perc_idxs_t               o_wr_perc_idx,
+    input  knp_ftq_ptr_t                 i_wr_ptr,
+    input  logic                         i_room,
 
     // ftq update in s2
     output logic          o_s2_valid,
@@ -47,9 +63,12 @@ module knp_bpu
     output knp_btb_meta_t o_s2_meta,
     output logic          o_s2_override,
 
-    // final in s3
-    output logic         o_s3_valid,
-    output knp_ftq_ptr_t o_s3_ptr,
+    // final in s3, with the perceptron override
+    output logic                           o_s3_valid,
+    output knp_ftq_ptr_t                   o_s3_ptr,
+    output logic                           o_s3_override,
+    output knp_pred_t                      o_s3_pred,
+    output knp_perc_sum_t [PERC_BANKS-1:0] o_s3_sum,
 
     // restart from the ftq
     input logic                     i_restart_valid,
@@ -125,68 +144,89 @@ module knp_bpu
     return h;
   endfunction
 
-  logic                       paged;
+  logic                            paged;
 
   // s1 state
-  logic                       s1_valid_r;
-  knp_vaddr_t                 s1_pc_r;
-  logic                       s1_bad_r;
-  logic                       s1_lookup_r;
-  logic         [GHIST_W-1:0] ghist_r;
-  logic         [PHIST_W-1:0] phist_r;
+  logic                            s1_valid_r;
+  knp_vaddr_t                      s1_pc_r;
+  logic                            s1_bad_r;
+  logic                            s1_lookup_r;
+  logic           [   GHIST_W-1:0] ghist_r;
+  logic           [   PHIST_W-1:0] phist_r;
 
   // s0 hold
-  logic                       hold_valid_r;
-  knp_vaddr_t                 hold_pc_r;
-  logic                       hold_bad_r;
-  logic         [   HI_W-1:0] pc_hi_r;
+  logic                            hold_valid_r;
+  knp_vaddr_t                      hold_pc_r;
+  logic                            hold_bad_r;
+  logic           [      HI_W-1:0] pc_hi_r;
 
   // s2 state
-  logic                       s2_valid_r;
-  knp_ftq_ptr_t               s2_ptr_r;
-  knp_vaddr_t                 s2_start_r;
-  knp_pred_t                  s2_pred_r;
-  logic                       s2_l0_hit_r;
-  logic                       s2_lookup_r;
-  logic         [     VA_W:0] s2_next_r;
-  logic         [        6:0] s2_effect_r;
-  logic         [GHIST_W-1:0] s2_ghist_r;
-  logic         [PHIST_W-1:0] s2_phist_r;
+  logic                            s2_valid_r;
+  knp_ftq_ptr_t                    s2_ptr_r;
+  knp_vaddr_t                      s2_start_r;
+  knp_pred_t                       s2_pred_r;
+  logic                            s2_l0_hit_r;
+  logic                            s2_perc_r;
+  logic                            s2_lookup_r;
+  logic           [        VA_W:0] s2_next_r;
+  logic           [           6:0] s2_effect_r;
+  logic           [   GHIST_W-1:0] s2_ghist_r;
+  logic           [   PHIST_W-1:0] s2_phist_r;
 
   // s3 state
-  logic                       s3_valid_r;
-  knp_ftq_ptr_t               s3_ptr_r;
-  logic                       s3_l0_wr_r;
-  logic                       s3_l0_keep_r;
-  knp_vaddr_t                 s3_l0_pc_r;
-  knp_pred_t                  s3_l0_pred_r;
+  logic                            s3_valid_r;
+  knp_ftq_ptr_t                    s3_ptr_r;
+  logic                            s3_check_r;
+  logic                            s3_perc_r;
+  logic                            s3_l0_hit_r;
+  logic                            s3_l0_keep_r;
+  knp_vaddr_t                      s3_start_r;
+  knp_pred_t                       s3_s1_pred_r;
+  knp_pred_t                       s3_pred_r;
+  knp_slot_view_t                  s3_view_r;
+  logic           [        VA_W:0] s3_next_r;
+  logic           [           6:0] s3_effect_r;
+  logic           [   GHIST_W-1:0] s3_ghist_r;
+  logic           [   PHIST_W-1:0] s3_phist_r;
 
-  logic                       s1_l0_use;
-  knp_pred_t                  s1_pred;
-  logic         [     VA_W:0] s1_next;
-  logic                       s1_write;
+  // s1 perceptron read
+  logic                            s1_perc_r;
 
-  logic                       s2_check;
-  logic         [     VA_W:0] s2_next;
-  logic                       s2_differ;
-  logic                       s2_override;
-  logic                       s2_update;
-  logic                       s2_qualify;
-  logic                       s2_l0_wr;
+  logic                            s1_l0_use;
+  knp_pred_t                       s1_pred;
+  logic           [        VA_W:0] s1_next;
+  logic                            s1_write;
 
-  logic                       s0_want;
-  knp_vaddr_t                 s0_pc;
-  logic                       s0_bad;
-  logic         [GHIST_W-1:0] s0_ghist;
-  logic         [PHIST_W-1:0] s0_phist;
-  logic                       s0_hi_wr;
-  logic                       s0_seq;
-  logic         [   HI_W-1:0] s0_hi;
-  logic                       s0_fire;
-  logic                       s0_lookup;
+  logic                            s2_check;
+  knp_slot_view_t                  s2_view;
+  logic           [PERC_BANKS-1:0] s2_dir;
+  knp_pred_t                       s2_pred;
+  logic           [        VA_W:0] s2_next;
+  logic                            s2_differ;
+  logic                            s2_override;
+  logic                            s2_update;
+  logic                            s2_qualify;
 
-  logic                       restart_canonical;
-  logic         [     VA_W:0] restart_next;
+  logic                            s3_use_perc;
+  logic           [PERC_BANKS-1:0] s3_dir;
+  knp_pred_t                       s3_pred;
+  logic           [        VA_W:0] s3_next;
+  logic                            s3_override;
+  logic                            s3_l0_wr;
+
+  logic                            s0_want;
+  knp_vaddr_t                      s0_pc;
+  logic                            s0_bad;
+  logic           [   GHIST_W-1:0] s0_ghist;
+  logic           [   PHIST_W-1:0] s0_phist;
+  logic                            s0_hi_wr;
+  logic                            s0_seq;
+  logic           [      HI_W-1:0] s0_hi;
+  logic                            s0_fire;
+  logic                            s0_lookup;
+
+  logic                            restart_canonical;
+  logic           [        VA_W:0] restart_next;
 
   assign paged = (i_csr.satp_mode == SATP_SV39 || i_csr.satp_mode == SATP_SV48) &&
       (i_csr.priv != PRIV_M);
@@ -195,7 +235,7 @@ module knp_bpu
   assign s1_l0_use = i_btb_ready && s1_lookup_r && i_l0_hit;
   assign s1_pred = s1_l0_use ? i_l0_pred : default_pred(s1_pc_r);
   assign s1_next = next_of(s1_pc_r, s1_pred, paged);
-  assign s1_write = s1_valid_r && !i_restart_valid && !s2_override;
+  assign s1_write = s1_valid_r && !i_restart_valid && !s3_override && !s2_override;
 
   assign o_s1_pc = s1_pc_r;
   assign o_wr_valid = s1_write;
@@ -204,29 +244,75 @@ module knp_bpu
   assign o_wr_pred = s1_pred;
   assign o_wr_ghist = ghist_r;
   assign o_wr_phist = phist_r;
+  assign o_wr_perc_valid = s1_perc_r;
+  assign o_wr_perc_idx = i_perc_s1_idx;
+
+  // s2: slots of the l1 entry
+  always_comb begin
+    s2_view.fall_end = nominal_end(s2_start_r) + knp_ofs_t'(i_l1_hit && i_l1_meta.straddle);
+    for (int s = 0; s < L1_SLOTS; s++) begin
+      s2_view.live[s] = i_l1_hit && i_l1_meta.slot_valid[s] &&
+          (i_l1_meta.slot_ofs[s] <= s2_view.fall_end);
+      s2_view.branch[s] = i_l1_meta.slot_cfi[s] == CFI_BRANCH;
+      s2_view.hint[s] = i_l1_meta.slot_ctr[s][1];
+      s2_view.ofs[s] = i_l1_meta.slot_ofs[s];
+      s2_view.cfi[s] = i_l1_meta.slot_cfi[s];
+      s2_view.target[s] = i_l1_target[s];
+    end
+  end
+
+  // a branch that the l0 already holds keeps the l0 direction while the perceptron decides in s3,
+  // so that l0 and bimodal do not override each other in turn
+  always_comb begin
+    s2_dir = s2_view.hint;
+    for (int s = 0; s < L1_SLOTS; s++) begin
+      for (int i = 0; i < 2; i++) begin
+        if (i_perc_en && s2_l0_hit_r && s2_pred_r.br_valid[i] &&
+            (s2_pred_r.br_ofs[i] == s2_view.ofs[s])) begin
+          s2_dir[s] = s2_pred_r.br_taken[i];
+        end
+      end
+    end
+  end
 
   // s2: l1 check and override
+  assign s2_pred = slot_pred(s2_view, s2_dir);
   assign s2_check = s2_valid_r && s2_lookup_r;
-  assign s2_next = next_of(s2_start_r, i_l1_pred, paged);
-  assign s2_differ = (s2_next != s2_next_r) || (hist_effect(s2_start_r, i_l1_pred) != s2_effect_r);
-  assign s2_update = s2_check && !i_restart_valid;
+  assign s2_next = next_of(s2_start_r, s2_pred, paged);
+  assign s2_differ = (s2_next != s2_next_r) || (hist_effect(s2_start_r, s2_pred) != s2_effect_r);
+  assign s2_update = s2_check && !i_restart_valid && !s3_override;
   assign s2_override = s2_update && s2_differ;
   assign s2_qualify = i_l1_hit && (|i_l1_meta.slot_valid || i_l1_meta.straddle);
-  assign s2_l0_wr = s2_l0_hit_r ? (i_l1_pred != s2_pred_r) : s2_qualify;
 
   assign o_s2_valid = s2_update;
   assign o_s2_ptr = s2_ptr_r;
-  assign o_s2_pred = i_l1_pred;
+  assign o_s2_pred = s2_pred;
   assign o_s2_meta = i_l1_meta;
   assign o_s2_override = s2_override;
 
-  // s3: final
+  // s3: perceptron directions and final prediction
+  assign s3_use_perc = i_perc_en && s3_check_r && s3_perc_r;
+  always_comb begin
+    for (int s = 0; s < L1_SLOTS; s++) s3_dir[s] = !i_perc_s3_sum[s][SUM_W-1];
+  end
+  assign s3_pred = s3_use_perc ? slot_pred(s3_view_r, s3_dir) : s3_pred_r;
+  assign s3_next = next_of(s3_start_r, s3_pred, paged);
+  assign s3_override = s3_valid_r && s3_use_perc && !i_restart_valid &&
+      ((s3_next != s3_next_r) || (hist_effect(
+      s3_start_r, s3_pred
+  ) != s3_effect_r));
+  assign s3_l0_wr = s3_l0_hit_r ? (s3_pred != s3_s1_pred_r) : s3_l0_keep_r;
+
   assign o_s3_valid = s3_valid_r && !i_restart_valid;
   assign o_s3_ptr = s3_ptr_r;
-  assign o_l0_wr_valid = s3_valid_r && s3_l0_wr_r && !i_restart_valid;
-  assign o_l0_wr_pc = s3_l0_pc_r;
+  assign o_s3_override = s3_override;
+  assign o_s3_pred = s3_pred;
+  assign o_s3_sum = i_perc_s3_sum;
+  assign o_perc_s3_valid = s3_valid_r && s3_perc_r;
+  assign o_l0_wr_valid = s3_valid_r && s3_check_r && s3_l0_wr && !i_restart_valid;
+  assign o_l0_wr_pc = s3_start_r;
   assign o_l0_wr_keep = s3_l0_keep_r;
-  assign o_l0_wr_pred = s3_l0_pred_r;
+  assign o_l0_wr_pred = s3_pred;
 
   // restart target
   always_comb begin
@@ -262,12 +348,18 @@ module knp_bpu
         {s0_bad, s0_pc} = restart_next;
         s0_seq = 1'b1;
       end
+    end else if (s3_override) begin
+      s0_want = 1'b1;
+      {s0_bad, s0_pc} = s3_next;
+      s0_seq = 1'b1;
+      s0_ghist = ghist_advance(s3_ghist_r, s3_pred);
+      s0_phist = phist_advance(s3_phist_r, s3_start_r, s3_pred);
     end else if (s2_override) begin
       s0_want = 1'b1;
       {s0_bad, s0_pc} = s2_next;
       s0_seq = 1'b1;
-      s0_ghist = ghist_advance(s2_ghist_r, i_l1_pred);
-      s0_phist = phist_advance(s2_phist_r, s2_start_r, i_l1_pred);
+      s0_ghist = ghist_advance(s2_ghist_r, s2_pred);
+      s0_phist = phist_advance(s2_phist_r, s2_start_r, s2_pred);
     end else if (s1_valid_r) begin
       s0_want = !s1_bad_r;
       {s0_bad, s0_pc} = s1_next;
@@ -286,10 +378,13 @@ module knp_bpu
   end
 
   // the btb is skipped while it sweeps, so fetch runs on fall-through
-  assign s0_fire = s0_want && i_room && (!i_btb_ready || !i_s0_block);
+  assign s0_fire = s0_want && i_room && (!i_btb_ready || !i_s0_block) && !i_perc_block;
   assign s0_lookup = s0_fire && i_btb_ready && !s0_bad;
   assign o_s0_valid = s0_lookup;
   assign o_s0_pc = s0_pc;
+  assign o_perc_s0_valid = s0_fire && i_perc_ready && !s0_bad;
+  assign o_perc_s0_ghist = s0_ghist;
+  assign o_perc_s0_phist = s0_phist;
   assign o_pc_hi = pc_hi_r;
 
   always_ff @(posedge i_clk) begin
@@ -302,10 +397,13 @@ module knp_bpu
       pc_hi_r <= i_boot_addr[XLEN-1:VA_W];
       ghist_r <= '0;
       phist_r <= '0;
+      s1_perc_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s2_lookup_r <= 1'b0;
+      s2_perc_r <= 1'b0;
       s3_valid_r <= 1'b0;
-      s3_l0_wr_r <= 1'b0;
+      s3_check_r <= 1'b0;
+      s3_perc_r <= 1'b0;
     end else begin
       s1_valid_r <= s0_fire;
       s1_lookup_r <= s0_lookup;
@@ -315,10 +413,13 @@ module knp_bpu
       ghist_r <= s0_ghist;
       phist_r <= s0_phist;
       if (s0_hi_wr) pc_hi_r <= s0_hi;
+      s1_perc_r   <= o_perc_s0_valid;
       s2_valid_r  <= s1_write;
       s2_lookup_r <= s1_write && s1_lookup_r;
-      s3_valid_r  <= s2_valid_r && !i_restart_valid;
-      s3_l0_wr_r  <= s2_update && s2_l0_wr;
+      s2_perc_r   <= s1_write && s1_perc_r;
+      s3_valid_r  <= s2_valid_r && !i_restart_valid && !s3_override;
+      s3_check_r  <= s2_update;
+      s3_perc_r   <= s2_valid_r && s2_perc_r && !i_restart_valid && !s3_override;
     end
   end
 
@@ -334,9 +435,16 @@ module knp_bpu
     s2_ghist_r <= ghist_r;
     s2_phist_r <= phist_r;
     s3_ptr_r <= s2_ptr_r;
+    s3_l0_hit_r <= s2_l0_hit_r;
     s3_l0_keep_r <= s2_qualify;
-    s3_l0_pc_r <= s2_start_r;
-    s3_l0_pred_r <= i_l1_pred;
+    s3_start_r <= s2_start_r;
+    s3_s1_pred_r <= s2_pred_r;
+    s3_pred_r <= s2_check ? s2_pred : s2_pred_r;
+    s3_view_r <= s2_view;
+    s3_next_r <= s2_check ? s2_next : s2_next_r;
+    s3_effect_r <= s2_check ? hist_effect(s2_start_r, s2_pred) : s2_effect_r;
+    s3_ghist_r <= s2_ghist_r;
+    s3_phist_r <= s2_phist_r;
   end
 
   a_no_lookup_when_blocked :
@@ -359,6 +467,21 @@ module knp_bpu
   a_s2_follows_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r |-> (i_wr_ptr == s2_ptr_r + 1'b1));
+
+  a_s2_matches_l1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s2_check && !i_perc_en) |-> (s2_pred == i_l1_pred));
+
+  a_no_perc_lookup_when_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_perc_s0_valid |-> (i_perc_ready && !i_perc_block));
+
+  a_s3_override_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_override |-> (s3_check_r && s3_perc_r && i_perc_en));
+
+  a_one_override :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_override && s2_override));
 
   a_no_block_after_bad :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

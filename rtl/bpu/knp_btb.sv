@@ -14,15 +14,16 @@ module knp_btb
     output knp_pred_t  o_l0_pred,
 
     // l1 lookup in s0, answer in s2
-    input  logic          i_s0_valid,
-    input  knp_vaddr_t    i_s0_pc,
-    output logic          o_s0_block,
-    output logic          o_ready,
-    output logic          o_l1_valid,
-    output knp_vaddr_t    o_l1_pc,
-    output logic          o_l1_hit,
-    output knp_pred_t     o_l1_pred,
-    output knp_btb_meta_t o_l1_meta,
+    input  logic                         i_s0_valid,
+    input  knp_vaddr_t                   i_s0_pc,
+    output logic                         o_s0_block,
+    output logic                         o_ready,
+    output logic                         o_l1_valid,
+    output knp_vaddr_t                   o_l1_pc,
+    output logic                         o_l1_hit,
+    output knp_pred_t                    o_l1_pred,
+    output knp_btb_meta_t                o_l1_meta,
+    output knp_vaddr_t    [L1_SLOTS-1:0] o_l1_target,
 
     // l0 write
     input logic       i_l0_wr_valid,
@@ -73,6 +74,7 @@ module knp_btb
       .o_l1_hit     (o_l1_hit),
       .o_l1_pred    (o_l1_pred),
       .o_l1_meta    (o_l1_meta),
+      .o_l1_target  (o_l1_target),
       .i_train_req  (train_req),
       .i_train_we   (train_we),
       .i_train_force(train_force),

@@ -9,13 +9,14 @@ module knp_btb_l1
     output logic o_ready,
 
     // lookup in s0, answer in s2
-    input  logic          i_s0_valid,
-    input  knp_vaddr_t    i_s0_pc,
-    output logic          o_l1_valid,
-    output knp_vaddr_t    o_l1_pc,
-    output logic          o_l1_hit,
-    output knp_pred_t     o_l1_pred,
-    output knp_btb_meta_t o_l1_meta,
+    input  logic                         i_s0_valid,
+    input  knp_vaddr_t                   i_s0_pc,
+    output logic                         o_l1_valid,
+    output knp_vaddr_t                   o_l1_pc,
+    output logic                         o_l1_hit,
+    output knp_pred_t                    o_l1_pred,
+    output knp_btb_meta_t                o_l1_meta,
+    output knp_vaddr_t    [L1_SLOTS-1:0] o_l1_target,
 
     // training access
     input  logic                          i_train_req,
@@ -239,6 +240,12 @@ module knp_btb_l1
       o_l1_meta.slot_cfi[s]   = entry.slot[s].cfi;
       o_l1_meta.slot_ctr[s]   = entry.slot[s].ctr;
     end
+  end
+
+  // both slot targets, for the perceptron override in s3
+  always_comb begin
+    for (int s = 0; s < L1_SLOTS; s++)
+    o_l1_target[s] = expand_target(s2_pc_r, entry.slot[s].target);
   end
 
   assign o_l1_valid = s2_valid_r;

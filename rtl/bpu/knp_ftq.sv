@@ -1,5 +1,6 @@
 module knp_ftq
   import knp_pkg::*;
+  import knp_perc_pkg::*;
 (
     input logic     i_clk,
     input logic     i_rst_n,
@@ -26,19 +27,19 @@ module knp_ftq
     // aligner
     // the wrap bit does not select an entry
     /* verilator lint_off UNUSEDSIGNAL */
-    input  knp_ftq_ptr_t     i_pred_rd_ptr,
+    input  knp_ftq_ptr_t i_pred_rd_ptr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output knp_pred_t        o_pred_rd,
-    input  logic             i_pd_redirect_valid,
+    output knp_pred_t    o_pred_rd,
+    input  logic         i_pd_redirect_valid,
 
     // micro-op cache
     // the wrap bit does not select an entry
     /* verilator lint_off UNUSEDSIGNAL */
-    input  knp_ftq_ptr_t     i_uc_pred_rd_ptr,
+    input  knp_ftq_ptr_t i_uc_pred_rd_ptr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output knp_pred_t        o_uc_pred_rd,
+    output knp_pred_t    o_uc_pred_rd,
 
-    input  knp_pd_redirect_t i_pd_redirect,
+    input knp_pd_redirect_t i_pd_redirect,
 
     output knp_ftq_ptr_t o_final_ptr,
     output knp_flush_t   o_flush,
@@ -48,24 +49,34 @@ module knp_ftq
     output knp_btb_train_t o_btb_train,
     input  logic           i_btb_train_ready,
 
+    // perceptron training
+    output logic            o_perc_train_valid,
+    output knp_perc_train_t o_perc_train,
+    input  logic            i_perc_train_ready,
+
     // bpu block write in s1
-    input  logic                       i_wr_valid,
-    input  knp_vaddr_t                 i_wr_start,
-    input  logic                       i_wr_bad,
-    input  knp_pred_t                  i_wr_pred,
-    input  logic         [GHIST_W-1:0] i_wr_ghist,
-    input  logic         [PHIST_W-1:0] i_wr_phist,
-    output knp_ftq_ptr_t               o_wr_ptr,
-    output logic                       o_room,
+    input  logic                         i_wr_valid,
+    input  knp_vaddr_t                   i_wr_start,
+    input  logic                         i_wr_bad,
+    input  knp_pred_t                    i_wr_pred,
+    input  logic           [GHIST_W-1:0] i_wr_ghist,
+    input  logic           [PHIST_W-1:0] i_wr_phist,
+    input  logic                         i_wr_perc_valid,
+    input  knp_perc_idxs_t               i_wr_perc_idx,
+    output knp_ftq_ptr_t                 o_wr_ptr,
+    output logic                         o_room,
 
     // bpu update in s2 and final in s3
-    input logic          i_s2_valid,
-    input knp_ftq_ptr_t  i_s2_ptr,
-    input knp_pred_t     i_s2_pred,
-    input knp_btb_meta_t i_s2_meta,
-    input logic          i_s2_override,
-    input logic          i_s3_valid,
-    input knp_ftq_ptr_t  i_s3_ptr,
+    input logic                           i_s2_valid,
+    input knp_ftq_ptr_t                   i_s2_ptr,
+    input knp_pred_t                      i_s2_pred,
+    input knp_btb_meta_t                  i_s2_meta,
+    input logic                           i_s2_override,
+    input logic                           i_s3_valid,
+    input knp_ftq_ptr_t                   i_s3_ptr,
+    input logic                           i_s3_override,
+    input knp_pred_t                      i_s3_pred,
+    input knp_perc_sum_t [PERC_BANKS-1:0] i_s3_sum,
 
     // bpu restart
     output logic                     o_restart_valid,
@@ -82,50 +93,62 @@ module knp_ftq
   localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
 
   // entry storage
-  knp_vaddr_t                    start_r        [FTQ_DEPTH];
-  logic          [FTQ_DEPTH-1:0] bad_r;
-  knp_pred_t                     pred_r         [FTQ_DEPTH];
-  logic          [  GHIST_W-1:0] ghist_r        [FTQ_DEPTH];
-  logic          [  PHIST_W-1:0] phist_r        [FTQ_DEPTH];
-  knp_btb_meta_t                 meta_r         [FTQ_DEPTH];
-  logic          [FTQ_DEPTH-1:0] written_r;
-  logic          [FTQ_DEPTH-1:0] final_r;
-  logic          [FTQ_DEPTH-1:0] fetched_r;
+  knp_vaddr_t                     start_r        [FTQ_DEPTH];
+  logic           [FTQ_DEPTH-1:0] bad_r;
+  knp_pred_t                      pred_r         [FTQ_DEPTH];
+  logic           [  GHIST_W-1:0] ghist_r        [FTQ_DEPTH];
+  logic           [  PHIST_W-1:0] phist_r        [FTQ_DEPTH];
+  knp_btb_meta_t                  meta_r         [FTQ_DEPTH];
+  knp_perc_meta_t                 perc_r         [FTQ_DEPTH];
+  logic           [FTQ_DEPTH-1:0] written_r;
+  logic           [FTQ_DEPTH-1:0] final_r;
+  logic           [FTQ_DEPTH-1:0] fetched_r;
 
   // pointers
-  knp_ftq_ptr_t                  wr_ptr_r;
-  knp_ftq_ptr_t                  fetch_ptr_r;
-  knp_ftq_ptr_t                  commit_ptr_r;
-  knp_ftq_ptr_t                  final_ptr_r;
-  knp_ftq_ptr_t                  wr_ptr_nxt;
-  knp_ftq_ptr_t                  fetch_ptr_nxt;
-  knp_ftq_ptr_t                  commit_ptr_nxt;
-  knp_ftq_ptr_t                  final_ptr_nxt;
+  knp_ftq_ptr_t                   wr_ptr_r;
+  knp_ftq_ptr_t                   fetch_ptr_r;
+  knp_ftq_ptr_t                   commit_ptr_r;
+  knp_ftq_ptr_t                   final_ptr_r;
+  knp_ftq_ptr_t                   wr_ptr_nxt;
+  knp_ftq_ptr_t                   fetch_ptr_nxt;
+  knp_ftq_ptr_t                   commit_ptr_nxt;
+  knp_ftq_ptr_t                   final_ptr_nxt;
 
-  knp_ftq_ptr_t                  redirect_ptr;
-  knp_ftq_idx_t                  redirect_idx;
-  knp_pred_t                     redirect_old;
-  knp_pred_t                     redirect_pred;
-  logic          [          1:0] redirect_kept;
-  logic                          pd_valid;
-  knp_ftq_ptr_t                  pd_ptr;
-  knp_ftq_idx_t                  pd_idx;
-  logic                          restart_any;
-  knp_ftq_ptr_t                  restart_ptr;
-  knp_ftq_idx_t                  restart_idx;
+  knp_ftq_ptr_t                   redirect_ptr;
+  knp_ftq_idx_t                   redirect_idx;
+  knp_pred_t                      redirect_old;
+  knp_pred_t                      redirect_pred;
+  logic           [          1:0] redirect_kept;
+  logic                           pd_valid;
+  knp_ftq_ptr_t                   pd_ptr;
+  knp_ftq_idx_t                   pd_idx;
+  logic                           restart_any;
+  knp_ftq_ptr_t                   restart_ptr;
+  knp_ftq_idx_t                   restart_idx;
+  logic                           s3_cut;
+  logic                           s3_refetch;
+  knp_ftq_idx_t                   s3_idx;
+  logic                           cut_any;
+  knp_ftq_ptr_t                   cut_ptr;
+  knp_ftq_idx_t                   cut_idx;
+  logic                           train_ready;
+  // the way, counters and straddle bit are for the btb
+  /* verilator lint_off UNUSEDSIGNAL */
+  knp_btb_meta_t                  commit_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                          bypass;
-  logic                          fetch_fire;
-  knp_ftq_idx_t                  fetch_idx;
-  knp_ftq_idx_t                  wr_idx;
-  knp_ftq_idx_t                  commit_idx;
-  logic                          commit_fire;
-  logic                          paged;
-  logic          [FTQ_DEPTH-1:0] drop;
-  logic          [FTQ_DEPTH-1:0] written_nxt;
-  logic          [FTQ_DEPTH-1:0] final_nxt;
-  logic          [FTQ_DEPTH-1:0] fetched_nxt;
-  knp_ftq_ptr_t                  occupancy_nxt;
+  logic                           bypass;
+  logic                           fetch_fire;
+  knp_ftq_idx_t                   fetch_idx;
+  knp_ftq_idx_t                   wr_idx;
+  knp_ftq_idx_t                   commit_idx;
+  logic                           commit_fire;
+  logic                           paged;
+  logic           [FTQ_DEPTH-1:0] drop;
+  logic           [FTQ_DEPTH-1:0] written_nxt;
+  logic           [FTQ_DEPTH-1:0] final_nxt;
+  logic           [FTQ_DEPTH-1:0] fetched_nxt;
+  knp_ftq_ptr_t                   occupancy_nxt;
 
   assign wr_idx = wr_ptr_r[FTQ_IDX_W-1:0];
   assign fetch_idx = fetch_ptr_r[FTQ_IDX_W-1:0];
@@ -183,6 +206,14 @@ module knp_ftq
   assign restart_ptr = i_redirect_valid ? redirect_ptr : pd_ptr;
   assign restart_idx = restart_ptr[FTQ_IDX_W-1:0];
 
+  // s3 override: entries after the block go, and the block is fetched again if it was started
+  assign s3_idx = i_s3_ptr[FTQ_IDX_W-1:0];
+  assign s3_cut = i_s3_valid && i_s3_override && !restart_any;
+  assign s3_refetch = s3_cut && ptr_younger(fetch_ptr_r, i_s3_ptr);
+  assign cut_any = restart_any || s3_cut;
+  assign cut_ptr = restart_any ? restart_ptr : i_s3_ptr;
+  assign cut_idx = cut_ptr[FTQ_IDX_W-1:0];
+
   assign o_restart_valid = restart_any;
   assign o_restart_redirect = i_redirect_valid;
   assign o_restart_target = i_redirect.target;
@@ -201,6 +232,10 @@ module knp_ftq
     end else if (pd_valid) begin
       o_flush.valid = 1'b1;
       o_flush.ptr   = pd_ptr;
+    end else if (s3_cut) begin
+      o_flush.valid     = 1'b1;
+      o_flush.inclusive = s3_refetch;
+      o_flush.ptr       = i_s3_ptr;
     end else if (i_s2_override) begin
       o_flush.valid = 1'b1;
       o_flush.ptr   = i_s2_ptr;
@@ -228,10 +263,25 @@ module knp_ftq
   assign o_final_ptr = final_ptr_r;
   assign o_wr_ptr = wr_ptr_r;
 
-  // commit and training
-  assign o_commit_ready = i_rst_n && i_btb_train_ready;
+  // commit and training, offered to both trainers and taken by both in one cycle
+  assign train_ready = i_btb_train_ready && i_perc_train_ready;
+  assign o_commit_ready = i_rst_n && train_ready;
   assign commit_fire = i_commit_valid && o_commit_ready;
-  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty;
+  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && i_perc_train_ready;
+  assign o_perc_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && i_btb_train_ready &&
+      perc_r[commit_idx].valid;
+  assign commit_meta = meta_r[commit_idx];
+
+  // the branches of the l1 slots that executed, as the bimodal counters see them
+  always_comb begin
+    o_perc_train.meta = perc_r[commit_idx];
+    for (int s = 0; s < PERC_BANKS; s++) begin
+      o_perc_train.exec[s] = commit_meta.hit && commit_meta.slot_valid[s] &&
+          (commit_meta.slot_cfi[s] == CFI_BRANCH) && (commit_meta.slot_ofs[s] <= i_commit.last_ofs);
+      o_perc_train.taken[s] = i_commit.taken && (i_commit.taken_ofs == commit_meta.slot_ofs[s]);
+    end
+  end
+
   always_comb begin
     o_btb_train.start = start_r[commit_idx];
     o_btb_train.meta = meta_r[commit_idx];
@@ -253,6 +303,10 @@ module knp_ftq
       wr_ptr_nxt = restart_ptr + 1'b1;
       fetch_ptr_nxt = restart_ptr + 1'b1;
       final_ptr_nxt = restart_ptr + 1'b1;
+    end else if (s3_cut) begin
+      wr_ptr_nxt = i_s3_ptr + 1'b1;
+      fetch_ptr_nxt = s3_refetch ? i_s3_ptr : fetch_ptr_r + FTQ_PTR_W'(fetch_fire);
+      final_ptr_nxt = i_s3_ptr + 1'b1;
     end else begin
       wr_ptr_nxt = wr_ptr_r + FTQ_PTR_W'(i_wr_valid);
       fetch_ptr_nxt = fetch_ptr_r + FTQ_PTR_W'(fetch_fire);
@@ -269,9 +323,9 @@ module knp_ftq
   // entries younger than the restarting one
   always_comb begin
     for (int i = 0; i < FTQ_DEPTH; i++) begin
-      drop[i] = restart_any &&
-          (FTQ_IDX_W'(i - restart_idx) != '0) &&
-          (FTQ_PTR_W'(FTQ_IDX_W'(i - restart_idx)) < FTQ_PTR_W'(wr_ptr_r - restart_ptr));
+      drop[i] = cut_any &&
+          (FTQ_IDX_W'(i - cut_idx) != '0) &&
+          (FTQ_PTR_W'(FTQ_IDX_W'(i - cut_idx)) < FTQ_PTR_W'(wr_ptr_r - cut_ptr));
     end
   end
 
@@ -286,6 +340,7 @@ module knp_ftq
       fetched_nxt[wr_idx] = bypass && fetch_fire;
     end
     if (fetch_fire && !bypass) fetched_nxt[fetch_idx] = 1'b1;
+    if (s3_refetch) fetched_nxt[s3_idx] = 1'b0;
     if (i_s3_valid) final_nxt[i_s3_ptr[FTQ_IDX_W-1:0]] = 1'b1;
     if (restart_any) final_nxt[restart_idx] = 1'b1;
     if (commit_fire) written_nxt[commit_idx] = 1'b0;
@@ -316,12 +371,19 @@ module knp_ftq
   always_ff @(posedge i_clk) begin
     if (i_wr_valid) begin
       start_r[wr_idx] <= i_wr_start;
-      bad_r[wr_idx]   <= i_wr_bad;
-      pred_r[wr_idx]  <= i_wr_pred;
+      bad_r[wr_idx] <= i_wr_bad;
+      pred_r[wr_idx] <= i_wr_pred;
       ghist_r[wr_idx] <= i_wr_ghist;
       phist_r[wr_idx] <= i_wr_phist;
-      meta_r[wr_idx]  <= '0;
+      meta_r[wr_idx] <= '0;
+      perc_r[wr_idx].valid <= i_wr_perc_valid;
+      perc_r[wr_idx].idx <= i_wr_perc_idx;
     end
+    if (i_s3_valid) perc_r[s3_idx].sums <= i_s3_sum;
+    if (s3_cut) pred_r[s3_idx] <= i_s3_pred;
+
+    // a predecode override before s3 leaves the block without sums
+    if (pd_valid && !final_r[pd_idx]) perc_r[pd_idx].valid <= 1'b0;
     if (i_s2_valid) begin
       pred_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_pred;
       meta_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_meta;
@@ -379,7 +441,15 @@ module knp_ftq
   a_one_write_per_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(restart_any && (i_wr_valid || i_s2_valid)) &&
+      !(s3_cut && (i_wr_valid || i_s2_valid)) &&
       !(i_wr_valid && i_s2_valid && i_s2_ptr == wr_ptr_r));
+
+  a_s3_override_is_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_override |-> i_s3_valid);
+
+  a_perc_train_follows_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_perc_train_valid && i_perc_train_ready |-> commit_fire);
 
   a_s2_names_youngest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -65,7 +65,7 @@ package knp_perc_pkg;
   typedef struct packed {
     logic                           valid;
     knp_perc_idxs_t                 idx;
-    knp_perc_sum_t [PERC_BANKS-1:0] sum;
+    knp_perc_sum_t [PERC_BANKS-1:0] sums;
   } knp_perc_meta_t;
 
   // commit-time request for one block
@@ -86,13 +86,13 @@ package knp_perc_pkg;
   typedef struct packed {
     knp_ftq_ptr_t                   ptr;
     knp_perc_idxs_t                 idx;
-    knp_perc_sum_t [PERC_BANKS-1:0] sum;
+    knp_perc_sum_t [PERC_BANKS-1:0] sums;
   } knp_perc_mon_pred_t;
 
   // monitor: request accepted at commit
   typedef struct packed {
     knp_perc_idxs_t                 idx;
-    knp_perc_sum_t [PERC_BANKS-1:0] sum;
+    knp_perc_sum_t [PERC_BANKS-1:0] sums;
     logic [PERC_BANKS-1:0]          exec;
     logic [PERC_BANKS-1:0]          taken;
     logic [PERC_BANKS-1:0]          update;
@@ -156,5 +156,58 @@ package knp_perc_pkg;
     magnitude = sum[SUM_W-1] ? (SUM_W + 1)'(-$signed({sum[SUM_W-1], sum})) : {1'b0, sum};
     return magnitude <= (SUM_W + 1)'(theta);
   endfunction
+
+  // the l1 entry of a block as s2 and s3 see it, directions left open
+  typedef struct packed {
+    knp_ofs_t                         fall_end;
+    logic [PERC_BANKS-1:0]            live;
+    logic [PERC_BANKS-1:0]            branch;
+    logic [PERC_BANKS-1:0]            hint;
+    logic [PERC_BANKS-1:0][OFS_W-1:0] ofs;
+    knp_cfi_e [PERC_BANKS-1:0]        cfi;
+    knp_vaddr_t [PERC_BANKS-1:0]      target;
+  } knp_slot_view_t;
+
+  // block prediction from the slots and a direction per conditional branch; the hint is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic knp_pred_t slot_pred(knp_slot_view_t v, logic [PERC_BANKS-1:0] dir);
+    knp_pred_t p;
+    logic [PERC_BANKS-1:0] taken;
+    taken = v.live & (~v.branch | dir);
+    p = '0;
+    p.end_ofs = v.fall_end;
+    p.cfi = CFI_NONE;
+    if (v.live[0] && v.branch[0]) begin
+      p.br_valid[0] = 1'b1;
+      p.br_ofs[0]   = v.ofs[0];
+      p.br_taken[0] = taken[0];
+    end
+    if (taken[0]) begin
+      p.taken   = 1'b1;
+      p.end_ofs = v.ofs[0];
+      p.cfi     = v.cfi[0];
+      p.target  = v.target[0];
+    end else begin
+      if (v.live[1] && v.branch[1]) begin
+        if (p.br_valid[0]) begin
+          p.br_valid[1] = 1'b1;
+          p.br_ofs[1]   = v.ofs[1];
+          p.br_taken[1] = taken[1];
+        end else begin
+          p.br_valid[0] = 1'b1;
+          p.br_ofs[0]   = v.ofs[1];
+          p.br_taken[0] = taken[1];
+        end
+      end
+      if (taken[1]) begin
+        p.taken   = 1'b1;
+        p.end_ofs = v.ofs[1];
+        p.cfi     = v.cfi[1];
+        p.target  = v.target[1];
+      end
+    end
+    return p;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

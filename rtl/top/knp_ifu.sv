@@ -1,164 +1,194 @@
 module knp_ifu
   import knp_pkg::*;
   import knp_uop_pkg::*;
+  import knp_btb_pkg::L1_SLOTS;
+  import knp_perc_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic [XLEN-1:0]                     i_boot_addr,
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic [XLEN-1:0] i_boot_addr,
 
     // back-end redirect
-    input  logic                                i_redirect_valid,
-    input  knp_redirect_t                       i_redirect,
+    input logic          i_redirect_valid,
+    input knp_redirect_t i_redirect,
 
     // commit records
-    input  logic                                i_commit_valid,
-    output logic                                o_commit_ready,
-    input  knp_commit_t                         i_commit,
+    input  logic        i_commit_valid,
+    output logic        o_commit_ready,
+    input  knp_commit_t i_commit,
 
     // csr state
-    input  knp_csr_t                            i_csr,
+    input knp_csr_t i_csr,
 
     // micro-op output
-    output logic                                o_uop_valid,
-    output logic [OUT_WIDTH-1:0]                o_uop_lane_valid,
-    output knp_uop_out_t [OUT_WIDTH-1:0]        o_uop,
-    input  logic                                i_uop_ready,
+    output logic                         o_uop_valid,
+    output logic         [OUT_WIDTH-1:0] o_uop_lane_valid,
+    output knp_uop_out_t [OUT_WIDTH-1:0] o_uop,
+    input  logic                         i_uop_ready,
 
     // axi4 read master
-    output logic                                o_axi_arvalid,
-    input  logic                                i_axi_arready,
-    output logic [AXI_ADDR_W-1:0]               o_axi_araddr,
-    output logic [AXI_ID_W-1:0]                 o_axi_arid,
-    output logic [7:0]                          o_axi_arlen,
-    output logic [2:0]                          o_axi_arsize,
-    output logic [1:0]                          o_axi_arburst,
-    output logic [2:0]                          o_axi_arprot,
-    input  logic                                i_axi_rvalid,
-    output logic                                o_axi_rready,
-    input  logic [AXI_DATA_W-1:0]               i_axi_rdata,
-    input  logic [AXI_ID_W-1:0]                 i_axi_rid,
-    input  logic [1:0]                          i_axi_rresp,
-    input  logic                                i_axi_rlast,
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [           7:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic [           2:0] o_axi_arprot,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
 
     // page-table walker
-    output logic                                o_ptw_req_valid,
-    input  logic                                i_ptw_req_ready,
-    output knp_ptw_req_t                        o_ptw_req,
-    input  logic                                i_ptw_resp_valid,
-    input  knp_ptw_resp_t                       i_ptw_resp,
+    output logic          o_ptw_req_valid,
+    input  logic          i_ptw_req_ready,
+    output knp_ptw_req_t  o_ptw_req,
+    input  logic          i_ptw_resp_valid,
+    input  knp_ptw_resp_t i_ptw_resp,
 
     // apb
-    input  logic                                i_apb_psel,
-    input  logic                                i_apb_penable,
-    input  logic                                i_apb_pwrite,
-    input  logic [APB_ADDR_W-1:0]               i_apb_paddr,
-    input  logic [APB_DATA_W-1:0]               i_apb_pwdata,
-    output logic [APB_DATA_W-1:0]               o_apb_prdata,
-    output logic                                o_apb_pready,
-    output logic                                o_apb_pslverr
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr
 );
 
   // predict side
-  logic           btb_l0_hit;
-  knp_pred_t      btb_l0_pred;
-  knp_vaddr_t     bpu_s1_pc;
-  logic           bpu_s0_valid;
-  knp_vaddr_t     bpu_s0_pc;
-  logic           btb_s0_block;
-  logic           btb_ready;
-  logic           btb_l1_valid;
-  knp_vaddr_t     btb_l1_pc;
-  logic           btb_l1_hit;
-  knp_pred_t      btb_l1_pred;
-  knp_btb_meta_t  btb_l1_meta;
-  logic           l0_wr_valid;
-  knp_vaddr_t     l0_wr_pc;
-  logic           l0_wr_keep;
-  knp_pred_t      l0_wr_pred;
-  logic           train_valid;
-  logic           train_ready;
-  knp_btb_train_t train;
-  logic [XLEN-VA_W-1:0] pc_hi;
+  logic                                           btb_l0_hit;
+  knp_pred_t                                      btb_l0_pred;
+  knp_vaddr_t                                     bpu_s1_pc;
+  logic                                           bpu_s0_valid;
+  knp_vaddr_t                                     bpu_s0_pc;
+  logic                                           btb_s0_block;
+  logic                                           btb_ready;
+  logic                                           btb_l1_valid;
+  knp_vaddr_t                                     btb_l1_pc;
+  logic                                           btb_l1_hit;
+  knp_pred_t                                      btb_l1_pred;
+  knp_btb_meta_t                                  btb_l1_meta;
+  knp_vaddr_t          [            L1_SLOTS-1:0] btb_l1_target;
+  logic                                           l0_wr_valid;
+  knp_vaddr_t                                     l0_wr_pc;
+  logic                                           l0_wr_keep;
+  knp_pred_t                                      l0_wr_pred;
+  logic                                           train_valid;
+  logic                                           train_ready;
+  knp_btb_train_t                                 train;
+  logic                [           XLEN-VA_W-1:0] pc_hi;
 
-  logic                 wr_valid;
-  knp_vaddr_t           wr_start;
-  logic                 wr_bad;
-  knp_pred_t            wr_pred;
-  logic [GHIST_W-1:0]   wr_ghist;
-  logic [PHIST_W-1:0]   wr_phist;
-  knp_ftq_ptr_t         wr_ptr;
-  logic                 ftq_room;
-  logic                 s2_valid;
-  knp_ftq_ptr_t         s2_ptr;
-  knp_pred_t            s2_pred;
-  knp_btb_meta_t        s2_meta;
-  logic                 s2_override;
-  logic                 s3_valid;
-  knp_ftq_ptr_t         s3_ptr;
-  logic                 restart_valid;
-  logic                 restart_redirect;
-  logic [XLEN-1:0]      restart_target;
-  knp_vaddr_t           restart_start;
-  knp_pred_t            restart_pred;
-  logic [GHIST_W-1:0]   restart_ghist;
-  logic [PHIST_W-1:0]   restart_phist;
+  logic                                           wr_valid;
+  knp_vaddr_t                                     wr_start;
+  logic                                           wr_bad;
+  knp_pred_t                                      wr_pred;
+  logic                [             GHIST_W-1:0] wr_ghist;
+  logic                [             PHIST_W-1:0] wr_phist;
+  knp_ftq_ptr_t                                   wr_ptr;
+  logic                                           ftq_room;
+  logic                                           s2_valid;
+  knp_ftq_ptr_t                                   s2_ptr;
+  knp_pred_t                                      s2_pred;
+  knp_btb_meta_t                                  s2_meta;
+  logic                                           s2_override;
+  logic                                           s3_valid;
+  knp_ftq_ptr_t                                   s3_ptr;
+  logic                                           s3_override;
+  knp_pred_t                                      s3_pred;
+  knp_perc_sum_t       [          PERC_BANKS-1:0] s3_sum;
+
+  // perceptron
+  logic                                           perc_s0_valid;
+  logic                [             GHIST_W-1:0] perc_s0_ghist;
+  logic                [             PHIST_W-1:0] perc_s0_phist;
+  logic                                           perc_ready;
+  logic                                           perc_block;
+  knp_perc_idxs_t                                 perc_s1_idx;
+  knp_perc_sum_t       [          PERC_BANKS-1:0] perc_s3_sum;
+  logic                                           perc_s3_valid;
+  logic                                           wr_perc_valid;
+  knp_perc_idxs_t                                 wr_perc_idx;
+  logic                                           perc_train_valid;
+  knp_perc_train_t                                perc_train;
+  logic                                           perc_train_ready;
+  logic                                           perc_mon_sweep;
+  logic                                           perc_mon_read_valid;
+  knp_perc_idxs_t                                 perc_mon_read_idx;
+  logic                                           perc_mon_pred_valid;
+  knp_perc_mon_pred_t                             perc_mon_pred;
+  logic                                           perc_mon_train_valid;
+  knp_perc_mon_train_t                            perc_mon_train;
+  logic                                           perc_mon_write_valid;
+  knp_perc_mon_write_t                            perc_mon_write;
+  logic                                           restart_valid;
+  logic                                           restart_redirect;
+  logic                [                XLEN-1:0] restart_target;
+  knp_vaddr_t                                     restart_start;
+  knp_pred_t                                      restart_pred;
+  logic                [             GHIST_W-1:0] restart_ghist;
+  logic                [             PHIST_W-1:0] restart_phist;
 
   // fetch side
-  logic             fetch_valid;
-  knp_fetch_req_t   fetch;
-  logic             fetch_ready;
-  knp_ftq_ptr_t     pred_rd_ptr;
-  knp_pred_t        pred_rd;
-  knp_ftq_ptr_t     final_ptr;
-  knp_flush_t       flush;
-  logic             pd_redirect_valid;
-  knp_pd_redirect_t pd_redirect;
-  logic             tlb_req_valid;
-  knp_tlb_req_t     tlb_req;
-  knp_tlb_resp_t    tlb_resp;
-  logic             tlb_walk_ok;
-  knp_pred_t        uc_pred_rd;
-  logic             blk_valid;
-  knp_fetch_blk_t   blk;
-  logic             blk_ready;
-  logic             evict_valid;
-  logic [7:0]       evict_set;
-  logic [1:0]       evict_way;
-  logic             icache_miss;
-  logic             arvalid;
-  logic             ptw_req_valid;
+  logic                                           fetch_valid;
+  knp_fetch_req_t                                 fetch;
+  logic                                           fetch_ready;
+  knp_ftq_ptr_t                                   pred_rd_ptr;
+  knp_pred_t                                      pred_rd;
+  knp_ftq_ptr_t                                   final_ptr;
+  knp_flush_t                                     flush;
+  logic                                           pd_redirect_valid;
+  knp_pd_redirect_t                               pd_redirect;
+  logic                                           tlb_req_valid;
+  knp_tlb_req_t                                   tlb_req;
+  knp_tlb_resp_t                                  tlb_resp;
+  logic                                           tlb_walk_ok;
+  knp_pred_t                                      uc_pred_rd;
+  logic                                           blk_valid;
+  knp_fetch_blk_t                                 blk;
+  logic                                           blk_ready;
+  logic                                           evict_valid;
+  logic                [                     7:0] evict_set;
+  logic                [                     1:0] evict_way;
+  logic                                           icache_miss;
+  logic                                           arvalid;
+  logic                                           ptw_req_valid;
 
   // decode and queue
-  logic                           grp_valid;
-  knp_align_grp_t                 grp;
-  logic                           grp_ready;
-  logic                           dec_valid;
-  logic           [DEC_WIDTH-1:0] dec_lane_valid;
-  knp_uop_t       [DEC_WIDTH-1:0] dec_uop;
-  logic                           dec_last;
-  logic                           dec_ready;
-  logic                           uc_ready;
-  logic                           uq_valid;
-  logic           [OUT_WIDTH-1:0] uq_lane_valid;
-  logic [$clog2(UQ_DEPTH + 1)-1:0] uq_count;
-  logic           [OUT_WIDTH-1:0] uop_src_uc;
+  logic                                           grp_valid;
+  knp_align_grp_t                                 grp;
+  logic                                           grp_ready;
+  logic                                           dec_valid;
+  logic                [           DEC_WIDTH-1:0] dec_lane_valid;
+  knp_uop_t            [           DEC_WIDTH-1:0] dec_uop;
+  logic                                           dec_last;
+  logic                                           dec_ready;
+  logic                                           uc_ready;
+  logic                                           uq_valid;
+  logic                [           OUT_WIDTH-1:0] uq_lane_valid;
+  logic                [$clog2(UQ_DEPTH + 1)-1:0] uq_count;
+  logic                [           OUT_WIDTH-1:0] uop_src_uc;
 
-  logic fence_i;
-  logic sfence;
+  logic                                           fence_i;
+  logic                                           sfence;
 
   // registers
   localparam int unsigned CTRL_W = 7;
   localparam int unsigned CTRL_L0_EN = 0;
   localparam int unsigned CTRL_L1_EN = 1;
-  localparam int unsigned THETA_W = 8;
-  logic [CTRL_W-1:0]  ctrl;
+  localparam int unsigned CTRL_PERC_EN = 2;
+  logic [ CTRL_W-1:0] ctrl;
   logic [THETA_W-1:0] theta;
   logic               flush_pred;
   logic               flush_ic;
   logic               flush_uc;
 
   assign fence_i = i_redirect_valid && (i_redirect.cause == CAUSE_FENCE_I);
-  assign sfence = i_redirect_valid && (i_redirect.cause == CAUSE_SFENCE_VMA);
+  assign sfence  = i_redirect_valid && (i_redirect.cause == CAUSE_SFENCE_VMA);
 
   knp_btb u_btb (
       .i_clk        (i_clk),
@@ -178,6 +208,7 @@ module knp_ifu
       .o_l1_hit     (btb_l1_hit),
       .o_l1_pred    (btb_l1_pred),
       .o_l1_meta    (btb_l1_meta),
+      .o_l1_target  (btb_l1_target),
       .i_l0_wr_valid(l0_wr_valid),
       .i_l0_wr_pc   (l0_wr_pc),
       .i_l0_wr_keep (l0_wr_keep),
@@ -185,6 +216,35 @@ module knp_ifu
       .i_train_valid(train_valid),
       .o_train_ready(train_ready),
       .i_train      (train)
+  );
+
+  knp_perc u_perc (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (flush_pred),
+      .i_theta          (theta),
+      .o_ready          (perc_ready),
+      .i_s0_valid       (perc_s0_valid),
+      .i_s0_pc          (bpu_s0_pc),
+      .i_s0_ghist       (perc_s0_ghist),
+      .i_s0_phist       (perc_s0_phist),
+      .o_s0_block       (perc_block),
+      .o_s1_idx         (perc_s1_idx),
+      .o_s3_sum         (perc_s3_sum),
+      .i_s3_valid       (perc_s3_valid),
+      .i_s3_ptr         (s3_ptr),
+      .i_train_valid    (perc_train_valid),
+      .o_train_ready    (perc_train_ready),
+      .i_train          (perc_train),
+      .o_mon_sweep      (perc_mon_sweep),
+      .o_mon_read_valid (perc_mon_read_valid),
+      .o_mon_read_idx   (perc_mon_read_idx),
+      .o_mon_pred_valid (perc_mon_pred_valid),
+      .o_mon_pred       (perc_mon_pred),
+      .o_mon_train_valid(perc_mon_train_valid),
+      .o_mon_train      (perc_mon_train),
+      .o_mon_write_valid(perc_mon_write_valid),
+      .o_mon_write      (perc_mon_write)
   );
 
   knp_bpu u_bpu (
@@ -203,6 +263,16 @@ module knp_ifu
       .i_l1_hit          (btb_l1_hit),
       .i_l1_pred         (btb_l1_pred),
       .i_l1_meta         (btb_l1_meta),
+      .i_l1_target       (btb_l1_target),
+      .i_perc_en         (ctrl[CTRL_PERC_EN]),
+      .o_perc_s0_valid   (perc_s0_valid),
+      .o_perc_s0_ghist   (perc_s0_ghist),
+      .o_perc_s0_phist   (perc_s0_phist),
+      .i_perc_ready      (perc_ready),
+      .i_perc_block      (perc_block),
+      .i_perc_s1_idx     (perc_s1_idx),
+      .i_perc_s3_sum     (perc_s3_sum),
+      .o_perc_s3_valid   (perc_s3_valid),
       .i_s0_block        (btb_s0_block),
       .i_btb_ready       (btb_ready),
       .o_l0_wr_valid     (l0_wr_valid),
@@ -215,6 +285,8 @@ module knp_ifu
       .o_wr_pred         (wr_pred),
       .o_wr_ghist        (wr_ghist),
       .o_wr_phist        (wr_phist),
+      .o_wr_perc_valid   (wr_perc_valid),
+      .o_wr_perc_idx     (wr_perc_idx),
       .i_wr_ptr          (wr_ptr),
       .i_room            (ftq_room),
       .o_s2_valid        (s2_valid),
@@ -224,6 +296,9 @@ module knp_ifu
       .o_s2_override     (s2_override),
       .o_s3_valid        (s3_valid),
       .o_s3_ptr          (s3_ptr),
+      .o_s3_override     (s3_override),
+      .o_s3_pred         (s3_pred),
+      .o_s3_sum          (s3_sum),
       .i_restart_valid   (restart_valid),
       .i_restart_redirect(restart_redirect),
       .i_restart_target  (restart_target),
@@ -256,12 +331,17 @@ module knp_ifu
       .o_btb_train_valid  (train_valid),
       .o_btb_train        (train),
       .i_btb_train_ready  (train_ready),
+      .o_perc_train_valid (perc_train_valid),
+      .o_perc_train       (perc_train),
+      .i_perc_train_ready (perc_train_ready),
       .i_wr_valid         (wr_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
       .i_wr_pred          (wr_pred),
       .i_wr_ghist         (wr_ghist),
       .i_wr_phist         (wr_phist),
+      .i_wr_perc_valid    (wr_perc_valid),
+      .i_wr_perc_idx      (wr_perc_idx),
       .o_wr_ptr           (wr_ptr),
       .o_room             (ftq_room),
       .i_s2_valid         (s2_valid),
@@ -271,6 +351,9 @@ module knp_ifu
       .i_s2_override      (s2_override),
       .i_s3_valid         (s3_valid),
       .i_s3_ptr           (s3_ptr),
+      .i_s3_override      (s3_override),
+      .i_s3_pred          (s3_pred),
+      .i_s3_sum           (s3_sum),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),
       .o_restart_target   (restart_target),
@@ -413,7 +496,7 @@ module knp_ifu
       .o_flush_uc       (flush_uc),
       .o_flush_ic       (flush_ic),
       .o_flush_pred     (flush_pred),
-      .i_flush_pred_busy(!btb_ready),
+      .i_flush_pred_busy(!btb_ready || !perc_ready),
       .o_theta          (theta),
       .i_uop_fire       (o_uop_valid && i_uop_ready),
       .i_uop_lane_valid (o_uop_lane_valid),
@@ -429,9 +512,12 @@ module knp_ifu
     assign uop_src_uc[lane] = o_uop[lane].src_uc;
   end
 
-  // the micro-op cache, the perceptron, the indirect predictor and the prefetcher are not built,
-  // so their controls have no effect yet
+  // the micro-op cache, the indirect predictor and the prefetcher are not built, so their
+  // controls have no effect yet, and the perceptron monitor is read by testbenches only
   logic unused;
-  assign unused = ^{uc_pred_rd, uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, theta, flush_uc};
+  assign unused = ^{uc_pred_rd, uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, flush_uc,
+                    perc_mon_sweep, perc_mon_read_valid, perc_mon_read_idx, perc_mon_pred_valid,
+                    perc_mon_pred, perc_mon_train_valid, perc_mon_train, perc_mon_write_valid,
+                    perc_mon_write};
 
 endmodule

@@ -1,5 +1,6 @@
 module tb_ftq;
   import knp_pkg::*;
+  import knp_perc_pkg::*;
 
   localparam longint unsigned BASE = 64'h8000_0000;
   localparam int unsigned PAGES = 3;
@@ -69,6 +70,20 @@ module tb_ftq;
   logic s2_override;
   logic s3_valid;
   knp_ftq_ptr_t s3_ptr;
+
+  // the perceptron is left out here: never ready, so no block carries sums or overrides in s3
+  logic s3_override;
+  knp_pred_t s3_pred;
+  knp_perc_sum_t [PERC_BANKS-1:0] s3_sum;
+  knp_vaddr_t [1:0] l1_target;
+  logic perc_s0_valid;
+  logic [GHIST_W-1:0] perc_s0_ghist;
+  logic [PHIST_W-1:0] perc_s0_phist;
+  logic perc_s3_valid;
+  logic wr_perc_valid;
+  knp_perc_idxs_t wr_perc_idx;
+  logic perc_train_valid;
+  knp_perc_train_t perc_train;
   logic restart_valid;
   logic restart_redirect;
   logic [XLEN-1:0] restart_target;
@@ -111,6 +126,16 @@ module tb_ftq;
       .i_l1_hit          (l1_hit),
       .i_l1_pred         (l1_pred),
       .i_l1_meta         (l1_meta),
+      .i_l1_target       (l1_target),
+      .i_perc_en         (1'b0),
+      .o_perc_s0_valid   (perc_s0_valid),
+      .o_perc_s0_ghist   (perc_s0_ghist),
+      .o_perc_s0_phist   (perc_s0_phist),
+      .i_perc_ready      (1'b0),
+      .i_perc_block      (1'b0),
+      .i_perc_s1_idx     ('0),
+      .i_perc_s3_sum     ('0),
+      .o_perc_s3_valid   (perc_s3_valid),
       .i_s0_block        (s0_block),
       .i_btb_ready       (btb_ready),
       .o_l0_wr_valid     (l0_wr_valid),
@@ -123,6 +148,8 @@ module tb_ftq;
       .o_wr_pred         (wr_pred),
       .o_wr_ghist        (wr_ghist),
       .o_wr_phist        (wr_phist),
+      .o_wr_perc_valid   (wr_perc_valid),
+      .o_wr_perc_idx     (wr_perc_idx),
       .i_wr_ptr          (wr_ptr),
       .i_room            (room),
       .o_s2_valid        (s2_valid),
@@ -132,6 +159,9 @@ module tb_ftq;
       .o_s2_override     (s2_override),
       .o_s3_valid        (s3_valid),
       .o_s3_ptr          (s3_ptr),
+      .o_s3_override     (s3_override),
+      .o_s3_pred         (s3_pred),
+      .o_s3_sum          (s3_sum),
       .i_restart_valid   (restart_valid),
       .i_restart_redirect(restart_redirect),
       .i_restart_target  (restart_target),
@@ -164,12 +194,17 @@ module tb_ftq;
       .o_btb_train_valid  (train_valid),
       .o_btb_train        (train),
       .i_btb_train_ready  (train_ready),
+      .o_perc_train_valid (perc_train_valid),
+      .o_perc_train       (perc_train),
+      .i_perc_train_ready (1'b1),
       .i_wr_valid         (wr_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
       .i_wr_pred          (wr_pred),
       .i_wr_ghist         (wr_ghist),
       .i_wr_phist         (wr_phist),
+      .i_wr_perc_valid    (wr_perc_valid),
+      .i_wr_perc_idx      (wr_perc_idx),
       .o_wr_ptr           (wr_ptr),
       .o_room             (room),
       .i_s2_valid         (s2_valid),
@@ -179,6 +214,9 @@ module tb_ftq;
       .i_s2_override      (s2_override),
       .i_s3_valid         (s3_valid),
       .i_s3_ptr           (s3_ptr),
+      .i_s3_override      (s3_override),
+      .i_s3_pred          (s3_pred),
+      .i_s3_sum           (s3_sum),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),
       .o_restart_target   (restart_target),
@@ -206,6 +244,7 @@ module tb_ftq;
       .o_l1_hit     (l1_hit),
       .o_l1_pred    (l1_pred),
       .o_l1_meta    (l1_meta),
+      .o_l1_target  (l1_target),
       .i_l0_wr_valid(l0_wr_valid),
       .i_l0_wr_pc   (l0_wr_pc),
       .i_l0_wr_keep (l0_wr_keep),
@@ -237,6 +276,11 @@ module tb_ftq;
 
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (rst_n && (perc_s0_valid || perc_s3_valid || s3_override || perc_train_valid || wr_perc_valid))
+      fail("perceptron activity without a perceptron");
+  end
 
   // synthetic program, one entry per parcel
   bit prog_start[NPAR];

@@ -1,0 +1,326 @@
+module knp_perc
+  import knp_pkg::*;
+  import knp_perc_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_flush,
+    input  logic [THETA_W-1:0] i_theta,
+    output logic               o_ready,
+
+    // lookup in s0, sums in s3
+    input  logic                            i_s0_valid,
+    input  knp_vaddr_t                      i_s0_pc,
+    input  logic           [   GHIST_W-1:0] i_s0_ghist,
+    input  logic           [   PHIST_W-1:0] i_s0_phist,
+    output logic                            o_s0_block,
+    output knp_perc_idxs_t                  o_s1_idx,
+    output knp_perc_sum_t  [PERC_BANKS-1:0] o_s3_sum,
+    input  logic                            i_s3_valid,
+    input  knp_ftq_ptr_t                    i_s3_ptr,
+
+    // training from commit
+    input  logic            i_train_valid,
+    output logic            o_train_ready,
+    input  knp_perc_train_t i_train,
+
+    // monitor
+    output logic                o_mon_sweep,
+    output logic                o_mon_read_valid,
+    output knp_perc_idxs_t      o_mon_read_idx,
+    output logic                o_mon_pred_valid,
+    output knp_perc_mon_pred_t  o_mon_pred,
+    output logic                o_mon_train_valid,
+    output knp_perc_mon_train_t o_mon_train,
+    output logic                o_mon_write_valid,
+    output knp_perc_mon_write_t o_mon_write
+);
+
+  typedef enum logic [1:0] {
+    ST_READ  = 2'd0,
+    ST_ROW   = 2'd1,
+    ST_WRITE = 2'd2
+  } state_e;
+
+  localparam int unsigned WORK_W = $bits(knp_perc_work_t);
+  localparam int unsigned COUNT_W = $clog2(PERC_QUEUE_DEPTH + 1);
+  localparam int unsigned HALF_TABLES = PERC_TABLES / 2;
+
+  // sweep
+  logic                                                 sweep_r;
+  logic              [PERC_SWEEP_W-1:0]                 sweep_count_r;
+
+  // ram port
+  logic                                                 ram_req;
+  logic                                                 ram_we;
+  knp_perc_row_idx_t [ PERC_TABLES-1:0]                 ram_addr;
+  knp_perc_row_t     [ PERC_TABLES-1:0]                 ram_wdata;
+  knp_perc_row_t     [ PERC_TABLES-1:0]                 ram_rdata;
+  knp_perc_idxs_t                                       s0_idx;
+
+  // lookup pipeline
+  logic                                                 s1_lookup_r;
+  knp_perc_idxs_t                                       s1_idx_r;
+  knp_perc_weight_t  [ PERC_TABLES-1:0][PERC_BANKS-1:0] s2_weight_r;
+  knp_perc_idxs_t                                       s2_idx_r;
+  logic              [  HALF_SUM_W-1:0]                 s3_half_r     [PERC_BANKS][2];
+  knp_perc_idxs_t                                       s3_idx_r;
+  logic              [  HALF_SUM_W-1:0]                 s2_half       [PERC_BANKS][2];
+
+  // queue input
+  logic              [  PERC_BANKS-1:0]                 in_update;
+  knp_perc_work_t                                       in_work;
+  logic                                                 queue_push;
+  logic                                                 queue_valid;
+  logic                                                 queue_pop;
+  logic              [      WORK_W-1:0]                 queue_data;
+  knp_perc_work_t                                       work;
+  // occupancy is not needed, only full and empty
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              [     COUNT_W-1:0]                 queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // engine
+  state_e                                               state_r;
+  state_e                                               state_nxt;
+  logic              [ PERC_WAIT_W-1:0]                 wait_r;
+  logic              [ PERC_WAIT_W-1:0]                 wait_nxt;
+  logic                                                 train_req;
+  logic                                                 train_force;
+  logic                                                 train_grant;
+  knp_perc_row_t     [ PERC_TABLES-1:0]                 new_row;
+  knp_perc_row_t     [ PERC_TABLES-1:0]                 wr_row_r;
+
+  // index hash
+  assign s0_idx = perc_indexes(i_s0_pc, i_s0_ghist, i_s0_phist);
+
+  // post-reset and flush sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      sweep_r       <= 1'b1;
+      sweep_count_r <= '0;
+    end else if (sweep_r) begin
+      sweep_count_r <= sweep_count_r + 1'b1;
+      if (&sweep_count_r) sweep_r <= 1'b0;
+    end
+  end
+
+  assign o_ready = !sweep_r;
+
+  // ram arbitration: sweep, then a forced or idle training cycle, then the lookup
+  assign train_force = train_req && (wait_r == PERC_WAIT_W'(PERC_FORCE_WAIT));
+  assign train_grant = train_req && !sweep_r && (!i_s0_valid || train_force);
+  assign o_s0_block = train_force;
+
+  always_comb begin
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    ram_wdata = '0;
+    for (int t = 0; t < PERC_TABLES; t++) ram_addr[t] = s0_idx[t][PERC_IDX_W-1:PERC_COL_W];
+    if (sweep_r) begin
+      ram_req = 1'b1;
+      ram_we  = 1'b1;
+      for (int t = 0; t < PERC_TABLES; t++) ram_addr[t] = sweep_count_r[PERC_ROW_IDX_W-1:0];
+    end else if (train_grant) begin
+      ram_req = 1'b1;
+      ram_we = (state_r == ST_WRITE);
+      ram_wdata = wr_row_r;
+      for (int t = 0; t < PERC_TABLES; t++) ram_addr[t] = work.idx[t][PERC_IDX_W-1:PERC_COL_W];
+    end else if (i_s0_valid) begin
+      ram_req = 1'b1;
+    end
+  end
+
+  for (genvar t = 0; t < PERC_TABLES; t++) begin : g_table
+    knp_ram_sp #(
+        .DEPTH(PERC_ROWS),
+        .WIDTH(PERC_ROW_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_req  (ram_req),
+        .i_we   (ram_we),
+        .i_addr (ram_addr[t]),
+        .i_wdata(ram_wdata[t]),
+        .o_rdata(ram_rdata[t])
+    );
+  end
+
+  // s1: entry select
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_lookup_r <= 1'b0;
+    end else begin
+      s1_lookup_r <= i_s0_valid && !sweep_r && !train_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_idx_r <= s0_idx;
+    if (s1_lookup_r) begin
+      for (int t = 0; t < PERC_TABLES; t++) begin
+        s2_weight_r[t] <= ram_rdata[t][s1_idx_r[t][PERC_COL_W-1:0]];
+      end
+    end
+    s2_idx_r <= s1_idx_r;
+    s3_idx_r <= s2_idx_r;
+  end
+
+  assign o_s1_idx = s1_idx_r;
+
+  // s2: first level of the adder tree, two sums of eight per bank
+  always_comb begin
+    for (int b = 0; b < PERC_BANKS; b++) begin
+      for (int h = 0; h < 2; h++) begin
+        s2_half[b][h] = '0;
+        for (int t = 0; t < HALF_TABLES; t++) begin
+          s2_half[b][h] = s2_half[b][h] + HALF_SUM_W'($signed(s2_weight_r[h*HALF_TABLES+t][b]));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) s3_half_r <= s2_half;
+
+  // s3: second level
+  always_comb begin
+    for (int b = 0; b < PERC_BANKS; b++) begin
+      o_s3_sum[b] = SUM_W'($signed(s3_half_r[b][0])) + SUM_W'($signed(s3_half_r[b][1]));
+    end
+  end
+
+  // commit-time decision
+  always_comb begin
+    for (int s = 0; s < PERC_BANKS; s++) begin
+      in_update[s] = i_train.meta.valid && i_train.exec[s] &&
+          ((i_train.meta.sums[s][SUM_W-1] == i_train.taken[s]) ||
+           low_confidence(i_train.meta.sums[s], i_theta));
+    end
+    in_work.idx = i_train.meta.idx;
+    in_work.update = in_update;
+    in_work.taken = i_train.taken;
+  end
+
+  // requests that update nothing are taken and dropped here
+  assign queue_push = i_train_valid && o_train_ready && (|in_update);
+
+  knp_fifo #(
+      .DEPTH(PERC_QUEUE_DEPTH),
+      .WIDTH(WORK_W)
+  ) u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(queue_push),
+      .o_push_ready(o_train_ready),
+      .i_push_data (in_work),
+      .o_pop_valid (queue_valid),
+      .i_pop_ready (queue_pop),
+      .o_pop_data  (queue_data),
+      .o_count     (queue_count)
+  );
+
+  assign work = knp_perc_work_t'(queue_data);
+
+  // modify: every updated bank moves by one at each table's entry
+  always_comb begin
+    for (int t = 0; t < PERC_TABLES; t++) begin
+      new_row[t] = ram_rdata[t];
+      for (int b = 0; b < PERC_BANKS; b++) begin
+        if (work.update[b]) begin
+          new_row[t][work.idx[t][PERC_COL_W-1:0]][b] =
+              weight_step(ram_rdata[t][work.idx[t][PERC_COL_W-1:0]][b], work.taken[b]);
+        end
+      end
+    end
+  end
+
+  // engine
+  always_comb begin
+    state_nxt = state_r;
+    queue_pop = 1'b0;
+    unique case (state_r)
+      ST_READ: if (train_grant) state_nxt = ST_ROW;
+      ST_ROW:  state_nxt = ST_WRITE;
+      ST_WRITE: begin
+        if (train_grant) begin
+          state_nxt = ST_READ;
+          queue_pop = 1'b1;
+        end
+      end
+      default: state_nxt = ST_READ;
+    endcase
+  end
+
+  assign train_req = queue_valid && !sweep_r && ((state_r == ST_READ) || (state_r == ST_WRITE));
+  assign wait_nxt  = (train_req && !train_grant) ? wait_r + 1'b1 : '0;
+
+  // a flush sends a half-done update back to its read, because its row data predates the sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r <= ST_READ;
+      wait_r  <= '0;
+    end else begin
+      state_r <= state_nxt;
+      wait_r  <= wait_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ROW) wr_row_r <= new_row;
+  end
+
+  // monitor
+  assign o_mon_sweep = sweep_r;
+  assign o_mon_read_valid = i_s0_valid && !sweep_r && !train_grant;
+  assign o_mon_read_idx = s0_idx;
+
+  assign o_mon_pred_valid = i_s3_valid;
+  assign o_mon_pred.ptr = i_s3_ptr;
+  assign o_mon_pred.idx = s3_idx_r;
+  assign o_mon_pred.sums = o_s3_sum;
+
+  assign o_mon_train_valid = i_train_valid && o_train_ready && i_train.meta.valid;
+  assign o_mon_train.idx = i_train.meta.idx;
+  assign o_mon_train.sums = i_train.meta.sums;
+  assign o_mon_train.exec = i_train.exec;
+  assign o_mon_train.taken = i_train.taken;
+  assign o_mon_train.update = in_update;
+
+  assign o_mon_write_valid = train_grant && (state_r == ST_WRITE);
+  always_comb begin
+    for (int t = 0; t < PERC_TABLES; t++) begin
+      o_mon_write.row[t]  = work.idx[t][PERC_IDX_W-1:PERC_COL_W];
+      o_mon_write.data[t] = wr_row_r[t];
+    end
+  end
+
+  a_no_lookup_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !i_s0_valid);
+
+  a_no_lookup_when_forced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s0_block |-> !i_s0_valid);
+
+  a_force_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      train_force |-> (train_grant || sweep_r));
+
+  a_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r) <= PERC_FORCE_WAIT);
+
+  a_access_has_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) train_grant |-> queue_valid);
+
+  a_row_follows_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (train_grant && state_r == ST_READ) |=> (state_r == ST_ROW));
+
+  a_train_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_train_valid && !o_train_ready) |=> (i_train_valid && $stable(
+      i_train
+  )));
+
+  a_s3_was_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_valid |-> $past(s1_lookup_r, 2));
+
+endmodule
