@@ -30,10 +30,10 @@ is the normative definition:
 1. ``fold`` = ``pc[10:1] ^ pc[20:11] ^ pc[30:21] ^ pc[40:31] ^ pc[47:41]``
    (the last term zero-extended).
 2. Table *t* starts from ``fold`` rotated left by *t* bits within 10 bits.
-3. The global-history segment of table *t* is XORed into index bits
-   ``SEG_W[t]-1:0`` (segment bit *b* into index bit *b*).
-4. Tables 1 and 2 also take path history bits 7:0 and 15:8, XORed into index
-   bits 9:2.
+3. Bit *b* of the global-history segment of table *t* is XORed into index bit
+   *b* mod 10, so segments longer than 10 bits are folded.
+4. Tables 1 and 2 also take path history bits 3:0 and 7:4, XORed into index
+   bits 9:6.
 
 .. list-table::
    :header-rows: 1
@@ -45,22 +45,32 @@ is the normative definition:
      - none (bias)
      - none
    * - 1
-     - 7:0
-     - 7:0
+     - 3:0
+     - 3:0
    * - 2
-     - 15:8
-     - 15:8
-   * - 3 to 7
-     - 8 bits each, 23:16 up to 55:48
+     - 7:4
+     - 7:4
+   * - 3 to 12
+     - 4 bits each, 11:8 up to 47:44
      - none
-   * - 8 to 15
-     - 9 bits each, 64:56 up to 127:119
+   * - 13
+     - 74:48
+     - none
+   * - 14
+     - 101:75
+     - none
+   * - 15
+     - 127:102
      - none
 
-The segments are disjoint and cover the 128 newest branches, so a branch at
-any depth reaches exactly one table with at most 511 other patterns beside it.
-Path history only enters the tables of the newest 16 branches, so a distant
-correlated branch is not hidden by path bits.
+The segments are disjoint and cover the 128 newest branches. A branch among
+the newest 48 reaches exactly one table in which it shares the index with 15
+other history patterns, so a single correlated branch is learned in a few
+visits of each pattern. The three oldest segments are folded into the index
+and see up to 1,024 patterns each. Path history only enters the tables of the
+newest 8 branches, so a distant correlated branch is not hidden by path bits.
+A layout of 8-bit and 9-bit segments over all 15 tables was tried first and
+learned the copy-40 branch too slowly (see Results).
 
 The history candidates for the block behind an L0 hit differ only in how many
 branches (0, 1 or 2) S1 pushes, so the segments are a three-way select of the
@@ -217,6 +227,34 @@ cycle, that is after every write reported in an earlier cycle. A read whose
 block is squashed in S1 or S2 has no pred report. A block squashed by a
 restart in its S3 cycle is still reported. Write reports come in the order of
 the requests that caused them, after the request's own train report.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Target
+   * - Copy-40 branch with 39 random branches between, correct predictions
+       after 1,000 warm-up executions of 1,500
+     - 0.892
+     - 0.99
+     - ``make test-top_copy40``
+   * - The same with the 39 branches fixed
+     - 0.970
+     - none
+     - ``make test-top_copy40_fixed``
+
+Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
+value of ``THETA`` (40). The random variant misses the specification's limit
+and is listed as a known failure. With 8-bit and 9-bit segments on every
+table it reached 0.528. Accuracy falls to 0.807 when the run is extended to
+4,000 iterations (the last 1,000 counted), so the limit is set by noise from
+the uncorrelated tables and by aliasing between the two or three block starts
+in which each branch of the program is predicted, and not by warm-up time.
 
 Assertions
 ----------

@@ -108,6 +108,13 @@ module knp_tb_backend
   int unsigned latency_count;
   longint unsigned latency_max;
   longint unsigned latency_sum;
+  logic [63:0] copy_pc;
+  string copy_figure;
+  int unsigned copy_warm;
+  int unsigned copy_limit_permille;
+  int unsigned copy_seen;
+  int unsigned copy_counted;
+  int unsigned copy_wrong;
 
   initial begin
     ready_pct = int'(plusarg_num("ready_pct", 80));
@@ -125,6 +132,13 @@ module knp_tb_backend
     miss_hi = plusarg_hex("miss_hi", '0);
     warm_blocks = int'(plusarg_num("warm_blocks", 200));
     warm_redirects = int'(plusarg_num("warm_redirects", 20));
+    copy_pc = plusarg_hex("copy_pc", '0);
+    if (!$value$plusargs("copy_figure=%s", copy_figure)) copy_figure = "copy_accuracy";
+    copy_warm = int'(plusarg_num("copy_warm", 0));
+    copy_limit_permille = int'(plusarg_num("copy_limit_permille", 0));
+    copy_seen = 0;
+    copy_counted = 0;
+    copy_wrong = 0;
     uops_matched = 0;
     uops_discarded = 0;
     uops_from_uc = 0;
@@ -435,6 +449,15 @@ module knp_tb_backend
     end
 
     implied = u.pred_taken ? u.pred_target : u.pc + 64'(2 * (int'(u.op.npar) + 1));
+
+    // prediction accuracy of one branch after its warm-up executions
+    if (copy_pc != 0 && last.pc == copy_pc) begin
+      copy_seen++;
+      if (copy_seen > copy_warm) begin
+        copy_counted++;
+        if (implied != last.next_pc) copy_wrong++;
+      end
+    end
     if (trace_pos == trace.size()) begin
       path = PATH_DONE;
       return;
@@ -583,6 +606,24 @@ module knp_tb_backend
       if (chain_blocks[k] - 1 != span) begin
         $display("FAIL %s below one block per cycle", name);
         pass = 1'b0;
+      end
+    end
+    if (copy_pc != 0) begin
+      if (copy_counted == 0) begin
+        $display("FAIL %s: no execution of the branch at %h after %0d of warm-up", copy_figure,
+                 copy_pc, copy_warm);
+        pass = 1'b0;
+      end else begin
+        $display("FIGURE %s %.4f %s", copy_figure,
+                 real'(copy_counted - copy_wrong) / real'(copy_counted),
+                 copy_limit_permille == 0 ? "-" : $sformatf("%.3f", real'(copy_limit_permille) / 1000.0));
+        $display("%s: %0d executions, %0d after warm-up, %0d mispredicted", copy_figure, copy_seen,
+                 copy_counted, copy_wrong);
+        if (copy_limit_permille != 0 &&
+            (copy_counted - copy_wrong) * 1000 < copy_limit_permille * copy_counted) begin
+          $display("FAIL %s below its limit", copy_figure);
+          pass = 1'b0;
+        end
       end
     end
     if (miss_hi != 0) begin

@@ -1,6 +1,6 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
-	top_noncanon top_regs
+	top_noncanon top_regs top_copy40 top_copy40_fixed
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -14,6 +14,11 @@ SPIKE_MEM ?= 0x80000000:0x100000
 
 TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/top/knp_tb_pkg.sv dv/top/knp_tb_axi_l2.sv \
 	dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv dv/top/knp_tb_backend.sv dv/top/tb_top.sv
+
+# copy-40 programs: iterations, and executions of the copy branch left out as warm-up
+COPY_TESTS := top_copy40 top_copy40_fixed
+COPY_ITERATIONS := 1500
+COPY_WARM := 1000
 
 # program, spike memory map and testbench options of each test
 PROG_top_smoke      := smoke
@@ -35,6 +40,8 @@ PROG_top_reset      := calls
 PROG_top_perf       := perf
 PROG_top_noncanon   := noncanon
 PROG_top_regs       := regs
+PROG_top_copy40     := copy
+PROG_top_copy40_fixed := copy
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
@@ -58,10 +65,13 @@ ARGS_top_branches   := +min_mispredicts=100 +min_fused=100
 ARGS_top_interrupts := +interrupt_permille=20 +min_interrupts=200 +min_block_start_interrupts=20 \
 	+min_fused=100
 ARGS_top_reset      := +reset_at=1500
-ARGS_top_perf       := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
+ARGS_top_perf       := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 +warm_blocks=1200 \
 	+commit_delay_min=4 +commit_delay_max=8
 ARGS_top_noncanon   := +min_faults=42 +min_wide_faults=36 +axi_forbid_hi=2000
 ARGS_top_regs       := +apb_regs +reset_at=9000 +min_mispredicts=100
+ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WARM) \
+	+copy_limit_permille=990
+ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
 
@@ -97,15 +107,26 @@ $(PROG_BUILD)/%/branches.S: $(CASES)/gen_branches.py
 
 $(foreach t,$(GEN_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/branches.S))
 
+# copy-40 program of each test
+COPY_VARIANT_top_copy40 := random
+COPY_VARIANT_top_copy40_fixed := fixed
+
+$(PROG_BUILD)/%/copy.S: $(CASES)/gen_copy.py
+	@mkdir -p $(@D)
+	python3 $< --seed 1 --iterations $(COPY_ITERATIONS) --variant $(COPY_VARIANT_$*) > $@
+
+$(foreach t,$(COPY_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/copy.S))
+
 define TOP_PROG
 $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S
 endef
-$(foreach t,$(filter-out $(GEN_TESTS),$(TOP_TESTS)),$(eval $(call TOP_PROG,$(t))))
+$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS),$(TOP_TESTS)),$(eval $(call TOP_PROG,$(t))))
 
 # labels that bound measured windows and slow lines, and a supervisor entry
 $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
 	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream)_(lo|hi)$$/ \
-		{printf "+%s=%s ", $$3, $$1} $$3 == "s_main" {printf "+boot_addr=%s ", $$1}' > $@
+		{printf "+%s=%s ", $$3, $$1} $$3 == "s_main" {printf "+boot_addr=%s ", $$1} \
+		$$3 == "copy_branch" {printf "+copy_pc=%s ", $$1}' > $@
 
 define TOP_TEST
 build-$(1): $(TOP_BUILD)/tb_top

@@ -26,31 +26,33 @@ package knp_perc_pkg;
   localparam int unsigned PERC_FORCE_WAIT = 8;
   localparam int unsigned PERC_WAIT_W = $clog2(PERC_FORCE_WAIT + 1);
 
-  // global history segments of the tables, bit 0 being the newest branch; table 0 has none
+  // global history segments of the tables, bit 0 being the newest branch; table 0 has none.
+  // Four-bit segments cover the newest 48 branches, so a correlated branch there shares its
+  // table with 15 patterns; the three oldest segments are folded into the index.
   localparam int unsigned SEG_LO[PERC_TABLES] = '{
       0,
       0,
+      4,
       8,
+      12,
       16,
+      20,
       24,
+      28,
       32,
+      36,
       40,
+      44,
       48,
-      56,
-      65,
-      74,
-      83,
-      92,
-      101,
-      110,
-      119
+      75,
+      102
   };
-  localparam int unsigned SEG_W[PERC_TABLES] = '{0, 8, 8, 8, 8, 8, 8, 8, 9, 9, 9, 9, 9, 9, 9, 9};
+  localparam int unsigned SEG_W[PERC_TABLES] = '{0, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 27, 27, 26};
 
-  // path history enters tables 1 and 2 only, eight bits each, at index bits 9:2
+  // path history enters tables 1 and 2 only, the two newest taken cfis each, at index bits 9:6
   localparam int unsigned PATH_TABLES = 2;
-  localparam int unsigned PATH_BITS = 8;
-  localparam int unsigned PATH_SHIFT = 2;
+  localparam int unsigned PATH_BITS = 4;
+  localparam int unsigned PATH_SHIFT = 6;
 
   typedef logic [PERC_IDX_W-1:0] knp_perc_idx_t;
   typedef logic [PERC_ROW_IDX_W-1:0] knp_perc_row_idx_t;
@@ -123,7 +125,7 @@ package knp_perc_pkg;
       int unsigned t, knp_vaddr_t pc, logic [GHIST_W-1:0] ghist, logic [PHIST_W-1:0] phist);
     knp_perc_idx_t idx;
     idx = pc_turn(pc_fold(pc), t);
-    for (int unsigned b = 0; b < SEG_W[t]; b++) idx[b] ^= ghist[SEG_LO[t]+b];
+    for (int unsigned b = 0; b < SEG_W[t]; b++) idx[b%PERC_IDX_W] ^= ghist[SEG_LO[t]+b];
     if (t >= 1 && t <= PATH_TABLES) begin
       for (int unsigned b = 0; b < PATH_BITS; b++) begin
         idx[PATH_SHIFT+b] ^= phist[(t-1)*PATH_BITS+b];
