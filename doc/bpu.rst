@@ -4,7 +4,8 @@ Branch prediction unit
 ``knp_bpu`` chooses the start of one fetch block per cycle, predicts where
 the block ends and where the next one starts, and keeps the speculative global
 and path histories. It holds no predictor arrays of its own. The L0 and L1 BTB
-live in ``knp_btb``, and the blocks are written into ``knp_ftq``.
+live in ``knp_btb``, the perceptron in ``knp_perc``, and the blocks are
+written into ``knp_ftq``.
 
 A block starts at any parcel and covers up to 16 parcels. It ends at the last
 parcel of a predicted-taken control-flow instruction or at a 4 KiB page
@@ -22,29 +23,34 @@ Pipeline
    * - Stage
      - Work for block B
    * - S0
-     - The next-PC mux picks B's start. The L1 BTB lookup is issued with it
-       (``o_s0_valid``, ``o_s0_pc``)
+     - The next-PC mux picks B's start. The L1 BTB and perceptron lookups are
+       issued with it (``o_s0_valid``, ``o_perc_s0_valid``, ``o_s0_pc``, and
+       the histories after block B-1)
    * - S1
      - The L0 BTB is looked up with B's registered start (``o_s1_pc``). A hit
        gives B's complete prediction, a miss gives the fall-through block.
        The prediction selects the next start in the same cycle, so a chain of
        L0 hits runs at one block per cycle. B is written into the FTQ at the
-       end of S1 together with its history checkpoint
+       end of S1 together with its history checkpoint and its perceptron
+       indexes
    * - S2
-     - The L1 result for B arrives. B's FTQ entry takes the L1 prediction and
-       metadata. When the L1 disagrees with S1 in the next start or in the
-       history bits, B is overridden
+     - The L1 result for B arrives. B's FTQ entry takes the S2 prediction and
+       the L1 metadata. When the S2 prediction disagrees with S1 in the next
+       start or in the history bits, B is overridden
    * - S3
-     - Pass-through stage. B becomes final at the end of S3 and the L0 write
-       for B is issued
+     - The perceptron sums arrive. With ``i_perc_en`` set, the final
+       prediction takes the perceptron direction of each conditional branch
+       in the L1 slots, and B is overridden when it disagrees with S2. B
+       becomes final at the end of S3, its sums go to the FTQ, and the L0
+       write for B is issued
 
 The next-PC mux has this priority: FTQ restart (back-end redirect, then
-predecode override), S2 override, the prediction of the block in S1, and the
-held start. The S3 override of the perceptron will take the place between the
-restart and the S2 override.
+predecode override), S3 override, S2 override, the prediction of the block in
+S1, and the held start.
 
 A block leaves S0 only when the FTQ will have a free entry for it
-(``i_room``) and the BTB does not need its RAM (``i_s0_block`` low). A start
+(``i_room``) and neither the BTB nor the perceptron takes its RAM for a forced
+training access (``i_s0_block`` and ``i_perc_block`` low). A start
 that cannot leave is held in S0 and chosen again in the next cycle. While the
 BTB reports ``i_btb_ready`` low after reset, blocks leave S0 without an L1
 lookup, S1 predicts fall-through and S2 checks nothing, so fetch runs during
@@ -53,9 +59,15 @@ the BTB sweep.
 Overrides
 ---------
 
-S2 compares the L1 prediction with the one S1 used. The entry is always
-rewritten with the L1 prediction and metadata (``o_s2_valid``), which keeps
-the block end exact for the aligner even when only the end offset differs.
+S2 builds its prediction from the slots of the L1 entry (``i_l1_meta`` and
+both slot targets ``i_l1_target``). A conditional branch takes the bimodal
+hint, except that with ``i_perc_en`` set a branch that the L0 prediction used
+by S1 also holds keeps the L0 direction, because the perceptron decides it in
+S3 and the L0 holds the last final direction. With ``i_perc_en`` clear the S2
+prediction equals the L1 prediction, which an assertion checks. S2 compares
+its prediction with the one S1 used. The entry is always rewritten with the
+S2 prediction and the L1 metadata (``o_s2_valid``), which keeps the block end
+exact for the aligner even when only the end offset differs.
 The block is overridden (``o_s2_override``) when one of these differs:
 
 * the next start, including the flag of an unrepresentable start,
@@ -68,14 +80,25 @@ restarts S0 at the L1's next start with the history restored from B's
 checkpoint and advanced by the L1 prediction. This costs one bubble. The FTQ
 turns the override into a flush of every block younger than B.
 
+S3 rebuilds the prediction from the same slots with the perceptron
+directions (taken when the sum is at least zero) when ``i_perc_en`` is set,
+the block was looked up in the L1 and the perceptron was read for it. It is
+overridden (``o_s3_override``) under the same rules as in S2, compared with
+the S2 prediction. The override squashes S1 and S2, rewrites the entry with
+the final prediction (``o_s3_pred``) and restarts S0 at its next start with
+B's checkpoint advanced by it. This costs two bubbles. The FTQ flushes every
+younger block, and B itself when its fetch has started, so B is fetched again
+with its final end.
+
 A restart from the FTQ (back-end redirect or predecode override) squashes S1,
-S2 and S3 and starts S0 in the same cycle.
+S2 and S3 and starts S0 in the same cycle. It wins over an S3 override, which
+wins over an S2 override.
 
 L0 writes
 ---------
 
-The L0 write for B is issued in S3 from the L1 prediction seen in S2, and is
-dropped if a restart squashes B. Let a block qualify when its L1 entry hits
+The L0 write for B is issued in S3 from the final prediction, and is dropped
+if a restart squashes B. Let a block qualify when its L1 entry hits
 and has a valid slot or its straddle bit set.
 
 .. list-table::
@@ -91,7 +114,7 @@ and has a valid slot or its straddle bit set.
      - does not qualify
      - none
    * - yes
-     - equal to the L0 prediction
+     - final prediction equal to the L0 prediction
      - none
    * - yes
      - differs, qualifies
@@ -115,7 +138,8 @@ the histories from before the block (its checkpoint). An S2 override restores
 B's checkpoint and applies the L1 prediction. A restart from the FTQ restores
 the named block's checkpoint and applies the block's corrected prediction
 (``i_restart_pred``), so the first block after any redirect is predicted with
-the repaired history. No predictor reads the histories yet.
+the repaired history. An S3 override restores B's checkpoint and applies the
+final prediction. The perceptron reads both histories in S0.
 
 Representable addresses
 -----------------------
@@ -176,10 +200,22 @@ Ports
    * - ``o_s0_valid``, ``o_s0_pc``
      - out
      - L1 lookup in S0
-   * - ``i_l1_valid``, ``i_l1_pc``, ``i_l1_hit``, ``i_l1_pred``,
-       ``i_l1_meta``
+   * - ``i_perc_en``
      - in
-     - L1 result in S2
+     - ``CTRL.PERC_EN``
+   * - ``o_perc_s0_valid``, ``o_perc_s0_ghist``, ``o_perc_s0_phist``
+     - out
+     - Perceptron lookup in S0 with the start ``o_s0_pc``
+   * - ``i_perc_ready``, ``i_perc_block``
+     - in
+     - Perceptron sweep finished, forced training access this cycle
+   * - ``i_perc_s1_idx``, ``i_perc_s3_sum``, ``o_perc_s3_valid``
+     - in, in, out
+     - Indexes in S1, sums in S3, block in S3 was looked up
+   * - ``i_l1_valid``, ``i_l1_pc``, ``i_l1_hit``, ``i_l1_pred``,
+       ``i_l1_meta``, ``i_l1_target``
+     - in
+     - L1 result in S2, with the targets of both slots
    * - ``i_s0_block``, ``i_btb_ready``
      - in
      - BTB RAM busy this cycle, BTB sweep finished
@@ -187,7 +223,8 @@ Ports
      - out
      - L0 write in S3
    * - ``o_wr_valid``, ``o_wr_start``, ``o_wr_bad``, ``o_wr_pred``,
-       ``o_wr_ghist``, ``o_wr_phist``
+       ``o_wr_ghist``, ``o_wr_phist``, ``o_wr_perc_valid``,
+       ``o_wr_perc_idx``
      - out
      - FTQ write of the block in S1 at the FTQ's write pointer
    * - ``i_wr_ptr``, ``i_room``
@@ -197,9 +234,11 @@ Ports
        ``o_s2_override``
      - out
      - Entry update from the L1, and the override of that block
-   * - ``o_s3_valid``, ``o_s3_ptr``
+   * - ``o_s3_valid``, ``o_s3_ptr``, ``o_s3_override``, ``o_s3_pred``,
+       ``o_s3_sum``
      - out
-     - The block becomes final
+     - The block becomes final, its S3 override and final prediction, and
+       its sums
    * - ``i_restart_*``
      - in
      - FTQ restart: redirect or predecode override, target, the named
@@ -211,5 +250,8 @@ Assertions
 The module asserts that no L1 lookup is issued while ``i_s0_block`` is high,
 that the L1 answers every lookup of a live S2 block with its start, that a
 block leaves S0 only with room, that the hold register and S1 are never both
-valid, that S2 and S3 hold consecutive pointers, and that nothing follows a
-bad block.
+valid, that S2 and S3 hold consecutive pointers, that nothing follows a bad block,
+that the S2 prediction equals the L1 prediction with ``i_perc_en`` clear,
+that no perceptron lookup is made while it is not ready or blocked, that an
+S3 override only follows a perceptron read of an L1-checked block, and that
+S2 and S3 never override in the same cycle.

@@ -40,15 +40,16 @@ that does not exist yet is marked as not built.
      - Target missed
      - Training decides from values stored at prediction and touches a RAM
        only when something changes
-     - ``btb`` counts RAM cycles per training request and fails on one without a change. The perceptron and the 7.0 measurement are not built
+     - ``btb`` counts RAM cycles per training request and fails on one without a change. The perceptron drops a request with nothing to update at its queue input, which no test counts yet. The 7.0 measurement is not built
    * - DR-4
      - Perceptron indexes depended on when BTB training landed, so weights
        were not a function of the committed stream
      - Verification blocked
      - History is updated at S1 from the complete L0 prediction. Indexes are
        stored in the FTQ and used for training
-     - Perceptron not built: the bit-exact sum and weight check of the
-       reference model is not built either
+     - ``knp_perc`` reports every read, sum, training request and written
+       row on its monitor ports for the reference model. The model itself
+       is not in this revision
    * - DR-5
      - An L0 tagged by window lost entries when two taken blocks or a call
        and its continuation shared a window
@@ -67,7 +68,9 @@ that does not exist yet is marked as not built.
      - Copy-40 branch: long folded segments hid the source branch
      - Target missed
      - Short disjoint history segments, path history only in the newest ones
-     - Perceptron not built: the copy-40 program is not built
+     - ``top_copy40`` (random intervening branches, 0.892, below the 0.99
+       target and listed as a known failure) and ``top_copy40_fixed``
+       (0.970)
    * - DR-8
      - Prefetch kept two MSHRs for demand, so only six fills streamed
      - Minor

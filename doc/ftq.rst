@@ -35,6 +35,9 @@ up to a distance of 63, which covers a pointer one past a full queue.
    * - L1 metadata (``knp_btb_meta_t``)
      - 26
      - S2 (zero until then)
+   * - Perceptron metadata (``knp_perc_meta_t``: valid, 16 indexes, 2 sums)
+     - 181
+     - valid and indexes in S1, sums in S3
    * - State: written, final, fetch started
      - 3
      - S1, S3, fetch, commit
@@ -83,9 +86,9 @@ same cycle, so a redirected block reaches the I-cache in the cycle after the
 redirect even with older entries live. No block is offered in a cycle with
 a flush.
 
-In S2 the BPU rewrites the entry with the L1 prediction and metadata. The
-block becomes final when it leaves S3 (``i_s3_valid``), and the final
-pointer moves past it. The aligner reads any entry's prediction through
+In S2 the BPU rewrites the entry with the S2 prediction and the L1 metadata.
+The block becomes final when it leaves S3 (``i_s3_valid``), its perceptron
+sums are stored, and the final pointer moves past it. The aligner reads any entry's prediction through
 ``i_pred_rd_ptr`` and ``o_pred_rd``, which is combinational from the array
 and includes every S2 rewrite of earlier cycles.
 
@@ -100,6 +103,11 @@ Overrides and redirects
      - Flush
      - Write and fetch pointers
      - Final pointer
+   * - S3 override (``i_s3_override``)
+     - B in S3
+     - ``all`` 0, ``inclusive`` set when B's fetch has started, ``ptr`` B
+     - write B + 1, fetch B when its fetch had started
+     - B + 1
    * - S2 override (``i_s2_override``)
      - B in S2
      - ``all`` 0, ``inclusive`` 0, ``ptr`` B
@@ -117,7 +125,13 @@ Overrides and redirects
      - E + 1
 
 The flush is driven in the cycle of the event. A back-end redirect wins over
-a predecode override in the same cycle, and both win over an S2 override.
+a predecode override in the same cycle, both win over an S3 override, and
+that wins over an S2 override. An S3 override stores the final prediction in
+entry B. B's fetch has started when the fetch pointer is past B, and B is
+then fetched again rather than trimmed.
+
+A predecode override of a block that is not yet final clears its perceptron
+valid bit, because its sums will never arrive.
 The full pointer of a redirect is rebuilt from its 5-bit index relative to the
 commit pointer.
 
@@ -144,9 +158,16 @@ Commit and training
 
 The back end commits one block per cycle, in order, at the commit pointer
 (``i_commit_valid``, ``o_commit_ready``). The entry is freed and, unless the
-record is ``empty``, a training request goes to the BTB in the same cycle.
-``o_commit_ready`` follows ``i_btb_train_ready``, so a commit waits while the
-BTB cannot take a request.
+record is ``empty``, a training request goes to the BTB and, when the
+entry's perceptron valid bit is set, one to the perceptron in the same cycle.
+``o_commit_ready`` is ``i_btb_train_ready`` and ``i_perc_train_ready``, and
+each request is offered only while the other trainer is ready, so both take
+the block in the same cycle or neither does.
+
+For the perceptron request, ``exec[s]`` is set when the stored L1 metadata
+hit and has a conditional branch in slot *s* at an offset no later than the
+committed ``last_ofs``, and ``taken[s]`` when the commit record's taken
+offset equals that slot's offset.
 
 .. list-table::
    :header-rows: 1
@@ -206,12 +227,16 @@ Ports
    * - ``o_btb_train_valid``, ``o_btb_train``, ``i_btb_train_ready``
      - out, out, in
      - Training request
+   * - ``o_perc_train_valid``, ``o_perc_train``, ``i_perc_train_ready``
+     - out, out, in
+     - Perceptron training request (``knp_perc_train_t``)
    * - ``i_wr_*``, ``o_wr_ptr``, ``o_room``
      - in, out, out
      - Block write from S1 of the BPU
-   * - ``i_s2_*``, ``i_s3_valid``, ``i_s3_ptr``
+   * - ``i_s2_*``, ``i_s3_*``
      - in
-     - Entry update and override from S2, final block from S3
+     - Entry update and override from S2, final block, its S3 override and
+       sums from S3
    * - ``o_restart_*``
      - out
      - BPU restart after a redirect or predecode override
@@ -247,6 +272,11 @@ redirect and reset in mid-traffic, and fails if any of them did not occur.
 The directed test also checks the representability rules of Bare, Sv39 and
 Sv48 for redirect targets and for sequential starts, and ``o_pc_hi`` at every
 bad block.
+
+Both tests run without the perceptron (never ready, ``i_perc_en`` low) and
+fail on any perceptron lookup, S3 override or perceptron training request.
+The S3 override, the inclusive flush and perceptron training run only in the
+top-level tests, where no model checks their decisions.
 
 .. list-table::
    :header-rows: 1

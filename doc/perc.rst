@@ -251,7 +251,7 @@ Results
 Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
 value of ``THETA`` (40). The random variant misses the specification's limit
 and is listed as a known failure. With 8-bit and 9-bit segments on every
-table it reached 0.528. Accuracy falls to 0.807 when the run is extended to
+table it reached 0.528. Accuracy falls to 0.822 when the run is extended to
 4,000 iterations (the last 1,000 counted), so the limit is set by noise from
 the uncorrelated tables and by aliasing between the two or three block starts
 in which each branch of the program is predicted, and not by warm-up time.

@@ -557,9 +557,9 @@ Not covered
 * The micro-op cache. ``src_uc`` is counted but not checked, and the
   figures for micro-op cache throughput (7.0 micro-ops per cycle) and
   redirect latency on a micro-op cache hit (4 cycles) are not measured.
-* The perceptron. Its sums and training are not compared with a model, and
-  the copy-40 accuracy target is not measured. ``top_branches`` checks only
-  that every branch is delivered and redirected correctly.
+* The perceptron. Its sums and training are not compared with a model in
+  this revision. ``top_copy40`` and ``top_copy40_fixed`` measure the copy-40
+  accuracy, and the random variant misses the 0.99 target.
 * Prediction quality. Mispredict counts are reported but have no limit.
 * Which beat an AR request starts at, and whether a fill is discarded after
   FENCE.I, are seen only through the delivered micro-ops.

@@ -57,7 +57,7 @@ end.
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
 | `knp_regs` | APB registers with no wait states, ten 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
 
-Not built yet: the micro-op cache, the hashed perceptron, the indirect
+Not built yet: the micro-op cache, the indirect
 predictor and return-address stack, paged translation with the PMP and the
 prefetcher (see the known issues).
 
@@ -76,11 +76,13 @@ Every figure below is printed by the make target named in its row as a
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Micro-ops per cycle from the micro-op cache | not measured | 7.0 | micro-op cache not built |
 | Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | micro-op cache not built |
-| Copy-40 branch accuracy | not measured | 99% | perceptron not built |
+| Copy-40 branch accuracy, 39 random branches between | 0.892 | 0.99 | `make test-top_copy40` |
+| Copy-40 branch accuracy, 39 fixed branches between | 0.970 | | `make test-top_copy40_fixed` |
 
-`make check` runs 35 checks: `lint`, `elab`, 30 simulations, the two
-SymbiYosys proofs and the mutant table. At this revision 34 pass, and
-`top_sv39` fails as listed in the known issues.
+`make check` runs 37 checks: `lint`, `elab`, 32 simulations, the two
+SymbiYosys proofs and the mutant table. `top_sv39` and `top_copy40` fail as
+listed in the known issues. The full set has not been rerun since the
+perceptron was added.
 
 | Proof or table | Result | Target |
 |---|---|---|
@@ -135,7 +137,8 @@ weakness found by a test, a proof or by reading the design.
 | Item | Reason |
 |---|---|
 | Micro-op cache (`knp_uc`) not built | The queue's cache stream is tied off. The 7.0 micro-ops per cycle and 4-cycle redirect targets are not measured, and the micro-op cache proof is not written |
-| Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
+| Copy-40 accuracy below target | `top_copy40` reaches 0.892 of the specification's 0.99 and is listed in `dv/known_failures` |
+| Perceptron not checked bit-exactly | Its sums and written rows are exposed on monitor ports, but no reference model reads them in this revision |
 | Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
 | Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
 | Fetch-directed prefetch not built | `PF_EN` has no effect |
