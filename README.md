@@ -60,6 +60,9 @@ end.
 Not built yet: the micro-op cache, the hashed perceptron, the indirect
 predictor and return-address stack and the prefetcher (see the known
 issues).
+Not built yet: the micro-op cache, the indirect
+predictor and return-address stack, paged translation with the PMP and the
+prefetcher (see the known issues).
 
 ## Measured results
 
@@ -76,13 +79,18 @@ Every figure below is printed by the make target named in its row as a
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Micro-ops per cycle from the micro-op cache | not measured | 7.0 | micro-op cache not built |
 | Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | micro-op cache not built |
-| Copy-40 branch accuracy | not measured | 99% | perceptron not built |
+| Copy-40 branch accuracy, 39 random branches between | 0.892 | 0.99 | `make test-top_copy40` |
+| Copy-40 branch accuracy, 39 fixed branches between | 0.970 | | `make test-top_copy40_fixed` |
 
 `make check` runs 38 checks: `lint`, `elab`, 33 simulations, the two
 SymbiYosys proofs and the mutant table. With the ITLB in place, `lint`,
 `elab`, `test-icache`, `test-icache_stream` and every top-level test were run
 and pass. The proofs and the mutant table have not been re-run at this
 revision.
+`make check` runs 37 checks: `lint`, `elab`, 32 simulations, the two
+SymbiYosys proofs and the mutant table. `top_sv39` and `top_copy40` fail as
+listed in the known issues. The full set has not been rerun since the
+perceptron was added.
 
 | Proof or table | Result | Target |
 |---|---|---|
@@ -137,7 +145,8 @@ weakness found by a test, a proof or by reading the design.
 | Item | Reason |
 |---|---|
 | Micro-op cache (`knp_uc`) not built | The queue's cache stream is tied off. The 7.0 micro-ops per cycle and 4-cycle redirect targets are not measured, and the micro-op cache proof is not written |
-| Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
+| Copy-40 accuracy below target | `top_copy40` reaches 0.892 of the specification's 0.99 and is listed in `dv/known_failures` |
+| Perceptron not checked bit-exactly | Its sums and written rows are exposed on monitor ports, but no reference model reads them in this revision |
 | Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
 | ITLB timing not measured | The 48-entry CAM in C1 and the I-cache tag compare behind the ITLB answer in C2 have not been synthesized or timed |
 | SFENCE.VMA during a walk not exercised | No program fences while a walk is outstanding, so the dropped and retried walk is not run |
