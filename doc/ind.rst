@@ -1,0 +1,242 @@
+Indirect predictor and return address stack
+===========================================
+
+``knp_ind`` predicts the targets of indirect jumps and returns. It holds two
+independent structures. The indirect table has 1,024 entries in single-port
+RAM, indexed and tagged by hashes of the block start PC and the path history,
+and each entry keeps a full 48-bit target. It is read in S0, answers in S2
+and is trained at commit by read-modify-write, only when the prediction was
+wrong or missing. The return address stack (RAS) has 32 entries in flops. It
+is pushed and popped speculatively in S2 and repaired from a per-block
+checkpoint on every restart.
+
+The unit is built from ``knp_ind_table`` (RAM, sweep, lookup pipeline and
+training) and ``knp_ras``. Geometry, types and hash functions are in
+``knp_ind_pkg``. The files are not in ``rtl/knp_ifu.f`` yet. They are added
+there when ``knp_bpu`` and ``knp_ftq`` instantiate the unit, and until then
+``make test-ind`` and ``make formal-ras`` are the only builds that read them.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - Clock, synchronous active-low reset
+   * - ``i_clear``
+     - in
+     - Pulse that starts a clear sweep of the indirect table (APB predictor
+       flush)
+   * - ``i_en``
+     - in
+     - Indirect table enable (``CTRL.IND_EN``). When low, lookups miss and
+       leave the RAM free, and training goes on
+   * - ``o_ready``
+     - out
+     - No sweep is running
+   * - ``i_s0_valid``, ``i_s0_pc``, ``i_s0_phist``
+     - in
+     - Lookup for the block leaving S0: start PC and the path history that
+       holds every taken CFI of the older blocks
+   * - ``o_s0_block``
+     - out
+     - Training takes the RAM in this cycle, so ``i_s0_valid`` must be low.
+       Driven from flops only
+   * - ``o_s2_valid``, ``o_s2_hit``, ``o_s2_target``, ``o_s2_meta``
+     - out
+     - Lookup result, exactly two cycles after the lookup. ``o_s2_target``
+       is meaningful only with ``o_s2_hit``
+   * - ``i_train_valid``, ``o_train_ready``, ``i_train``
+     - in, out, in
+     - Training request (``knp_ind_train_t``) for a committed indirect jump
+       or call that is not a return
+   * - ``i_ras_push``, ``i_ras_pop``, ``i_ras_push_addr``
+     - in
+     - Speculative push (return address) or pop of the block in S2
+   * - ``o_ras_ckpt``
+     - out
+     - Top of the stack (``knp_ras_ckpt_t``), combinational from flops. It
+       is the return target and the checkpoint of the block in S2
+   * - ``i_ras_restore``, ``i_ras_restore_ckpt``
+     - in
+     - Repair from the checkpoint of the block named by a restart
+   * - ``i_ras_restore_push``, ``i_ras_restore_pop``, ``i_ras_restore_addr``
+     - in
+     - The named block's own push or pop, applied in the restore cycle
+
+Indirect table
+--------------
+
+The index and the tag are XOR folds of the start PC and the 16-bit path
+history ``h``, bit 0 being the newest:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Value
+   * - Index
+     - 10
+     - ``pc[10:1] ^ pc[20:11] ^ h[9:0] ^ {h[15:10], 4'b0}``
+   * - Tag
+     - 9
+     - ``pc[29:21] ^ pc[38:30] ^ {h[6:0], h[15:14]} ^ {2'b0, h[13:7]}``
+
+The RAM is one ``knp_ram_sp`` of 256 rows by four entries. Index bits 9:2
+select the row and bits 1:0 the entry. An entry holds a valid bit, the tag
+and the 48-bit target (58 bits, 232 bits per row).
+
+.. list-table:: Lookup timing
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - S0
+     - Index and tag are formed from ``i_s0_pc`` and ``i_s0_phist``, and the
+       row is read
+   * - S1
+     - The entry is selected from the RAM output and its tag compared. Hit,
+       target, index and tag are registered
+   * - S2
+     - ``o_s2_valid``, ``o_s2_hit``, ``o_s2_target`` and ``o_s2_meta``
+       are driven from flops
+
+.. list-table:: ``knp_ind_meta_t``, kept by the FTQ from S2 to commit
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``hit``
+     - 1
+     - Equal to ``o_s2_hit``
+   * - ``idx``
+     - 10
+     - Index of the lookup
+   * - ``tag``
+     - 9
+     - Tag of the lookup
+
+.. list-table:: ``knp_ind_train_t``
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``meta``
+     - 20
+     - The block's ``knp_ind_meta_t``
+   * - ``mispredict``
+     - 1
+     - The block's predicted target differed from the committed one
+   * - ``target_ok``
+     - 1
+     - The committed target is representable in 48 bits
+   * - ``target``
+     - 48
+     - Committed target
+
+A request with ``meta.hit`` set and ``mispredict`` clear is accepted and
+dropped without a RAM access. Any other request reads the row at
+``meta.idx``, replaces entry ``meta.idx[1:0]`` and writes the row back. The
+new entry is valid with ``meta.tag`` and ``target`` when ``target_ok`` is set
+and is cleared otherwise, so an unrepresentable target is never stored
+truncated. Only one request is in work at a time, and ``o_train_ready`` is
+low from its acceptance until its write has been done. The read and the
+write each take a cycle in which no lookup is issued. When an access has
+waited 8 cycles for such a cycle, ``o_s0_block`` is raised and the access
+takes the next cycle, so a training request completes within 20 cycles of
+its acceptance while the unit is not sweeping.
+
+A lookup issued while ``o_train_ready`` is high sees every request accepted
+before it. A lookup issued while a request is in work may see the entry
+before or after that request.
+
+Sweep
+-----
+
+Reset and ``i_clear`` start a sweep that writes zero to every row, one row
+per cycle, 256 cycles in all. The FLUSH register reports the longest
+predictor sweep, which is 1,024 cycles. During the sweep ``o_ready`` and
+``o_train_ready`` are low, lookups miss without reading the RAM, and a
+result that reaches S2 during the sweep misses. A clear drops the request in
+work, including one accepted in the cycle of the clear.
+
+Return address stack
+--------------------
+
+The stack is a circular array of 32 entries and a top-of-stack index
+``tos``. Each entry has an address and a valid bit. Reset clears ``tos`` and
+every valid bit. A push writes the entry at ``tos + 1`` with the address and
+sets its valid bit, then moves ``tos`` there. A pop moves ``tos`` to
+``tos - 1`` and writes nothing. Indexes wrap modulo 32, so a push onto a
+full stack overwrites the oldest entry. A pop of an empty stack is not
+detected and returns whatever the entry below holds. A block passes at most
+one call or return, so ``i_ras_push`` and ``i_ras_pop`` are never both high.
+``i_clear`` does not touch the stack.
+
+.. list-table:: ``knp_ras_ckpt_t``
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tos``
+     - 5
+     - Top-of-stack index
+   * - ``valid``
+     - 1
+     - Valid bit of the top entry
+   * - ``top``
+     - 48
+     - Address in the top entry
+
+``o_ras_ckpt`` shows the state before the S2 block's own push or pop, so the
+FTQ stores it as that block's checkpoint and the BPU takes a return target
+from ``top`` when ``valid`` is set. The result of a push or pop is visible
+in the next cycle.
+
+A restore writes ``top`` and ``valid`` of the checkpoint into entry ``tos``
+of the checkpoint and sets ``tos``. In the same cycle it applies the named
+block's own push (into ``tos + 1``) or pop. The restore wins over
+``i_ras_push`` and ``i_ras_pop`` of that cycle, which belong to a block that
+the restart squashes. After a restore from the checkpoint C of a block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Own operation
+     - ``tos``
+     - Top entry
+   * - none
+     - C ``tos``
+     - C ``top`` and ``valid``
+   * - push of A
+     - C ``tos`` + 1
+     - A, valid
+   * - pop
+     - C ``tos`` - 1
+     - The entry below C's top, as it was when C was taken, unless a
+       wrong-path push has written it since
+
+The last row is the limit of a two-field checkpoint. A wrong path that pops
+twice and then pushes overwrites the entry below C's top, and the next
+return mispredicts and is repaired like any other mispredict. The same
+holds after an overflow: a return deeper than 32 calls mispredicts.
+
+Assertions
+----------
+
+``knp_ind_table`` asserts that no lookup is issued while ``o_s0_block`` is
+high, that a lookup and a training access never share a cycle, that no
+training is in work during a sweep, that a refused request is held stable,
+that a blocked access is granted, and that every lookup is answered exactly
+two cycles later. ``knp_ras`` asserts that a block pushes or pops but not
+both, and checks the result of every push and of every restore with each
+own operation, as in the table above.
