@@ -240,3 +240,44 @@ that a blocked access is granted, and that every lookup is answered exactly
 two cycles later. ``knp_ras`` asserts that a block pushes or pops but not
 both, and checks the result of every push and of every restore with each
 own operation, as in the table above.
+
+Verification
+------------
+
+``make test-ind`` (``dv/unit/ind``) runs the unit against a model written
+from this manual, on seed 1. The model keeps its own table, computes index
+and tag from the formulas above, follows the sweep timing, and keeps its own
+stack. Every S2 answer is checked for valid, hit, target and metadata, and
+every cycle's ``o_ras_ckpt`` and ``o_ready`` are checked. A lookup of the
+entry that a request in work is writing may match the entry before or after
+the request. The testbench also fails when a request is not done 20 cycles
+after acceptance, or when ``o_train_ready`` is low with no request in work
+outside a sweep.
+
+The stimulus draws start PCs from a small pool, with pairs that share an
+index and differ in the tag, and path histories from a few values, so that
+hits, tag misses and replacements are frequent. Training requests take the
+metadata of earlier answers and the target of a changing executed-target map,
+with one in twenty targets unrepresentable and some requests that need no
+write. A phase of back-to-back lookups makes training block S0, and a phase
+toggles ``i_en``. The stack gets random pushes, pops and restores from
+checkpoints of the last 48 cycles with every own operation. A directed
+sequence pushes 20, 40 and 70 calls and then returns, repairing each
+mispredicted return after a short wrong path, and checks that exactly the
+newest 32 returns are predicted right. Resets of one to three cycles and
+clears arrive in mid-traffic, and a lookup, a training request and a push
+are issued in the first cycle after each reset. The test fails when hits,
+tag misses, ambiguous lookups, training writes, dropped requests,
+unrepresentable targets, S0 blocking, restores with a pop whose entry below
+was kept and was lost, restores after a wrap, four resets or four clears did
+not occur.
+
+The testbench checks the repair property of the stack table above as
+concurrent assertions on the ports. ``make formal-ras`` proves it with
+SymbiYosys at 4 entries and 3-bit addresses (abc pdr, unbounded). The
+harness keeps its own stack model, which must match the outputs in every
+cycle, records a checkpoint at a free cycle, and restores from it with any
+own operation after any sequence of pushes, pops and restores from arbitrary
+checkpoints. For a pop, the top value is checked whenever no write has
+reached the entry below since the checkpoint. A cover run reaches a repair
+after a wrap and a pop repair with the entry below both kept and overwritten.
