@@ -191,6 +191,35 @@ module tb_top;
       .o_events(backend_events)
   );
 
+  // bit-exact perceptron model on the monitor ports
+  knp_tb_perc_model perc_model (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_psel           (apb_psel),
+      .i_penable        (apb_penable),
+      .i_pwrite         (apb_pwrite),
+      .i_paddr          (apb_paddr),
+      .i_pwdata         (apb_pwdata),
+      .i_s0_pc          (dut.u_perc.i_s0_pc),
+      .i_s0_ghist       (dut.u_perc.i_s0_ghist),
+      .i_s0_phist       (dut.u_perc.i_s0_phist),
+      .i_s2_valid       (dut.s2_valid),
+      .i_s2_ptr         (dut.s2_ptr),
+      .i_s2_meta        (dut.s2_meta),
+      .i_s3_valid       (dut.s3_valid),
+      .i_s3_ptr         (dut.s3_ptr),
+      .i_s3_pred        (dut.s3_pred),
+      .i_mon_sweep      (dut.perc_mon_sweep),
+      .i_mon_read_valid (dut.perc_mon_read_valid),
+      .i_mon_read_idx   (dut.perc_mon_read_idx),
+      .i_mon_pred_valid (dut.perc_mon_pred_valid),
+      .i_mon_pred       (dut.perc_mon_pred),
+      .i_mon_train_valid(dut.perc_mon_train_valid),
+      .i_mon_train      (dut.perc_mon_train),
+      .i_mon_write_valid(dut.perc_mon_write_valid),
+      .i_mon_write      (dut.perc_mon_write)
+  );
+
   // clock and cycle count
   initial clk = 1'b0;
   always #5 clk = ~clk;

@@ -13,7 +13,8 @@ SPIKE     ?= $(shell python3 -c "import riscv, os; print(os.path.join(os.path.di
 SPIKE_MEM ?= 0x80000000:0x100000
 
 TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/top/knp_tb_pkg.sv dv/top/knp_tb_axi_l2.sv \
-	dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv dv/top/knp_tb_backend.sv dv/top/tb_top.sv
+	dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv dv/top/knp_tb_backend.sv \
+	dv/top/knp_tb_perc_model.sv dv/top/tb_top.sv
 
 # program, spike memory map and testbench options of each test
 PROG_top_smoke      := smoke
