@@ -521,6 +521,69 @@ Testbench options
      - off
      - Print every matched micro-op
 
+Perceptron model
+----------------
+
+``knp_tb_perc_model`` (``dv/top``) is a bit-exact model of the perceptron,
+written from the perceptron manual without the unit's source. It is placed in
+``tb_top`` and runs in every top-level test. It keeps its own copy of the 16
+tables of 1,024 weight pairs and takes each lookup's indexes and each
+training request from the monitor ports of ``knp_perc``, because the indexes
+depend on what the BTB knew at prediction time (DR-4). The copy is cleared at
+reset and whenever ``o_mon_sweep`` rises. ``THETA`` (0x28 after reset) and
+``CTRL.PERC_EN`` are followed from the writes seen on the APB port, so they
+do not come from the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Sweep
+     - A reset or an APB write of ``FLUSH.PRED`` outside a sweep is followed
+       by a sweep within 4 cycles. No lookup is made during a sweep
+   * - Indexes
+     - Every lookup's 16 indexes equal the model's own hash of the lookup
+       inputs of ``knp_perc`` (start PC, global and path history)
+   * - Sums
+     - Every prediction report follows a read report with the same indexes
+       by exactly 3 cycles, and each bank's 10-bit sum equals the sum of the
+       model's weights as they stood in the read cycle
+   * - Directions
+     - In the S3 cycle of a reported block, every branch of the final
+       prediction that sits in an L1 slot is taken exactly when that slot's
+       sum is at least 0, or when the slot's counter bit 1 is set while
+       ``PERC_EN`` is clear
+   * - Requests
+     - The indexes and sums of every accepted request equal those of a
+       reported prediction, and ``update`` of slot *s* is ``exec[s]`` and
+       (``sign(y) != t`` or ``|y| <= THETA``) with ``THETA`` of the
+       acceptance cycle
+   * - Row writes
+     - Write reports come in request order. In every table the row number is
+       the stored index bits 9:2 and all eight weights of the row equal the
+       model's weights, with ``sat(w + t)`` clamped to [-32, +31] applied to
+       the updated banks at the stored entry. The model then takes the row
+
+Any mismatch prints a ``FAIL`` line, and the run stops after 20. At the end
+of a run the model prints how many reads, sums, directions, requests, updates,
+rows and sweeps it checked, and how many updates were still queued. The
+following are not checked by the model:
+
+* Whether a request is sent for every committed block, and whether ``exec``
+  and ``taken`` follow from the commit record. Both are taken from the
+  monitor.
+* The histories given to the perceptron. The model hashes whatever start PC
+  and histories reach ``knp_perc``, and the FTQ unit tests check the history
+  checkpoints against the committed stream.
+* The cycle in which a training write lands relative to lookups. The model
+  relies on the report order of the manual (a sum includes every write
+  reported in an earlier cycle).
+* Directions within 8 cycles after a ``CTRL`` write, and in an S3 cycle
+  without a valid block at the reported pointer (a restart in that cycle).
+* The queue depth, ``o_train_ready`` and ``o_s0_block`` timing.
+* Prediction accuracy, including the copy-40 target.
+
 Not covered
 -----------
 
@@ -557,9 +620,9 @@ Not covered
 * The micro-op cache. ``src_uc`` is counted but not checked, and the
   figures for micro-op cache throughput (7.0 micro-ops per cycle) and
   redirect latency on a micro-op cache hit (4 cycles) are not measured.
-* The perceptron. Its sums and training are not compared with a model, and
-  the copy-40 accuracy target is not measured. ``top_branches`` checks only
-  that every branch is delivered and redirected correctly.
+* The copy-40 accuracy target of the perceptron. ``top_branches`` checks
+  that every branch is delivered and redirected correctly, and the
+  perceptron model checks its arithmetic, not its accuracy.
 * Prediction quality. Mispredict counts are reported but have no limit.
 * Which beat an AR request starts at, and whether a fill is discarded after
   FENCE.I, are seen only through the delivered micro-ops.

@@ -86,6 +86,7 @@ SymbiYosys proofs and the mutant table. At this revision 34 pass, and
 |---|---|---|
 | Every fill matched to exactly one MSHR, no line held by two unmarked MSHRs | proved, abc pdr, unbounded | `make formal-mshr` |
 | Queue delivers every block's micro-ops exactly once and in order across stream switches and squashes (depth 8, 2 and 4 input lanes, 2 output lanes, abstract FTQ) | proved, k-induction | `make formal-uq` |
+| RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries, 3-bit addresses) | proved, abc pdr, unbounded | `make formal-ras` |
 | 30 one-line mutants of the built units | 23 killed, 5 proved equivalent with eqy, 1 waived, 1 surviving | `make mutants` |
 
 ## Building and testing
@@ -136,7 +137,7 @@ weakness found by a test, a proof or by reading the design.
 |---|---|
 | Micro-op cache (`knp_uc`) not built | The queue's cache stream is tied off. The 7.0 micro-ops per cycle and 4-cycle redirect targets are not measured, and the micro-op cache proof is not written |
 | Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
-| Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
+| Indirect predictor and return-address stack (`knp_ind`) not integrated | The unit passes `make test-ind` and `make formal-ras` but is not instantiated in `knp_bpu`, so returns and indirect jumps are predicted from the L1 BTB target only |
 | Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
 | Fetch-directed prefetch not built | `PF_EN` has no effect |
 | `FLUSH.UC` has no effect | The micro-op cache is not built |
