@@ -409,6 +409,8 @@ module knp_tb_apb
       tb_fail($sformatf("IC_MISS is 0 after an I-cache flush at cycle %0d", written_at));
   endtask
 
+  knp_tb_apb_data_t theta_value;
+
   initial begin
     o_psel = 1'b0;
     o_penable = 1'b0;
@@ -446,6 +448,10 @@ module knp_tb_apb
       $display("apb: %0d accesses, %0d error responses, %0d counted intervals", accesses,
                error_responses, intervals_checked);
       o_done <= 1'b1;
+    end else if ($value$plusargs("theta=%h", theta_value)) begin
+      // another training threshold for the whole run, written once out of reset
+      while (!i_rst_n) @(posedge i_clk);
+      expect_write(REG_THETA, theta_value, 1'b0, "THETA");
     end
   end
 

@@ -94,6 +94,7 @@ module knp_tb_perc_model
   int            n_updates;
   int            n_rows;
   int            n_sweeps;
+  int            n_saturated;
 
   function automatic void fail(string message);
     errors++;
@@ -299,7 +300,10 @@ module knp_tb_perc_model
         for (int b = 0; b < BANKS; b++) begin
           int expect_w;
           expect_w = weight[t][row*4+e][b];
-          if (e == int'(w.idx[t]) % 4 && w.update[b]) expect_w = sat_step(expect_w, w.taken[b]);
+          if (e == int'(w.idx[t]) % 4 && w.update[b]) begin
+            if (sat_step(expect_w, w.taken[b]) == expect_w) n_saturated++;
+            expect_w = sat_step(expect_w, w.taken[b]);
+          end
           if (as_weight(i_mon_write.data[t][e][b]) != expect_w)
             fail($sformatf(
                  "table %0d entry %0d bank %0d wrote %0d, expected %0d",
@@ -328,6 +332,7 @@ module knp_tb_perc_model
     n_updates = 0;
     n_rows = 0;
     n_sweeps = 0;
+    n_saturated = 0;
   end
 
   always @(posedge i_clk) begin
@@ -373,11 +378,15 @@ module knp_tb_perc_model
   end
 
   final begin
+    int min_saturated;
     $display(
-        "perceptron model: %0d reads, %0d sums, %0d directions, %0d requests, %0d updates, %0d rows, %0d sweeps checked",
-        n_reads, n_sums, n_directions, n_requests, n_updates, n_rows, n_sweeps);
+        "perceptron model: %0d reads, %0d sums, %0d directions, %0d requests, %0d updates, %0d rows, %0d sweeps, %0d saturated steps checked",
+        n_reads, n_sums, n_directions, n_requests, n_updates, n_rows, n_sweeps, n_saturated);
     if (work_q.size() != 0)
       $display("perceptron model: %0d updates still queued at the end", work_q.size());
+    if (!$value$plusargs("min_perc_saturated=%d", min_saturated)) min_saturated = 0;
+    if (n_saturated < min_saturated)
+      $display("FAIL cover point saturated weight steps: %0d", n_saturated);
   end
 
 endmodule

@@ -1,6 +1,6 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
-	top_noncanon top_regs
+	top_noncanon top_regs top_perc_theta
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -36,6 +36,7 @@ PROG_top_reset      := calls
 PROG_top_perf       := perf
 PROG_top_noncanon   := noncanon
 PROG_top_regs       := regs
+PROG_top_perc_theta := branches
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
@@ -63,6 +64,7 @@ ARGS_top_perf       := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0
 	+commit_delay_min=4 +commit_delay_max=8
 ARGS_top_noncanon   := +min_faults=42 +min_wide_faults=36 +axi_forbid_hi=2000
 ARGS_top_regs       := +apb_regs +reset_at=9000 +min_mispredicts=100
+ARGS_top_perc_theta := +theta=ff +min_perc_saturated=1
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
 
@@ -88,9 +90,10 @@ $(PROG_BUILD)/%/trace.txt: $(PROG_BUILD)/%/prog.elf dv/top/spike_trace.py
 		--start=$$($(RV_PREFIX)nm $< | awk '$$3 == "s_main" {print $$1}')
 
 # generated programs, one generator seed per test
-GEN_TESTS := top_branches top_interrupts
+GEN_TESTS := top_branches top_interrupts top_perc_theta
 GEN_SEED_top_branches := 1
 GEN_SEED_top_interrupts := 2
+GEN_SEED_top_perc_theta := 1
 
 $(PROG_BUILD)/%/branches.S: $(CASES)/gen_branches.py
 	@mkdir -p $(@D)
