@@ -19,6 +19,7 @@ rtl/align/knp_align.sv
 rtl/dec/knp_dec_rvc.sv
 rtl/dec/knp_dec_inst.sv
 rtl/dec/knp_dec.sv
+rtl/uc/knp_uc.sv
 rtl/uq/knp_uq.sv
 rtl/regs/knp_regs.sv
 rtl/top/knp_ifu.sv
