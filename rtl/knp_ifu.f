@@ -19,6 +19,12 @@ rtl/align/knp_align.sv
 rtl/dec/knp_dec_rvc.sv
 rtl/dec/knp_dec_inst.sv
 rtl/dec/knp_dec.sv
+rtl/pkg/knp_uc_pkg.sv
+rtl/uc/knp_uc_array.sv
+rtl/uc/knp_uc_state.sv
+rtl/uc/knp_uc_lookup.sv
+rtl/uc/knp_uc_compact.sv
+rtl/uc/knp_uc_build.sv
 rtl/uc/knp_uc.sv
 rtl/uq/knp_uq.sv
 rtl/regs/knp_regs.sv

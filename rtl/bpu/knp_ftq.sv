@@ -41,6 +41,7 @@ module knp_ftq
     input  knp_pd_redirect_t i_pd_redirect,
 
     output knp_ftq_ptr_t o_final_ptr,
+    output knp_ftq_ptr_t o_final_ptr_nxt,
     output knp_flush_t   o_flush,
 
     // btb training
@@ -226,6 +227,7 @@ module knp_ftq
   assign o_pred_rd = pred_r[i_pred_rd_ptr[FTQ_IDX_W-1:0]];
   assign o_uc_pred_rd = pred_r[i_uc_pred_rd_ptr[FTQ_IDX_W-1:0]];
   assign o_final_ptr = final_ptr_r;
+  assign o_final_ptr_nxt = final_ptr_nxt;
   assign o_wr_ptr = wr_ptr_r;
 
   // commit and training

@@ -147,6 +147,7 @@ module knp_icache
   entry_t c2_r;
   knp_vaddr_t c2_va_r;
   logic c2_replay;
+  logic c2_served;
   logic c2_live;
   logic [3:0] c2_ofs;
   logic c2_upper;
@@ -372,8 +373,11 @@ module knp_icache
     end
   end
 
-  // c2 lookup
-  assign c2_live  = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !flush_hits(i_flush, c2_r.ptr);
+  // c2 lookup; a block that the micro-op cache serves is dropped here, and leaves the queue if it
+  // came from there
+  assign c2_served = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
+  assign c2_live = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !c2_served &&
+      !flush_hits(i_flush, c2_r.ptr);
   assign c2_ofs   = c2_va_r[4:1];
   assign c2_upper = c2_va_r[5];
   assign c2_cross = (c2_va_r[11:5] == '1);
@@ -705,7 +709,10 @@ module knp_icache
     end
     count_nxt = count_r - flushed;
 
-    if (c2_from_queue_r && c2_live) begin
+    if (c2_replay && c2_served && !flush_hits(i_flush, c2_r.ptr)) begin
+      head_nxt  = head_r + 1'b1;
+      count_nxt = count_nxt - 1'b1;
+    end else if (c2_from_queue_r && c2_live) begin
       if (deliver_full) begin
         head_nxt  = head_r + 1'b1;
         count_nxt = count_nxt - 1'b1;
@@ -782,7 +789,6 @@ module knp_icache
   // offset bits repeat the set, busy and allocation flags wait for the prefetcher
   logic unused;
   assign unused = ^{
-    i_uc_served,
     mshr_busy,
     req_new,
     done_id,

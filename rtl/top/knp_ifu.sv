@@ -107,9 +107,12 @@ module knp_ifu
   logic             fetch_valid;
   knp_fetch_req_t   fetch;
   logic             fetch_ready;
+  logic             ic_fetch_ready;
+  logic             uc_fetch_ready;
   knp_ftq_ptr_t     pred_rd_ptr;
   knp_pred_t        pred_rd;
   knp_ftq_ptr_t     final_ptr;
+  knp_ftq_ptr_t     final_ptr_nxt;
   knp_flush_t       flush;
   logic             pd_redirect_valid;
   knp_pd_redirect_t pd_redirect;
@@ -117,7 +120,13 @@ module knp_ifu
   knp_tlb_req_t     tlb_req;
   knp_tlb_resp_t    tlb_resp;
   logic             tlb_walk_ok;
+  knp_ftq_ptr_t     uc_pred_rd_ptr;
   knp_pred_t        uc_pred_rd;
+  logic             align_pd_valid;
+  knp_pd_redirect_t align_pd;
+  logic             uc_pd_valid;
+  knp_pd_redirect_t uc_pd;
+  logic [FTQ_DEPTH-1:0] uc_served;
   logic             blk_valid;
   knp_fetch_blk_t   blk;
   logic             blk_ready;
@@ -138,6 +147,13 @@ module knp_ifu
   logic                           dec_last;
   logic                           dec_ready;
   logic                           uc_ready;
+  logic                           uc_valid;
+  logic           [UC_WIDTH-1:0]  uc_lane_valid;
+  knp_uop_t       [UC_WIDTH-1:0]  uc_uop;
+  logic                           uc_last;
+  logic                           uc_miss;
+  logic                           uc_line_wr_valid;
+  knp_uc_line_t                   uc_line_wr;
   logic                           uq_valid;
   logic           [OUT_WIDTH-1:0] uq_lane_valid;
   logic [$clog2(UQ_DEPTH + 1)-1:0] uq_count;
@@ -150,6 +166,7 @@ module knp_ifu
   localparam int unsigned CTRL_W = 7;
   localparam int unsigned CTRL_L0_EN = 0;
   localparam int unsigned CTRL_L1_EN = 1;
+  localparam int unsigned CTRL_UC_EN = 5;
   localparam int unsigned THETA_W = 8;
   logic [CTRL_W-1:0]  ctrl;
   logic [THETA_W-1:0] theta;
@@ -249,9 +266,10 @@ module knp_ifu
       .o_pred_rd          (pred_rd),
       .i_pd_redirect_valid(pd_redirect_valid),
       .i_pd_redirect      (pd_redirect),
-      .i_uc_pred_rd_ptr   ('0),
+      .i_uc_pred_rd_ptr   (uc_pred_rd_ptr),
       .o_uc_pred_rd       (uc_pred_rd),
       .o_final_ptr        (final_ptr),
+      .o_final_ptr_nxt    (final_ptr_nxt),
       .o_flush            (flush),
       .o_btb_train_valid  (train_valid),
       .o_btb_train        (train),
@@ -303,13 +321,13 @@ module knp_ifu
   knp_icache u_icache (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_fetch_valid  (fetch_valid),
+      .i_fetch_valid  (fetch_valid && uc_fetch_ready),
       .i_fetch        (fetch),
-      .o_fetch_ready  (fetch_ready),
+      .o_fetch_ready  (ic_fetch_ready),
       .i_flush        (flush),
       .i_fence_i      (fence_i),
       .i_invalidate   (flush_ic),
-      .i_uc_served    ('0),
+      .i_uc_served    (uc_served),
       .o_tlb_req_valid(tlb_req_valid),
       .o_tlb_req      (tlb_req),
       .i_tlb_resp     (tlb_resp),
@@ -346,8 +364,8 @@ module knp_ifu
       .o_pred_rd_ptr      (pred_rd_ptr),
       .i_pred_rd          (pred_rd),
       .i_flush            (flush),
-      .o_pd_redirect_valid(pd_redirect_valid),
-      .o_pd_redirect      (pd_redirect),
+      .o_pd_redirect_valid(align_pd_valid),
+      .o_pd_redirect      (align_pd),
       .o_grp_valid        (grp_valid),
       .o_grp              (grp),
       .i_grp_ready        (grp_ready)
@@ -367,7 +385,62 @@ module knp_ifu
       .i_ready     (dec_ready)
   );
 
-  // the micro-op cache stream is idle until that cache exists
+  // the fetch handshake is joint: each stream sees the request only when the other is ready
+  assign fetch_ready = ic_fetch_ready && uc_fetch_ready;
+
+  knp_uc u_uc (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_csr              (i_csr),
+      .i_enable           (ctrl[CTRL_UC_EN]),
+      .i_fetch_valid      (fetch_valid && ic_fetch_ready),
+      .i_fetch            (fetch),
+      .o_fetch_ready      (uc_fetch_ready),
+      .i_flush            (flush),
+      .o_pred_rd_ptr      (uc_pred_rd_ptr),
+      .i_pred_rd          (uc_pred_rd),
+      .i_s2_valid         (s2_valid),
+      .i_s2_ptr           (s2_ptr),
+      .i_s2_pred          (s2_pred),
+      .o_served           (uc_served),
+      .o_redirect_valid   (uc_pd_valid),
+      .o_redirect         (uc_pd),
+      .o_valid            (uc_valid),
+      .o_lane_valid       (uc_lane_valid),
+      .o_uop              (uc_uop),
+      .o_last             (uc_last),
+      .i_ready            (uc_ready),
+      .i_dec_valid        (dec_valid),
+      .i_dec_lane_valid   (dec_lane_valid),
+      .i_dec_uop          (dec_uop),
+      .i_dec_last         (dec_last),
+      .i_dec_ready        (dec_ready),
+      .i_blk_valid        (blk_valid),
+      .i_blk              (blk),
+      .i_blk_ready        (blk_ready),
+      .i_fence_i          (fence_i),
+      .i_flush_all        (flush_uc || flush_ic),
+      .i_sfence_valid     (sfence),
+      .i_sfence_asid_valid(i_redirect.asid_valid),
+      .i_sfence_asid      (i_redirect.asid),
+      .i_evict_valid      (evict_valid),
+      .i_evict_set        (evict_set),
+      .i_evict_way        (evict_way),
+      .o_miss             (uc_miss),
+      .o_line_wr_valid    (uc_line_wr_valid),
+      .o_line_wr          (uc_line_wr)
+  );
+
+  // overrides at predecode and at a micro-op cache hit: the older block wins, because the
+  // younger one is squashed by it
+  always_comb begin
+    pd_redirect_valid = align_pd_valid || uc_pd_valid;
+    pd_redirect = align_pd;
+    if (uc_pd_valid && (!align_pd_valid || ptr_younger(align_pd.ptr, uc_pd.ptr))) begin
+      pd_redirect = uc_pd;
+    end
+  end
+
   knp_uq u_uq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -376,13 +449,13 @@ module knp_ifu
       .i_dec_uop       (dec_uop),
       .i_dec_last      (dec_last),
       .o_dec_ready     (dec_ready),
-      .i_uc_valid      (1'b0),
-      .i_uc_lane_valid ('0),
-      .i_uc_uop        ('0),
-      .i_uc_last       (1'b0),
+      .i_uc_valid      (uc_valid),
+      .i_uc_lane_valid (uc_lane_valid),
+      .i_uc_uop        (uc_uop),
+      .i_uc_last       (uc_last),
       .o_uc_ready      (uc_ready),
       .i_flush         (flush),
-      .i_final_ptr     (final_ptr),
+      .i_final_ptr     (final_ptr_nxt),
       .i_csr           (i_csr),
       .i_pc_hi         (pc_hi),
       .o_valid         (uq_valid),
@@ -421,7 +494,7 @@ module knp_ifu
       .i_redirect_valid (i_redirect_valid),
       .i_redirect       (i_redirect),
       .i_ic_miss        (icache_miss),
-      .i_uc_miss        (1'b0),
+      .i_uc_miss        (uc_miss),
       .i_itlb_miss      (1'b0)
   );
 
@@ -429,9 +502,9 @@ module knp_ifu
     assign uop_src_uc[lane] = o_uop[lane].src_uc;
   end
 
-  // the micro-op cache, the perceptron, the indirect predictor and the prefetcher are not built,
-  // so their controls have no effect yet
+  // the perceptron, the indirect predictor and the prefetcher are not built, so their controls
+  // have no effect yet. The line monitor is for testbenches
   logic unused;
-  assign unused = ^{uc_pred_rd, uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, theta, flush_uc};
+  assign unused = ^{uq_count, final_ptr, ctrl, theta, uc_line_wr_valid, uc_line_wr};
 
 endmodule

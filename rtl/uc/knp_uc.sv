@@ -1,6 +1,7 @@
 module knp_uc
   import knp_pkg::*;
   import knp_uop_pkg::*;
+  import knp_uc_pkg::*;
 #(
     parameter int unsigned SETS  = 64,
     parameter int unsigned WAYS  = 8,
@@ -65,47 +66,406 @@ module knp_uc
     output knp_uc_line_t o_line_wr
 );
 
-  assign o_fetch_ready = i_rst_n;
-  assign o_pred_rd_ptr = '0;
-  assign o_served = '0;
-  assign o_redirect_valid = 1'b0;
-  assign o_redirect = '0;
-  assign o_valid = 1'b0;
-  assign o_lane_valid = '0;
-  assign o_uop = '0;
-  assign o_last = 1'b0;
-  assign o_miss = 1'b0;
-  assign o_line_wr_valid = 1'b0;
-  assign o_line_wr = '0;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned ROWS = SETS / 2;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned WAY_W = $clog2(WAYS);
+  localparam int unsigned LINE_SLOTS = UC_CHAIN * SLOTS;
+  localparam int unsigned IC_HI_W = 9 - SET_W;
+  localparam int unsigned ALIAS_W = 10;
 
+  // lookup result carried from c2 to c3
+  typedef struct packed {
+    logic                               hit;
+    logic [1:0][UC_CHAIN-1:0][WAYS-1:0] sel;
+    logic [4:0]                         block_end;
+    logic [4:0]                         count0;
+    logic [4:0]                         count1;
+    logic                               taken;
+    logic                               fix;
+    knp_pred_t                          fix_pred;
+  } result_t;
+
+  // invalidation
+  logic kill_all;
+  logic kill;
+
+  // c1
+  logic                    fetch_fire;
+  logic                    lookup_on;
+  logic                    rd_valid;
+  logic [1:0][SET_W-1:0]   fetch_set;
+  logic [1:0][ROW_W-1:0]   rd_row;
+
+  // c2
+  logic                    c2_valid_r;
+  logic                    c2_first_r;
+  logic                    c2_lookup_r;
+  logic                    c2_enable_r;
+  knp_ftq_ptr_t            c2_ptr_r;
+  knp_vaddr_t              c2_start_r;
+  result_t                 c2_result_r;
+  logic [1:0][SET_W-1:0]   c2_set;
+  logic                    c2_parity;
+  logic                    c2_flushed;
+  logic                    c2_live;
+  logic                    c2_stall;
+  logic                    c2_move;
+  logic                    c2_hit_new;
+  knp_pred_t               c2_pred;
+  knp_uc_key_t             c2_key;
+  result_t                 lookup;
+  result_t                 c2_result;
+  knp_uc_tag_t [1:0][WAYS-1:0] c2_tag;
+  logic        [1:0][WAYS-1:0] c2_valid_ways;
+  knp_uc_data_t [1:0][LINE_SLOTS-1:0] c2_data;
+
+  // c3
+  logic                    c3_valid_r;
+  logic                    c3_fix_r;
+  knp_ftq_ptr_t            c3_ptr_r;
+  knp_vaddr_t              c3_start_r;
+  logic [4:0]              c3_count0_r;
+  logic [4:0]              c3_count1_r;
+  logic                    c3_taken_r;
+  knp_vaddr_t              c3_target_r;
+  knp_pred_t               c3_fix_pred_r;
+  knp_uc_data_t [1:0][LINE_SLOTS-1:0] c3_data_r;
+  logic                    c3_accept;
+
+  logic [FTQ_DEPTH-1:0]    served_r;
+
+  // arrays and state
+  knp_uc_tag_t  [1:0][WAYS-1:0]             tag;
+  knp_uc_data_t [1:0][WAYS-1:0][SLOTS-1:0]  data;
+  logic                                     sweep_busy;
+  logic                                     sweep_rd_valid;
+  logic [SET_W-1:0]                         sweep_rd_set;
+  logic [1:0][WAYS-1:0]                     rd_valid_ways;
+
+  // builder
+  logic                                     wb_pending;
+  logic                                     wr_req;
+  logic                                     wr_go;
+  logic [SET_W-1:0]                         wr_set;
+  logic [1:0]                               wr_len;
+  knp_uc_tag_t                              wr_tag;
+  knp_uc_data_t [UC_CHAIN-1:0][SLOTS-1:0]   wr_data;
+  logic [ALIAS_W-1:0]                       wr_alias;
+  logic [IC_HI_W-1:0]                       wr_ic_hi;
+  logic [1:0]                               wr_ic_way;
+  logic                                     wr_spill;
+  logic [1:0]                               wr_spill_way;
+  logic [UC_CHAIN-1:0][WAY_W-1:0]           wr_way;
+
+  assign kill_all = i_fence_i || i_flush_all;
+  assign kill = kill_all || i_sfence_valid;
+
+  // c1: both windows of the block, every way
+  assign fetch_fire = i_fetch_valid && o_fetch_ready;
+  assign lookup_on = i_enable && !i_fetch.bad && !sweep_busy && !kill;
+  assign rd_valid = fetch_fire && lookup_on;
+  assign fetch_set[0] = i_fetch.start[5+:SET_W];
+  assign fetch_set[1] = fetch_set[0] + 1'b1;
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      rd_row[p] = (fetch_set[0][0] == 1'(p)) ? ROW_W'(fetch_set[0] >> 1) :
+          ROW_W'(fetch_set[1] >> 1);
+    end
+  end
+
+  // new lookups wait while c2 holds array data, and while a line write is due
+  assign o_fetch_ready = i_rst_n && !c2_stall && !(wb_pending && !sweep_busy);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_valid_r <= 1'b0;
+      c2_first_r <= 1'b0;
+    end else if (c2_stall) begin
+      c2_valid_r <= 1'b1;
+      c2_first_r <= 1'b0;
+    end else begin
+      c2_valid_r <= fetch_fire && !flush_hits(i_flush, i_fetch.ptr);
+      c2_first_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_fire) begin
+      c2_lookup_r <= rd_valid;
+      c2_enable_r <= i_enable;
+      c2_ptr_r <= i_fetch.ptr;
+      c2_start_r <= i_fetch.start;
+    end
+    if (c2_valid_r && c2_first_r) c2_result_r <= c2_result;
+  end
+
+  // c2: tag compare, chain and reach check against the newest prediction
+  assign o_pred_rd_ptr = c2_ptr_r;
+  assign c2_pred = (i_s2_valid && (i_s2_ptr == c2_ptr_r)) ? i_s2_pred : i_pred_rd;
+  assign c2_set[0] = c2_start_r[5+:SET_W];
+  assign c2_set[1] = c2_set[0] + 1'b1;
+  assign c2_parity = c2_set[0][0];
+  assign c2_tag[0] = tag[c2_parity];
+  assign c2_tag[1] = tag[!c2_parity];
+  assign c2_valid_ways = rd_valid_ways;
+
+  always_comb begin
+    c2_key.window = c2_start_r[VA_W-1:5];
+    c2_key.asid = i_csr.asid;
+    c2_key.priv = i_csr.priv;
+    c2_key.mode = i_csr.satp_mode;
+  end
+
+  knp_uc_lookup #(
+      .WAYS(WAYS)
+  ) u_lookup (
+      .i_start   (c2_start_r),
+      .i_key     (c2_key),
+      .i_pred    (c2_pred),
+      .i_tag     (c2_tag),
+      .i_valid   (c2_valid_ways),
+      .o_hit     (lookup.hit),
+      .o_sel     (lookup.sel),
+      .o_end     (lookup.block_end),
+      .o_count0  (lookup.count0),
+      .o_count1  (lookup.count1),
+      .o_taken   (lookup.taken),
+      .o_fix     (lookup.fix),
+      .o_fix_pred(lookup.fix_pred)
+  );
+
+  // the decision of the first c2 cycle stands while c2 waits
+  assign c2_hit_new = c2_valid_r && c2_first_r && c2_lookup_r && lookup.hit && !kill &&
+      !sweep_busy;
+  always_comb begin
+    c2_result = c2_first_r ? lookup : c2_result_r;
+    c2_result.hit = c2_first_r ? c2_hit_new : c2_result_r.hit;
+  end
+
+  assign c2_flushed = flush_hits(i_flush, c2_ptr_r);
+  assign c2_live = c2_valid_r && !c2_flushed;
+  assign c3_accept = !c3_valid_r || i_ready;
+  assign c2_move = c2_live && c2_result.hit && c3_accept;
+  assign c2_stall = c2_live && c2_result.hit && !c3_accept;
+
+  // chain data of both windows
+  always_comb begin
+    c2_data = '0;
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < UC_CHAIN; k++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (c2_result.sel[x][k][w]) begin
+            for (int s = 0; s < SLOTS; s++) begin
+              c2_data[x][k*SLOTS+s] = c2_data[x][k*SLOTS+s] | data[x == 0 ? c2_parity : !c2_parity][w][s];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // served blocks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      served_r <= '0;
+    end else begin
+      if (fetch_fire) served_r[i_fetch.ptr[FTQ_IDX_W-1:0]] <= 1'b0;
+      if (c2_hit_new) served_r[c2_ptr_r[FTQ_IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    o_served = served_r;
+    if (c2_hit_new) o_served[c2_ptr_r[FTQ_IDX_W-1:0]] = 1'b1;
+  end
+
+  assign o_miss = i_rst_n && c2_valid_r && c2_first_r && c2_enable_r && !c2_hit_new && !c2_flushed;
+
+  // c3
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c3_valid_r <= 1'b0;
+      c3_fix_r <= 1'b0;
+    end else if (c3_accept || flush_hits(i_flush, c3_ptr_r)) begin
+      c3_valid_r <= c2_move;
+      c3_fix_r <= c2_move && c2_result.fix;
+    end else begin
+      c3_fix_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c2_move) begin
+      c3_ptr_r <= c2_ptr_r;
+      c3_start_r <= c2_start_r;
+      c3_count0_r <= c2_result.count0;
+      c3_count1_r <= c2_result.count1;
+      c3_taken_r <= c2_result.taken;
+      c3_target_r <= c2_pred.target;
+      c3_fix_pred_r <= c2_result.fix_pred;
+      c3_data_r <= c2_data;
+    end
+  end
+
+  knp_uc_compact #(
+      .SLOTS(SLOTS)
+  ) u_compact (
+      .i_ptr       (c3_ptr_r),
+      .i_start     (c3_start_r),
+      .i_count0    (c3_count0_r),
+      .i_count1    (c3_count1_r),
+      .i_taken     (c3_taken_r),
+      .i_target    (c3_target_r),
+      .i_data      (c3_data_r),
+      .o_lane_valid(o_lane_valid),
+      .o_uop       (o_uop)
+  );
+
+  assign o_valid = i_rst_n && c3_valid_r;
+  assign o_last = 1'b1;
+  assign o_redirect_valid = i_rst_n && c3_valid_r && c3_fix_r;
+  assign o_redirect.ptr = c3_ptr_r;
+  assign o_redirect.pred = c3_fix_pred_r;
+
+  // arrays
+  assign wr_go = wr_req && !sweep_busy && !c2_valid_r;
+
+  knp_uc_array #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .SLOTS(SLOTS)
+  ) u_array (
+      .i_clk         (i_clk),
+      .i_rd_valid    (rd_valid),
+      .i_rd_row      (rd_row),
+      .i_sweep_valid (sweep_rd_valid),
+      .i_sweep_parity(sweep_rd_set[0]),
+      .i_sweep_row   (ROW_W'(sweep_rd_set >> 1)),
+      .i_wr_valid    (wr_go),
+      .i_wr_parity   (wr_set[0]),
+      .i_wr_row      (ROW_W'(wr_set >> 1)),
+      .i_wr_len      (wr_len),
+      .i_wr_way      (wr_way),
+      .i_wr_tag      (wr_tag),
+      .i_wr_data     (wr_data),
+      .o_tag         (tag),
+      .o_data        (data)
+  );
+
+  knp_uc_state #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_state (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rd_set           (c2_set),
+      .o_rd_valid         (rd_valid_ways),
+      .i_kill_all         (kill_all),
+      .i_sfence_valid     (i_sfence_valid),
+      .i_sfence_asid_valid(i_sfence_asid_valid),
+      .i_sfence_asid      (i_sfence_asid),
+      .i_evict_valid      (i_evict_valid),
+      .i_evict_set        (i_evict_set),
+      .i_evict_way        (i_evict_way),
+      .i_sweep_hold       (c2_valid_r && c2_lookup_r),
+      .o_sweep_busy       (sweep_busy),
+      .o_sweep_rd_valid   (sweep_rd_valid),
+      .o_sweep_rd_set     (sweep_rd_set),
+      .i_tag              (tag),
+      .i_wr_valid         (wr_go),
+      .i_wr_set           (wr_set),
+      .i_wr_len           (wr_len),
+      .i_wr_alias         (wr_alias),
+      .i_wr_ic_hi         (wr_ic_hi),
+      .i_wr_ic_way        (wr_ic_way),
+      .i_wr_spill         (wr_spill),
+      .i_wr_spill_way     (wr_spill_way),
+      .o_wr_way           (wr_way)
+  );
+
+  knp_uc_build #(
+      .SETS (SETS),
+      .SLOTS(SLOTS)
+  ) u_build (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (i_enable),
+      .i_key           (c2_key),
+      .i_fetch_fire    (fetch_fire),
+      .i_fetch         (i_fetch),
+      .i_served_valid  (c2_hit_new),
+      .i_served_idx    (c2_ptr_r[FTQ_IDX_W-1:0]),
+      .i_blk_fire      (i_blk_valid && i_blk_ready),
+      .i_blk_idx       (i_blk.ptr[FTQ_IDX_W-1:0]),
+      .i_blk_way       (i_blk.way),
+      .i_flush         (i_flush),
+      .i_kill          (kill),
+      .i_evict_valid   (i_evict_valid),
+      .i_evict_set     (i_evict_set),
+      .i_evict_way     (i_evict_way),
+      .i_dec_valid     (i_dec_valid),
+      .i_dec_lane_valid(i_dec_lane_valid),
+      .i_dec_uop       (i_dec_uop),
+      .i_dec_last      (i_dec_last),
+      .i_dec_ready     (i_dec_ready),
+      .o_pending       (wb_pending),
+      .o_wr_req        (wr_req),
+      .i_wr_go         (wr_go),
+      .o_wr_set        (wr_set),
+      .o_wr_len        (wr_len),
+      .o_wr_tag        (wr_tag),
+      .o_wr_data       (wr_data),
+      .o_wr_alias      (wr_alias),
+      .o_wr_ic_hi      (wr_ic_hi),
+      .o_wr_ic_way     (wr_ic_way),
+      .o_wr_spill      (wr_spill),
+      .o_wr_spill_way  (wr_spill_way),
+      .o_line_wr_valid (o_line_wr_valid),
+      .o_line_wr       (o_line_wr)
+  );
+
+  // unused parts of the block
   logic unused;
-  assign unused = ^{
-    i_csr,
-    i_enable,
-    i_fetch_valid,
-    i_fetch,
-    i_flush,
-    i_pred_rd,
-    i_s2_valid,
-    i_s2_ptr,
-    i_s2_pred,
-    i_ready,
-    i_dec_valid,
-    i_dec_lane_valid,
-    i_dec_uop,
-    i_dec_last,
-    i_dec_ready,
-    i_blk_valid,
-    i_blk,
-    i_blk_ready,
-    i_fence_i,
-    i_flush_all,
-    i_sfence_valid,
-    i_sfence_asid_valid,
-    i_sfence_asid,
-    i_evict_valid,
-    i_evict_set,
-    i_evict_way
-  };
+  assign unused = ^{i_csr.satp_ppn, i_csr.pmpcfg, i_csr.pmpaddr, i_blk.ptr[FTQ_PTR_W-1:FTQ_IDX_W], i_blk.start, i_blk.bad, i_blk.parcel, i_blk.pd, i_blk.fault, c2_result.block_end};
+
+`ifndef FORMAL
+  a_fetch_ready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> (!o_fetch_ready && !o_valid && !o_redirect_valid));
+
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && !i_ready && !flush_hits(i_flush, c3_ptr_r)) |=> (o_valid && $stable(o_uop) &&
+      $stable(o_lane_valid)));
+
+  a_out_lanes_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> ((o_lane_valid & (o_lane_valid + 1'b1)) == '0) && o_lane_valid[0]);
+
+  a_no_hit_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_hit_new |-> !sweep_busy);
+
+  a_no_hit_in_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_hit_new |-> !kill);
+
+  for (genvar x = 0; x < 2; x++) begin : g_chain_assert
+    for (genvar k = 0; k < UC_CHAIN; k++) begin : g_pos
+      a_one_way_per_position :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (c2_valid_r && c2_first_r && c2_lookup_r) |-> $onehot0(lookup.sel[x][k]));
+    end
+  end
+
+  a_stall_holds_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_stall |-> !o_fetch_ready);
+
+  a_served_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (c2_valid_r && !c2_first_r) |-> o_served[c2_ptr_r[FTQ_IDX_W-1:0]]);
+
+  a_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_go |-> (!fetch_fire && !sweep_rd_valid));
+
+`endif
 
 endmodule

@@ -1,0 +1,372 @@
+module knp_uc_build
+  import knp_pkg::*;
+  import knp_uop_pkg::*;
+  import knp_uc_pkg::*;
+#(
+    parameter int unsigned SETS = 64,
+    parameter int unsigned SLOTS = 8,
+    localparam int unsigned SET_W = $clog2(SETS),
+    localparam int unsigned LINE_SLOTS = UC_CHAIN * SLOTS,
+    localparam int unsigned IC_HI_W = 9 - SET_W,
+    localparam int unsigned ALIAS_W = 10
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input logic        i_enable,
+    input knp_uc_key_t i_key,
+
+    // block lifetime
+    input logic           i_fetch_fire,
+    input knp_fetch_req_t i_fetch,
+    input logic           i_served_valid,
+    input knp_ftq_idx_t   i_served_idx,
+    input logic           i_blk_fire,
+    input knp_ftq_idx_t   i_blk_idx,
+    input logic [1:0][1:0] i_blk_way,
+    input knp_flush_t     i_flush,
+    input logic           i_kill,
+    input logic           i_evict_valid,
+    input logic [7:0]     i_evict_set,
+    input logic [1:0]     i_evict_way,
+
+    // decoder stream
+    input logic                     i_dec_valid,
+    input logic     [DEC_WIDTH-1:0] i_dec_lane_valid,
+    input knp_uop_t [DEC_WIDTH-1:0] i_dec_uop,
+    input logic                     i_dec_last,
+    input logic                     i_dec_ready,
+
+    // line write
+    output logic                                   o_pending,
+    output logic                                   o_wr_req,
+    input  logic                                   i_wr_go,
+    output logic         [SET_W-1:0]               o_wr_set,
+    output logic         [1:0]                     o_wr_len,
+    output knp_uc_tag_t                            o_wr_tag,
+    output knp_uc_data_t [UC_CHAIN-1:0][SLOTS-1:0] o_wr_data,
+    output logic         [ALIAS_W-1:0]             o_wr_alias,
+    output logic         [IC_HI_W-1:0]             o_wr_ic_hi,
+    output logic         [1:0]                     o_wr_ic_way,
+    output logic                                   o_wr_spill,
+    output logic         [1:0]                     o_wr_spill_way,
+
+    output logic         o_line_wr_valid,
+    output knp_uc_line_t o_line_wr
+);
+
+  localparam int unsigned MAX_UOPS = WINDOW_PARCELS;
+  localparam int unsigned COUNT_W = $clog2(MAX_UOPS + 1);
+  localparam int unsigned POS_W = $clog2(2 * MAX_UOPS + 1);
+
+  // a collected micro-op, parcels relative to its window
+  typedef struct packed {
+    knp_op_t    op;
+    logic       in1;
+    logic [3:0] first;
+    logic [4:0] last;
+  } item_t;
+
+  // blocks in flight, by ftq index
+  logic [FTQ_DEPTH-1:0]            ok_r;
+  logic [FTQ_DEPTH-1:0][8:0]       win_r;
+  logic [FTQ_DEPTH-1:0]            known_r;
+  logic [FTQ_DEPTH-1:0][1:0][1:0]  way_r;
+  logic [FTQ_DEPTH-1:0]            evicted;
+
+  // collection
+  logic                            col_valid_r;
+  knp_ftq_ptr_t                    col_ptr_r;
+  logic                            col_bad_r;
+  logic [COUNT_W-1:0]              col_count_r;
+  logic [UC_WINDOW_W-1:0]          col_window_r;
+  logic [3:0]                      col_entry_r;
+  item_t [MAX_UOPS-1:0]            col_item_r;
+
+  // write buffer
+  logic                            wb_valid_r;
+  logic                            wb_ok_r;
+  knp_ftq_ptr_t                    wb_ptr_r;
+  logic [COUNT_W-1:0]              wb_count_r;
+  logic [UC_WINDOW_W-1:0]          wb_window_r;
+  item_t [MAX_UOPS-1:0]            wb_item_r;
+  logic [1:0][1:0]                 wb_way_r;
+  logic                            wb_phase_r;
+
+  // group
+  logic                            take;
+  knp_ftq_ptr_t                    grp_ptr;
+  logic                            grp_flushed;
+  logic                            starting;
+  logic [COUNT_W-1:0]              base;
+  logic [COUNT_W:0]                grp_count;
+  logic [UC_WINDOW_W-1:0]          grp_window;
+  logic [3:0]                      grp_entry;
+  logic                            grp_bad;
+  item_t [MAX_UOPS-1:0]            merged;
+  logic                            complete;
+
+  function automatic logic evict_hits(logic [8:0] window, logic known, logic [1:0][1:0] way);
+    logic [7:0] line1;
+    line1 = window[8:1] + 8'(window[0]);
+    return i_evict_valid &&
+        (((window[8:1] == i_evict_set) && (!known || (way[0] == i_evict_way))) ||
+         ((line1 == i_evict_set) && (!known || (way[1] == i_evict_way))));
+  endfunction
+
+  // blocks in flight
+  always_comb begin
+    for (int i = 0; i < FTQ_DEPTH; i++) evicted[i] = evict_hits(win_r[i], known_r[i], way_r[i]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ok_r <= '0;
+      known_r <= '0;
+    end else begin
+      for (int i = 0; i < FTQ_DEPTH; i++) begin
+        if (i_kill || evicted[i]) ok_r[i] <= 1'b0;
+      end
+      if (i_served_valid) ok_r[i_served_idx] <= 1'b0;
+      if (i_fetch_fire) begin
+        ok_r[i_fetch.ptr[FTQ_IDX_W-1:0]] <= i_enable && !i_fetch.bad && !i_kill;
+        known_r[i_fetch.ptr[FTQ_IDX_W-1:0]] <= 1'b0;
+      end
+      if (i_blk_fire) known_r[i_blk_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fetch_fire) win_r[i_fetch.ptr[FTQ_IDX_W-1:0]] <= i_fetch.start[13:5];
+    if (i_blk_fire) way_r[i_blk_idx] <= i_blk_way;
+  end
+
+  // collect the decoder groups of a block
+  assign take = i_dec_valid && i_dec_ready;
+  assign grp_ptr = i_dec_uop[0].ptr;
+  assign grp_flushed = flush_hits(i_flush, grp_ptr);
+  assign starting = !(col_valid_r && (col_ptr_r == grp_ptr));
+  assign base = starting ? '0 : col_count_r;
+  assign grp_window = starting ? i_dec_uop[0].pc[VA_W-1:5] : col_window_r;
+  assign grp_entry = starting ? i_dec_uop[0].pc[4:1] : col_entry_r;
+
+  always_comb begin
+    logic [4:0] last_abs;
+    item_t item;
+    grp_count = (COUNT_W + 1)'(base);
+    grp_bad = !starting && col_bad_r;
+    // a collection starts at the block's first parcel
+    if (starting && (i_dec_uop[0].ofs != 5'(i_dec_uop[0].op.npar))) grp_bad = 1'b1;
+    merged = col_item_r;
+    for (int l = 0; l < DEC_WIDTH; l++) begin
+      last_abs = 5'(grp_entry) + i_dec_uop[l].ofs;
+      item.op = i_dec_uop[l].op;
+      item.in1 = (i_dec_uop[l].pc[VA_W-1:5] != grp_window);
+      item.first = i_dec_uop[l].pc[4:1];
+      item.last = item.in1 ? (last_abs - 5'd16) : last_abs;
+      if (i_dec_lane_valid[l]) begin
+        if ((i_dec_uop[l].op.cls == CLS_FAULT) || i_dec_uop[l].pc_bad) grp_bad = 1'b1;
+        if (32'(grp_count) < MAX_UOPS) merged[grp_count[COUNT_W-1:0]] = item;
+        else grp_bad = 1'b1;
+        grp_count = grp_count + 1'b1;
+      end
+    end
+  end
+
+  assign complete = take && i_dec_last && !grp_flushed && !grp_bad &&
+      ok_r[grp_ptr[FTQ_IDX_W-1:0]] && !i_kill && !evicted[grp_ptr[FTQ_IDX_W-1:0]] && !wb_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_valid_r <= 1'b0;
+    end else if (take) begin
+      col_valid_r <= !i_dec_last && !grp_flushed;
+    end else if (col_valid_r && flush_hits(i_flush, col_ptr_r)) begin
+      col_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      col_ptr_r <= grp_ptr;
+      col_bad_r <= grp_bad;
+      col_count_r <= grp_count[COUNT_W-1:0];
+      col_window_r <= grp_window;
+      col_entry_r <= grp_entry;
+      col_item_r <= merged;
+    end
+  end
+
+  // write buffer: window 0, then window 1
+  logic                         wb_ok_now;
+  logic                         wb_last_phase;
+  logic [MAX_UOPS-1:0]          member;
+  logic [MAX_UOPS-1:0]          longer;
+  logic [MAX_UOPS-1:0]          included;
+  logic [MAX_UOPS-1:0][COUNT_W-1:0] rank;
+  logic [MAX_UOPS-1:0][POS_W-1:0]   pos;
+  logic [COUNT_W-1:0]           first_index;
+  logic [COUNT_W-1:0]           line_count;
+  logic [POS_W-1:0]             used;
+  logic [UC_WINDOW_W-1:0]       line_window;
+  logic [MAX_UOPS-1:0]          in_window1;
+
+  assign wb_ok_now = wb_ok_r && !i_kill && !flush_hits(i_flush, wb_ptr_r) &&
+      !evict_hits(wb_window_r[8:0], 1'b1, wb_way_r);
+
+  always_comb begin
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      in_window1[j] = (j < 32'(wb_count_r)) && wb_item_r[j].in1;
+    end
+  end
+  assign wb_last_phase = wb_phase_r || (in_window1 == '0);
+
+  assign o_pending = wb_valid_r;
+  assign o_wr_req = wb_valid_r && wb_ok_now && i_enable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= 1'b0;
+    end else if (complete) begin
+      wb_valid_r <= 1'b1;
+    end else if (wb_valid_r && (!o_wr_req || (i_wr_go && wb_last_phase))) begin
+      wb_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (complete) begin
+      wb_ok_r <= 1'b1;
+      wb_ptr_r <= grp_ptr;
+      wb_count_r <= grp_count[COUNT_W-1:0];
+      wb_window_r <= grp_window;
+      wb_item_r <= merged;
+      wb_way_r <= way_r[grp_ptr[FTQ_IDX_W-1:0]];
+      wb_phase_r <= 1'b0;
+    end else if (i_wr_go) begin
+      wb_phase_r <= 1'b1;
+    end
+  end
+
+  // slot positions: one slot per micro-op and one more for a long immediate
+  always_comb begin
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      member[j] = (j < 32'(wb_count_r)) && (wb_item_r[j].in1 == wb_phase_r);
+      longer[j] = member[j] && !imm_is_short(wb_item_r[j].op);
+    end
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      rank[j] = '0;
+      pos[j]  = '0;
+      for (int i = 0; i < j; i++) begin
+        rank[j] = rank[j] + COUNT_W'(member[i]);
+        pos[j]  = pos[j] + POS_W'(member[i]) + POS_W'(longer[i]);
+      end
+      included[j] = member[j] && ((32'(pos[j]) + 32'(longer[j])) < LINE_SLOTS);
+    end
+  end
+
+  always_comb begin
+    line_count = '0;
+    used = '0;
+    first_index = '0;
+    for (int j = MAX_UOPS - 1; j >= 0; j--) begin
+      if (member[j]) first_index = COUNT_W'(j);
+    end
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      if (included[j]) begin
+        line_count = line_count + 1'b1;
+        used = used + 1'b1 + POS_W'(longer[j]);
+      end
+    end
+  end
+
+  assign line_window = wb_window_r + UC_WINDOW_W'(wb_phase_r);
+
+  // tag and slots of the line
+  always_comb begin
+    o_wr_tag = '0;
+    o_wr_tag.window = line_window;
+    o_wr_tag.entry = wb_item_r[first_index].first;
+    o_wr_tag.asid = i_key.asid;
+    o_wr_tag.priv = i_key.priv;
+    o_wr_tag.mode = i_key.mode;
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      if (included[j]) begin
+        o_wr_tag.last = wb_item_r[j].last;
+        o_wr_tag.ends[wb_item_r[j].last] = 1'b1;
+        if ((wb_item_r[j].op.npar == 2'd1) && (wb_item_r[j].op.fuse == FUSE_NONE)) begin
+          o_wr_tag.wide[wb_item_r[j].first] = 1'b1;
+        end
+        if (is_cfi(wb_item_r[j].op)) o_wr_tag.cfi[wb_item_r[j].last] = 1'b1;
+      end
+    end
+    if (32'(used) > 2 * SLOTS) o_wr_len = 2'd3;
+    else if (32'(used) > SLOTS) o_wr_len = 2'd2;
+    else o_wr_len = 2'd1;
+    o_wr_tag.len = o_wr_len;
+  end
+
+  always_comb begin
+    knp_uc_data_t [LINE_SLOTS-1:0] flat;
+    flat = '0;
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      for (int s = 0; s < LINE_SLOTS; s++) begin
+        if (included[j] && (32'(pos[j]) == s)) begin
+          flat[s].head = 1'b1;
+          flat[s].idx = UC_IDX_W'(rank[j]);
+          flat[s].slot = op_to_slot(
+              wb_item_r[j].op, 5'(wb_item_r[j].first), wb_item_r[j].last
+          );
+        end
+        if (included[j] && longer[j] && (32'(pos[j]) + 1 == s)) begin
+          flat[s].slot = imm_to_slot(wb_item_r[j].op);
+        end
+      end
+    end
+    for (int k = 0; k < UC_CHAIN; k++) begin
+      for (int s = 0; s < SLOTS; s++) o_wr_data[k][s] = flat[k*SLOTS+s];
+    end
+  end
+
+  // inclusion: the source line of the window and, for a straddler out of an upper half, the next
+  assign o_wr_set = line_window[SET_W-1:0];
+  assign o_wr_alias = {o_wr_tag.entry, line_window[SET_W+:ALIAS_W-4]};
+  assign o_wr_ic_hi = line_window[8:SET_W];
+  assign o_wr_ic_way = wb_way_r[wb_phase_r];
+  assign o_wr_spill = !wb_phase_r && (o_wr_tag.last == 5'd16) && line_window[0];
+  assign o_wr_spill_way = wb_way_r[1];
+
+  // monitor
+  assign o_line_wr_valid = i_wr_go;
+  always_comb begin
+    o_line_wr = '0;
+    o_line_wr.window = line_window;
+    o_line_wr.entry = o_wr_tag.entry;
+    o_line_wr.last = o_wr_tag.last;
+    o_line_wr.straddle = (o_wr_tag.last == 5'd16);
+    o_line_wr.asid = i_key.asid;
+    o_line_wr.priv = i_key.priv;
+    o_line_wr.mode = i_key.mode;
+    o_line_wr.count = 5'(line_count);
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      if (included[j]) begin
+        o_line_wr.uop[rank[j]].op = wb_item_r[j].op;
+        o_line_wr.uop[rank[j]].first = 5'(wb_item_r[j].first);
+        o_line_wr.uop[rank[j]].last = wb_item_r[j].last;
+      end
+    end
+  end
+
+  logic unused;
+  assign unused = ^i_key.window;
+
+  a_write_when_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> o_wr_req);
+
+  a_line_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> (line_count != '0));
+
+  a_second_window_no_straddle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_wr_go && wb_phase_r) |-> (o_wr_tag.last < 5'd16));
+
+endmodule

@@ -1,0 +1,243 @@
+module knp_uc_state
+  import knp_pkg::*;
+  import knp_uc_pkg::*;
+#(
+    parameter int unsigned SETS = 64,
+    parameter int unsigned WAYS = 8,
+    localparam int unsigned SET_W = $clog2(SETS),
+    localparam int unsigned WAY_W = $clog2(WAYS),
+    localparam int unsigned IC_HI_W = 9 - SET_W,
+    localparam int unsigned ALIAS_W = 10
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // valid ways of the two sets of a lookup, without those invalidated this cycle
+    input  logic [1:0][SET_W-1:0] i_rd_set,
+    output logic [1:0][ WAYS-1:0] o_rd_valid,
+
+    // invalidation
+    input logic              i_kill_all,
+    input logic              i_sfence_valid,
+    input logic              i_sfence_asid_valid,
+    input logic [ASID_W-1:0] i_sfence_asid,
+    input logic              i_evict_valid,
+    input logic [       7:0] i_evict_set,
+    input logic [       1:0] i_evict_way,
+
+    // sweep: reads one set per cycle unless held, compares one cycle later
+    input  logic                         i_sweep_hold,
+    output logic                         o_sweep_busy,
+    output logic                         o_sweep_rd_valid,
+    output logic [            SET_W-1:0] o_sweep_rd_set,
+    input  knp_uc_tag_t [1:0][WAYS-1:0]  i_tag,
+
+    // line write: ways chosen for the chain, and inclusion data of the line
+    input  logic                            i_wr_valid,
+    input  logic        [SET_W-1:0]         i_wr_set,
+    input  logic        [      1:0]         i_wr_len,
+    input  logic        [  ALIAS_W-1:0]     i_wr_alias,
+    input  logic        [  IC_HI_W-1:0]     i_wr_ic_hi,
+    input  logic        [        1:0]       i_wr_ic_way,
+    input  logic                            i_wr_spill,
+    input  logic        [        1:0]       i_wr_spill_way,
+    output logic        [UC_CHAIN-1:0][WAY_W-1:0] o_wr_way
+);
+
+  // per way, in flops
+  logic [SETS-1:0][WAYS-1:0]               valid_r;
+  logic [SETS-1:0][WAYS-1:0]               valid_nxt;
+  logic [SETS-1:0][WAYS-1:0][WAY_W-1:0]    head_r;
+  logic [SETS-1:0][WAYS-1:0][ALIAS_W-1:0]  alias_r;
+  logic [SETS-1:0][WAYS-1:0][IC_HI_W-1:0]  ic_hi_r;
+  logic [SETS-1:0][WAYS-1:0][1:0]          ic_way_r;
+  logic [SETS-1:0][WAYS-1:0]               spill_r;
+  logic [SETS-1:0][WAYS-1:0][1:0]          spill_way_r;
+  logic [SETS-1:0][WAYS-1:0]               inv;
+
+  // sweep
+  logic                                    sweep_active_r;
+  logic [SET_W-1:0]                        sweep_set_r;
+  logic                                    sweep_all_r;
+  logic [ASID_W-1:0]                       sweep_asid_r;
+  logic                                    cmp_valid_r;
+  logic [SET_W-1:0]                        cmp_set_r;
+  logic [WAYS-1:0]                         cmp_hit;
+
+  // replacement
+  logic [WAY_W-1:0]                        rr_r;
+  logic [WAY_W-1:0]                        rr_nxt;
+  logic [WAYS-1:0]                         wr_alias_hit;
+  logic [WAYS-1:0]                         wr_free;
+  logic [WAYS-1:0]                         wr_pick;
+  logic [WAYS-1:0]                         wr_drop;
+
+  function automatic logic [WAY_W-1:0] way_add(logic [WAY_W-1:0] a, int unsigned b);
+    int unsigned sum;
+    sum = 32'(a) + b;
+    if (sum >= WAYS) sum = sum - WAYS;
+    return WAY_W'(sum);
+  endfunction
+
+  // sweep control
+  assign o_sweep_busy = sweep_active_r || cmp_valid_r;
+  assign o_sweep_rd_valid = sweep_active_r && !i_sweep_hold && !i_sfence_valid;
+  assign o_sweep_rd_set = sweep_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_active_r <= 1'b0;
+      sweep_set_r <= '0;
+      sweep_all_r <= 1'b0;
+      sweep_asid_r <= '0;
+      cmp_valid_r <= 1'b0;
+      cmp_set_r <= '0;
+    end else begin
+      cmp_valid_r <= o_sweep_rd_valid;
+      if (o_sweep_rd_valid) cmp_set_r <= sweep_set_r;
+      if (i_sfence_valid) begin
+        sweep_active_r <= 1'b1;
+        sweep_set_r <= '0;
+        sweep_asid_r <= i_sfence_asid;
+        if (o_sweep_busy) begin
+          sweep_all_r <= sweep_all_r || !i_sfence_asid_valid || (i_sfence_asid != sweep_asid_r);
+        end else begin
+          sweep_all_r <= !i_sfence_asid_valid;
+        end
+      end else if (o_sweep_rd_valid) begin
+        sweep_set_r <= sweep_set_r + 1'b1;
+        if (32'(sweep_set_r) == SETS - 1) sweep_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      cmp_hit[w] = sweep_all_r || (i_tag[cmp_set_r[0]][w].asid == sweep_asid_r);
+    end
+  end
+
+  // ways freed or taken by the line write
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      wr_alias_hit[w] = valid_r[i_wr_set][w] && (alias_r[i_wr_set][w] == i_wr_alias);
+      wr_free[w] = !valid_r[i_wr_set][w] || wr_alias_hit[w];
+    end
+  end
+
+  // free ways first, each group in round-robin order from rr_r
+  always_comb begin
+    int unsigned count;
+    logic [WAY_W-1:0] way;
+    wr_pick = '0;
+    o_wr_way = '0;
+    count = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < WAYS; i++) begin
+        way = way_add(rr_r, i);
+        if (!wr_pick[way] && ((pass == 1) || wr_free[way]) && (count < 32'(i_wr_len))) begin
+          wr_pick[way] = 1'b1;
+          o_wr_way[count] = way;
+          count = count + 1;
+        end
+      end
+    end
+  end
+
+  // a live line that loses a way loses its whole chain
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      wr_drop[w] = wr_alias_hit[w];
+      for (int v = 0; v < WAYS; v++) begin
+        if (wr_pick[v] && valid_r[i_wr_set][v] && valid_r[i_wr_set][w] &&
+            (head_r[i_wr_set][w] == head_r[i_wr_set][v])) begin
+          wr_drop[w] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rr_nxt = way_add(rr_r, 32'(i_wr_len));
+
+  // invalidations of this cycle
+  always_comb begin
+    logic [7:0] line;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        line = 8'({ic_hi_r[s][w], SET_W'(s)} >> 1);
+        inv[s][w] = i_kill_all;
+        if (i_evict_valid && (line == i_evict_set) && (ic_way_r[s][w] == i_evict_way)) begin
+          inv[s][w] = 1'b1;
+        end
+        if (i_evict_valid && spill_r[s][w] && (line + 1'b1 == i_evict_set) &&
+            (spill_way_r[s][w] == i_evict_way)) begin
+          inv[s][w] = 1'b1;
+        end
+        if (cmp_valid_r && (cmp_set_r == SET_W'(s)) && cmp_hit[w]) inv[s][w] = 1'b1;
+        if (i_wr_valid && (i_wr_set == SET_W'(s)) && wr_drop[w]) inv[s][w] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      o_rd_valid[k] = valid_r[i_rd_set[k]] & ~inv[i_rd_set[k]];
+    end
+  end
+
+  always_comb begin
+    valid_nxt = valid_r & ~inv;
+    if (i_wr_valid) valid_nxt[i_wr_set] = valid_nxt[i_wr_set] | wr_pick;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      rr_r <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+      if (i_wr_valid) rr_r <= rr_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (wr_pick[w]) begin
+          head_r[i_wr_set][w] <= o_wr_way[0];
+          alias_r[i_wr_set][w] <= i_wr_alias;
+          ic_hi_r[i_wr_set][w] <= i_wr_ic_hi;
+          ic_way_r[i_wr_set][w] <= i_wr_ic_way;
+          spill_r[i_wr_set][w] <= i_wr_spill;
+          spill_way_r[i_wr_set][w] <= i_wr_spill_way;
+        end
+      end
+    end
+  end
+
+  // every way of a live chain names a live head of its own
+  logic chain_broken;
+  always_comb begin
+    chain_broken = 1'b0;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (valid_r[s][w] && !valid_r[s][head_r[s][w]]) chain_broken = 1'b1;
+      end
+    end
+  end
+
+  a_chain_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !chain_broken);
+
+  a_write_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid |-> ((i_wr_len != 2'd0) && (i_wr_len != 2'd3 || UC_CHAIN == 3)));
+
+  a_no_write_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !o_sweep_busy);
+
+  if ((SETS < 2) || ((SETS & (SETS - 1)) != 0) || (SETS > 256) || (WAYS < UC_CHAIN)) begin : g_size
+    $error("micro-op cache geometry out of range");
+  end
+
+endmodule
