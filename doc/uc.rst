@@ -1,53 +1,295 @@
-Micro-op cache
-==============
+Micro-op cache (knp_uc)
+=======================
 
-This is the specification of ``knp_uc``. The unit is not built yet, so the
-queue's micro-op cache stream is tied off at the top level. The rules below
-bind the design that will fill that port, and each names the case that led
-to it in the design review table.
+``knp_uc`` holds decoded micro-ops of recently fetched code and serves whole
+fetch blocks from them. A block that hits is delivered to the micro-op queue
+in one group of up to 16 micro-ops, and its I-cache access is cancelled. A
+block that misses is fetched, aligned and decoded as usual, and the cache
+builds lines from the decoder's output for it.
 
-Organisation
-------------
+The cache has 64 sets by 8 ways by 8 slots. A line holds the micro-ops of the
+instructions that start in one aligned 32-byte window, from an entry parcel
+on, and a window line chains up to three ways of its set. The set is VA[10:5]
+of the window. Tags and data are held in ``knp_ram_sp`` arrays, one array per
+set parity and way for the data and one per set parity and way for the tags.
+The two windows of a block lie in consecutive sets, so they fall in different
+arrays and both are read in one cycle with every way of their chains. Valid
+bits, chain heads and inclusion data are in flops.
 
-The cache has 64 sets (VA[10:5]) by 8 ways by 8 slots. A line holds the
-micro-ops of the instructions that start in one aligned 32-byte window, from
-an entry offset up to a predicted-taken control-flow instruction, the window
-end or the end of the block that built it. A window may chain up to three ways
-of its set. Slots use the ``knp_uc_slot_t`` encoding of the micro-op format
-document, so a micro-op whose immediate does not fit takes a second slot.
+Parameters
+----------
 
-A line is tagged with VA[47:11], its entry offset, the ASID, the privilege and
-the translation mode. It records its end offset, whether its last instruction
-straddles into the next window, and for every micro-op its first and last
-parcel offsets, its control-flow class and whether it is fused.
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SETS``
+     - 64
+     - Sets, a power of two from 2 to 256
+   * - ``WAYS``
+     - 8
+     - Ways per set, at least 3
+   * - ``SLOTS``
+     - 8
+     - Slots per way
+
+The shipped build uses the defaults. A line holds at most ``3 * SLOTS``
+slots at every size.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``i_csr``
+     - in
+     - Privilege, ``satp`` mode and ASID, the tag of new lines and the key of
+       lookups
+   * - ``i_enable``
+     - in
+     - ``CTRL.UC_EN``. While low every lookup misses and no line is written
+   * - ``i_fetch_valid``, ``i_fetch``, ``o_fetch_ready``
+     - in, in, out
+     - Fetch request (``knp_fetch_req_t``). ``o_fetch_ready`` does not depend
+       on ``i_fetch_valid``
+   * - ``i_flush``
+     - in
+     - Squash from the FTQ (``knp_flush_t``)
+   * - ``o_pred_rd_ptr``, ``i_pred_rd``
+     - out, in
+     - Prediction of the block in C2, read combinationally from its FTQ entry
+   * - ``i_s2_valid``, ``i_s2_ptr``, ``i_s2_pred``
+     - in
+     - The BPU's S2 prediction of a block, written into the FTQ entry at the
+       end of the cycle
+   * - ``o_served``
+     - out
+     - Bit *i* set: the block with FTQ index *i* is served by this cache
+   * - ``o_redirect_valid``, ``o_redirect``
+     - out
+     - Override of a block's prediction at a hit (``knp_pd_redirect_t``),
+       with the meaning of the aligner's predecode override
+   * - ``o_valid``, ``o_lane_valid``, ``o_uop``, ``o_last``, ``i_ready``
+     - out, out, out, out, in
+     - Stream into ``knp_uq``: one group per block, lanes contiguous from
+       lane 0, ``o_last`` always set
+   * - ``i_dec_valid``, ``i_dec_lane_valid``, ``i_dec_uop``, ``i_dec_last``,
+       ``i_dec_ready``
+     - in
+     - Decoder stream at the queue's input. A group is taken when valid and
+       ready
+   * - ``i_blk_valid``, ``i_blk``, ``i_blk_ready``
+     - in
+     - Blocks at the aligner's input. Only the pointer and the source I-cache
+       ways (``blk.way``) are used
+   * - ``i_fence_i``, ``i_flush_all``
+     - in
+     - One-cycle pulses of FENCE.I and of the APB ``FLUSH.UC`` bit
+   * - ``i_sfence_valid``, ``i_sfence_asid_valid``, ``i_sfence_asid``
+     - in
+     - One-cycle pulse of SFENCE.VMA and its ASID operand
+   * - ``i_evict_valid``, ``i_evict_set``, ``i_evict_way``
+     - in
+     - I-cache line replaced, by set (VA[13:6]) and way
+   * - ``o_miss``
+     - out
+     - One pulse per looked-up block that misses
+   * - ``o_line_wr_valid``, ``o_line_wr``
+     - out
+     - One pulse per window line written, with its contents
+       (``knp_uc_line_t``)
+
+At the top level the fetch handshake is joint: the I-cache sees
+``i_fetch_valid`` only while this cache is ready, this cache sees it only
+while the I-cache is ready, and the FTQ sees the AND of both ready signals.
+``o_served`` drives the I-cache's ``i_uc_served``. ``o_redirect`` is merged
+with the aligner's override in front of the FTQ, and when both are valid the
+override of the older block is taken, because it squashes the younger one.
+
+Line format
+-----------
+
+A way holds one tag and ``SLOTS`` data slots.
+
+.. list-table:: Tag of a way (``knp_uc_tag_t``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``window``
+     - VA[47:5] of the window
+   * - ``entry``
+     - First parcel of the line's first instruction
+   * - ``asid``, ``priv``, ``mode``
+     - ASID, privilege and ``satp`` mode in force when the line was written
+   * - ``pos``, ``len``
+     - Position of the way in its chain (0 to 2) and the chain length (1 to 3)
+   * - ``last``
+     - Last parcel covered, 16 when the last instruction straddles into the
+       next window
+   * - ``ends``
+     - Bit *p*: a micro-op of the line ends at parcel *p* (0 to 16)
+   * - ``wide``
+     - Bit *p*: an unfused 32-bit instruction of the line starts at parcel *p*
+   * - ``cfi``
+     - Bit *p*: a branch or jump micro-op (``CLS_BRANCH``, ``CLS_JUMP``) ends
+       at parcel *p*
+
+A slot (``knp_uc_data_t``) holds a ``knp_uc_slot_t`` with a ``head`` flag
+and the number of its micro-op within the line. A micro-op takes one slot,
+and one more when its immediate is long or it is fused (``imm_is_short``),
+in which case the next slot carries ``imm[31:12]``. Slots are filled in
+program order from slot 0 of the chain's first way. Parcel offsets in tags
+and slots are relative to the window.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - C1
+     - Fetch handshake. Tags and data of both windows (sets *s* and *s* + 1)
+       are read, every way
+   * - C2
+     - Key compare, chain check, the aligner's checks and the hit decision.
+       ``o_served`` and ``o_miss`` are driven. The chain ways of both windows
+       are selected into the C3 register
+   * - C3
+     - Slot compaction into up to 16 micro-ops, written into the queue.
+       ``o_redirect`` is driven in the first C3 cycle of the block
+
+A block taken at the fetch handshake in cycle *t* is decided in cycle *t* + 1.
+Its ``o_served`` bit is final from *t* + 1 until its FTQ index is taken again,
+and a served block is delivered unless a flush removes it. A hit that cannot
+enter C3 waits in C2 with its decision, and ``o_fetch_ready`` stays low until
+it moves, because the array outputs must be kept.
+
+With a redirect in cycle 0, the first block is taken in cycle 1 by the FTQ's
+bypass, decided in cycle 2 and written into the queue in cycle 3. Its S3
+finishes in cycle 3, and the queue takes the FTQ's next final pointer
+(``o_final_ptr_nxt``), so the block is at the queue output in cycle 4.
 
 Lookup
 ------
 
-A block touches one or two windows. It hits when every window it touches has a
-line whose window, entry offset, ASID, privilege and mode match, and which
-reaches at least the block's end in that window. Micro-ops past the block's
-end are dropped.
+A lookup takes place when ``i_enable`` is set, the block is not ``bad``, no
+sweep is running and no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse is present.
+The key is the block's window, the ASID, privilege and translation mode of
+``i_csr`` in C2, and the entry. In the first window the entry is the block's
+start parcel. In the second window it is 1 when the first window's line ends
+with a straddler (``last`` 16), and 0 otherwise.
 
-Two checks stand in for the aligner, which a hit bypasses:
+In each window the ways whose key matches and whose valid bit is set form the
+chain. Its head has ``pos`` 0, and the chain is whole when ways with every
+``pos`` below the head's ``len`` match. The second window is used only when
+the first window's chain is whole and covers the window (``last`` at least
+15). The covered parcels then run, in first-window parcels, from the entry to
+``last`` of the first line, or to 16 plus ``last`` of the second.
 
-* A block end that falls inside a fused micro-op (after its first instruction
-  and before its last parcel) is a miss (SR-2).
-* A predicted-taken block end that is not the last parcel of a control-flow
-  micro-op in the line is corrected by an override to the line's fall-through,
-  as the aligner does at predecode (SR-1). The same holds for a predicted
-  fall-through that disagrees with the line's straddle bit (DR-1).
+Hit checks
+----------
 
-A block whose end moves at S2 or S3 is matched against the lines with its new
-end, so the lookup reads the lines of the block's whole 34-byte span whatever
-its predicted end (SR-4).
+The cache stands in for the aligner, which a hit bypasses. With *N* the
+nominal end (parcel 15 in the last window of a 4 KiB page, the start parcel
+plus 15 otherwise) and *E* the block's predicted end (start parcel plus
+``end_ofs``), all in first-window parcels:
 
-Building and invalidation
--------------------------
+* The fall-through end *F* is *N* when a micro-op ends at *N*, and *N* + 1
+  when an unfused 32-bit instruction starts at *N*. Otherwise, or when *N* is
+  not covered, there is no fall-through end. A block end inside a fused
+  micro-op therefore misses.
+* A predicted-taken end is correct when *E* is covered, a branch or jump
+  micro-op ends at *E*, and *E* is at most *N*, or equal to *F* = *N* + 1.
+  The block then ends at *E*.
+* Otherwise the block ends at *F*, and the prediction is overridden when it
+  was taken or when *E* differs from *F*. Without *F* the block misses.
 
-The builder collects decoder output for a block that missed and writes the
-line after the block's last micro-op, unless the block was squashed or
-faulted, or an invalidation happened since its fetch began.
+The block hits when its first window's chain is whole and it has an end by
+these rules. Micro-ops that end after the block's end are dropped.
+
+.. list-table:: Override at a hit
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``end_ofs``
+     - *F* minus the start parcel
+   * - ``taken``, ``cfi``
+     - 0, ``CFI_NONE``
+   * - ``target``
+     - Start plus twice ``end_ofs`` plus two (the fall-through address)
+   * - ``br_valid``, ``br_ofs``, ``br_taken``
+     - Each entry kept when valid with its offset at or before the new end,
+       otherwise zero
+
+A direct jump inside a hit block that was not predicted taken is not
+checked. A line built by the decoder stream ends at every such jump, because
+the aligner ends its block there, so the case needs a line that covers the
+whole window and ends at a jump in its last parcel. The back end then
+redirects at the jump.
+
+Output
+------
+
+The group carries the block's micro-ops in program order. Each carries its PC
+(window address plus twice its first parcel), the block's pointer,
+``ofs`` (the start-relative offset of its last parcel), ``src_uc`` set and
+``pc_bad`` clear. The micro-op that ends a block with a correct taken end
+carries ``pred_taken`` and the prediction's ``target`` in ``pred_target``.
+Every other ``pred_target`` is zero.
+
+Building
+--------
+
+The builder watches the decoder stream. It collects the groups of one block
+(up to 16 micro-ops) and hands a complete block to a write buffer. A block is
+built only when all of these hold:
+
+* its lookup missed with ``i_enable`` set and the block not ``bad``,
+* it was not flushed before its last line is written,
+* its first micro-op starts at the block's start and none is a fault or has
+  ``pc_bad``,
+* no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse came after its fetch
+  handshake,
+* no I-cache eviction hit its source lines after its fetch handshake (before
+  the block reaches the aligner, any eviction of an I-cache set that holds one
+  of its windows counts, whatever the way),
+* the write buffer was free when its last group was taken, and ``i_enable``
+  is set when each line is written.
+
+The write buffer writes the first window's line, then the second window's
+line when the block has micro-ops there. Each write takes the arrays for one
+cycle: it waits until C2 is empty and no sweep is running, and
+``o_fetch_ready`` is low while a write is due outside a sweep. A line holds the
+micro-ops of its window in order until its slots run out, so it ends at a
+predicted-taken control transfer, the window end, the block end or the last
+micro-op that fits. ``o_line_wr`` shows the line as written, with the ops as
+the decoder delivered them.
+
+Replacement
+-----------
+
+A write first frees every valid way of its set whose entry and window bits
+VA[16+S:11+S] (S = log2 ``SETS`` - 6, so VA[16:11] at 64 sets) equal those of
+the new line, so a set never holds two lines with one key. It then takes the
+ways of the new chain in round-robin order from a pointer that advances by the
+chain length on every write, free and invalid ways first. A live line that
+loses a way loses its whole chain.
+
+Invalidation
+------------
 
 .. list-table::
    :header-rows: 1
@@ -55,14 +297,51 @@ faulted, or an invalidation happened since its fetch began.
    * - Event
      - Effect
    * - FENCE.I, ``FLUSH.UC``
-     - Every valid bit is cleared in one cycle, and line builds are cancelled
-   * - I-cache eviction of a line
-     - Every micro-op cache line built from it, including a line whose last
-       instruction straddles into it, is invalidated in the same cycle
+     - Every valid bit is cleared in the cycle of the pulse. Builds of blocks
+       fetched before it are cancelled
+   * - I-cache eviction of set *e*, way *w*
+     - In the same cycle every line whose window lies in I-cache line (*e*,
+       *w*), and every line of an upper-half window whose last instruction
+       straddles into that line, is invalidated
    * - SFENCE.VMA
-     - The tag array is swept one set per cycle for 64 cycles with lookups
-       disabled. Lines of the named ASID are invalidated, or every line,
-       including untranslated ones, when no ASID is named. An address operand
-       does not narrow the sweep. A second SFENCE.VMA during a sweep restarts
-       it at set 0 with scope "every line" unless both name the same ASID
-       (DR-10)
+     - The tags are swept one set per cycle for 64 cycles, set 0 first, and
+       each set's lines of the named ASID, or every line when no ASID is
+       named, are invalidated one cycle after the read. An address operand
+       does not narrow the sweep. Lookups miss and no line is written from
+       the pulse until the last set is compared. A second SFENCE.VMA during a
+       sweep restarts it at set 0, with scope "every line" unless both name
+       the same ASID. Builds of blocks fetched before it are cancelled
+
+A lookup in the cycle of an invalidation already sees it, so no line hits
+after the cycle of its invalidation. The APB I-cache flush also flushes this
+cache, which stays inclusive of the I-cache. The sweep pauses in a cycle in
+which C2 holds array data.
+
+Reset
+-----
+
+Reset clears every valid bit, the sweep, the builder and both pipeline
+stages. During reset ``o_fetch_ready``, ``o_valid`` and ``o_redirect_valid``
+are low. The arrays are not cleared, and nothing reads a way whose valid bit
+is clear.
+
+Timing
+------
+
+The C2 path runs from the tag array outputs through the key compare, the
+chain select of the head's masks and the end checks to ``o_served`` and the
+I-cache's C2 drop. The chain data select runs in parallel from the same way
+selects. C3 selects each lane's slot by its micro-op number among 48 slots
+and feeds the queue's rotate. A line write takes its slot positions from two
+prefix counts over the write buffer.
+
+Assertions
+----------
+
+The modules carry concurrent assertions: one access per array and cycle,
+distinct chain ways in a write, at most one way per chain position in a
+lookup, no hit during a sweep or an invalidation pulse, whole chains (every
+valid way names a valid head), no write during a sweep, a waiting C2 block
+that is served and holds fetch, a stable stream group under backpressure,
+contiguous lanes, and no ready or valid output in reset. Those of ``knp_uc``
+itself are left out under ``FORMAL``.
