@@ -200,6 +200,11 @@ Ports
    * - ``o_final_ptr``
      - out
      - Final pointer
+   * - ``o_final_ptr_nxt``
+     - out
+     - Final pointer as it will be in the next cycle. The micro-op queue
+       compares against it, so a block can load into the queue's output
+       register in the cycle in which its S3 makes it final
    * - ``o_flush``
      - out
      - Flush of the fetch pipeline

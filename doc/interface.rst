@@ -539,7 +539,8 @@ Requests that meet
        fences name the same ASID, and every line otherwise
    * - APB flush of the micro-op cache or I-cache in mid-traffic
      - Same invalidation as FENCE.I for that cache, without a redirect. Blocks
-       already past the cache lookup are delivered
+       already past the cache lookup are delivered. The I-cache flush also
+       invalidates the micro-op cache, which is inclusive of the I-cache
    * - APB predictor flush in mid-traffic
      - The predictor tables are swept for 1,024 cycles. The blocks predicted
        during the sweep fall through. Commit training waits for the sweep
