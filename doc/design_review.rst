@@ -61,8 +61,9 @@ that does not exist yet is marked as not built.
      - Target missed
      - Blocks are 32 bytes from any parcel. The micro-op cache reads two
        windows and the I-cache two halves per access
-     - Micro-op cache not built: the 7.0 measurement at four alignments is not
-       built. The I-cache two-half read is covered by ``icache``
+     - The 7.0 measurement at four alignments is not written yet. The I-cache
+       two-half read is covered by ``icache``, and every top-level test runs
+       blocks of both windows from the micro-op cache
    * - DR-7
      - Copy-40 branch: long folded segments hid the source branch
      - Target missed
@@ -85,8 +86,8 @@ that does not exist yet is marked as not built.
      - Data corruption
      - The second fence restarts the sweep at set 0 with scope "every line"
        unless both name the same ASID
-     - Micro-op cache not built: the rule is in the interface specification,
-       the test is not built
+     - The restart rule is built in ``knp_uc``. No test sends two fences
+       within one sweep yet
    * - DR-11
      - An Sv48 512 GiB leaf split into two 1 GiB entries kept a stale half
        after an address-specific SFENCE.VMA
@@ -99,7 +100,8 @@ that does not exist yet is marked as not built.
        lines hitting
      - Data corruption
      - ITLB entries and micro-op cache lines record the translation mode
-     - ITLB and micro-op cache not built: the test is not built
+     - Micro-op cache lines carry the mode and hit only in it. ITLB not built:
+       the test is not built
    * - DR-13
      - After a mispredict the named entry stays live, so the FTQ was never
        empty and the fetch bypass never applied
@@ -116,14 +118,15 @@ that does not exist yet is marked as not built.
        hit overrides a taken end that is not a CFI. The testbench's back end
        redirects only from control-flow micro-ops and fails a non-CFI micro-op
        whose next PC is wrong
-     - Micro-op cache not built. The back-end rule is in every top-level test
+     - ``knp_uc`` overrides such an end at a hit. The back-end rule is in
+       every top-level test, and the two-address-space program is not written
    * - SR-2
      - A block that ends between the two instructions of a fused pair
        delivered the fused micro-op and then the second instruction again
      - Data corruption
      - Fusion is limited to pairs whose first parcels lie in one 32-byte
-       window, inside one block. Micro-op cache lines will mark fused
-       micro-ops and treat a block end inside one as a miss
+       window, inside one block. Micro-op cache lines record where
+       micro-ops end and treat a block end inside a fused one as a miss
      - ``dec_group`` and ``align`` (pairs split at a window edge), ``top_fusion``
    * - SR-3
      - The back end could not form the parcel offset of a fused AUIPC+JALR

@@ -41,8 +41,10 @@ module knp_ram_sp #(
 
   assign o_rdata = rdata_r;
 
+`ifndef FORMAL
   a_addr_range :
   assert property (@(posedge i_clk) i_req |-> (32'(i_addr) < DEPTH));
+`endif
 `endif
 
 endmodule

@@ -73,8 +73,9 @@ package knp_uc_pkg;
 
   // the extension slot carries imm[31:12] in its low bits
   function automatic knp_uc_slot_t imm_to_slot(knp_op_t o);
-    return knp_uc_slot_t'({{($bits(knp_uc_slot_t) - (IMM_W - SHORT_IMM_W)) {1'b0}},
-                           o.imm[IMM_W-1:SHORT_IMM_W]});
+    return knp_uc_slot_t'({
+      {($bits(knp_uc_slot_t) - (IMM_W - SHORT_IMM_W)) {1'b0}}, o.imm[IMM_W-1:SHORT_IMM_W]
+    });
   endfunction
 
   function automatic knp_op_t slot_to_op(knp_uc_slot_t s, knp_uc_slot_t ext);

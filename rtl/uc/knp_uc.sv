@@ -87,76 +87,76 @@ module knp_uc
   } result_t;
 
   // invalidation
-  logic kill_all;
-  logic kill;
+  logic                                                    kill_all;
+  logic                                                    kill;
 
   // c1
-  logic                    fetch_fire;
-  logic                    lookup_on;
-  logic                    rd_valid;
-  logic [1:0][SET_W-1:0]   fetch_set;
-  logic [1:0][ROW_W-1:0]   rd_row;
+  logic                                                    fetch_fire;
+  logic                                                    lookup_on;
+  logic                                                    rd_valid;
+  logic         [          1:0][     SET_W-1:0]            fetch_set;
+  logic         [          1:0][     ROW_W-1:0]            rd_row;
 
   // c2
-  logic                    c2_valid_r;
-  logic                    c2_first_r;
-  logic                    c2_lookup_r;
-  logic                    c2_enable_r;
-  knp_ftq_ptr_t            c2_ptr_r;
-  knp_vaddr_t              c2_start_r;
-  result_t                 c2_result_r;
-  logic [1:0][SET_W-1:0]   c2_set;
-  logic                    c2_parity;
-  logic                    c2_flushed;
-  logic                    c2_live;
-  logic                    c2_stall;
-  logic                    c2_move;
-  logic                    c2_hit_new;
-  knp_pred_t               c2_pred;
-  knp_uc_key_t             c2_key;
-  result_t                 lookup;
-  result_t                 c2_result;
-  knp_uc_tag_t [1:0][WAYS-1:0] c2_tag;
-  logic        [1:0][WAYS-1:0] c2_valid_ways;
-  knp_uc_data_t [1:0][LINE_SLOTS-1:0] c2_data;
+  logic                                                    c2_valid_r;
+  logic                                                    c2_first_r;
+  logic                                                    c2_lookup_r;
+  logic                                                    c2_enable_r;
+  knp_ftq_ptr_t                                            c2_ptr_r;
+  knp_vaddr_t                                              c2_start_r;
+  result_t                                                 c2_result_r;
+  logic         [          1:0][     SET_W-1:0]            c2_set;
+  logic                                                    c2_parity;
+  logic                                                    c2_flushed;
+  logic                                                    c2_live;
+  logic                                                    c2_stall;
+  logic                                                    c2_move;
+  logic                                                    c2_hit_new;
+  knp_pred_t                                               c2_pred;
+  knp_uc_key_t                                             c2_key;
+  result_t                                                 lookup;
+  result_t                                                 c2_result;
+  knp_uc_tag_t  [          1:0][      WAYS-1:0]            c2_tag;
+  logic         [          1:0][      WAYS-1:0]            c2_valid_ways;
+  knp_uc_data_t [          1:0][LINE_SLOTS-1:0]            c2_data;
 
   // c3
-  logic                    c3_valid_r;
-  logic                    c3_fix_r;
-  knp_ftq_ptr_t            c3_ptr_r;
-  knp_vaddr_t              c3_start_r;
-  logic [4:0]              c3_count0_r;
-  logic [4:0]              c3_count1_r;
-  logic                    c3_taken_r;
-  knp_vaddr_t              c3_target_r;
-  knp_pred_t               c3_fix_pred_r;
-  knp_uc_data_t [1:0][LINE_SLOTS-1:0] c3_data_r;
-  logic                    c3_accept;
+  logic                                                    c3_valid_r;
+  logic                                                    c3_fix_r;
+  knp_ftq_ptr_t                                            c3_ptr_r;
+  knp_vaddr_t                                              c3_start_r;
+  logic         [          4:0]                            c3_count0_r;
+  logic         [          4:0]                            c3_count1_r;
+  logic                                                    c3_taken_r;
+  knp_vaddr_t                                              c3_target_r;
+  knp_pred_t                                               c3_fix_pred_r;
+  knp_uc_data_t [          1:0][LINE_SLOTS-1:0]            c3_data_r;
+  logic                                                    c3_accept;
 
-  logic [FTQ_DEPTH-1:0]    served_r;
+  logic         [FTQ_DEPTH-1:0]                            served_r;
 
   // arrays and state
-  knp_uc_tag_t  [1:0][WAYS-1:0]             tag;
-  knp_uc_data_t [1:0][WAYS-1:0][SLOTS-1:0]  data;
-  logic                                     sweep_busy;
-  logic                                     sweep_rd_valid;
-  logic [SET_W-1:0]                         sweep_rd_set;
-  logic [1:0][WAYS-1:0]                     rd_valid_ways;
+  knp_uc_tag_t  [          1:0][      WAYS-1:0]            tag;
+  knp_uc_data_t [          1:0][      WAYS-1:0][SLOTS-1:0] data;
+  logic                                                    sweep_busy;
+  logic                                                    sweep_rd_valid;
+  logic         [    SET_W-1:0]                            sweep_rd_set;
+  logic         [          1:0][      WAYS-1:0]            rd_valid_ways;
 
   // builder
-  logic                                     wb_pending;
-  logic                                     wr_req;
-  logic                                     wr_go;
-  logic [SET_W-1:0]                         wr_set;
-  logic [1:0]                               wr_len;
-  knp_uc_tag_t                              wr_tag;
-  knp_uc_data_t [UC_CHAIN-1:0][SLOTS-1:0]   wr_data;
-  logic [ALIAS_W-1:0]                       wr_alias;
-  logic [IC_HI_W-1:0]                       wr_ic_hi;
-  logic [1:0]                               wr_ic_way;
-  logic                                     wr_spill;
-  logic [1:0]                               wr_spill_way;
-  logic [UC_CHAIN-1:0][WAY_W-1:0]           wr_way;
+  logic                                                    wb_pending;
+  logic                                                    wr_req;
+  logic                                                    wr_go;
+  logic         [    SET_W-1:0]                            wr_set;
+  logic         [          1:0]                            wr_len;
+  knp_uc_tag_t                                             wr_tag;
+  knp_uc_data_t [ UC_CHAIN-1:0][     SLOTS-1:0]            wr_data;
+  logic         [  ALIAS_W-1:0]                            wr_alias;
+  logic         [  IC_HI_W-1:0]                            wr_ic_hi;
+  logic         [          1:0]                            wr_ic_way;
+  logic                                                    wr_spill;
+  logic         [          1:0]                            wr_spill_way;
+  logic         [ UC_CHAIN-1:0][     WAY_W-1:0]            wr_way;
 
   assign kill_all = i_fence_i || i_flush_all;
   assign kill = kill_all || i_sfence_valid;
@@ -212,9 +212,9 @@ module knp_uc
 
   always_comb begin
     c2_key.window = c2_start_r[VA_W-1:5];
-    c2_key.asid = i_csr.asid;
-    c2_key.priv = i_csr.priv;
-    c2_key.mode = i_csr.satp_mode;
+    c2_key.asid   = i_csr.asid;
+    c2_key.priv   = i_csr.priv;
+    c2_key.mode   = i_csr.satp_mode;
   end
 
   knp_uc_lookup #(
@@ -236,8 +236,7 @@ module knp_uc
   );
 
   // the decision of the first c2 cycle stands while c2 waits
-  assign c2_hit_new = c2_valid_r && c2_first_r && c2_lookup_r && lookup.hit && !kill &&
-      !sweep_busy;
+  assign c2_hit_new = c2_valid_r && c2_first_r && c2_lookup_r && lookup.hit && !kill && !sweep_busy;
   always_comb begin
     c2_result = c2_first_r ? lookup : c2_result_r;
     c2_result.hit = c2_first_r ? c2_hit_new : c2_result_r.hit;
@@ -286,10 +285,10 @@ module knp_uc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       c3_valid_r <= 1'b0;
-      c3_fix_r <= 1'b0;
+      c3_fix_r   <= 1'b0;
     end else if (c3_accept || flush_hits(i_flush, c3_ptr_r)) begin
       c3_valid_r <= c2_move;
-      c3_fix_r <= c2_move && c2_result.fix;
+      c3_fix_r   <= c2_move && c2_result.fix;
     end else begin
       c3_fix_r <= 1'b0;
     end
@@ -434,9 +433,13 @@ module knp_uc
   assert property (@(posedge i_clk) !i_rst_n |-> (!o_fetch_ready && !o_valid && !o_redirect_valid));
 
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_valid && !i_ready && !flush_hits(i_flush, c3_ptr_r)) |=> (o_valid && $stable(o_uop) &&
-      $stable(o_lane_valid)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready && !flush_hits(
+      i_flush, c3_ptr_r
+  )) |=> (o_valid && $stable(
+      o_uop
+  ) && $stable(
+      o_lane_valid
+  )));
 
   a_out_lanes_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -452,7 +455,9 @@ module knp_uc
     for (genvar k = 0; k < UC_CHAIN; k++) begin : g_pos
       a_one_way_per_position :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (c2_valid_r && c2_first_r && c2_lookup_r) |-> $onehot0(lookup.sel[x][k]));
+          (c2_valid_r && c2_first_r && c2_lookup_r) |-> $onehot0(
+          lookup.sel[x][k]
+      ));
     end
   end
 

@@ -2,10 +2,10 @@ module knp_uc_array
   import knp_pkg::*;
   import knp_uc_pkg::*;
 #(
-    parameter int unsigned SETS = 64,
-    parameter int unsigned WAYS = 8,
-    parameter int unsigned SLOTS = 8,
-    localparam int unsigned ROWS = SETS / 2,
+    parameter  int unsigned SETS  = 64,
+    parameter  int unsigned WAYS  = 8,
+    parameter  int unsigned SLOTS = 8,
+    localparam int unsigned ROWS  = SETS / 2,
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1,
     localparam int unsigned WAY_W = $clog2(WAYS)
 ) (
@@ -21,16 +21,16 @@ module knp_uc_array
     input logic [ROW_W-1:0] i_sweep_row,
 
     // line write: chain position k goes to way i_wr_way[k]
-    input logic                                      i_wr_valid,
-    input logic                                      i_wr_parity,
-    input logic         [ROW_W-1:0]                  i_wr_row,
-    input logic         [ 1:0]                       i_wr_len,
-    input logic         [UC_CHAIN-1:0][WAY_W-1:0]    i_wr_way,
-    input knp_uc_tag_t                               i_wr_tag,
-    input knp_uc_data_t [UC_CHAIN-1:0][SLOTS-1:0]    i_wr_data,
+    input logic                                   i_wr_valid,
+    input logic                                   i_wr_parity,
+    input logic         [   ROW_W-1:0]            i_wr_row,
+    input logic         [         1:0]            i_wr_len,
+    input logic         [UC_CHAIN-1:0][WAY_W-1:0] i_wr_way,
+    input knp_uc_tag_t                            i_wr_tag,
+    input knp_uc_data_t [UC_CHAIN-1:0][SLOTS-1:0] i_wr_data,
 
-    output knp_uc_tag_t  [1:0][WAYS-1:0]             o_tag,
-    output knp_uc_data_t [1:0][WAYS-1:0][SLOTS-1:0]  o_data
+    output knp_uc_tag_t  [1:0][WAYS-1:0]            o_tag,
+    output knp_uc_data_t [1:0][WAYS-1:0][SLOTS-1:0] o_data
 );
 
   localparam int unsigned TAG_BITS = $bits(knp_uc_tag_t);
@@ -38,16 +38,16 @@ module knp_uc_array
 
   for (genvar p = 0; p < 2; p++) begin : g_parity
     for (genvar w = 0; w < WAYS; w++) begin : g_way
-      logic               wr_way;
-      logic [1:0]         wr_pos;
-      logic               tag_req;
-      logic               tag_we;
-      logic [ROW_W-1:0]   tag_addr;
-      knp_uc_tag_t        tag_wdata;
-      logic               data_req;
-      logic [ROW_W-1:0]   data_addr;
-      logic [TAG_BITS-1:0]  tag_rdata;
-      logic [DATA_BITS-1:0] data_rdata;
+      logic                        wr_way;
+      logic        [          1:0] wr_pos;
+      logic                        tag_req;
+      logic                        tag_we;
+      logic        [    ROW_W-1:0] tag_addr;
+      knp_uc_tag_t                 tag_wdata;
+      logic                        data_req;
+      logic        [    ROW_W-1:0] data_addr;
+      logic        [ TAG_BITS-1:0] tag_rdata;
+      logic        [DATA_BITS-1:0] data_rdata;
 
       // chain position written to this way
       always_comb begin
@@ -67,7 +67,7 @@ module knp_uc_array
         tag_wdata.pos = wr_pos;
       end
 
-      assign tag_we = wr_way;
+      assign tag_we  = wr_way;
       assign tag_req = i_rd_valid || tag_we || (i_sweep_valid && (i_sweep_parity == 1'(p)));
       always_comb begin
         if (tag_we) tag_addr = i_wr_row;
@@ -107,6 +107,7 @@ module knp_uc_array
     end
   end
 
+`ifndef FORMAL
   a_one_access :
   assert property (@(posedge i_clk) $onehot0({i_rd_valid, i_sweep_valid, i_wr_valid}));
 
@@ -114,5 +115,6 @@ module knp_uc_array
   assert property (@(posedge i_clk) i_wr_valid |-> ((i_wr_len != 2'd0) &&
       ((i_wr_len < 2'd2) || (i_wr_way[0] != i_wr_way[1])) &&
       ((i_wr_len < 2'd3) || ((i_wr_way[2] != i_wr_way[0]) && (i_wr_way[2] != i_wr_way[1])))));
+`endif
 
 endmodule

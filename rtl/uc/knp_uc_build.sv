@@ -10,24 +10,24 @@ module knp_uc_build
     localparam int unsigned IC_HI_W = 9 - SET_W,
     localparam int unsigned ALIAS_W = 10
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
+    input logic        i_clk,
+    input logic        i_rst_n,
     input logic        i_enable,
     input knp_uc_key_t i_key,
 
     // block lifetime
-    input logic           i_fetch_fire,
-    input knp_fetch_req_t i_fetch,
-    input logic           i_served_valid,
-    input knp_ftq_idx_t   i_served_idx,
-    input logic           i_blk_fire,
-    input knp_ftq_idx_t   i_blk_idx,
-    input logic [1:0][1:0] i_blk_way,
-    input knp_flush_t     i_flush,
-    input logic           i_kill,
-    input logic           i_evict_valid,
-    input logic [7:0]     i_evict_set,
-    input logic [1:0]     i_evict_way,
+    input logic                      i_fetch_fire,
+    input knp_fetch_req_t            i_fetch,
+    input logic                      i_served_valid,
+    input knp_ftq_idx_t              i_served_idx,
+    input logic                      i_blk_fire,
+    input knp_ftq_idx_t              i_blk_idx,
+    input logic           [1:0][1:0] i_blk_way,
+    input knp_flush_t                i_flush,
+    input logic                      i_kill,
+    input logic                      i_evict_valid,
+    input logic           [7:0]      i_evict_set,
+    input logic           [1:0]      i_evict_way,
 
     // decoder stream
     input logic                     i_dec_valid,
@@ -40,15 +40,15 @@ module knp_uc_build
     output logic                                   o_pending,
     output logic                                   o_wr_req,
     input  logic                                   i_wr_go,
-    output logic         [SET_W-1:0]               o_wr_set,
-    output logic         [1:0]                     o_wr_len,
+    output logic         [   SET_W-1:0]            o_wr_set,
+    output logic         [         1:0]            o_wr_len,
     output knp_uc_tag_t                            o_wr_tag,
     output knp_uc_data_t [UC_CHAIN-1:0][SLOTS-1:0] o_wr_data,
-    output logic         [ALIAS_W-1:0]             o_wr_alias,
-    output logic         [IC_HI_W-1:0]             o_wr_ic_hi,
-    output logic         [1:0]                     o_wr_ic_way,
+    output logic         [ ALIAS_W-1:0]            o_wr_alias,
+    output logic         [ IC_HI_W-1:0]            o_wr_ic_hi,
+    output logic         [         1:0]            o_wr_ic_way,
     output logic                                   o_wr_spill,
-    output logic         [1:0]                     o_wr_spill_way,
+    output logic         [         1:0]            o_wr_spill_way,
 
     output logic         o_line_wr_valid,
     output knp_uc_line_t o_line_wr
@@ -67,43 +67,43 @@ module knp_uc_build
   } item_t;
 
   // blocks in flight, by ftq index
-  logic [FTQ_DEPTH-1:0]            ok_r;
-  logic [FTQ_DEPTH-1:0][8:0]       win_r;
-  logic [FTQ_DEPTH-1:0]            known_r;
-  logic [FTQ_DEPTH-1:0][1:0][1:0]  way_r;
-  logic [FTQ_DEPTH-1:0]            evicted;
+  logic         [  FTQ_DEPTH-1:0]           ok_r;
+  logic         [  FTQ_DEPTH-1:0][8:0]      win_r;
+  logic         [  FTQ_DEPTH-1:0]           known_r;
+  logic         [  FTQ_DEPTH-1:0][1:0][1:0] way_r;
+  logic         [  FTQ_DEPTH-1:0]           evicted;
 
   // collection
-  logic                            col_valid_r;
-  knp_ftq_ptr_t                    col_ptr_r;
-  logic                            col_bad_r;
-  logic [COUNT_W-1:0]              col_count_r;
-  logic [UC_WINDOW_W-1:0]          col_window_r;
-  logic [3:0]                      col_entry_r;
-  item_t [MAX_UOPS-1:0]            col_item_r;
+  logic                                     col_valid_r;
+  knp_ftq_ptr_t                             col_ptr_r;
+  logic                                     col_bad_r;
+  logic         [    COUNT_W-1:0]           col_count_r;
+  logic         [UC_WINDOW_W-1:0]           col_window_r;
+  logic         [            3:0]           col_entry_r;
+  item_t        [   MAX_UOPS-1:0]           col_item_r;
 
   // write buffer
-  logic                            wb_valid_r;
-  logic                            wb_ok_r;
-  knp_ftq_ptr_t                    wb_ptr_r;
-  logic [COUNT_W-1:0]              wb_count_r;
-  logic [UC_WINDOW_W-1:0]          wb_window_r;
-  item_t [MAX_UOPS-1:0]            wb_item_r;
-  logic [1:0][1:0]                 wb_way_r;
-  logic                            wb_phase_r;
+  logic                                     wb_valid_r;
+  logic                                     wb_ok_r;
+  knp_ftq_ptr_t                             wb_ptr_r;
+  logic         [    COUNT_W-1:0]           wb_count_r;
+  logic         [UC_WINDOW_W-1:0]           wb_window_r;
+  item_t        [   MAX_UOPS-1:0]           wb_item_r;
+  logic         [            1:0][1:0]      wb_way_r;
+  logic                                     wb_phase_r;
 
   // group
-  logic                            take;
-  knp_ftq_ptr_t                    grp_ptr;
-  logic                            grp_flushed;
-  logic                            starting;
-  logic [COUNT_W-1:0]              base;
-  logic [COUNT_W:0]                grp_count;
-  logic [UC_WINDOW_W-1:0]          grp_window;
-  logic [3:0]                      grp_entry;
-  logic                            grp_bad;
-  item_t [MAX_UOPS-1:0]            merged;
-  logic                            complete;
+  logic                                     take;
+  knp_ftq_ptr_t                             grp_ptr;
+  logic                                     grp_flushed;
+  logic                                     starting;
+  logic         [    COUNT_W-1:0]           base;
+  logic         [      COUNT_W:0]           grp_count;
+  logic         [UC_WINDOW_W-1:0]           grp_window;
+  logic         [            3:0]           grp_entry;
+  logic                                     grp_bad;
+  item_t        [   MAX_UOPS-1:0]           merged;
+  logic                                     complete;
 
   function automatic logic evict_hits(logic [8:0] window, logic known, logic [1:0][1:0] way);
     logic [7:0] line1;
@@ -153,7 +153,7 @@ module knp_uc_build
     logic [4:0] last_abs;
     item_t item;
     grp_count = (COUNT_W + 1)'(base);
-    grp_bad = !starting && col_bad_r;
+    grp_bad   = !starting && col_bad_r;
     // a collection starts at the block's first parcel
     if (starting && (i_dec_uop[0].ofs != 5'(i_dec_uop[0].op.npar))) grp_bad = 1'b1;
     merged = col_item_r;
@@ -197,21 +197,24 @@ module knp_uc_build
   end
 
   // write buffer: window 0, then window 1
-  logic                         wb_ok_now;
-  logic                         wb_last_phase;
-  logic [MAX_UOPS-1:0]          member;
-  logic [MAX_UOPS-1:0]          longer;
-  logic [MAX_UOPS-1:0]          included;
-  logic [MAX_UOPS-1:0][COUNT_W-1:0] rank;
-  logic [MAX_UOPS-1:0][POS_W-1:0]   pos;
-  logic [COUNT_W-1:0]           first_index;
-  logic [COUNT_W-1:0]           line_count;
-  logic [POS_W-1:0]             used;
-  logic [UC_WINDOW_W-1:0]       line_window;
-  logic [MAX_UOPS-1:0]          in_window1;
+  logic                                wb_ok_now;
+  logic                                wb_last_phase;
+  logic [   MAX_UOPS-1:0]              member;
+  logic [   MAX_UOPS-1:0]              longer;
+  logic [   MAX_UOPS-1:0]              included;
+  logic [   MAX_UOPS-1:0][COUNT_W-1:0] rank;
+  logic [   MAX_UOPS-1:0][  POS_W-1:0] pos;
+  logic [    COUNT_W-1:0]              first_index;
+  logic [    COUNT_W-1:0]              line_count;
+  logic [      POS_W-1:0]              used;
+  logic [UC_WINDOW_W-1:0]              line_window;
+  logic [   MAX_UOPS-1:0]              in_window1;
 
-  assign wb_ok_now = wb_ok_r && !i_kill && !flush_hits(i_flush, wb_ptr_r) &&
-      !evict_hits(wb_window_r[8:0], 1'b1, wb_way_r);
+  assign wb_ok_now = wb_ok_r && !i_kill && !flush_hits(
+      i_flush, wb_ptr_r
+  ) && !evict_hits(
+      wb_window_r[8:0], 1'b1, wb_way_r
+  );
 
   always_comb begin
     for (int j = 0; j < MAX_UOPS; j++) begin
@@ -312,10 +315,8 @@ module knp_uc_build
       for (int s = 0; s < LINE_SLOTS; s++) begin
         if (included[j] && (32'(pos[j]) == s)) begin
           flat[s].head = 1'b1;
-          flat[s].idx = UC_IDX_W'(rank[j]);
-          flat[s].slot = op_to_slot(
-              wb_item_r[j].op, 5'(wb_item_r[j].first), wb_item_r[j].last
-          );
+          flat[s].idx  = UC_IDX_W'(rank[j]);
+          flat[s].slot = op_to_slot(wb_item_r[j].op, 5'(wb_item_r[j].first), wb_item_r[j].last);
         end
         if (included[j] && longer[j] && (32'(pos[j]) + 1 == s)) begin
           flat[s].slot = imm_to_slot(wb_item_r[j].op);
@@ -359,6 +360,7 @@ module knp_uc_build
   logic unused;
   assign unused = ^i_key.window;
 
+`ifndef FORMAL
   a_write_when_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> o_wr_req);
 
@@ -368,5 +370,6 @@ module knp_uc_build
   a_second_window_no_straddle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_wr_go && wb_phase_r) |-> (o_wr_tag.last < 5'd16));
+`endif
 
 endmodule

@@ -6,13 +6,13 @@ module knp_uc_compact
     parameter int unsigned SLOTS = 8,
     localparam int unsigned LINE_SLOTS = UC_CHAIN * SLOTS
 ) (
-    input knp_ftq_ptr_t                                  i_ptr,
-    input knp_vaddr_t                                    i_start,
-    input logic         [4:0]                            i_count0,
-    input logic         [4:0]                            i_count1,
-    input logic                                          i_taken,
-    input knp_vaddr_t                                    i_target,
-    input knp_uc_data_t [1:0][LINE_SLOTS-1:0]            i_data,
+    input knp_ftq_ptr_t                       i_ptr,
+    input knp_vaddr_t                         i_start,
+    input logic         [4:0]                 i_count0,
+    input logic         [4:0]                 i_count1,
+    input logic                               i_taken,
+    input knp_vaddr_t                         i_target,
+    input knp_uc_data_t [1:0][LINE_SLOTS-1:0] i_data,
 
     output logic     [UC_WIDTH-1:0] o_lane_valid,
     output knp_uop_t [UC_WIDTH-1:0] o_uop
@@ -22,20 +22,20 @@ module knp_uc_compact
   logic [UC_WINDOW_W-1:0] window0;
   logic [UC_WINDOW_W-1:0] window1;
 
-  assign total   = i_count0 + i_count1;
+  assign total = i_count0 + i_count1;
 
   logic unused;
-  assign unused = i_start[0];
+  assign unused  = i_start[0];
   assign window0 = i_start[VA_W-1:5];
   assign window1 = window0 + 1'b1;
 
   for (genvar lane = 0; lane < UC_WIDTH; lane++) begin : g_lane
-    logic [1:0][LINE_SLOTS-1:0] sel;
-    logic       in1;
-    logic [4:0] idx;
-    knp_uc_slot_t slot;
-    knp_uc_slot_t ext;
-    logic [4:0] last_abs;
+    logic         [1:0][LINE_SLOTS-1:0] sel;
+    logic                               in1;
+    logic         [4:0]                 idx;
+    knp_uc_slot_t                       slot;
+    knp_uc_slot_t                       ext;
+    logic         [4:0]                 last_abs;
 
     assign in1 = (5'(lane) >= i_count0);
     assign idx = in1 ? (5'(lane) - i_count0) : 5'(lane);

@@ -4,44 +4,44 @@ module knp_uc_lookup
 #(
     parameter int unsigned WAYS = 8
 ) (
-    input  knp_vaddr_t                  i_start,
-    input  knp_uc_key_t                 i_key,
-    input  knp_pred_t                   i_pred,
+    input knp_vaddr_t                  i_start,
+    input knp_uc_key_t                 i_key,
+    input knp_pred_t                   i_pred,
     // tags and valid bits of the block's first and second window
-    input  knp_uc_tag_t [1:0][WAYS-1:0] i_tag,
-    input  logic        [1:0][WAYS-1:0] i_valid,
+    input knp_uc_tag_t [1:0][WAYS-1:0] i_tag,
+    input logic        [1:0][WAYS-1:0] i_valid,
 
-    output logic                                   o_hit,
-    output logic        [1:0][UC_CHAIN-1:0][WAYS-1:0] o_sel,
-    output logic        [4:0]                      o_end,
-    output logic        [4:0]                      o_count0,
-    output logic        [4:0]                      o_count1,
-    output logic                                   o_taken,
-    output logic                                   o_fix,
-    output knp_pred_t                              o_fix_pred
+    output logic                                    o_hit,
+    output logic      [1:0][UC_CHAIN-1:0][WAYS-1:0] o_sel,
+    output logic      [4:0]                         o_end,
+    output logic      [4:0]                         o_count0,
+    output logic      [4:0]                         o_count1,
+    output logic                                    o_taken,
+    output logic                                    o_fix,
+    output knp_pred_t                               o_fix_pred
 );
 
   localparam int unsigned SPAN = 2 * WINDOW_PARCELS + 1;
 
-  logic        [1:0][WAYS-1:0] match;
-  logic        [WAYS-1:0]      match1_at0;
-  logic        [WAYS-1:0]      match1_at1;
-  logic        [1:0]           chain_ok;
-  knp_uc_tag_t [1:0]           head;
-  logic        [3:0]           entry;
-  logic                        full0;
-  logic                        use1;
-  logic        [4:0]           cover_end;
-  logic        [SPAN-1:0]      ends;
-  logic        [SPAN-1:0]      wide;
-  logic        [SPAN-1:0]      cfi;
-  logic        [4:0]           nominal;
-  logic        [5:0]           fall;
-  logic                        fall_ok;
-  logic        [5:0]           pred_end;
-  logic                        taken_ok;
-  logic        [5:0]           block_end;
-  knp_uc_key_t                 key1;
+  logic        [     1:0][WAYS-1:0] match;
+  logic        [WAYS-1:0]           match1_at0;
+  logic        [WAYS-1:0]           match1_at1;
+  logic        [     1:0]           chain_ok;
+  knp_uc_tag_t [     1:0]           head;
+  logic        [     3:0]           entry;
+  logic                             full0;
+  logic                             use1;
+  logic        [     4:0]           cover_end;
+  logic        [SPAN-1:0]           ends;
+  logic        [SPAN-1:0]           wide;
+  logic        [SPAN-1:0]           cfi;
+  logic        [     4:0]           nominal;
+  logic        [     5:0]           fall;
+  logic                             fall_ok;
+  logic        [     5:0]           pred_end;
+  logic                             taken_ok;
+  logic        [     5:0]           block_end;
+  knp_uc_key_t                      key1;
 
   assign entry = i_start[4:1];
   always_comb begin
@@ -67,7 +67,7 @@ module knp_uc_lookup
   // chain of each window
   always_comb begin
     o_sel = '0;
-    head = '0;
+    head  = '0;
     for (int w = 0; w < WAYS; w++) begin
       for (int k = 0; k < UC_CHAIN; k++) begin
         o_sel[0][k][w] = match[0][w] && (i_tag[0][w].pos == 2'(k));

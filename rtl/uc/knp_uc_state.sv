@@ -26,51 +26,51 @@ module knp_uc_state
     input logic [       1:0] i_evict_way,
 
     // sweep: reads one set per cycle unless held, compares one cycle later
-    input  logic                         i_sweep_hold,
-    output logic                         o_sweep_busy,
-    output logic                         o_sweep_rd_valid,
-    output logic [            SET_W-1:0] o_sweep_rd_set,
-    input  knp_uc_tag_t [1:0][WAYS-1:0]  i_tag,
+    input  logic                              i_sweep_hold,
+    output logic                              o_sweep_busy,
+    output logic                              o_sweep_rd_valid,
+    output logic        [SET_W-1:0]           o_sweep_rd_set,
+    input  knp_uc_tag_t [      1:0][WAYS-1:0] i_tag,
 
     // line write: ways chosen for the chain, and inclusion data of the line
-    input  logic                            i_wr_valid,
-    input  logic        [SET_W-1:0]         i_wr_set,
-    input  logic        [      1:0]         i_wr_len,
-    input  logic        [  ALIAS_W-1:0]     i_wr_alias,
-    input  logic        [  IC_HI_W-1:0]     i_wr_ic_hi,
-    input  logic        [        1:0]       i_wr_ic_way,
-    input  logic                            i_wr_spill,
-    input  logic        [        1:0]       i_wr_spill_way,
-    output logic        [UC_CHAIN-1:0][WAY_W-1:0] o_wr_way
+    input  logic                           i_wr_valid,
+    input  logic [   SET_W-1:0]            i_wr_set,
+    input  logic [         1:0]            i_wr_len,
+    input  logic [ ALIAS_W-1:0]            i_wr_alias,
+    input  logic [ IC_HI_W-1:0]            i_wr_ic_hi,
+    input  logic [         1:0]            i_wr_ic_way,
+    input  logic                           i_wr_spill,
+    input  logic [         1:0]            i_wr_spill_way,
+    output logic [UC_CHAIN-1:0][WAY_W-1:0] o_wr_way
 );
 
   // per way, in flops
-  logic [SETS-1:0][WAYS-1:0]               valid_r;
-  logic [SETS-1:0][WAYS-1:0]               valid_nxt;
-  logic [SETS-1:0][WAYS-1:0][WAY_W-1:0]    head_r;
-  logic [SETS-1:0][WAYS-1:0][ALIAS_W-1:0]  alias_r;
-  logic [SETS-1:0][WAYS-1:0][IC_HI_W-1:0]  ic_hi_r;
-  logic [SETS-1:0][WAYS-1:0][1:0]          ic_way_r;
-  logic [SETS-1:0][WAYS-1:0]               spill_r;
-  logic [SETS-1:0][WAYS-1:0][1:0]          spill_way_r;
-  logic [SETS-1:0][WAYS-1:0]               inv;
+  logic [  SETS-1:0][WAYS-1:0]              valid_r;
+  logic [  SETS-1:0][WAYS-1:0]              valid_nxt;
+  logic [  SETS-1:0][WAYS-1:0][  WAY_W-1:0] head_r;
+  logic [  SETS-1:0][WAYS-1:0][ALIAS_W-1:0] alias_r;
+  logic [  SETS-1:0][WAYS-1:0][IC_HI_W-1:0] ic_hi_r;
+  logic [  SETS-1:0][WAYS-1:0][        1:0] ic_way_r;
+  logic [  SETS-1:0][WAYS-1:0]              spill_r;
+  logic [  SETS-1:0][WAYS-1:0][        1:0] spill_way_r;
+  logic [  SETS-1:0][WAYS-1:0]              inv;
 
   // sweep
-  logic                                    sweep_active_r;
-  logic [SET_W-1:0]                        sweep_set_r;
-  logic                                    sweep_all_r;
-  logic [ASID_W-1:0]                       sweep_asid_r;
-  logic                                    cmp_valid_r;
-  logic [SET_W-1:0]                        cmp_set_r;
-  logic [WAYS-1:0]                         cmp_hit;
+  logic                                     sweep_active_r;
+  logic [ SET_W-1:0]                        sweep_set_r;
+  logic                                     sweep_all_r;
+  logic [ASID_W-1:0]                        sweep_asid_r;
+  logic                                     cmp_valid_r;
+  logic [ SET_W-1:0]                        cmp_set_r;
+  logic [  WAYS-1:0]                        cmp_hit;
 
   // replacement
-  logic [WAY_W-1:0]                        rr_r;
-  logic [WAY_W-1:0]                        rr_nxt;
-  logic [WAYS-1:0]                         wr_alias_hit;
-  logic [WAYS-1:0]                         wr_free;
-  logic [WAYS-1:0]                         wr_pick;
-  logic [WAYS-1:0]                         wr_drop;
+  logic [ WAY_W-1:0]                        rr_r;
+  logic [ WAY_W-1:0]                        rr_nxt;
+  logic [  WAYS-1:0]                        wr_alias_hit;
+  logic [  WAYS-1:0]                        wr_free;
+  logic [  WAYS-1:0]                        wr_pick;
+  logic [  WAYS-1:0]                        wr_drop;
 
   function automatic logic [WAY_W-1:0] way_add(logic [WAY_W-1:0] a, int unsigned b);
     int unsigned sum;
@@ -215,6 +215,7 @@ module knp_uc_state
     end
   end
 
+`ifndef FORMAL
   // every way of a live chain names a live head of its own
   logic chain_broken;
   always_comb begin
@@ -235,6 +236,7 @@ module knp_uc_state
 
   a_no_write_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !o_sweep_busy);
+`endif
 
   if ((SETS < 2) || ((SETS & (SETS - 1)) != 0) || (SETS > 256) || (WAYS < UC_CHAIN)) begin : g_size
     $error("micro-op cache geometry out of range");

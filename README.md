@@ -21,24 +21,25 @@ end.
   +-----v------+
   | knp_ftq 32 |  redirect, squash, commit training
   +-----+------+
-        | fetch (bypass when the queue is empty)
-  +-----v------+     +----------+
-  | knp_icache +-----> knp_itlb | (untranslated path only)
-  | 64 KiB     |     +----------+
-  | 8 MSHRs    +-----> AXI4 read, 128 bits, 8 IDs
-  +-----+------+
-        | 17 parcels, predecode, faults
-  +-----v------+  predecode override -> knp_ftq
-  | knp_align  |
-  +-----+------+
-        | up to 6 instructions
-  +-----v------+
-  | knp_dec    |  RV64GC, RVC expansion, fusion
-  +-----+------+
-        | up to 6 micro-ops
-  +-----v------+
-  | knp_uq 64  |  in order, final blocks only
-  +-----+------+
+        | fetch (bypass when the queue is empty), joint handshake
+        +-------------------------------+
+  +-----v------+     +----------+   +-----v------+
+  | knp_icache +-----> knp_itlb |   | knp_uc     |  64 sets, 8 ways, 8 slots,
+  | 64 KiB     |     +----------+   | 4,096 uops |  lines built from the
+  | 8 MSHRs    +-----> AXI4 read    +--+------+--+  decoder stream
+  +-----+------+  <-- served blocks ---+      |
+        | 17 parcels, predecode, faults       | up to 16 micro-ops
+  +-----v------+  predecode override          |
+  | knp_align  |  -> knp_ftq                  |
+  +-----+------+                              |
+        | up to 6 instructions                |
+  +-----v------+                              |
+  | knp_dec    |  RV64GC, RVC, fusion         |
+  +-----+------+                              |
+        | up to 6 micro-ops                   |
+  +-----v------+                              |
+  | knp_uq 64  <------------------------------+
+  +-----+------+  in order, final blocks only
         | up to 8 micro-ops per cycle
      back end
 ```
@@ -54,10 +55,11 @@ end.
 | `knp_itlb` | Untranslated path only (Bare mode and M-mode) | none |
 | `knp_align` | Instruction boundaries over 17 parcels, straddlers, three predecode overrides, fusion pairing, fault micro-ops | flops |
 | `knp_dec` | 6-wide RV64GC with Zicsr and Zifencei, every compressed encoding, illegal encodings, LUI+ADDI, AUIPC+JALR and SLLI+SRLI fusion | none |
+| `knp_uc` | Micro-op cache, 64 sets by 8 ways by 8 slots, lines of one 32-byte window chaining up to three ways, both windows of a block in one lookup, the aligner's end checks at a hit, builder from the decoder stream, one-cycle invalidation on FENCE.I, flush and I-cache eviction, 64-cycle SFENCE.VMA sweep | data and tags `knp_ram_sp`, valid and inclusion flops |
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
 | `knp_regs` | APB registers with no wait states, ten 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
 
-Not built yet: the micro-op cache, the hashed perceptron, the indirect
+Not built yet: the hashed perceptron, the indirect
 predictor and return-address stack, paged translation with the PMP and the
 prefetcher (see the known issues).
 
@@ -70,12 +72,12 @@ Every figure below is printed by the make target named in its row as a
 |---|---|---|---|
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf`, `make test-ftq_directed` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf`, `make test-ftq_directed` |
-| Back-end redirect to first micro-op, I-cache hit, older entries live | 7 cycles | 8 | `make test-top_perf` |
+| Back-end redirect to first micro-op in the miss loop, micro-op cache on | 9 cycles (fails, see the known issues) | 8 | `make test-top_perf` |
 | Back-end redirect to fetch request | 1 cycle | | `make test-ftq_directed` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
-| Micro-ops per cycle from the micro-op cache | not measured | 7.0 | micro-op cache not built |
-| Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | micro-op cache not built |
+| Micro-ops per cycle from the micro-op cache | not measured | 7.0 | measurement test not written |
+| Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | measurement test not written |
 | Copy-40 branch accuracy | not measured | 99% | perceptron not built |
 
 `make check` runs 35 checks: `lint`, `elab`, 30 simulations, the two
@@ -134,12 +136,12 @@ weakness found by a test, a proof or by reading the design.
 
 | Item | Reason |
 |---|---|
-| Micro-op cache (`knp_uc`) not built | The queue's cache stream is tied off. The 7.0 micro-ops per cycle and 4-cycle redirect targets are not measured, and the micro-op cache proof is not written |
+| Micro-op cache proof and unit testbench not written | `knp_uc` runs in every top-level test with `UC_EN` set after reset. The 7.0 micro-ops per cycle and 4-cycle redirect targets have no measurement test yet |
+| `top_perf` fails with the micro-op cache on | In the miss loop commit waits on L1 BTB training, the FTQ fills, and one redirect took 9 cycles to its first micro-op against the limit of 8. Listed in `dv/known_failures` |
 | Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
 | Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
 | Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
 | Fetch-directed prefetch not built | `PF_EN` has no effect |
-| `FLUSH.UC` has no effect | The micro-op cache is not built |
 | `CTRL` bits 2 to 6 have no effect | The units they enable are not built |
 | Demand-miss stream at 0.915 beats per cycle, not 1.0 | Two attempts. With 8 IDs, one burst per ID and a first beat 31 cycles after the request, an ID turns over every 35 cycles, so 32 beats per 35 cycles is the ceiling against the test's slave |
 | Coverage, synthesis, timing and layout not run | `make coverage`, `make synth` and `make pnr` do not exist yet, so no clock figure has been measured |
