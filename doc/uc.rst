@@ -345,3 +345,14 @@ valid way names a valid head), no write during a sweep, a waiting C2 block
 that is served and holds fetch, a stable stream group under backpressure,
 contiguous lanes, and no ready or valid output in reset. Those of ``knp_uc``
 itself are left out under ``FORMAL``.
+
+Verification
+------------
+
+Every top-level test runs with the cache on, because ``CTRL.UC_EN`` is set
+after reset, and compares the delivered stream with the reference model's
+expansion of Spike's trace. In the hot loops of those programs most
+micro-ops come from this cache. The unit testbench and the proof that no
+line hits after its invalidation are written from this document and are not
+part of the runs above. No figure of this cache is printed by a make target
+yet.
