@@ -39,6 +39,25 @@ end.
   +-----v------+
   | knp_uq 64  |  in order, final blocks only
   +-----+------+
+        | fetch (bypass when the queue is empty), joint handshake
+        +-------------------------------+
+  +-----v------+     +----------+   +-----v------+
+  | knp_icache +-----> knp_itlb |   | knp_uc     |  64 sets, 8 ways, 8 slots,
+  | 64 KiB     |     +----------+   | 4,096 uops |  lines built from the
+  | 8 MSHRs    +-----> AXI4 read    +--+------+--+  decoder stream
+  +-----+------+  <-- served blocks ---+      |
+        | 17 parcels, predecode, faults       | up to 16 micro-ops
+  +-----v------+  predecode override          |
+  | knp_align  |  -> knp_ftq                  |
+  +-----+------+                              |
+        | up to 6 instructions                |
+  +-----v------+                              |
+  | knp_dec    |  RV64GC, RVC, fusion         |
+  +-----+------+                              |
+        | up to 6 micro-ops                   |
+  +-----v------+                              |
+  | knp_uq 64  <------------------------------+
+  +-----+------+  in order, final blocks only
         | up to 8 micro-ops per cycle
      back end
 ```
@@ -54,6 +73,7 @@ end.
 | `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits and 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, U/S execute checks, 16-entry PMP with a 64-byte granule checked per line | flops |
 | `knp_align` | Instruction boundaries over 17 parcels, straddlers, three predecode overrides, fusion pairing, fault micro-ops | flops |
 | `knp_dec` | 6-wide RV64GC with Zicsr and Zifencei, every compressed encoding, illegal encodings, LUI+ADDI, AUIPC+JALR and SLLI+SRLI fusion | none |
+| `knp_uc` | Micro-op cache, 64 sets by 8 ways by 8 slots, lines of one 32-byte window chaining up to three ways, both windows of a block in one lookup, the aligner's end checks at a hit, builder from the decoder stream, one-cycle invalidation on FENCE.I, flush and I-cache eviction, 64-cycle SFENCE.VMA sweep | data and tags `knp_ram_sp`, valid and inclusion flops |
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
 | `knp_regs` | APB registers with no wait states, ten 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
 
@@ -61,6 +81,7 @@ Not built yet: the micro-op cache, the hashed perceptron, the indirect
 predictor and return-address stack and the prefetcher (see the known
 issues).
 Not built yet: the micro-op cache, the indirect
+Not built yet: the hashed perceptron, the indirect
 predictor and return-address stack, paged translation with the PMP and the
 prefetcher (see the known issues).
 
@@ -73,7 +94,7 @@ Every figure below is printed by the make target named in its row as a
 |---|---|---|---|
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf`, `make test-ftq_directed` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf`, `make test-ftq_directed` |
-| Back-end redirect to first micro-op, I-cache hit, older entries live | 7 cycles | 8 | `make test-top_perf` |
+| Back-end redirect to first micro-op in the miss loop, micro-op cache on | 9 cycles (fails, see the known issues) | 8 | `make test-top_perf` |
 | Back-end redirect to fetch request | 1 cycle | | `make test-ftq_directed` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
@@ -81,6 +102,9 @@ Every figure below is printed by the make target named in its row as a
 | Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | micro-op cache not built |
 | Copy-40 branch accuracy, 39 random branches between | 0.892 | 0.99 | `make test-top_copy40` |
 | Copy-40 branch accuracy, 39 fixed branches between | 0.970 | | `make test-top_copy40_fixed` |
+| Micro-ops per cycle from the micro-op cache | not measured | 7.0 | measurement test not written |
+| Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | measurement test not written |
+| Copy-40 branch accuracy | not measured | 99% | perceptron not built |
 
 `make check` runs 38 checks: `lint`, `elab`, 33 simulations, the two
 SymbiYosys proofs and the mutant table. With the ITLB in place, `lint`,
@@ -148,6 +172,9 @@ weakness found by a test, a proof or by reading the design.
 | Micro-op cache (`knp_uc`) not built | The queue's cache stream is tied off. The 7.0 micro-ops per cycle and 4-cycle redirect targets are not measured, and the micro-op cache proof is not written |
 | Copy-40 accuracy below target | `top_copy40` reaches 0.892 of the specification's 0.99 and is listed in `dv/known_failures` |
 | Perceptron not checked bit-exactly | Its sums and written rows are exposed on monitor ports, but no reference model reads them in this revision |
+| Micro-op cache proof and unit testbench not written | `knp_uc` runs in every top-level test with `UC_EN` set after reset. The 7.0 micro-ops per cycle and 4-cycle redirect targets have no measurement test yet |
+| `top_perf` fails with the micro-op cache on | In the miss loop commit waits on L1 BTB training, the FTQ fills, and one redirect took 9 cycles to its first micro-op against the limit of 8. Listed in `dv/known_failures` |
+| Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
 | Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
 | ITLB timing not measured | The 48-entry CAM in C1 and the I-cache tag compare behind the ITLB answer in C2 have not been synthesized or timed |
 | SFENCE.VMA during a walk not exercised | No program fences while a walk is outstanding, so the dropped and retried walk is not run |
@@ -155,7 +182,6 @@ weakness found by a test, a proof or by reading the design.
 | Indirect predictor and return-address stack (`knp_ind`) not integrated | The unit passes `make test-ind` and `make formal-ras` but is not instantiated in `knp_bpu`, so returns and indirect jumps are predicted from the L1 BTB target only |
 | Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
 | Fetch-directed prefetch not built | `PF_EN` has no effect |
-| `FLUSH.UC` has no effect | The micro-op cache is not built |
 | `CTRL` bits 2 to 6 have no effect | The units they enable are not built |
 | Demand-miss stream at 0.915 beats per cycle, not 1.0 | Two attempts. With 8 IDs, one burst per ID and a first beat 31 cycles after the request, an ID turns over every 35 cycles, so 32 beats per 35 cycles is the ceiling against the test's slave |
 | Coverage, synthesis, timing and layout not run | `make coverage`, `make synth` and `make pnr` do not exist yet, so no clock figure has been measured |
