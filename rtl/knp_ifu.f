@@ -13,6 +13,7 @@ rtl/bpu/knp_ftq.sv
 rtl/icache/knp_itlb.sv
 rtl/icache/knp_icache_data.sv
 rtl/icache/knp_icache_mshr.sv
+rtl/icache/knp_icache_pf.sv
 rtl/icache/knp_icache.sv
 rtl/align/knp_align_scan.sv
 rtl/align/knp_align.sv

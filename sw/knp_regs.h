@@ -39,6 +39,8 @@
 #define KNP_EV_IC_MISS 0x138u
 #define KNP_EV_UC_MISS 0x140u
 #define KNP_EV_ITLB_MISS 0x148u
+#define KNP_EV_PF_ISSUED 0x150u
+#define KNP_EV_PF_USED 0x158u
 #define KNP_EV_HI 0x004u
 
 #endif

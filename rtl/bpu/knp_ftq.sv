@@ -23,22 +23,27 @@ module knp_ftq
     output knp_fetch_req_t o_fetch,
     input  logic           i_fetch_ready,
 
+    // prefetch walk ahead of the fetch pointer
+    output logic           o_pf_valid,
+    output knp_fetch_req_t o_pf,
+    input  logic           i_pf_ready,
+
     // aligner
     // the wrap bit does not select an entry
     /* verilator lint_off UNUSEDSIGNAL */
-    input  knp_ftq_ptr_t     i_pred_rd_ptr,
+    input  knp_ftq_ptr_t i_pred_rd_ptr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output knp_pred_t        o_pred_rd,
-    input  logic             i_pd_redirect_valid,
+    output knp_pred_t    o_pred_rd,
+    input  logic         i_pd_redirect_valid,
 
     // micro-op cache
     // the wrap bit does not select an entry
     /* verilator lint_off UNUSEDSIGNAL */
-    input  knp_ftq_ptr_t     i_uc_pred_rd_ptr,
+    input  knp_ftq_ptr_t i_uc_pred_rd_ptr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output knp_pred_t        o_uc_pred_rd,
+    output knp_pred_t    o_uc_pred_rd,
 
-    input  knp_pd_redirect_t i_pd_redirect,
+    input knp_pd_redirect_t i_pd_redirect,
 
     output knp_ftq_ptr_t o_final_ptr,
     output knp_flush_t   o_flush,
@@ -337,6 +342,29 @@ module knp_ftq
   function automatic logic live(knp_ftq_ptr_t p, knp_ftq_ptr_t oldest, knp_ftq_ptr_t next);
     return ptr_le(oldest, p) && ptr_younger(next, p);
   endfunction
+
+  // prefetch pointer: from the fetch pointer to the write pointer, back to fetch on a flush
+  knp_ftq_ptr_t pf_ptr_r;
+  knp_ftq_ptr_t pf_base;
+
+  assign pf_base = ptr_younger(fetch_ptr_r, pf_ptr_r) ? fetch_ptr_r : pf_ptr_r;
+  assign o_pf_valid = i_rst_n && !o_flush.valid && (pf_base != wr_ptr_r);
+  assign o_pf.ptr = pf_base;
+  assign o_pf.start = start_r[pf_base[FTQ_IDX_W-1:0]];
+  assign o_pf.bad = bad_r[pf_base[FTQ_IDX_W-1:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pf_ptr_r <= '0;
+    else if (o_flush.valid) pf_ptr_r <= fetch_ptr_nxt;
+    else pf_ptr_r <= pf_base + FTQ_PTR_W'(o_pf_valid && i_pf_ready);
+  end
+
+  a_pf_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_le(
+      fetch_ptr_r, pf_base
+  ) && ptr_le(
+      pf_base, wr_ptr_r
+  ) && (o_pf_valid -> written_r[pf_base[FTQ_IDX_W-1:0]]));
 
   a_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_le(

@@ -12,6 +12,12 @@ module knp_icache
     input  knp_fetch_req_t i_fetch,
     output logic           o_fetch_ready,
 
+    // blocks ahead of the fetch pointer, for the prefetcher
+    input  logic           i_pf_en,
+    input  logic           i_pf_valid,
+    input  knp_fetch_req_t i_pf,
+    output logic           o_pf_ready,
+
     input knp_flush_t i_flush,
     input logic       i_fence_i,
     input logic       i_invalidate,
@@ -51,7 +57,9 @@ module knp_icache
     output logic [7:0] o_evict_set,
     output logic [1:0] o_evict_way,
 
-    output logic o_miss
+    output logic       o_miss,
+    output logic       o_pf_issued,
+    output logic [1:0] o_pf_used
 );
 
   localparam int unsigned WAYS = 4;
@@ -101,6 +109,7 @@ module knp_icache
   logic [LINE_ADDR_W-1:0] done_line;
   logic [SET_W-1:0] done_set;
   logic [2*HALF_W-1:0] done_data;
+  logic done_pf;
 
   // wait queue
   entry_t [QUEUE_DEPTH-1:0] queue_r;
@@ -227,6 +236,10 @@ module knp_icache
   logic [1:0][RETRY_PTR_W-1:0] repeated_slot;
   logic demand_alloc;
   logic [MSHR_COUNT-1:0] mshr_busy;
+  logic [ID_W-1:0] pf_req_id;
+  logic pf_req_new;
+  logic pf_req_done;
+  logic pf_req_err;
 
   function automatic logic [WAY_W-1:0] way_of(logic [WAYS-1:0] onehot);
     logic [WAY_W-1:0] way;
@@ -314,9 +327,44 @@ module knp_icache
 
   assign c1_va = access_va(c1_entry.part, c1_entry.start);
 
-  assign o_tlb_req_valid = c1_valid;
-  assign o_tlb_req.vaddr = c1_va;
-  assign o_tlb_req.bad = c1_entry.bad;
+  // prefetcher
+  logic pf_probe_ok;
+  logic pf_probe;
+  knp_vaddr_t pf_probe_va;
+  logic pf_req_valid;
+  logic [LINE_ADDR_W-1:0] pf_req_line;
+  logic [SET_W-1:0] pf_req_set;
+  logic pf_req_ok;
+  logic demand_waiting;
+  logic [1:0] pf_used_mshr;
+  logic [1:0] pf_used_line;
+
+  // probes take the c1 cycles that demand leaves free, and only while an mshr is free for them
+  assign pf_probe_ok = i_rst_n && !fill_stall && !c1_valid && !demand_waiting && (mshr_busy != '1);
+
+  knp_icache_pf u_pf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (i_pf_en),
+      .i_flush      (i_flush.valid || invalidate),
+      .i_blk_valid  (i_pf_valid),
+      .i_blk_start  (i_pf.start),
+      .i_blk_bad    (i_pf.bad),
+      .o_blk_ready  (o_pf_ready),
+      .i_probe_ok   (pf_probe_ok),
+      .o_probe_valid(pf_probe),
+      .o_probe_va   (pf_probe_va),
+      .i_tlb_resp   (i_tlb_resp),
+      .i_tag_hit    (hit_a),
+      .o_req_valid  (pf_req_valid),
+      .o_req_line   (pf_req_line),
+      .o_req_set    (pf_req_set),
+      .i_req_ok     (pf_req_ok)
+  );
+
+  assign o_tlb_req_valid = c1_valid || pf_probe;
+  assign o_tlb_req.vaddr = c1_valid ? c1_va : pf_probe_va;
+  assign o_tlb_req.bad   = c1_valid && c1_entry.bad;
 
   knp_icache_data #(
       .WAYS(WAYS),
@@ -324,9 +372,10 @@ module knp_icache
   ) u_data (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_rd_valid   (c1_valid && !c1_entry.bad),
-      .i_rd_set     (c1_va[13:6]),
-      .i_rd_upper   (c1_va[5]),
+      .i_rd_valid   ((c1_valid && !c1_entry.bad) || pf_probe),
+      .i_rd_set     (c1_valid ? c1_va[13:6] : pf_probe_va[13:6]),
+      .i_rd_upper   (c1_valid && c1_va[5]),
+      .i_rd_data    (c1_valid),
       .o_tag_a      (tag_a),
       .o_tag_b      (tag_b),
       .o_valid_a    (valid_a),
@@ -338,10 +387,12 @@ module knp_icache
       .i_touch_valid(touch_valid),
       .i_touch_set  (touch_set),
       .i_touch_way  (touch_way),
+      .o_touch_pf   (pf_used_line),
       .i_fill_valid (done_write),
       .i_fill_set   (done_set),
       .i_fill_tag   (done_line[LINE_ADDR_W-1:6]),
       .i_fill_line  (done_data),
+      .i_fill_pf    (done_pf),
       .i_fence      (invalidate),
       .o_evict_valid(o_evict_valid),
       .o_evict_set  (o_evict_set),
@@ -425,6 +476,16 @@ module knp_icache
   assign retry_tail = retry_head_r + RETRY_PTR_W'(retry_count_r);
   assign demand_alloc = !retry_valid;
 
+  // a block refused without a slot also waits for an mshr
+  always_comb begin
+    demand_waiting = retry_valid;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if ((32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) && queue_r[i].wait_any) begin
+        demand_waiting = 1'b1;
+      end
+    end
+  end
+
   // a line is listed once, so it is never fetched twice
   always_comb begin
     for (int l = 0; l < 2; l++) begin
@@ -461,9 +522,10 @@ module knp_icache
     if (retry_push) retry_r[retry_tail] <= retry_push_data;
   end
 
+  // the prefetch request comes last, so demand allocates first
   knp_icache_mshr #(
       .COUNT (MSHR_COUNT),
-      .REQS  (3),
+      .REQS  (4),
       .LINE_W(LINE_ADDR_W),
       .SET_W (SET_W),
       .BEAT_W(AXI_DATA_W),
@@ -471,16 +533,17 @@ module knp_icache
   ) u_mshr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_req_valid (req_valid),
-      .i_req_alloc ({demand_alloc, demand_alloc, 1'b1}),
-      .i_req_line  (req_line),
-      .i_req_set   (req_set),
-      .i_req_beat  (req_beat),
-      .o_req_ok    (req_ok),
-      .o_req_id    (req_id),
-      .o_req_new   (req_new),
-      .o_req_done  (req_done),
-      .o_req_err   (req_err),
+      .i_req_valid ({pf_req_valid, req_valid}),
+      .i_req_alloc ({!demand_waiting, demand_alloc, demand_alloc, 1'b1}),
+      .i_req_pf    (4'b1000),
+      .i_req_line  ({pf_req_line, req_line}),
+      .i_req_set   ({pf_req_set, req_set}),
+      .i_req_beat  ({2'd0, req_beat}),
+      .o_req_ok    ({pf_req_ok, req_ok}),
+      .o_req_id    ({pf_req_id, req_id}),
+      .o_req_new   ({pf_req_new, req_new}),
+      .o_req_done  ({pf_req_done, req_done}),
+      .o_req_err   ({pf_req_err, req_err}),
       .i_fence     (invalidate),
       .o_ar_valid  (o_axi_arvalid),
       .i_ar_ready  (i_axi_arready),
@@ -502,7 +565,10 @@ module knp_icache
       .o_done_line (done_line),
       .o_done_set  (done_set),
       .o_done_data (done_data),
-      .o_busy      (mshr_busy)
+      .o_busy      (mshr_busy),
+      .o_pf_issued (o_pf_issued),
+      .o_pf_used   (pf_used_mshr),
+      .o_done_pf   (done_pf)
   );
 
   assign o_axi_arlen = AXI_ARLEN;
@@ -777,13 +843,18 @@ module knp_icache
   assign o_blk_valid = i_rst_n && out_valid_r && !out_pending_r;
   assign o_blk = out_r;
   assign o_miss = i_rst_n && c2_live && (miss_a || miss_b) && !c2_r.missed;
+  assign o_pf_used = pf_used_mshr + 2'(pf_used_line[0]) + 2'(pf_used_line[1]);
 
   /* verilator lint_off UNUSED */
-  // offset bits repeat the set, busy and allocation flags wait for the prefetcher
+  // offset bits repeat the set, and the prefetcher needs only the outcome of its request
   logic unused;
   assign unused = ^{
     i_uc_served,
-    mshr_busy,
+    i_pf.ptr,
+    pf_req_id,
+    pf_req_new,
+    pf_req_done,
+    pf_req_err,
     req_new,
     done_id,
     done_err,
@@ -856,6 +927,20 @@ module knp_icache
 
   a_no_read_during_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> !c1_valid);
+
+  a_no_prefetch_alloc_while_demand_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pf_req_new |-> (!demand_waiting && (refused == '0)));
+
+  a_prefetch_probe_in_free_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_probe |-> (!c1_valid && !fill_stall));
+
+  a_prefetch_never_walks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(pf_probe) |-> !o_tlb_walk_ok);
+
+  a_pf_used_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(pf_used_mshr) + 32'(pf_used_line[0]) + 32'(pf_used_line[1])) <= 3);
 
   a_ar_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,6 +18,7 @@ module knp_icache_data
     input logic             i_rd_valid,
     input logic [SET_W-1:0] i_rd_set,
     input logic             i_rd_upper,
+    input logic             i_rd_data,
 
     // c2 read data, half 0 holds the first parcel
     output logic [WAYS-1:0][    TAG_W-1:0] o_tag_a,
@@ -30,15 +31,17 @@ module knp_icache_data
     output logic [WAYS-1:0][HALF_PD_W-1:0] o_half1_pd,
 
     // replacement update from c2 hits
-    input logic [1:0]            i_touch_valid,
-    input logic [1:0][SET_W-1:0] i_touch_set,
-    input logic [1:0][WAY_W-1:0] i_touch_way,
+    input  logic [1:0]            i_touch_valid,
+    input  logic [1:0][SET_W-1:0] i_touch_set,
+    input  logic [1:0][WAY_W-1:0] i_touch_way,
+    output logic [1:0]            o_touch_pf,
 
     // line fill
     input logic              i_fill_valid,
     input logic [ SET_W-1:0] i_fill_set,
     input logic [ TAG_W-1:0] i_fill_tag,
     input logic [LINE_W-1:0] i_fill_line,
+    input logic              i_fill_pf,
 
     input logic i_fence,
 
@@ -55,6 +58,9 @@ module knp_icache_data
   logic [SETS-1:0][WAYS-1:0] valid_nxt;
   logic [SETS-1:0][PLRU_W-1:0] plru_r;
   logic [SETS-1:0][PLRU_W-1:0] plru_nxt;
+  logic [SETS-1:0][WAYS-1:0] prefetched_r;
+  logic [SETS-1:0][WAYS-1:0] prefetched_nxt;
+  logic rd_data;
 
   logic [SET_W-1:0] set_next;
   logic [SET_W-1:0] lo_set;
@@ -125,6 +131,9 @@ module knp_icache_data
     end
   end
 
+  // prefetch probes read the tags alone
+  assign rd_data = i_rd_valid && i_rd_data;
+
   for (genvar w = 0; w < WAYS; w++) begin : g_way
     logic wr;
     assign wr = i_fill_valid && (victim == WAY_W'(w));
@@ -134,7 +143,7 @@ module knp_icache_data
         .WIDTH(HALF_W)
     ) u_data_lo (
         .i_clk  (i_clk),
-        .i_req  (wr || i_rd_valid),
+        .i_req  (wr || rd_data),
         .i_we   (wr),
         .i_addr (wr ? i_fill_set : lo_set),
         .i_wdata(i_fill_line[HALF_W-1:0]),
@@ -146,7 +155,7 @@ module knp_icache_data
         .WIDTH(HALF_W)
     ) u_data_hi (
         .i_clk  (i_clk),
-        .i_req  (wr || i_rd_valid),
+        .i_req  (wr || rd_data),
         .i_we   (wr),
         .i_addr (wr ? i_fill_set : i_rd_set),
         .i_wdata(i_fill_line[LINE_W-1:HALF_W]),
@@ -158,7 +167,7 @@ module knp_icache_data
         .WIDTH(HALF_PD_W)
     ) u_pd_lo (
         .i_clk  (i_clk),
-        .i_req  (wr || i_rd_valid),
+        .i_req  (wr || rd_data),
         .i_we   (wr),
         .i_addr (wr ? i_fill_set : lo_set),
         .i_wdata(fill_pd_lo),
@@ -170,7 +179,7 @@ module knp_icache_data
         .WIDTH(HALF_PD_W)
     ) u_pd_hi (
         .i_clk  (i_clk),
-        .i_req  (wr || i_rd_valid),
+        .i_req  (wr || rd_data),
         .i_we   (wr),
         .i_addr (wr ? i_fill_set : i_rd_set),
         .i_wdata(fill_pd_hi),
@@ -233,6 +242,21 @@ module knp_icache_data
     if (i_fence) valid_nxt = '0;
   end
 
+  // lines brought in by a prefetch and not yet hit by a demand fetch
+  always_comb begin
+    prefetched_nxt = prefetched_r;
+    for (int t = 0; t < 2; t++) begin
+      o_touch_pf[t] = i_touch_valid[t] && prefetched_r[i_touch_set[t]][i_touch_way[t]];
+      if (i_touch_valid[t]) prefetched_nxt[i_touch_set[t]][i_touch_way[t]] = 1'b0;
+    end
+    if (i_fill_valid) prefetched_nxt[i_fill_set][victim] = i_fill_pf;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) prefetched_r <= '0;
+    else prefetched_r <= prefetched_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -249,6 +273,10 @@ module knp_icache_data
 
   a_fill_not_with_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fill_valid && i_rd_valid));
+
+  a_touch_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (&i_touch_valid) |-> (i_touch_set[0] != i_touch_set[1]));
 
   a_four_ways :
   assert property (@(posedge i_clk) WAYS == 4);

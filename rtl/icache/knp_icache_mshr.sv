@@ -18,6 +18,7 @@ module knp_icache_mshr
     // lookup and allocation
     input  logic [REQS-1:0]                 i_req_valid,
     input  logic [REQS-1:0]                 i_req_alloc,
+    input  logic [REQS-1:0]                 i_req_pf,
     input  logic [REQS-1:0][    LINE_W-1:0] i_req_line,
     input  logic [REQS-1:0][     SET_W-1:0] i_req_set,
     input  logic [REQS-1:0][BEAT_IDX_W-1:0] i_req_beat,
@@ -57,7 +58,10 @@ module knp_icache_mshr
     output logic [       SET_W-1:0] o_done_set,
     output logic [BEATS*BEAT_W-1:0] o_done_data,
 
-    output logic [COUNT-1:0] o_busy
+    output logic [       COUNT-1:0] o_busy,
+    output logic                    o_pf_issued,
+    output logic [$clog2(REQS)-1:0] o_pf_used,
+    output logic                    o_done_pf
 );
 
   typedef enum logic [1:0] {
@@ -286,6 +290,49 @@ module knp_icache_mshr
     if (r_beat) data_r[i_r_id][r_slot] <= i_r_data;
   end
 
+  // a line stays a prefetch until a demand request merges into it
+  logic [COUNT-1:0] pf_src_r;
+  logic [COUNT-1:0] pf_line_r;
+  logic [COUNT-1:0] pf_line_nxt;
+  logic [COUNT-1:0] pf_used;
+  logic [COUNT-1:0] alloc_pf;
+  logic done_pf_r;
+
+  always_comb begin
+    for (int m = 0; m < COUNT; m++) begin
+      pf_used[m]  = 1'b0;
+      alloc_pf[m] = 1'b0;
+      for (int r = 0; r < REQS; r++) begin
+        if (i_req_valid[r] && !i_req_pf[r] && live[m] && (line_r[m] == i_req_line[r]) &&
+            (set_r[m] == i_req_set[r])) begin
+          pf_used[m] = pf_line_r[m];
+        end
+        if (o_req_new[r] && i_req_pf[r] && (o_req_id[r] == ID_W'(m))) alloc_pf[m] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pf_line_nxt = pf_line_r & ~pf_used;
+    for (int m = 0; m < COUNT; m++) begin
+      if (alloc[m]) pf_line_nxt[m] = alloc_pf[m];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_src_r  <= '0;
+      pf_line_r <= '0;
+      done_pf_r <= 1'b0;
+    end else begin
+      pf_line_r <= pf_line_nxt;
+      done_pf_r <= pf_line_r[i_r_id] && !pf_used[i_r_id];
+      for (int m = 0; m < COUNT; m++) begin
+        if (alloc[m]) pf_src_r[m] <= alloc_pf[m];
+      end
+    end
+  end
+
   assign o_ar_valid = ar_valid_r && i_rst_n;
   assign o_ar_addr = ar_addr_r;
   assign o_ar_id = ar_id_r;
@@ -302,6 +349,10 @@ module knp_icache_mshr
   assign o_done_set = done_set_r;
   assign o_done_data = data_r[done_id_r];
   assign o_busy = busy;
+
+  assign o_pf_issued = o_ar_valid && i_ar_ready && pf_src_r[ar_id_r];
+  assign o_pf_used = $bits(o_pf_used)'($countones(pf_used));
+  assign o_done_pf = done_pf_r;
 
   // the formal harness checks these from the ports with immediate assertions
 `ifndef FORMAL
@@ -348,6 +399,9 @@ module knp_icache_mshr
   a_last_from_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_last |-> (state_r[i_r_id] == MSHR_DATA));
+
+  a_pf_used_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(pf_used) < REQS);
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & busy & ~leaving) == '0);

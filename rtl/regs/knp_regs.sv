@@ -38,7 +38,9 @@ module knp_regs
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          i_ic_miss,
     input logic                          i_uc_miss,
-    input logic                          i_itlb_miss
+    input logic                          i_itlb_miss,
+    input logic                          i_pf_issued,
+    input logic          [          1:0] i_pf_used
 );
 
   // register map
@@ -60,7 +62,7 @@ module knp_regs
   localparam int unsigned EVCTL_FREEZE = 1;
 
   // counters
-  localparam int unsigned COUNTERS = 10;
+  localparam int unsigned COUNTERS = 12;
   localparam int unsigned COUNTER_BYTES = 8;
   localparam int unsigned INDEX_W = $clog2(COUNTERS);
   localparam int unsigned INC_W = $clog2(OUT_WIDTH + 1);
@@ -75,7 +77,9 @@ module knp_regs
     EV_MISP_OTHER,
     EV_IC_MISS,
     EV_UC_MISS,
-    EV_ITLB_MISS
+    EV_ITLB_MISS,
+    EV_PF_ISSUED,
+    EV_PF_USED
   } event_e;
 
   typedef logic [INC_W-1:0] inc_t;
@@ -205,6 +209,8 @@ module knp_regs
     event_count[EV_IC_MISS]   = inc_t'(i_ic_miss);
     event_count[EV_UC_MISS]   = inc_t'(i_uc_miss);
     event_count[EV_ITLB_MISS] = inc_t'(i_itlb_miss);
+    event_count[EV_PF_ISSUED] = inc_t'(i_pf_issued);
+    event_count[EV_PF_USED]   = inc_t'(i_pf_used);
   end
 
   // counter update

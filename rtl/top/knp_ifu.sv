@@ -125,6 +125,11 @@ module knp_ifu
   logic [7:0]       evict_set;
   logic [1:0]       evict_way;
   logic             icache_miss;
+  logic             pf_valid;
+  knp_fetch_req_t   pf;
+  logic             pf_ready;
+  logic             pf_issued;
+  logic [1:0]       pf_used;
   logic             arvalid;
   logic             ptw_req_valid;
 
@@ -150,6 +155,7 @@ module knp_ifu
   localparam int unsigned CTRL_W = 7;
   localparam int unsigned CTRL_L0_EN = 0;
   localparam int unsigned CTRL_L1_EN = 1;
+  localparam int unsigned CTRL_PF_EN = 6;
   localparam int unsigned THETA_W = 8;
   logic [CTRL_W-1:0]  ctrl;
   logic [THETA_W-1:0] theta;
@@ -245,6 +251,9 @@ module knp_ifu
       .o_fetch_valid      (fetch_valid),
       .o_fetch            (fetch),
       .i_fetch_ready      (fetch_ready),
+      .o_pf_valid         (pf_valid),
+      .o_pf               (pf),
+      .i_pf_ready         (pf_ready),
       .i_pred_rd_ptr      (pred_rd_ptr),
       .o_pred_rd          (pred_rd),
       .i_pd_redirect_valid(pd_redirect_valid),
@@ -306,6 +315,10 @@ module knp_ifu
       .i_fetch_valid  (fetch_valid),
       .i_fetch        (fetch),
       .o_fetch_ready  (fetch_ready),
+      .i_pf_en        (ctrl[CTRL_PF_EN]),
+      .i_pf_valid     (pf_valid),
+      .i_pf           (pf),
+      .o_pf_ready     (pf_ready),
       .i_flush        (flush),
       .i_fence_i      (fence_i),
       .i_invalidate   (flush_ic),
@@ -334,7 +347,9 @@ module knp_ifu
       .o_evict_valid  (evict_valid),
       .o_evict_set    (evict_set),
       .o_evict_way    (evict_way),
-      .o_miss         (icache_miss)
+      .o_miss         (icache_miss),
+      .o_pf_issued    (pf_issued),
+      .o_pf_used      (pf_used)
   );
 
   knp_align u_align (
@@ -422,14 +437,16 @@ module knp_ifu
       .i_redirect       (i_redirect),
       .i_ic_miss        (icache_miss),
       .i_uc_miss        (1'b0),
-      .i_itlb_miss      (1'b0)
+      .i_itlb_miss      (1'b0),
+      .i_pf_issued      (pf_issued),
+      .i_pf_used        (pf_used)
   );
 
   for (genvar lane = 0; lane < OUT_WIDTH; lane++) begin : g_src
     assign uop_src_uc[lane] = o_uop[lane].src_uc;
   end
 
-  // the micro-op cache, the perceptron, the indirect predictor and the prefetcher are not built,
+  // the micro-op cache, the perceptron and the indirect predictor are not built,
   // so their controls have no effect yet
   logic unused;
   assign unused = ^{uc_pred_rd, uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, theta, flush_uc};

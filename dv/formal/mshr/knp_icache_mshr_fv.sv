@@ -11,6 +11,7 @@ module knp_icache_mshr_fv #(
     input logic                          i_rst_n,
     input logic [       1:0]             i_req_valid,
     input logic [       1:0]             i_req_alloc,
+    input logic [       1:0]             i_req_pf,
     input logic [       1:0][LINE_W-1:0] i_req_line,
     input logic [       1:0][ SET_W-1:0] i_req_set,
     input logic [       1:0][       1:0] i_req_beat,
@@ -43,6 +44,9 @@ module knp_icache_mshr_fv #(
   logic [SET_W-1:0] done_set;
   logic [BEATS*BEAT_W-1:0] done_data;
   logic [COUNT-1:0] busy;
+  logic pf_issued;
+  logic pf_used;
+  logic done_prefetch;
 
   knp_icache_mshr #(
       .COUNT (COUNT),
@@ -56,6 +60,7 @@ module knp_icache_mshr_fv #(
       .i_rst_n     (i_rst_n),
       .i_req_valid (i_req_valid),
       .i_req_alloc (i_req_alloc),
+      .i_req_pf    (i_req_pf),
       .i_req_line  (i_req_line),
       .i_req_set   (i_req_set),
       .i_req_beat  (i_req_beat),
@@ -85,7 +90,10 @@ module knp_icache_mshr_fv #(
       .o_done_line (done_line),
       .o_done_set  (done_set),
       .o_done_data (done_data),
-      .o_busy      (busy)
+      .o_busy      (busy),
+      .o_pf_issued (pf_issued),
+      .o_pf_used   (pf_used),
+      .o_done_pf   (done_prefetch)
   );
 
   // shadow of every mshr, kept from the ports alone
@@ -287,7 +295,7 @@ module knp_icache_mshr_fv #(
   /* verilator lint_off UNUSED */
   // line data is left to the simulation tests
   logic unused;
-  assign unused = ^{done_data};
+  assign unused = ^{done_data, pf_issued, pf_used, done_prefetch};
   /* verilator lint_on UNUSED */
 
 endmodule

@@ -598,6 +598,51 @@ module tb_btb;
     $display("  l0 hits %0d", l0_hits);
   endtask
 
+  // every write of a new pc into a full l0 installs it and keeps the level full
+  task automatic test_l0_full_replace();
+    knp_vaddr_t pcs[$];
+    int live;
+    $display("l0 replacement when full");
+    p_l0_lookup = 0;
+
+    // empty the level, so that every entry comes from this test once it is full
+    foreach (model.l0[k]) begin
+      if (model.l0[k].valid) begin
+        l0_next_pc   = model.l0[k].pc;
+        l0_next_keep = 0;
+        l0_next_wr   = 1;
+        cycles(1);
+      end
+    end
+    if (model.l0_count() != 0) fail("l0 not empty");
+    for (int i = 0; i < L0_SIZE + 40; i++) pcs.push_back(48'h0000_0200_0000 + knp_vaddr_t'(i * 10));
+    for (int i = 0; i < pcs.size(); i++) begin
+      l0_next_pc   = pcs[i];
+      l0_next_keep = 1;
+      l0_next_pred = random_pred();
+      l0_next_wr   = 1;
+      cycles(1);
+      l0_next_pc = pcs[i];
+      l0_next_valid = 1;
+      cycles(1);
+      if (l0_hit !== 1'b1)
+        fail($sformatf("l0 write %0d of a new pc %h did not install it", i, pcs[i]));
+      if (i < L0_SIZE - 1) continue;
+
+      // the design alone: exactly L0_SIZE of the pcs written so far still hit
+      live = 0;
+      for (int j = 0; j <= i; j++) begin
+        l0_next_pc = pcs[j];
+        l0_next_valid = 1;
+        cycles(1);
+        if (l0_hit === 1'b1) live++;
+      end
+      if (live != L0_SIZE)
+        fail($sformatf(
+             "after write %0d into a full l0, %0d entries hit, expected %0d", i, live, L0_SIZE));
+    end
+  endtask
+
   task automatic test_counter_walk();
     knp_vaddr_t pc;
     lookup_m r;
@@ -841,6 +886,7 @@ module tb_btb;
     test_sweep();
     test_first_lookup();
     test_l0();
+    test_l0_full_replace();
     test_counter_walk();
     test_slots();
     test_unrepresentable();

@@ -23,6 +23,12 @@ module tb_icache;
   logic fetch_valid;
   knp_fetch_req_t fetch;
   logic fetch_ready;
+  logic pf_en;
+  logic pf_valid;
+  knp_fetch_req_t pf;
+  logic pf_ready;
+  logic pf_issued;
+  logic [1:0] pf_used;
   knp_flush_t flush;
   logic fence_i;
   logic tlb_req_valid;
@@ -62,6 +68,10 @@ module tb_icache;
       .i_fetch_valid  (fetch_valid),
       .i_fetch        (fetch),
       .o_fetch_ready  (fetch_ready),
+      .i_pf_en        (pf_en),
+      .i_pf_valid     (pf_valid),
+      .i_pf           (pf),
+      .o_pf_ready     (pf_ready),
       .i_flush        (flush),
       .i_fence_i      (fence_i),
       .i_invalidate   (1'b0),
@@ -90,7 +100,9 @@ module tb_icache;
       .o_evict_valid  (evict_valid),
       .o_evict_set    (evict_set),
       .o_evict_way    (evict_way),
-      .o_miss         (miss)
+      .o_miss         (miss),
+      .o_pf_issued    (pf_issued),
+      .o_pf_used      (pf_used)
   );
 
   knp_itlb u_itlb (
@@ -205,6 +217,16 @@ module tb_icache;
   } req_t;
   req_t expected[$];
 
+  // blocks the ftq holds ahead of fetch, which the prefetcher walks
+  typedef struct {
+    knp_vaddr_t start;
+    logic       bad;
+  } plan_t;
+  plan_t planned[$];
+  knp_vaddr_t plan_last;
+  bit plan_fresh = 1'b1;
+  int unsigned pf_index = 0;
+
   // axi slave
   typedef struct {
     int unsigned     id;
@@ -232,6 +254,11 @@ module tb_icache;
   int unsigned evictions = 0;
   int unsigned misses = 0;
   int unsigned ar_count = 0;
+  int unsigned pf_issued_count = 0;
+  int unsigned pf_used_count = 0;
+  int unsigned pf_only_ar = 0;
+  int unsigned pf_taken = 0;
+  bit fetched_reset[longint unsigned];
   knp_ftq_ptr_t next_ptr;
   knp_vaddr_t next_start;
   int unsigned reset_left = 4;
@@ -305,13 +332,37 @@ module tb_icache;
     return knp_vaddr_t'(n);
   endfunction
 
+  // the next block the predictor would write
+  function automatic void plan_block();
+    plan_t b;
+    if (plan_fresh) begin
+      b.start = next_start;
+    end else begin
+      b.start = sequential(plan_last);
+      if (!STREAM && $urandom_range(5) == 0) b.start = random_start();
+    end
+    b.bad = !STREAM && ($urandom_range(49) == 0);
+    plan_fresh = 1'b0;
+    plan_last = b.start;
+    planned.push_back(b);
+  endfunction
+
   function automatic void new_request();
+    if (planned.size() == 0) plan_block();
     fetch_valid <= 1'b1;
     fetch.ptr   <= next_ptr;
-    fetch.start <= next_start;
-    fetch.bad   <= !STREAM && ($urandom_range(49) == 0);
+    fetch.start <= planned[0].start;
+    fetch.bad   <= planned[0].bad;
+    void'(planned.pop_front());
+    if (pf_index > 0) pf_index--;
     next_ptr = next_ptr + 1'b1;
     issued++;
+  endfunction
+
+  function automatic void replan();
+    planned.delete();
+    plan_fresh = 1'b1;
+    pf_index   = 0;
   endfunction
 
   function automatic void demand(longint unsigned addr);
@@ -321,6 +372,11 @@ module tb_icache;
 
   function automatic void reset_model();
     expected.delete();
+    planned.delete();
+    plan_fresh = 1'b0;
+    plan_last  = next_start;
+    pf_index   = 0;
+    fetched_reset.delete();
     bursts.delete();
     id_busy   = '0;
     next_ptr  = '0;
@@ -336,6 +392,9 @@ module tb_icache;
     csr.satp_mode = SATP_BARE;
     fetch_valid = 1'b1;
     fetch = '0;
+    pf_en = STREAM ? !$test$plusargs("pf_off") : 1'b1;
+    pf_valid = 1'b0;
+    pf = '0;
     flush = '0;
     fence_i = 1'b0;
     blk_ready = 1'b0;
@@ -384,6 +443,7 @@ module tb_icache;
       fetch.ptr   <= '0;
       fetch.start <= next_start;
       fetch.bad   <= 1'b0;
+      pf_valid    <= 1'b0;
       next_ptr = 1;
       issued   = 1;
       flush <= '0;
@@ -417,6 +477,7 @@ module tb_icache;
         b.id = arid;
         b.line = 64'(araddr) & ~64'h3f;
         asked = demand_fence.exists(b.line) || (ar_grace[arid] && demand_reset.exists(b.line));
+        if (!fetched_reset.exists(b.line)) pf_only_ar++;
         if (!asked) fail($sformatf("ar for line %h that no block asked for", b.line));
         ar_grace[arid] = 1'b0;
         b.first = 32'(araddr[5:4]);
@@ -490,11 +551,25 @@ module tb_icache;
         ar_grace = ~id_busy;
       end
 
+      // prefetch walk: the ftq offers the next planned block
+      if (pf_valid && pf_ready) begin
+        if (!pf.bad) begin
+          demand(64'(pf.start));
+          if (pf.start[5] && pf.start[11:6] != '1) demand(64'(pf.start) + 64'd64);
+        end
+        pf_index++;
+        pf_taken++;
+      end
+      if (pf_issued) pf_issued_count++;
+      pf_used_count += 32'(pf_used);
+
       // fetch accepted
       if (fetch_valid && fetch_ready) begin
         if (!fetch.bad) begin
           demand(64'(fetch.start));
           demand(64'(fetch.start) + 64'(2 * FETCH_PARCELS - 2));
+          fetched_reset[64'(fetch.start)&~64'h3f] = 1'b1;
+          fetched_reset[(64'(fetch.start)+64'(2*FETCH_PARCELS-2))&~64'h3f] = 1'b1;
         end
         if (!flush_hits(flush, fetch.ptr)) begin
           req_t r;
@@ -503,8 +578,6 @@ module tb_icache;
           r.bad   = fetch.bad;
           expected.push_back(r);
         end
-        next_start = sequential(fetch.start);
-        if (!STREAM && $urandom_range(5) == 0) next_start = random_start();
         fetch_valid <= 1'b0;
       end
 
@@ -607,6 +680,7 @@ module tb_icache;
         if (bursts.size() > 0 && $urandom_range(1) == 0)
           next_start = knp_vaddr_t'(bursts[0].line + 64'(2 * $urandom_range(31)));
         else next_start = random_start();
+        replan();
         // translation mode changes only with a redirect, paged in one window of each 50,000 cycles
         if (((cycle % 50000) >= 40000 && (cycle % 50000) < 46000) != paged_mode()) begin
           csr.priv <= paged_mode() ? PRIV_M : PRIV_S;
@@ -628,7 +702,8 @@ module tb_icache;
         flush <= f;
         next_ptr   = f.inclusive ? f.ptr : f.ptr + 1'b1;
         next_start = random_start();
-        fl_valid   = 1'b1;
+        replan();
+        fl_valid = 1'b1;
         flushes++;
       end
 
@@ -640,6 +715,18 @@ module tb_icache;
           new_request();
         else fetch_valid <= 1'b0;
       end
+
+      // the ftq runs up to 32 blocks ahead of delivery
+      while (planned.size() + expected.size() < FTQ_DEPTH &&
+             (!STREAM || issued + planned.size() < 2 * STREAM_LINES))
+      plan_block();
+      pf_valid <= !fl_valid && (pf_index < planned.size());
+      if (pf_index < planned.size()) begin
+        pf.ptr   <= '0;
+        pf.start <= planned[pf_index].start;
+        pf.bad   <= planned[pf_index].bad;
+      end
+      if (!STREAM) pf_en <= ((cycle / 12000) % 4) != 3;
 
       blk_ready <= STREAM ? 1'b1 : ($urandom_range(4) != 0);
     end
@@ -656,6 +743,7 @@ module tb_icache;
       hit_pass = 1'b1;
       issued = 0;
       next_start = STREAM_BASE;
+      replan();
     end
 
     if (cycle == CYCLES || (STREAM && hit_blocks == 2 * STREAM_LINES)) finish();
@@ -663,13 +751,21 @@ module tb_icache;
 
   task automatic finish();
     if (STREAM) begin
-      real rate;
-      real avg;
+      real   rate;
+      real   avg;
+      string suffix;
+      string state;
+      suffix = pf_en ? "" : "_no_prefetch";
+      state = pf_en ? "on" : "off";
       rate = real'(beats) / real'(last_beat_cycle - first_beat_cycle + 1);
-      avg  = real'(in_flight_sum) / real'(last_beat_cycle - first_beat_cycle + 1);
+      avg = real'(in_flight_sum) / real'(last_beat_cycle - first_beat_cycle + 1);
       $display("stream: %0d blocks, %0d beats in %0d cycles: %0.3f beats per cycle", stream_blocks,
                beats, last_beat_cycle - first_beat_cycle + 1, rate);
       $display("stream: beats in flight peak %0d, mean %0.1f", max_in_flight, avg);
+      $display("FIGURE icache_stream_r_beats_per_cycle%s %0.3f 1.0", suffix, rate);
+      $display("stream: prefetch %s, %0d blocks walked, %0d prefetch bursts, %0d used", state,
+               pf_taken, pf_issued_count, pf_used_count);
+      if (!pf_en && (pf_taken != 0 || pf_issued_count != 0)) fail("prefetch ran while disabled");
       if (stream_blocks != 2 * STREAM_LINES) fail("not every block delivered");
       if (beats != 4 * (STREAM_LINES + 1))
         fail($sformatf("%0d beats for %0d lines", beats, STREAM_LINES));
@@ -684,7 +780,19 @@ module tb_icache;
       $display(
           "icache: %0d resets, %0d page straddles, %0d faulted blocks, %0d misses, %0d ar, %0d evictions",
           resets, straddles, faulted_blocks, misses, ar_count, evictions);
+      $display(
+          "icache: prefetch walked %0d blocks, %0d prefetch bursts (at least %0d for lines no fetch asked for), %0d used",
+          pf_taken, pf_issued_count, pf_only_ar, pf_used_count);
+      if (pf_issued_count < pf_only_ar || pf_issued_count > ar_count)
+        fail($sformatf(
+             "%0d prefetch bursts counted, expected %0d to %0d",
+             pf_issued_count,
+             pf_only_ar,
+             ar_count
+             ));
       if (delivered < 10000) fail("too few blocks delivered");
+      if (pf_taken == 0 || pf_issued_count == 0 || pf_only_ar == 0 || pf_used_count == 0)
+        fail("prefetch coverage");
       if (straddles == 0 || fence_on_last == 0 || resets_in_burst == 0 || evictions == 0)
         fail("coverage");
     end

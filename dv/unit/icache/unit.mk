@@ -1,4 +1,4 @@
-ICACHE_RTL := $(PKG_FILES) $(LIB_FILES) rtl/icache/knp_icache_mshr.sv rtl/icache/knp_icache_data.sv \
+ICACHE_RTL := $(PKG_FILES) $(LIB_FILES) rtl/icache/knp_icache_mshr.sv rtl/icache/knp_icache_pf.sv rtl/icache/knp_icache_data.sv \
 	rtl/icache/knp_itlb.sv rtl/icache/knp_icache.sv
 ICACHE_TB := dv/unit/icache/tb_icache.sv
 
