@@ -73,7 +73,11 @@ that does not exist yet is marked as not built.
      - Minor
      - Prefetch may use all 8 MSHRs and allocates none while a demand miss
        waits
-     - Prefetch not built. ``icache_stream`` measures the demand-miss stream, which falls short (see the known issues)
+     - ``icache`` (prefetch on and off, with the allocation rule as the
+       assertion ``a_no_prefetch_alloc_while_demand_waits``),
+       ``icache_stream`` (R beats per cycle with prefetch on, short of the
+       target) and ``top_stream_pf`` (demand misses with and without
+       prefetch, a known failure)
    * - DR-9
      - A refetch after FENCE.I merged into the marked MSHR, which never
        writes, and waited forever

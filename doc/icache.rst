@@ -10,8 +10,9 @@ synonyms are allowed and nothing is ever written back.
 
 The unit consists of ``knp_icache`` (pipeline, wait queue, block assembly),
 ``knp_icache_data`` (arrays, valid bits, replacement, fill write),
-``knp_icache_mshr`` (MSHRs and the AXI channels) and ``knp_itlb`` (the
-translation port, of which only the untranslated path is built).
+``knp_icache_mshr`` (MSHRs and the AXI channels), ``knp_icache_pf`` (the
+fetch-directed prefetcher) and ``knp_itlb`` (the translation port, of which
+only the untranslated path is built).
 
 Arrays
 ------
@@ -65,6 +66,14 @@ Ports
    * - ``i_fetch_valid``, ``i_fetch``, ``o_fetch_ready``
      - in, in, out
      - Fetch block (``knp_fetch_req_t``), accepted in C1
+   * - ``i_pf_en``
+     - in
+     - ``CTRL.PF_EN``. When low the prefetcher takes no block and drops the
+       lines it holds
+   * - ``i_pf_valid``, ``i_pf``, ``o_pf_ready``
+     - in, in, out
+     - Block at the FTQ prefetch pointer (``knp_fetch_req_t``, ``ptr`` not
+       used). The FTQ may withdraw or change it without a handshake
    * - ``i_flush``
      - in
      - Drops every block with ``flush_hits(i_flush, ptr)``
@@ -97,6 +106,13 @@ Ports
      - out
      - One pulse when a block first misses (and again when its second access
        into the next page misses)
+   * - ``o_pf_issued``
+     - out
+     - AR handshake of an MSHR that a prefetch allocated
+   * - ``o_pf_used``
+     - out
+     - Number (0 to 3) of prefetched lines used for the first time in this
+       cycle, by a demand hit or by a demand miss that waits on the MSHR
 
 Parameters are ``QUEUE_DEPTH`` (32, blocks waiting in the cache) and
 ``RETRY_DEPTH`` (8, lines waiting for an MSHR). Both must be powers of two.
@@ -112,9 +128,9 @@ has come is written into the output register at the end of C2, so the
 aligner sees it in C3. With hits and the aligner ready, one block per cycle
 is delivered.
 
-C1 has four sources, in this priority: a line fill (the write takes the
+C1 has five sources, in this priority: a line fill (the write takes the
 array ports, so nothing is read in that cycle), the hold register, a replay
-from the wait queue, and a new block from the FTQ. A block from the FTQ that
+from the wait queue, a new block from the FTQ, and a prefetch probe. A block from the FTQ that
 arrives while C1 replays is placed in the hold register and enters C1 in the
 next cycle ahead of further replays. ``o_fetch_ready`` depends only on
 registers of the cache.
@@ -208,9 +224,55 @@ never requested again. Blocks waiting on the MSHR are released in the RLAST
 cycle too, so that a wait recorded for a new line of the same MSHR is not
 released by the old one.
 
-The prefetcher is to be added as a further request port of ``knp_icache_mshr``
-whose allocation input is held low while the retry list holds a line, which
-is the condition of a demand miss waiting for an MSHR.
+Prefetch requests enter ``knp_icache_mshr`` on a fourth request port, after
+the three demand ports, so demand allocates first in every cycle. A demand
+miss waits for an MSHR while the retry list holds a line or a queued block
+waits for any completion, and in that state the prefetch port may merge but
+never allocate.
+
+Prefetch
+--------
+
+The FTQ keeps a prefetch pointer that runs from the fetch pointer to the
+write pointer. It is never older than the fetch pointer and returns to it on
+every flush. ``knp_icache_pf`` takes the block at that pointer when it has
+room for two lines and turns it into line addresses: the start line, and the
+following line when the block starts in an upper half and that line lies in
+the same page. A line equal to the last one taken is skipped, so sequential
+code yields one line per two blocks. Blocks with ``bad`` set yield nothing.
+The lines wait in a list of four.
+
+The oldest line that has not been probed is sent into C1 in a cycle that
+demand leaves free: no fill, no hold, no replay and no new block, no demand
+miss waiting for an MSHR, and at least one MSHR free. The probe sends a
+translation request for the line and reads the tags of its set, but no data
+or predecode array. In C2 ``o_tlb_walk_ok`` stays low, so a prefetch never
+starts a walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome in C2
+     - Action
+   * - ITLB retry or fault
+     - Line dropped
+   * - Tag hit
+     - Line dropped
+   * - Tag miss, line held by an unmarked MSHR, placed this cycle or being
+       written
+     - Merge, nothing requested, line done
+   * - Tag miss, MSHR allocated
+     - Line done, the burst is issued as for demand with beat 0 first
+   * - Tag miss, no allocation (all busy, or a demand miss waits)
+     - The line and any probe behind it are sent again
+
+A prefetch allocation marks the MSHR as a prefetch. The mark is cleared when
+a demand request merges, which counts one use, and otherwise travels with
+the fill into a per-line bit in flops beside the valid bits. The first demand
+hit on such a line counts one use and clears the bit. A line is therefore
+counted at most once. A flush, FENCE.I, the APB I-cache flush or a clear of
+``i_pf_en`` empties the line list and cancels a probe in C2. MSHRs already
+allocated are kept.
 
 AXI use
 -------
@@ -339,7 +401,10 @@ Verification
 ------------
 
 The testbench (``dv/unit/icache``) connects the cache to ``knp_itlb`` and to
-its own AXI slave and memory model. The expected block is computed from the
+its own AXI slave and memory model. It also stands in for the FTQ: blocks
+are planned up to 32 ahead of delivery, fetch takes them in order, and the
+prefetch port offers the planned blocks from the fetch position on, as the
+FTQ prefetch pointer does. The expected block is computed from the
 memory model, the error ranges and ``predecode()``, never from the cache. Both
 tests run with assertions on and from a random initial state.
 
@@ -357,26 +422,37 @@ tests run with assertions on and from a random initial state.
        targets, translation retries, error lines, flushes of all three
        kinds, FENCE.I with
        code changes in lines in flight (also in the cycle of a beat and of
-       RLAST), 4 resets with bursts in flight
+       RLAST), 4 resets with bursts in flight, ``i_pf_en`` high for three
+       12,000-cycle phases out of four
      - every delivered block (parcels, predecode, faults) in FTQ order, AR
        attributes and stability, one burst per ID, RREADY, eviction only in a
        fill of its set, nothing during reset, fetch accepted in the first
-       cycle after reset, cycle watchdog
+       cycle after reset, no burst for a line that neither a fetched nor a
+       walked block needs, ``o_pf_issued`` pulses at least as many as the
+       bursts for lines no fetched block needed and at most all bursts,
+       prefetch bursts and uses seen, cycle watchdog
    * - ``icache_stream``
      - 320 sequential 32-byte blocks over 160 cold lines, slave latency 30
-       cycles from AR to the first beat, then the same blocks again
-     - every block, 32 beats in flight at the peak, and the hit pass at one
-       block per cycle
+       cycles from AR to the first beat, then the same blocks again, with
+       prefetch on (``+pf_off`` turns it off)
+     - every block, 32 beats in flight at the peak, the hit pass at one
+       block per cycle, and with ``+pf_off`` no block walked and no prefetch
+       burst. Prints ``FIGURE icache_stream_r_beats_per_cycle``
 
-Measured results (seed 1):
+Measured results (seed 1, ``make test-icache`` and ``make test-icache_stream``):
 
 .. list-table::
    :header-rows: 1
 
    * - Measurement
      - Result
-   * - R beats per cycle, streaming misses
-     - 0.915 (644 beats in 704 cycles)
+   * - R beats per cycle, streaming misses, prefetch on
+     - 0.915 (644 beats in 704 cycles), limit 1.0
+   * - Prefetch in ``icache``
+     - 8,255 blocks walked, 950 prefetch bursts (337 of them for lines that
+       no fetched block had needed yet), 626 uses
+   * - Prefetch in ``icache_stream``
+     - 7 blocks walked, no prefetch burst
    * - Beats in flight, streaming misses
      - peak 32, mean 29.0
    * - Blocks per cycle, streaming hits
@@ -391,6 +467,8 @@ per cycle), and the stream runs at that rate with one ID allocated in every
 RLAST cycle. One beat per cycle would need an ID to be held for no more than
 32 cycles. C1 is no longer the limit, because every line costs it one fill
 cycle, two replays and one first lookup, which is 4 cycles per 4 beats.
+Prefetch does not change the figure, because it competes for the same
+8 IDs, and in this stream demand misses keep them all busy.
 
 The formal proof (``dv/formal/mshr``, ``make formal-mshr``) runs
 ``knp_icache_mshr`` with 8 MSHRs, 2 request ports, a 2-bit line address, 1 set
@@ -404,6 +482,7 @@ and the line is not being written, every MSHR issues exactly one burst for its
 own line and first beat, and every burst frees exactly one MSHR, the one it
 was issued for, in the RLAST cycle, with the line written in the next cycle
 only when it is unmarked, error-free and not hit by a fence in that cycle.
+The prefetch flag of each request is a free input of the proof.
 ``abc pdr`` proves them unbounded (about 30 seconds), and a cover task reaches
 all MSHRs busy, a written line, a marked completion, an error completion,
 merges with a completing line in both cycles and reuse of an MSHR in its RLAST
@@ -414,7 +493,19 @@ and the arrays, which the simulation tests cover.
 Limitations
 -----------
 
-Paged translation and the PMP are not built (see above). The fetch-directed
-prefetcher is not built. Streaming misses reach 0.915 beats per cycle rather
-than one, because 8 IDs with one burst each cannot cover the 35 cycles for
-which a burst holds its ID against the testbench slave.
+Paged translation and the PMP are not built (see above). Streaming misses
+reach 0.915 beats per cycle rather than one, because 8 IDs with one burst
+each cannot cover the 35 cycles for which a burst holds its ID against the
+testbench slave.
+
+The prefetcher rarely finds anything to do in a miss stream. The cache takes
+blocks from the FTQ into its 32-entry wait queue until that queue or the
+retry list fills, so the fetch pointer runs close to the write pointer and
+demand misses of every block in the FTQ already hold the MSHRs. The
+prefetcher sees blocks only while fetch is held, which is when every MSHR is
+busy or a demand miss waits, and then it may not allocate. On the streaming
+program of ``top_stream_pf`` it issues no burst, and the demand misses with
+and without it differ only by timing (2,555 against 2,577, seed 1), so that
+test fails and is listed as a known failure. Prefetch gets ahead of demand
+only when fetch is held while an MSHR is free, which an FTQ of 32 blocks in
+front of a wait queue of 32 blocks makes rare.

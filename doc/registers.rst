@@ -43,11 +43,11 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
      - 0
      - Bit 0 (write 1, reads 0): clear every counter. Bit 1: freeze the
        counters. Bits 31:2 read 0
-   * - 0x100 to 0x14C
+   * - 0x100 to 0x15C
      - Event counters
      - RO
      - 0
-     - Ten 64-bit counters, below
+     - Twelve 64-bit counters, below
 
 .. list-table:: ``CTRL``
    :header-rows: 1
@@ -162,3 +162,11 @@ and 0 in cycle 0.
    * - 0x148
      - ``ITLB_MISS``
      - ITLB misses
+   * - 0x150
+     - ``PF_ISSUED``
+     - AXI read requests (AR handshakes) of lines that the prefetcher allocated
+   * - 0x158
+     - ``PF_USED``
+     - Prefetched lines first used by a demand fetch, either by a hit on the
+       line or by a miss that waits on its MSHR. Each prefetched line counts
+       at most once

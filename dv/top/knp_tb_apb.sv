@@ -15,6 +15,8 @@ module knp_tb_apb
     input  logic                             i_pslverr,
     input  knp_tb_events_t                   i_events,
     input  int unsigned                      i_bursts,
+    input  int unsigned                      i_stream_starts,
+    input  int unsigned                      i_past_stream_ars,
     output logic                             o_hold,
     output logic                             o_done
 );
@@ -32,6 +34,7 @@ module knp_tb_apb
   localparam knp_tb_apb_addr_t EVENT_HIGH = 12'h004;
   localparam knp_tb_apb_data_t ID_VALUE = 32'h4B4E_5001;
   localparam knp_tb_apb_data_t CTRL_RESET = 32'h0000_007F;
+  localparam knp_tb_apb_data_t CTRL_PF_EN = 32'h0000_0040;
   localparam knp_tb_apb_data_t THETA_RESET = 32'h0000_0028;
   localparam knp_tb_apb_data_t THETA_MASK = 32'h0000_00FF;
   localparam knp_tb_apb_data_t EVCTL_CLEAR = 32'h1;
@@ -51,12 +54,15 @@ module knp_tb_apb
     EV_IC_MISS,
     EV_UC_MISS,
     EV_ITLB_MISS,
+    EV_PF_ISSUED,
+    EV_PF_USED,
     EV_COUNT
   } knp_tb_event_e;
 
   localparam int unsigned MAX_WAIT_STATES = 16;
   localparam int unsigned GUARD_CYCLES = 8;
   localparam int unsigned FLUSH_WAIT_CYCLES = 300;
+  localparam int unsigned PASS_SETTLE_CYCLES = 1000;
   localparam int unsigned PRED_SWEEP_CYCLES = 1024;
   localparam int unsigned SWEEP_EARLY = 4;
   localparam int unsigned SWEEP_LATE = 32;
@@ -323,7 +329,7 @@ module knp_tb_apb
 
   // error responses
   task automatic error_responses_check();
-    knp_tb_apb_addr_t unmapped [5] = '{12'h014, 12'h018, 12'h0FC, 12'h150, 12'hFFC};
+    knp_tb_apb_addr_t unmapped [5] = '{12'h014, 12'h018, 12'h0FC, 12'h160, 12'hFFC};
     knp_tb_apb_addr_t unaligned[4] = '{12'h001, 12'h006, 12'h00E, 12'h102};
     expect_write(REG_ID, '0, 1'b1, "ID");
     expect_read(REG_ID, ID_VALUE, 1'b0, "ID");
@@ -409,6 +415,55 @@ module knp_tb_apb
       tb_fail($sformatf("IC_MISS is 0 after an I-cache flush at cycle %0d", written_at));
   endtask
 
+  // Demand misses over one pass of the stream with the prefetcher off, then one with it on.
+  // A pass begins with the request for its first line and the second one ends with the first
+  // request past the stream.
+  task automatic prefetch_compare();
+    longint unsigned off_misses;
+    longint unsigned off_issued;
+    longint unsigned on_misses;
+    longint unsigned on_issued;
+    longint unsigned on_used;
+    longint unsigned at;
+    int unsigned past;
+    while (!i_rst_n) @(posedge i_clk);
+    expect_write(REG_CTRL, CTRL_RESET & ~CTRL_PF_EN, 1'b0, "CTRL");
+    while (i_stream_starts < 1) @(posedge i_clk);
+    expect_write(REG_EVCTL, EVCTL_CLEAR, 1'b0, "EVCTL");
+    while (i_stream_starts < 2) @(posedge i_clk);
+    expect_write(REG_EVCTL, EVCTL_FREEZE, 1'b0, "EVCTL");
+    read_counter(EV_IC_MISS, off_misses, at);
+    read_counter(EV_PF_ISSUED, off_issued, at);
+    expect_write(REG_CTRL, CTRL_RESET, 1'b0, "CTRL");
+    expect_write(REG_EVCTL, EVCTL_CLEAR, 1'b0, "EVCTL");
+    // wrong-path requests past the end of the first pass can reach the bus after the second
+    // pass begins, so the count is sampled later, well inside the pass
+    repeat (PASS_SETTLE_CYCLES) @(posedge i_clk);
+    past = i_past_stream_ars;
+    while (i_past_stream_ars == past) @(posedge i_clk);
+    expect_write(REG_EVCTL, EVCTL_FREEZE, 1'b0, "EVCTL");
+    read_counter(EV_IC_MISS, on_misses, at);
+    read_counter(EV_PF_ISSUED, on_issued, at);
+    read_counter(EV_PF_USED, on_used, at);
+    expect_write(REG_EVCTL, '0, 1'b0, "EVCTL");
+    $display("FIGURE stream_demand_misses_prefetch_off %0d -", off_misses);
+    $display("FIGURE stream_demand_misses_prefetch_on %0d -", on_misses);
+    $display("prefetch on: %0d prefetch bursts, %0d used", on_issued, on_used);
+    if (off_issued != 0)
+      tb_fail($sformatf("%0d prefetch bursts counted with PF_EN clear", off_issued));
+    // a prefetch allocated between the CTRL write and the clear may be used in the window
+    if (on_used > on_issued + MSHR_COUNT)
+      tb_fail($sformatf("%0d prefetches used out of %0d issued", on_used, on_issued));
+    if (on_issued == 0 || on_used == 0 || on_misses >= off_misses)
+      tb_fail($sformatf(
+              "%0d demand misses with the prefetcher on (%0d prefetch bursts, %0d used), %0d with it off",
+              on_misses,
+              on_issued,
+              on_used,
+              off_misses
+              ));
+  endtask
+
   initial begin
     o_psel = 1'b0;
     o_penable = 1'b0;
@@ -420,6 +475,11 @@ module knp_tb_apb
     accesses = 0;
     error_responses = 0;
     intervals_checked = 0;
+    if ($test$plusargs("pf_compare")) begin
+      o_done = 1'b0;
+      prefetch_compare();
+      o_done <= 1'b1;
+    end
     if ($test$plusargs("apb_regs")) begin
       o_done = 1'b0;
       @(posedge i_clk);

@@ -1,5 +1,5 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
-	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
+	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_stream_pf top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs
 TESTS += $(TOP_TESTS)
 
@@ -29,6 +29,7 @@ PROG_top_axi_error  := axi_error
 PROG_top_traps      := traps
 PROG_top_sv39       := sv39
 PROG_top_stream     := stream
+PROG_top_stream_pf  := stream
 PROG_top_branches   := branches
 PROG_top_interrupts := branches
 PROG_top_reset      := calls
@@ -54,6 +55,7 @@ ARGS_top_traps      := +ready_pct=15 +commit_delay_min=20 +commit_delay_max=60 +
 ARGS_top_sv39       := +priv=1 +satp_mode=8 +satp_ppn=80030 +pmp_open +min_faults=12 \
 	+ready_pct=15 +commit_delay_min=20 +commit_delay_max=60
 ARGS_top_stream     := +min_repeated_lines=1000
+ARGS_top_stream_pf  := +pf_compare
 ARGS_top_branches   := +min_mispredicts=100 +min_fused=100
 ARGS_top_interrupts := +interrupt_permille=20 +min_interrupts=200 +min_block_start_interrupts=20 \
 	+min_fused=100

@@ -2,7 +2,7 @@ module tb_regs;
   import knp_pkg::*;
 
   localparam int unsigned DUTS = 3;
-  localparam int unsigned COUNTERS = 10;
+  localparam int unsigned COUNTERS = 12;
   localparam int unsigned CYCLE_LIMIT = 400000;
   localparam int unsigned RANDOM_CYCLES = 150000;
   localparam int unsigned LONG_CYCLES = 40000;
@@ -38,6 +38,8 @@ module tb_regs;
   localparam int IC_MISS = 7;
   localparam int UC_MISS = 8;
   localparam int ITLB_MISS = 9;
+  localparam int PF_ISSUED = 10;
+  localparam int PF_USED = 11;
 
   typedef enum {
     KIND_ID,
@@ -92,6 +94,8 @@ module tb_regs;
   logic                           ic_miss;
   logic                           uc_miss;
   logic                           itlb_miss;
+  logic                           pf_issued;
+  logic                   [  1:0] pf_used;
 
   knp_regs #(
       .COUNTER_LOW_W (FULL_LOW_W),
@@ -120,7 +124,9 @@ module tb_regs;
       .i_redirect       (redirect),
       .i_ic_miss        (ic_miss),
       .i_uc_miss        (uc_miss),
-      .i_itlb_miss      (itlb_miss)
+      .i_itlb_miss      (itlb_miss),
+      .i_pf_issued      (pf_issued),
+      .i_pf_used        (pf_used)
   );
 
   knp_regs #(
@@ -150,7 +156,9 @@ module tb_regs;
       .i_redirect       (redirect),
       .i_ic_miss        (ic_miss),
       .i_uc_miss        (uc_miss),
-      .i_itlb_miss      (itlb_miss)
+      .i_itlb_miss      (itlb_miss),
+      .i_pf_issued      (pf_issued),
+      .i_pf_used        (pf_used)
   );
 
   knp_regs #(
@@ -180,7 +188,9 @@ module tb_regs;
       .i_redirect       (redirect),
       .i_ic_miss        (ic_miss),
       .i_uc_miss        (uc_miss),
-      .i_itlb_miss      (itlb_miss)
+      .i_itlb_miss      (itlb_miss),
+      .i_pf_issued      (pf_issued),
+      .i_pf_used        (pf_used)
   );
 
   // reference model
@@ -294,6 +304,8 @@ module tb_regs;
     events[IC_MISS]   = 64'(ic_miss);
     events[UC_MISS]   = 64'(uc_miss);
     events[ITLB_MISS] = 64'(itlb_miss);
+    events[PF_ISSUED] = 64'(pf_issued);
+    events[PF_USED]   = 64'(pf_used);
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] expected_read(int dut);
@@ -542,6 +554,8 @@ module tb_regs;
     ic_miss = dense || ($urandom_range(99) < p_miss);
     uc_miss = dense || ($urandom_range(99) < p_miss);
     itlb_miss = dense || ($urandom_range(99) < p_miss);
+    pf_issued = dense || ($urandom_range(99) < p_miss);
+    pf_used = dense ? 2'd3 : 2'($urandom_range(3));
   endtask
 
   // one cycle: check what the current inputs give, take the edge, drive the next inputs

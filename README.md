@@ -55,11 +55,12 @@ end.
 | `knp_align` | Instruction boundaries over 17 parcels, straddlers, three predecode overrides, fusion pairing, fault micro-ops | flops |
 | `knp_dec` | 6-wide RV64GC with Zicsr and Zifencei, every compressed encoding, illegal encodings, LUI+ADDI, AUIPC+JALR and SLLI+SRLI fusion | none |
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
-| `knp_regs` | APB registers with no wait states, ten 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
+| `knp_regs` | APB registers with no wait states, twelve 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
 
 Not built yet: the micro-op cache, the hashed perceptron, the indirect
-predictor and return-address stack, paged translation with the PMP and the
-prefetcher (see the known issues).
+predictor and return-address stack, and paged translation with the PMP (see
+the known issues). The fetch-directed prefetcher is built but finds almost
+no free MSHR on a miss stream (see the known issues).
 
 ## Measured results
 
@@ -72,15 +73,18 @@ Every figure below is printed by the make target named in its row as a
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf`, `make test-ftq_directed` |
 | Back-end redirect to first micro-op, I-cache hit, older entries live | 7 cycles | 8 | `make test-top_perf` |
 | Back-end redirect to fetch request | 1 cycle | | `make test-ftq_directed` |
-| Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
+| Demand-miss stream with prefetch on, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
+| Demand misses over one pass of 96 KiB of straight-line code, prefetch off | 2,577 | | `make test-top_stream_pf` |
+| Demand misses over the next pass, prefetch on | 2,555 (no prefetch burst issued) | fewer than with prefetch off | `make test-top_stream_pf` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Micro-ops per cycle from the micro-op cache | not measured | 7.0 | micro-op cache not built |
 | Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | micro-op cache not built |
 | Copy-40 branch accuracy | not measured | 99% | perceptron not built |
 
-`make check` runs 35 checks: `lint`, `elab`, 30 simulations, the two
-SymbiYosys proofs and the mutant table. At this revision 34 pass, and
-`top_sv39` fails as listed in the known issues.
+`make check` runs 36 checks: `lint`, `elab`, 31 simulations, the two
+SymbiYosys proofs and the mutant table. `top_sv39` and `top_stream_pf` fail
+as listed in the known issues. The whole of `make check` was not rerun at
+this revision, only the targets that the prefetcher and the counters touch.
 
 | Proof or table | Result | Target |
 |---|---|---|
@@ -138,15 +142,15 @@ weakness found by a test, a proof or by reading the design.
 | Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
 | Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
 | Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
-| Fetch-directed prefetch not built | `PF_EN` has no effect |
+| Prefetch issues no burst on a miss stream | The I-cache takes blocks up to the FTQ write pointer into its wait queue, so demand misses of every block already hold or wait for all 8 MSHRs, and the prefetcher may not allocate while a demand miss waits. `top_stream_pf` finds no fewer demand misses with `PF_EN` set and is listed in `dv/known_failures` |
 | `FLUSH.UC` has no effect | The micro-op cache is not built |
-| `CTRL` bits 2 to 6 have no effect | The units they enable are not built |
+| `CTRL` bits 2 to 5 have no effect | The units they enable are not built |
 | Demand-miss stream at 0.915 beats per cycle, not 1.0 | Two attempts. With 8 IDs, one burst per ID and a first beat 31 cycles after the request, an ID turns over every 35 cycles, so 32 beats per 35 cycles is the ceiling against the test's slave |
 | Coverage, synthesis, timing and layout not run | `make coverage`, `make synth` and `make pnr` do not exist yet, so no clock figure has been measured |
 | Timing risks found by reading | The queue-to-I-cache ready chain is combinational, the aligner's unit estimate left almost no margin, and the MSHR release depends on the AXI R inputs in the same cycle |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder and the top level are checked against independent models |
 | Top level: no privilege or `satp` change in mid-run | `CAUSE_CSR` is specified but no program changes privilege after its start |
 | Top level: interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
-| Mutant M09 survives | No test yet checks that a full L0 always replaces an entry, and the row is not equivalent (listed in `dv/known_failures`) |
+| Mutant M09 waived | Its extra loop pass reads one bit past the L0 valid vector. The read is X, so the branch is never taken in simulation and no test can kill it, while eqy cannot prove it equivalent because synthesis may resolve the X either way. The `btb` test checks that a full L0 always replaces an entry |
 | Queue proof uses an abstract FTQ | `knp_ftq` itself is not part of the exactly-once proof, and the four mutant equivalence proofs of the queue and MSHRs run at reduced sizes |
 | Known failures do not fail `make check` | `dv/known_failures` lists each with its reason, and the closing count leaves them out |
