@@ -57,14 +57,19 @@ Pointers are ``knp_ftq_ptr_t`` (index and two wrap bits) and reset to 0.
      - Next entry the BPU writes in S1
    * - fetch
      - Next entry offered to fetch
+   * - prefetch
+     - Next entry offered to the I-cache prefetcher
    * - final (``o_final_ptr``)
      - Every entry older than it is final
    * - commit
      - Oldest live entry
 
-Age order is commit, final and fetch (in either order), then write. A
-prefetch pointer between fetch and write will be added with the
-fetch-directed prefetcher.
+Age order is commit, final and fetch (in either order), then write. The
+prefetch pointer lies between fetch and write. An entry at the prefetch
+pointer is offered on ``o_pf_valid`` and ``o_pf`` (``knp_fetch_req_t``), and
+``i_pf_ready`` moves the pointer on. A pointer left behind by fetch is read
+as the fetch pointer, and every flush sets it to the fetch pointer, so the
+offered entry may change or be withdrawn without a handshake.
 
 Normal operation
 ----------------
@@ -191,6 +196,9 @@ Ports
    * - ``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``
      - out, out, in
      - Fetch request (pointer, start, ``bad``)
+   * - ``o_pf_valid``, ``o_pf``, ``i_pf_ready``
+     - out, out, in
+     - Entry at the prefetch pointer (pointer, start, ``bad``)
    * - ``i_pred_rd_ptr``, ``o_pred_rd``
      - in, out
      - Prediction read port of the aligner

@@ -130,9 +130,9 @@ is delivered.
 
 C1 has five sources, in this priority: a line fill (the write takes the
 array ports, so nothing is read in that cycle), the hold register, a replay
-from the wait queue, a new block from the FTQ, and a prefetch probe. A block from the FTQ that
-arrives while C1 replays is placed in the hold register and enters C1 in the
-next cycle ahead of further replays. ``o_fetch_ready`` depends only on
+from the wait queue, a new block from the FTQ, and a prefetch probe. A block
+from the FTQ that arrives while C1 replays is placed in the hold register and
+enters C1 in the next cycle ahead of further replays. ``o_fetch_ready`` depends only on
 registers of the cache.
 
 Block contents

@@ -327,40 +327,10 @@ module knp_icache
 
   assign c1_va = access_va(c1_entry.part, c1_entry.start);
 
-  // prefetcher
-  logic pf_probe_ok;
+  // prefetch probe in a free c1 cycle
   logic pf_probe;
   knp_vaddr_t pf_probe_va;
-  logic pf_req_valid;
-  logic [LINE_ADDR_W-1:0] pf_req_line;
-  logic [SET_W-1:0] pf_req_set;
-  logic pf_req_ok;
-  logic demand_waiting;
-  logic [1:0] pf_used_mshr;
   logic [1:0] pf_used_line;
-
-  // probes take the c1 cycles that demand leaves free, and only while an mshr is free for them
-  assign pf_probe_ok = i_rst_n && !fill_stall && !c1_valid && !demand_waiting && (mshr_busy != '1);
-
-  knp_icache_pf u_pf (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_enable     (i_pf_en),
-      .i_flush      (i_flush.valid || invalidate),
-      .i_blk_valid  (i_pf_valid),
-      .i_blk_start  (i_pf.start),
-      .i_blk_bad    (i_pf.bad),
-      .o_blk_ready  (o_pf_ready),
-      .i_probe_ok   (pf_probe_ok),
-      .o_probe_valid(pf_probe),
-      .o_probe_va   (pf_probe_va),
-      .i_tlb_resp   (i_tlb_resp),
-      .i_tag_hit    (hit_a),
-      .o_req_valid  (pf_req_valid),
-      .o_req_line   (pf_req_line),
-      .o_req_set    (pf_req_set),
-      .i_req_ok     (pf_req_ok)
-  );
 
   assign o_tlb_req_valid = c1_valid || pf_probe;
   assign o_tlb_req.vaddr = c1_valid ? c1_va : pf_probe_va;
@@ -476,16 +446,6 @@ module knp_icache
   assign retry_tail = retry_head_r + RETRY_PTR_W'(retry_count_r);
   assign demand_alloc = !retry_valid;
 
-  // a block refused without a slot also waits for an mshr
-  always_comb begin
-    demand_waiting = retry_valid;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) && queue_r[i].wait_any) begin
-        demand_waiting = 1'b1;
-      end
-    end
-  end
-
   // a line is listed once, so it is never fetched twice
   always_comb begin
     for (int l = 0; l < 2; l++) begin
@@ -521,6 +481,49 @@ module knp_icache
   always_ff @(posedge i_clk) begin
     if (retry_push) retry_r[retry_tail] <= retry_push_data;
   end
+
+  // a block refused without a slot also waits for an mshr
+  logic demand_waiting;
+
+  always_comb begin
+    demand_waiting = retry_valid;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if ((32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) && queue_r[i].wait_any) begin
+        demand_waiting = 1'b1;
+      end
+    end
+  end
+
+  // prefetcher
+  logic pf_probe_ok;
+  logic pf_req_valid;
+  logic [LINE_ADDR_W-1:0] pf_req_line;
+  logic [SET_W-1:0] pf_req_set;
+  logic pf_req_ok;
+  logic [1:0] pf_used_mshr;
+
+  // probes take the c1 cycles that demand leaves free, and only while an mshr is free for them
+  assign pf_probe_ok = i_rst_n && !fill_stall && !c1_valid && !demand_waiting && (mshr_busy != '1);
+
+  knp_icache_pf u_pf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (i_pf_en),
+      .i_flush      (i_flush.valid || invalidate),
+      .i_blk_valid  (i_pf_valid),
+      .i_blk_start  (i_pf.start),
+      .i_blk_bad    (i_pf.bad),
+      .o_blk_ready  (o_pf_ready),
+      .i_probe_ok   (pf_probe_ok),
+      .o_probe_valid(pf_probe),
+      .o_probe_va   (pf_probe_va),
+      .i_tlb_resp   (i_tlb_resp),
+      .i_tag_hit    (hit_a),
+      .o_req_valid  (pf_req_valid),
+      .o_req_line   (pf_req_line),
+      .o_req_set    (pf_req_set),
+      .i_req_ok     (pf_req_ok)
+  );
 
   // the prefetch request comes last, so demand allocates first
   knp_icache_mshr #(

@@ -401,7 +401,11 @@ module knp_icache_mshr
       r_last |-> (state_r[i_r_id] == MSHR_DATA));
 
   a_pf_used_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(pf_used) < REQS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      pf_used
+  ) <= $countones(
+      i_req_valid & ~i_req_pf
+  ));
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & busy & ~leaving) == '0);
