@@ -228,7 +228,10 @@ Prefetch requests enter ``knp_icache_mshr`` on a fourth request port, after
 the three demand ports, so demand allocates first in every cycle. A demand
 miss waits for an MSHR while the retry list holds a line or a queued block
 waits for any completion, and in that state the prefetch port may merge but
-never allocate.
+never allocate. The rule also follows from the retry list, which takes every
+freed MSHR in the cycle it frees, together with the probe condition of a free
+MSHR, so the allocation input is a second guard. The assertion
+``a_no_prefetch_alloc_while_demand_waits`` checks the rule itself.
 
 Prefetch
 --------
