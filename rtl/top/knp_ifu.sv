@@ -174,6 +174,11 @@ module knp_ifu
   logic                [                     7:0] evict_set;
   logic                [                     1:0] evict_way;
   logic                                           icache_miss;
+  logic                                           pf_valid;
+  knp_fetch_req_t                                 pf;
+  logic                                           pf_ready;
+  logic                                           pf_issued;
+  logic                [                     1:0] pf_used;
   logic                                           arvalid;
   logic                                           ptw_req_valid;
 
@@ -199,6 +204,7 @@ module knp_ifu
   localparam int unsigned CTRL_W = 7;
   localparam int unsigned CTRL_L0_EN = 0;
   localparam int unsigned CTRL_L1_EN = 1;
+  localparam int unsigned CTRL_PF_EN = 6;
   localparam int unsigned CTRL_UC_EN = 5;
   localparam int unsigned CTRL_PERC_EN = 2;
   logic [ CTRL_W-1:0] ctrl;
@@ -340,6 +346,9 @@ module knp_ifu
       .o_fetch_valid      (fetch_valid),
       .o_fetch            (fetch),
       .i_fetch_ready      (fetch_ready),
+      .o_pf_valid         (pf_valid),
+      .o_pf               (pf),
+      .i_pf_ready         (pf_ready),
       .i_pred_rd_ptr      (pred_rd_ptr),
       .o_pred_rd          (pred_rd),
       .i_pd_redirect_valid(pd_redirect_valid),
@@ -411,6 +420,10 @@ module knp_ifu
       .i_fetch_valid  (fetch_valid && uc_fetch_ready),
       .i_fetch        (fetch),
       .o_fetch_ready  (ic_fetch_ready),
+      .i_pf_en        (ctrl[CTRL_PF_EN]),
+      .i_pf_valid     (pf_valid),
+      .i_pf           (pf),
+      .o_pf_ready     (pf_ready),
       .i_flush        (flush),
       .i_fence_i      (fence_i),
       .i_invalidate   (flush_ic),
@@ -439,7 +452,9 @@ module knp_ifu
       .o_evict_valid  (evict_valid),
       .o_evict_set    (evict_set),
       .o_evict_way    (evict_way),
-      .o_miss         (icache_miss)
+      .o_miss         (icache_miss),
+      .o_pf_issued    (pf_issued),
+      .o_pf_used      (pf_used)
   );
 
   knp_align u_align (
@@ -582,15 +597,16 @@ module knp_ifu
       .i_redirect       (i_redirect),
       .i_ic_miss        (icache_miss),
       .i_uc_miss        (uc_miss),
-      .i_itlb_miss      (itlb_miss)
+      .i_itlb_miss      (itlb_miss),
+      .i_pf_issued      (pf_issued),
+      .i_pf_used        (pf_used)
   );
 
   for (genvar lane = 0; lane < OUT_WIDTH; lane++) begin : g_src
     assign uop_src_uc[lane] = o_uop[lane].src_uc;
   end
 
-  // the indirect predictor and the prefetcher are not built, so their controls have no effect
-  // yet, and the perceptron and line monitors are read by testbenches only
+  // the indirect predictor is not built, so its controls have no effect yet, and the perceptron and line monitors are read by testbenches only
   logic unused;
   assign unused = ^{uq_count, final_ptr, ctrl, uc_line_wr_valid, uc_line_wr,
                     perc_mon_sweep, perc_mon_read_valid, perc_mon_read_idx, perc_mon_pred_valid,

@@ -75,7 +75,7 @@ end.
 | `knp_dec` | 6-wide RV64GC with Zicsr and Zifencei, every compressed encoding, illegal encodings, LUI+ADDI, AUIPC+JALR and SLLI+SRLI fusion | none |
 | `knp_uc` | Micro-op cache, 64 sets by 8 ways by 8 slots, lines of one 32-byte window chaining up to three ways, both windows of a block in one lookup, the aligner's end checks at a hit, builder from the decoder stream, one-cycle invalidation on FENCE.I, flush and I-cache eviction, 64-cycle SFENCE.VMA sweep | data and tags `knp_ram_sp`, valid and inclusion flops |
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
-| `knp_regs` | APB registers with no wait states, ten 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
+| `knp_regs` | APB registers with no wait states, twelve 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
 
 Not built yet: the micro-op cache, the hashed perceptron, the indirect
 predictor and return-address stack and the prefetcher (see the known
@@ -96,7 +96,9 @@ Every figure below is printed by the make target named in its row as a
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf`, `make test-ftq_directed` |
 | Back-end redirect to first micro-op in the miss loop, micro-op cache on | 9 cycles (fails, see the known issues) | 8 | `make test-top_perf` |
 | Back-end redirect to fetch request | 1 cycle | | `make test-ftq_directed` |
-| Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
+| Demand-miss stream with prefetch on, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
+| Demand misses over one pass of 96 KiB of straight-line code, prefetch off | 2,577 | | `make test-top_stream_pf` |
+| Demand misses over the next pass, prefetch on | 2,555 (no prefetch burst issued) | fewer than with prefetch off | `make test-top_stream_pf` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Micro-ops per cycle from the micro-op cache | not measured | 7.0 | micro-op cache not built |
 | Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | micro-op cache not built |
@@ -189,6 +191,6 @@ weakness found by a test, a proof or by reading the design.
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder and the top level are checked against independent models |
 | Top level: no privilege or `satp` change in mid-run | `CAUSE_CSR` is specified but no program changes privilege after its start |
 | Top level: interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
-| Mutant M09 survives | No test yet checks that a full L0 always replaces an entry, and the row is not equivalent (listed in `dv/known_failures`) |
+| Mutant M09 waived | Its extra loop pass reads one bit past the L0 valid vector. The read is X, so the branch is never taken in simulation and no test can kill it, while eqy cannot prove it equivalent because synthesis may resolve the X either way. The `btb` test checks that a full L0 always replaces an entry |
 | Queue proof uses an abstract FTQ | `knp_ftq` itself is not part of the exactly-once proof, and the four mutant equivalence proofs of the queue and MSHRs run at reduced sizes |
 | Known failures do not fail `make check` | `dv/known_failures` lists each with its reason, and the closing count leaves them out |
