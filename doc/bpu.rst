@@ -4,8 +4,9 @@ Branch prediction unit
 ``knp_bpu`` chooses the start of one fetch block per cycle, predicts where
 the block ends and where the next one starts, and keeps the speculative global
 and path histories. It holds no predictor arrays of its own. The L0 and L1 BTB
-live in ``knp_btb``, the perceptron in ``knp_perc``, and the blocks are
-written into ``knp_ftq``.
+live in ``knp_btb``, the perceptron in ``knp_perc``, the indirect table and
+the return address stack (RAS) in ``knp_ind``, and the blocks are written into
+``knp_ftq``.
 
 A block starts at any parcel and covers up to 16 parcels. It ends at the last
 parcel of a predicted-taken control-flow instruction or at a 4 KiB page
@@ -23,9 +24,9 @@ Pipeline
    * - Stage
      - Work for block B
    * - S0
-     - The next-PC mux picks B's start. The L1 BTB and perceptron lookups are
-       issued with it (``o_s0_valid``, ``o_perc_s0_valid``, ``o_s0_pc``, and
-       the histories after block B-1)
+     - The next-PC mux picks B's start. The L1 BTB, perceptron and indirect
+       lookups are issued with it (``o_s0_valid``, ``o_perc_s0_valid``,
+       ``o_ind_s0_valid``, ``o_s0_pc``, and the histories after block B-1)
    * - S1
      - The L0 BTB is looked up with B's registered start (``o_s1_pc``). A hit
        gives B's complete prediction, a miss gives the fall-through block.
@@ -34,9 +35,11 @@ Pipeline
        end of S1 together with its history checkpoint and its perceptron
        indexes
    * - S2
-     - The L1 result for B arrives. B's FTQ entry takes the S2 prediction and
-       the L1 metadata. When the S2 prediction disagrees with S1 in the next
-       start or in the history bits, B is overridden
+     - The L1 and indirect results for B arrive and the RAS top is read. B's
+       FTQ entry takes the S2 prediction, the L1 metadata, the RAS checkpoint
+       and the indirect metadata. When the S2 prediction disagrees with S1 in
+       the next start or in the history bits, B is overridden. B pushes or
+       pops the RAS
    * - S3
      - The perceptron sums arrive. With ``i_perc_en`` set, the final
        prediction takes the perceptron direction of each conditional branch
@@ -49,8 +52,9 @@ predecode override), S3 override, S2 override, the prediction of the block in
 S1, and the held start.
 
 A block leaves S0 only when the FTQ will have a free entry for it
-(``i_room``) and neither the BTB nor the perceptron takes its RAM for a forced
-training access (``i_s0_block`` and ``i_perc_block`` low). A start
+(``i_room``) and neither the BTB, the perceptron nor the indirect table takes
+its RAM for a forced training access (``i_s0_block``, ``i_perc_block`` and
+``i_ind_block`` low). A start
 that cannot leave is held in S0 and chosen again in the next cycle. While the
 BTB reports ``i_btb_ready`` low after reset, blocks leave S0 without an L1
 lookup, S1 predicts fall-through and S2 checks nothing, so fetch runs during
@@ -80,7 +84,7 @@ restarts S0 at the L1's next start with the history restored from B's
 checkpoint and advanced by the L1 prediction. This costs one bubble. The FTQ
 turns the override into a flush of every block younger than B.
 
-S3 rebuilds the prediction from the same slots with the perceptron
+S3 rebuilds the prediction from the same slots, with the same targets, with the perceptron
 directions (taken when the sum is at least zero) when ``i_perc_en`` is set,
 the block was looked up in the L1 and the perceptron was read for it. It is
 overridden (``o_s3_override``) under the same rules as in S2, compared with
@@ -93,6 +97,89 @@ with its final end.
 A restart from the FTQ (back-end redirect or predecode override) squashes S1,
 S2 and S3 and starts S0 in the same cycle. It wins over an S3 override, which
 wins over an S2 override.
+
+Return and indirect targets
+---------------------------
+
+In S2 the target of an L1 slot is replaced before the prediction is built:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot type
+     - Target used
+     - Condition
+   * - ``CFI_RET``
+     - RAS top (``i_ras_ckpt.top``)
+     - ``i_ras_en`` (``CTRL.RAS_EN``) and the top entry is valid
+   * - ``CFI_JUMP_IND``, ``CFI_CALL_IND``
+     - indirect table target (``i_ind_s2_target``)
+     - B was looked up in the table and it hit (``i_ind_s2_hit``)
+   * - any other, or the condition fails
+     - L1 slot target
+     -
+
+``CTRL.IND_EN`` reaches the table itself, which misses every lookup while it
+is clear. A replaced target that differs from the one S1 used gives an S2
+override like any other next-start difference. A return or indirect jump
+that has no L1 slot is predicted as fall-through and is left to the back-end
+redirect, and so is one whose target the L1 cannot hold, because the L1
+allocates no slot for such a target.
+
+The RAS is pushed and popped by the block that leaves S2 alive (not squashed
+by a restart or an S3 override in that cycle). The operation follows the S2
+prediction, or the S1 prediction when the L1 was not looked up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Prediction
+     - RAS operation
+   * - taken ``CFI_CALL`` or ``CFI_CALL_IND``
+     - push ``start + 2 * (end_ofs + 1)``
+   * - taken ``CFI_RET``
+     - pop
+   * - anything else
+     - none
+
+The pushed address is the one after the call's last parcel, which for a
+fused ``auipc`` and ``jalr`` is the address after the ``jalr``. The state
+read in S2 before B's own operation (``o_s2_ras_ckpt``) is B's checkpoint
+and is stored in B's FTQ entry. The push or pop is seen by the next block
+in S2. The RAS is updated whatever ``CTRL.RAS_EN`` holds.
+
+RAS repair
+----------
+
+Every restart repairs the RAS from the checkpoint of the restarting block and
+then applies that block's own operation, taken from its corrected
+prediction with the rule above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Restart
+     - Checkpoint
+     - Own operation from
+   * - Back-end redirect
+     - FTQ entry named by the redirect (``i_restart_ras_ckpt``)
+     - ``i_restart_pred``: the redirecting instruction with ``keep`` set,
+       nothing with ``keep`` clear
+   * - Predecode override
+     - FTQ entry named by the override (``i_restart_ras_ckpt``)
+     - ``i_restart_pred``
+   * - S3 override
+     - B's checkpoint, kept in the S3 stage
+     - the final prediction
+   * - S2 override
+     - none needed
+     - the S2 prediction, applied in S2 as usual
+
+The repair is registered and reaches ``knp_ind`` (``o_ras_restore`` and its
+fields) one cycle after the restart. S1 and S2 hold no live block in that
+cycle, so no push or pop meets it, and the first block after the restart
+reaches S2 one cycle later and sees the repaired stack. The register keeps
+the redirect input and the S3 adder tree off the RAS flops.
 
 L0 writes
 ---------
@@ -239,10 +326,37 @@ Ports
      - out
      - The block becomes final, its S3 override and final prediction, and
        its sums
+   * - ``o_ind_s0_valid``, ``o_ind_s0_phist``
+     - out
+     - Indirect lookup in S0 with the start ``o_s0_pc``
+   * - ``i_ind_block``
+     - in
+     - Forced indirect training access this cycle
+   * - ``i_ind_s2_valid``, ``i_ind_s2_hit``, ``i_ind_s2_target``,
+       ``i_ind_s2_meta``
+     - in
+     - Indirect result in S2
+   * - ``i_ras_en``
+     - in
+     - ``CTRL.RAS_EN``
+   * - ``i_ras_ckpt``
+     - in
+     - RAS top-of-stack index, valid bit and top address
+   * - ``o_ras_push``, ``o_ras_pop``, ``o_ras_push_addr``
+     - out
+     - Speculative RAS operation of the block in S2
+   * - ``o_ras_restore``, ``o_ras_restore_ckpt``, ``o_ras_restore_push``,
+       ``o_ras_restore_pop``, ``o_ras_restore_addr``
+     - out
+     - RAS repair, one cycle after the restart
+   * - ``o_s2_live``, ``o_s2_ras_ckpt``, ``o_s2_ind_meta``
+     - out
+     - RAS checkpoint and indirect metadata (``knp_ind_meta_t``) of the live
+       block in S2, for its FTQ entry at ``o_s2_ptr``
    * - ``i_restart_*``
      - in
      - FTQ restart: redirect or predecode override, target, the named
-       entry's start, corrected prediction and checkpoint
+       entry's start, corrected prediction, history and RAS checkpoints
 
 Assertions
 ----------
@@ -254,4 +368,10 @@ valid, that S2 and S3 hold consecutive pointers, that nothing follows a bad bloc
 that the S2 prediction equals the L1 prediction with ``i_perc_en`` clear,
 that no perceptron lookup is made while it is not ready or blocked, that an
 S3 override only follows a perceptron read of an L1-checked block, and that
-S2 and S3 never override in the same cycle.
+S2 and S3 never override in the same cycle. For the indirect table and the
+RAS it asserts that no indirect lookup is issued while ``i_ind_block`` is
+high, that the table answers every looked-up live S2 block with the index
+and tag of its start and path history, that a block never pushes and pops
+at once, that the RAS repair meets no live S2 or S3 block and no push or
+pop, and that the RAS state does not move in a cycle without an operation.
+The S2-equals-L1 check excludes blocks whose slot target was replaced.

@@ -2,6 +2,7 @@ rtl/pkg/knp_pkg.sv
 rtl/pkg/knp_uop_pkg.sv
 rtl/bpu/knp_btb_pkg.sv
 rtl/bpu/knp_perc_pkg.sv
+rtl/bpu/knp_ind_pkg.sv
 rtl/align/knp_align_pkg.sv
 rtl/lib/knp_ram_sp.sv
 rtl/lib/knp_fifo.sv
@@ -10,6 +11,9 @@ rtl/bpu/knp_btb_l1.sv
 rtl/bpu/knp_btb_train.sv
 rtl/bpu/knp_btb.sv
 rtl/bpu/knp_perc.sv
+rtl/bpu/knp_ind_table.sv
+rtl/bpu/knp_ras.sv
+rtl/bpu/knp_ind.sv
 rtl/bpu/knp_bpu.sv
 rtl/bpu/knp_ftq.sv
 rtl/icache/knp_pmp.sv

@@ -635,6 +635,8 @@ module knp_tb_backend
         blocks_committed, redirects_sent[CAUSE_MISPREDICT], redirects_sent[CAUSE_EXCEPTION],
         redirects_sent[CAUSE_INTERRUPT], redirects_sent[CAUSE_FENCE_I],
         redirects_sent[CAUSE_SFENCE_VMA]);
+    $display("mispredicts by kind: conditional %0d indirect %0d return %0d other %0d",
+             events.misp_cond, events.misp_ind, events.misp_ret, events.misp_other);
     $display(
         "covered: block-end straddlers %0d, page-end straddlers %0d, fault micro-ops %0d (%0d above bit 47), interrupts at a block start %0d",
         block_straddlers, page_straddlers, fault_uops, wide_faults, interrupts_at_block_start);

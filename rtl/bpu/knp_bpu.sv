@@ -2,6 +2,7 @@ module knp_bpu
   import knp_pkg::*;
   import knp_btb_pkg::*;
   import knp_perc_pkg::*;
+  import knp_ind_pkg::*;
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -38,6 +39,27 @@ module knp_bpu
     input  knp_perc_sum_t  [PERC_BANKS-1:0] i_perc_s3_sum,
     output logic                            o_perc_s3_valid,
 
+    // indirect table
+    output logic          o_ind_s0_valid,
+    output knp_phist_t    o_ind_s0_phist,
+    input  logic          i_ind_block,
+    input  logic          i_ind_s2_valid,
+    input  logic          i_ind_s2_hit,
+    input  knp_vaddr_t    i_ind_s2_target,
+    input  knp_ind_meta_t i_ind_s2_meta,
+
+    // return address stack
+    input  logic          i_ras_en,
+    input  knp_ras_ckpt_t i_ras_ckpt,
+    output logic          o_ras_push,
+    output logic          o_ras_pop,
+    output knp_vaddr_t    o_ras_push_addr,
+    output logic          o_ras_restore,
+    output knp_ras_ckpt_t o_ras_restore_ckpt,
+    output logic          o_ras_restore_push,
+    output logic          o_ras_restore_pop,
+    output knp_vaddr_t    o_ras_restore_addr,
+
     // l0 write
     output logic       o_l0_wr_valid,
     output knp_vaddr_t o_l0_wr_pc,
@@ -63,6 +85,11 @@ module knp_bpu
     output knp_btb_meta_t o_s2_meta,
     output logic          o_s2_override,
 
+    // ftq checkpoint and indirect metadata of the block in s2
+    output logic          o_s2_live,
+    output knp_ras_ckpt_t o_s2_ras_ckpt,
+    output knp_ind_meta_t o_s2_ind_meta,
+
     // final in s3, with the perceptron override
     output logic                           o_s3_valid,
     output knp_ftq_ptr_t                   o_s3_ptr,
@@ -71,13 +98,14 @@ module knp_bpu
     output knp_perc_sum_t [PERC_BANKS-1:0] o_s3_sum,
 
     // restart from the ftq
-    input logic                     i_restart_valid,
-    input logic                     i_restart_redirect,
-    input logic       [   XLEN-1:0] i_restart_target,
-    input knp_vaddr_t               i_restart_start,
-    input knp_pred_t                i_restart_pred,
-    input logic       [GHIST_W-1:0] i_restart_ghist,
-    input logic       [PHIST_W-1:0] i_restart_phist
+    input logic                        i_restart_valid,
+    input logic                        i_restart_redirect,
+    input logic          [   XLEN-1:0] i_restart_target,
+    input knp_vaddr_t                  i_restart_start,
+    input knp_pred_t                   i_restart_pred,
+    input logic          [GHIST_W-1:0] i_restart_ghist,
+    input logic          [PHIST_W-1:0] i_restart_phist,
+    input knp_ras_ckpt_t               i_restart_ras_ckpt
 );
 
   localparam int unsigned HI_W = XLEN - VA_W;
@@ -144,6 +172,24 @@ module knp_bpu
     return h;
   endfunction
 
+  // a block passes at most one call or return, and only as its taken cfi
+  function automatic logic is_call(knp_pred_t p);
+    return p.taken && (p.cfi == CFI_CALL || p.cfi == CFI_CALL_IND);
+  endfunction
+
+  function automatic logic is_return(knp_pred_t p);
+    return p.taken && (p.cfi == CFI_RET);
+  endfunction
+
+  // address after the taken cfi, which for a fused call is the address after the jalr
+  function automatic knp_vaddr_t return_addr(knp_vaddr_t start, knp_pred_t p);
+    return start + VA_W'({p.end_ofs + 1'b1, 1'b0});
+  endfunction
+
+  function automatic logic is_indirect(knp_cfi_e cfi);
+    return (cfi == CFI_JUMP_IND) || (cfi == CFI_CALL_IND);
+  endfunction
+
   logic                            paged;
 
   // s1 state
@@ -189,8 +235,24 @@ module knp_bpu
   logic           [   GHIST_W-1:0] s3_ghist_r;
   logic           [   PHIST_W-1:0] s3_phist_r;
 
-  // s1 perceptron read
+  // s1 perceptron and indirect reads
   logic                            s1_perc_r;
+  logic                            s1_ind_r;
+
+  // indirect answer and ras checkpoint of the block in s2 and s3
+  logic                            s2_ind_r;
+  knp_ras_ckpt_t                   s3_ras_ckpt_r;
+
+  // ras repair, applied one cycle after the restart
+  logic                            restore_r;
+  knp_ras_ckpt_t                   restore_ckpt_r;
+  logic                            restore_push_r;
+  logic                            restore_pop_r;
+  knp_vaddr_t                      restore_addr_r;
+  logic                            restore_nxt;
+  knp_ras_ckpt_t                   restore_ckpt_nxt;
+  knp_pred_t                       restore_pred;
+  knp_vaddr_t                      restore_start;
 
   logic                            s1_l0_use;
   knp_pred_t                       s1_pred;
@@ -206,6 +268,11 @@ module knp_bpu
   logic                            s2_override;
   logic                            s2_update;
   logic                            s2_qualify;
+  logic                            s2_live;
+  knp_pred_t                       s2_final;
+  logic                            s2_ras_hit;
+  logic                            s2_ind_hit;
+  logic           [  L1_SLOTS-1:0] s2_retarget;
 
   logic                            s3_use_perc;
   logic           [PERC_BANKS-1:0] s3_dir;
@@ -258,6 +325,16 @@ module knp_bpu
       s2_view.ofs[s] = i_l1_meta.slot_ofs[s];
       s2_view.cfi[s] = i_l1_meta.slot_cfi[s];
       s2_view.target[s] = i_l1_target[s];
+      s2_retarget[s] = 1'b0;
+
+      // return and indirect targets replace the l1 target
+      if (s2_ras_hit && i_l1_meta.slot_cfi[s] == CFI_RET) begin
+        s2_view.target[s] = i_ras_ckpt.top;
+        s2_retarget[s] = 1'b1;
+      end else if (s2_ind_hit && is_indirect(i_l1_meta.slot_cfi[s])) begin
+        s2_view.target[s] = i_ind_s2_target;
+        s2_retarget[s] = 1'b1;
+      end
     end
   end
 
@@ -275,6 +352,9 @@ module knp_bpu
     end
   end
 
+  assign s2_ras_hit = i_ras_en && i_ras_ckpt.valid;
+  assign s2_ind_hit = s2_ind_r && i_ind_s2_hit;
+
   // s2: l1 check and override
   assign s2_pred = slot_pred(s2_view, s2_dir);
   assign s2_check = s2_valid_r && s2_lookup_r;
@@ -289,6 +369,20 @@ module knp_bpu
   assign o_s2_pred = s2_pred;
   assign o_s2_meta = i_l1_meta;
   assign o_s2_override = s2_override;
+
+  // s2: speculative ras update and the block's checkpoint
+  assign s2_live = s2_valid_r && !i_restart_valid && !s3_override;
+  assign s2_final = s2_check ? s2_pred : s2_pred_r;
+
+  assign o_ras_push = s2_live && is_call(s2_final);
+  assign o_ras_pop = s2_live && is_return(s2_final);
+  assign o_ras_push_addr = return_addr(s2_start_r, s2_final);
+
+  assign o_s2_live = s2_live;
+  assign o_s2_ras_ckpt = i_ras_ckpt;
+  assign o_s2_ind_meta.hit = s2_ind_hit;
+  assign o_s2_ind_meta.idx = ind_index(s2_start_r, s2_phist_r);
+  assign o_s2_ind_meta.tag = ind_tag(s2_start_r, s2_phist_r);
 
   // s3: perceptron directions and final prediction
   assign s3_use_perc = i_perc_en && s3_check_r && s3_perc_r;
@@ -313,6 +407,28 @@ module knp_bpu
   assign o_l0_wr_pc = s3_start_r;
   assign o_l0_wr_keep = s3_l0_keep_r;
   assign o_l0_wr_pred = s3_pred;
+
+  // ras repair from the restarting block's checkpoint, then its own push or pop
+  always_comb begin
+    restore_nxt = i_restart_valid || s3_override;
+    if (i_restart_valid) begin
+      restore_ckpt_nxt = i_restart_ras_ckpt;
+      restore_pred = i_restart_pred;
+      restore_start = i_restart_start;
+    end else begin
+      restore_ckpt_nxt = s3_ras_ckpt_r;
+      restore_pred = s3_pred;
+      restore_start = s3_start_r;
+    end
+  end
+
+  // the blocks in s2 and s3 are squashed in the cycle after a restart, so the repair can wait a
+  // cycle and keep the redirect input off the ras flops
+  assign o_ras_restore = restore_r;
+  assign o_ras_restore_ckpt = restore_ckpt_r;
+  assign o_ras_restore_push = restore_push_r;
+  assign o_ras_restore_pop = restore_pop_r;
+  assign o_ras_restore_addr = restore_addr_r;
 
   // restart target
   always_comb begin
@@ -378,13 +494,16 @@ module knp_bpu
   end
 
   // the btb is skipped while it sweeps, so fetch runs on fall-through
-  assign s0_fire = s0_want && i_room && (!i_btb_ready || !i_s0_block) && !i_perc_block;
+  assign s0_fire = s0_want && i_room && (!i_btb_ready || !i_s0_block) && !i_perc_block &&
+      !i_ind_block;
   assign s0_lookup = s0_fire && i_btb_ready && !s0_bad;
   assign o_s0_valid = s0_lookup;
   assign o_s0_pc = s0_pc;
   assign o_perc_s0_valid = s0_fire && i_perc_ready && !s0_bad;
   assign o_perc_s0_ghist = s0_ghist;
   assign o_perc_s0_phist = s0_phist;
+  assign o_ind_s0_valid = s0_fire && !s0_bad;
+  assign o_ind_s0_phist = s0_phist;
   assign o_pc_hi = pc_hi_r;
 
   always_ff @(posedge i_clk) begin
@@ -398,6 +517,9 @@ module knp_bpu
       ghist_r <= '0;
       phist_r <= '0;
       s1_perc_r <= 1'b0;
+      s1_ind_r <= 1'b0;
+      s2_ind_r <= 1'b0;
+      restore_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s2_lookup_r <= 1'b0;
       s2_perc_r <= 1'b0;
@@ -414,6 +536,9 @@ module knp_bpu
       phist_r <= s0_phist;
       if (s0_hi_wr) pc_hi_r <= s0_hi;
       s1_perc_r   <= o_perc_s0_valid;
+      s1_ind_r    <= o_ind_s0_valid;
+      s2_ind_r    <= s1_write && s1_ind_r;
+      restore_r   <= restore_nxt;
       s2_valid_r  <= s1_write;
       s2_lookup_r <= s1_write && s1_lookup_r;
       s2_perc_r   <= s1_write && s1_perc_r;
@@ -445,6 +570,11 @@ module knp_bpu
     s3_effect_r <= s2_check ? hist_effect(s2_start_r, s2_pred) : s2_effect_r;
     s3_ghist_r <= s2_ghist_r;
     s3_phist_r <= s2_phist_r;
+    s3_ras_ckpt_r <= i_ras_ckpt;
+    restore_ckpt_r <= restore_ckpt_nxt;
+    restore_push_r <= is_call(restore_pred);
+    restore_pop_r <= is_return(restore_pred);
+    restore_addr_r <= return_addr(restore_start, restore_pred);
   end
 
   a_no_lookup_when_blocked :
@@ -470,7 +600,7 @@ module knp_bpu
 
   a_s2_matches_l1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s2_check && !i_perc_en) |-> (s2_pred == i_l1_pred));
+      (s2_check && !i_perc_en && !(|s2_retarget)) |-> (s2_pred == i_l1_pred));
 
   a_no_perc_lookup_when_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -486,5 +616,31 @@ module knp_bpu
   a_no_block_after_bad :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s1_valid_r && s1_bad_r && !i_restart_valid && !s2_override) |=> !s1_valid_r);
+
+  a_no_ind_lookup_when_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ind_s0_valid |-> !i_ind_block);
+
+  a_ind_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s2_valid_r && s2_ind_r) |-> (i_ind_s2_valid && i_ind_s2_meta.idx == o_s2_ind_meta.idx &&
+                                     i_ind_s2_meta.tag == o_s2_ind_meta.tag &&
+                                     i_ind_s2_meta.hit == i_ind_s2_hit));
+
+  a_ras_one_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ras_push && o_ras_pop));
+
+  a_ras_quiet_after_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restore_r |-> !(s2_valid_r || s3_valid_r || o_ras_push || o_ras_pop));
+
+  a_ras_restore_one_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restore_r |-> !(restore_push_r && restore_pop_r));
+
+  a_ras_ckpt_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_ras_push || o_ras_pop || restore_r) |=> (i_ras_ckpt == $past(
+      i_ras_ckpt
+  )));
 
 endmodule

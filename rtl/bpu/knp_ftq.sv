@@ -1,6 +1,7 @@
 module knp_ftq
   import knp_pkg::*;
   import knp_perc_pkg::*;
+  import knp_ind_pkg::*;
 (
     input logic     i_clk,
     input logic     i_rst_n,
@@ -54,6 +55,11 @@ module knp_ftq
     output knp_perc_train_t o_perc_train,
     input  logic            i_perc_train_ready,
 
+    // indirect training
+    output logic           o_ind_train_valid,
+    output knp_ind_train_t o_ind_train,
+    input  logic           i_ind_train_ready,
+
     // bpu block write in s1
     input  logic                         i_wr_valid,
     input  knp_vaddr_t                   i_wr_start,
@@ -72,6 +78,9 @@ module knp_ftq
     input knp_pred_t                      i_s2_pred,
     input knp_btb_meta_t                  i_s2_meta,
     input logic                           i_s2_override,
+    input logic                           i_s2_live,
+    input knp_ras_ckpt_t                  i_s2_ras_ckpt,
+    input knp_ind_meta_t                  i_s2_ind_meta,
     input logic                           i_s3_valid,
     input knp_ftq_ptr_t                   i_s3_ptr,
     input logic                           i_s3_override,
@@ -79,13 +88,14 @@ module knp_ftq
     input knp_perc_sum_t [PERC_BANKS-1:0] i_s3_sum,
 
     // bpu restart
-    output logic                     o_restart_valid,
-    output logic                     o_restart_redirect,
-    output logic       [   XLEN-1:0] o_restart_target,
-    output knp_vaddr_t               o_restart_start,
-    output knp_pred_t                o_restart_pred,
-    output logic       [GHIST_W-1:0] o_restart_ghist,
-    output logic       [PHIST_W-1:0] o_restart_phist
+    output logic                        o_restart_valid,
+    output logic                        o_restart_redirect,
+    output logic          [   XLEN-1:0] o_restart_target,
+    output knp_vaddr_t                  o_restart_start,
+    output knp_pred_t                   o_restart_pred,
+    output logic          [GHIST_W-1:0] o_restart_ghist,
+    output logic          [PHIST_W-1:0] o_restart_phist,
+    output knp_ras_ckpt_t               o_restart_ras_ckpt
 );
 
   // one entry stays empty, so no pointer is 32 ahead of the oldest entry, where ptr_younger
@@ -93,13 +103,18 @@ module knp_ftq
   localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
 
   // entry storage
-  knp_vaddr_t                     start_r        [FTQ_DEPTH];
+  knp_vaddr_t                     start_r         [FTQ_DEPTH];
   logic           [FTQ_DEPTH-1:0] bad_r;
-  knp_pred_t                      pred_r         [FTQ_DEPTH];
-  logic           [  GHIST_W-1:0] ghist_r        [FTQ_DEPTH];
-  logic           [  PHIST_W-1:0] phist_r        [FTQ_DEPTH];
-  knp_btb_meta_t                  meta_r         [FTQ_DEPTH];
-  knp_perc_meta_t                 perc_r         [FTQ_DEPTH];
+  knp_pred_t                      pred_r          [FTQ_DEPTH];
+  logic           [  GHIST_W-1:0] ghist_r         [FTQ_DEPTH];
+  logic           [  PHIST_W-1:0] phist_r         [FTQ_DEPTH];
+  knp_btb_meta_t                  meta_r          [FTQ_DEPTH];
+  knp_perc_meta_t                 perc_r          [FTQ_DEPTH];
+  knp_ras_ckpt_t                  ras_ckpt_r      [FTQ_DEPTH];
+  knp_ind_meta_t                  ind_meta_r      [FTQ_DEPTH];
+  logic           [FTQ_DEPTH-1:0] ind_wrong_r;
+  logic           [FTQ_DEPTH-1:0] ind_wrong_nxt;
+  logic           [FTQ_DEPTH-1:0] ckpt_seen_r;
   logic           [FTQ_DEPTH-1:0] written_r;
   logic           [FTQ_DEPTH-1:0] final_r;
   logic           [FTQ_DEPTH-1:0] fetched_r;
@@ -132,6 +147,11 @@ module knp_ftq
   knp_ftq_ptr_t                   cut_ptr;
   knp_ftq_idx_t                   cut_idx;
   logic                           train_ready;
+  logic                           target_ok;
+  logic                           ind_need;
+  logic                           ind_pend_r;
+  knp_ind_train_t                 ind_req_r;
+  knp_ind_meta_t                  commit_ind_meta;
   // the way, counters and straddle bit are for the btb
   /* verilator lint_off UNUSEDSIGNAL */
   knp_btb_meta_t                  commit_meta;
@@ -221,6 +241,7 @@ module knp_ftq
   assign o_restart_pred = i_redirect_valid ? redirect_pred : i_pd_redirect.pred;
   assign o_restart_ghist = ghist_r[restart_idx];
   assign o_restart_phist = phist_r[restart_idx];
+  assign o_restart_ras_ckpt = ras_ckpt_r[restart_idx];
 
   // flush
   always_comb begin
@@ -263,13 +284,16 @@ module knp_ftq
   assign o_final_ptr = final_ptr_r;
   assign o_wr_ptr = wr_ptr_r;
 
-  // commit and training, offered to both trainers and taken by both in one cycle
-  assign train_ready = i_btb_train_ready && i_perc_train_ready;
+  // commit and training, offered to both trainers and taken by both in one cycle; an indirect
+  // request waits in its own register, and commit stalls only while that is occupied
+  assign train_ready = i_btb_train_ready && i_perc_train_ready &&
+      (!ind_pend_r || i_ind_train_ready);
   assign o_commit_ready = i_rst_n && train_ready;
   assign commit_fire = i_commit_valid && o_commit_ready;
-  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && i_perc_train_ready;
+  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && i_perc_train_ready &&
+      (!ind_pend_r || i_ind_train_ready);
   assign o_perc_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && i_btb_train_ready &&
-      perc_r[commit_idx].valid;
+      (!ind_pend_r || i_ind_train_ready) && perc_r[commit_idx].valid;
   assign commit_meta = meta_r[commit_idx];
 
   // the branches of the l1 slots that executed, as the bimodal counters see them
@@ -291,11 +315,43 @@ module knp_ftq
     o_btb_train.cfi = i_commit.cfi;
     o_btb_train.target = i_commit.target[VA_W-1:0];
     o_btb_train.last_ofs = i_commit.last_ofs;
-    if (paged)
-      o_btb_train.target_ok = (&i_commit.target[XLEN-1:VA_W-1]) ||
-        (i_commit.target[XLEN-1:VA_W-1] == '0);
-    else o_btb_train.target_ok = (i_commit.target[XLEN-1:VA_W] == '0);
+    o_btb_train.target_ok = target_ok;
   end
+
+  always_comb begin
+    if (paged)
+      target_ok = (&i_commit.target[XLEN-1:VA_W-1]) || (i_commit.target[XLEN-1:VA_W-1] == '0);
+    else target_ok = (i_commit.target[XLEN-1:VA_W] == '0);
+  end
+
+  // indirect training: a committed indirect jump or call that the table missed or that was
+  // redirected as a mispredict
+  assign commit_ind_meta = ind_meta_r[commit_idx];
+  assign ind_need = !i_commit.empty && i_commit.taken && (i_commit.cfi == CFI_JUMP_IND ||
+                                                           i_commit.cfi == CFI_CALL_IND) &&
+      (!commit_ind_meta.hit || ind_wrong_r[commit_idx]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ind_pend_r <= 1'b0;
+    end else if (commit_fire && ind_need) begin
+      ind_pend_r <= 1'b1;
+    end else if (i_ind_train_ready) begin
+      ind_pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit_fire && ind_need) begin
+      ind_req_r.meta <= commit_ind_meta;
+      ind_req_r.mispredict <= ind_wrong_r[commit_idx];
+      ind_req_r.target_ok <= target_ok;
+      ind_req_r.target <= i_commit.target[VA_W-1:0];
+    end
+  end
+
+  assign o_ind_train_valid = ind_pend_r;
+  assign o_ind_train = ind_req_r;
 
   // pointers
   always_comb begin
@@ -346,6 +402,16 @@ module knp_ftq
     if (commit_fire) written_nxt[commit_idx] = 1'b0;
   end
 
+  // an indirect jump or call redirected as a mispredict is trained at commit even on a hit
+  always_comb begin
+    ind_wrong_nxt = ind_wrong_r;
+    if (i_wr_valid) ind_wrong_nxt[wr_idx] = 1'b0;
+    if (i_redirect_valid && i_redirect.keep && i_redirect.cause == CAUSE_MISPREDICT &&
+        (i_redirect.cfi == CFI_JUMP_IND || i_redirect.cfi == CFI_CALL_IND)) begin
+      ind_wrong_nxt[redirect_idx] = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
@@ -355,6 +421,8 @@ module knp_ftq
       written_r <= '0;
       final_r <= '0;
       fetched_r <= '0;
+      ind_wrong_r <= '0;
+      ckpt_seen_r <= '0;
     end else begin
       wr_ptr_r <= wr_ptr_nxt;
       fetch_ptr_r <= fetch_ptr_nxt;
@@ -364,6 +432,11 @@ module knp_ftq
       written_r <= written_nxt;
       final_r <= final_nxt;
       fetched_r <= fetched_nxt;
+      ind_wrong_r <= ind_wrong_nxt;
+
+      // checked by assertions only
+      if (i_wr_valid) ckpt_seen_r[wr_idx] <= 1'b0;
+      if (i_s2_live) ckpt_seen_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -384,6 +457,10 @@ module knp_ftq
 
     // a predecode override before s3 leaves the block without sums
     if (pd_valid && !final_r[pd_idx]) perc_r[pd_idx].valid <= 1'b0;
+    if (i_s2_live) begin
+      ras_ckpt_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_ras_ckpt;
+      ind_meta_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_ind_meta;
+    end
     if (i_s2_valid) begin
       pred_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_pred;
       meta_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_meta;
@@ -481,5 +558,25 @@ module knp_ftq
   a_train_follows_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_btb_train_valid && i_btb_train_ready |-> commit_fire);
+
+  a_s2_live_names_youngest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_live |-> (i_s2_ptr + 1'b1 == wr_ptr_r && !restart_any && !s3_cut));
+
+  a_s2_update_is_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_valid |-> i_s2_live);
+
+  a_restart_has_ckpt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_any |-> ckpt_seen_r[restart_idx]);
+
+  a_ind_train_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_ind_train_valid && !i_ind_train_ready) |=> (o_ind_train_valid && $stable(
+      o_ind_train
+  )));
+
+  a_ind_train_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (commit_fire && ind_need) |-> (!ind_pend_r || i_ind_train_ready));
 
 endmodule

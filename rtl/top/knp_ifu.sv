@@ -3,6 +3,7 @@ module knp_ifu
   import knp_uop_pkg::*;
   import knp_btb_pkg::L1_SLOTS;
   import knp_perc_pkg::*;
+  import knp_ind_pkg::*;
 (
     input logic            i_clk,
     input logic            i_rst_n,
@@ -132,6 +133,32 @@ module knp_ifu
   knp_pred_t                                      restart_pred;
   logic                [             GHIST_W-1:0] restart_ghist;
   logic                [             PHIST_W-1:0] restart_phist;
+  knp_ras_ckpt_t                                  restart_ras_ckpt;
+
+  // indirect table and return address stack
+  logic                                           ind_ready;
+  logic                                           ind_s0_valid;
+  knp_phist_t                                     ind_s0_phist;
+  logic                                           ind_block;
+  logic                                           ind_s2_valid;
+  logic                                           ind_s2_hit;
+  knp_vaddr_t                                     ind_s2_target;
+  knp_ind_meta_t                                  ind_s2_meta;
+  logic                                           ind_train_valid;
+  logic                                           ind_train_ready;
+  knp_ind_train_t                                 ind_train;
+  logic                                           ras_push;
+  logic                                           ras_pop;
+  knp_vaddr_t                                     ras_push_addr;
+  knp_ras_ckpt_t                                  ras_ckpt;
+  logic                                           ras_restore;
+  knp_ras_ckpt_t                                  ras_restore_ckpt;
+  logic                                           ras_restore_push;
+  logic                                           ras_restore_pop;
+  knp_vaddr_t                                     ras_restore_addr;
+  logic                                           s2_live;
+  knp_ras_ckpt_t                                  s2_ras_ckpt;
+  knp_ind_meta_t                                  s2_ind_meta;
 
   // fetch side
   logic                                           fetch_valid;
@@ -182,6 +209,8 @@ module knp_ifu
   localparam int unsigned CTRL_L0_EN = 0;
   localparam int unsigned CTRL_L1_EN = 1;
   localparam int unsigned CTRL_PERC_EN = 2;
+  localparam int unsigned CTRL_IND_EN = 3;
+  localparam int unsigned CTRL_RAS_EN = 4;
   logic [ CTRL_W-1:0] ctrl;
   logic [THETA_W-1:0] theta;
   logic               flush_pred;
@@ -248,6 +277,34 @@ module knp_ifu
       .o_mon_write      (perc_mon_write)
   );
 
+  knp_ind u_ind (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear           (flush_pred),
+      .i_en              (ctrl[CTRL_IND_EN]),
+      .o_ready           (ind_ready),
+      .i_s0_valid        (ind_s0_valid),
+      .i_s0_pc           (bpu_s0_pc),
+      .i_s0_phist        (ind_s0_phist),
+      .o_s0_block        (ind_block),
+      .o_s2_valid        (ind_s2_valid),
+      .o_s2_hit          (ind_s2_hit),
+      .o_s2_target       (ind_s2_target),
+      .o_s2_meta         (ind_s2_meta),
+      .i_train_valid     (ind_train_valid),
+      .o_train_ready     (ind_train_ready),
+      .i_train           (ind_train),
+      .i_ras_push        (ras_push),
+      .i_ras_pop         (ras_pop),
+      .i_ras_push_addr   (ras_push_addr),
+      .o_ras_ckpt        (ras_ckpt),
+      .i_ras_restore     (ras_restore),
+      .i_ras_restore_ckpt(ras_restore_ckpt),
+      .i_ras_restore_push(ras_restore_push),
+      .i_ras_restore_pop (ras_restore_pop),
+      .i_ras_restore_addr(ras_restore_addr)
+  );
+
   knp_bpu u_bpu (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -274,6 +331,23 @@ module knp_ifu
       .i_perc_s1_idx     (perc_s1_idx),
       .i_perc_s3_sum     (perc_s3_sum),
       .o_perc_s3_valid   (perc_s3_valid),
+      .o_ind_s0_valid    (ind_s0_valid),
+      .o_ind_s0_phist    (ind_s0_phist),
+      .i_ind_block       (ind_block),
+      .i_ind_s2_valid    (ind_s2_valid),
+      .i_ind_s2_hit      (ind_s2_hit),
+      .i_ind_s2_target   (ind_s2_target),
+      .i_ind_s2_meta     (ind_s2_meta),
+      .i_ras_en          (ctrl[CTRL_RAS_EN]),
+      .i_ras_ckpt        (ras_ckpt),
+      .o_ras_push        (ras_push),
+      .o_ras_pop         (ras_pop),
+      .o_ras_push_addr   (ras_push_addr),
+      .o_ras_restore     (ras_restore),
+      .o_ras_restore_ckpt(ras_restore_ckpt),
+      .o_ras_restore_push(ras_restore_push),
+      .o_ras_restore_pop (ras_restore_pop),
+      .o_ras_restore_addr(ras_restore_addr),
       .i_s0_block        (btb_s0_block),
       .i_btb_ready       (btb_ready),
       .o_l0_wr_valid     (l0_wr_valid),
@@ -295,6 +369,9 @@ module knp_ifu
       .o_s2_pred         (s2_pred),
       .o_s2_meta         (s2_meta),
       .o_s2_override     (s2_override),
+      .o_s2_live         (s2_live),
+      .o_s2_ras_ckpt     (s2_ras_ckpt),
+      .o_s2_ind_meta     (s2_ind_meta),
       .o_s3_valid        (s3_valid),
       .o_s3_ptr          (s3_ptr),
       .o_s3_override     (s3_override),
@@ -306,7 +383,8 @@ module knp_ifu
       .i_restart_start   (restart_start),
       .i_restart_pred    (restart_pred),
       .i_restart_ghist   (restart_ghist),
-      .i_restart_phist   (restart_phist)
+      .i_restart_phist   (restart_phist),
+      .i_restart_ras_ckpt(restart_ras_ckpt)
   );
 
   knp_ftq u_ftq (
@@ -335,6 +413,9 @@ module knp_ifu
       .o_perc_train_valid (perc_train_valid),
       .o_perc_train       (perc_train),
       .i_perc_train_ready (perc_train_ready),
+      .o_ind_train_valid  (ind_train_valid),
+      .o_ind_train        (ind_train),
+      .i_ind_train_ready  (ind_train_ready),
       .i_wr_valid         (wr_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
@@ -350,6 +431,9 @@ module knp_ifu
       .i_s2_pred          (s2_pred),
       .i_s2_meta          (s2_meta),
       .i_s2_override      (s2_override),
+      .i_s2_live          (s2_live),
+      .i_s2_ras_ckpt      (s2_ras_ckpt),
+      .i_s2_ind_meta      (s2_ind_meta),
       .i_s3_valid         (s3_valid),
       .i_s3_ptr           (s3_ptr),
       .i_s3_override      (s3_override),
@@ -361,7 +445,8 @@ module knp_ifu
       .o_restart_start    (restart_start),
       .o_restart_pred     (restart_pred),
       .o_restart_ghist    (restart_ghist),
-      .o_restart_phist    (restart_phist)
+      .o_restart_phist    (restart_phist),
+      .o_restart_ras_ckpt (restart_ras_ckpt)
   );
 
   knp_itlb u_itlb (
@@ -498,7 +583,7 @@ module knp_ifu
       .o_flush_uc       (flush_uc),
       .o_flush_ic       (flush_ic),
       .o_flush_pred     (flush_pred),
-      .i_flush_pred_busy(!btb_ready || !perc_ready),
+      .i_flush_pred_busy(!btb_ready || !perc_ready || !ind_ready),
       .o_theta          (theta),
       .i_uop_fire       (o_uop_valid && i_uop_ready),
       .i_uop_lane_valid (o_uop_lane_valid),
@@ -514,7 +599,7 @@ module knp_ifu
     assign uop_src_uc[lane] = o_uop[lane].src_uc;
   end
 
-  // the micro-op cache, the indirect predictor and the prefetcher are not built, so their
+  // the micro-op cache and the prefetcher are not built, so their
   // controls have no effect yet, and the perceptron monitor is read by testbenches only
   logic unused;
   assign unused = ^{uc_pred_rd, uc_ready, uq_count, evict_valid, evict_set, evict_way, ctrl, flush_uc,

@@ -1,6 +1,7 @@
 module tb_ftq;
   import knp_pkg::*;
   import knp_perc_pkg::*;
+  import knp_ind_pkg::*;
 
   localparam longint unsigned BASE = 64'h8000_0000;
   localparam int unsigned PAGES = 3;
@@ -92,6 +93,32 @@ module tb_ftq;
   logic [GHIST_W-1:0] restart_ghist;
   logic [PHIST_W-1:0] restart_phist;
 
+  // indirect table and return address stack, both disabled so that the l1 targets stand, but
+  // looked up, pushed, popped, repaired and trained as at the top level
+  knp_ras_ckpt_t restart_ras_ckpt;
+  logic s2_live;
+  knp_ras_ckpt_t s2_ras_ckpt;
+  knp_ind_meta_t s2_ind_meta;
+  logic ind_train_valid;
+  logic ind_train_ready;
+  knp_ind_train_t ind_train;
+  logic ind_s0_valid;
+  knp_phist_t ind_s0_phist;
+  logic ind_block;
+  logic ind_s2_valid;
+  logic ind_s2_hit;
+  knp_vaddr_t ind_s2_target;
+  knp_ind_meta_t ind_s2_meta;
+  knp_ras_ckpt_t ras_ckpt;
+  logic ras_push;
+  logic ras_pop;
+  knp_vaddr_t ras_push_addr;
+  logic ras_restore;
+  knp_ras_ckpt_t ras_restore_ckpt;
+  logic ras_restore_push;
+  logic ras_restore_pop;
+  knp_vaddr_t ras_restore_addr;
+
   logic redirect_valid;
   knp_redirect_t redirect;
   logic commit_valid;
@@ -136,6 +163,23 @@ module tb_ftq;
       .i_perc_s1_idx     ('0),
       .i_perc_s3_sum     ('0),
       .o_perc_s3_valid   (perc_s3_valid),
+      .o_ind_s0_valid    (ind_s0_valid),
+      .o_ind_s0_phist    (ind_s0_phist),
+      .i_ind_block       (ind_block),
+      .i_ind_s2_valid    (ind_s2_valid),
+      .i_ind_s2_hit      (ind_s2_hit),
+      .i_ind_s2_target   (ind_s2_target),
+      .i_ind_s2_meta     (ind_s2_meta),
+      .i_ras_en          (1'b0),
+      .i_ras_ckpt        (ras_ckpt),
+      .o_ras_push        (ras_push),
+      .o_ras_pop         (ras_pop),
+      .o_ras_push_addr   (ras_push_addr),
+      .o_ras_restore     (ras_restore),
+      .o_ras_restore_ckpt(ras_restore_ckpt),
+      .o_ras_restore_push(ras_restore_push),
+      .o_ras_restore_pop (ras_restore_pop),
+      .o_ras_restore_addr(ras_restore_addr),
       .i_s0_block        (s0_block),
       .i_btb_ready       (btb_ready),
       .o_l0_wr_valid     (l0_wr_valid),
@@ -157,6 +201,9 @@ module tb_ftq;
       .o_s2_pred         (s2_pred),
       .o_s2_meta         (s2_meta),
       .o_s2_override     (s2_override),
+      .o_s2_live         (s2_live),
+      .o_s2_ras_ckpt     (s2_ras_ckpt),
+      .o_s2_ind_meta     (s2_ind_meta),
       .o_s3_valid        (s3_valid),
       .o_s3_ptr          (s3_ptr),
       .o_s3_override     (s3_override),
@@ -168,7 +215,8 @@ module tb_ftq;
       .i_restart_start   (restart_start),
       .i_restart_pred    (restart_pred),
       .i_restart_ghist   (restart_ghist),
-      .i_restart_phist   (restart_phist)
+      .i_restart_phist   (restart_phist),
+      .i_restart_ras_ckpt(restart_ras_ckpt)
   );
 
   knp_ftq u_ftq (
@@ -197,6 +245,9 @@ module tb_ftq;
       .o_perc_train_valid (perc_train_valid),
       .o_perc_train       (perc_train),
       .i_perc_train_ready (1'b1),
+      .o_ind_train_valid  (ind_train_valid),
+      .o_ind_train        (ind_train),
+      .i_ind_train_ready  (ind_train_ready),
       .i_wr_valid         (wr_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
@@ -212,6 +263,9 @@ module tb_ftq;
       .i_s2_pred          (s2_pred),
       .i_s2_meta          (s2_meta),
       .i_s2_override      (s2_override),
+      .i_s2_live          (s2_live),
+      .i_s2_ras_ckpt      (s2_ras_ckpt),
+      .i_s2_ind_meta      (s2_ind_meta),
       .i_s3_valid         (s3_valid),
       .i_s3_ptr           (s3_ptr),
       .i_s3_override      (s3_override),
@@ -223,7 +277,36 @@ module tb_ftq;
       .o_restart_start    (restart_start),
       .o_restart_pred     (restart_pred),
       .o_restart_ghist    (restart_ghist),
-      .o_restart_phist    (restart_phist)
+      .o_restart_phist    (restart_phist),
+      .o_restart_ras_ckpt (restart_ras_ckpt)
+  );
+
+  knp_ind u_ind (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_clear           (1'b0),
+      .i_en              (1'b0),
+      .o_ready           (),
+      .i_s0_valid        (ind_s0_valid),
+      .i_s0_pc           (s0_pc),
+      .i_s0_phist        (ind_s0_phist),
+      .o_s0_block        (ind_block),
+      .o_s2_valid        (ind_s2_valid),
+      .o_s2_hit          (ind_s2_hit),
+      .o_s2_target       (ind_s2_target),
+      .o_s2_meta         (ind_s2_meta),
+      .i_train_valid     (ind_train_valid),
+      .o_train_ready     (ind_train_ready),
+      .i_train           (ind_train),
+      .i_ras_push        (ras_push),
+      .i_ras_pop         (ras_pop),
+      .i_ras_push_addr   (ras_push_addr),
+      .o_ras_ckpt        (ras_ckpt),
+      .i_ras_restore     (ras_restore),
+      .i_ras_restore_ckpt(ras_restore_ckpt),
+      .i_ras_restore_push(ras_restore_push),
+      .i_ras_restore_pop (ras_restore_pop),
+      .i_ras_restore_addr(ras_restore_addr)
   );
 
   knp_btb u_btb (
@@ -542,6 +625,27 @@ module tb_ftq;
   longint n_full = 0;
   longint n_train_stall = 0;
 
+  // indirect training requests expected from committed indirect jumps and calls; the table is
+  // disabled here, so every one of them misses and must be trained
+  typedef struct {
+    logic [9:0]  idx;
+    logic [8:0]  tag;
+    logic [47:0] target;
+    bit          target_ok;
+  } ind_exp_t;
+  ind_exp_t ind_q[$];
+  longint n_ind_train = 0;
+
+  function automatic ind_exp_t ind_expect(knp_vaddr_t pc, logic [15:0] h, logic [XLEN-1:0] target,
+                                          bit target_ok);
+    ind_exp_t e;
+    e.idx = pc[10:1] ^ pc[20:11] ^ h[9:0] ^ {h[15:10], 4'b0000};
+    e.tag = pc[29:21] ^ pc[38:30] ^ {h[6:0], h[15:14]} ^ {2'b00, h[13:7]};
+    e.target = target[47:0];
+    e.target_ok = target_ok;
+    return e;
+  endfunction
+
   // measurement hooks for the directed cases
   longint fetch_cycle[$];
   knp_vaddr_t fetch_start[$];
@@ -575,6 +679,7 @@ module tb_ftq;
     exp_hist = '{g: '0, p: '0};
     commit_hist = '{g: '0, p: '0};
     c2_q.delete();
+    ind_q.delete();
     c3_q.delete();
     dq.delete();
     exp_fetch_ptr = '0;
@@ -1046,13 +1151,31 @@ module tb_ftq;
       end
     end
 
+    // indirect training request taken by the table
+    if (rst_n && ind_train_valid && ind_train_ready) begin
+      ind_exp_t e;
+      if (ind_q.size() == 0) begin
+        fail("indirect training request without a committed indirect jump");
+      end else begin
+        e = ind_q.pop_front();
+        if (ind_train.meta.hit || ind_train.meta.idx != e.idx || ind_train.meta.tag != e.tag ||
+            ind_train.target != e.target || ind_train.target_ok != e.target_ok)
+          fail($sformatf("indirect training %p, expected %p", ind_train, e));
+      end
+      n_ind_train++;
+    end
+
     // commit and training request
     if (drive_cv) begin
       knp_ftq_ptr_t cp;
+      bit ind_free;
       cp = exp_commit_ptr;
+      ind_free = !ind_train_valid || ind_train_ready;
       if (drive_cm.ftq_idx != cp[4:0]) fail("commit record out of order");
-      if (commit_ready != train_ready) fail("commit ready differs from training ready");
-      if (train_valid != !drive_cm.empty) fail("training request without a non-empty commit");
+      if (commit_ready != (train_ready && ind_free))
+        fail("commit ready differs from training ready");
+      if (train_valid != (!drive_cm.empty && ind_free))
+        fail("training request without a non-empty commit");
       if (!commit_ready) n_train_stall++;
       if (commit_ready) begin
         if (sh[cp].ck != commit_hist)
@@ -1073,6 +1196,9 @@ module tb_ftq;
                                                           (drive_cm.target[63:47] == '1)) :
                                   (drive_cm.target[63:48] == 0)))
             fail("training target_ok");
+          if (drive_cm.taken && (drive_cm.cfi == CFI_JUMP_IND || drive_cm.cfi == CFI_CALL_IND))
+            ind_q.push_back(ind_expect(sh[cp].start, sh[cp].ck.p, drive_cm.target, train.target_ok
+                            ));
         end
         void'(cq.pop_front());
         void'(cq_at.pop_front());
@@ -1236,6 +1362,8 @@ module tb_ftq;
     if (test_name == "ftq_random") test_random();
     else if (test_name == "ftq_directed") test_directed();
     else $fatal(1, "FAIL unknown test %s", test_name);
+    $display("indirect training requests %0d", n_ind_train);
+    if (test_name == "ftq_random" && n_ind_train == 0) fail("no indirect training request");
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
     $display("PASS %s", test_name);
     $finish;
