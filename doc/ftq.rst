@@ -4,8 +4,8 @@ Fetch target queue
 ``knp_ftq`` holds the fetch blocks that ``knp_bpu`` has predicted and the
 back end has not yet committed. It hands blocks to fetch in order, gives the
 aligner each block's current prediction, turns overrides and back-end
-redirects into flushes and BPU restarts, and sends one training request per
-committed block to the BTB.
+redirects into flushes and BPU restarts, and sends the training requests of
+each committed block to the BTB, the perceptron and the indirect table.
 
 Storage
 -------
@@ -38,13 +38,24 @@ up to a distance of 63, which covers a pointer one past a full queue.
    * - Perceptron metadata (``knp_perc_meta_t``: valid, 16 indexes, 2 sums)
      - 181
      - valid and indexes in S1, sums in S3
+   * - RAS checkpoint (``knp_ras_ckpt_t``: top-of-stack index, valid bit,
+       top address)
+     - 54
+     - S2
+   * - Indirect metadata (``knp_ind_meta_t``: hit, index, tag)
+     - 20
+     - S2
+   * - Indirect mispredict
+     - 1
+     - cleared in S1, set by a back-end redirect
    * - State: written, final, fetch started
      - 3
      - S1, S3, fetch, commit
 
-The checkpoint is the history before the block. The state bits mirror the
-pointers and are checked against them by assertions. A RAS checkpoint field
-will join the entry with the return address stack.
+The checkpoints are the histories and the RAS state before the block. The
+state bits mirror the pointers and are checked against them by assertions.
+The RAS checkpoint and the indirect metadata are written when the block
+leaves S2 alive (``i_s2_live``), also while the L1 BTB sweeps.
 
 Pointers
 --------
@@ -150,8 +161,11 @@ is ``ofs``:
   from the commit record.
 
 Both restart the BPU in the same cycle (``o_restart_*``): the BPU restores the
-histories from the entry's checkpoint, applies the new prediction and starts
-at the redirect target or at the next start the corrected prediction gives.
+histories and the RAS from the entry's checkpoints, applies the new prediction
+and starts at the redirect target or at the next start the corrected
+prediction gives. A back-end redirect with ``keep`` set, cause mispredict and
+``cfi`` ``CFI_JUMP_IND`` or ``CFI_CALL_IND`` sets the entry's indirect
+mispredict bit.
 
 Commit and training
 -------------------
@@ -160,9 +174,22 @@ The back end commits one block per cycle, in order, at the commit pointer
 (``i_commit_valid``, ``o_commit_ready``). The entry is freed and, unless the
 record is ``empty``, a training request goes to the BTB and, when the
 entry's perceptron valid bit is set, one to the perceptron in the same cycle.
-``o_commit_ready`` is ``i_btb_train_ready`` and ``i_perc_train_ready``, and
-each request is offered only while the other trainer is ready, so both take
-the block in the same cycle or neither does.
+``o_commit_ready`` is ``i_btb_train_ready`` and ``i_perc_train_ready`` and a
+free indirect register, and each request is offered only while the others
+are ready, so every trainer takes the block in the same cycle or none does.
+
+An indirect training request is formed for a non-empty record whose taken
+instruction is ``CFI_JUMP_IND`` or ``CFI_CALL_IND`` when the entry's indirect
+metadata missed or its indirect mispredict bit is set. Returns never train
+the table. The request (``knp_ind_train_t``: the stored metadata, the
+mispredict bit, ``target_ok`` and target bits 47:0) is loaded into a
+one-entry register when the commit fires and is offered from it
+(``o_ind_train_valid``) until ``i_ind_train_ready``. While the register is
+full and the table is not ready, ``o_commit_ready`` is low and neither the
+BTB nor the perceptron request is offered, so the three trainers still take
+a block together or not at all. The table is ready again within a few cycles
+of taking a request, so commit loses at most one cycle per indirect training
+outside a sweep.
 
 For the perceptron request, ``exec[s]`` is set when the stored L1 metadata
 hit and has a conditional branch in slot *s* at an offset no later than the
@@ -230,16 +257,20 @@ Ports
    * - ``o_perc_train_valid``, ``o_perc_train``, ``i_perc_train_ready``
      - out, out, in
      - Perceptron training request (``knp_perc_train_t``)
+   * - ``o_ind_train_valid``, ``o_ind_train``, ``i_ind_train_ready``
+     - out, out, in
+     - Indirect training request (``knp_ind_train_t``)
    * - ``i_wr_*``, ``o_wr_ptr``, ``o_room``
      - in, out, out
      - Block write from S1 of the BPU
    * - ``i_s2_*``, ``i_s3_*``
      - in
-     - Entry update and override from S2, final block, its S3 override and
-       sums from S3
+     - Entry update and override from S2, the live S2 block's RAS checkpoint
+       and indirect metadata, final block, its S3 override and sums from S3
    * - ``o_restart_*``
      - out
-     - BPU restart after a redirect or predecode override
+     - BPU restart after a redirect or predecode override, with the named
+       entry's RAS checkpoint (``o_restart_ras_ckpt``)
 
 Assertions
 ----------
@@ -251,7 +282,12 @@ the commit pointer and that entry is final, that no entry is written twice in
 one cycle, that S2 names the youngest entry and S3 the oldest non-final one,
 that branch lists are packed from slot 0, that fetch offers only written
 entries and keeps its request stable until accepted or flushed, and that no
-block is offered during a flush.
+block is offered during a flush. It also asserts that the RAS checkpoint is
+written only for the youngest entry and never in a restart or S3 override
+cycle, that every S2 rewrite is of a live block, that every restart names an
+entry whose RAS checkpoint has been written, that a refused indirect request
+is held stable, and that an indirect request is loaded only into a free
+register.
 
 Verification
 ------------
@@ -275,6 +311,16 @@ bad block.
 
 Both tests run without the perceptron (never ready, ``i_perc_en`` low) and
 fail on any perceptron lookup, S3 override or perceptron training request.
+They include ``knp_ind`` with the table and the RAS target disabled, so
+every L1 target stands and the prediction model is unchanged, while the
+lookups, forced training accesses, pushes, pops and repairs run with their
+assertions. The model checks that ``o_commit_ready`` and the BTB request
+follow the indirect register, and checks every indirect training request
+(index and tag from the block start and the path-history checkpoint with the
+formulas of the indirect manual, target, ``target_ok``, no hit) against the
+committed indirect jumps and calls, in order. ``ftq_random`` fails without an
+indirect training request. RAS targets, repair results and indirect hits are
+checked only by the top-level tests and ``make test-ind``.
 The S3 override, the inclusive flush and perceptron training run only in the
 top-level tests, where no model checks their decisions.
 

@@ -12,9 +12,8 @@ checkpoint on every restart.
 
 The unit is built from ``knp_ind_table`` (RAM, sweep, lookup pipeline and
 training) and ``knp_ras``. Geometry, types and hash functions are in
-``knp_ind_pkg``. The files are not in ``rtl/knp_ifu.f`` yet. They are added
-there when ``knp_bpu`` and ``knp_ftq`` instantiate the unit, and until then
-``make test-ind`` and ``make formal-ras`` are the only builds that read them.
+``knp_ind_pkg``. ``knp_ifu`` instantiates the unit beside ``knp_btb`` and
+``knp_perc``, and ``knp_bpu`` and ``knp_ftq`` drive it.
 
 Ports
 -----
@@ -229,6 +228,52 @@ The last row is the limit of a two-field checkpoint. A wrong path that pops
 twice and then pushes overwrites the entry below C's top, and the next
 return mispredicts and is repaired like any other mispredict. The same
 holds after an overflow: a return deeper than 32 calls mispredicts.
+
+Integration
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Connected to
+   * - ``i_clear``
+     - APB predictor flush (``FLUSH.PRED``), together with the BTB and
+       perceptron sweeps. ``FLUSH.PRED`` reads 1 while any of the three
+       sweeps runs
+   * - ``i_en``
+     - ``CTRL.IND_EN``
+   * - ``i_s0_*``, ``o_s0_block``, ``o_s2_*``
+     - ``knp_bpu`` S0 and S2, with the S0 start of the L1 lookup and the
+       path history after the previous block
+   * - ``i_train_*``, ``o_train_ready``
+     - ``knp_ftq`` indirect training register
+   * - ``i_ras_push``, ``i_ras_pop``, ``i_ras_push_addr``, ``o_ras_ckpt``
+     - ``knp_bpu`` S2
+   * - ``i_ras_restore*``
+     - ``knp_bpu`` repair register
+
+The table is looked up for every block that leaves S0 with a representable
+start, and a block waits in S0 while ``o_s0_block`` is high. In S2 a hit
+replaces the L1 target of an indirect jump or call slot, and the RAS top, when
+valid and ``CTRL.RAS_EN`` is set, replaces the L1 target of a return slot.
+The BPU stores ``o_ras_ckpt`` as the checkpoint of the S2 block, and the
+metadata (hit from the table, index and tag recomputed from the block's start
+and path history) in the FTQ. At commit the FTQ trains the table for an
+indirect jump or call that missed or was redirected as a mispredict. The
+stack is pushed and popped whatever ``CTRL.RAS_EN`` holds, and the table is
+trained whatever ``CTRL.IND_EN`` holds, so both predict from the committed
+history when they are enabled later.
+
+Every restart repairs the stack one cycle later, from the checkpoint of the
+restarting block and with that block's own push or pop: the back-end redirect
+from the named FTQ entry and its redirecting instruction, the predecode
+override from the named entry and its corrected prediction, and the S3
+override from the S3 block and its final prediction. An S2 override needs no
+repair because no younger block has reached S2. A call pushes the address
+after its last parcel, so a fused ``auipc`` and ``jalr`` call pushes the
+address after the ``jalr``. The BPU and FTQ manuals give the cycle-level
+rules.
 
 Assertions
 ----------
