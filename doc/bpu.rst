@@ -67,8 +67,9 @@ S2 builds its prediction from the slots of the L1 entry (``i_l1_meta`` and
 both slot targets ``i_l1_target``). A conditional branch takes the bimodal
 hint, except that with ``i_perc_en`` set a branch that the L0 prediction used
 by S1 also holds keeps the L0 direction, because the perceptron decides it in
-S3 and the L0 holds the last final direction. With ``i_perc_en`` clear the S2
-prediction equals the L1 prediction, which an assertion checks. S2 compares
+S3 and the L0 holds the last final direction. With ``i_perc_en``, ``i_ind_en``
+and ``i_ras_en`` clear the S2 prediction equals the L1 prediction, which an
+assertion checks. S2 compares
 its prediction with the one S1 used. The entry is always rewritten with the
 S2 prediction and the L1 metadata (``o_s2_valid``), which keeps the block end
 exact for the aligner even when only the end offset differs.
@@ -114,13 +115,14 @@ In S2 the target of an L1 slot is replaced before the prediction is built:
      - ``i_ras_en`` (``CTRL.RAS_EN``) and the top entry is valid
    * - ``CFI_JUMP_IND``, ``CFI_CALL_IND``
      - indirect table target (``i_ind_s2_target``)
-     - B was looked up in the table and it hit (``i_ind_s2_hit``)
+     - ``i_ind_en`` (``CTRL.IND_EN``), B was looked up in the table and it
+       hit (``i_ind_s2_hit``)
    * - any other, or the condition fails
      - L1 slot target
      -
 
-``CTRL.IND_EN`` reaches the table itself, which misses every lookup while it
-is clear. A replaced target that differs from the one S1 used gives an S2
+``CTRL.IND_EN`` also reaches the table itself, which misses every lookup and
+leaves its RAM to training while the bit is clear. A replaced target that differs from the one S1 used gives an S2
 override like any other next-start difference. A return or indirect jump
 that has no L1 slot is predicted as fall-through and is left to the back-end
 redirect, and so is one whose target the L1 cannot hold, because the L1
@@ -326,6 +328,9 @@ Ports
      - out
      - The block becomes final, its S3 override and final prediction, and
        its sums
+   * - ``i_ind_en``
+     - in
+     - ``CTRL.IND_EN``
    * - ``o_ind_s0_valid``, ``o_ind_s0_phist``
      - out
      - Indirect lookup in S0 with the start ``o_s0_pc``
@@ -365,7 +370,9 @@ The module asserts that no L1 lookup is issued while ``i_s0_block`` is high,
 that the L1 answers every lookup of a live S2 block with its start, that a
 block leaves S0 only with room, that the hold register and S1 are never both
 valid, that S2 and S3 hold consecutive pointers, that nothing follows a bad block,
-that the S2 prediction equals the L1 prediction with ``i_perc_en`` clear,
+that the S2 prediction equals the L1 prediction with ``i_perc_en``,
+``i_ind_en`` and ``i_ras_en`` clear, that a slot target is replaced only with
+``i_ind_en`` or ``i_ras_en`` set,
 that no perceptron lookup is made while it is not ready or blocked, that an
 S3 override only follows a perceptron read of an L1-checked block, and that
 S2 and S3 never override in the same cycle. For the indirect table and the
@@ -374,4 +381,3 @@ high, that the table answers every looked-up live S2 block with the index
 and tag of its start and path history, that a block never pushes and pops
 at once, that the RAS repair meets no live S2 or S3 block and no push or
 pop, and that the RAS state does not move in a cycle without an operation.
-The S2-equals-L1 check excludes blocks whose slot target was replaced.

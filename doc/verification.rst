@@ -393,6 +393,14 @@ and the code pages that they map are placed at fixed addresses in the
      - The ``top_branches`` program with ``THETA`` written to 0xFF once out of
        reset, so that training continues until weights saturate
      - one saturated weight step checked by the perceptron model
+   * - ``top_pred_off``
+     - ``indirect.S``
+     - The ``top_indirect`` program with ``CTRL`` written to 0x63 once out of
+       reset, so the perceptron, the indirect table and the RAS do not
+       predict while they still train. The BPU assertion that the S2
+       prediction equals the L1 prediction is active for every L1-checked
+       block
+     - 100 mispredicts
 
 Figures
 -------

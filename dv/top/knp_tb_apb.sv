@@ -410,6 +410,7 @@ module knp_tb_apb
   endtask
 
   knp_tb_apb_data_t theta_value;
+  knp_tb_apb_data_t ctrl_value;
 
   initial begin
     o_psel = 1'b0;
@@ -452,6 +453,10 @@ module knp_tb_apb
       // another training threshold for the whole run, written once out of reset
       while (!i_rst_n) @(posedge i_clk);
       expect_write(REG_THETA, theta_value, 1'b0, "THETA");
+    end else if ($value$plusargs("ctrl=%h", ctrl_value)) begin
+      // predictor enables for the whole run, written once out of reset during the btb sweep
+      while (!i_rst_n) @(posedge i_clk);
+      expect_write(REG_CTRL, ctrl_value, 1'b0, "CTRL");
     end
   end
 

@@ -1,7 +1,7 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch top_copy40 top_copy40_fixed \
-	top_perc_theta
+	top_perc_theta top_pred_off
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -48,6 +48,7 @@ PROG_top_vm_switch  := vm_switch
 PROG_top_copy40     := copy
 PROG_top_copy40_fixed := copy
 PROG_top_perc_theta := branches
+PROG_top_pred_off   := indirect
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
@@ -82,6 +83,7 @@ ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WAR
 	+copy_limit_permille=990
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
 ARGS_top_perc_theta := +theta=ff +min_perc_saturated=1
+ARGS_top_pred_off   := +ctrl=63 +min_mispredicts=100
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
 

@@ -40,6 +40,7 @@ module knp_bpu
     output logic                            o_perc_s3_valid,
 
     // indirect table
+    input  logic          i_ind_en,
     output logic          o_ind_s0_valid,
     output knp_phist_t    o_ind_s0_phist,
     input  logic          i_ind_block,
@@ -353,7 +354,7 @@ module knp_bpu
   end
 
   assign s2_ras_hit = i_ras_en && i_ras_ckpt.valid;
-  assign s2_ind_hit = s2_ind_r && i_ind_s2_hit;
+  assign s2_ind_hit = i_ind_en && s2_ind_r && i_ind_s2_hit;
 
   // s2: l1 check and override
   assign s2_pred = slot_pred(s2_view, s2_dir);
@@ -380,7 +381,7 @@ module knp_bpu
 
   assign o_s2_live = s2_live;
   assign o_s2_ras_ckpt = i_ras_ckpt;
-  assign o_s2_ind_meta.hit = s2_ind_hit;
+  assign o_s2_ind_meta.hit = s2_ind_r && i_ind_s2_hit;
   assign o_s2_ind_meta.idx = ind_index(s2_start_r, s2_phist_r);
   assign o_s2_ind_meta.tag = ind_tag(s2_start_r, s2_phist_r);
 
@@ -600,7 +601,11 @@ module knp_bpu
 
   a_s2_matches_l1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s2_check && !i_perc_en && !(|s2_retarget)) |-> (s2_pred == i_l1_pred));
+      (s2_check && !i_perc_en && !i_ind_en && !i_ras_en) |-> (s2_pred == i_l1_pred));
+
+  a_s2_retarget_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s2_check && |s2_retarget) |-> (i_ind_en || i_ras_en));
 
   a_no_perc_lookup_when_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -331,6 +331,7 @@ module knp_ifu
       .i_perc_s1_idx     (perc_s1_idx),
       .i_perc_s3_sum     (perc_s3_sum),
       .o_perc_s3_valid   (perc_s3_valid),
+      .i_ind_en          (ctrl[CTRL_IND_EN]),
       .o_ind_s0_valid    (ind_s0_valid),
       .o_ind_s0_phist    (ind_s0_phist),
       .i_ind_block       (ind_block),

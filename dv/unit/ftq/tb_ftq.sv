@@ -163,6 +163,7 @@ module tb_ftq;
       .i_perc_s1_idx     ('0),
       .i_perc_s3_sum     ('0),
       .o_perc_s3_valid   (perc_s3_valid),
+      .i_ind_en          (1'b0),
       .o_ind_s0_valid    (ind_s0_valid),
       .o_ind_s0_phist    (ind_s0_phist),
       .i_ind_block       (ind_block),
