@@ -49,6 +49,7 @@ end.
 |---|---|---|
 | `knp_bpu` | Next-PC select, S0 to S3, speculative global (128-bit) and path history with per-entry checkpoints, overrides | flops |
 | `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block, bimodal counters, training by read-modify-write only when something changes | L0 flops, L1 `knp_ram_sp` |
+| `knp_ind` | Indirect target table, 1,024 entries indexed and tagged by start PC and path history, trained at commit only on a miss or mispredict. Return-address stack, 32 entries, pushed and popped in S2, repaired on every restart from a per-block checkpoint | table `knp_ram_sp`, stack flops |
 | `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit and training requests | flops |
 | `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, error responses as access faults | `knp_ram_sp` |
 | `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits and 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, U/S execute checks, 16-entry PMP with a 64-byte granule checked per line | flops |
@@ -57,11 +58,9 @@ end.
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
 | `knp_regs` | APB registers with no wait states, ten 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
 
-Not built yet: the micro-op cache, the hashed perceptron, the indirect
-predictor and return-address stack and the prefetcher (see the known
-issues).
-Not built yet: the micro-op cache, the indirect
-predictor and return-address stack, paged translation with the PMP and the
+Not built yet: the micro-op cache, the hashed perceptron and the
+prefetcher (see the known issues).
+Not built yet: the micro-op cache, paged translation with the PMP and the
 prefetcher (see the known issues).
 
 ## Measured results
@@ -148,15 +147,15 @@ weakness found by a test, a proof or by reading the design.
 | Micro-op cache (`knp_uc`) not built | The queue's cache stream is tied off. The 7.0 micro-ops per cycle and 4-cycle redirect targets are not measured, and the micro-op cache proof is not written |
 | Copy-40 accuracy below target | `top_copy40` reaches 0.892 of the specification's 0.99 and is listed in `dv/known_failures` |
 | Perceptron not checked bit-exactly | Its sums and written rows are exposed on monitor ports, but no reference model reads them in this revision |
-| Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
 | ITLB timing not measured | The 48-entry CAM in C1 and the I-cache tag compare behind the ITLB answer in C2 have not been synthesized or timed |
 | SFENCE.VMA during a walk not exercised | No program fences while a walk is outstanding, so the dropped and retried walk is not run |
 | Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
-| Indirect predictor and return-address stack (`knp_ind`) not integrated | The unit passes `make test-ind` and `make formal-ras` but is not instantiated in `knp_bpu`, so returns and indirect jumps are predicted from the L1 BTB target only |
+| Returns and indirect jumps without an L1 slot | The RAS and the indirect table only replace the target of an L1 slot. A return or indirect jump whose target the L1 cannot hold (outside the 2 MiB region of its block) gets no slot, so it is predicted as fall-through and left to the back-end redirect |
+| Return and indirect predictions not checked against a model at the top level | A wrong RAS or indirect target costs a mispredict, which the top-level tests count but do not bound. The integration is checked by the BPU and FTQ assertions and the FTQ unit model of indirect training requests, and the unit's own model runs in `make test-ind` only |
 | Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
 | Fetch-directed prefetch not built | `PF_EN` has no effect |
 | `FLUSH.UC` has no effect | The micro-op cache is not built |
-| `CTRL` bits 2 to 6 have no effect | The units they enable are not built |
+| `CTRL` bits 5 and 6 have no effect | The micro-op cache and the prefetcher are not built |
 | Demand-miss stream at 0.915 beats per cycle, not 1.0 | Two attempts. With 8 IDs, one burst per ID and a first beat 31 cycles after the request, an ID turns over every 35 cycles, so 32 beats per 35 cycles is the ceiling against the test's slave |
 | Coverage, synthesis, timing and layout not run | `make coverage`, `make synth` and `make pnr` do not exist yet, so no clock figure has been measured |
 | Timing risks found by reading | The queue-to-I-cache ready chain is combinational, the aligner's unit estimate left almost no margin, and the MSHR release depends on the AXI R inputs in the same cycle |
