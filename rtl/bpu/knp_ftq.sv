@@ -12,7 +12,7 @@ module knp_ftq
 
     // back end
     input  logic          i_redirect_valid,
-    // the fence operands and the cause are for other units
+    // the fence operands are for other units
     /* verilator lint_off UNUSEDSIGNAL */
     input  knp_redirect_t i_redirect,
     /* verilator lint_on UNUSEDSIGNAL */
