@@ -260,7 +260,8 @@ and the code pages that they map are placed at fixed addresses in the
      - Every pair in 32-bit and compressed forms (C.LUI, C.ADDI, C.ADDI16SP,
        C.SLLI, C.SRLI, C.JALR), AUIPC+JALR calls, pairs with mismatched
        registers or ``x0``, pairs whose first parcels lie in two windows,
-       greedy pairing of three candidates
+       greedy pairing of three candidates, 40 times, so that the fused calls
+       and their returns also run after the predictor sweep
      - 30 fused micro-ops
    * - ``top_straddle``
      - ``straddle.S``

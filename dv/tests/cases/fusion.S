@@ -4,7 +4,7 @@
 main:
   addi sp, sp, -16
   sd ra, 8(sp)
-  li s1, 3
+  li s1, 40
 
 loop:
   # 32-bit pairs inside one window
