@@ -68,6 +68,7 @@ end.
 |---|---|---|
 | `knp_bpu` | Next-PC select, S0 to S3, speculative global (128-bit) and path history with per-entry checkpoints, overrides | flops |
 | `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block, bimodal counters, training by read-modify-write only when something changes | L0 flops, L1 `knp_ram_sp` |
+| `knp_ind` | Indirect target table, 1,024 entries indexed and tagged by start PC and path history, trained at commit only on a miss or mispredict. Return-address stack, 32 entries, pushed and popped in S2, repaired on every restart from a per-block checkpoint | table `knp_ram_sp`, stack flops |
 | `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit and training requests | flops |
 | `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, error responses as access faults | `knp_ram_sp` |
 | `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits and 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, U/S execute checks, 16-entry PMP with a 64-byte granule checked per line | flops |
@@ -181,7 +182,8 @@ weakness found by a test, a proof or by reading the design.
 | ITLB timing not measured | The 48-entry CAM in C1 and the I-cache tag compare behind the ITLB answer in C2 have not been synthesized or timed |
 | SFENCE.VMA during a walk not exercised | No program fences while a walk is outstanding, so the dropped and retried walk is not run |
 | Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
-| Indirect predictor and return-address stack (`knp_ind`) not integrated | The unit passes `make test-ind` and `make formal-ras` but is not instantiated in `knp_bpu`, so returns and indirect jumps are predicted from the L1 BTB target only |
+| Returns and indirect jumps without an L1 slot | The RAS and the indirect table only replace the target of an L1 slot. A return or indirect jump whose target the L1 cannot hold (outside the 2 MiB region of its block) gets no slot, so it is predicted as fall-through and left to the back-end redirect |
+| Return and indirect predictions not checked against a model at the top level | A wrong RAS or indirect target costs a mispredict, which the top-level tests count but do not bound. The integration is checked by the BPU and FTQ assertions and the FTQ unit model of indirect training requests, and the unit's own model runs in `make test-ind` only |
 | Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
 | Fetch-directed prefetch not built | `PF_EN` has no effect |
 | `CTRL` bits 2 to 6 have no effect | The units they enable are not built |
