@@ -15,6 +15,7 @@ module knp_tb_apb
     input  logic                             i_pslverr,
     input  knp_tb_events_t                   i_events,
     input  int unsigned                      i_bursts,
+    input  logic                             i_trace_done,
     output logic                             o_hold,
     output logic                             o_done
 );
@@ -66,6 +67,7 @@ module knp_tb_apb
   knp_tb_events_t sampled_events;
   int unsigned error_responses;
   int unsigned intervals_checked;
+  logic final_read;
 
   function automatic knp_tb_apb_addr_t event_addr(knp_tb_event_e index);
     return REG_EVENTS + knp_tb_apb_addr_t'(8 * int'(index));
@@ -409,6 +411,23 @@ module knp_tb_apb
       tb_fail($sformatf("IC_MISS is 0 after an I-cache flush at cycle %0d", written_at));
   endtask
 
+  // mispredict counters against the back end once the trace is done
+  task automatic final_counters();
+    longint unsigned value;
+    longint unsigned at;
+    do @(posedge i_clk); while (i_rst_n !== 1'b1 || i_trace_done !== 1'b1);
+    read_counter(EV_MISP_RET, value, at);
+    $display("apb: MISP_RET %0d, back end %0d", value, sampled_events.misp_ret);
+    if (value != sampled_events.misp_ret)
+      tb_fail($sformatf("MISP_RET reads %0d, the back end sent %0d", value, sampled_events.misp_ret
+              ));
+    read_counter(EV_MISP_IND, value, at);
+    $display("apb: MISP_IND %0d, back end %0d", value, sampled_events.misp_ind);
+    if (value != sampled_events.misp_ind)
+      tb_fail($sformatf("MISP_IND reads %0d, the back end sent %0d", value, sampled_events.misp_ind
+              ));
+  endtask
+
   initial begin
     o_psel = 1'b0;
     o_penable = 1'b0;
@@ -420,6 +439,8 @@ module knp_tb_apb
     accesses = 0;
     error_responses = 0;
     intervals_checked = 0;
+    final_read = $test$plusargs("apb_final");
+    if (final_read) o_done = 1'b0;
     if ($test$plusargs("apb_regs")) begin
       o_done = 1'b0;
       @(posedge i_clk);
@@ -445,6 +466,10 @@ module knp_tb_apb
       end
       $display("apb: %0d accesses, %0d error responses, %0d counted intervals", accesses,
                error_responses, intervals_checked);
+      o_done <= !final_read;
+    end
+    if (final_read) begin
+      final_counters();
       o_done <= 1'b1;
     end
   end

@@ -3,6 +3,7 @@ module knp_tb_backend
   import knp_uop_pkg::*;
   import knp_ref_pkg::*;
   import knp_tb_pkg::*;
+  import knp_tb_ras_pkg::*;
 (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -96,6 +97,7 @@ module knp_tb_backend
   longint unsigned wide_faults;
   longint unsigned interrupts_at_block_start;
   knp_tb_events_t events;
+  knp_tb_ras_check ras;
 
   // figures
   localparam int unsigned CHAINS = 2;
@@ -173,6 +175,7 @@ module knp_tb_backend
     csr_redirects = 0;
     upper_faults = 0;
     csr_load();
+    ras = new();
     latency_open = 1'b0;
     latency_count = 0;
     latency_max = 0;
@@ -292,6 +295,7 @@ module knp_tb_backend
     group_held = 1'b0;
     latency_open = 1'b0;
     csr_now = csr_at(0);
+    if (ras != null) ras.restart();
   endtask
 
   task automatic queue_commit(knp_commit_t rec);
@@ -549,6 +553,8 @@ module knp_tb_backend
     end else if (is_sfence_vma(last.raw)) begin
       schedule_redirect(CAUSE_SFENCE_VMA, u, 1'b1, fall_through, 1'b0, CFI_NONE, last);
     end
+    ras.retire(rec.pc, last, cfi, u.pred_taken, implied,
+               redirect_pending && redirect_next.cause == CAUSE_MISPREDICT);
   endtask
 
   task automatic take_uop(knp_uop_out_t u);
@@ -715,6 +721,7 @@ module knp_tb_backend
         end
       end
     end
+    pass &= ras.report();
     return pass;
   endfunction
 

@@ -153,6 +153,7 @@ module tb_top;
       .i_pslverr(apb_pslverr),
       .i_events(backend_events),
       .i_bursts(l2.bursts_accepted),
+      .i_trace_done(done),
       .o_hold(backend_hold),
       .o_done(apb_done)
   );
@@ -250,7 +251,8 @@ module tb_top;
 
   // end of run
   always @(posedge clk) begin
-    if (rst_n && done) begin
+    // the final counter reads of the apb master come after the trace
+    if (rst_n && done && (apb_done || !apb.final_read)) begin
       $display(
           "cycles %0d, axi bursts %0d (%0d errors, at most %0d outstanding, %0d interleaved beats, %0d lines requested again while in flight, %0d after their fill), walks %0d",
           cycle, l2.bursts_accepted, l2.error_bursts, l2.max_outstanding, l2.interleaved_beats,

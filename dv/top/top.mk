@@ -1,6 +1,8 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
-	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch top_copy40 top_copy40_fixed
+	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch top_copy40 top_copy40_fixed \
+	top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode \
+	top_ind_pattern
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -12,7 +14,8 @@ RV_CFLAGS := -march=rv64gc -mabi=lp64d -nostdlib -nostartfiles -T $(CASES)/link.
 SPIKE     ?= $(shell python3 -c "import riscv, os; print(os.path.join(os.path.dirname(riscv.__file__), 'data', 'bin', 'spike'))")
 SPIKE_MEM ?= 0x80000000:0x100000
 
-TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/top/knp_tb_pkg.sv dv/top/knp_tb_axi_l2.sv \
+TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/model/knp_ref_ras_pkg.sv dv/top/knp_tb_pkg.sv \
+	dv/top/knp_tb_ras_pkg.sv dv/top/knp_tb_axi_l2.sv \
 	dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv dv/top/knp_tb_backend.sv dv/top/tb_top.sv
 
 # copy-40 programs: iterations, and executions of the copy branch left out as warm-up
@@ -45,6 +48,9 @@ PROG_top_sv48       := sv48
 PROG_top_vm_switch  := vm_switch
 PROG_top_copy40     := copy
 PROG_top_copy40_fixed := copy
+PROG_top_ras_overflow := ras_overflow
+PROG_top_ras_backend := ras_backend
+PROG_top_ind_pattern := ind_pattern
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
@@ -78,6 +84,13 @@ ARGS_top_vm_switch  := +min_csr_redirects=20 +min_sfence_vma=4 +min_walks=8
 ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WARM) \
 	+copy_limit_permille=990
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
+ARGS_top_ras_nested := +ras_figure=ras_nested +ras_max_mispredicts=0 +min_ras_right=2000 +apb_final
+ARGS_top_ras_overflow := +ras_figure=ras_overflow +min_ras_wrong=60 +min_ras_right=500 \
+	+min_ras_overflows=60 +apb_final
+ARGS_top_ras_backend := +ras_figure=ras_backend +min_ras_right=1000 +min_mispredicts=300 +apb_final
+ARGS_top_ras_overrides := +ras_figure=ras_overrides +min_ras_right=300 +apb_final
+ARGS_top_ras_predecode := +ras_figure=ras_predecode +min_ras_right=300 +apb_final
+ARGS_top_ind_pattern := +ras_figure=ind_pattern +ind_warm=500 +apb_final
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
 
@@ -123,16 +136,29 @@ $(PROG_BUILD)/%/copy.S: $(CASES)/gen_copy.py
 
 $(foreach t,$(COPY_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/copy.S))
 
+# call and return programs of the return-address stack tests
+RAS_GEN_TESTS := top_ras_nested top_ras_overrides top_ras_predecode
+RAS_VARIANT_top_ras_nested := nested
+RAS_VARIANT_top_ras_overrides := overrides
+RAS_VARIANT_top_ras_predecode := predecode
+
+$(PROG_BUILD)/%/ras.S: $(CASES)/gen_ras.py
+	@mkdir -p $(@D)
+	python3 $< --variant $(RAS_VARIANT_$*) > $@
+
+$(foreach t,$(RAS_GEN_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/ras.S))
+
 define TOP_PROG
 $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S
 endef
-$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS),$(TOP_TESTS)),$(eval $(call TOP_PROG,$(t))))
+$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(RAS_GEN_TESTS),$(TOP_TESTS)),$(eval $(call TOP_PROG,$(t))))
 
 # labels that bound measured windows and slow lines, and a supervisor entry
 $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
 	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream)_(lo|hi)$$/ \
 		{printf "+%s=%s ", $$3, $$1} $$3 == "s_main" {printf "+boot_addr=%s ", $$1} \
-		$$3 == "copy_branch" {printf "+copy_pc=%s ", $$1}' > $@
+		$$3 == "copy_branch" {printf "+copy_pc=%s ", $$1} \
+		$$3 == "ras_warm" {printf "+ras_warm=%s ", $$1} $$3 == "ind_site" {printf "+ind_pc=%s ", $$1}' > $@
 
 define TOP_TEST
 build-$(1): $(TOP_BUILD)/tb_top

@@ -1,0 +1,202 @@
+package knp_tb_ras_pkg;
+
+  import knp_pkg::*;
+  import knp_tb_pkg::*;
+  import knp_ref_ras_pkg::*;
+
+  localparam int unsigned NOTE_LIMIT = 10;
+
+  // return and indirect-jump outcomes of the committed stream against the stack model
+  class knp_tb_ras_check;
+    knp_ref_ras model;
+    logic enabled;
+    string figure;
+    logic [63:0] warm_pc;
+    logic warm;
+    longint unsigned max_mispredicts;
+    logic limit_set;
+    logic [63:0] ind_pc;
+    longint unsigned ind_warm;
+    int unsigned site_returns[logic [63:0]];
+
+    longint unsigned returns;
+    longint unsigned returns_warm;
+    longint unsigned mispredicts;
+    longint unsigned mispredicts_warm;
+    longint unsigned not_taken_warm;
+    longint unsigned cold_warm;
+    longint unsigned empty_warm;
+    longint unsigned right;
+    longint unsigned right_missed;
+    longint unsigned wrong;
+    longint unsigned wrong_predicted;
+    longint unsigned ind_seen;
+    longint unsigned ind_counted;
+    longint unsigned ind_wrong;
+    int unsigned notes;
+
+    function new();
+      model = new();
+      enabled = $value$plusargs("ras_figure=%s", figure);
+      warm_pc = plusarg_hex("ras_warm", '0);
+      limit_set = $value$plusargs("ras_max_mispredicts=%d", max_mispredicts);
+      ind_pc = plusarg_hex("ind_pc", '0);
+      ind_warm = plusarg_num("ind_warm", 0);
+      returns = 0;
+      returns_warm = 0;
+      mispredicts = 0;
+      mispredicts_warm = 0;
+      not_taken_warm = 0;
+      cold_warm = 0;
+      empty_warm = 0;
+      right = 0;
+      right_missed = 0;
+      wrong = 0;
+      wrong_predicted = 0;
+      ind_seen = 0;
+      ind_counted = 0;
+      ind_wrong = 0;
+      notes = 0;
+      restart();
+    endfunction
+
+    // reset of the front end: the stack is empty again and the program starts over
+    function void restart();
+      model.clear();
+      site_returns.delete();
+      warm = (warm_pc == '0);
+    endfunction
+
+    function void note(string message);
+      if (notes < NOTE_LIMIT) $display("ras cycle %0d: %s", cycle, message);
+      notes++;
+    endfunction
+
+    // one correct-path micro-op; last is its last instruction, mispredict is set when
+    // the back end redirects from it as a mispredict
+    function void retire(logic [63:0] first_pc, knp_tb_rec_t last, knp_cfi_e cfi, logic pred_taken,
+                         logic [63:0] implied, logic mispredict);
+      knp_ras_outcome_e outcome;
+      logic [63:0] predicted;
+      logic cold;
+      string seen;
+      if (!enabled) return;
+      if (first_pc == warm_pc || last.pc == warm_pc) warm = 1'b1;
+
+      if (cfi == CFI_CALL || cfi == CFI_CALL_IND) model.push(last.pc + 64'(inst_bytes(last.raw)));
+
+      if (ind_pc != '0 && last.pc == ind_pc) begin
+        ind_seen++;
+        if (ind_seen > ind_warm) begin
+          ind_counted++;
+          if (implied != last.next_pc) ind_wrong++;
+        end
+      end
+
+      if (cfi != CFI_RET) return;
+      outcome = model.pop(last.next_pc, predicted);
+      cold = !site_returns.exists(last.pc);
+      if (cold) site_returns[last.pc] = 0;
+      site_returns[last.pc]++;
+      returns++;
+      if (mispredict) mispredicts++;
+      if (!warm) return;
+
+      returns_warm++;
+      if (mispredict) mispredicts_warm++;
+      if (mispredict && !pred_taken) not_taken_warm++;
+
+      // the btb cannot know a return site before its first commit
+      if (cold) begin
+        cold_warm++;
+        return;
+      end
+      unique case (outcome)
+        RAS_RIGHT: begin
+          right++;
+          if (mispredict) begin
+            right_missed++;
+            seen = pred_taken ? "predicted" : "implied";
+            note($sformatf(
+                 "return at %h to %h mispredicted (%s %h), the stack holds the target",
+                 last.pc,
+                 last.next_pc,
+                 seen,
+                 implied
+                 ));
+          end
+        end
+        RAS_WRONG: begin
+          wrong++;
+          if (!mispredict) begin
+            wrong_predicted++;
+            note(
+                $sformatf(
+                "return at %h to %h predicted, the stack holds %h", last.pc, last.next_pc, predicted
+                ));
+          end
+        end
+        default: empty_warm++;
+      endcase
+    endfunction
+
+    function logic cover_at_least(string name, longint unsigned count, string knob);
+      longint unsigned wanted;
+      wanted = plusarg_num(knob, 0);
+      if (count >= wanted) return 1'b1;
+      $display("FAIL cover point %s: %0d, at least %0d expected", name, count, wanted);
+      return 1'b0;
+    endfunction
+
+    function logic report();
+      logic pass;
+      pass = 1'b1;
+      if (!enabled) return pass;
+      $display(
+          "ras: %0d returns, %0d mispredicted; after warm-up %0d returns, %0d mispredicted (%0d not predicted taken), %0d first at their site, %0d with an empty entry",
+          returns, mispredicts, returns_warm, mispredicts_warm, not_taken_warm, cold_warm,
+          empty_warm);
+      $display(
+          "ras: stack right for %0d, %0d of them mispredicted; stack wrong for %0d, %0d of them predicted; %0d pushes, %0d onto a full stack",
+          right, right_missed, wrong, wrong_predicted, model.pushes, model.overflows);
+      $display("FIGURE %s_return_mispredicts %0d %s", figure, mispredicts_warm,
+               limit_set ? $sformatf("%0d", max_mispredicts) : "-");
+      if (warm_pc != '0 && returns_warm == 0) begin
+        $display("FAIL ras: no return after the warm-up label %h", warm_pc);
+        pass = 1'b0;
+      end
+      if (limit_set && mispredicts_warm > max_mispredicts) begin
+        $display("FAIL ras: %0d return mispredicts after warm-up, at most %0d allowed",
+                 mispredicts_warm, max_mispredicts);
+        pass = 1'b0;
+      end
+      if (right_missed != 0) begin
+        $display("FAIL ras: %0d returns mispredicted while the stack model holds their target",
+                 right_missed);
+        pass = 1'b0;
+      end
+      if (wrong_predicted != 0) begin
+        $display("FAIL ras: %0d returns predicted while the stack model holds another address",
+                 wrong_predicted);
+        pass = 1'b0;
+      end
+      pass &= cover_at_least("returns the stack predicts", right, "min_ras_right");
+      pass &= cover_at_least("returns the stack mispredicts", wrong, "min_ras_wrong");
+      pass &= cover_at_least("pushes onto a full stack", model.overflows, "min_ras_overflows");
+      if (ind_pc != '0) begin
+        if (ind_counted == 0) begin
+          $display("FAIL %s: no execution of the indirect jump at %h after %0d of warm-up", figure,
+                   ind_pc, ind_warm);
+          pass = 1'b0;
+        end else begin
+          $display("FIGURE %s_indirect_accuracy %.4f -", figure,
+                   real'(ind_counted - ind_wrong) / real'(ind_counted));
+          $display("%s: indirect jump at %h, %0d executions, %0d after warm-up, %0d mispredicted",
+                   figure, ind_pc, ind_seen, ind_counted, ind_wrong);
+        end
+      end
+      return pass;
+    endfunction
+  endclass
+
+endpackage
