@@ -1,8 +1,8 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch top_copy40 top_copy40_fixed \
-	top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode \
-	top_ind_pattern
+	top_perc_theta top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides \
+	top_ras_predecode top_ind_pattern
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -15,8 +15,8 @@ SPIKE     ?= $(shell python3 -c "import riscv, os; print(os.path.join(os.path.di
 SPIKE_MEM ?= 0x80000000:0x100000
 
 TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/model/knp_ref_ras_pkg.sv dv/top/knp_tb_pkg.sv \
-	dv/top/knp_tb_ras_pkg.sv dv/top/knp_tb_axi_l2.sv \
-	dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv dv/top/knp_tb_backend.sv dv/top/tb_top.sv
+	dv/top/knp_tb_ras_pkg.sv dv/top/knp_tb_axi_l2.sv dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv \
+	dv/top/knp_tb_backend.sv dv/top/knp_tb_perc_model.sv dv/top/tb_top.sv
 
 # copy-40 programs: iterations, and executions of the copy branch left out as warm-up
 COPY_TESTS := top_copy40 top_copy40_fixed
@@ -48,6 +48,7 @@ PROG_top_sv48       := sv48
 PROG_top_vm_switch  := vm_switch
 PROG_top_copy40     := copy
 PROG_top_copy40_fixed := copy
+PROG_top_perc_theta := branches
 PROG_top_ras_overflow := ras_overflow
 PROG_top_ras_backend := ras_backend
 PROG_top_ind_pattern := ind_pattern
@@ -84,6 +85,7 @@ ARGS_top_vm_switch  := +min_csr_redirects=20 +min_sfence_vma=4 +min_walks=8
 ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WARM) \
 	+copy_limit_permille=990
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
+ARGS_top_perc_theta := +theta=ff +min_perc_saturated=1
 ARGS_top_ras_nested := +ras_figure=ras_nested +ras_max_mispredicts=0 +min_ras_right=2000 +apb_final
 ARGS_top_ras_overflow := +ras_figure=ras_overflow +min_ras_wrong=60 +min_ras_right=500 \
 	+min_ras_overflows=60 +apb_final
@@ -116,9 +118,10 @@ $(PROG_BUILD)/%/trace.txt: $(PROG_BUILD)/%/prog.elf dv/top/spike_trace.py
 		--start=$$($(RV_PREFIX)nm $< | awk '$$3 == "s_main" {print $$1}')
 
 # generated programs, one generator seed per test
-GEN_TESTS := top_branches top_interrupts
+GEN_TESTS := top_branches top_interrupts top_perc_theta
 GEN_SEED_top_branches := 1
 GEN_SEED_top_interrupts := 2
+GEN_SEED_top_perc_theta := 1
 
 $(PROG_BUILD)/%/branches.S: $(CASES)/gen_branches.py
 	@mkdir -p $(@D)

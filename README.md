@@ -57,8 +57,12 @@ end.
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
 | `knp_regs` | APB registers with no wait states, ten 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
 
-Not built yet: the micro-op cache, the indirect predictor and return-address
-stack and the prefetcher (see the known issues).
+Not built yet: the micro-op cache, the hashed perceptron, the indirect
+predictor and return-address stack and the prefetcher (see the known
+issues).
+Not built yet: the micro-op cache, the indirect
+predictor and return-address stack, paged translation with the PMP and the
+prefetcher (see the known issues).
 
 ## Measured results
 
@@ -78,15 +82,21 @@ Every figure below is printed by the make target named in its row as a
 | Copy-40 branch accuracy, 39 random branches between | 0.892 | 0.99 | `make test-top_copy40` |
 | Copy-40 branch accuracy, 39 fixed branches between | 0.970 | | `make test-top_copy40_fixed` |
 
-`make check` runs 40 checks: `lint`, `elab`, 35 simulations, the two
-SymbiYosys proofs and the mutant table. `top_copy40` fails as listed in the
-known issues. The full set has not been rerun since the ITLB and the
-perceptron were merged.
+`make check` runs 38 checks: `lint`, `elab`, 33 simulations, the two
+SymbiYosys proofs and the mutant table. With the ITLB in place, `lint`,
+`elab`, `test-icache`, `test-icache_stream` and every top-level test were run
+and pass. The proofs and the mutant table have not been re-run at this
+revision.
+`make check` runs 37 checks: `lint`, `elab`, 32 simulations, the two
+SymbiYosys proofs and the mutant table. `top_sv39` and `top_copy40` fail as
+listed in the known issues. The full set has not been rerun since the
+perceptron was added.
 
 | Proof or table | Result | Target |
 |---|---|---|
 | Every fill matched to exactly one MSHR, no line held by two unmarked MSHRs | proved, abc pdr, unbounded | `make formal-mshr` |
 | Queue delivers every block's micro-ops exactly once and in order across stream switches and squashes (depth 8, 2 and 4 input lanes, 2 output lanes, abstract FTQ) | proved, k-induction | `make formal-uq` |
+| RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries, 3-bit addresses) | proved, abc pdr, unbounded | `make formal-ras` |
 | 30 one-line mutants of the built units | 23 killed, 5 proved equivalent with eqy, 1 waived, 1 surviving | `make mutants` |
 
 ## Building and testing
@@ -141,6 +151,9 @@ weakness found by a test, a proof or by reading the design.
 | Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
 | ITLB timing not measured | The 48-entry CAM in C1 and the I-cache tag compare behind the ITLB answer in C2 have not been synthesized or timed |
 | SFENCE.VMA during a walk not exercised | No program fences while a walk is outstanding, so the dropped and retried walk is not run |
+| Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
+| Indirect predictor and return-address stack (`knp_ind`) not integrated | The unit passes `make test-ind` and `make formal-ras` but is not instantiated in `knp_bpu`, so returns and indirect jumps are predicted from the L1 BTB target only |
+| Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
 | Fetch-directed prefetch not built | `PF_EN` has no effect |
 | `FLUSH.UC` has no effect | The micro-op cache is not built |
 | `CTRL` bits 2 to 6 have no effect | The units they enable are not built |
