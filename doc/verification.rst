@@ -656,6 +656,159 @@ following are not checked by the model:
 * The queue depth, ``o_train_ready`` and ``o_s0_block`` timing.
 * Prediction accuracy, including the copy-40 target.
 
+Return and indirect prediction
+------------------------------
+
+The back-end model keeps its own return-address stack, ``knp_ref_ras`` in
+``knp_ref_ras_pkg``, and drives it from the committed stream. It has 32
+entries in a ring with a top-of-stack index. A call pushes the address after
+its last instruction, a return takes the top entry and pops, and a push onto
+a full stack replaces the oldest entry. Calls and returns follow the ``cfi``
+rule of the interface specification (``x1`` and ``x5`` are link registers,
+compressed forms included), so a fused AUIPC and JALR pushes the address
+after the JALR. A JALR whose destination and source are both link registers
+counts as a call, as in the interface, and no program uses one.
+
+The model gives the stack that the committed path leaves, which is what the
+hardware stack holds when every wrong path has been repaired from its
+checkpoint. A two-field checkpoint repairs a wrong path fully unless it pops
+twice and then pushes. The nested, overrides and predecode programs have no
+conditional branch but their loop branches, whose wrong paths only call. In
+the back-end program a wrong path that unwinds two frames reaches main's
+loop, whose call pushes the same address back. In the overflow program such
+a path needs a recursion base test predicted taken at a shallow depth. A
+return that mispredicts for this reason fails the stack-right check, and the
+first ten such returns are printed with their PC, target and prediction.
+
+A test enables the model with ``ras_figure``. Returns before the program's
+label ``ras_warm`` are warm-up. After it, each committed return is given one
+of these outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+     - Check
+   * - First at its site
+     - No return at this PC has committed before, so the BTB cannot know it
+     - none
+   * - Stack right
+     - The model's top entry is valid and equals the trace's target
+     - No mispredict redirect from the return
+   * - Stack wrong
+     - The model's top entry is valid and holds another address, which only
+       happens after an overflow
+     - A mispredict redirect from the return
+   * - Empty
+     - The model's top entry was never written
+     - none
+
+Every mispredict redirect with ``cfi`` ``CFI_RET`` after the label is
+counted and printed as ``FIGURE NAME_return_mispredicts``, with the limit
+that the test sets in ``ras_max_mispredicts``. With ``ind_pc`` (the label
+``ind_site``) the model also counts the executions of that indirect jump
+after the first ``ind_warm`` and prints the share whose implied next PC was
+right as ``FIGURE NAME_indirect_accuracy``, which has no limit in the
+specification. With ``apb_final`` the APB master waits for the end of the
+trace, reads ``MISP_RET`` and ``MISP_IND`` and fails the run unless both
+equal the back end's own counts of mispredict redirects by ``cfi``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 40 20
+
+   * - Test
+     - Program
+     - Driven
+     - Checked
+   * - ``top_ras_nested``
+     - ``gen_ras.py --variant nested``
+     - A chain of 30 functions entered at eight depths from main, each level
+       calling two leaves around its callee, so that the deepest leaf is 32
+       return addresses deep. Every call form (JAL, AUIPC and JALR, JALR,
+       C.JALR, JAL and JALR with ``x5``) and every return form (C.JR and
+       JALR through ``x1`` and ``x5``). Three passes of warm-up and six
+       measured, with no conditional branch but the loop branches
+     - No return mispredict after warm-up (limit 0), at least 2,000 returns
+       the stack predicts
+   * - ``top_ras_overflow``
+     - ``ras_overflow.S``
+     - Three functions that call each other in turn, 40, 35 and 20 deep,
+       each recursion followed by shallow calls. The overflow corner case of
+       the specification
+     - Returns whose entry was overwritten mispredict and returns that the
+       model still holds predict, at least 60 of each kind after warm-up
+       and 60 pushes onto a full stack
+   * - ``top_ras_backend``
+     - ``ras_backend.S``
+     - A random branch just before a call and another just before a return,
+       and an indirect call with a random one of two targets, so that calls
+       and returns are squashed by back-end redirects and a call is itself
+       redirected
+     - Every return that the stack holds predicts, at least 1,000 of them
+   * - ``top_ras_overrides``
+     - ``gen_ras.py --variant overrides``
+     - 48 call sites of four leaves in one function, each followed by a
+       taken jump over a call, about 150 blocks per pass against 64 L0
+       entries, so that L1 predictions override the L0 at S2
+     - As above, at least 300 returns
+   * - ``top_ras_predecode``
+     - ``gen_ras.py --variant predecode``
+     - 160 functions run once, each called by a JAL and calling two warm
+       leaves by JAL with ``x1`` and ``x5``, so that every one of these
+       calls misses the BTB and is redirected at predecode
+     - As above, at least 300 returns
+   * - ``top_ind_pattern``
+     - ``ind_pattern.S``
+     - A jump table of eight cases visited in a fixed cycle, 3,000 jumps. The
+       next case follows from the previous one, and each case jumps back
+       from its own address, so the path history identifies the target
+     - The accuracy after 500 jumps, printed without a limit
+
+All six read ``MISP_RET`` and ``MISP_IND`` at the end. Whether an S2 or
+predecode override happened is not visible at the ports, so the programs of
+``top_ras_overrides`` and ``top_ras_predecode`` make them likely without
+proving that they occurred, and the same holds for the wrong paths of
+``top_ras_backend``.
+
+.. list-table:: Results at this revision, seed 1
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Target
+   * - ``ras_nested_return_mispredicts``
+     - 1,705
+     - 0
+     - ``make test-top_ras_nested``
+   * - ``ras_overflow_return_mispredicts``
+     - 91
+     - none
+     - ``make test-top_ras_overflow``
+   * - ``ras_backend_return_mispredicts``
+     - 301
+     - none
+     - ``make test-top_ras_backend``
+   * - ``ras_overrides_return_mispredicts``
+     - 361
+     - none
+     - ``make test-top_ras_overrides``
+   * - ``ras_predecode_return_mispredicts``
+     - 489
+     - none
+     - ``make test-top_ras_predecode``
+   * - ``ind_pattern_indirect_accuracy``
+     - 0.1248
+     - none
+     - ``make test-top_ind_pattern``
+
+In this revision ``knp_ind`` is not yet connected to the BPU and the FTQ.
+Return targets come from the L1 BTB alone, which holds the last target of
+each return, so every test above but ``top_ind_pattern`` fails and is listed
+in the known issues.
+
 Not covered
 -----------
 
@@ -701,7 +854,12 @@ Not covered
 * The copy-40 accuracy target of the perceptron. ``top_branches`` checks
   that every branch is delivered and redirected correctly, and the
   perceptron model checks its arithmetic, not its accuracy.
-* Prediction quality. Mispredict counts are reported but have no limit.
+* Prediction quality outside the return tests. Mispredict counts are
+  reported but have no limit.
+* A wrong path that corrupts the return-address stack below its checkpoint.
+  The stack model assumes full repair, and no program is built to make such
+  a path.
+* ``CTRL.RAS_EN`` and ``CTRL.IND_EN``.
 * Which beat an AR request starts at, and whether a fill is discarded after
   FENCE.I, are seen only through the delivered micro-ops.
 * The commit record of the block holding the store to ``tohost``.
