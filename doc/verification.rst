@@ -672,13 +672,18 @@ counts as a call, as in the interface, and no program uses one.
 The model gives the stack that the committed path leaves, which is what the
 hardware stack holds when every wrong path has been repaired from its
 checkpoint. A two-field checkpoint repairs a wrong path fully unless it pops
-twice and then pushes. The nested, overrides and predecode programs have no
-conditional branch but their loop branches, whose wrong paths only call. In
-the back-end program a wrong path that unwinds two frames reaches main's
-loop, whose call pushes the same address back. In the overflow program such
-a path needs a recursion base test predicted taken at a shallow depth. A
-return that mispredicts for this reason fails the stack-right check, and the
-first ten such returns are printed with their PC, target and prediction.
+twice and then pushes, or pushes so far that it wraps onto the oldest live
+entries. The programs are written so that the first case cannot change an
+entry. Main is placed last and leaves through ``finish``, so no wrong path
+falls through its end into a function. The nested, overrides and predecode
+programs have no conditional branch but their loop branches, and in the
+back-end program a wrong path that unwinds two frames reaches main's loop,
+whose call pushes the same address back. For the second case a test gives
+``ras_wrong_path_pushes``, the number of pushes a wrong path can make. At
+every redirect that the back end sends, the model marks that many slots
+above its top as unsure, and a later push clears the mark. The overflow
+test gives 31, the FTQ's bound, because a recursion base test predicted not
+taken sends the BPU down the recursion for as long as the FTQ has room.
 
 A test enables the model with ``ras_figure``. Returns before the program's
 label ``ras_warm`` are warm-up. After it, each committed return is given one
@@ -695,7 +700,12 @@ of these outcomes:
      - none
    * - Stack right
      - The model's top entry is valid and equals the trace's target
-     - No mispredict redirect from the return
+     - No mispredict redirect from the return. A return that the front end
+       did not predict taken at all is counted apart, because the BTB did
+       not identify it and the stack was never asked
+   * - Unsure
+     - The model's top entry may have been replaced by a wrong path
+     - none, but mispredicts are counted
    * - Stack wrong
      - The model's top entry is valid and holds another address, which only
        happens after an overflow
@@ -737,9 +747,9 @@ equal the back end's own counts of mispredict redirects by ``cfi``.
      - Three functions that call each other in turn, 40, 35 and 20 deep,
        each recursion followed by shallow calls. The overflow corner case of
        the specification
-     - Returns whose entry was overwritten mispredict and returns that the
-       model still holds predict, at least 60 of each kind after warm-up
-       and 60 pushes onto a full stack
+     - Returns pushed since the last redirect predict, at least 100 of them.
+       At least 60 returns whose entry was overwritten or is unsure
+       mispredict, and at least 60 pushes land on a full stack
    * - ``top_ras_backend``
      - ``ras_backend.S``
      - A random branch just before a call and another just before a return,
@@ -757,7 +767,8 @@ equal the back end's own counts of mispredict redirects by ``cfi``.
      - ``gen_ras.py --variant predecode``
      - 160 functions run once, each called by a JAL and calling two warm
        leaves by JAL with ``x1`` and ``x5``, so that every one of these
-       calls misses the BTB and is redirected at predecode
+       calls misses the BTB and is redirected at predecode. The four leaves
+       sit in separate windows
      - As above, at least 300 returns
    * - ``top_ind_pattern``
      - ``ind_pattern.S``
@@ -780,34 +791,38 @@ proving that they occurred, and the same holds for the wrong paths of
      - Limit
      - Target
    * - ``ras_nested_return_mispredicts``
-     - 1,705
+     - 0
      - 0
      - ``make test-top_ras_nested``
    * - ``ras_overflow_return_mispredicts``
-     - 91
+     - 502
      - none
      - ``make test-top_ras_overflow``
    * - ``ras_backend_return_mispredicts``
-     - 301
+     - 0
      - none
      - ``make test-top_ras_backend``
    * - ``ras_overrides_return_mispredicts``
-     - 361
+     - 0
      - none
      - ``make test-top_ras_overrides``
    * - ``ras_predecode_return_mispredicts``
-     - 489
+     - 163
      - none
      - ``make test-top_ras_predecode``
    * - ``ind_pattern_indirect_accuracy``
-     - 0.1248
+     - 1.0000
      - none
      - ``make test-top_ind_pattern``
 
-In this revision ``knp_ind`` is not yet connected to the BPU and the FTQ.
-Return targets come from the L1 BTB alone, which holds the last target of
-each return, so every test above but ``top_ind_pattern`` fails and is listed
-in the known issues.
+All six tests pass at this revision. In ``top_ras_predecode`` 160 of the 163
+return mispredicts are the first return of a function that runs once, and 3
+are returns of warm leaves that were not predicted taken, which the stack
+model does not judge. In ``top_ras_overflow`` the 502 mispredicts are all on
+unsure entries, so the test shows that deep returns mispredict and that the
+returns after them predict, but not which entries the overflow itself
+replaced. ``MISP_RET`` and ``MISP_IND`` equal the back end's counts in every
+run.
 
 Not covered
 -----------
@@ -856,9 +871,11 @@ Not covered
   perceptron model checks its arithmetic, not its accuracy.
 * Prediction quality outside the return tests. Mispredict counts are
   reported but have no limit.
-* A wrong path that corrupts the return-address stack below its checkpoint.
-  The stack model assumes full repair, and no program is built to make such
-  a path.
+* A wrong path that changes a return-address stack entry below its
+  checkpoint. The programs are built so that such a path writes the address
+  that was there, and a return that mispredicts for this reason would fail
+  the stack-right check. Wrong paths of S2, S3 and predecode overrides are
+  not seen by the back end and mark no entry unsure.
 * ``CTRL.RAS_EN`` and ``CTRL.IND_EN``.
 * Which beat an AR request starts at, and whether a fill is discarded after
   FENCE.I, are seen only through the delivered micro-ops.

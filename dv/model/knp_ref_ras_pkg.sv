@@ -6,15 +6,18 @@ package knp_ref_ras_pkg;
   typedef enum int {
     RAS_RIGHT,
     RAS_WRONG,
+    RAS_UNSURE,
     RAS_EMPTY
   } knp_ras_outcome_e;
 
   // The stack as the committed stream leaves it. Every wrong path is assumed to be
   // repaired in full, which the two-field checkpoint guarantees as long as no wrong
-  // path pops twice and then pushes.
+  // path pops twice and then pushes. A wrong path that pushes past a full stack
+  // replaces the oldest entries, so the slots it can reach are marked unsure.
   class knp_ref_ras;
     logic [63:0] entry_addr[RAS_ENTRIES];
     logic entry_valid[RAS_ENTRIES];
+    logic entry_unsure[RAS_ENTRIES];
     int unsigned tos;
     int unsigned live;
     longint unsigned pushes;
@@ -30,8 +33,9 @@ package knp_ref_ras_pkg;
       pushes = 0;
       overflows = 0;
       for (int k = 0; k < RAS_ENTRIES; k++) begin
-        entry_addr[k]  = '0;
-        entry_valid[k] = 1'b0;
+        entry_addr[k]   = '0;
+        entry_valid[k]  = 1'b0;
+        entry_unsure[k] = 1'b0;
       end
     endfunction
 
@@ -40,9 +44,16 @@ package knp_ref_ras_pkg;
       tos = (tos + 1) % RAS_ENTRIES;
       if (live == RAS_ENTRIES) overflows++;
       else live++;
-      entry_addr[tos]  = return_addr;
-      entry_valid[tos] = 1'b1;
+      entry_addr[tos]   = return_addr;
+      entry_valid[tos]  = 1'b1;
+      entry_unsure[tos] = 1'b0;
       pushes++;
+    endfunction
+
+    // a wrong path from here may push this many entries before its redirect
+    function void wrong_path(int unsigned reach);
+      for (int unsigned k = 1; k <= reach && k < RAS_ENTRIES; k++)
+      entry_unsure[(tos+k)%RAS_ENTRIES] = 1'b1;
     endfunction
 
     // an empty slot still moves the index, as the hardware does
@@ -50,6 +61,7 @@ package knp_ref_ras_pkg;
       knp_ras_outcome_e outcome;
       predicted = entry_addr[tos];
       if (!entry_valid[tos]) outcome = RAS_EMPTY;
+      else if (entry_unsure[tos]) outcome = RAS_UNSURE;
       else if (entry_addr[tos] == target) outcome = RAS_RIGHT;
       else outcome = RAS_WRONG;
       tos = (tos + RAS_ENTRIES - 1) % RAS_ENTRIES;

@@ -553,7 +553,7 @@ module knp_tb_backend
     end else if (is_sfence_vma(last.raw)) begin
       schedule_redirect(CAUSE_SFENCE_VMA, u, 1'b1, fall_through, 1'b0, CFI_NONE, last);
     end
-    ras.retire(rec.pc, last, cfi, u.pred_taken, implied,
+    ras.retire(rec.pc, last, cfi, u.pred_taken, implied, redirect_pending,
                redirect_pending && redirect_next.cause == CAUSE_MISPREDICT);
   endtask
 

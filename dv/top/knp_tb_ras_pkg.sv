@@ -14,6 +14,7 @@ package knp_tb_ras_pkg;
     logic [63:0] warm_pc;
     logic warm;
     longint unsigned max_mispredicts;
+    int unsigned wrong_path_pushes;
     logic limit_set;
     logic [63:0] ind_pc;
     longint unsigned ind_warm;
@@ -28,8 +29,11 @@ package knp_tb_ras_pkg;
     longint unsigned empty_warm;
     longint unsigned right;
     longint unsigned right_missed;
+    longint unsigned right_unseen;
     longint unsigned wrong;
     longint unsigned wrong_predicted;
+    longint unsigned unsure;
+    longint unsigned unsure_mispredicted;
     longint unsigned ind_seen;
     longint unsigned ind_counted;
     longint unsigned ind_wrong;
@@ -40,6 +44,7 @@ package knp_tb_ras_pkg;
       enabled = $value$plusargs("ras_figure=%s", figure);
       warm_pc = plusarg_hex("ras_warm", '0);
       limit_set = $value$plusargs("ras_max_mispredicts=%d", max_mispredicts);
+      wrong_path_pushes = int'(plusarg_num("ras_wrong_path_pushes", 0));
       ind_pc = plusarg_hex("ind_pc", '0);
       ind_warm = plusarg_num("ind_warm", 0);
       returns = 0;
@@ -51,8 +56,11 @@ package knp_tb_ras_pkg;
       empty_warm = 0;
       right = 0;
       right_missed = 0;
+      right_unseen = 0;
       wrong = 0;
       wrong_predicted = 0;
+      unsure = 0;
+      unsure_mispredicted = 0;
       ind_seen = 0;
       ind_counted = 0;
       ind_wrong = 0;
@@ -72,14 +80,10 @@ package knp_tb_ras_pkg;
       notes++;
     endfunction
 
-    // one correct-path micro-op; last is its last instruction, mispredict is set when
-    // the back end redirects from it as a mispredict
+    // one correct-path micro-op; last is its last instruction, redirect is set when
+    // the back end redirects from it, and mispredict when that is a mispredict
     function void retire(logic [63:0] first_pc, knp_tb_rec_t last, knp_cfi_e cfi, logic pred_taken,
-                         logic [63:0] implied, logic mispredict);
-      knp_ras_outcome_e outcome;
-      logic [63:0] predicted;
-      logic cold;
-      string seen;
+                         logic [63:0] implied, logic redirect, logic mispredict);
       if (!enabled) return;
       if (first_pc == warm_pc || last.pc == warm_pc) warm = 1'b1;
 
@@ -93,7 +97,15 @@ package knp_tb_ras_pkg;
         end
       end
 
-      if (cfi != CFI_RET) return;
+      if (cfi == CFI_RET) check_return(last, pred_taken, implied, mispredict);
+      if (redirect) model.wrong_path(wrong_path_pushes);
+    endfunction
+
+    function void check_return(knp_tb_rec_t last, logic pred_taken, logic [63:0] implied,
+                               logic mispredict);
+      knp_ras_outcome_e outcome;
+      logic [63:0] predicted;
+      logic cold;
       outcome = model.pop(last.next_pc, predicted);
       cold = !site_returns.exists(last.pc);
       if (cold) site_returns[last.pc] = 0;
@@ -114,14 +126,20 @@ package knp_tb_ras_pkg;
       unique case (outcome)
         RAS_RIGHT: begin
           right++;
-          if (mispredict) begin
-            right_missed++;
-            seen = pred_taken ? "predicted" : "implied";
+          // a return that no btb entry identifies never reaches the stack
+          if (mispredict && !pred_taken) begin
+            right_unseen++;
             note($sformatf(
-                 "return at %h to %h mispredicted (%s %h), the stack holds the target",
+                 "return at %h to %h not predicted taken, the stack holds the target",
+                 last.pc,
+                 last.next_pc
+                 ));
+          end else if (mispredict) begin
+            right_missed++;
+            note($sformatf(
+                 "return at %h to %h predicted %h, the stack holds the target",
                  last.pc,
                  last.next_pc,
-                 seen,
                  implied
                  ));
           end
@@ -135,6 +153,10 @@ package knp_tb_ras_pkg;
                 "return at %h to %h predicted, the stack holds %h", last.pc, last.next_pc, predicted
                 ));
           end
+        end
+        RAS_UNSURE: begin
+          unsure++;
+          if (mispredict) unsure_mispredicted++;
         end
         default: empty_warm++;
       endcase
@@ -157,8 +179,10 @@ package knp_tb_ras_pkg;
           returns, mispredicts, returns_warm, mispredicts_warm, not_taken_warm, cold_warm,
           empty_warm);
       $display(
-          "ras: stack right for %0d, %0d of them mispredicted; stack wrong for %0d, %0d of them predicted; %0d pushes, %0d onto a full stack",
-          right, right_missed, wrong, wrong_predicted, model.pushes, model.overflows);
+          "ras: stack right for %0d, %0d of them predicted wrong and %0d not predicted taken; stack wrong for %0d, %0d of them predicted; %0d pushes, %0d onto a full stack",
+          right, right_missed, right_unseen, wrong, wrong_predicted, model.pushes, model.overflows);
+      $display("ras: entry unsure after a long wrong path for %0d, %0d of them mispredicted",
+               unsure, unsure_mispredicted);
       $display("FIGURE %s_return_mispredicts %0d %s", figure, mispredicts_warm,
                limit_set ? $sformatf("%0d", max_mispredicts) : "-");
       if (warm_pc != '0 && returns_warm == 0) begin
@@ -171,7 +195,7 @@ package knp_tb_ras_pkg;
         pass = 1'b0;
       end
       if (right_missed != 0) begin
-        $display("FAIL ras: %0d returns mispredicted while the stack model holds their target",
+        $display("FAIL ras: %0d returns predicted wrong while the stack model holds their target",
                  right_missed);
         pass = 1'b0;
       end
@@ -182,6 +206,11 @@ package knp_tb_ras_pkg;
       end
       pass &= cover_at_least("returns the stack predicts", right, "min_ras_right");
       pass &= cover_at_least("returns the stack mispredicts", wrong, "min_ras_wrong");
+      pass &= cover_at_least(
+          "mispredicted returns with an overwritten or unsure entry",
+          (wrong - wrong_predicted) + unsure_mispredicted,
+          "min_ras_deep_mispredicts"
+      );
       pass &= cover_at_least("pushes onto a full stack", model.overflows, "min_ras_overflows");
       if (ind_pc != '0) begin
         if (ind_counted == 0) begin

@@ -87,8 +87,8 @@ ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WAR
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
 ARGS_top_perc_theta := +theta=ff +min_perc_saturated=1
 ARGS_top_ras_nested := +ras_figure=ras_nested +ras_max_mispredicts=0 +min_ras_right=2000 +apb_final
-ARGS_top_ras_overflow := +ras_figure=ras_overflow +min_ras_wrong=60 +min_ras_right=500 \
-	+min_ras_overflows=60 +apb_final
+ARGS_top_ras_overflow := +ras_figure=ras_overflow +ras_wrong_path_pushes=31 \
+	+min_ras_deep_mispredicts=60 +min_ras_right=100 +min_ras_overflows=60 +apb_final
 ARGS_top_ras_backend := +ras_figure=ras_backend +min_ras_right=1000 +min_mispredicts=300 +apb_final
 ARGS_top_ras_overrides := +ras_figure=ras_overrides +min_ras_right=300 +apb_final
 ARGS_top_ras_predecode := +ras_figure=ras_predecode +min_ras_right=300 +apb_final

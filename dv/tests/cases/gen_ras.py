@@ -62,12 +62,13 @@ def leaf_call(index):
 
 
 def leaves():
-    return ["leaf_ra:", "  addi a0, a0, 1", "  c.jr ra",
-            "leaf_ra32:", "  addi a0, a0, 3", "  .option push", "  .option norvc",
+    # one window each, so the four leaf blocks never compete for one L1 BTB set
+    return ["  .balign 32", "leaf_ra:", "  addi a0, a0, 1", "  c.jr ra",
+            "  .balign 32", "leaf_ra32:", "  addi a0, a0, 3", "  .option push", "  .option norvc",
             "  jalr zero, 0(ra)", "  .option pop",
-            "leaf_t0:", "  addi a1, a1, 1", "  c.jr t0",
-            "leaf_t0_32:", "  addi a1, a1, 3", "  .option push", "  .option norvc",
-            "  jalr zero, 0(t0)", "  .option pop"]
+            "  .balign 32", "leaf_t0:", "  addi a1, a1, 1", "  c.jr t0",
+            "  .balign 32", "leaf_t0_32:", "  addi a1, a1, 3", "  .option push",
+            "  .option norvc", "  jalr zero, 0(t0)", "  .option pop"]
 
 
 def frame_in():
@@ -82,7 +83,11 @@ def frame_out(index):
 
 
 def main_loops(body, warm_passes, passes):
-    """Run the body in a warm-up loop and again after the ras_warm label."""
+    """Run the body in a warm-up loop and again after the ras_warm label.
+
+    Main comes last and leaves through finish, so no wrong path falls through its end
+    into a function and pushes there after popping two frames.
+    """
     out = ["  .globl main", "main:"] + frame_in()
     out += [f"  li s1, {warm_passes}", "warm_loop:"] + body() + ["  addi s1, s1, -1",
                                                                   "  bnez s1, warm_loop"]
@@ -98,28 +103,25 @@ def nested():
             lines += call(RA_CALLS[index % len(RA_CALLS)], f"chain_{depth}")
         return lines
 
-    out = main_loops(body, 3, 6) + frame_out(0)
-
     # main is one return address deep, so chain_30 and a leaf make 32
+    out = []
     for level in range(1, CHAIN_DEPTH + 1):
         out += [f"chain_{level}:"] + frame_in() + leaf_call(2 * level)
         if level > 1:
             out += call(RA_CALLS[level % len(RA_CALLS)], f"chain_{level - 1}")
         out += leaf_call(2 * level + 1) + frame_out(level)
-    return out + leaves()
+    return out + leaves() + main_loops(body, 3, 6) + ["  j finish"]
 
 
 def overrides():
-    out = main_loops(lambda: ["  call sites"], 3, 8) + frame_out(0)
-
     # a taken jump over a call after every leaf call
-    out += ["sites:"] + frame_in()
+    out = ["sites:"] + frame_in()
     for index in range(OVERRIDE_SITES):
         skip = fresh()
         out += leaf_call(index) + [f"  j {skip}", "  jal ra, never", f"{skip}:",
                                    f"  addi a2, a2, {index % 7 + 1}"]
-    out += frame_out(1)
-    return out + leaves() + ["never:", "  unimp"]
+    out += frame_out(1) + ["never:", "  unimp"] + leaves()
+    return out + main_loops(lambda: ["  call sites"], 3, 8) + ["  j finish"]
 
 
 def predecode():
@@ -130,16 +132,16 @@ def predecode():
             lines += leaf_call(index)
         return lines
 
-    out = main_loops(body, 2, 1)
-    for index in range(COLD_SITES):
-        out += [f"  jal ra, cold_{index}"]
-    out += frame_out(0)
+    out = []
     for index in range(COLD_SITES):
         out += [f"cold_{index}:"] + frame_in()
         out += call("jal", "leaf_ra" if index % 2 else "leaf_ra32")
         out += call("jal_t0", "leaf_t0" if index % 2 else "leaf_t0_32")
         out += frame_out(index)
-    return out + leaves()
+    out += leaves() + main_loops(body, 2, 1)
+    for index in range(COLD_SITES):
+        out += [f"  jal ra, cold_{index}"]
+    return out + ["  j finish"]
 
 
 def main():

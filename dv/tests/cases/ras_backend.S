@@ -1,29 +1,4 @@
   .text
-  .globl main
-main:
-  addi sp, sp, -16
-  sd ra, 8(sp)
-  li s2, 0x1d872b41
-  li s3, 6364136223846793005
-  li s4, 1442695040888963407
-  la s5, leaves
-  li s1, 20
-warm_loop:
-  call round
-  addi s1, s1, -1
-  bnez s1, warm_loop
-
-  .globl ras_warm
-ras_warm:
-  li s1, 300
-measure_loop:
-  call round
-  addi s1, s1, -1
-  bnez s1, measure_loop
-  ld ra, 8(sp)
-  addi sp, sp, 16
-  ret
-
 round:
   addi sp, sp, -16
   sd ra, 8(sp)
@@ -81,6 +56,31 @@ leaf_c:
 leaf_d:
   xori a3, a3, 5
   ret
+
+  # main comes last and leaves through finish, so no wrong path falls through its
+  # end into a function and pushes there after popping two frames
+  .globl main
+main:
+  addi sp, sp, -16
+  sd ra, 8(sp)
+  li s2, 0x1d872b41
+  li s3, 6364136223846793005
+  li s4, 1442695040888963407
+  la s5, leaves
+  li s1, 20
+warm_loop:
+  call round
+  addi s1, s1, -1
+  bnez s1, warm_loop
+
+  .globl ras_warm
+ras_warm:
+  li s1, 300
+measure_loop:
+  call round
+  addi s1, s1, -1
+  bnez s1, measure_loop
+  j finish
 
   .section .rodata
   .balign 8

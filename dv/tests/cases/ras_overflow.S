@@ -1,25 +1,4 @@
   .text
-  .globl main
-main:
-  addi sp, sp, -16
-  sd ra, 8(sp)
-  li s1, 3
-warm_loop:
-  call pass
-  addi s1, s1, -1
-  bnez s1, warm_loop
-
-  .globl ras_warm
-ras_warm:
-  li s1, 6
-measure_loop:
-  call pass
-  addi s1, s1, -1
-  bnez s1, measure_loop
-  ld ra, 8(sp)
-  addi sp, sp, 16
-  ret
-
   # recursion past the 32 entries, then calls that fit
 pass:
   addi sp, sp, -16
@@ -106,3 +85,24 @@ leaf:
 leaf_t0:
   addi a2, a2, 1
   jr t0
+
+  # main comes last and leaves through finish, so no wrong path falls through its
+  # end into a function and pushes there after popping two frames
+  .globl main
+main:
+  addi sp, sp, -16
+  sd ra, 8(sp)
+  li s1, 3
+warm_loop:
+  call pass
+  addi s1, s1, -1
+  bnez s1, warm_loop
+
+  .globl ras_warm
+ras_warm:
+  li s1, 6
+measure_loop:
+  call pass
+  addi s1, s1, -1
+  bnez s1, measure_loop
+  j finish
