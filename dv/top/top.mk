@@ -1,8 +1,8 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch top_copy40 top_copy40_fixed \
-	top_perc_theta top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides \
-	top_ras_predecode top_ind_pattern
+	top_perc_theta top_pred_off top_ras_nested top_ras_overflow top_ras_backend \
+	top_ras_overrides top_ras_predecode top_ind_pattern
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -49,6 +49,7 @@ PROG_top_vm_switch  := vm_switch
 PROG_top_copy40     := copy
 PROG_top_copy40_fixed := copy
 PROG_top_perc_theta := branches
+PROG_top_pred_off   := indirect
 PROG_top_ras_overflow := ras_overflow
 PROG_top_ras_backend := ras_backend
 PROG_top_ind_pattern := ind_pattern
@@ -86,6 +87,7 @@ ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WAR
 	+copy_limit_permille=990
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
 ARGS_top_perc_theta := +theta=ff +min_perc_saturated=1
+ARGS_top_pred_off   := +ctrl=63 +min_mispredicts=100
 ARGS_top_ras_nested := +ras_figure=ras_nested +ras_max_mispredicts=0 +min_ras_right=2000 +apb_final
 ARGS_top_ras_overflow := +ras_figure=ras_overflow +ras_wrong_path_pushes=31 \
 	+min_ras_deep_mispredicts=60 +min_ras_right=100 +min_ras_overflows=60 +apb_final
