@@ -679,6 +679,177 @@ following are not checked by the model:
 * The queue depth, ``o_train_ready`` and ``o_s0_block`` timing.
 * Prediction accuracy, including the copy-40 target.
 
+Return and indirect prediction
+------------------------------
+
+The back-end model keeps its own return-address stack, ``knp_ref_ras`` in
+``knp_ref_ras_pkg``, and drives it from the committed stream. It has 32
+entries in a ring with a top-of-stack index. A call pushes the address after
+its last instruction, a return takes the top entry and pops, and a push onto
+a full stack replaces the oldest entry. Calls and returns follow the ``cfi``
+rule of the interface specification (``x1`` and ``x5`` are link registers,
+compressed forms included), so a fused AUIPC and JALR pushes the address
+after the JALR. A JALR whose destination and source are both link registers
+counts as a call, as in the interface, and no program uses one.
+
+The model gives the stack that the committed path leaves, which is what the
+hardware stack holds when every wrong path has been repaired from its
+checkpoint. A two-field checkpoint repairs a wrong path fully unless it pops
+twice and then pushes, or pushes so far that it wraps onto the oldest live
+entries. The programs are written so that the first case cannot change an
+entry. Main is placed last and leaves through ``finish``, so no wrong path
+falls through its end into a function. The nested, overrides and predecode
+programs have no conditional branch but their loop branches, and in the
+back-end program a wrong path that unwinds two frames reaches main's loop,
+whose call pushes the same address back. For the second case a test gives
+``ras_wrong_path_pushes``, the number of pushes a wrong path can make. At
+every redirect that the back end sends, the model marks that many slots
+above its top as unsure, and a later push clears the mark. The overflow
+test gives 31, the FTQ's bound, because a recursion base test predicted not
+taken sends the BPU down the recursion for as long as the FTQ has room.
+
+A test enables the model with ``ras_figure``. Returns before the program's
+label ``ras_warm`` are warm-up. After it, each committed return is given one
+of these outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+     - Check
+   * - First at its site
+     - No return at this PC has committed before, so the BTB cannot know it
+     - none
+   * - Stack right
+     - The model's top entry is valid and equals the trace's target
+     - No mispredict redirect from the return. A return that the front end
+       did not predict taken at all is counted apart, because the BTB did
+       not identify it and the stack was never asked
+   * - Unsure
+     - The model's top entry may have been replaced by a wrong path
+     - none, but mispredicts are counted
+   * - Stack wrong
+     - The model's top entry is valid and holds another address, which only
+       happens after an overflow
+     - A mispredict redirect from the return
+   * - Empty
+     - The model's top entry was never written
+     - none
+
+Every mispredict redirect with ``cfi`` ``CFI_RET`` after the label is
+counted and printed as ``FIGURE NAME_return_mispredicts``, with the limit
+that the test sets in ``ras_max_mispredicts``. With ``ind_pc`` (the label
+``ind_site``) the model also counts the executions of that indirect jump
+after the first ``ind_warm`` and prints the share whose implied next PC was
+right as ``FIGURE NAME_indirect_accuracy``, which has no limit in the
+specification. With ``apb_final`` the APB master waits for the end of the
+trace, reads ``MISP_RET`` and ``MISP_IND`` and fails the run unless both
+equal the back end's own counts of mispredict redirects by ``cfi``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 40 20
+
+   * - Test
+     - Program
+     - Driven
+     - Checked
+   * - ``top_ras_nested``
+     - ``gen_ras.py --variant nested``
+     - A chain of 30 functions entered at eight depths from main, each level
+       calling two leaves around its callee, so that the deepest leaf is 32
+       return addresses deep. Every call form (JAL, AUIPC and JALR, JALR,
+       C.JALR, JAL and JALR with ``x5``) and every return form (C.JR and
+       JALR through ``x1`` and ``x5``). Three passes of warm-up and six
+       measured, with no conditional branch but the loop branches
+     - No return mispredict after warm-up (limit 0), at least 2,000 returns
+       the stack predicts
+   * - ``top_ras_overflow``
+     - ``ras_overflow.S``
+     - Three functions that call each other in turn, 40, 35 and 20 deep,
+       each recursion followed by shallow calls. The overflow corner case of
+       the specification
+     - Returns pushed since the last redirect predict, at least 100 of them.
+       At least 60 returns whose entry was overwritten or is unsure
+       mispredict, and at least 60 pushes land on a full stack
+   * - ``top_ras_backend``
+     - ``ras_backend.S``
+     - A random branch just before a call and another just before a return,
+       and an indirect call with a random one of two targets, so that calls
+       and returns are squashed by back-end redirects and a call is itself
+       redirected
+     - Every return that the stack holds predicts, at least 1,000 of them
+   * - ``top_ras_overrides``
+     - ``gen_ras.py --variant overrides``
+     - 48 call sites of four leaves in one function, each followed by a
+       taken jump over a call, about 150 blocks per pass against 64 L0
+       entries, so that L1 predictions override the L0 at S2
+     - As above, at least 300 returns
+   * - ``top_ras_predecode``
+     - ``gen_ras.py --variant predecode``
+     - 160 functions run once, each called by a JAL and calling two warm
+       leaves by JAL with ``x1`` and ``x5``, so that every one of these
+       calls misses the BTB and is redirected at predecode. The four leaves
+       sit in separate windows
+     - As above, at least 300 returns
+   * - ``top_ind_pattern``
+     - ``ind_pattern.S``
+     - A jump table of eight cases visited in a fixed cycle, 3,000 jumps. The
+       next case follows from the previous one, and each case jumps back
+       from its own address, so the path history identifies the target
+     - The accuracy after 500 jumps, printed without a limit
+
+All six read ``MISP_RET`` and ``MISP_IND`` at the end. Whether an S2 or
+predecode override happened is not visible at the ports, so the programs of
+``top_ras_overrides`` and ``top_ras_predecode`` make them likely without
+proving that they occurred, and the same holds for the wrong paths of
+``top_ras_backend``.
+
+.. list-table:: Results at this revision, seed 1
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Target
+   * - ``ras_nested_return_mispredicts``
+     - 0
+     - 0
+     - ``make test-top_ras_nested``
+   * - ``ras_overflow_return_mispredicts``
+     - 502
+     - none
+     - ``make test-top_ras_overflow``
+   * - ``ras_backend_return_mispredicts``
+     - 0
+     - none
+     - ``make test-top_ras_backend``
+   * - ``ras_overrides_return_mispredicts``
+     - 0
+     - none
+     - ``make test-top_ras_overrides``
+   * - ``ras_predecode_return_mispredicts``
+     - 163
+     - none
+     - ``make test-top_ras_predecode``
+   * - ``ind_pattern_indirect_accuracy``
+     - 1.0000
+     - none
+     - ``make test-top_ind_pattern``
+
+All six tests pass at this revision. In ``top_ras_predecode`` 160 of the 163
+return mispredicts are the first return of a function that runs once, and 3
+are returns of warm leaves that were not predicted taken, which the stack
+model does not judge. In ``top_ras_overflow`` the 502 mispredicts are all on
+unsure entries, so the test shows that deep returns mispredict and that the
+returns after them predict, but not which entries the overflow itself
+replaced. ``MISP_RET`` and ``MISP_IND`` equal the back end's counts in every
+run. As a probe of the check, ``top_ras_nested`` was run once with
+``+ctrl=6f`` (``RAS_EN`` clear). It fails with 1,704 returns after warm-up
+predicted wrong while the model holds their target. ``top_ras_backend`` also
+passes with seed 3. Other seeds were not run.
+
 Not covered
 -----------
 
@@ -724,7 +895,13 @@ Not covered
 * The copy-40 accuracy target of the perceptron. ``top_branches`` checks
   that every branch is delivered and redirected correctly, and the
   perceptron model checks its arithmetic, not its accuracy.
-* Prediction quality. Mispredict counts are reported but have no limit.
+* Prediction quality outside the return tests. Mispredict counts are
+  reported but have no limit.
+* A wrong path that changes a return-address stack entry below its
+  checkpoint. The programs are built so that such a path writes the address
+  that was there, and a return that mispredicts for this reason would fail
+  the stack-right check. Wrong paths of S2, S3 and predecode overrides are
+  not seen by the back end and mark no entry unsure.
 * Which beat an AR request starts at, and whether a fill is discarded after
   FENCE.I, are seen only through the delivered micro-ops.
 * The commit record of the block holding the store to ``tohost``.

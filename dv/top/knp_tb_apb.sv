@@ -17,6 +17,7 @@ module knp_tb_apb
     input  int unsigned                      i_bursts,
     input  int unsigned                      i_stream_starts,
     input  int unsigned                      i_past_stream_ars,
+    input  logic                             i_trace_done,
     output logic                             o_hold,
     output logic                             o_done
 );
@@ -72,6 +73,7 @@ module knp_tb_apb
   knp_tb_events_t sampled_events;
   int unsigned error_responses;
   int unsigned intervals_checked;
+  logic final_read;
 
   function automatic knp_tb_apb_addr_t event_addr(knp_tb_event_e index);
     return REG_EVENTS + knp_tb_apb_addr_t'(8 * int'(index));
@@ -466,6 +468,23 @@ module knp_tb_apb
   endtask
   knp_tb_apb_data_t ctrl_value;
 
+  // mispredict counters against the back end once the trace is done
+  task automatic final_counters();
+    longint unsigned value;
+    longint unsigned at;
+    do @(posedge i_clk); while (i_rst_n !== 1'b1 || i_trace_done !== 1'b1);
+    read_counter(EV_MISP_RET, value, at);
+    $display("apb: MISP_RET %0d, back end %0d", value, sampled_events.misp_ret);
+    if (value != sampled_events.misp_ret)
+      tb_fail($sformatf("MISP_RET reads %0d, the back end sent %0d", value, sampled_events.misp_ret
+              ));
+    read_counter(EV_MISP_IND, value, at);
+    $display("apb: MISP_IND %0d, back end %0d", value, sampled_events.misp_ind);
+    if (value != sampled_events.misp_ind)
+      tb_fail($sformatf("MISP_IND reads %0d, the back end sent %0d", value, sampled_events.misp_ind
+              ));
+  endtask
+
   initial begin
     o_psel = 1'b0;
     o_penable = 1'b0;
@@ -482,6 +501,8 @@ module knp_tb_apb
       prefetch_compare();
       o_done <= 1'b1;
     end
+    final_read = $test$plusargs("apb_final");
+    if (final_read) o_done = 1'b0;
     if ($test$plusargs("apb_regs")) begin
       o_done = 1'b0;
       @(posedge i_clk);
@@ -507,7 +528,7 @@ module knp_tb_apb
       end
       $display("apb: %0d accesses, %0d error responses, %0d counted intervals", accesses,
                error_responses, intervals_checked);
-      o_done <= 1'b1;
+      o_done <= !final_read;
     end else if ($value$plusargs("theta=%h", theta_value)) begin
       // another training threshold for the whole run, written once out of reset
       while (!i_rst_n) @(posedge i_clk);
@@ -516,6 +537,10 @@ module knp_tb_apb
       // predictor enables for the whole run, written once out of reset during the btb sweep
       while (!i_rst_n) @(posedge i_clk);
       expect_write(REG_CTRL, ctrl_value, 1'b0, "CTRL");
+    end
+    if (final_read) begin
+      final_counters();
+      o_done <= 1'b1;
     end
   end
 

@@ -155,6 +155,7 @@ module tb_top;
       .i_bursts(l2.bursts_accepted),
       .i_stream_starts(l2.stream_starts),
       .i_past_stream_ars(l2.past_stream_ars),
+      .i_trace_done(done),
       .o_hold(backend_hold),
       .o_done(apb_done)
   );
@@ -281,7 +282,8 @@ module tb_top;
 
   // end of run
   always @(posedge clk) begin
-    if (rst_n && done) begin
+    // the final counter reads of the apb master come after the trace
+    if (rst_n && done && (apb_done || !apb.final_read)) begin
       $display(
           "cycles %0d, axi bursts %0d (%0d errors, at most %0d outstanding, %0d interleaved beats, %0d lines requested again while in flight, %0d after their fill), walks %0d",
           cycle, l2.bursts_accepted, l2.error_bursts, l2.max_outstanding, l2.interleaved_beats,
