@@ -15,6 +15,12 @@ VSIM := $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) \
 	-CFLAGS -O1 -Irtl/pkg
 RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# coverage builds, one data file per test target
+ifneq ($(COVERAGE),)
+VSIM += --coverage-line --coverage-user
+RUN_ARGS += +verilator+coverage+file+$(BUILD)/data/$(firstword $(MAKECMDGOALS)).dat
+endif
+
 TESTS :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
@@ -23,7 +29,7 @@ FORMAL :=
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include syn/syn.mk
 
-.PHONY: test check formal lint elab mutants clean $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
+.PHONY: test check coverage formal lint elab mutants clean $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
 
 test:
 	@dv/run_tests --jobs 4 $(TESTS)
@@ -34,7 +40,13 @@ check:
 	@mkdir -p $(BUILD)
 	-@$(MAKE) --no-print-directory -k -j 4 JOBS=2 $(addprefix build-,$(TESTS)) >$(BUILD)/build.log 2>&1
 	@dv/run_tests --jobs 4 --prefix '' lint elab $(addprefix test-,$(TESTS)) \
-		$(addprefix formal-,$(FORMAL)) mutants
+		$(addprefix formal-,$(FORMAL)) mutants coverage
+
+# line and branch coverage of every test, built apart from the test binaries
+# make flags are cleared so that the sub-makes take the coverage build folder
+coverage:
+	@MAKEFLAGS= BUILD=$(BUILD)/coverage SEED=$(SEED) VERILATOR=$(VERILATOR) \
+		dv/coverage/run $(TESTS)
 
 LINT := $(VERILATOR) --lint-only -Wall rtl/lint/knp.vlt --top-module knp_ifu
 

@@ -159,10 +159,10 @@ module knp_tb_backend
     csr_redirects = 0;
     upper_faults = 0;
     csr_load();
-    latency_open = 1'b0;
+    latency_open  = 1'b0;
     latency_count = 0;
-    latency_max = 0;
-    latency_sum = 0;
+    latency_max   = 0;
+    latency_sum   = 0;
   end
 
   function automatic string uop_text(knp_uop_out_t u);
@@ -242,7 +242,7 @@ module knp_tb_backend
       change.csr.asid = satp[59:44];
       change.csr.satp_ppn = satp[43:0];
       for (int i = 0; i < PMP_ENTRIES; i++) begin
-        change.csr.pmpcfg[i] = cfg[i/8][8*(i%8)+:8];
+        change.csr.pmpcfg[i]  = cfg[i/8][8*(i%8)+:8];
         change.csr.pmpaddr[i] = addr[i][PMPADDR_W-1:0];
       end
       csr_changes.push_back(change);
@@ -587,15 +587,6 @@ module knp_tb_backend
     endcase
   endtask
 
-  // a cover point that the test asks for
-  function automatic logic cover_at_least(string name, longint unsigned count, string knob);
-    longint unsigned wanted;
-    wanted = plusarg_num(knob, 0);
-    if (count >= wanted) return 1'b1;
-    $display("FAIL cover point %s: %0d, at least %0d expected", name, count, wanted);
-    return 1'b0;
-  endfunction
-
   // counts and figures at the end of a run, 0 when a figure misses its limit
   function automatic logic report();
     logic pass;
@@ -615,31 +606,25 @@ module knp_tb_backend
     $display(
         "covered: block-end straddlers %0d, page-end straddlers %0d, fault micro-ops %0d (%0d above bit 47), interrupts at a block start %0d",
         block_straddlers, page_straddlers, fault_uops, wide_faults, interrupts_at_block_start);
-    pass &= cover_at_least("fused micro-ops", fused_uops, "min_fused");
-    pass &= cover_at_least(
-        "interrupt redirects", redirects_sent[CAUSE_INTERRUPT], "min_interrupts"
-    );
-    pass &= cover_at_least(
+    pass &= cover_point("fused micro-ops", fused_uops, "min_fused");
+    pass &= cover_point("interrupt redirects", redirects_sent[CAUSE_INTERRUPT], "min_interrupts");
+    pass &= cover_point(
         "interrupts at a block start", interrupts_at_block_start, "min_block_start_interrupts"
     );
-    pass &= cover_at_least(
+    pass &= cover_point(
         "mispredict redirects", redirects_sent[CAUSE_MISPREDICT], "min_mispredicts"
     );
-    pass &= cover_at_least(
-        "exception redirects", redirects_sent[CAUSE_EXCEPTION], "min_exceptions"
-    );
+    pass &= cover_point("exception redirects", redirects_sent[CAUSE_EXCEPTION], "min_exceptions");
     $display("csr redirects %0d, faults in the upper half of a straddler %0d", csr_redirects,
              upper_faults);
-    pass &= cover_at_least("csr redirects", csr_redirects, "min_csr_redirects");
-    pass &= cover_at_least("upper-half faults", upper_faults, "min_upper_faults");
-    pass &= cover_at_least("fence.i redirects", redirects_sent[CAUSE_FENCE_I], "min_fence_i");
-    pass &= cover_at_least(
-        "sfence.vma redirects", redirects_sent[CAUSE_SFENCE_VMA], "min_sfence_vma"
-    );
-    pass &= cover_at_least("fault micro-ops", fault_uops, "min_faults");
-    pass &= cover_at_least("fault micro-ops above bit 47", wide_faults, "min_wide_faults");
-    pass &= cover_at_least("block-end straddlers", block_straddlers, "min_block_straddlers");
-    pass &= cover_at_least("page-end straddlers", page_straddlers, "min_page_straddlers");
+    pass &= cover_point("csr redirects", csr_redirects, "min_csr_redirects");
+    pass &= cover_point("upper-half faults", upper_faults, "min_upper_faults");
+    pass &= cover_point("fence.i redirects", redirects_sent[CAUSE_FENCE_I], "min_fence_i");
+    pass &= cover_point("sfence.vma redirects", redirects_sent[CAUSE_SFENCE_VMA], "min_sfence_vma");
+    pass &= cover_point("fault micro-ops", fault_uops, "min_faults");
+    pass &= cover_point("fault micro-ops above bit 47", wide_faults, "min_wide_faults");
+    pass &= cover_point("block-end straddlers", block_straddlers, "min_block_straddlers");
+    pass &= cover_point("page-end straddlers", page_straddlers, "min_page_straddlers");
     for (int k = 0; k < CHAINS; k++) begin
       string name;
       name = (k == 0) ? "l0_taken" : "l0_taken_call";

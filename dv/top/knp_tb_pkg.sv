@@ -173,6 +173,16 @@ package knp_tb_pkg;
     return fallback;
   endfunction
 
+  // a cover point of the test plan, printed for the coverage report
+  function automatic logic cover_point(string name, longint unsigned count, string knob);
+    longint unsigned wanted;
+    wanted = plusarg_num(knob, 0);
+    $display("COVER %s %0d %0d", knob, count, wanted);
+    if (count >= wanted) return 1'b1;
+    $display("FAIL cover point %s: %0d, at least %0d expected", name, count, wanted);
+    return 1'b0;
+  endfunction
+
   function automatic logic [63:0] plusarg_hex(string name, logic [63:0] fallback);
     logic [63:0] value;
     if ($value$plusargs({name, "=%h"}, value)) return value;

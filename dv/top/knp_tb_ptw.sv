@@ -12,14 +12,16 @@ module knp_tb_ptw
 );
 
   localparam int unsigned PTE_BYTES = 8;
-  localparam int unsigned LATENCY = 12;
-
   logic busy;
+  longint unsigned latency;
   longint unsigned resp_at;
   knp_ptw_resp_t resp_held;
   int unsigned walks;
 
-  initial walks = 0;
+  initial begin
+    walks   = 0;
+    latency = plusarg_num("ptw_latency", 12);
+  end
 
   // sv39 and sv48 walk over the memory image
   function automatic knp_ptw_resp_t walk(knp_ptw_req_t req);
@@ -77,7 +79,7 @@ module knp_tb_ptw
       if (i_req_valid && o_req_ready) begin
         if (busy) tb_fail("walker request while a walk is outstanding");
         busy = 1'b1;
-        resp_at = cycle + LATENCY;
+        resp_at = cycle + latency;
         resp_held = walk(i_req);
         walks++;
         if ($test$plusargs("verbose"))

@@ -257,38 +257,26 @@ module tb_top;
           l2.refetched_lines, l2.repeated_lines, ptw.walks);
       if (reset_at != 0 && resets_done == 0) tb_fail("the run ended before the reset");
       covers_met = 1'b1;
-      if (ptw.walks < plusarg_num("min_walks", 0)) begin
-        $display("FAIL cover point walks: %0d", ptw.walks);
-        covers_met = 1'b0;
-      end
-      if (fences_in_walk < plusarg_num("min_fences_in_walk", 0)) begin
-        $display("FAIL cover point sfence.vma during a walk: %0d", fences_in_walk);
-        covers_met = 1'b0;
-      end
-      if (l2.error_bursts < plusarg_num("min_axi_errors", 0)) begin
-        $display("FAIL cover point axi error bursts: %0d", l2.error_bursts);
-        covers_met = 1'b0;
-      end
+      covers_met &= cover_point("walks", ptw.walks, "min_walks");
+      covers_met &= cover_point("sfence.vma during a walk", fences_in_walk, "min_fences_in_walk");
+      covers_met &= cover_point("axi error bursts", l2.error_bursts, "min_axi_errors");
       $display("sfence.vma during a walk: %0d", fences_in_walk);
       $display("redirects in the cycle of a last beat: %0d, first arvalid in cycle %0d after reset",
                redirects_on_fill, l2.first_ar_cycle);
-      if (redirects_on_fill < plusarg_num("min_redirects_on_fill", 0)) begin
-        $display("FAIL cover point redirects in the cycle of a last beat: %0d", redirects_on_fill);
-        covers_met = 1'b0;
-      end
+      covers_met &= cover_point(
+          "redirects in the cycle of a last beat", redirects_on_fill, "min_redirects_on_fill"
+      );
       if (l2.stream_beats > 1)
         $display(
             "FIGURE stream_r_beats_per_cycle %.3f -",
             real'(l2.stream_beats - 1) / real'(l2.stream_last - l2.stream_first)
         );
-      if (l2.repeated_lines < plusarg_num("min_repeated_lines", 0)) begin
-        $display("FAIL cover point lines requested again after their fill: %0d", l2.repeated_lines);
-        covers_met = 1'b0;
-      end
-      if (l2.refetched_lines < plusarg_num("min_refetched_lines", 0)) begin
-        $display("FAIL cover point lines requested again while in flight: %0d", l2.refetched_lines);
-        covers_met = 1'b0;
-      end
+      covers_met &= cover_point(
+          "lines requested again after their fill", l2.repeated_lines, "min_repeated_lines"
+      );
+      covers_met &= cover_point(
+          "lines requested again while in flight", l2.refetched_lines, "min_refetched_lines"
+      );
       if (!apb_done) begin
         $display("FAIL the register sequence did not finish");
         covers_met = 1'b0;
