@@ -189,7 +189,7 @@ Memory and bus models
        between ``axi_forbid_lo`` and ``axi_forbid_hi``
    * - Walker (``knp_tb_ptw``)
      - Sv39 and Sv48 walk of the image as the back end has updated it, leaf
-       as found or fault after 12 cycles, one walk at a time. A leaf whose
+       as found or fault after ``ptw_latency`` cycles, one walk at a time. A leaf whose
        PPN is not aligned to its size and a table outside the image give a
        page fault and an access fault
      - No second request while a walk is outstanding
@@ -341,6 +341,34 @@ and the code pages that they map are placed at fixed addresses in the
        without a fence, then remapped in ASID 1 and fenced for that ASID
        alone
      - 20 CSR redirects, 4 SFENCE.VMA redirects, 8 walks
+   * - ``top_vm_fault``
+     - ``vm_fault.S``
+     - Under Sv39: a leaf with A = 0, a leaf with X = 0, a leaf whose physical
+       address has bit 48 set, and walks that read a table pointer outside
+       memory at the root and at level 1. A 32-bit instruction crosses into
+       the page without A, and another into the page beyond 48 bits. Spike
+       raises a page fault for A = 0 rather than setting A, and the test
+       expects the same
+     - 21 fault micro-ops, 6 upper-half faults, 10 walks
+   * - ``top_vm_walk``
+     - ``vm_walk.S``
+     - A loop that fences one page, stores a new leaf for it (code A and
+       code B in turn) and fences it again in the last word before it. Fetch
+       runs ahead into the page and walks it before the store commits, so
+       the second fence meets the walk, whose answer holds the old leaf and
+       must be dropped. Run with a walker latency of 300 cycles
+     - 12 SFENCE.VMA redirects during a walk, 32 SFENCE.VMA redirects, 32
+       walks
+   * - ``top_pmp_tor``
+     - ``pmp_tor.S``
+     - S-mode with translation off and four TOR entries whose bounds lie 32
+       bytes into a line (SR-5), above a NAPOT entry with X. The low bits of
+       each bound are ignored, as Spike does at a granule of 64 bytes: a
+       32-bit instruction that crosses into the line of the first bound
+       faults in its upper half, a run falls into the line of the third
+       bound and faults there, and the lines of the second and fourth
+       bounds execute through the NAPOT entry
+     - 15 fault micro-ops, 3 upper-half faults
    * - ``top_stream``
      - ``stream.S``
      - 96 KiB of straight-line code run twice, so every line is evicted
@@ -564,6 +592,9 @@ Testbench options
    * - ``watchdog``, ``max_cycles``
      - 20000, 2000000
      - Hang limits
+   * - ``ptw_latency``
+     - 12
+     - Cycles from a taken walk request to its response
    * - ``min_*``
      - 0
      - Cover points a test requires (``fused``, ``mispredicts``,
@@ -585,18 +616,18 @@ address-specific fence, ``top_vm_switch`` without the mode compare, and
 Not covered
 -----------
 
-* An SFENCE.VMA while a walk is outstanding. No program makes one, so the
-  dropped and retried walk is not exercised (the cover point
-  ``fences_in_walk`` is reported and stays 0). The walker model itself is
-  not checked by any run, and the page-fault variant of DR-2 is not run.
+* The walker model itself is not checked by any run, and the page-fault
+  variant of DR-2 is not run. ``top_vm_walk`` shows a dropped walk answer
+  only through the delivered code, so a design that dropped the answer but
+  also dropped a later one would pass as long as the retry succeeds.
 * That an SFENCE.VMA for one ASID keeps the entries of other ASIDs. The
   trace shows only that every fetch is translated correctly, and spared
   entries are seen only in the walk count, which has no expected value.
-* An NA4 PMP entry and a TOR bound inside a line (SR-5). Spike turns an NA4
-  write into NAPOT when the granule is above 4 bytes, so its trace never
-  carries NA4, and the TOR case is not in a program.
-* Walker access faults, a leaf beyond 48 bits of PA, and A = 0 or X = 0
-  leaves.
+* An NA4 PMP entry (SR-5). Spike turns an NA4 write into NAPOT when the
+  granule is above 4 bytes, so its trace never carries NA4.
+* A superpage leaf with A = 0 or beyond 48 bits of PA, and a walker access
+  fault at the last level. ``top_vm_fault`` takes these faults on 4 KiB
+  leaves and on table pointers only.
 * Interrupts with a handler. An injected interrupt returns to the
   interrupted instruction at once.
 * A redirect in the cycle of a fill's last beat is required in
@@ -656,8 +687,8 @@ These cases are specified but wait for units that are not built.
      - The redirect-latency measurement with a cold L0 and a perceptron that
        disagrees with the bimodal hint
    * - A PMP region narrower than the 64-byte granule (SR-5)
-     - Spike configured with the same granule (G = 4), an NA4 entry that must
-       act as OFF, and a TOR boundary inside a line
+     - An NA4 entry that must act as OFF, once the back-end model can write
+       ``pmpcfg`` without Spike, which turns NA4 into NAPOT at this granule
    * - Two SFENCE.VMA of different scope within one sweep (DR-10), and the
        translation-mode switch of DR-12 run from the micro-op cache
      - Programs for the micro-op cache once it exists

@@ -1,6 +1,6 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
-	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch
+	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_tor
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -38,6 +38,9 @@ PROG_top_regs       := regs
 PROG_top_vm_perm    := vm_perm
 PROG_top_sv48       := sv48
 PROG_top_vm_switch  := vm_switch
+PROG_top_vm_fault   := vm_fault
+PROG_top_vm_walk    := vm_walk
+PROG_top_pmp_tor    := pmp_tor
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
@@ -68,6 +71,9 @@ ARGS_top_regs       := +apb_regs +reset_at=9000 +min_mispredicts=100
 ARGS_top_vm_perm    := +min_faults=17 +min_upper_faults=6 +min_csr_redirects=20 +min_walks=4
 ARGS_top_sv48       := +min_faults=6 +min_walks=140 +min_sfence_vma=6
 ARGS_top_vm_switch  := +min_csr_redirects=20 +min_sfence_vma=4 +min_walks=8
+ARGS_top_vm_fault   := +min_faults=21 +min_upper_faults=6 +min_walks=10
+ARGS_top_vm_walk    := +ptw_latency=300 +min_fences_in_walk=12 +min_sfence_vma=32 +min_walks=32
+ARGS_top_pmp_tor    := +min_faults=15 +min_upper_faults=3
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
 
