@@ -90,7 +90,7 @@ def main():
         if name not in rtl_files:
             fail(f"excluded file {name} is not in {args.rtl}")
 
-    # lines are the source lines of line points, branches are branch points
+    # a line is reached when a block or branch arm that spans it ran
     per_file = {name: {"lines": {}, "branches": {}} for name in rtl_files}
     dropped = 0
     for (name, line, column, kind, comment), (count, lines) in points.items():
@@ -100,10 +100,11 @@ def main():
         if skip is None or line in skip:
             dropped += 1
             continue
-        if kind == "line":
-            for number in lines - skip:
-                per_file[name]["lines"][number] = per_file[name]["lines"].get(number, 0) + count
-        elif kind == "branch":
+        if kind not in ("line", "branch"):
+            continue
+        for number in lines - skip:
+            per_file[name]["lines"][number] = per_file[name]["lines"].get(number, 0) + count
+        if kind == "branch":
             per_file[name]["branches"][(line, column, comment)] = count
 
     status = 0
@@ -133,6 +134,10 @@ def main():
         missed = sorted(n for n, c in per_file[name]["lines"].items() if c == 0)
         if missed:
             print(f"  lines not reached: {compress(missed)}")
+        arms = sorted(f"{line}:{comment}" for (line, _, comment), count
+                      in per_file[name]["branches"].items() if count == 0)
+        if arms:
+            print(f"  branches not reached: {' '.join(arms)}")
     print(f"points on excluded lines: {dropped}")
 
     for kind in ("lines", "branches"):
