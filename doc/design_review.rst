@@ -146,8 +146,8 @@ that does not exist yet is marked as not built.
      - Security
      - The interface fixes the PMP granule at 64 bytes (G = 4), and an NA4
        entry is treated as OFF, as the ISA manual allows for that granule
-     - The PMP applies the rule. No test: Spike turns NA4 into NAPOT at this
-       granule, so a trace never carries NA4
+     - ``top_pmp_tor`` (TOR bounds inside a line). No test for NA4: Spike
+       turns NA4 into NAPOT at this granule, so a trace never carries NA4
    * - SR-6
      - Two non-canonical targets with the same low 48 bits gave the same
        fault PC

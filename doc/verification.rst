@@ -613,6 +613,123 @@ removed: ``top_sv48`` without the drop of split entries by an
 address-specific fence, ``top_vm_switch`` without the mode compare, and
 ``top_vm_perm`` without ``fault_next``.
 
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench a
+second time under ``build/coverage``, with Verilator line and user coverage
+(``--coverage-line --coverage-user``) and assertions on. It runs every test of
+``make test`` with its usual arguments, two at a time, each into its own
+data file (``+verilator+coverage+file``), and merges the files of the tests
+that passed with ``verilator_coverage``. ``dv/coverage/report.py`` reads the
+merged file and prints the figures. The target passes when both totals reach
+90%, every test passed or is listed in ``dv/known_failures``, and every RTL
+file under ``rtl`` has coverage points or an exclusion. A missing data file,
+a line that does not parse or an RTL file without points fails it.
+
+The figures merge every instance of a module and every test. A branch is one
+of Verilator's branch points, which are the two arms of every ``if`` and of
+every conditional operator in procedural code. A line is a source line
+spanned by a statement block, a case item or a branch arm, and it is reached
+when one of them ran. Verilator places no point in continuous assignments,
+module instances or package functions, so that logic is measured only through
+the procedural code that reads it.
+
+``dv/coverage/exclusions`` holds one line per excluded range: the file, the
+lines (``all``, a line or a range) and the reason. Only synthesis-only code,
+assertion-only code and files without coverage points are excluded. Line
+numbers must follow edits to the RTL, because the report cannot tell a moved
+range.
+
+.. list-table:: Report lines
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``FIGURE coverage_lines FILE PERCENT (HIT/TOTAL)``
+     - Lines of one RTL file, lowest first, followed by the lines not
+       reached
+   * - ``FIGURE coverage_branches FILE PERCENT (HIT/TOTAL)``
+     - Branches of one RTL file, followed by the arms not reached as
+       ``LINE:ARM``
+   * - ``FIGURE coverage_lines_total PERCENT 90.0 (HIT/TOTAL)``
+     - Lines over every file, with the specification's limit
+   * - ``FIGURE coverage_branches_total PERCENT 90.0 (HIT/TOTAL)``
+     - Branches over every file, with the limit
+   * - ``COVER test-NAME KNOB COUNT of WANTED reached``
+     - A cover point of the test plan that the test requires, from the
+       ``COVER KNOB COUNT WANTED`` line that each top-level test prints for
+       every ``min_*`` argument
+   * - ``EXCLUDED FILE``
+     - A file excluded as a whole
+
+The RTL and the testbenches hold no ``cover property`` or covergroup yet, so
+``--coverage-user`` adds no points. The cover points of the test plan are the
+``min_*`` arguments, and a test fails when one of them is missed.
+
+.. list-table:: Coverage of the last run (``make coverage``, 36 tests, seed 1)
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Limit
+   * - ``coverage_lines_total``
+     - 99.4% (1,962 of 1,974)
+     - 90%
+   * - ``coverage_branches_total``
+     - 97.8% (579 of 592)
+     - 90%
+
+.. list-table:: Files below 100%, lowest first
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - Not reached
+   * - ``knp_fifo``
+     - 85.7%
+     - 91.7%
+     - The flush arm. The only instance, in ``knp_btb_train``, ties
+       ``i_flush`` low, so no test of the design can reach it. A unit test
+       of the FIFO would
+   * - ``knp_bpu``
+     - 100%
+     - 85.7%
+     - Four ``if`` arms inside functions (``nominal_end`` at a page end,
+       ``next_of`` for a taken prediction, history bits of one branch in
+       slot 1). Page-end blocks and taken predictions occur in every
+       program, so the counting of branch points inside functions is in
+       doubt and has not been examined
+   * - ``knp_uq``
+     - 100%
+     - 94.4%
+     - Two arms of the function ``extend`` (an unrepresentable PC and a
+       sign-extended one), which ``top_noncanon`` and the queue test
+       exercise, so the same doubt applies
+   * - ``knp_icache``
+     - 99.2%
+     - 94.2%
+     - An unrepresentable PC with no fault from the ITLB, an AXI error on
+       the lower line together with a fault on the next line, and a retry
+       popped in the cycle its request completes. Tests that combine an
+       error burst with a PMP line, and a retry queue under a slow L2,
+       would reach the last two
+   * - ``knp_btb_l1``
+     - 96.3%
+     - 96.4%
+     - A block whose only live branch is in slot 1. A BTB unit case that
+       trains a jump into slot 0 ahead of a branch would reach it
+   * - ``knp_itlb``
+     - 98.1%
+     - 100%
+     - Lines 139 to 141, not examined, because the translation tests are
+       written without reading the ITLB source
+
+The run took 701 s on a shared machine, nearly all of it in building the
+twelve binaries with coverage, and the tests themselves take a few seconds
+each. ``make check`` runs it alongside the other targets.
+
 Not covered
 -----------
 

@@ -77,6 +77,8 @@ Every figure below is printed by the make target named in its row as a
 | Micro-ops per cycle from the micro-op cache | not measured | 7.0 | micro-op cache not built |
 | Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | micro-op cache not built |
 | Copy-40 branch accuracy | not measured | 99% | perceptron not built |
+| RTL lines covered, procedural code only | 99.4% | 90% | `make coverage` |
+| RTL branches covered | 97.8% | 90% | `make coverage` |
 
 `make check` runs 38 checks: `lint`, `elab`, 33 simulations, the two
 SymbiYosys proofs and the mutant table. With the ITLB in place, `lint`,
@@ -140,12 +142,12 @@ weakness found by a test, a proof or by reading the design.
 | Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
 | Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
 | ITLB timing not measured | The 48-entry CAM in C1 and the I-cache tag compare behind the ITLB answer in C2 have not been synthesized or timed |
-| SFENCE.VMA during a walk not exercised | No program fences while a walk is outstanding, so the dropped and retried walk is not run |
 | Fetch-directed prefetch not built | `PF_EN` has no effect |
 | `FLUSH.UC` has no effect | The micro-op cache is not built |
 | `CTRL` bits 2 to 6 have no effect | The units they enable are not built |
 | Demand-miss stream at 0.915 beats per cycle, not 1.0 | Two attempts. With 8 IDs, one burst per ID and a first beat 31 cycles after the request, an ID turns over every 35 cycles, so 32 beats per 35 cycles is the ceiling against the test's slave |
-| Coverage, synthesis, timing and layout not run | `make coverage`, `make synth` and `make pnr` do not exist yet, so no clock figure has been measured |
+| Synthesis, timing and layout not run | `make synth` and `make pnr` do not exist yet, so no clock figure has been measured |
+| Line coverage misses continuous assignments | Verilator places no line or branch point in continuous assignments, instances or package functions, so `make coverage` measures that logic only through the procedural code that reads it |
 | Timing risks found by reading | The queue-to-I-cache ready chain is combinational, the aligner's unit estimate left almost no margin, and the MSHR release depends on the AXI R inputs in the same cycle |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder and the top level are checked against independent models |
 | Top level: no privilege or `satp` change in mid-run | `CAUSE_CSR` is specified but no program changes privilege after its start |
