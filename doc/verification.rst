@@ -189,7 +189,7 @@ Memory and bus models
        between ``axi_forbid_lo`` and ``axi_forbid_hi``
    * - Walker (``knp_tb_ptw``)
      - Sv39 and Sv48 walk of the image as the back end has updated it, leaf
-       as found or fault after 12 cycles, one walk at a time. A leaf whose
+       as found or fault after ``ptw_latency`` cycles, one walk at a time. A leaf whose
        PPN is not aligned to its size and a table outside the image give a
        page fault and an access fault
      - No second request while a walk is outstanding
@@ -342,6 +342,34 @@ and the code pages that they map are placed at fixed addresses in the
        without a fence, then remapped in ASID 1 and fenced for that ASID
        alone
      - 20 CSR redirects, 4 SFENCE.VMA redirects, 8 walks
+   * - ``top_vm_fault``
+     - ``vm_fault.S``
+     - Under Sv39: a leaf with A = 0, a leaf with X = 0, a leaf whose physical
+       address has bit 48 set, and walks that read a table pointer outside
+       memory at the root and at level 1. A 32-bit instruction crosses into
+       the page without A, and another into the page beyond 48 bits. Spike
+       raises a page fault for A = 0 rather than setting A, and the test
+       expects the same
+     - 21 fault micro-ops, 6 upper-half faults, 10 walks
+   * - ``top_vm_walk``
+     - ``vm_walk.S``
+     - A loop that fences one page, stores a new leaf for it (code A and
+       code B in turn) and fences it again in the last word before it. Fetch
+       runs ahead into the page and walks it before the store commits, so
+       the second fence meets the walk, whose answer holds the old leaf and
+       must be dropped. Run with a walker latency of 300 cycles
+     - 12 SFENCE.VMA redirects during a walk, 32 SFENCE.VMA redirects, 32
+       walks
+   * - ``top_pmp_tor``
+     - ``pmp_tor.S``
+     - S-mode with translation off and four TOR entries whose bounds lie 32
+       bytes into a line (SR-5), above a NAPOT entry with X. The low bits of
+       each bound are ignored, as Spike does at a granule of 64 bytes: a
+       32-bit instruction that crosses into the line of the first bound
+       faults in its upper half, a run falls into the line of the third
+       bound and faults there, and the lines of the second and fourth
+       bounds execute through the NAPOT entry
+     - 15 fault micro-ops, 3 upper-half faults
    * - ``top_stream``
      - ``stream.S``
      - 96 KiB of straight-line code run twice, so every line is evicted
@@ -596,6 +624,9 @@ Testbench options
    * - ``watchdog``, ``max_cycles``
      - 20000, 2000000
      - Hang limits
+   * - ``ptw_latency``
+     - 12
+     - Cycles from a taken walk request to its response
    * - ``min_*``
      - 0
      - Cover points a test requires (``fused``, ``mispredicts``,
@@ -850,21 +881,138 @@ run. As a probe of the check, ``top_ras_nested`` was run once with
 predicted wrong while the model holds their target. ``top_ras_backend`` also
 passes with seed 3. Other seeds were not run.
 
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench a
+second time under ``build/coverage``, with Verilator line and user coverage
+(``--coverage-line --coverage-user``) and assertions on. It runs every test of
+``make test`` with its usual arguments, two at a time, each into its own
+data file (``+verilator+coverage+file``), and merges the files of the tests
+that passed with ``verilator_coverage``. ``dv/coverage/report.py`` reads the
+merged file and prints the figures. The target passes when both totals reach
+90%, every test passed or is listed in ``dv/known_failures``, and every RTL
+file under ``rtl`` has coverage points or an exclusion. A missing data file,
+a line that does not parse or an RTL file without points fails it.
+
+The figures merge every instance of a module and every test. A branch is one
+of Verilator's branch points, which are the two arms of every ``if`` and of
+every conditional operator in procedural code. A line is a source line
+spanned by a statement block, a case item or a branch arm, and it is reached
+when one of them ran. Verilator places no point in continuous assignments,
+module instances or package functions, so that logic is measured only through
+the procedural code that reads it.
+
+``dv/coverage/exclusions`` holds one line per excluded range: the file, the
+lines (``all``, a line or a range) and the reason. Only synthesis-only code,
+assertion-only code and files without coverage points are excluded. Line
+numbers must follow edits to the RTL, because the report cannot tell a moved
+range.
+
+.. list-table:: Report lines
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``FIGURE coverage_lines FILE PERCENT (HIT/TOTAL)``
+     - Lines of one RTL file, lowest first, followed by the lines not
+       reached
+   * - ``FIGURE coverage_branches FILE PERCENT (HIT/TOTAL)``
+     - Branches of one RTL file, followed by the arms not reached as
+       ``LINE:ARM``
+   * - ``FIGURE coverage_lines_total PERCENT 90.0 (HIT/TOTAL)``
+     - Lines over every file, with the specification's limit
+   * - ``FIGURE coverage_branches_total PERCENT 90.0 (HIT/TOTAL)``
+     - Branches over every file, with the limit
+   * - ``COVER test-NAME KNOB COUNT of WANTED reached``
+     - A cover point of the test plan that the test requires, from the
+       ``COVER KNOB COUNT WANTED`` line that each top-level test prints for
+       every ``min_*`` argument
+   * - ``EXCLUDED FILE``
+     - A file excluded as a whole
+
+The RTL and the testbenches hold no ``cover property`` or covergroup yet, so
+``--coverage-user`` adds no points. The cover points of the test plan are the
+``min_*`` arguments, and a test fails when one of them is missed.
+
+.. list-table:: Coverage of the last run (``make coverage``, 36 tests, seed 1)
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Limit
+   * - ``coverage_lines_total``
+     - 99.4% (1,962 of 1,974)
+     - 90%
+   * - ``coverage_branches_total``
+     - 97.8% (579 of 592)
+     - 90%
+
+.. list-table:: Files below 100%, lowest first
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - Not reached
+   * - ``knp_fifo``
+     - 85.7%
+     - 91.7%
+     - The flush arm. The only instance, in ``knp_btb_train``, ties
+       ``i_flush`` low, so no test of the design can reach it. A unit test
+       of the FIFO would
+   * - ``knp_bpu``
+     - 100%
+     - 85.7%
+     - Four ``if`` arms inside functions (``nominal_end`` at a page end,
+       ``next_of`` for a taken prediction, history bits of one branch in
+       slot 1). Page-end blocks and taken predictions occur in every
+       program, so the counting of branch points inside functions is in
+       doubt and has not been examined
+   * - ``knp_uq``
+     - 100%
+     - 94.4%
+     - Two arms of the function ``extend`` (an unrepresentable PC and a
+       sign-extended one), which ``top_noncanon`` and the queue test
+       exercise, so the same doubt applies
+   * - ``knp_icache``
+     - 99.2%
+     - 94.2%
+     - An unrepresentable PC with no fault from the ITLB, an AXI error on
+       the lower line together with a fault on the next line, and a retry
+       popped in the cycle its request completes. Tests that combine an
+       error burst with a PMP line, and a retry queue under a slow L2,
+       would reach the last two
+   * - ``knp_btb_l1``
+     - 96.3%
+     - 96.4%
+     - A block whose only live branch is in slot 1. A BTB unit case that
+       trains a jump into slot 0 ahead of a branch would reach it
+   * - ``knp_itlb``
+     - 98.1%
+     - 100%
+     - Lines 139 to 141, not examined, because the translation tests are
+       written without reading the ITLB source
+
+The run took 701 s on a shared machine, nearly all of it in building the
+twelve binaries with coverage, and the tests themselves take a few seconds
+each. ``make check`` runs it alongside the other targets.
+
 Not covered
 -----------
 
-* An SFENCE.VMA while a walk is outstanding. No program makes one, so the
-  dropped and retried walk is not exercised (the cover point
-  ``fences_in_walk`` is reported and stays 0). The walker model itself is
-  not checked by any run, and the page-fault variant of DR-2 is not run.
+* The walker model itself is not checked by any run, and the page-fault
+  variant of DR-2 is not run. ``top_vm_walk`` shows a dropped walk answer
+  only through the delivered code, so a design that dropped the answer but
+  also dropped a later one would pass as long as the retry succeeds.
 * That an SFENCE.VMA for one ASID keeps the entries of other ASIDs. The
   trace shows only that every fetch is translated correctly, and spared
   entries are seen only in the walk count, which has no expected value.
-* An NA4 PMP entry and a TOR bound inside a line (SR-5). Spike turns an NA4
-  write into NAPOT when the granule is above 4 bytes, so its trace never
-  carries NA4, and the TOR case is not in a program.
-* Walker access faults, a leaf beyond 48 bits of PA, and A = 0 or X = 0
-  leaves.
+* An NA4 PMP entry (SR-5). Spike turns an NA4 write into NAPOT when the
+  granule is above 4 bytes, so its trace never carries NA4.
+* A superpage leaf with A = 0 or beyond 48 bits of PA, and a walker access
+  fault at the last level. ``top_vm_fault`` takes these faults on 4 KiB
+  leaves and on table pointers only.
 * Interrupts with a handler. An injected interrupt returns to the
   interrupted instruction at once.
 * A redirect in the cycle of a fill's last beat is required in
@@ -933,8 +1081,8 @@ These cases are specified but wait for units that are not built.
      - The redirect-latency measurement with a cold L0 and a perceptron that
        disagrees with the bimodal hint
    * - A PMP region narrower than the 64-byte granule (SR-5)
-     - Spike configured with the same granule (G = 4), an NA4 entry that must
-       act as OFF, and a TOR boundary inside a line
+     - An NA4 entry that must act as OFF, once the back-end model can write
+       ``pmpcfg`` without Spike, which turns NA4 into NAPOT at this granule
    * - Two SFENCE.VMA of different scope within one sweep (DR-10), and the
        translation-mode switch of DR-12 run from the micro-op cache
      - Programs for the micro-op cache once it exists

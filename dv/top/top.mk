@@ -2,7 +2,8 @@ TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_stream_pf top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch top_copy40 top_copy40_fixed \
 	top_perc_theta top_pred_off top_ras_nested top_ras_overflow top_ras_backend \
-	top_ras_overrides top_ras_predecode top_ind_pattern
+	top_ras_overrides top_ras_predecode top_ind_pattern \
+	top_vm_fault top_vm_walk top_pmp_tor
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -54,6 +55,9 @@ PROG_top_pred_off   := indirect
 PROG_top_ras_overflow := ras_overflow
 PROG_top_ras_backend := ras_backend
 PROG_top_ind_pattern := ind_pattern
+PROG_top_vm_fault   := vm_fault
+PROG_top_vm_walk    := vm_walk
+PROG_top_pmp_tor    := pmp_tor
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
@@ -97,6 +101,9 @@ ARGS_top_ras_backend := +ras_figure=ras_backend +min_ras_right=1000 +min_mispred
 ARGS_top_ras_overrides := +ras_figure=ras_overrides +min_ras_right=300 +apb_final
 ARGS_top_ras_predecode := +ras_figure=ras_predecode +min_ras_right=300 +apb_final
 ARGS_top_ind_pattern := +ras_figure=ind_pattern +ind_warm=500 +apb_final
+ARGS_top_vm_fault   := +min_faults=21 +min_upper_faults=6 +min_walks=10
+ARGS_top_vm_walk    := +ptw_latency=300 +min_fences_in_walk=12 +min_sfence_vma=32 +min_walks=32
+ARGS_top_pmp_tor    := +min_faults=15 +min_upper_faults=3
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
 
