@@ -1,0 +1,1369 @@
+module tb_uc;
+  import knp_pkg::*;
+  import knp_uop_pkg::*;
+  import knp_uc_tb_pkg::*;
+
+  localparam int unsigned SETS = 64;
+  localparam int unsigned WAYS = 8;
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned CHAIN_SLOTS = 3 * SLOTS;
+  localparam int unsigned IC_SETS = 256;
+  localparam int unsigned IC_WAYS = 4;
+  localparam int MIX_CYCLES = 14000;
+  localparam int CYCLE_LIMIT = 200000;
+  localparam int STALL_LIMIT = 3000;
+  localparam int SWEEP_MARGIN = 60;
+  localparam int CAND_LIFE = 300;
+  localparam int OVERRIDE_WAIT = 8;
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  // dut ports
+  logic                                rst_n;
+  knp_csr_t                            csr;
+  logic                                enable;
+  logic                                fetch_valid;
+  knp_fetch_req_t                      fetch;
+  logic                                fetch_ready;
+  knp_flush_t                          flush;
+  knp_ftq_ptr_t                        pred_rd_ptr;
+  knp_pred_t                           pred_rd;
+  logic                                s2_valid;
+  knp_ftq_ptr_t                        s2_ptr;
+  knp_pred_t                           s2_pred;
+  logic                [FTQ_DEPTH-1:0] served;
+  logic                                redirect_valid;
+  knp_pd_redirect_t                    redirect;
+  logic                                out_valid;
+  logic                [ UC_WIDTH-1:0] out_lane_valid;
+  knp_uop_t            [ UC_WIDTH-1:0] out_uop;
+  logic                                out_last;
+  logic                                out_ready;
+  logic                                dec_valid;
+  logic                [DEC_WIDTH-1:0] dec_lane_valid;
+  knp_uop_t            [DEC_WIDTH-1:0] dec_uop;
+  logic                                dec_last;
+  logic                                dec_ready;
+  logic                                blk_valid;
+  knp_fetch_blk_t                      blk;
+  logic                                blk_ready;
+  logic                                fence_i;
+  logic                                flush_all;
+  logic                                sfence_valid;
+  logic                                sfence_asid_valid;
+  logic                [   ASID_W-1:0] sfence_asid;
+  logic                                evict_valid;
+  logic                [          7:0] evict_set;
+  logic                [          1:0] evict_way;
+  logic                                miss;
+  logic                                line_wr_valid;
+  knp_uc_line_t                        line_wr;
+
+  knp_uc #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .SLOTS(SLOTS)
+  ) u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_csr              (csr),
+      .i_enable           (enable),
+      .i_fetch_valid      (fetch_valid),
+      .i_fetch            (fetch),
+      .o_fetch_ready      (fetch_ready),
+      .i_flush            (flush),
+      .o_pred_rd_ptr      (pred_rd_ptr),
+      .i_pred_rd          (pred_rd),
+      .i_s2_valid         (s2_valid),
+      .i_s2_ptr           (s2_ptr),
+      .i_s2_pred          (s2_pred),
+      .o_served           (served),
+      .o_redirect_valid   (redirect_valid),
+      .o_redirect         (redirect),
+      .o_valid            (out_valid),
+      .o_lane_valid       (out_lane_valid),
+      .o_uop              (out_uop),
+      .o_last             (out_last),
+      .i_ready            (out_ready),
+      .i_dec_valid        (dec_valid),
+      .i_dec_lane_valid   (dec_lane_valid),
+      .i_dec_uop          (dec_uop),
+      .i_dec_last         (dec_last),
+      .i_dec_ready        (dec_ready),
+      .i_blk_valid        (blk_valid),
+      .i_blk              (blk),
+      .i_blk_ready        (blk_ready),
+      .i_fence_i          (fence_i),
+      .i_flush_all        (flush_all),
+      .i_sfence_valid     (sfence_valid),
+      .i_sfence_asid_valid(sfence_asid_valid),
+      .i_sfence_asid      (sfence_asid),
+      .i_evict_valid      (evict_valid),
+      .i_evict_set        (evict_set),
+      .i_evict_way        (evict_way),
+      .o_miss             (miss),
+      .o_line_wr_valid    (line_wr_valid),
+      .o_line_wr          (line_wr)
+  );
+
+  // the invalidation property of the proof, on the same ports
+  logic       check_capture;
+  logic [1:0] check_way;
+  logic       check_ok;
+  logic       check_have;
+  logic       check_dead;
+  logic       check_pending;
+
+  knp_uc_inval_check u_check (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_capture          (check_capture),
+      .i_line_way         (check_way),
+      .i_csr              (csr),
+      .i_fetch_fire       (fetch_valid && fetch_ready),
+      .i_fetch            (fetch),
+      .i_served           (served),
+      .i_line_wr_valid    (line_wr_valid),
+      .i_line_wr          (line_wr),
+      .i_fence_i          (fence_i),
+      .i_flush_all        (flush_all),
+      .i_sfence_valid     (sfence_valid),
+      .i_sfence_asid_valid(sfence_asid_valid),
+      .i_sfence_asid      (sfence_asid),
+      .i_evict_valid      (evict_valid),
+      .i_evict_set        (evict_set),
+      .i_evict_way        (evict_way),
+      .o_ok               (check_ok),
+      .o_have             (check_have),
+      .o_dead             (check_dead),
+      .o_pending          (check_pending)
+  );
+
+  // small ftq: the prediction read port is combinational from the entries
+  knp_pred_t ftq_pred[FTQ_DEPTH];
+  assign pred_rd = ftq_pred[pred_rd_ptr[FTQ_IDX_W-1:0]];
+
+  class block_c;
+    knp_ftq_ptr_t ptr;
+    knp_vaddr_t   start;
+    space_t       space;
+    longint       fetch_cycle;
+    bit           enabled;
+    bit           enable_fetch;
+    knp_pred_t    pred;
+    outcome_t     out;
+    // delivery from the cache
+    int           delivered;
+    bit           closed;
+    bit           override_seen;
+    longint       close_cycle;
+    bit           lines_checked;
+    // the miss path
+    longint       ready_cycle;
+    longint       blk_cycle;
+    logic   [1:0] way         [2];
+    knp_uop_t     stream      [$];
+    int           sent;
+    int           group;
+    int           fault_at;
+    bit           squashed;
+    longint       inval_cycle;
+    longint       evicted     [2];
+  endclass
+
+  // a line the builder may write: one window of a block whose decoder stream ended
+  class cand_c;
+    knp_uc_line_t line;
+    int           slots;
+    logic   [7:0] set;
+    logic   [1:0] way;
+    bit           spill;
+    logic   [7:0] spill_set;
+    logic   [1:0] spill_way;
+    block_c       owner;
+    longint       done_cycle;
+    longint       evict_cycle;
+    bit           used;
+  endclass
+
+  // a line the cache holds, as written
+  class line_c;
+    knp_uc_line_t line;
+    longint       wr_cycle;
+    longint       kill_cycle;
+    logic   [7:0] set;
+    logic   [1:0] way;
+    bit           spill;
+    logic   [7:0] spill_set;
+    logic   [1:0] spill_way;
+  endclass
+
+  // model state
+  knp_ftq_ptr_t write_ptr;
+  knp_ftq_ptr_t fetch_ptr;
+  knp_ftq_ptr_t commit_ptr;
+  block_c       entry          [FTQ_DEPTH];
+  bit           done           [FTQ_DEPTH];
+  knp_pred_t    pred_next      [FTQ_DEPTH];
+  bit           pred_write     [FTQ_DEPTH];
+  block_c       decided_q      [$];
+  block_c       served_q       [$];
+  block_c       blk_q          [$];
+  block_c       dec_q          [$];
+  cand_c        cands          [$];
+  line_c        lines          [$];
+  bit           track          [FTQ_DEPTH];
+  bit           track_value    [FTQ_DEPTH];
+  longint       ic_line        [IC_SETS] [IC_WAYS];
+  bit           ic_valid       [IC_SETS] [IC_WAYS];
+  int           evict_q        [$];
+  logic  [15:0] epoch;
+  logic  [15:0] generation     [4];
+  logic  [15:0] bare_generation;
+  longint       last_sfence;
+  longint       disabled_since;
+  bit           enable_prev;
+  block_c       created;
+  longint       created_cycle;
+  block_c       pd_override;
+  knp_vaddr_t   hot            [$];
+
+  // knobs
+  int           p_fetch;
+  int           p_create;
+  int           p_ready;
+  int           p_dec_ready;
+  int           p_blk_ready;
+  int           p_redirect;
+  int           p_fence;
+  int           p_sfence;
+  int           p_flush_all;
+  int           p_evict;
+  int           p_enable;
+  int           p_reset;
+  int           p_mutate;
+  int           p_fault;
+  int           p_cold;
+
+  // bookkeeping
+  longint       cycle;
+  longint       last_out;
+  longint       fetch_wait;
+  int           errors;
+  int           reset_left;
+  bit           first_after_reset;
+  int           misses_seen;
+  int           unserved;
+  int           cnt_blocks;
+  int           cnt_hit;
+  int           cnt_hit_two;
+  int           cnt_hit_fused;
+  int           cnt_override_fall;
+  int           cnt_override_jal;
+  int           cnt_split_pair;
+  int           cnt_fused;
+  int           cnt_line_wr;
+  int           cnt_chain3;
+  int           cnt_straddle;
+  int           cnt_fence;
+  int           cnt_flush_all;
+  int           cnt_sfence_asid;
+  int           cnt_sfence_all;
+  int           cnt_sfence_restart;
+  int           cnt_evict_kill;
+  int           cnt_cancel;
+  int           cnt_csr;
+  int           cnt_reset;
+  int           cnt_after_reset;
+  int           cnt_s2;
+  int           cnt_fault;
+  int           cnt_disabled;
+  int           cnt_sweep_miss;
+  int           cnt_other_asid_hit;
+  int           cnt_capture_kill;
+  int           cnt_backpressure;
+  int           seed;
+
+  function automatic int pick(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 1000) < percent * 10;
+  endfunction
+
+  function automatic bit chance_permille(int permille);
+    return int'($urandom % 1000) < permille;
+  endfunction
+
+  task automatic fail(string what);
+    $display("FAIL seed %0d cycle %0d: %s", seed, cycle, what);
+    errors++;
+    if (errors > 10) $fatal(1, "FAIL too many errors");
+  endtask
+
+  function automatic bit translated(logic [1:0] priv, logic [3:0] mode);
+    return mode != SATP_BARE && priv != PRIV_M;
+  endfunction
+
+  function automatic space_t space_now();
+    space_t s;
+    s.epoch = epoch;
+    s.priv = csr.priv;
+    s.mode = csr.satp_mode;
+    s.asid = csr.asid;
+    s.generation = translated(csr.priv, csr.satp_mode) ? generation[csr.asid[1:0]] :
+        bare_generation;
+    return s;
+  endfunction
+
+  // stable prediction of a start, as a trained btb gives it
+  function automatic knp_pred_t predict(space_t s, knp_vaddr_t start, bit mutate);
+    inst_t insts[$];
+    knp_pred_t p;
+    longint unsigned h;
+    int end_idx;
+    int n;
+    int fe;
+    int kind;
+    fall_block(s, start, insts);
+    n = nominal_last(start);
+    fe = insts[insts.size()-1].last;
+    h = mix(space_key(s) ^ 64'(start) ^ 64'h77);
+    end_idx = -1;
+    foreach (insts[i]) begin
+      if (insts[i].desc.kind == K_JAL ||
+          ((insts[i].desc.kind == K_BRANCH || insts[i].desc.kind == K_JALR) &&
+           mix(h ^ 64'(i)) % 100 < 35)) begin
+        end_idx = i;
+        break;
+      end
+    end
+    p = '0;
+    p.target = hot[mix(h) % hot.size()] + knp_vaddr_t'(2 * (mix(h ^ 5) % 16));
+    kind = mutate ? pick(0, 3) : -1;
+    if (kind == 2 && end_idx >= 0) end_idx = -1;
+    if (kind == 3 && end_idx >= 0) begin
+      for (int i = end_idx + 1; i < insts.size(); i++) begin
+        if (insts[i].desc.kind != K_OTHER && pd_class(insts[i].desc) != PD_NONE) begin
+          end_idx = i;
+          break;
+        end
+      end
+    end
+    if (end_idx >= 0) begin
+      p.taken = 1'b1;
+      p.end_ofs = knp_ofs_t'(insts[end_idx].last);
+      unique case (insts[end_idx].desc.kind)
+        K_BRANCH: p.cfi = CFI_BRANCH;
+        K_JAL: p.cfi = CFI_JUMP;
+        default: p.cfi = CFI_JUMP_IND;
+      endcase
+      if (insts[end_idx].desc.kind == K_BRANCH) begin
+        p.br_valid[0] = 1'b1;
+        p.br_ofs[0]   = p.end_ofs;
+        p.br_taken[0] = 1'b1;
+      end
+    end else begin
+      p.end_ofs = knp_ofs_t'(fe);
+      p.target  = fall_target(start, fe);
+    end
+    if (kind == 0) begin
+      // taken end on an instruction that is not a control transfer
+      int k;
+      k = pick(0, insts.size() - 1);
+      if (pd_class(insts[k].desc) == PD_NONE) begin
+        p.taken = 1'b1;
+        p.cfi = CFI_BRANCH;
+        p.end_ofs = knp_ofs_t'((insts[k].desc.len32 && chance(50)) ? insts[k].first :
+                               insts[k].last);
+      end
+    end else if (kind == 1 && !p.taken) begin
+      // fall-through that disagrees with the straddler
+      p.end_ofs = knp_ofs_t'((fe == n + 1) ? n : n + 1);
+    end
+    return p;
+  endfunction
+
+  function automatic knp_vaddr_t pick_start();
+    knp_vaddr_t w;
+    int entry;
+    if (chance(p_cold)) w = {16'h0000, 32'($urandom)} & ~knp_vaddr_t'(31);
+    else w = hot[pick(0, hot.size() - 1)];
+    entry = chance(70) ? pick(0, 3) * 5 : pick(0, 15);
+    if (entry > 15) entry = 15;
+    return w + knp_vaddr_t'(2 * entry);
+  endfunction
+
+  // window-relative line of one window of a delivered stream
+  function automatic int window_lines(block_c b, knp_uop_t stream[$], ref knp_uc_line_t out[$],
+                                      ref int slots[$]);
+    knp_vaddr_t base;
+    out.delete();
+    slots.delete();
+    base = b.start & ~knp_vaddr_t'(31);
+    foreach (stream[i]) begin
+      int first_abs;
+      int last_abs;
+      int w;
+      first_abs = int'(b.start[4:1]) + int'(stream[i].ofs) - int'(stream[i].op.npar);
+      last_abs = int'(b.start[4:1]) + int'(stream[i].ofs);
+      w = first_abs / 16;
+      if (out.size() <= w) begin
+        knp_uc_line_t l;
+        l = '0;
+        l.window = base[VA_W-1:5] + (VA_W - 5)'(w);
+        l.entry = 4'(first_abs - 16 * w);
+        l.asid = b.space.asid;
+        l.priv = b.space.priv;
+        l.mode = b.space.mode;
+        out.push_back(l);
+        slots.push_back(0);
+      end
+      out[w].uop[out[w].count].op = stream[i].op;
+      out[w].uop[out[w].count].first = 5'(first_abs - 16 * w);
+      out[w].uop[out[w].count].last = 5'(last_abs - 16 * w);
+      out[w].last = 5'(last_abs - 16 * w);
+      out[w].straddle = (last_abs - 16 * w) > 15;
+      out[w].count++;
+      slots[w] += slots_of(stream[i].op);
+    end
+    return out.size();
+  endfunction
+
+  function automatic bit same_line(knp_uc_line_t a, knp_uc_line_t b);
+    if (a.window != b.window || a.entry != b.entry || a.last != b.last ||
+        a.straddle != b.straddle || a.asid != b.asid || a.priv != b.priv || a.mode != b.mode ||
+        a.count != b.count)
+      return 1'b0;
+    for (int k = 0; k < int'(a.count) && k < WINDOW_PARCELS; k++) if (a.uop[k] != b.uop[k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // a line cut short where the whole window does not fit in three ways
+  function automatic bit prefix_line(knp_uc_line_t seen, cand_c c);
+    knp_uc_line_t p;
+    int used;
+    if (c.slots <= CHAIN_SLOTS || seen.count == 0 || seen.count >= c.line.count) return 1'b0;
+    p = c.line;
+    p.count = seen.count;
+    p.last = c.line.uop[seen.count-1].last;
+    p.straddle = p.last > 15;
+    used = 0;
+    for (int k = 0; k < int'(seen.count); k++) used += slots_of(c.line.uop[k].op);
+    return used <= CHAIN_SLOTS && same_line(seen, p);
+  endfunction
+
+  function automatic string line_text(knp_uc_line_t l);
+    return $sformatf("window %h entry %0d last %0d straddle %0b asid %0d priv %0d mode %0d count %0d",
+                     l.window, l.entry, l.last, l.straddle, l.asid, l.priv, l.mode, l.count);
+  endfunction
+
+  // i-cache model: the way of every line a missed block reads
+  task automatic icache_place(block_c b, output bit busy);
+    longint line0;
+    busy = 1'b0;
+    line0 = longint'(b.start >> 6);
+    for (int k = 0; k < 2; k++) begin
+      longint line;
+      int set;
+      int found;
+      line = line0 + k;
+      set = int'(line % IC_SETS);
+      found = -1;
+      for (int y = 0; y < IC_WAYS; y++) if (ic_valid[set][y] && ic_line[set][y] == line) found = y;
+      if (found < 0) begin
+        found = pick(0, IC_WAYS - 1);
+        if (ic_valid[set][found]) begin
+          evict_q.push_back(set * IC_WAYS + found);
+          busy = 1'b1;
+        end
+        ic_valid[set][found] = 1'b1;
+        ic_line[set][found]  = line;
+      end
+      b.way[k] = 2'(found);
+    end
+  endtask
+
+  // a line that a block waiting at the aligner input was placed in
+  function automatic bit placed_source(int set, int way);
+    foreach (blk_q[i]) begin
+      if (blk_q[i].blk_cycle != 0) begin
+        for (int k = 0; k < 2; k++)
+          if (blk_q[i].way[k] == 2'(way) && int'(((blk_q[i].start >> 6) + k) % IC_SETS) == set)
+            return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // lines the model holds that a served block may read
+  function automatic bit usable(line_c l, block_c b);
+    return l.wr_cycle <= b.fetch_cycle + 2 && l.kill_cycle >= b.fetch_cycle;
+  endfunction
+
+  task automatic check_lines(block_c b);
+    knp_uc_line_t want[$];
+    int slots[$];
+    void'(window_lines(b, b.out.uop, want, slots));
+    foreach (want[w]) begin
+      bit found;
+      found = 1'b0;
+      foreach (lines[i]) begin
+        knp_uc_line_t l;
+        l = lines[i].line;
+        if (!usable(lines[i], b) || l.window != want[w].window || l.entry != want[w].entry ||
+            l.asid != want[w].asid || l.priv != want[w].priv || l.mode != want[w].mode ||
+            l.count < want[w].count)
+          continue;
+        found = 1'b1;
+        for (int k = 0; k < int'(want[w].count); k++) if (l.uop[k] != want[w].uop[k]) found = 1'b0;
+        if (found) begin
+          if (last_sfence > lines[i].wr_cycle) cnt_other_asid_hit++;
+          break;
+        end
+      end
+      if (!found) begin
+        fail($sformatf("block %0d at %h served with no valid line for %s", b.ptr, b.start,
+                       line_text(want[w])));
+      end
+    end
+  endtask
+
+  // the decision for a block fetched in the previous cycle
+  task automatic decide(block_c b);
+    logic hit;
+    int idx;
+    idx = int'(b.ptr[FTQ_IDX_W-1:0]);
+    hit = served[idx];
+    track[idx] = 1'b1;
+    track_value[idx] = hit;
+    b.pred = (s2_valid && s2_ptr == b.ptr) ? s2_pred : ftq_pred[idx];
+    b.out = align_block(b.space, b.start, b.ptr, b.pred);
+    if (b.out.split_pair) cnt_split_pair++;
+    foreach (b.out.uop[k]) if (b.out.uop[k].op.fuse != FUSE_NONE) cnt_fused++;
+    if (hit) begin
+      cnt_hit++;
+      if (!b.enable_fetch && !enable)
+        fail($sformatf("block %0d served while the cache is disabled", b.ptr));
+      if (b.fetch_cycle > last_sfence && b.fetch_cycle <= last_sfence + SWEEP_MARGIN)
+        fail($sformatf("block %0d served %0d cycles into a sweep", b.ptr,
+                       b.fetch_cycle - last_sfence));
+      served_q.push_back(b);
+    end else begin
+      unserved++;
+      if (!enable && !b.enable_fetch) cnt_disabled++;
+      if (b.fetch_cycle > last_sfence && b.fetch_cycle <= last_sfence + SWEEP_MARGIN)
+        cnt_sweep_miss++;
+      b.ready_cycle = cycle + pick(1, 4);
+      b.fault_at = chance(p_fault) ? pick(0, b.out.uop.size() - 1) : -1;
+      b.stream = b.out.uop;
+      if (b.fault_at >= 0) begin
+        knp_uop_t f;
+        f = '0;
+        f.op.cls = CLS_FAULT;
+        f.op.op = 5'(EXC_FETCH_PAGE);
+        f.pc = b.out.uop[b.fault_at].pc;
+        f.ptr = b.ptr;
+        f.ofs = knp_ofs_t'(b.out.first[b.fault_at]);
+        while (b.stream.size() > b.fault_at) void'(b.stream.pop_back());
+        b.stream.push_back(f);
+        cnt_fault++;
+      end
+      blk_q.push_back(b);
+    end
+  endtask
+
+  task automatic check_override();
+    block_c b;
+    b = null;
+    foreach (served_q[i]) if (served_q[i].ptr == redirect.ptr) b = served_q[i];
+    if (b == null) begin
+      fail($sformatf("override for block %0d, which is not served", redirect.ptr));
+      return;
+    end
+    if (b.override_seen) fail($sformatf("second override for block %0d", b.ptr));
+    b.override_seen = 1'b1;
+    if (b.out.override == OVR_NONE || (b.out.override == OVR_JAL && !b.out.jal_last)) begin
+      fail($sformatf("override for block %0d at %h whose prediction (end %0d taken %0b) is right",
+                     b.ptr, b.start, b.pred.end_ofs, b.pred.taken));
+    end else if (redirect.pred != b.out.fixed) begin
+      fail($sformatf("override for block %0d: end %0d taken %0b target %h expected, end %0d taken %0b target %h seen",
+                     b.ptr, b.out.fixed.end_ofs, b.out.fixed.taken, b.out.fixed.target,
+                     redirect.pred.end_ofs, redirect.pred.taken, redirect.pred.target));
+    end
+    if (b.out.override == OVR_FALL) cnt_override_fall++;
+    else cnt_override_jal++;
+  endtask
+
+  // one group of the cache stream, checked against the model
+  task automatic check_output();
+    block_c b;
+    int lanes;
+    if (!out_valid) return;
+    if ((out_lane_valid & (out_lane_valid + 1'b1)) != '0) fail("output lanes not contiguous");
+    if (!out_ready) begin
+      cnt_backpressure++;
+      return;
+    end
+    last_out = cycle;
+    if (flush_hits(flush, out_uop[0].ptr)) return;
+    b = null;
+    foreach (served_q[i]) begin
+      if (!served_q[i].closed) begin
+        b = served_q[i];
+        break;
+      end
+    end
+    if (b == null || out_uop[0].ptr != b.ptr) begin
+      fail($sformatf("group of block %0d, but the next served block is %0d", out_uop[0].ptr,
+                     (b == null) ? -1 : int'(b.ptr)));
+      return;
+    end
+    if (!b.lines_checked) begin
+      check_lines(b);
+      b.lines_checked = 1'b1;
+    end
+    lanes = $countones(out_lane_valid);
+    for (int j = 0; j < lanes; j++) begin
+      knp_uop_t want;
+      knp_uop_t seen;
+      bit last_uop;
+      seen = out_uop[j];
+      if (b.delivered >= b.out.uop.size()) begin
+        fail($sformatf("block %0d at %h: extra micro-op %s", b.ptr, b.start, uop_text(seen)));
+        break;
+      end
+      want = b.out.uop[b.delivered];
+      want.src_uc = 1'b1;
+      last_uop = b.delivered == b.out.uop.size() - 1;
+      // without the override, a fall-through ending in a direct jump keeps its prediction
+      if (last_uop && b.out.jal_last && !b.override_seen) begin
+        want.pred_taken  = 1'b0;
+        want.pred_target = '0;
+      end
+      if (!want.pred_taken) want.pred_target = seen.pred_target;
+      if (seen != want) begin
+        fail($sformatf("block %0d at %h micro-op %0d: expected %s, seen %s", b.ptr, b.start,
+                       b.delivered, uop_text(want), uop_text(seen)));
+      end
+      b.delivered++;
+    end
+    if (out_last) begin
+      if (b.delivered != b.out.uop.size()) begin
+        fail($sformatf("block %0d at %h ended after %0d of %0d micro-ops", b.ptr, b.start,
+                       b.delivered, b.out.uop.size()));
+      end
+      b.closed = 1'b1;
+      b.close_cycle = cycle;
+      done[b.ptr[FTQ_IDX_W-1:0]] = 1'b1;
+      if (b.out.uop.size() > 1 && b.out.first[b.out.first.size()-1] + int'(b.start[4:1]) >= 16)
+        cnt_hit_two++;
+      foreach (b.out.uop[k]) if (b.out.uop[k].op.fuse != FUSE_NONE) cnt_hit_fused++;
+    end
+  endtask
+
+  task automatic check_line_write();
+    string bad;
+    cand_c hit;
+    if (!line_wr_valid) return;
+    cnt_line_wr++;
+    bad = "";
+    hit = null;
+    foreach (cands[i]) begin
+      cand_c c;
+      string why;
+      c = cands[i];
+      if (c.used || !(same_line(line_wr, c.line) || prefix_line(line_wr, c))) continue;
+      why = "";
+      if (c.owner.fault_at >= 0) why = "a faulted block";
+      else if (!c.owner.enabled) why = "a block fetched while the cache was disabled";
+      else if (c.owner.squashed) why = "a squashed block";
+      else if (c.owner.inval_cycle != NEVER) why = "a block fetched before an invalidation";
+      else if (c.evict_cycle != NEVER) why = "a block whose source line was evicted";
+      if (why == "") begin
+        hit = c;
+        break;
+      end
+      bad = why;
+    end
+    if (hit == null) begin
+      if (bad != "") fail($sformatf("line written from %s: %s", bad, line_text(line_wr)));
+      else fail($sformatf("line written that no block built: %s", line_text(line_wr)));
+      check_capture = 1'b0;
+      return;
+    end
+    hit.used = 1'b1;
+    if (hit.slots > 2 * SLOTS) cnt_chain3++;
+    if (line_wr.straddle) cnt_straddle++;
+    begin
+      line_c l;
+      l = new();
+      l.line = line_wr;
+      l.wr_cycle = cycle;
+      l.kill_cycle = NEVER;
+      l.set = hit.set;
+      l.way = hit.way;
+      l.spill = hit.spill;
+      l.spill_set = hit.spill_set;
+      l.spill_way = hit.spill_way;
+      lines.push_back(l);
+    end
+    check_way = hit.way;
+  endtask
+
+  // the decoder stream of a missed block ended: the lines its builder may write
+  task automatic add_candidates(block_c b);
+    knp_uc_line_t want[$];
+    int slots[$];
+    longint line0;
+    line0 = longint'(b.start >> 6);
+    void'(window_lines(b, b.stream, want, slots));
+    foreach (want[w]) begin
+      cand_c c;
+      longint own;
+      longint spill;
+      c = new();
+      c.line = want[w];
+      c.slots = slots[w];
+      own = longint'(want[w].window >> 1);
+      c.set = 8'(own);
+      c.way = b.way[int'(own - line0)];
+      spill = longint'((want[w].window + 1) >> 1);
+      c.spill = want[w].straddle && spill != own && (spill - line0) < 2;
+      c.spill_set = 8'(spill);
+      c.spill_way = c.spill ? b.way[int'(spill-line0)] : 2'd0;
+      c.owner = b;
+      c.done_cycle = cycle;
+      c.evict_cycle = b.evicted[int'(own-line0)];
+      if (c.spill && b.evicted[int'(spill-line0)] < c.evict_cycle)
+        c.evict_cycle = b.evicted[int'(spill-line0)];
+      c.used = 1'b0;
+      cands.push_back(c);
+    end
+  endtask
+
+  // invalidations of this cycle: the model's lines and the builds in flight
+  task automatic apply_invalidation();
+    bit every;
+    bit scoped;
+    every = fence_i || flush_all || (sfence_valid && !sfence_asid_valid);
+    scoped = sfence_valid && sfence_asid_valid;
+    foreach (lines[i]) begin
+      line_c l;
+      bit kill;
+      l = lines[i];
+      if (l.kill_cycle != NEVER) continue;
+      kill = every;
+      if (scoped && translated(l.line.priv, l.line.mode) && l.line.asid == sfence_asid) kill = 1;
+      if (evict_valid && ((l.set == evict_set && l.way == evict_way) ||
+                          (l.spill && l.spill_set == evict_set && l.spill_way == evict_way))) begin
+        kill = 1'b1;
+        cnt_evict_kill++;
+      end
+      if (kill) l.kill_cycle = cycle;
+    end
+    if (fence_i || flush_all || sfence_valid) begin
+      foreach (blk_q[i]) if (blk_q[i].inval_cycle == NEVER) blk_q[i].inval_cycle = cycle;
+      foreach (dec_q[i]) if (dec_q[i].inval_cycle == NEVER) dec_q[i].inval_cycle = cycle;
+      foreach (cands[i]) begin
+        if (!cands[i].used && cands[i].owner.inval_cycle == NEVER) begin
+          cands[i].owner.inval_cycle = cycle;
+          cnt_cancel++;
+        end
+      end
+    end
+    if (evict_valid) begin
+      foreach (cands[i]) begin
+        cand_c c;
+        c = cands[i];
+        if ((c.set == evict_set && c.way == evict_way) ||
+            (c.spill && c.spill_set == evict_set && c.spill_way == evict_way)) begin
+          if (c.evict_cycle == NEVER && !c.used) cnt_cancel++;
+          if (c.evict_cycle == NEVER) c.evict_cycle = cycle;
+        end
+      end
+      // builds in flight whose block was read from the evicted line
+      foreach (dec_q[i]) begin
+        block_c b;
+        b = dec_q[i];
+        for (int k = 0; k < 2; k++) begin
+          if (b.blk_cycle < cycle && b.way[k] == evict_way &&
+              8'((b.start >> 6) + k) == evict_set && b.evicted[k] == NEVER) begin
+            b.evicted[k] = cycle;
+            cnt_cancel++;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic apply_flush();
+    int i;
+    if (!flush.valid) return;
+    i = 0;
+    while (i < served_q.size()) begin
+      if (flush_hits(flush, served_q[i].ptr)) begin
+        track[served_q[i].ptr[FTQ_IDX_W-1:0]] = 1'b0;
+        served_q.delete(i);
+      end else begin
+        i++;
+      end
+    end
+    i = 0;
+    while (i < blk_q.size()) begin
+      if (flush_hits(flush, blk_q[i].ptr)) begin
+        track[blk_q[i].ptr[FTQ_IDX_W-1:0]] = 1'b0;
+        blk_q.delete(i);
+      end else begin
+        i++;
+      end
+    end
+    i = 0;
+    while (i < dec_q.size()) begin
+      if (flush_hits(flush, dec_q[i].ptr)) begin
+        dec_q[i].squashed = 1'b1;
+        track[dec_q[i].ptr[FTQ_IDX_W-1:0]] = 1'b0;
+        dec_q.delete(i);
+      end else begin
+        i++;
+      end
+    end
+    i = 0;
+    while (i < decided_q.size()) begin
+      if (flush_hits(flush, decided_q[i].ptr)) decided_q.delete(i);
+      else i++;
+    end
+    foreach (cands[k]) if (flush_hits(flush, cands[k].owner.ptr)) cands[k].owner.squashed = 1'b1;
+    foreach (track[k]) begin
+      if (track[k] && entry[k] != null && flush_hits(flush, entry[k].ptr)) track[k] = 1'b0;
+    end
+    if (pd_override != null && flush_hits(flush, pd_override.ptr)) pd_override = null;
+    if (created != null && flush_hits(flush, created.ptr)) created = null;
+    if (flush.all) begin
+      write_ptr = flush.ptr + 1'b1;
+      fetch_ptr = flush.ptr + 1'b1;
+    end else if (ptr_younger(write_ptr, flush.ptr + 1'b1)) begin
+      write_ptr = flush.ptr + 1'b1;
+      if (ptr_younger(fetch_ptr, write_ptr)) fetch_ptr = write_ptr;
+    end
+  endtask
+
+  task automatic model_reset();
+    served_q.delete();
+    blk_q.delete();
+    dec_q.delete();
+    decided_q.delete();
+    cands.delete();
+    foreach (lines[i]) if (lines[i].kill_cycle == NEVER) lines[i].kill_cycle = cycle;
+    evict_q.delete();
+    foreach (track[k]) begin
+      track[k] = 1'b0;
+      done[k]  = 1'b0;
+      entry[k] = null;
+      pred_write[k] = 1'b0;
+    end
+    write_ptr = '0;
+    fetch_ptr = '0;
+    commit_ptr = '0;
+    created = null;
+    pd_override = null;
+    last_sfence = -1000;
+  endtask
+
+  // one clock: drive at the falling edge, settle, react, check before the rising edge
+  task automatic step();
+    bit want_fetch;
+    bit backend;
+    bit s2_flush;
+    bit ready0;
+    bit csr_change;
+    block_c fetched;
+    knp_ftq_ptr_t e;
+
+    @(negedge clk);
+    cycle++;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "FAIL watchdog: cycle limit");
+    foreach (pred_write[k]) begin
+      if (pred_write[k]) ftq_pred[k] = pred_next[k];
+      pred_write[k] = 1'b0;
+    end
+    if (served_q.size() != 0 && cycle - last_out > STALL_LIMIT)
+      $fatal(1, "FAIL seed %0d: no cache output for %0d cycles with %0d blocks served", seed,
+             STALL_LIMIT, served_q.size());
+
+    fetch_valid = 1'b0;
+    flush = '0;
+    s2_valid = 1'b0;
+    s2_ptr = '0;
+    s2_pred = '0;
+    fence_i = 1'b0;
+    flush_all = 1'b0;
+    sfence_valid = 1'b0;
+    sfence_asid_valid = 1'b0;
+    sfence_asid = '0;
+    evict_valid = 1'b0;
+    check_capture = chance(20);
+    check_way = '0;
+    out_ready = chance(p_ready);
+    dec_ready = chance(p_dec_ready);
+    blk_ready = chance(p_blk_ready);
+
+    // reset in mid-traffic
+    if (reset_left == 0 && chance_permille(p_reset)) begin
+      reset_left = pick(1, 4);
+      cnt_reset++;
+    end
+    if (reset_left != 0) begin
+      rst_n = 1'b0;
+      fetch_valid = 1'b1;
+      fetch.ptr = '0;
+      fetch.start = pick_start();
+      dec_valid = 1'b0;
+      blk_valid = 1'b0;
+      #1;
+      if (fetch_ready || out_valid || line_wr_valid || redirect_valid || miss)
+        fail("a handshake or event offered during reset");
+      model_reset();
+      reset_left--;
+      last_out = cycle;
+      first_after_reset = (reset_left == 0);
+      return;
+    end
+    rst_n = 1'b1;
+
+    // back-end redirect, with a fence or a csr change
+    backend = 1'b0;
+    csr_change = 1'b0;
+    if (fetch_ptr != commit_ptr && chance_permille(p_redirect)) begin
+      // the back end names a block it has received
+      e = commit_ptr + knp_ftq_ptr_t'($urandom % 32'(knp_ftq_ptr_t'(fetch_ptr - commit_ptr)));
+      for (int k = 0; k < 4 && !done[e[FTQ_IDX_W-1:0]]; k++)
+        e = commit_ptr + knp_ftq_ptr_t'($urandom % 32'(knp_ftq_ptr_t'(fetch_ptr - commit_ptr)));
+      backend = done[e[FTQ_IDX_W-1:0]];
+    end
+    if (backend) begin
+      flush.valid = 1'b1;
+      flush.all = 1'b1;
+      flush.ptr = e;
+      if (chance(p_fence)) begin
+        fence_i = 1'b1;
+        epoch++;
+        cnt_fence++;
+      end else if (chance(p_sfence)) begin
+        sfence_valid = 1'b1;
+        sfence_asid_valid = chance(60);
+        sfence_asid = ASID_W'(pick(1, 3));
+        if (cycle <= last_sfence + 64) cnt_sfence_restart++;
+        if (sfence_asid_valid) begin
+          generation[sfence_asid[1:0]]++;
+          cnt_sfence_asid++;
+        end else begin
+          foreach (generation[k]) generation[k]++;
+          bare_generation++;
+          cnt_sfence_all++;
+        end
+        last_sfence = cycle;
+      end else if (chance(30)) begin
+        csr_change = 1'b1;
+      end
+    end else if (pd_override != null) begin
+      // the aligner's override of a missed block, the cycle after it was taken
+      flush.valid = 1'b1;
+      flush.ptr = pd_override.ptr;
+      pred_next[pd_override.ptr[FTQ_IDX_W-1:0]] = pd_override.out.fixed;
+      pred_write[pd_override.ptr[FTQ_IDX_W-1:0]] = 1'b1;
+    end
+    pd_override = null;
+
+    // s2 rewrite of the block written last cycle, sometimes an override
+    s2_flush = 1'b0;
+    if (created != null && created_cycle == cycle - 1 && !flush_hits(flush, created.ptr) &&
+        chance(30)) begin
+      s2_valid = 1'b1;
+      s2_ptr = created.ptr;
+      s2_pred = predict(created.space, created.start, chance(50));
+      pred_next[created.ptr[FTQ_IDX_W-1:0]] = s2_pred;
+      pred_write[created.ptr[FTQ_IDX_W-1:0]] = 1'b1;
+      cnt_s2++;
+      if (!flush.valid && chance(30)) begin
+        flush.valid = 1'b1;
+        flush.ptr = created.ptr;
+        s2_flush = 1'b1;
+      end
+    end
+
+    // invalidation inputs
+    if (chance_permille(p_flush_all)) begin
+      flush_all = 1'b1;
+      cnt_flush_all++;
+    end
+    if (evict_q.size() == 0 && chance_permille(p_evict)) begin
+      int set;
+      int way;
+      knp_vaddr_t h;
+      h = hot[pick(0, hot.size() - 1)];
+      set = int'(h[13:6]) + pick(0, 1);
+      way = pick(0, IC_WAYS - 1);
+      if (ic_valid[set%IC_SETS][way] && !placed_source(set % IC_SETS, way)) begin
+        ic_valid[set%IC_SETS][way] = 1'b0;
+        evict_q.push_back((set % IC_SETS) * IC_WAYS + way);
+      end
+    end
+    if (evict_q.size() != 0) begin
+      int v;
+      v = evict_q.pop_front();
+      evict_valid = 1'b1;
+      evict_set = 8'(v / IC_WAYS);
+      evict_way = 2'(v % IC_WAYS);
+    end
+    if (chance_permille(p_enable)) enable = !enable;
+
+    if (csr_change) begin
+      csr.priv = chance(30) ? PRIV_M : (chance(50) ? PRIV_S : PRIV_U);
+      csr.satp_mode = chance(40) ? SATP_BARE : SATP_SV39;
+      csr.asid = ASID_W'(pick(1, 3));
+      cnt_csr++;
+    end
+
+    // aligner input and decoder stream of missed blocks
+    blk_valid = 1'b0;
+    if (blk_q.size() != 0 && blk_q[0].ready_cycle <= cycle) begin
+      bit busy;
+      block_c b;
+      b = blk_q[0];
+      if (b.blk_cycle == 0) begin
+        icache_place(b, busy);
+        b.blk_cycle = -1;
+      end
+      if (evict_q.size() == 0 && !evict_valid) begin
+        blk_valid = 1'b1;
+        blk = '0;
+        blk.ptr = b.ptr;
+        blk.start = b.start;
+        for (int k = 0; k < FETCH_PARCELS; k++) begin
+          parcel_t p;
+          p = parcel_at(b.space, b.start + knp_vaddr_t'(2 * k));
+          blk.parcel[k] = p.raw;
+          blk.pd[k] = predecode(p.raw);
+        end
+        if (b.fault_at >= 0) blk.fault[b.out.first[b.fault_at]] = FAULT_PAGE;
+        blk.way[0] = b.way[0];
+        blk.way[1] = b.way[1];
+      end
+    end
+    dec_valid = 1'b0;
+    dec_lane_valid = '0;
+    dec_uop = '0;
+    dec_last = 1'b0;
+    if (dec_q.size() != 0 && dec_q[0].ready_cycle <= cycle) begin
+      block_c b;
+      b = dec_q[0];
+      if (b.group == 0) begin
+        b.group = chance(40) ? DEC_WIDTH : pick(1, DEC_WIDTH);
+        if (b.group > b.stream.size() - b.sent) b.group = b.stream.size() - b.sent;
+      end
+      dec_valid = 1'b1;
+      for (int k = 0; k < b.group; k++) begin
+        dec_lane_valid[k] = 1'b1;
+        dec_uop[k] = b.stream[b.sent+k];
+      end
+      dec_last = b.sent + b.group == b.stream.size();
+    end
+
+    #1;
+    // an override from the cache becomes a flush of the younger blocks
+    if (redirect_valid) begin
+      check_override();
+      if (!backend && (!flush.valid || s2_flush || ptr_younger(flush.ptr, redirect.ptr))) begin
+        flush = '0;
+        flush.valid = 1'b1;
+        flush.ptr = redirect.ptr;
+        pred_next[redirect.ptr[FTQ_IDX_W-1:0]] = redirect.pred;
+        pred_write[redirect.ptr[FTQ_IDX_W-1:0]] = 1'b1;
+      end
+    end
+
+    // new block at the write pointer, and the fetch request
+    if (!flush.valid && (chance(p_create) || first_after_reset) &&
+        int'(knp_ftq_ptr_t'(write_ptr - commit_ptr)) < FTQ_DEPTH) begin
+      block_c b;
+      b = new();
+      b.ptr = write_ptr;
+      b.start = pick_start();
+      b.space = space_now();
+      b.inval_cycle = NEVER;
+      pred_next[write_ptr[FTQ_IDX_W-1:0]] = predict(b.space, b.start, chance(p_mutate));
+      pred_write[write_ptr[FTQ_IDX_W-1:0]] = 1'b1;
+      entry[write_ptr[FTQ_IDX_W-1:0]] = b;
+      done[write_ptr[FTQ_IDX_W-1:0]] = 1'b0;
+      created = b;
+      created_cycle = cycle;
+      write_ptr = write_ptr + 1'b1;
+    end
+    want_fetch = !flush.valid && fetch_ptr != write_ptr && (chance(p_fetch) || first_after_reset);
+    if (fetch_ptr != write_ptr) begin
+      fetch.ptr = fetch_ptr;
+      fetch.start = entry[fetch_ptr[FTQ_IDX_W-1:0]].start;
+    end else begin
+      fetch.ptr = fetch_ptr;
+      fetch.start = pick_start();
+    end
+    fetch.bad = 1'b0;
+    fetch_valid = 1'b0;
+    #1;
+    ready0 = fetch_ready;
+    fetch_valid = want_fetch;
+    #1;
+    if (fetch_ready != ready0) fail("o_fetch_ready depends on i_fetch_valid");
+    if (fetch_valid && !fetch_ready) fetch_wait++;
+    else fetch_wait = 0;
+    if (fetch_wait > STALL_LIMIT) $fatal(1, "FAIL seed %0d: fetch held off for %0d cycles", seed,
+                                         STALL_LIMIT);
+
+    // served bits: decisions for last cycle's fetches, then stickiness
+    if (fetch_valid && fetch_ready) track[fetch_ptr[FTQ_IDX_W-1:0]] = 1'b0;
+    foreach (decided_q[i]) decide(decided_q[i]);
+    decided_q.delete();
+    for (int k = 0; k < FTQ_DEPTH; k++) begin
+      if (track[k] && served[k] != track_value[k])
+        fail($sformatf("served bit %0d changed to %0b before its index was fetched again", k,
+                       served[k]));
+    end
+
+    // outputs
+    check_line_write();
+    check_output();
+    if (miss) misses_seen++;
+    if (!check_ok) fail("invalidation check: a block was served from an invalidated line");
+    if (check_capture && line_wr_valid && check_have && check_dead) cnt_capture_kill++;
+
+    // handshakes
+    if (fetch_valid && fetch_ready) begin
+      fetched = entry[fetch_ptr[FTQ_IDX_W-1:0]];
+      fetched.fetch_cycle = cycle;
+      fetched.enabled = enable || enable_prev;
+      fetched.enable_fetch = enable;
+      fetched.inval_cycle = NEVER;
+      fetched.evicted[0] = NEVER;
+      fetched.evicted[1] = NEVER;
+      decided_q.push_back(fetched);
+      fetch_ptr = fetch_ptr + 1'b1;
+      cnt_blocks++;
+      if (first_after_reset) cnt_after_reset++;
+    end
+    first_after_reset = 1'b0;
+    if (blk_valid && blk_ready) begin
+      block_c b;
+      b = blk_q.pop_front();
+      b.blk_cycle = cycle;
+      b.ready_cycle = cycle + pick(2, 4);
+      if (b.out.override != OVR_NONE && !flush_hits(flush, b.ptr)) pd_override = b;
+      dec_q.push_back(b);
+    end
+    if (dec_valid && dec_ready) begin
+      block_c b;
+      b = dec_q[0];
+      b.sent += b.group;
+      b.group = 0;
+      if (dec_last) begin
+        void'(dec_q.pop_front());
+        done[b.ptr[FTQ_IDX_W-1:0]] = 1'b1;
+        if (!flush_hits(flush, b.ptr)) add_candidates(b);
+      end
+    end
+
+    // model updates at the end of the cycle
+    apply_flush();
+    apply_invalidation();
+    foreach (served_q[i]) begin
+      if (served_q[i].closed && served_q[i].out.override == OVR_FALL &&
+          !served_q[i].override_seen && cycle == served_q[i].close_cycle + OVERRIDE_WAIT)
+        fail($sformatf("block %0d at %h: no override of end %0d taken %0b", served_q[i].ptr,
+                       served_q[i].start, served_q[i].pred.end_ofs, served_q[i].pred.taken));
+    end
+    while (served_q.size() != 0 && served_q[0].closed &&
+           cycle > served_q[0].close_cycle + OVERRIDE_WAIT)
+      void'(served_q.pop_front());
+    while (cands.size() != 0 && cycle > cands[0].done_cycle + CAND_LIFE) void'(cands.pop_front());
+    while (lines.size() != 0 && lines[0].kill_cycle < cycle - 100) void'(lines.pop_front());
+    if (commit_ptr != fetch_ptr && done[commit_ptr[FTQ_IDX_W-1:0]] && chance(60))
+      commit_ptr = commit_ptr + 1'b1;
+    enable_prev = enable;
+  endtask
+
+  task automatic next_cycle();
+    @(posedge clk);
+  endtask
+
+  task automatic run_mix(string name, int cycles);
+    int hits;
+    int blocks;
+    hits = cnt_hit;
+    blocks = cnt_blocks;
+    repeat (cycles) next_cycle();
+    $display("mix %s: %0d blocks, %0d hits", name, cnt_blocks - blocks, cnt_hit - hits);
+  endtask
+
+  function automatic void quiet();
+    p_redirect = 20;
+    p_fence = 0;
+    p_sfence = 0;
+    p_flush_all = 0;
+    p_evict = 0;
+    p_enable = 0;
+    p_reset = 0;
+    p_mutate = 10;
+    p_fault = 2;
+    p_cold = 3;
+    p_fetch = 80;
+    p_create = 80;
+    p_ready = 85;
+    p_dec_ready = 85;
+    p_blk_ready = 85;
+  endfunction
+
+  initial forever step();
+
+  initial begin
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    csr = '0;
+    csr.priv = PRIV_S;
+    csr.satp_mode = SATP_SV39;
+    csr.asid = 16'd1;
+    enable = 1'b1;
+    enable_prev = 1'b1;
+    fetch_valid = 1'b0;
+    fetch = '0;
+    flush = '0;
+    s2_valid = 1'b0;
+    s2_ptr = '0;
+    s2_pred = '0;
+    out_ready = 1'b0;
+    dec_valid = 1'b0;
+    dec_lane_valid = '0;
+    dec_uop = '0;
+    dec_last = 1'b0;
+    dec_ready = 1'b0;
+    blk_valid = 1'b0;
+    blk = '0;
+    blk_ready = 1'b0;
+    fence_i = 1'b0;
+    flush_all = 1'b0;
+    sfence_valid = 1'b0;
+    sfence_asid_valid = 1'b0;
+    sfence_asid = '0;
+    evict_valid = 1'b0;
+    evict_set = '0;
+    evict_way = '0;
+    check_capture = 1'b0;
+    check_way = '0;
+    epoch = '0;
+    bare_generation = '0;
+    foreach (generation[k]) generation[k] = '0;
+    foreach (ftq_pred[k]) ftq_pred[k] = '0;
+    foreach (ic_valid[s, y]) ic_valid[s][y] = 1'b0;
+    cycle = 0;
+    errors = 0;
+    last_out = 0;
+    fetch_wait = 0;
+    created = null;
+    pd_override = null;
+    model_reset();
+
+    // hot windows: several tags in one set, a window pair in one i-cache line, and a page end
+    for (int k = 0; k < 4; k++) hot.push_back(48'h0000_8000_0140 + 48'(k) * 48'h4000);
+    hot.push_back(48'h0000_8000_0160);
+    hot.push_back(48'h0000_8000_0fe0);
+    hot.push_back(48'h0000_8000_0a00);
+    hot.push_back(48'h0000_8000_2a00);
+    hot.push_back(48'h0000_8001_07a0);
+
+    // sanity of the program: predecode agrees with the parcel kinds
+    for (int k = 0; k < 2000; k++) begin
+      parcel_t p;
+      knp_pd_t pd;
+      p = parcel_at(space_now(), 48'h8000_0000 + 48'(2 * k));
+      pd = predecode(p.raw);
+      if (pd.len32 != p.len32 || (pd.cfi != PD_NONE) != (p.kind inside {K_BRANCH, K_JAL, K_JALR}))
+        fail($sformatf("testbench program: parcel %0d predecodes as %p", k, pd));
+    end
+
+    quiet();
+    reset_left = 2;
+    run_mix("warm", MIX_CYCLES);
+
+    quiet();
+    p_evict = 15;
+    p_flush_all = 2;
+    p_redirect = 25;
+    p_fence = 20;
+    p_sfence = 40;
+    run_mix("invalidations", MIX_CYCLES);
+
+    quiet();
+    p_redirect = 40;
+    p_sfence = 70;
+    p_evict = 5;
+    run_mix("sweeps", MIX_CYCLES);
+
+    quiet();
+    p_enable = 3;
+    p_mutate = 30;
+    p_ready = 40;
+    p_dec_ready = 50;
+    p_blk_ready = 50;
+    run_mix("disable and backpressure", MIX_CYCLES);
+
+    quiet();
+    p_evict = 10;
+    p_flush_all = 1;
+    p_redirect = 25;
+    p_fence = 10;
+    p_sfence = 30;
+    p_reset = 1;
+    p_fault = 5;
+    run_mix("resets", MIX_CYCLES);
+
+    // drain
+    quiet();
+    p_create = 0;
+    p_redirect = 0;
+    p_ready = 100;
+    repeat (400) next_cycle();
+    if (served_q.size() != 0 && !served_q[served_q.size()-1].closed)
+      fail($sformatf("%0d served blocks never delivered", served_q.size()));
+
+    $display("coverage: blocks %0d, hits %0d (two windows %0d, fused micro-ops %0d), misses %0d (o_miss %0d)",
+             cnt_blocks, cnt_hit, cnt_hit_two, cnt_hit_fused, unserved, misses_seen);
+    $display("coverage: overrides fall-through %0d jump %0d, fused %0d, blocks splitting a pair %0d, s2 %0d",
+             cnt_override_fall, cnt_override_jal, cnt_fused, cnt_split_pair, cnt_s2);
+    $display("coverage: lines %0d (three ways %0d, straddle %0d), builds cancelled %0d, faults %0d",
+             cnt_line_wr, cnt_chain3, cnt_straddle, cnt_cancel, cnt_fault);
+    $display("coverage: fence.i %0d, flush %0d, sfence asid %0d all %0d restart %0d, evictions of lines %0d",
+             cnt_fence, cnt_flush_all, cnt_sfence_asid, cnt_sfence_all, cnt_sfence_restart,
+             cnt_evict_kill);
+    $display("coverage: csr changes %0d, resets %0d, fetch after reset %0d, misses while disabled %0d",
+             cnt_csr, cnt_reset, cnt_after_reset, cnt_disabled);
+    $display("coverage: misses in a sweep %0d, other-asid hits after a sweep %0d, backpressure %0d, rewrites of a dead followed line %0d",
+             cnt_sweep_miss, cnt_other_asid_hit, cnt_backpressure, cnt_capture_kill);
+    if (misses_seen > unserved) fail($sformatf("%0d miss pulses for %0d missed blocks", misses_seen,
+                                               unserved));
+    if (cnt_hit == 0 || cnt_hit_two == 0 || cnt_line_wr == 0 || cnt_chain3 == 0 ||
+        cnt_straddle == 0 || cnt_fence == 0 || cnt_flush_all == 0 || cnt_sfence_asid == 0 ||
+        cnt_sfence_all == 0 || cnt_sfence_restart == 0 || cnt_evict_kill == 0 ||
+        cnt_cancel == 0 || cnt_csr == 0 || cnt_reset == 0 || cnt_after_reset == 0 ||
+        cnt_s2 == 0 || cnt_fault == 0 || cnt_disabled == 0 || cnt_sweep_miss == 0 ||
+        cnt_override_fall == 0 || cnt_split_pair == 0 || misses_seen == 0) begin
+      fail("a stimulus class was never exercised");
+    end
+    if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
+    $display("PASS uc: %0d cycles, %0d blocks", cycle, cnt_blocks);
+    $finish;
+  end
+
+endmodule
