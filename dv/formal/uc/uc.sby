@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 20
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL knp_pkg.sv knp_uop_pkg.sv knp_ram_sp.sv knp_uc.sv knp_uc_inval_check.sv knp_uc_fv.sv --top knp_uc_fv
+prep -top knp_uc_fv
+memory_map
+opt -fast
+
+[files]
+rtl/pkg/knp_pkg.sv
+rtl/pkg/knp_uop_pkg.sv
+rtl/lib/knp_ram_sp.sv
+rtl/uc/knp_uc.sv
+dv/formal/uc/knp_uc_inval_check.sv
+dv/formal/uc/knp_uc_fv.sv
