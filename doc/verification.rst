@@ -598,3 +598,138 @@ These cases are specified but wait for units that are not built.
        512 GiB leaf split in two (DR-11), a Bare-to-Sv39 switch without a fence
        (DR-12)
      - Programs for the micro-op cache and the ITLB once they exist
+
+Micro-op cache unit test
+------------------------
+
+``make test-uc`` runs ``dv/unit/uc/tb_uc.sv`` on ``knp_uc`` at full size (64
+sets, 8 ways, 8 slots) with random initial state and assertions on. The
+testbench plays the FTQ, the BPU's S2 stage, the I-cache, the aligner, the
+decoder, the micro-op queue and the invalidation sources. Its models are
+written from the micro-op cache specification and the aligner's predecode
+rules, in ``dv/unit/uc/knp_uc_tb_pkg.sv``.
+
+The program is a hash of the parcel address and of the address space (ASID,
+privilege, translation mode, a FENCE.I epoch and a generation that every
+SFENCE.VMA of the space bumps), so code seen under one tag is different code
+under another, and a stale hit shows up as wrong micro-ops as well as in the
+line model. Each parcel decodes as a 16- or 32-bit instruction of a random
+class, and its first parcel carries an encoding whose predecode agrees with
+that class. Branches, JAL and JALR, LUI, AUIPC, ADDI, SLLI and SRLI with
+matching registers give fused pairs. One window in four is dense with
+compressed code and long immediates, so its lines need three ways or do not
+fit at all.
+
+.. list-table:: Stimulus
+   :header-rows: 1
+
+   * - Source
+     - What is driven
+   * - FTQ and BPU
+     - Blocks at random starts in nine hot windows (four tags in one set, a
+       window pair in one I-cache line, the last window of a page), a few at
+       cold addresses. The prediction of a start is stable, as a trained BTB
+       gives it, and 10% to 30% of blocks get a wrong one: a taken end on a
+       non-CFI or inside an instruction, a fall-through that disagrees with
+       the straddler, a taken branch missed or a later CFI chosen. The
+       prediction read port is combinational from the entries, the block
+       being written is fetched in the same cycle, and 30% of blocks get an
+       S2 rewrite in the next cycle, some of them with an S2 override flush
+   * - Miss path
+     - A block that is not served is placed in the I-cache model (its two
+       line ways, with an eviction for every replaced line), handed over on
+       the aligner input, and its micro-ops follow on the decoder stream in
+       groups of 1 to 6. The aligner's override is applied to the FTQ entry
+       with a flush of younger blocks. 2% to 5% of missed blocks end with a
+       fault micro-op
+   * - Back end
+     - Redirects that name a delivered block, with FENCE.I, SFENCE.VMA (ASID
+       or all, several within one sweep) or a change of ASID, privilege and
+       mode. Overrides from the cache are applied to the FTQ entry with a
+       flush of younger blocks
+   * - Other sources
+     - APB flush pulses, I-cache evictions of lines that are in use, enable
+       toggles, random ready on the output, decoder and aligner streams, and
+       resets of 1 to 4 cycles in mid-traffic with a fetch in the first
+       cycle after each
+   * - Proof harness
+     - The invalidation checker below, on the same ports, following a random
+       written line
+
+A block is decided in the cycle after its fetch handshake by ``o_served``.
+Expected values come from the models, never from the design:
+
+* A served block delivers exactly the micro-ops that the aligner and decoder
+  would give for its final prediction (after the S2 rewrite), in order, with
+  the model's op, PC, FTQ pointer, offset and ``src_uc`` set, and
+  ``pred_taken`` and ``pred_target`` on its last micro-op only. Blocks are
+  delivered in fetch order, lanes are contiguous from lane 0, ``o_last`` ends
+  the block, and no group of a flushed block is offered after the flush.
+* Every window of a served block is covered by a line that the model holds
+  for the block's tag and entry, written no later than two cycles after the
+  fetch and not invalidated before the fetch cycle, whose micro-ops match.
+* An override is sent only for a served block whose prediction the aligner
+  would correct (SR-1, DR-1, or a fall-through ending in a direct jump), and
+  carries the aligner's corrected prediction. A served block that needs an
+  SR-1 or DR-1 correction gets it within 8 cycles of its last group.
+* Every ``o_line_wr`` equals a window line of a block whose decoder stream
+  ended, or its prefix when the whole window needs more than three ways. The
+  block must not have been squashed, faulted, fetched while the cache was
+  disabled (the enable low in its fetch cycle and the one before), or fetched
+  before a FENCE.I, APB flush or SFENCE.VMA, and the window's I-cache line
+  (and the spill line of a straddler) must not have been evicted after the
+  block reached the aligner. Events in the cycle of the write are not held
+  against it.
+* The model invalidates its lines on FENCE.I, the APB flush, reset, every
+  SFENCE.VMA (translated lines of the named ASID, or every line), and on the
+  eviction of the window's I-cache line or of a straddler's spill line.
+* No block is served while the cache is disabled (in its fetch cycle and the
+  next), or when fetched 1 to 60 cycles after the latest SFENCE.VMA.
+* ``o_served`` of a block does not change from the cycle after its fetch
+  until the index is fetched again or the block is flushed.
+* ``o_fetch_ready`` does not depend on ``i_fetch_valid``. During reset no
+  handshake or event output is asserted.
+* ``o_miss`` pulses never outnumber the blocks that were not served.
+
+A cycle watchdog fails the run when a served block gets no output for 3,000
+cycles or a fetch is held off for as long, and the run fails when one of its
+stimulus classes (hits, two-window hits, three-way lines, straddlers,
+overrides, split fused pairs, each invalidation kind, sweep restarts,
+cancelled builds, CSR changes, resets, faults, disabled and sweep misses) was
+never reached.
+
+Not checked: which blocks hit, because replacement and the choice between a
+miss and an override are the design's, so a hit is never required. The exact
+cycle of ``o_miss`` and whether a block flushed before its lookup pulses it.
+Lines that stay valid after an ASID-scoped SFENCE.VMA are not required to
+hit. Blocks with ``bad`` set are not driven. The FTQ never lets two overrides
+meet in one cycle except as the FTQ orders them. Throughput and the redirect
+latency on a hit are not measured here.
+
+Micro-op cache proof
+--------------------
+
+``make formal-uc`` runs SymbiYosys on ``knp_uc`` with 4 sets, 3 ways and 2
+slots (``dv/formal/uc``). Every input is free except that the run starts in
+reset, no fetch is offered in a flush cycle, FENCE.I and SFENCE.VMA come with
+a back-end flush, the CSR changes only with one, fetch pointers follow an FTQ
+fetch pointer that flushes move back, and the I-cache holds a line in the way
+named by VA[15:14], so the source way of a line follows from its window.
+
+The checker ``knp_uc_inval_check`` follows one line chosen by a free input
+when ``o_line_wr`` writes it: its window, entry offset, ASID, privilege, mode
+and source way. The key dies on FENCE.I, the APB flush, an SFENCE.VMA of
+every line or of the line's ASID when the line is translated, and an
+eviction of its source line, and a later write of a line with the same key
+revives it. A block fetched in a cycle when the key is dead, whose start lies
+in the window at the entry offset under the same tag, must not have its
+``o_served`` bit set in the next cycle unless a line of the key is written in
+that cycle. The property is an immediate assertion in the proof and a
+concurrent assertion in ``test-uc``.
+
+The proof is bounded: bounded model checking to a depth of 20 cycles with
+smtbmc and bitwuzla. A cover run to the same depth must reach a fetch that
+looks up the followed line while it is alive, a fetch while it is dead, and a
+rewrite of a dead key. The proof does not cover the second window of a
+block, the eviction of a straddler's spill line, or kills in the cycle of
+the fetch handshake. These are checked in simulation only.
