@@ -10,35 +10,35 @@ module knp_uc_fv
     input logic i_rst_n,
 
     // free choices of the environment
-    input logic                            i_capture,
-    input logic            [          1:0] i_priv,
-    input logic            [          3:0] i_mode,
-    input logic            [   ASID_W-1:0] i_asid,
-    input logic                            i_enable,
-    input logic                            i_fetch_valid,
-    input knp_vaddr_t                      i_fetch_start,
-    input knp_flush_t                      i_flush,
-    input knp_pred_t                       i_pred_rd,
-    input logic                            i_s2_valid,
-    input knp_ftq_ptr_t                    i_s2_ptr,
-    input knp_pred_t                       i_s2_pred,
-    input logic                            i_ready,
-    input logic                            i_dec_valid,
-    input logic            [DEC_WIDTH-1:0] i_dec_lane_valid,
-    input knp_uop_t        [DEC_WIDTH-1:0] i_dec_uop,
-    input logic                            i_dec_last,
-    input logic                            i_dec_ready,
-    input logic                            i_blk_valid,
-    input knp_fetch_blk_t                  i_blk,
-    input logic                            i_blk_ready,
-    input logic                            i_fence_i,
-    input logic                            i_flush_all,
-    input logic                            i_sfence_valid,
-    input logic                            i_sfence_asid_valid,
-    input logic            [   ASID_W-1:0] i_sfence_asid,
-    input logic                            i_evict_valid,
-    input logic            [          7:0] i_evict_set,
-    input logic            [          1:0] i_evict_way
+    input logic                           i_capture,
+    input logic           [          1:0] i_priv,
+    input logic           [          3:0] i_mode,
+    input logic           [   ASID_W-1:0] i_asid,
+    input logic                           i_enable,
+    input logic                           i_fetch_valid,
+    input knp_vaddr_t                     i_fetch_start,
+    input knp_flush_t                     i_flush,
+    input knp_pred_t                      i_pred_rd,
+    input logic                           i_s2_valid,
+    input knp_ftq_ptr_t                   i_s2_ptr,
+    input knp_pred_t                      i_s2_pred,
+    input logic                           i_ready,
+    input logic                           i_dec_valid,
+    input logic           [DEC_WIDTH-1:0] i_dec_lane_valid,
+    input knp_uop_t       [DEC_WIDTH-1:0] i_dec_uop,
+    input logic                           i_dec_last,
+    input logic                           i_dec_ready,
+    input logic                           i_blk_valid,
+    input knp_fetch_blk_t                 i_blk,
+    input logic                           i_blk_ready,
+    input logic                           i_fence_i,
+    input logic                           i_flush_all,
+    input logic                           i_sfence_valid,
+    input logic                           i_sfence_asid_valid,
+    input logic           [   ASID_W-1:0] i_sfence_asid,
+    input logic                           i_evict_valid,
+    input logic           [          7:0] i_evict_set,
+    input logic           [          1:0] i_evict_way
 );
 
   // the i-cache holds a line in the way named by VA[15:14], so a line's source is known
@@ -46,27 +46,27 @@ module knp_uc_fv
     return line[9:8];
   endfunction
 
-  knp_csr_t                       csr;
-  knp_fetch_req_t                 fetch;
-  knp_fetch_blk_t                 blk;
-  logic                           fetch_ready;
-  knp_ftq_ptr_t                   fetch_ptr_r;
-  knp_csr_t                       csr_r;
-  knp_ftq_ptr_t                   pred_rd_ptr;
-  logic           [FTQ_DEPTH-1:0] served;
-  logic                           redirect_valid;
-  knp_pd_redirect_t               redirect;
-  logic                           out_valid;
-  logic           [ UC_WIDTH-1:0] out_lane_valid;
-  knp_uop_t       [ UC_WIDTH-1:0] out_uop;
-  logic                           out_last;
-  logic                           miss;
-  logic                           line_wr_valid;
-  knp_uc_line_t                   line_wr;
-  logic                           check_ok;
-  logic                           check_have;
-  logic                           check_dead;
-  logic                           check_pending;
+  knp_csr_t                         csr;
+  knp_fetch_req_t                   fetch;
+  knp_fetch_blk_t                   blk;
+  logic                             fetch_ready;
+  knp_ftq_ptr_t                     fetch_ptr_r;
+  knp_csr_t                         csr_r;
+  knp_ftq_ptr_t                     pred_rd_ptr;
+  logic             [FTQ_DEPTH-1:0] served;
+  logic                             redirect_valid;
+  knp_pd_redirect_t                 redirect;
+  logic                             out_valid;
+  logic             [ UC_WIDTH-1:0] out_lane_valid;
+  knp_uop_t         [ UC_WIDTH-1:0] out_uop;
+  logic                             out_last;
+  logic                             miss;
+  logic                             line_wr_valid;
+  knp_uc_line_t                     line_wr;
+  logic                             check_ok;
+  logic                             check_have;
+  logic                             check_dead;
+  logic                             check_pending;
 
   always_comb begin
     csr = '0;
@@ -173,8 +173,9 @@ module knp_uc_fv
   always_ff @(posedge i_clk) first_r <= 1'b0;
 
   always_comb begin
-    if (first_r) assume (!i_rst_n);
-    else assume (i_rst_n);
+    if (first_r)
+      assume (!i_rst_n);
+      else assume (i_rst_n);
     assume (!(i_fetch_valid && i_flush.valid));
     assume (!i_fence_i || (i_flush.valid && i_flush.all));
     assume (!i_sfence_valid || (i_flush.valid && i_flush.all));

@@ -9,12 +9,12 @@ module knp_uc_inval_check
     input logic       i_capture,
     input logic [1:0] i_line_way,
 
-    input knp_csr_t                   i_csr,
-    input logic                       i_fetch_fire,
-    input knp_fetch_req_t             i_fetch,
-    input logic       [FTQ_DEPTH-1:0] i_served,
-    input logic                       i_line_wr_valid,
-    input knp_uc_line_t               i_line_wr,
+    input knp_csr_t                       i_csr,
+    input logic                           i_fetch_fire,
+    input knp_fetch_req_t                 i_fetch,
+    input logic           [FTQ_DEPTH-1:0] i_served,
+    input logic                           i_line_wr_valid,
+    input knp_uc_line_t                   i_line_wr,
 
     input logic              i_fence_i,
     input logic              i_flush_all,
@@ -34,23 +34,23 @@ module knp_uc_inval_check
   localparam int unsigned WINDOW_W = VA_W - 5;
 
   // followed line
-  logic                     have_r;
-  logic                     dead_r;
-  logic    [WINDOW_W-1:0]   window_r;
-  logic    [         3:0]   entry_r;
-  logic    [  ASID_W-1:0]   asid_r;
-  logic    [         1:0]   priv_r;
-  logic    [         3:0]   mode_r;
-  logic    [         1:0]   way_r;
+  logic                        have_r;
+  logic                        dead_r;
+  logic         [WINDOW_W-1:0] window_r;
+  logic         [         3:0] entry_r;
+  logic         [  ASID_W-1:0] asid_r;
+  logic         [         1:0] priv_r;
+  logic         [         3:0] mode_r;
+  logic         [         1:0] way_r;
 
   // a block fetched while every line of the key was dead
-  logic                     pending_r;
-  knp_ftq_idx_t             pending_idx_r;
+  logic                        pending_r;
+  knp_ftq_idx_t                pending_idx_r;
 
-  logic                     rewrite;
-  logic                     kill;
-  logic                     key_fetch;
-  logic                     translated;
+  logic                        rewrite;
+  logic                        kill;
+  logic                        key_fetch;
+  logic                        translated;
 
   assign translated = (mode_r != SATP_BARE) && (priv_r != PRIV_M);
 

@@ -41,8 +41,8 @@ package knp_uc_tb_pkg;
 
   // the aligner and decoder view of one block under one prediction
   class outcome_t;
-    knp_uop_t  uop[$];
-    int        first[$];
+    knp_uop_t  uop        [$];
+    int        first      [$];
     override_e override;
     knp_pred_t fixed;
     int        fall_end;
@@ -104,9 +104,9 @@ package knp_uc_tb_pkg;
     else if (roll < 46) p.kind = K_SLLI;
     else if (roll < 52) p.kind = K_SRLI;
     else p.kind = K_OTHER;
-    p.rd  = 5'(1 + (h >> 16) % 2);
+    p.rd = 5'(1 + (h >> 16) % 2);
     p.rs1 = ((h >> 20) % 4 == 0) ? 5'd3 : p.rd;
-    p.op  = random_op(h, dense ? ((h >> 24) % 4 != 0) : ((h >> 24) % 3 == 0));
+    p.op = random_op(h, dense ? ((h >> 24) % 4 != 0) : ((h >> 24) % 3 == 0));
     p.op.npar = p.len32 ? 2'd1 : 2'd0;
     unique case (p.kind)
       K_BRANCH: p.op.cls = CLS_BRANCH;
@@ -243,8 +243,9 @@ package knp_uc_tb_pkg;
   endfunction
 
   // the block the aligner and decoder deliver for a prediction, and the override they send
+  // a hit may skip the direct-jump check, which the cache does not stand in for
   function automatic outcome_t align_block(space_t s, knp_vaddr_t start, knp_ftq_ptr_t ptr,
-                                           knp_pred_t pred);
+                                           knp_pred_t pred, bit jump_check = 1'b1);
     outcome_t r;
     inst_t insts[$];
     int end_idx;
@@ -268,7 +269,7 @@ package knp_uc_tb_pkg;
         end
         break;
       end
-      if (pd_class(insts[i].desc) == PD_JAL) begin
+      if (jump_check && pd_class(insts[i].desc) == PD_JAL) begin
         end_idx = i;
         r.override = OVR_JAL;
         r.jal_last = (!pred.taken && e == r.fall_end && i == insts.size() - 1);
@@ -311,8 +312,9 @@ package knp_uc_tb_pkg;
         f = pair_kind(insts[i].desc, insts[i+1].desc);
       if (i == end_idx && ((start[4:1] + insts[i].last + 1) >> 4) ==
                               ((start[4:1] + insts[i].first) >> 4) &&
-          pair_kind(insts[i].desc, parcel_at(s, start + knp_vaddr_t'(2 * insts[i].last + 2))) !=
-          FUSE_NONE)
+          pair_kind(
+              insts[i].desc, parcel_at(s, start + knp_vaddr_t'(2 * insts[i].last + 2))
+          ) != FUSE_NONE)
         r.split_pair = 1'b1;
       if (f != FUSE_NONE && i + 1 <= end_idx) begin
         last = insts[i+1].last;
@@ -321,7 +323,7 @@ package knp_uc_tb_pkg;
         last = insts[i].last;
         u.op = insts[i].desc.op;
       end
-      u.pc = start + knp_vaddr_t'(2 * insts[i].first);
+      u.pc  = start + knp_vaddr_t'(2 * insts[i].first);
       u.ptr = ptr;
       u.ofs = knp_ofs_t'(last);
       r.first.push_back(insts[i].first);
@@ -340,9 +342,17 @@ package knp_uc_tb_pkg;
   endfunction
 
   function automatic string uop_text(knp_uop_t u);
-    return $sformatf("pc %h ptr %0d ofs %0d cls %0d fuse %0d npar %0d imm %h taken %0b",
-                     u.pc, u.ptr, u.ofs, u.op.cls, u.op.fuse, u.op.npar, u.op.imm,
-                     u.pred_taken);
+    return $sformatf(
+        "pc %h ptr %0d ofs %0d cls %0d fuse %0d npar %0d imm %h taken %0b",
+        u.pc,
+        u.ptr,
+        u.ofs,
+        u.op.cls,
+        u.op.fuse,
+        u.op.npar,
+        u.op.imm,
+        u.pred_taken
+    );
   endfunction
 
 endpackage

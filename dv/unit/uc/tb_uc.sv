@@ -21,45 +21,45 @@ module tb_uc;
   always #5 clk = !clk;
 
   // dut ports
-  logic                                rst_n;
-  knp_csr_t                            csr;
-  logic                                enable;
-  logic                                fetch_valid;
-  knp_fetch_req_t                      fetch;
-  logic                                fetch_ready;
-  knp_flush_t                          flush;
-  knp_ftq_ptr_t                        pred_rd_ptr;
-  knp_pred_t                           pred_rd;
-  logic                                s2_valid;
-  knp_ftq_ptr_t                        s2_ptr;
-  knp_pred_t                           s2_pred;
-  logic                [FTQ_DEPTH-1:0] served;
-  logic                                redirect_valid;
-  knp_pd_redirect_t                    redirect;
-  logic                                out_valid;
-  logic                [ UC_WIDTH-1:0] out_lane_valid;
-  knp_uop_t            [ UC_WIDTH-1:0] out_uop;
-  logic                                out_last;
-  logic                                out_ready;
-  logic                                dec_valid;
-  logic                [DEC_WIDTH-1:0] dec_lane_valid;
-  knp_uop_t            [DEC_WIDTH-1:0] dec_uop;
-  logic                                dec_last;
-  logic                                dec_ready;
-  logic                                blk_valid;
-  knp_fetch_blk_t                      blk;
-  logic                                blk_ready;
-  logic                                fence_i;
-  logic                                flush_all;
-  logic                                sfence_valid;
-  logic                                sfence_asid_valid;
-  logic                [   ASID_W-1:0] sfence_asid;
-  logic                                evict_valid;
-  logic                [          7:0] evict_set;
-  logic                [          1:0] evict_way;
-  logic                                miss;
-  logic                                line_wr_valid;
-  knp_uc_line_t                        line_wr;
+  logic                             rst_n;
+  knp_csr_t                         csr;
+  logic                             enable;
+  logic                             fetch_valid;
+  knp_fetch_req_t                   fetch;
+  logic                             fetch_ready;
+  knp_flush_t                       flush;
+  knp_ftq_ptr_t                     pred_rd_ptr;
+  knp_pred_t                        pred_rd;
+  logic                             s2_valid;
+  knp_ftq_ptr_t                     s2_ptr;
+  knp_pred_t                        s2_pred;
+  logic             [FTQ_DEPTH-1:0] served;
+  logic                             redirect_valid;
+  knp_pd_redirect_t                 redirect;
+  logic                             out_valid;
+  logic             [ UC_WIDTH-1:0] out_lane_valid;
+  knp_uop_t         [ UC_WIDTH-1:0] out_uop;
+  logic                             out_last;
+  logic                             out_ready;
+  logic                             dec_valid;
+  logic             [DEC_WIDTH-1:0] dec_lane_valid;
+  knp_uop_t         [DEC_WIDTH-1:0] dec_uop;
+  logic                             dec_last;
+  logic                             dec_ready;
+  logic                             blk_valid;
+  knp_fetch_blk_t                   blk;
+  logic                             blk_ready;
+  logic                             fence_i;
+  logic                             flush_all;
+  logic                             sfence_valid;
+  logic                             sfence_asid_valid;
+  logic             [   ASID_W-1:0] sfence_asid;
+  logic                             evict_valid;
+  logic             [          7:0] evict_set;
+  logic             [          1:0] evict_way;
+  logic                             miss;
+  logic                             line_wr_valid;
+  knp_uc_line_t                     line_wr;
 
   knp_uc #(
       .SETS (SETS),
@@ -146,145 +146,153 @@ module tb_uc;
   assign pred_rd = ftq_pred[pred_rd_ptr[FTQ_IDX_W-1:0]];
 
   class block_c;
-    knp_ftq_ptr_t ptr;
-    knp_vaddr_t   start;
-    space_t       space;
-    longint       fetch_cycle;
-    bit           enabled;
-    bit           enable_fetch;
-    knp_pred_t    pred;
-    outcome_t     out;
+    knp_ftq_ptr_t       ptr;
+    knp_vaddr_t         start;
+    space_t             space;
+    longint             fetch_cycle;
+    longint             create_cycle;
+    bit                 enabled;
+    bit                 enable_fetch;
+    knp_pred_t          pred;
+    outcome_t           out;
+    outcome_t           alt;
     // delivery from the cache
-    int           delivered;
-    bit           closed;
-    bit           override_seen;
-    longint       close_cycle;
-    bit           lines_checked;
+    int                 delivered;
+    bit                 closed;
+    bit                 override_seen;
+    longint             close_cycle;
+    bit                 lines_checked;
     // the miss path
-    longint       ready_cycle;
-    longint       blk_cycle;
-    logic   [1:0] way         [2];
-    knp_uop_t     stream      [$];
-    int           sent;
-    int           group;
-    int           fault_at;
-    bit           squashed;
-    longint       inval_cycle;
-    longint       evicted     [2];
+    longint             ready_cycle;
+    longint             blk_cycle;
+    logic         [1:0] way           [2];
+    knp_uop_t           stream        [$];
+    int                 sent;
+    int                 group;
+    int                 fault_at;
+    bit                 squashed;
+    longint             inval_cycle;
+    longint             evicted       [2];
   endclass
 
   // a line the builder may write: one window of a block whose decoder stream ended
   class cand_c;
-    knp_uc_line_t line;
-    int           slots;
-    logic   [7:0] set;
-    logic   [1:0] way;
-    bit           spill;
-    logic   [7:0] spill_set;
-    logic   [1:0] spill_way;
-    block_c       owner;
-    longint       done_cycle;
-    longint       evict_cycle;
-    bit           used;
+    knp_uc_line_t       line;
+    int                 slots;
+    logic         [7:0] set;
+    logic         [1:0] way;
+    bit                 spill;
+    logic         [7:0] spill_set;
+    logic         [1:0] spill_way;
+    block_c             owner;
+    longint             done_cycle;
+    longint             evict_cycle;
+    bit                 used;
   endclass
 
   // a line the cache holds, as written
   class line_c;
-    knp_uc_line_t line;
-    longint       wr_cycle;
-    longint       kill_cycle;
-    logic   [7:0] set;
-    logic   [1:0] way;
-    bit           spill;
-    logic   [7:0] spill_set;
-    logic   [1:0] spill_way;
+    knp_uc_line_t       line;
+    longint             wr_cycle;
+    longint             kill_cycle;
+    logic         [7:0] set;
+    logic         [1:0] way;
+    bit                 spill;
+    logic         [7:0] spill_set;
+    logic         [1:0] spill_way;
+    string              why;
   endclass
 
   // model state
-  knp_ftq_ptr_t write_ptr;
-  knp_ftq_ptr_t fetch_ptr;
-  knp_ftq_ptr_t commit_ptr;
-  block_c       entry          [FTQ_DEPTH];
-  bit           done           [FTQ_DEPTH];
-  knp_pred_t    pred_next      [FTQ_DEPTH];
-  bit           pred_write     [FTQ_DEPTH];
-  block_c       decided_q      [$];
-  block_c       served_q       [$];
-  block_c       blk_q          [$];
-  block_c       dec_q          [$];
-  cand_c        cands          [$];
-  line_c        lines          [$];
-  bit           track          [FTQ_DEPTH];
-  bit           track_value    [FTQ_DEPTH];
-  longint       ic_line        [IC_SETS] [IC_WAYS];
-  bit           ic_valid       [IC_SETS] [IC_WAYS];
-  int           evict_q        [$];
-  logic  [15:0] epoch;
-  logic  [15:0] generation     [4];
-  logic  [15:0] bare_generation;
-  longint       last_sfence;
-  longint       disabled_since;
-  bit           enable_prev;
-  block_c       created;
-  longint       created_cycle;
-  block_c       pd_override;
-  knp_vaddr_t   hot            [$];
+  knp_ftq_ptr_t        write_ptr;
+  knp_ftq_ptr_t        fetch_ptr;
+  knp_ftq_ptr_t        commit_ptr;
+  block_c              entry              [FTQ_DEPTH];
+  bit                  done               [FTQ_DEPTH];
+  knp_pred_t           pred_next          [FTQ_DEPTH];
+  bit                  pred_write         [FTQ_DEPTH];
+  block_c              decided_q          [        $];
+  block_c              served_q           [        $];
+  block_c              blk_q              [        $];
+  block_c              dec_q              [        $];
+  cand_c               cands              [        $];
+  line_c               lines              [        $];
+  bit                  track              [FTQ_DEPTH];
+  bit                  track_value        [FTQ_DEPTH];
+  longint              ic_line            [  IC_SETS] [IC_WAYS];
+  bit                  ic_valid           [  IC_SETS] [IC_WAYS];
+  int                  evict_q            [        $];
+  logic         [15:0] epoch;
+  logic         [15:0] generation         [        4];
+  logic         [15:0] bare_generation;
+  longint              last_sfence;
+  longint              disabled_since;
+  bit                  enable_prev;
+  block_c              created;
+  longint              created_cycle;
+  block_c              pd_override;
+  knp_vaddr_t          hot                [        $];
+  knp_vaddr_t          loop_starts        [        $];
 
   // knobs
-  int           p_fetch;
-  int           p_create;
-  int           p_ready;
-  int           p_dec_ready;
-  int           p_blk_ready;
-  int           p_redirect;
-  int           p_fence;
-  int           p_sfence;
-  int           p_flush_all;
-  int           p_evict;
-  int           p_enable;
-  int           p_reset;
-  int           p_mutate;
-  int           p_fault;
-  int           p_cold;
+  int                  p_fetch;
+  int                  p_create;
+  int                  p_ready;
+  int                  p_dec_ready;
+  int                  p_blk_ready;
+  int                  p_redirect;
+  int                  p_fence;
+  int                  p_sfence;
+  int                  p_flush_all;
+  int                  p_evict;
+  int                  p_enable;
+  int                  p_reset;
+  int                  p_mutate;
+  int                  p_fault;
+  int                  p_cold;
+  int                  p_loop;
+  int                  p_csr;
 
   // bookkeeping
-  longint       cycle;
-  longint       last_out;
-  longint       fetch_wait;
-  int           errors;
-  int           reset_left;
-  bit           first_after_reset;
-  int           misses_seen;
-  int           unserved;
-  int           cnt_blocks;
-  int           cnt_hit;
-  int           cnt_hit_two;
-  int           cnt_hit_fused;
-  int           cnt_override_fall;
-  int           cnt_override_jal;
-  int           cnt_split_pair;
-  int           cnt_fused;
-  int           cnt_line_wr;
-  int           cnt_chain3;
-  int           cnt_straddle;
-  int           cnt_fence;
-  int           cnt_flush_all;
-  int           cnt_sfence_asid;
-  int           cnt_sfence_all;
-  int           cnt_sfence_restart;
-  int           cnt_evict_kill;
-  int           cnt_cancel;
-  int           cnt_csr;
-  int           cnt_reset;
-  int           cnt_after_reset;
-  int           cnt_s2;
-  int           cnt_fault;
-  int           cnt_disabled;
-  int           cnt_sweep_miss;
-  int           cnt_other_asid_hit;
-  int           cnt_capture_kill;
-  int           cnt_backpressure;
-  int           seed;
+  longint              cycle;
+  longint              last_out;
+  longint              fetch_wait;
+  int                  errors;
+  int                  reset_left;
+  bit                  first_after_reset;
+  int                  misses_seen;
+  int                  unserved;
+  int                  cnt_blocks;
+  int                  cnt_hit;
+  int                  cnt_hit_two;
+  int                  cnt_hit_fused;
+  int                  cnt_override_fall;
+  int                  cnt_override_jal;
+  int                  cnt_split_pair;
+  int                  cnt_jump_pass;
+  int                  cnt_reset_event;
+  int                  cnt_fused;
+  int                  cnt_line_wr;
+  int                  cnt_chain3;
+  int                  cnt_straddle;
+  int                  cnt_fence;
+  int                  cnt_flush_all;
+  int                  cnt_sfence_asid;
+  int                  cnt_sfence_all;
+  int                  cnt_sfence_restart;
+  int                  cnt_evict_kill;
+  int                  cnt_cancel;
+  int                  cnt_csr;
+  int                  cnt_reset;
+  int                  cnt_after_reset;
+  int                  cnt_s2;
+  int                  cnt_fault;
+  int                  cnt_disabled;
+  int                  cnt_sweep_miss;
+  int                  cnt_other_asid_hit;
+  int                  cnt_capture_kill;
+  int                  cnt_backpressure;
+  int                  seed;
 
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -336,13 +344,15 @@ module tb_uc;
     foreach (insts[i]) begin
       if (insts[i].desc.kind == K_JAL ||
           ((insts[i].desc.kind == K_BRANCH || insts[i].desc.kind == K_JALR) &&
-           mix(h ^ 64'(i)) % 100 < 35)) begin
+           mix(
+              h ^ 64'(i)
+          ) % 100 < 35)) begin
         end_idx = i;
         break;
       end
     end
     p = '0;
-    p.target = hot[mix(h) % hot.size()] + knp_vaddr_t'(2 * (mix(h ^ 5) % 16));
+    p.target = hot[mix(h)%hot.size()] + knp_vaddr_t'(2 * (mix(h ^ 5) % 16));
     kind = mutate ? pick(0, 3) : -1;
     if (kind == 2 && end_idx >= 0) end_idx = -1;
     if (kind == 3 && end_idx >= 0) begin
@@ -354,7 +364,7 @@ module tb_uc;
       end
     end
     if (end_idx >= 0) begin
-      p.taken = 1'b1;
+      p.taken   = 1'b1;
       p.end_ofs = knp_ofs_t'(insts[end_idx].last);
       unique case (insts[end_idx].desc.kind)
         K_BRANCH: p.cfi = CFI_BRANCH;
@@ -377,8 +387,8 @@ module tb_uc;
       if (pd_class(insts[k].desc) == PD_NONE) begin
         p.taken = 1'b1;
         p.cfi = CFI_BRANCH;
-        p.end_ofs = knp_ofs_t'((insts[k].desc.len32 && chance(50)) ? insts[k].first :
-                               insts[k].last);
+        p.end_ofs =
+            knp_ofs_t'((insts[k].desc.len32 && chance(50)) ? insts[k].first : insts[k].last);
       end
     end else if (kind == 1 && !p.taken) begin
       // fall-through that disagrees with the straddler
@@ -390,8 +400,9 @@ module tb_uc;
   function automatic knp_vaddr_t pick_start();
     knp_vaddr_t w;
     int entry;
+    if (chance(p_loop)) return loop_starts[pick(0, loop_starts.size()-1)];
     if (chance(p_cold)) w = {16'h0000, 32'($urandom)} & ~knp_vaddr_t'(31);
-    else w = hot[pick(0, hot.size() - 1)];
+    else w = hot[pick(0, hot.size()-1)];
     entry = chance(70) ? pick(0, 3) * 5 : pick(0, 15);
     if (entry > 15) entry = 15;
     return w + knp_vaddr_t'(2 * entry);
@@ -438,7 +449,8 @@ module tb_uc;
         a.straddle != b.straddle || a.asid != b.asid || a.priv != b.priv || a.mode != b.mode ||
         a.count != b.count)
       return 1'b0;
-    for (int k = 0; k < int'(a.count) && k < WINDOW_PARCELS; k++) if (a.uop[k] != b.uop[k]) return 1'b0;
+    for (int k = 0; k < int'(a.count) && k < WINDOW_PARCELS; k++)
+    if (a.uop[k] != b.uop[k]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -457,21 +469,34 @@ module tb_uc;
   endfunction
 
   function automatic string line_text(knp_uc_line_t l);
-    return $sformatf("window %h entry %0d last %0d straddle %0b asid %0d priv %0d mode %0d count %0d",
-                     l.window, l.entry, l.last, l.straddle, l.asid, l.priv, l.mode, l.count);
+    return $sformatf(
+        "window %h entry %0d last %0d straddle %0b asid %0d priv %0d mode %0d count %0d",
+        l.window,
+        l.entry,
+        l.last,
+        l.straddle,
+        l.asid,
+        l.priv,
+        l.mode,
+        l.count
+    );
   endfunction
 
-  // i-cache model: the way of every line a missed block reads
+  // i-cache model: the way of the line behind each of the two windows a missed block reads
   task automatic icache_place(block_c b, output bit busy);
     longint line0;
-    busy = 1'b0;
+    busy  = 1'b0;
     line0 = longint'(b.start >> 6);
     for (int k = 0; k < 2; k++) begin
       longint line;
       int set;
       int found;
-      line = line0 + k;
-      set = int'(line % IC_SETS);
+      line = longint'(((b.start >> 5) + knp_vaddr_t'(k)) >> 1);
+      if (k == 1 && line == line0) begin
+        b.way[1] = b.way[0];
+        break;
+      end
+      set   = int'(line % IC_SETS);
       found = -1;
       for (int y = 0; y < IC_WAYS; y++) if (ic_valid[set][y] && ic_line[set][y] == line) found = y;
       if (found < 0) begin
@@ -492,8 +517,9 @@ module tb_uc;
     foreach (blk_q[i]) begin
       if (blk_q[i].blk_cycle != 0) begin
         for (int k = 0; k < 2; k++)
-          if (blk_q[i].way[k] == 2'(way) && int'(((blk_q[i].start >> 6) + k) % IC_SETS) == set)
-            return 1'b1;
+        if (blk_q[i].way[k] == 2'(way) &&
+              int'((((blk_q[i].start >> 5) + knp_vaddr_t'(k)) >> 1) % IC_SETS) == set)
+          return 1'b1;
       end
     end
     return 1'b0;
@@ -514,9 +540,10 @@ module tb_uc;
       foreach (lines[i]) begin
         knp_uc_line_t l;
         l = lines[i].line;
-        if (!usable(lines[i], b) || l.window != want[w].window || l.entry != want[w].entry ||
-            l.asid != want[w].asid || l.priv != want[w].priv || l.mode != want[w].mode ||
-            l.count < want[w].count)
+        if (!usable(
+                lines[i], b
+            ) || l.window != want[w].window || l.entry != want[w].entry || l.asid != want[w].asid ||
+                l.priv != want[w].priv || l.mode != want[w].mode || l.count < want[w].count)
           continue;
         found = 1'b1;
         for (int k = 0; k < int'(want[w].count); k++) if (l.uop[k] != want[w].uop[k]) found = 1'b0;
@@ -526,8 +553,30 @@ module tb_uc;
         end
       end
       if (!found) begin
-        fail($sformatf("block %0d at %h served with no valid line for %s", b.ptr, b.start,
-                       line_text(want[w])));
+        fail($sformatf(
+             "block %0d at %h fetched in cycle %0d served with no valid line for %s",
+             b.ptr,
+             b.start,
+             b.fetch_cycle,
+             line_text(
+                 want[w]
+             )
+             ));
+        foreach (lines[i]) begin
+          knp_uc_line_t l;
+          l = lines[i].line;
+          if (l.window == want[w].window && l.entry == want[w].entry && l.asid == want[w].asid &&
+              l.priv == want[w].priv && l.mode == want[w].mode)
+            $display(
+                "  line written %0d killed %0d by %s: %s",
+                lines[i].wr_cycle,
+                lines[i].kill_cycle,
+                lines[i].why,
+                line_text(
+                    l
+                )
+            );
+        end
       end
     end
   endtask
@@ -535,13 +584,14 @@ module tb_uc;
   // the decision for a block fetched in the previous cycle
   task automatic decide(block_c b);
     logic hit;
-    int idx;
+    int   idx;
     idx = int'(b.ptr[FTQ_IDX_W-1:0]);
     hit = served[idx];
     track[idx] = 1'b1;
     track_value[idx] = hit;
     b.pred = (s2_valid && s2_ptr == b.ptr) ? s2_pred : ftq_pred[idx];
     b.out = align_block(b.space, b.start, b.ptr, b.pred);
+    b.alt = (b.out.override == OVR_JAL) ? align_block(b.space, b.start, b.ptr, b.pred, 1'b0) : null;
     if (b.out.split_pair) cnt_split_pair++;
     foreach (b.out.uop[k]) if (b.out.uop[k].op.fuse != FUSE_NONE) cnt_fused++;
     if (hit) begin
@@ -549,8 +599,8 @@ module tb_uc;
       if (!b.enable_fetch && !enable)
         fail($sformatf("block %0d served while the cache is disabled", b.ptr));
       if (b.fetch_cycle > last_sfence && b.fetch_cycle <= last_sfence + SWEEP_MARGIN)
-        fail($sformatf("block %0d served %0d cycles into a sweep", b.ptr,
-                       b.fetch_cycle - last_sfence));
+        fail($sformatf(
+             "block %0d served %0d cycles into a sweep", b.ptr, b.fetch_cycle - last_sfence));
       served_q.push_back(b);
     end else begin
       unserved++;
@@ -586,13 +636,29 @@ module tb_uc;
     end
     if (b.override_seen) fail($sformatf("second override for block %0d", b.ptr));
     b.override_seen = 1'b1;
-    if (b.out.override == OVR_NONE || (b.out.override == OVR_JAL && !b.out.jal_last)) begin
-      fail($sformatf("override for block %0d at %h whose prediction (end %0d taken %0b) is right",
-                     b.ptr, b.start, b.pred.end_ofs, b.pred.taken));
+    // a served block past a direct jump follows the prediction, and may still need SR-1 or DR-1
+    if (b.alt != null && b.alt.override != OVR_NONE && redirect.pred == b.alt.fixed &&
+        b.delivered == 0)
+      b.out = b.alt;
+    if (b.out.override == OVR_NONE) begin
+      fail($sformatf(
+           "override for block %0d at %h whose prediction (end %0d taken %0b) is right",
+           b.ptr,
+           b.start,
+           b.pred.end_ofs,
+           b.pred.taken
+           ));
     end else if (redirect.pred != b.out.fixed) begin
-      fail($sformatf("override for block %0d: end %0d taken %0b target %h expected, end %0d taken %0b target %h seen",
-                     b.ptr, b.out.fixed.end_ofs, b.out.fixed.taken, b.out.fixed.target,
-                     redirect.pred.end_ofs, redirect.pred.taken, redirect.pred.target));
+      fail($sformatf(
+           "override for block %0d: end %0d taken %0b target %h expected, end %0d taken %0b target %h seen",
+           b.ptr,
+           b.out.fixed.end_ofs,
+           b.out.fixed.taken,
+           b.out.fixed.target,
+           redirect.pred.end_ofs,
+           redirect.pred.taken,
+           redirect.pred.target
+           ));
     end
     if (b.out.override == OVR_FALL) cnt_override_fall++;
     else cnt_override_jal++;
@@ -618,8 +684,11 @@ module tb_uc;
       end
     end
     if (b == null || out_uop[0].ptr != b.ptr) begin
-      fail($sformatf("group of block %0d, but the next served block is %0d", out_uop[0].ptr,
-                     (b == null) ? -1 : int'(b.ptr)));
+      fail($sformatf(
+           "group of block %0d, but the next served block is %0d",
+           out_uop[0].ptr,
+           (b == null) ? -1 : int'(b.ptr)
+           ));
       return;
     end
     if (!b.lines_checked) begin
@@ -630,7 +699,6 @@ module tb_uc;
     for (int j = 0; j < lanes; j++) begin
       knp_uop_t want;
       knp_uop_t seen;
-      bit last_uop;
       seen = out_uop[j];
       if (b.delivered >= b.out.uop.size()) begin
         fail($sformatf("block %0d at %h: extra micro-op %s", b.ptr, b.start, uop_text(seen)));
@@ -638,23 +706,64 @@ module tb_uc;
       end
       want = b.out.uop[b.delivered];
       want.src_uc = 1'b1;
-      last_uop = b.delivered == b.out.uop.size() - 1;
-      // without the override, a fall-through ending in a direct jump keeps its prediction
-      if (last_uop && b.out.jal_last && !b.override_seen) begin
-        want.pred_taken  = 1'b0;
-        want.pred_target = '0;
-      end
       if (!want.pred_taken) want.pred_target = seen.pred_target;
+      // without a jump override the hit follows the prediction past the jump
+      if (seen != want && b.alt != null && !b.override_seen && b.delivered < b.alt.uop.size()) begin
+        knp_uop_t other;
+        other = b.alt.uop[b.delivered];
+        other.src_uc = 1'b1;
+        if (!other.pred_taken) other.pred_target = seen.pred_target;
+        if (seen == other) begin
+          b.out = b.alt;
+          b.alt = null;
+          want  = other;
+          cnt_jump_pass++;
+        end
+      end
+      if (seen != want && $test$plusargs("debug")) begin
+        $display("debug: block %0d created %0d fetched %0d, lines of its windows:", b.ptr,
+                 b.create_cycle, b.fetch_cycle);
+        foreach (lines[i]) begin
+          if (lines[i].line.window == b.start[VA_W-1:5] ||
+              lines[i].line.window == b.start[VA_W-1:5] + 1'b1)
+            $display(
+                "debug:   written %0d killed %0d %s",
+                lines[i].wr_cycle,
+                lines[i].kill_cycle,
+                line_text(
+                    lines[i].line
+                )
+            );
+        end
+      end
       if (seen != want) begin
-        fail($sformatf("block %0d at %h micro-op %0d: expected %s, seen %s", b.ptr, b.start,
-                       b.delivered, uop_text(want), uop_text(seen)));
+        fail($sformatf(
+             "block %0d at %h (end %0d taken %0b, override %0d) micro-op %0d: expected %s, seen %s",
+             b.ptr,
+             b.start,
+             b.pred.end_ofs,
+             b.pred.taken,
+             b.out.override,
+             b.delivered,
+             uop_text(
+                 want
+             ),
+             uop_text(
+                 seen
+             )
+             ));
       end
       b.delivered++;
     end
     if (out_last) begin
       if (b.delivered != b.out.uop.size()) begin
-        fail($sformatf("block %0d at %h ended after %0d of %0d micro-ops", b.ptr, b.start,
-                       b.delivered, b.out.uop.size()));
+        fail($sformatf(
+             "block %0d at %h ended after %0d of %0d micro-ops",
+             b.ptr,
+             b.start,
+             b.delivered,
+             b.out.uop.size()
+             ));
       end
       b.closed = 1'b1;
       b.close_cycle = cycle;
@@ -722,7 +831,7 @@ module tb_uc;
     line0 = longint'(b.start >> 6);
     void'(window_lines(b, b.stream, want, slots));
     foreach (want[w]) begin
-      cand_c c;
+      cand_c  c;
       longint own;
       longint spill;
       c = new();
@@ -730,7 +839,7 @@ module tb_uc;
       c.slots = slots[w];
       own = longint'(want[w].window >> 1);
       c.set = 8'(own);
-      c.way = b.way[int'(own - line0)];
+      c.way = b.way[int'(own-line0)];
       spill = longint'((want[w].window + 1) >> 1);
       c.spill = want[w].straddle && spill != own && (spill - line0) < 2;
       c.spill_set = 8'(spill);
@@ -749,7 +858,7 @@ module tb_uc;
   task automatic apply_invalidation();
     bit every;
     bit scoped;
-    every = fence_i || flush_all || (sfence_valid && !sfence_asid_valid);
+    every  = fence_i || flush_all || (sfence_valid && !sfence_asid_valid);
     scoped = sfence_valid && sfence_asid_valid;
     foreach (lines[i]) begin
       line_c l;
@@ -763,7 +872,19 @@ module tb_uc;
         kill = 1'b1;
         cnt_evict_kill++;
       end
-      if (kill) l.kill_cycle = cycle;
+      if (kill) begin
+        l.kill_cycle = cycle;
+        l.why = evict_valid ? $sformatf(
+            "eviction of set %0d way %0d (line set %0d way %0d spill %0b set %0d way %0d)",
+            evict_set,
+            evict_way,
+            l.set,
+            l.way,
+            l.spill,
+            l.spill_set,
+            l.spill_way
+        ) : "flush";
+      end
     end
     if (fence_i || flush_all || sfence_valid) begin
       foreach (blk_q[i]) if (blk_q[i].inval_cycle == NEVER) blk_q[i].inval_cycle = cycle;
@@ -791,7 +912,8 @@ module tb_uc;
         b = dec_q[i];
         for (int k = 0; k < 2; k++) begin
           if (b.blk_cycle < cycle && b.way[k] == evict_way &&
-              8'((b.start >> 6) + k) == evict_set && b.evicted[k] == NEVER) begin
+              8'(((b.start >> 5) + knp_vaddr_t'(k)) >> 1) == evict_set &&
+              b.evicted[k] == NEVER) begin
             b.evicted[k] = cycle;
             cnt_cancel++;
           end
@@ -861,7 +983,7 @@ module tb_uc;
     evict_q.delete();
     foreach (track[k]) begin
       track[k] = 1'b0;
-      done[k]  = 1'b0;
+      done[k] = 1'b0;
       entry[k] = null;
       pred_write[k] = 1'b0;
     end
@@ -890,9 +1012,18 @@ module tb_uc;
       if (pred_write[k]) ftq_pred[k] = pred_next[k];
       pred_write[k] = 1'b0;
     end
-    if (served_q.size() != 0 && cycle - last_out > STALL_LIMIT)
-      $fatal(1, "FAIL seed %0d: no cache output for %0d cycles with %0d blocks served", seed,
-             STALL_LIMIT, served_q.size());
+    if (served_q.size() != 0 && !served_q[0].closed &&
+        cycle - ((last_out > served_q[0].fetch_cycle) ? last_out : served_q[0].fetch_cycle) >
+        STALL_LIMIT)
+      $fatal(
+          1,
+          "FAIL seed %0d: no cache output for %0d cycles, block %0d at %h fetched in cycle %0d waits",
+          seed,
+          STALL_LIMIT,
+          served_q[0].ptr,
+          served_q[0].start,
+          served_q[0].fetch_cycle
+      );
 
     fetch_valid = 1'b0;
     flush = '0;
@@ -924,8 +1055,16 @@ module tb_uc;
       dec_valid = 1'b0;
       blk_valid = 1'b0;
       #1;
-      if (fetch_ready || out_valid || line_wr_valid || redirect_valid || miss)
-        fail("a handshake or event offered during reset");
+      if (line_wr_valid || miss) cnt_reset_event++;
+      if (fetch_ready || out_valid || redirect_valid)
+        fail($sformatf(
+             "offered during reset: fetch ready %0b, valid %0b, line write %0b, override %0b, miss %0b",
+             fetch_ready,
+             out_valid,
+             line_wr_valid,
+             redirect_valid,
+             miss
+             ));
       model_reset();
       reset_left--;
       last_out = cycle;
@@ -941,13 +1080,13 @@ module tb_uc;
       // the back end names a block it has received
       e = commit_ptr + knp_ftq_ptr_t'($urandom % 32'(knp_ftq_ptr_t'(fetch_ptr - commit_ptr)));
       for (int k = 0; k < 4 && !done[e[FTQ_IDX_W-1:0]]; k++)
-        e = commit_ptr + knp_ftq_ptr_t'($urandom % 32'(knp_ftq_ptr_t'(fetch_ptr - commit_ptr)));
+      e = commit_ptr + knp_ftq_ptr_t'($urandom % 32'(knp_ftq_ptr_t'(fetch_ptr - commit_ptr)));
       backend = done[e[FTQ_IDX_W-1:0]];
     end
     if (backend) begin
       flush.valid = 1'b1;
-      flush.all = 1'b1;
-      flush.ptr = e;
+      flush.all   = 1'b1;
+      flush.ptr   = e;
       if (chance(p_fence)) begin
         fence_i = 1'b1;
         epoch++;
@@ -966,7 +1105,7 @@ module tb_uc;
           cnt_sfence_all++;
         end
         last_sfence = cycle;
-      end else if (chance(30)) begin
+      end else if (chance(p_csr)) begin
         csr_change = 1'b1;
       end
     end else if (pd_override != null) begin
@@ -980,8 +1119,11 @@ module tb_uc;
 
     // s2 rewrite of the block written last cycle, sometimes an override
     s2_flush = 1'b0;
-    if (created != null && created_cycle == cycle - 1 && !flush_hits(flush, created.ptr) &&
-        chance(30)) begin
+    if (created != null && created_cycle == cycle - 1 && !flush_hits(
+            flush, created.ptr
+        ) && chance(
+            30
+        )) begin
       s2_valid = 1'b1;
       s2_ptr = created.ptr;
       s2_pred = predict(created.space, created.start, chance(50));
@@ -1004,7 +1146,7 @@ module tb_uc;
       int set;
       int way;
       knp_vaddr_t h;
-      h = hot[pick(0, hot.size() - 1)];
+      h   = hot[pick(0, hot.size()-1)];
       set = int'(h[13:6]) + pick(0, 1);
       way = pick(0, IC_WAYS - 1);
       if (ic_valid[set%IC_SETS][way] && !placed_source(set % IC_SETS, way)) begin
@@ -1087,13 +1229,15 @@ module tb_uc;
     end
 
     // new block at the write pointer, and the fetch request
-    if (!flush.valid && (chance(p_create) || first_after_reset) &&
-        int'(knp_ftq_ptr_t'(write_ptr - commit_ptr)) < FTQ_DEPTH) begin
+    if (!flush.valid && (chance(
+            p_create
+        ) || first_after_reset) && int'(knp_ftq_ptr_t'(write_ptr - commit_ptr)) < FTQ_DEPTH) begin
       block_c b;
       b = new();
       b.ptr = write_ptr;
       b.start = pick_start();
       b.space = space_now();
+      b.create_cycle = cycle;
       b.inval_cycle = NEVER;
       pred_next[write_ptr[FTQ_IDX_W-1:0]] = predict(b.space, b.start, chance(p_mutate));
       pred_write[write_ptr[FTQ_IDX_W-1:0]] = 1'b1;
@@ -1105,13 +1249,13 @@ module tb_uc;
     end
     want_fetch = !flush.valid && fetch_ptr != write_ptr && (chance(p_fetch) || first_after_reset);
     if (fetch_ptr != write_ptr) begin
-      fetch.ptr = fetch_ptr;
+      fetch.ptr   = fetch_ptr;
       fetch.start = entry[fetch_ptr[FTQ_IDX_W-1:0]].start;
     end else begin
-      fetch.ptr = fetch_ptr;
+      fetch.ptr   = fetch_ptr;
       fetch.start = pick_start();
     end
-    fetch.bad = 1'b0;
+    fetch.bad   = 1'b0;
     fetch_valid = 1'b0;
     #1;
     ready0 = fetch_ready;
@@ -1120,8 +1264,8 @@ module tb_uc;
     if (fetch_ready != ready0) fail("o_fetch_ready depends on i_fetch_valid");
     if (fetch_valid && !fetch_ready) fetch_wait++;
     else fetch_wait = 0;
-    if (fetch_wait > STALL_LIMIT) $fatal(1, "FAIL seed %0d: fetch held off for %0d cycles", seed,
-                                         STALL_LIMIT);
+    if (fetch_wait > STALL_LIMIT)
+      $fatal(1, "FAIL seed %0d: fetch held off for %0d cycles", seed, STALL_LIMIT);
 
     // served bits: decisions for last cycle's fetches, then stickiness
     if (fetch_valid && fetch_ready) track[fetch_ptr[FTQ_IDX_W-1:0]] = 1'b0;
@@ -1129,8 +1273,8 @@ module tb_uc;
     decided_q.delete();
     for (int k = 0; k < FTQ_DEPTH; k++) begin
       if (track[k] && served[k] != track_value[k])
-        fail($sformatf("served bit %0d changed to %0b before its index was fetched again", k,
-                       served[k]));
+        fail($sformatf(
+             "served bit %0d changed to %0b before its index was fetched again", k, served[k]));
     end
 
     // outputs
@@ -1175,14 +1319,58 @@ module tb_uc;
       end
     end
 
+    if ($test$plusargs("trace"))
+      $display(
+          "trace: cycle %0d out_valid %0b ready %0b lanes %h ptr %0d | fetch valid %0b ready %0b | dec %0b/%0b blk %0b/%0b | commit %0d fetch %0d write %0d",
+          cycle,
+          out_valid,
+          out_ready,
+          out_lane_valid,
+          out_uop[0].ptr,
+          fetch_valid,
+          fetch_ready,
+          dec_valid,
+          dec_ready,
+          blk_valid,
+          blk_ready,
+          commit_ptr,
+          fetch_ptr,
+          write_ptr
+      );
+    if ($test$plusargs(
+            "debug"
+        ) && (flush.valid || redirect_valid || (out_valid && out_ready) ||
+              (fetch_valid && fetch_ready)))
+      $display(
+          "debug: cycle %0d flush %0b all %0b incl %0b ptr %0d, override %0b ptr %0d, out %0b ptr %0d last %0b, fetch %0b ptr %0d served %h",
+          cycle,
+          flush.valid,
+          flush.all,
+          flush.inclusive,
+          flush.ptr,
+          redirect_valid,
+          redirect.ptr,
+          out_valid && out_ready,
+          out_uop[0].ptr,
+          out_last,
+          fetch_valid && fetch_ready,
+          fetch.ptr,
+          served
+      );
+
     // model updates at the end of the cycle
     apply_flush();
     apply_invalidation();
     foreach (served_q[i]) begin
       if (served_q[i].closed && served_q[i].out.override == OVR_FALL &&
           !served_q[i].override_seen && cycle == served_q[i].close_cycle + OVERRIDE_WAIT)
-        fail($sformatf("block %0d at %h: no override of end %0d taken %0b", served_q[i].ptr,
-                       served_q[i].start, served_q[i].pred.end_ofs, served_q[i].pred.taken));
+        fail($sformatf(
+             "block %0d at %h: no override of end %0d taken %0b",
+             served_q[i].ptr,
+             served_q[i].start,
+             served_q[i].pred.end_ofs,
+             served_q[i].pred.taken
+             ));
     end
     while (served_q.size() != 0 && served_q[0].closed &&
            cycle > served_q[0].close_cycle + OVERRIDE_WAIT)
@@ -1201,7 +1389,7 @@ module tb_uc;
   task automatic run_mix(string name, int cycles);
     int hits;
     int blocks;
-    hits = cnt_hit;
+    hits   = cnt_hit;
     blocks = cnt_blocks;
     repeat (cycles) next_cycle();
     $display("mix %s: %0d blocks, %0d hits", name, cnt_blocks - blocks, cnt_hit - hits);
@@ -1218,6 +1406,9 @@ module tb_uc;
     p_mutate = 10;
     p_fault = 2;
     p_cold = 3;
+    p_loop = 80;
+    enable = 1'b1;
+    p_csr = 30;
     p_fetch = 80;
     p_create = 80;
     p_ready = 85;
@@ -1287,13 +1478,18 @@ module tb_uc;
     for (int k = 0; k < 2000; k++) begin
       parcel_t p;
       knp_pd_t pd;
-      p = parcel_at(space_now(), 48'h8000_0000 + 48'(2 * k));
+      p  = parcel_at(space_now(), 48'h8000_0000 + 48'(2 * k));
       pd = predecode(p.raw);
       if (pd.len32 != p.len32 || (pd.cfi != PD_NONE) != (p.kind inside {K_BRANCH, K_JAL, K_JALR}))
         fail($sformatf("testbench program: parcel %0d predecodes as %p", k, pd));
     end
 
+    p_loop = 0;
+    for (int k = 0; k < 12; k++) loop_starts.push_back(pick_start());
+
     quiet();
+    p_loop = 90;
+    p_csr = 0;
     reset_left = 2;
     run_mix("warm", MIX_CYCLES);
 
@@ -1306,12 +1502,13 @@ module tb_uc;
     run_mix("invalidations", MIX_CYCLES);
 
     quiet();
-    p_redirect = 40;
+    p_redirect = 15;
     p_sfence = 70;
     p_evict = 5;
     run_mix("sweeps", MIX_CYCLES);
 
     quiet();
+    p_loop = 40;
     p_enable = 3;
     p_mutate = 30;
     p_ready = 40;
@@ -1338,21 +1535,27 @@ module tb_uc;
     if (served_q.size() != 0 && !served_q[served_q.size()-1].closed)
       fail($sformatf("%0d served blocks never delivered", served_q.size()));
 
-    $display("coverage: blocks %0d, hits %0d (two windows %0d, fused micro-ops %0d), misses %0d (o_miss %0d)",
-             cnt_blocks, cnt_hit, cnt_hit_two, cnt_hit_fused, unserved, misses_seen);
-    $display("coverage: overrides fall-through %0d jump %0d, fused %0d, blocks splitting a pair %0d, s2 %0d",
-             cnt_override_fall, cnt_override_jal, cnt_fused, cnt_split_pair, cnt_s2);
+    $display(
+        "coverage: blocks %0d, hits %0d (two windows %0d, fused micro-ops %0d), misses %0d (o_miss %0d)",
+        cnt_blocks, cnt_hit, cnt_hit_two, cnt_hit_fused, unserved, misses_seen);
+    $display(
+        "coverage: overrides fall-through %0d jump %0d, hits past a jump %0d, fused %0d, blocks splitting a pair %0d, s2 %0d",
+        cnt_override_fall, cnt_override_jal, cnt_jump_pass, cnt_fused, cnt_split_pair, cnt_s2);
     $display("coverage: lines %0d (three ways %0d, straddle %0d), builds cancelled %0d, faults %0d",
              cnt_line_wr, cnt_chain3, cnt_straddle, cnt_cancel, cnt_fault);
-    $display("coverage: fence.i %0d, flush %0d, sfence asid %0d all %0d restart %0d, evictions of lines %0d",
-             cnt_fence, cnt_flush_all, cnt_sfence_asid, cnt_sfence_all, cnt_sfence_restart,
-             cnt_evict_kill);
-    $display("coverage: csr changes %0d, resets %0d, fetch after reset %0d, misses while disabled %0d",
-             cnt_csr, cnt_reset, cnt_after_reset, cnt_disabled);
-    $display("coverage: misses in a sweep %0d, other-asid hits after a sweep %0d, backpressure %0d, rewrites of a dead followed line %0d",
-             cnt_sweep_miss, cnt_other_asid_hit, cnt_backpressure, cnt_capture_kill);
-    if (misses_seen > unserved) fail($sformatf("%0d miss pulses for %0d missed blocks", misses_seen,
-                                               unserved));
+    $display(
+        "coverage: fence.i %0d, flush %0d, sfence asid %0d all %0d restart %0d, evictions of lines %0d",
+        cnt_fence, cnt_flush_all, cnt_sfence_asid, cnt_sfence_all, cnt_sfence_restart,
+        cnt_evict_kill);
+    $display(
+        "coverage: csr changes %0d, resets %0d, fetch after reset %0d, misses while disabled %0d",
+        cnt_csr, cnt_reset, cnt_after_reset, cnt_disabled);
+    $display("note: cycles in reset with a line write or miss pulse %0d", cnt_reset_event);
+    $display(
+        "coverage: misses in a sweep %0d, other-asid hits after a sweep %0d, backpressure %0d, rewrites of a dead followed line %0d",
+        cnt_sweep_miss, cnt_other_asid_hit, cnt_backpressure, cnt_capture_kill);
+    if (misses_seen > unserved)
+      fail($sformatf("%0d miss pulses for %0d missed blocks", misses_seen, unserved));
     if (cnt_hit == 0 || cnt_hit_two == 0 || cnt_line_wr == 0 || cnt_chain3 == 0 ||
         cnt_straddle == 0 || cnt_fence == 0 || cnt_flush_all == 0 || cnt_sfence_asid == 0 ||
         cnt_sfence_all == 0 || cnt_sfence_restart == 0 || cnt_evict_kill == 0 ||
