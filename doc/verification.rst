@@ -710,11 +710,17 @@ Micro-op cache proof
 --------------------
 
 ``make formal-uc`` runs SymbiYosys on ``knp_uc`` with 4 sets, 3 ways and 2
-slots (``dv/formal/uc``). Every input is free except that the run starts in
-reset, no fetch is offered in a flush cycle, FENCE.I and SFENCE.VMA come with
-a back-end flush, the CSR changes only with one, fetch pointers follow an FTQ
-fetch pointer that flushes move back, and the I-cache holds a line in the way
-named by VA[15:14], so the source way of a line follows from its window.
+slots (``dv/formal/uc``). The cache is read on its own with its concurrent
+assertions dropped (``read_slang --ignore-assertions``), because Yosys reads
+no implication, and the harness is read after it. Every input is free except
+that the run starts in reset, no fetch is offered in a flush cycle, FENCE.I
+and SFENCE.VMA come with a back-end flush, and the CSR changes only with one.
+Fetch pointers follow an FTQ fetch pointer that flushes move back. Fetch
+starts vary in VA[15:1] under upper bits fixed at reset, and the harness
+gives the aligner input and every decoder micro-op the start that was fetched
+for their pointer (the PC of a micro-op is that start plus twice its offset
+less ``npar``). The I-cache holds every line in one way chosen at reset, so
+the source way of a line is known.
 
 The checker ``knp_uc_inval_check`` follows one line chosen by a free input
 when ``o_line_wr`` writes it: its window, entry offset, ASID, privilege, mode

@@ -11,6 +11,7 @@ module knp_uc_fv
 
     // free choices of the environment
     input logic                           i_capture,
+    input logic [1:0] i_way,
     input logic           [          1:0] i_priv,
     input logic           [          3:0] i_mode,
     input logic           [   ASID_W-1:0] i_asid,
@@ -41,10 +42,16 @@ module knp_uc_fv
     input logic           [          1:0] i_evict_way
 );
 
-  // the i-cache holds a line in the way named by VA[15:14], so a line's source is known
-  function automatic logic [1:0] way_of(logic [VA_W-7:0] line);
-    return line[9:8];
-  endfunction
+  // the i-cache places every line in one way chosen at reset, so the source way of a line is
+  // known even when the decoder stream and the aligner input disagree on the block
+  logic [1:0] way_r;
+
+  // fetch starts vary in VA[15:1] under high bits fixed at reset, and the aligner input and the
+  // decoder stream carry the start that the ftq fetched for their pointer
+  localparam int unsigned LOW_W = 15;
+  logic [VA_W-1:LOW_W+1] high_r;
+  logic [LOW_W:1] start_r[FTQ_DEPTH];
+  knp_uop_t [DEC_WIDTH-1:0] dec_uop;
 
   knp_csr_t                         csr;
   knp_fetch_req_t                   fetch;
@@ -74,18 +81,31 @@ module knp_uc_fv
     csr.satp_mode = i_mode;
     csr.asid = i_asid;
     fetch.ptr = fetch_ptr_r;
-    fetch.start = i_fetch_start;
+    fetch.start = {high_r, i_fetch_start[LOW_W:1], 1'b0};
     fetch.bad = 1'b0;
     blk = i_blk;
-    blk.way[0] = way_of(i_blk.start[VA_W-1:6]);
-    blk.way[1] = way_of(i_blk.start[VA_W-1:6] + 1'b1);
+    blk.start = {high_r, start_r[i_blk.ptr[FTQ_IDX_W-1:0]], 1'b0};
+    for (int unsigned k = 0; k < DEC_WIDTH; k++) begin
+      dec_uop[k] = i_dec_uop[k];
+      dec_uop[k].ptr = i_dec_uop[0].ptr;
+      dec_uop[k].pc = {high_r, start_r[i_dec_uop[0].ptr[FTQ_IDX_W-1:0]], 1'b0} +
+          knp_vaddr_t'(2 * (32'(i_dec_uop[k].ofs) - 32'(i_dec_uop[k].op.npar)));
+    end
+    blk.way[0] = way_r;
+    blk.way[1] = way_r;
   end
 
+  // the proof elaborates the cache on its own at the small sizes, without its concurrent
+  // assertions, which Yosys cannot read, so the instance here carries no parameters
+`ifdef FORMAL
+  knp_uc u_dut (
+`else
   knp_uc #(
       .SETS (SETS),
       .WAYS (WAYS),
       .SLOTS(SLOTS)
   ) u_dut (
+`endif
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_csr              (csr),
@@ -109,7 +129,7 @@ module knp_uc_fv
       .i_ready            (i_ready),
       .i_dec_valid        (i_dec_valid),
       .i_dec_lane_valid   (i_dec_lane_valid),
-      .i_dec_uop          (i_dec_uop),
+      .i_dec_uop          (dec_uop),
       .i_dec_last         (i_dec_last),
       .i_dec_ready        (i_dec_ready),
       .i_blk_valid        (i_blk_valid),
@@ -132,7 +152,7 @@ module knp_uc_fv
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_capture          (i_capture),
-      .i_line_way         (way_of(line_wr.window[VA_W-6:1])),
+      .i_line_way         (way_r),
       .i_csr              (csr),
       .i_fetch_fire       (i_fetch_valid && fetch_ready),
       .i_fetch            (fetch),
@@ -157,12 +177,16 @@ module knp_uc_fv
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_ptr_r <= '0;
+      way_r <= i_way;
+      high_r <= i_fetch_start[VA_W-1:LOW_W+1];
       csr_r <= '0;
     end else begin
       csr_r <= csr;
       if (i_flush.valid && (i_flush.all || ptr_younger(fetch_ptr_r, i_flush.ptr + 1'b1)))
         fetch_ptr_r <= i_flush.ptr + 1'b1;
       else if (i_fetch_valid && fetch_ready) fetch_ptr_r <= fetch_ptr_r + 1'b1;
+      if (i_fetch_valid && fetch_ready)
+        start_r[fetch_ptr_r[FTQ_IDX_W-1:0]] <= i_fetch_start[LOW_W:1];
     end
   end
 

@@ -12,15 +12,19 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL knp_pkg.sv knp_uop_pkg.sv knp_uc_pkg.sv knp_ram_sp.sv knp_uc_array.sv knp_uc_state.sv knp_uc_lookup.sv knp_uc_compact.sv knp_uc_build.sv knp_uc.sv knp_uc_inval_check.sv knp_uc_fv.sv --top knp_uc_fv
+read_slang --ignore-assertions -G SETS=4 -G WAYS=3 -G SLOTS=2 knp_pkg.sv knp_uop_pkg.sv knp_uc_pkg.sv knp_ram_macro.sv knp_ram_tile.sv knp_ram_sp.sv knp_uc_array.sv knp_uc_state.sv knp_uc_lookup.sv knp_uc_compact.sv knp_uc_build.sv knp_uc.sv --top knp_uc
+read_slang -D FORMAL knp_pkg.sv knp_uop_pkg.sv knp_uc_inval_check.sv knp_uc_fv.sv --top knp_uc_fv
 prep -top knp_uc_fv
 memory_map
 opt -fast
+stat
 
 [files]
 rtl/pkg/knp_pkg.sv
 rtl/pkg/knp_uop_pkg.sv
 rtl/pkg/knp_uc_pkg.sv
+rtl/lib/knp_ram_macro.sv
+rtl/lib/knp_ram_tile.sv
 rtl/lib/knp_ram_sp.sv
 rtl/uc/knp_uc_array.sv
 rtl/uc/knp_uc_state.sv

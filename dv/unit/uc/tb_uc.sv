@@ -250,7 +250,8 @@ module tb_uc;
   int                  p_mutate;
   int                  p_fault;
   int                  p_cold;
-  int                  p_loop;
+  int p_loop;
+  int p_evict_written;
   int                  p_csr;
 
   // bookkeeping
@@ -270,7 +271,8 @@ module tb_uc;
   int                  cnt_override_jal;
   int                  cnt_split_pair;
   int                  cnt_jump_pass;
-  int                  cnt_reset_event;
+  int cnt_reset_event;
+  int cnt_evict_written;
   int                  cnt_fused;
   int                  cnt_line_wr;
   int                  cnt_chain3;
@@ -821,6 +823,14 @@ module tb_uc;
       lines.push_back(l);
     end
     check_way = hit.way;
+
+    // a fill that replaces the source line right after the write
+    if (evict_q.size() == 0 && chance_permille(p_evict_written) && ic_valid[hit.set][hit.way] &&
+        !placed_source(int'(hit.set), int'(hit.way))) begin
+      ic_valid[hit.set][hit.way] = 1'b0;
+      evict_q.push_back(int'(hit.set) * IC_WAYS + int'(hit.way));
+      cnt_evict_written++;
+    end
   endtask
 
   // the decoder stream of a missed block ended: the lines its builder may write
@@ -1407,6 +1417,7 @@ module tb_uc;
     p_fault = 2;
     p_cold = 3;
     p_loop = 80;
+    p_evict_written = 0;
     enable = 1'b1;
     p_csr = 30;
     p_fetch = 80;
@@ -1495,6 +1506,7 @@ module tb_uc;
 
     quiet();
     p_evict = 15;
+    p_evict_written = 100;
     p_flush_all = 2;
     p_redirect = 25;
     p_fence = 20;
@@ -1518,6 +1530,7 @@ module tb_uc;
 
     quiet();
     p_evict = 10;
+    p_evict_written = 50;
     p_flush_all = 1;
     p_redirect = 25;
     p_fence = 10;
@@ -1551,6 +1564,7 @@ module tb_uc;
         "coverage: csr changes %0d, resets %0d, fetch after reset %0d, misses while disabled %0d",
         cnt_csr, cnt_reset, cnt_after_reset, cnt_disabled);
     $display("note: cycles in reset with a line write or miss pulse %0d", cnt_reset_event);
+    $display("coverage: evictions in the cycle after a line write %0d", cnt_evict_written);
     $display(
         "coverage: misses in a sweep %0d, other-asid hits after a sweep %0d, backpressure %0d, rewrites of a dead followed line %0d",
         cnt_sweep_miss, cnt_other_asid_hit, cnt_backpressure, cnt_capture_kill);
@@ -1559,7 +1573,7 @@ module tb_uc;
     if (cnt_hit == 0 || cnt_hit_two == 0 || cnt_line_wr == 0 || cnt_chain3 == 0 ||
         cnt_straddle == 0 || cnt_fence == 0 || cnt_flush_all == 0 || cnt_sfence_asid == 0 ||
         cnt_sfence_all == 0 || cnt_sfence_restart == 0 || cnt_evict_kill == 0 ||
-        cnt_cancel == 0 || cnt_csr == 0 || cnt_reset == 0 || cnt_after_reset == 0 ||
+        cnt_cancel == 0 || cnt_evict_written == 0 || cnt_csr == 0 || cnt_reset == 0 || cnt_after_reset == 0 ||
         cnt_s2 == 0 || cnt_fault == 0 || cnt_disabled == 0 || cnt_sweep_miss == 0 ||
         cnt_override_fall == 0 || cnt_split_pair == 0 || misses_seen == 0) begin
       fail("a stimulus class was never exercised");
