@@ -698,6 +698,11 @@ overrides, split fused pairs, each invalidation kind, sweep restarts,
 cancelled builds, CSR changes, resets, faults, disabled and sweep misses) was
 never reached.
 
+As a check of the testbench, ``test-uc`` was run with FENCE.I and the APB
+flush, and separately the evictions, withheld from the cache while the model
+still applied them. Both runs failed within the first mix (stale hits with
+wrong micro-ops, and lines written after their source was evicted).
+
 Not checked: which blocks hit, because replacement and the choice between a
 miss and an override are the design's, so a hit is never required. The exact
 cycle of ``o_miss`` and whether a block flushed before its lookup pulses it.
