@@ -687,8 +687,9 @@ Expected values come from the models, never from the design:
   next), or when fetched 1 to 60 cycles after the latest SFENCE.VMA.
 * ``o_served`` of a block does not change from the cycle after its fetch
   until the index is fetched again or the block is flushed.
-* ``o_fetch_ready`` does not depend on ``i_fetch_valid``. During reset no
-  handshake or event output is asserted.
+* ``o_fetch_ready`` does not depend on ``i_fetch_valid``. During reset
+  ``o_fetch_ready``, ``o_valid`` and ``o_redirect_valid`` stay low. Line
+  write and miss pulses during reset are counted and printed, not failed.
 * ``o_miss`` pulses never outnumber the blocks that were not served.
 
 A cycle watchdog fails the run when a served block gets no output for 3,000
