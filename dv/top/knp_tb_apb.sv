@@ -416,6 +416,7 @@ module knp_tb_apb
   endtask
 
   knp_tb_apb_data_t theta_value;
+  int unsigned      pred_flushes = 0;
   // Demand misses over one pass of the stream with the prefetcher off, then one with it on.
   // A pass begins with the request for its first line and the second one ends with the first
   // request past the stream.
@@ -507,6 +508,17 @@ module knp_tb_apb
       $display("apb: %0d accesses, %0d error responses, %0d counted intervals", accesses,
                error_responses, intervals_checked);
       o_done <= 1'b1;
+    end else if (plusarg_num("pred_flush_every", 0) != 0) begin
+      // predictor flushes through the run, each well after the sweep of the one before
+      while (!i_rst_n) @(posedge i_clk);
+      forever begin
+        repeat ($urandom_range(
+            plusarg_num("pred_flush_every", 0), 2 * plusarg_num("pred_flush_every", 0)
+        ))
+        @(posedge i_clk);
+        expect_write(REG_FLUSH, FLUSH_PRED, 1'b0, "FLUSH");
+        pred_flushes++;
+      end
     end else if ($value$plusargs("theta=%h", theta_value)) begin
       // another training threshold for the whole run, written once out of reset
       while (!i_rst_n) @(posedge i_clk);

@@ -72,30 +72,32 @@ module knp_tb_backend
     int unsigned pos;
     knp_csr_t    csr;
   } knp_tb_csr_t;
-  knp_tb_csr_t csr_changes[$];
-  knp_csr_t csr_now;
-  longint unsigned csr_redirects;
-  longint unsigned upper_faults;
-  longint unsigned last_progress;
+  knp_tb_csr_t                     csr_changes               [$];
+  knp_csr_t                        csr_now;
+  longint unsigned                 csr_redirects;
+  longint unsigned                 upper_faults;
+  longint unsigned                 last_progress;
 
   // offered group held for the stability check
-  logic group_held;
-  logic [OUT_WIDTH-1:0] held_lane_valid;
-  knp_uop_out_t [OUT_WIDTH-1:0] held_uop;
+  logic                            group_held;
+  logic            [OUT_WIDTH-1:0] held_lane_valid;
+  knp_uop_out_t    [OUT_WIDTH-1:0] held_uop;
 
   // counts
-  longint unsigned uops_matched;
-  longint unsigned uops_discarded;
-  longint unsigned uops_from_uc;
-  longint unsigned fused_uops;
-  longint unsigned blocks_committed;
-  longint unsigned redirects_sent[5];
-  longint unsigned block_straddlers;
-  longint unsigned page_straddlers;
-  longint unsigned fault_uops;
-  longint unsigned wide_faults;
-  longint unsigned interrupts_at_block_start;
-  knp_tb_events_t events;
+  longint unsigned                 uops_matched;
+  longint unsigned                 uops_discarded;
+  longint unsigned                 uops_from_uc;
+  longint unsigned                 uops_from_uc_after_sfence;
+  logic                            sfence_seen;
+  longint unsigned                 fused_uops;
+  longint unsigned                 blocks_committed;
+  longint unsigned                 redirects_sent            [5];
+  longint unsigned                 block_straddlers;
+  longint unsigned                 page_straddlers;
+  longint unsigned                 fault_uops;
+  longint unsigned                 wide_faults;
+  longint unsigned                 interrupts_at_block_start;
+  knp_tb_events_t                  events;
 
   // figures
   localparam int unsigned CHAINS = 2;
@@ -153,6 +155,8 @@ module knp_tb_backend
     uops_matched = 0;
     uops_discarded = 0;
     uops_from_uc = 0;
+    uops_from_uc_after_sfence = 0;
+    sfence_seen = 1'b0;
     fused_uops = 0;
     blocks_committed = 0;
     foreach (redirects_sent[k]) redirects_sent[k] = 0;
@@ -173,10 +177,10 @@ module knp_tb_backend
     csr_redirects = 0;
     upper_faults = 0;
     csr_load();
-    latency_open = 1'b0;
+    latency_open  = 1'b0;
     latency_count = 0;
-    latency_max = 0;
-    latency_sum = 0;
+    latency_max   = 0;
+    latency_sum   = 0;
   end
 
   function automatic string uop_text(knp_uop_out_t u);
@@ -256,7 +260,7 @@ module knp_tb_backend
       change.csr.asid = satp[59:44];
       change.csr.satp_ppn = satp[43:0];
       for (int i = 0; i < PMP_ENTRIES; i++) begin
-        change.csr.pmpcfg[i] = cfg[i/8][8*(i%8)+:8];
+        change.csr.pmpcfg[i]  = cfg[i/8][8*(i%8)+:8];
         change.csr.pmpaddr[i] = addr[i][PMPADDR_W-1:0];
       end
       csr_changes.push_back(change);
@@ -320,6 +324,7 @@ module knp_tb_backend
     redirect_next.taken = taken;
     redirect_next.cfi = cfi;
     if (cause == CAUSE_SFENCE_VMA) begin
+      sfence_seen = 1'b1;
       redirect_next.asid_valid = (rec.raw[24:20] != 5'd0);
       redirect_next.asid = rec.rs2_value[ASID_W-1:0];
       redirect_next.addr_valid = (rec.raw[19:15] != 5'd0);
@@ -462,6 +467,7 @@ module knp_tb_backend
     last_progress = cycle;
     last_parcel   = u.pc + 64'(2 * int'(u.op.npar));
     if (u.src_uc) uops_from_uc++;
+    if (u.src_uc && sfence_seen) uops_from_uc_after_sfence++;
     if (covered == 2) fused_uops++;
     if (rec.trap == TRAP_FETCH || rec.trap == TRAP_FETCH_PAGE) begin
       fault_uops++;
@@ -628,8 +634,9 @@ module knp_tb_backend
       $display("FAIL trace not consumed: %0d of %0d", trace_pos, trace.size());
       pass = 1'b0;
     end
-    $display("uops matched %0d, discarded %0d, fused %0d, from the micro-op cache %0d",
-             uops_matched, uops_discarded, fused_uops, uops_from_uc);
+    $display(
+        "uops matched %0d, discarded %0d, fused %0d, from the micro-op cache %0d (%0d after an sfence.vma)",
+        uops_matched, uops_discarded, fused_uops, uops_from_uc, uops_from_uc_after_sfence);
     $display(
         "blocks committed %0d, redirects: mispredict %0d exception %0d interrupt %0d fence.i %0d sfence.vma %0d",
         blocks_committed, redirects_sent[CAUSE_MISPREDICT], redirects_sent[CAUSE_EXCEPTION],
@@ -660,6 +667,11 @@ module knp_tb_backend
         "sfence.vma redirects", redirects_sent[CAUSE_SFENCE_VMA], "min_sfence_vma"
     );
     pass &= cover_at_least("fault micro-ops", fault_uops, "min_faults");
+    pass &= cover_at_least(
+        "micro-ops from the micro-op cache after an sfence.vma",
+        uops_from_uc_after_sfence,
+        "min_uc_after_sfence"
+    );
     pass &= cover_at_least("fault micro-ops above bit 47", wide_faults, "min_wide_faults");
     pass &= cover_at_least("block-end straddlers", block_straddlers, "min_block_straddlers");
     pass &= cover_at_least("page-end straddlers", page_straddlers, "min_page_straddlers");
@@ -691,7 +703,8 @@ module knp_tb_backend
       end else begin
         $display("FIGURE %s %.4f %s", copy_figure,
                  real'(copy_counted - copy_wrong) / real'(copy_counted),
-                 copy_limit_permille == 0 ? "-" : $sformatf("%.3f", real'(copy_limit_permille) / 1000.0));
+                 copy_limit_permille == 0 ? "-" : $sformatf("%.3f",
+                                                            real'(copy_limit_permille) / 1000.0));
         $display("%s: %0d executions, %0d after warm-up, %0d mispredicted", copy_figure, copy_seen,
                  copy_counted, copy_wrong);
         if (copy_limit_permille != 0 &&

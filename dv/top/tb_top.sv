@@ -292,6 +292,11 @@ module tb_top;
         $display("FAIL cover point walks: %0d", ptw.walks);
         covers_met = 1'b0;
       end
+      $display("predictor flushes written: %0d", apb.pred_flushes);
+      if (apb.pred_flushes < plusarg_num("min_pred_flushes", 0)) begin
+        $display("FAIL cover point predictor flushes: %0d", apb.pred_flushes);
+        covers_met = 1'b0;
+      end
       if (fences_in_walk < plusarg_num("min_fences_in_walk", 0)) begin
         $display("FAIL cover point sfence.vma during a walk: %0d", fences_in_walk);
         covers_met = 1'b0;

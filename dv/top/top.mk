@@ -1,7 +1,7 @@
 TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_stream_pf top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch top_copy40 top_copy40_fixed \
-	top_perc_theta
+	top_perc_theta top_perc_flush
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -49,6 +49,7 @@ PROG_top_vm_switch  := vm_switch
 PROG_top_copy40     := copy
 PROG_top_copy40_fixed := copy
 PROG_top_perc_theta := branches
+PROG_top_perc_flush := branches
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
@@ -78,12 +79,13 @@ ARGS_top_perf       := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0
 ARGS_top_noncanon   := +min_faults=42 +min_wide_faults=36 +axi_forbid_hi=2000
 ARGS_top_regs       := +apb_regs +reset_at=9000 +min_mispredicts=100
 ARGS_top_vm_perm    := +min_faults=17 +min_upper_faults=6 +min_csr_redirects=20 +min_walks=4
-ARGS_top_sv48       := +min_faults=6 +min_walks=140 +min_sfence_vma=6
+ARGS_top_sv48       := +min_faults=6 +min_walks=140 +min_sfence_vma=6 +min_uc_after_sfence=1
 ARGS_top_vm_switch  := +min_csr_redirects=20 +min_sfence_vma=4 +min_walks=8
 ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WARM) \
 	+copy_limit_permille=990
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
 ARGS_top_perc_theta := +theta=ff +min_perc_saturated=1
+ARGS_top_perc_flush := +pred_flush_every=1500 +min_pred_flushes=5 +min_mispredicts=100
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
 
@@ -109,10 +111,11 @@ $(PROG_BUILD)/%/trace.txt: $(PROG_BUILD)/%/prog.elf dv/top/spike_trace.py
 		--start=$$($(RV_PREFIX)nm $< | awk '$$3 == "s_main" {print $$1}')
 
 # generated programs, one generator seed per test
-GEN_TESTS := top_branches top_interrupts top_perc_theta
+GEN_TESTS := top_branches top_interrupts top_perc_theta top_perc_flush
 GEN_SEED_top_branches := 1
 GEN_SEED_top_interrupts := 2
 GEN_SEED_top_perc_theta := 1
+GEN_SEED_top_perc_flush := 1
 
 $(PROG_BUILD)/%/branches.S: $(CASES)/gen_branches.py
 	@mkdir -p $(@D)
