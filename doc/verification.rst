@@ -712,7 +712,10 @@ No line of the indirect predictor, the stack, the PMP or the prefetcher was
 drawn. The table was committed before the first run. After that run the test
 of M32, M33, M34, M35 and M40 was changed to one that catches the fault, and
 ``top_perc_flush`` and the ``uc_after_sfence`` cover point of ``top_sv48``
-were added for M34 and M40.
+were added for M34 and M40. Each of those five was checked by running the
+changed test on the mutated copy of its row, and every other row by
+``ONLY="M31 ... M40" dv/mutants/run``. A full ``make mutants`` with the new
+tests has not been run.
 
 .. list-table:: Mutant rows M31 to M40
    :header-rows: 1
@@ -747,7 +750,7 @@ were added for M34 and M40.
      - ``if (!i_rst_n || i_flush) begin``
      - ``||`` to ``&&``, reset and flush leave the training engine's state
      - ``top_perc_flush``
-     - see below
+     - killed (row write check of the perceptron model)
    * - M35
      - ``knp_uc_lookup``
      - ``assign use1 = full0 && chain_ok[1];``
@@ -783,7 +786,7 @@ were added for M34 and M40.
      - ``sweep_set_r <= sweep_set_r + 1'b1;``
      - ``1'b1`` to ``1'b0``, the SFENCE.VMA sweep never ends
      - ``top_sv48``
-     - see below
+     - killed (``uc_after_sfence`` cover point)
 
 The three survivors change no delivered micro-op. M31 changes only which
 lines are replaced. M36 sets ``pc_bad``, which makes the queue take the upper
