@@ -88,6 +88,8 @@ module knp_tb_backend
   longint unsigned uops_matched;
   longint unsigned uops_discarded;
   longint unsigned uops_from_uc;
+  longint unsigned uops_from_uc_after_sfence;
+  logic sfence_seen;
   longint unsigned fused_uops;
   longint unsigned blocks_committed;
   longint unsigned redirects_sent[5];
@@ -155,6 +157,8 @@ module knp_tb_backend
     uops_matched = 0;
     uops_discarded = 0;
     uops_from_uc = 0;
+    uops_from_uc_after_sfence = 0;
+    sfence_seen = 1'b0;
     fused_uops = 0;
     blocks_committed = 0;
     foreach (redirects_sent[k]) redirects_sent[k] = 0;
@@ -324,6 +328,7 @@ module knp_tb_backend
     redirect_next.taken = taken;
     redirect_next.cfi = cfi;
     if (cause == CAUSE_SFENCE_VMA) begin
+      sfence_seen = 1'b1;
       redirect_next.asid_valid = (rec.raw[24:20] != 5'd0);
       redirect_next.asid = rec.rs2_value[ASID_W-1:0];
       redirect_next.addr_valid = (rec.raw[19:15] != 5'd0);
@@ -466,6 +471,7 @@ module knp_tb_backend
     last_progress = cycle;
     last_parcel   = u.pc + 64'(2 * int'(u.op.npar));
     if (u.src_uc) uops_from_uc++;
+    if (u.src_uc && sfence_seen) uops_from_uc_after_sfence++;
     if (covered == 2) fused_uops++;
     if (rec.trap == TRAP_FETCH || rec.trap == TRAP_FETCH_PAGE) begin
       fault_uops++;
@@ -625,8 +631,9 @@ module knp_tb_backend
       $display("FAIL trace not consumed: %0d of %0d", trace_pos, trace.size());
       pass = 1'b0;
     end
-    $display("uops matched %0d, discarded %0d, fused %0d, from the micro-op cache %0d",
-             uops_matched, uops_discarded, fused_uops, uops_from_uc);
+    $display(
+        "uops matched %0d, discarded %0d, fused %0d, from the micro-op cache %0d (%0d after an sfence.vma)",
+        uops_matched, uops_discarded, fused_uops, uops_from_uc, uops_from_uc_after_sfence);
     $display(
         "blocks committed %0d, redirects: mispredict %0d exception %0d interrupt %0d fence.i %0d sfence.vma %0d",
         blocks_committed, redirects_sent[CAUSE_MISPREDICT], redirects_sent[CAUSE_EXCEPTION],
@@ -638,6 +645,10 @@ module knp_tb_backend
         "covered: block-end straddlers %0d, page-end straddlers %0d, fault micro-ops %0d (%0d above bit 47), interrupts at a block start %0d",
         block_straddlers, page_straddlers, fault_uops, wide_faults, interrupts_at_block_start);
     pass &= cover_point("fused micro-ops", fused_uops, "min_fused");
+    pass &= cover_point(
+        "micro-ops from the micro-op cache after an sfence.vma", uops_from_uc_after_sfence,
+        "min_uc_after_sfence"
+    );
     pass &= cover_point("interrupt redirects", redirects_sent[CAUSE_INTERRUPT], "min_interrupts");
     pass &= cover_point(
         "interrupts at a block start", interrupts_at_block_start, "min_block_start_interrupts"

@@ -292,6 +292,7 @@ module tb_top;
       covers_met = 1'b1;
       covers_met &= cover_point("walks", ptw.walks, "min_walks");
       covers_met &= cover_point("sfence.vma during a walk", fences_in_walk, "min_fences_in_walk");
+      covers_met &= cover_point("predictor flushes", apb.pred_flushes, "min_pred_flushes");
       covers_met &= cover_point("axi error bursts", l2.error_bursts, "min_axi_errors");
       $display("sfence.vma during a walk: %0d", fences_in_walk);
       $display("redirects in the cycle of a last beat: %0d, first arvalid in cycle %0d after reset",
