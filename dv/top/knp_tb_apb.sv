@@ -62,6 +62,8 @@ module knp_tb_apb
   localparam int unsigned SWEEP_LATE = 32;
 
   int unsigned accesses;
+  knp_tb_apb_data_t ctrl_keep;
+  int unsigned flushes_written;
   longint unsigned sampled_at;
   knp_tb_events_t sampled_events;
   int unsigned error_responses;
@@ -289,6 +291,7 @@ module knp_tb_apb
     if (sampled_at != i_reset_end + 2)
       tb_fail($sformatf("first access after reset completed at cycle %0d", sampled_at));
     expect_read(REG_CTRL, CTRL_RESET, 1'b0, "CTRL");
+    if (ctrl_keep != CTRL_RESET) expect_write(REG_CTRL, ctrl_keep, 1'b0, "CTRL");
     expect_read(REG_THETA, THETA_RESET, 1'b0, "THETA");
     expect_read(REG_EVCTL, '0, 1'b0, "EVCTL");
 
@@ -306,15 +309,18 @@ module knp_tb_apb
     check_cycles_grow();
   endtask
 
+  // enables cleared by apb_ctrl stay cleared in every write
   task automatic control_registers();
-    expect_write(REG_CTRL, 32'h0000_0055, 1'b0, "CTRL");
-    expect_read(REG_CTRL, 32'h0000_0055, 1'b0, "CTRL");
-    expect_write(REG_CTRL, 32'h0000_002A, 1'b0, "CTRL");
-    expect_read(REG_CTRL, 32'h0000_002A, 1'b0, "CTRL");
+    expect_write(REG_CTRL, 32'h0000_0055 & ctrl_keep, 1'b0, "CTRL");
+    expect_read(REG_CTRL, 32'h0000_0055 & ctrl_keep, 1'b0, "CTRL");
+    expect_write(REG_CTRL, 32'h0000_002A & ctrl_keep, 1'b0, "CTRL");
+    expect_read(REG_CTRL, 32'h0000_002A & ctrl_keep, 1'b0, "CTRL");
     expect_write(REG_CTRL, CTRL_RESET, 1'b0, "CTRL");
     expect_read(REG_CTRL, CTRL_RESET, 1'b0, "CTRL");
     expect_write(REG_CTRL, '1, 1'b0, "CTRL");
     expect_read(REG_CTRL, CTRL_RESET, 1'b0, "CTRL");
+    expect_write(REG_CTRL, ctrl_keep, 1'b0, "CTRL");
+    expect_read(REG_CTRL, ctrl_keep, 1'b0, "CTRL");
     expect_write(REG_THETA, '1, 1'b0, "THETA");
     expect_read(REG_THETA, THETA_MASK, 1'b0, "THETA");
     expect_write(REG_THETA, 32'h5A5A_5A13, 1'b0, "THETA");
@@ -338,7 +344,7 @@ module knp_tb_apb
       expect_read(unaligned[k], '0, 1'b1, "an unaligned address");
       expect_write(unaligned[k], '0, 1'b1, "an unaligned address");
     end
-    expect_read(REG_CTRL, CTRL_RESET, 1'b0, "CTRL");
+    expect_read(REG_CTRL, ctrl_keep, 1'b0, "CTRL");
     expect_read(REG_THETA, 32'h0000_0013, 1'b0, "THETA");
   endtask
 
@@ -409,6 +415,25 @@ module knp_tb_apb
       tb_fail($sformatf("IC_MISS is 0 after an I-cache flush at cycle %0d", written_at));
   endtask
 
+  // CTRL written in the first cycle out of reset, then micro-op cache flushes at a fixed period
+  task automatic control_after_reset(int unsigned flush_every);
+    while (i_rst_n !== 1'b1) @(posedge i_clk);
+    if (ctrl_keep != CTRL_RESET) begin
+      expect_write(REG_CTRL, ctrl_keep, 1'b0, "CTRL");
+      $display("apb: CTRL written to %h in cycle %0d", ctrl_keep, sampled_at);
+    end
+    while (i_rst_n === 1'b1) begin
+      // not combined with the mid-traffic reset, which would cut a write short
+      if (flush_every != 0 && plusarg_num("reset_at", 0) == 0) begin
+        repeat (flush_every) @(posedge i_clk);
+        expect_write(REG_FLUSH, FLUSH_UC, 1'b0, "FLUSH");
+        flushes_written++;
+      end else begin
+        @(posedge i_clk);
+      end
+    end
+  endtask
+
   initial begin
     o_psel = 1'b0;
     o_penable = 1'b0;
@@ -420,6 +445,8 @@ module knp_tb_apb
     accesses = 0;
     error_responses = 0;
     intervals_checked = 0;
+    flushes_written = 0;
+    ctrl_keep = knp_tb_apb_data_t'(plusarg_hex("apb_ctrl", 64'(CTRL_RESET)));
     if ($test$plusargs("apb_regs")) begin
       o_done = 1'b0;
       @(posedge i_clk);
@@ -435,7 +462,7 @@ module knp_tb_apb
       flush_caches();
 
       // left away from reset values for the mid-traffic reset
-      expect_write(REG_CTRL, 32'h0000_003F, 1'b0, "CTRL");
+      expect_write(REG_CTRL, 32'h0000_003F & ctrl_keep, 1'b0, "CTRL");
       if (plusarg_num("reset_at", 0) != 0) begin
         if (!i_rst_n) tb_fail("the register sequence ran into the mid-traffic reset");
         while (i_rst_n) @(posedge i_clk);
@@ -446,6 +473,8 @@ module knp_tb_apb
       $display("apb: %0d accesses, %0d error responses, %0d counted intervals", accesses,
                error_responses, intervals_checked);
       o_done <= 1'b1;
+    end else if (ctrl_keep != CTRL_RESET || plusarg_num("apb_uc_flush_every", 0) != 0) begin
+      forever control_after_reset(int'(plusarg_num("apb_uc_flush_every", 0)));
     end
   end
 

@@ -39,6 +39,8 @@ module knp_tb_backend
   int unsigned commit_delay_min;
   int unsigned commit_delay_max;
   int unsigned redirect_delay_max;
+  logic redirect_delay_sweep;
+  int unsigned redirect_delay_next;
   int unsigned interrupt_permille;
   longint unsigned watchdog_cycles;
   logic verbose;
@@ -108,12 +110,15 @@ module knp_tb_backend
   int unsigned latency_count;
   longint unsigned latency_max;
   longint unsigned latency_sum;
+  longint unsigned latency_uc_hits;
 
   initial begin
     ready_pct = int'(plusarg_num("ready_pct", 80));
     commit_delay_min = int'(plusarg_num("commit_delay_min", 1));
     commit_delay_max = int'(plusarg_num("commit_delay_max", 8));
     redirect_delay_max = int'(plusarg_num("redirect_delay_max", 4));
+    redirect_delay_sweep = $test$plusargs("redirect_delay_sweep");
+    redirect_delay_next = 0;
     interrupt_permille = int'(plusarg_num("interrupt_permille", 0));
     watchdog_cycles = plusarg_num("watchdog", 20000);
     verbose = $test$plusargs("verbose");
@@ -149,6 +154,7 @@ module knp_tb_backend
     latency_count = 0;
     latency_max = 0;
     latency_sum = 0;
+    latency_uc_hits = 0;
   end
 
   function automatic string uop_text(knp_uop_out_t u);
@@ -246,7 +252,12 @@ module knp_tb_backend
       redirect_next.addr = rec.rs1_value;
     end
     redirect_pending = 1'b1;
-    redirect_wait = $urandom_range(redirect_delay_max);
+    if (redirect_delay_sweep) begin
+      redirect_wait = redirect_delay_next;
+      redirect_delay_next = (redirect_delay_next + 1) % (redirect_delay_max + 1);
+    end else begin
+      redirect_wait = $urandom_range(redirect_delay_max);
+    end
     path = PATH_WRONG;
   endtask
 
@@ -498,6 +509,11 @@ module knp_tb_backend
       if (i_uop_lane_valid[lane] && i_uop[lane].pc == latency_target
           && i_uop[lane].ftq_idx == await_idx) begin
         latency_open = 1'b0;
+        // micro-op cache hits have their own figure
+        if (i_uop[lane].src_uc) begin
+          latency_uc_hits++;
+          return;
+        end
         latency_count++;
         latency_sum += cycle - latency_start;
         if (cycle - latency_start > latency_max) latency_max = cycle - latency_start;
@@ -586,9 +602,11 @@ module knp_tb_backend
       end
     end
     if (miss_hi != 0) begin
-      if (latency_count == 0) begin
+      if (latency_count == 0 && latency_uc_hits == 0) begin
         $display("FAIL no redirect latency measured");
         pass = 1'b0;
+      end else if (latency_count == 0) begin
+        $display("redirect latency: all %0d redirects met the micro-op cache", latency_uc_hits);
       end else begin
         $display("FIGURE redirect_to_uop_icache_hit %0d 8", latency_max);
         $display("redirect latency: %0d redirects, mean %.2f, max %0d", latency_count,

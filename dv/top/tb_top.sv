@@ -191,6 +191,64 @@ module tb_top;
       .o_events(backend_events)
   );
 
+  // micro-op cache contents, watched inside the front end
+`ifdef KNP_TB_UC_MONITOR
+  logic uc_line_wr_valid;
+  knp_uc_line_t uc_line_wr;
+  assign uc_line_wr_valid = dut.u_uc.o_line_wr_valid;
+  assign uc_line_wr = dut.u_uc.o_line_wr;
+  localparam logic UC_MONITOR = 1'b1;
+`else
+  logic uc_line_wr_valid;
+  knp_uc_line_t uc_line_wr;
+  assign uc_line_wr_valid = 1'b0;
+  assign uc_line_wr = '0;
+  localparam logic UC_MONITOR = 1'b0;
+`endif
+
+  knp_tb_uc uc_model (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_monitor_present(UC_MONITOR),
+      .i_line_wr_valid(uc_line_wr_valid),
+      .i_line_wr(uc_line_wr),
+      .i_blk_fire(dut.u_align.i_blk_valid && dut.u_align.o_blk_ready),
+      .i_blk(dut.u_align.i_blk),
+      .i_dec_fire(dut.u_dec.o_valid && dut.u_dec.i_ready),
+      .i_dec_last(dut.u_dec.o_last),
+      .i_dec_lane_valid(dut.u_dec.o_lane_valid),
+      .i_dec_uop(dut.u_dec.o_uop),
+      .i_dec_flush(dut.u_dec.i_flush),
+      .i_evict_valid(dut.u_icache.o_evict_valid),
+      .i_evict_set(dut.u_icache.o_evict_set),
+      .i_evict_way(dut.u_icache.o_evict_way),
+      .i_redirect_valid(redirect_valid),
+      .i_redirect(redirect),
+      .i_csr(csr),
+      .i_uop_valid(uop_valid),
+      .i_uop_lane_valid(uop_lane_valid),
+      .i_uop(uop),
+      .i_uop_ready(uop_ready),
+      .i_apb_psel(apb_psel),
+      .i_apb_penable(apb_penable),
+      .i_apb_pwrite(apb_pwrite),
+      .i_apb_paddr(apb_paddr),
+      .i_apb_pwdata(apb_pwdata),
+      .i_apb_pready(apb_pready),
+      .i_apb_pslverr(apb_pslverr)
+  );
+
+  knp_tb_figures figures (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_redirect_valid(redirect_valid),
+      .i_redirect(redirect),
+      .i_uop_valid(uop_valid),
+      .i_uop_lane_valid(uop_lane_valid),
+      .i_uop(uop),
+      .i_uop_ready(uop_ready)
+  );
+
   // clock and cycle count
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -296,6 +354,8 @@ module tb_top;
         $display("FAIL the register sequence did not finish");
         covers_met = 1'b0;
       end
+      if (!uc_model.report()) covers_met = 1'b0;
+      if (!figures.report()) covers_met = 1'b0;
       if (backend.report() && covers_met) $display("PASS");
       else $display("FAIL");
       $finish;

@@ -1,0 +1,55 @@
+  .option norvc
+  .text
+  .globl main
+
+main:
+  addi sp, sp, -16
+  sd ra, 8(sp)
+  li s1, 8
+
+loop:
+  # addi a0, x0, s1 for this iteration
+  slli s2, s1, 20
+  li t1, 0x00000513
+  or s2, s2, t1
+
+  # The store and the fence share a window with the patched instruction, so
+  # the window's line is being built when the fence is taken.
+  la t2, near_patch
+  j near_window
+near_back:
+
+  # The fence sits in another window; fetch runs ahead into the patched
+  # window, which the micro-op cache holds from the last iteration.
+  la t2, far_patch
+  addi s3, s2, 0x100
+  j far_fence
+far_back:
+
+  addi s1, s1, -1
+  bnez s1, loop
+  ld ra, 8(sp)
+  addi sp, sp, 16
+  ret
+
+  .balign 32
+near_window:
+  sw s2, 0(t2)
+  fence.i
+  addi a1, a1, 1
+near_patch:
+  addi a0, x0, 0
+  j near_back
+
+  .balign 64
+far_fence:
+  sw s3, 0(t2)
+  fence.i
+  j far_window
+  .balign 32
+far_window:
+  addi a2, a2, 1
+far_patch:
+  addi a0, x0, 0
+  addi a3, a3, 1
+  j far_back

@@ -1,0 +1,838 @@
+module knp_tb_uc
+  import knp_pkg::*;
+  import knp_uop_pkg::*;
+  import knp_ref_pkg::*;
+  import knp_tb_pkg::*;
+(
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic                            i_monitor_present,
+    input logic                            i_line_wr_valid,
+    input knp_uc_line_t                    i_line_wr,
+    input logic                            i_blk_fire,
+    input knp_fetch_blk_t                  i_blk,
+    input logic                            i_dec_fire,
+    input logic                            i_dec_last,
+    input logic           [ DEC_WIDTH-1:0] i_dec_lane_valid,
+    input knp_uop_t       [ DEC_WIDTH-1:0] i_dec_uop,
+    input knp_flush_t                      i_dec_flush,
+    input logic                            i_evict_valid,
+    input logic           [           7:0] i_evict_set,
+    input logic           [           1:0] i_evict_way,
+    input logic                            i_redirect_valid,
+    input knp_redirect_t                   i_redirect,
+    input knp_csr_t                        i_csr,
+    input logic                            i_uop_valid,
+    input logic           [ OUT_WIDTH-1:0] i_uop_lane_valid,
+    input knp_uop_out_t   [ OUT_WIDTH-1:0] i_uop,
+    input logic                            i_uop_ready,
+    input logic                            i_apb_psel,
+    input logic                            i_apb_penable,
+    input logic                            i_apb_pwrite,
+    input logic           [APB_ADDR_W-1:0] i_apb_paddr,
+    input logic           [APB_DATA_W-1:0] i_apb_pwdata,
+    input logic                            i_apb_pready,
+    input logic                            i_apb_pslverr
+);
+
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+  localparam int unsigned WINDOW_W = VA_W - 5;
+  localparam logic [APB_ADDR_W-1:0] REG_FLUSH = 12'h008;
+
+  // A lookup made before an eviction or an APB flush may still reach the output. Such
+  // micro-ops sit in the queue, its output register or the three stages after the tags.
+  localparam longint unsigned PAST_LOOKUP_UOPS = UQ_DEPTH + OUT_WIDTH + 3 * UC_WIDTH;
+
+  // Lookups are disabled for the whole sweep, so a second fence this close always restarts it.
+  localparam longint unsigned SWEEP_MERGE_CYCLES = 62;
+  localparam int unsigned FENCE_BUILD_CYCLES = 24;
+  localparam int unsigned RECORDS_KEPT = 96;
+  localparam longint unsigned RECORD_AGE_CYCLES = 256;
+
+  typedef logic [WINDOW_W-1:0] knp_tb_window_t;
+
+  // one written line and the cycles in which lookups may hit it
+  typedef struct {
+    knp_uc_line_t    line;
+    longint unsigned written_at;
+    longint unsigned invalid_at;
+    logic            async_invalid;
+    longint unsigned uops_at_invalid;
+    logic [7:0]      set;
+    logic [1:0]      way;
+    logic            spill;
+    logic [7:0]      spill_set;
+    logic [1:0]      spill_way;
+  } knp_tb_version_t;
+
+  // a block at the aligner input, the source of a line build
+  typedef struct {
+    knp_ftq_ptr_t    ptr;
+    knp_vaddr_t      start;
+    logic [1:0][1:0] way;
+    longint unsigned fetched_at;
+    longint unsigned decoded_at;
+    knp_vaddr_t      last_pc;
+    longint unsigned flushed_at;
+    logic            built;
+  } knp_tb_record_t;
+
+  // an invalidating event, for the cancelled-build check
+  typedef struct {
+    longint unsigned at;
+    string           cause;
+    logic            any_line;
+    int unsigned     grace;
+    logic [7:0]      set;
+    logic [1:0]      way;
+  } knp_tb_event_t;
+
+  knp_tb_version_t versions[$];
+  int unsigned by_window[knp_tb_window_t][$];
+  knp_tb_record_t records[$];
+  knp_tb_event_t inval_events[$];
+  logic [7:0] fence_image[MEM_MAX_BYTES];
+
+  // lookup bounds and tag state
+  longint unsigned lookup_floor;
+  longint unsigned uops_taken;
+  knp_csr_t csr_now;
+  knp_csr_t csr_prev;
+  longint unsigned csr_changed_at;
+  logic snapshot_due;
+
+  // sfence sweep
+  logic sweep_open;
+  longint unsigned sweep_start;
+  logic sweep_all;
+  logic [ASID_W-1:0] sweep_asid;
+
+  // block being checked at the output
+  logic out_open;
+  knp_ftq_idx_t out_idx;
+  logic out_src_uc;
+  logic out_window_open;
+  knp_tb_window_t out_window;
+  int unsigned out_slot;
+  int unsigned out_candidates[$];
+
+  // counts
+  longint unsigned lines_written;
+  longint unsigned lines_stale;
+  longint unsigned lines_flushed_on_write;
+  longint unsigned uc_uops_checked;
+  longint unsigned uc_block_straddlers;
+  longint unsigned uc_blocks;
+  longint unsigned dec_uops;
+  longint unsigned fence_i_invalidated;
+  longint unsigned sfence_invalidated;
+  longint unsigned evict_invalidated;
+  longint unsigned flush_invalidated;
+  longint unsigned apb_uc_flushes;
+  longint unsigned sfence_merges;
+  longint unsigned fences_during_build;
+  longint unsigned redirects_on_build;
+  longint unsigned writes_on_squash;
+  longint unsigned build_latency_min;
+  longint unsigned build_latency_max;
+  longint unsigned build_latency_count;
+  logic uc_off;
+  logic [63:0] ctrl;
+
+  initial begin
+    lookup_floor = 0;
+    uops_taken = 0;
+    csr_now = '0;
+    csr_prev = '0;
+    csr_changed_at = 0;
+    snapshot_due = 1'b1;
+    sweep_open = 1'b0;
+    out_open = 1'b0;
+    lines_written = 0;
+    lines_stale = 0;
+    lines_flushed_on_write = 0;
+    uc_uops_checked = 0;
+    uc_block_straddlers = 0;
+    uc_blocks = 0;
+    dec_uops = 0;
+    fence_i_invalidated = 0;
+    sfence_invalidated = 0;
+    evict_invalidated = 0;
+    flush_invalidated = 0;
+    apb_uc_flushes = 0;
+    sfence_merges = 0;
+    fences_during_build = 0;
+    redirects_on_build = 0;
+    writes_on_squash = 0;
+    build_latency_min = NEVER;
+    build_latency_max = 0;
+    build_latency_count = 0;
+    ctrl = plusarg_hex("apb_ctrl", 64'h7f);
+    uc_off = !ctrl[5];
+  end
+
+  // memory as fetch sees it
+  function automatic logic [7:0] image_byte(logic [63:0] pa, logic old);
+    if (!in_image(pa)) return 8'h00;
+    return old ? fence_image[int'(pa-MEM_BASE)] : mem[int'(pa-MEM_BASE)];
+  endfunction
+
+  function automatic logic translated(knp_csr_t c);
+    return c.priv != PRIV_M && c.satp_mode != SATP_BARE;
+  endfunction
+
+  // Sv39 and Sv48 walk of the image, 0 on a fault
+  function automatic logic va_to_pa(knp_vaddr_t va, knp_csr_t c, output logic [63:0] pa);
+    logic [63:0] table_addr;
+    logic [63:0] pte;
+    logic [8:0] vpn[4];
+    int levels;
+    pa = 64'(va);
+    if (!translated(c)) return 1'b1;
+    levels = (c.satp_mode == SATP_SV48) ? 4 : 3;
+    for (int k = 0; k < 4; k++) vpn[k] = va[12+9*k+:9];
+    table_addr = 64'(c.satp_ppn) << 12;
+    for (int level = levels - 1; level >= 0; level--) begin
+      pte = mem_read8(table_addr + 64'(vpn[level]) * 8);
+      if (!pte[0]) return 1'b0;
+      if (pte[1] || pte[3]) begin
+        logic [63:0] ppn;
+        ppn = {20'd0, pte[53:10]};
+        for (int k = 0; k < level; k++) ppn[9*k+:9] = vpn[k];
+        pa = {ppn[51:0], va[11:0]};
+        return 1'b1;
+      end
+      table_addr = {8'd0, pte[53:10], 12'd0};
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [15:0] fetch_parcel(knp_tb_window_t window, int parcel, logic old,
+                                               knp_csr_t c, output logic ok);
+    knp_vaddr_t va;
+    logic [63:0] pa;
+    va = {window, 5'd0} + knp_vaddr_t'(2 * parcel);
+    ok = va_to_pa(va, c, pa);
+    return {image_byte(pa + 1, old), image_byte(pa, old)};
+  endfunction
+
+  // the model's line: instructions from the entry parcel through the last parcel, paired greedily
+  function automatic logic expand_line(knp_tb_window_t window, int entry, int last, logic old,
+                                       knp_csr_t c, output knp_uc_line_t line, output string why);
+    logic [31:0] raw[$];
+    int first[$];
+    int final_parcel[$];
+    int parcel;
+    int k;
+    logic ok;
+    logic [15:0] low;
+    logic [15:0] high;
+    knp_fuse_e pair;
+
+    line = '0;
+    line.window = window;
+    line.entry = 4'(entry);
+    line.last = 5'(last);
+    line.straddle = (last == WINDOW_PARCELS);
+    if (last < entry || last > WINDOW_PARCELS) begin
+      why = $sformatf("last parcel %0d with entry %0d", last, entry);
+      return 1'b0;
+    end
+    parcel = entry;
+    while (parcel <= last) begin
+      if (parcel >= WINDOW_PARCELS) begin
+        why = $sformatf("an instruction starts at parcel %0d, past the window", parcel);
+        return 1'b0;
+      end
+      low = fetch_parcel(window, parcel, old, c, ok);
+      if (!ok) begin
+        why = "the window does not translate";
+        return 1'b0;
+      end
+      if (low[1:0] == 2'b11) begin
+        high = fetch_parcel(window, parcel + 1, old, c, ok);
+        if (!ok) begin
+          why = "the straddler's upper parcel does not translate";
+          return 1'b0;
+        end
+        raw.push_back({high, low});
+        final_parcel.push_back(parcel + 1);
+      end else begin
+        raw.push_back({16'd0, low});
+        final_parcel.push_back(parcel);
+      end
+      first.push_back(parcel);
+      parcel = final_parcel[$] + 1;
+    end
+    if (final_parcel[$] != last) begin
+      why = $sformatf("last parcel %0d is inside the instruction at parcel %0d", last, first[$]);
+      return 1'b0;
+    end
+
+    k = 0;
+    while (k < raw.size()) begin
+      int slot;
+      slot = int'(line.count);
+      pair = (k + 1 < raw.size()) ? ref_fuse(raw[k], raw[k+1]) : FUSE_NONE;
+      line.uop[slot].first = 5'(first[k]);
+      if (pair != FUSE_NONE) begin
+        line.uop[slot].op   = ref_fused_op(raw[k], raw[k+1], pair);
+        line.uop[slot].last = 5'(final_parcel[k+1]);
+        k += 2;
+      end else begin
+        line.uop[slot].op   = ref_decode(raw[k]);
+        line.uop[slot].last = 5'(final_parcel[k]);
+        k += 1;
+      end
+      line.count++;
+    end
+    why = "";
+    return 1'b1;
+  endfunction
+
+  function automatic string line_text(knp_uc_line_t l);
+    string s;
+    s = $sformatf(
+        "window %h entry %0d last %0d straddle %0d asid %h priv %0d mode %0d count %0d",
+        {
+          l.window, 5'd0
+        },
+        l.entry,
+        l.last,
+        l.straddle,
+        l.asid,
+        l.priv,
+        l.mode,
+        l.count
+    );
+    for (int k = 0; k < int'(l.count) && k < WINDOW_PARCELS; k++)
+    s = {
+      s,
+      $sformatf(
+          "\n    [%0d] %0d-%0d cls %0d op %0d imm %h fuse %0d npar %0d",
+          k,
+          l.uop[k].first,
+          l.uop[k].last,
+          l.uop[k].op.cls,
+          l.uop[k].op.op,
+          l.uop[k].op.imm,
+          l.uop[k].op.fuse,
+          l.uop[k].op.npar
+      )
+    };
+    return s;
+  endfunction
+
+  function automatic logic same_contents(knp_uc_line_t a, knp_uc_line_t b);
+    if (a.window != b.window || a.entry != b.entry || a.last != b.last) return 1'b0;
+    if (a.straddle != b.straddle || a.count != b.count) return 1'b0;
+    for (int k = 0; k < int'(a.count) && k < WINDOW_PARCELS; k++)
+    if (a.uop[k] != b.uop[k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The specification names the translation mode without saying whether M-mode records
+  // Bare or satp's mode, so either is taken.
+  function automatic logic tag_matches(knp_uc_line_t l, knp_csr_t c);
+    logic [3:0] effective;
+    effective = translated(c) ? c.satp_mode : SATP_BARE;
+    return l.asid == c.asid && l.priv == c.priv && (l.mode == effective || l.mode == c.satp_mode);
+  endfunction
+
+  function automatic knp_tb_window_t window_of(logic [63:0] va);
+    return va[VA_W-1:5];
+  endfunction
+
+  // Decoded blocks whose build may have written the line, oldest first. A block that starts
+  // in the previous window counts only when its decoded micro-ops reach this window.
+  function automatic void find_records(knp_uc_line_t l, output int unsigned found[$]);
+    found = {};
+    foreach (records[k]) begin
+      knp_tb_window_t first_window;
+      if (records[k].decoded_at == NEVER || records[k].decoded_at >= cycle) continue;
+      if (records[k].built || records[k].decoded_at + RECORD_AGE_CYCLES < cycle) continue;
+      first_window = window_of(64'(records[k].start));
+      if (first_window == l.window && records[k].start[4:1] == l.entry) found.push_back(k);
+      else if (first_window + 1'b1 == l.window && l.entry <= 4'd1 && window_of(
+              64'(records[k].last_pc)
+          ) == l.window)
+        found.push_back(k);
+    end
+  endfunction
+
+  task automatic invalidate(int unsigned k, longint unsigned at, logic async);
+    versions[k].invalid_at = at;
+    versions[k].async_invalid = async;
+    versions[k].uops_at_invalid = uops_taken;
+  endtask
+
+  task automatic invalidate_all(longint unsigned at, logic async, ref longint unsigned count);
+    foreach (versions[k]) begin
+      if (versions[k].invalid_at != NEVER) continue;
+      invalidate(k, at, async);
+      count++;
+    end
+  endtask
+
+  // line write: contents from the image, tag from the csr state, source from the aligner
+  task automatic line_written(knp_uc_line_t l);
+    knp_uc_line_t expected;
+    knp_tb_version_t v;
+    string why;
+    string why_old;
+    logic ok;
+    logic tag_ok;
+    knp_csr_t tag_csr;
+    int r;
+    int unsigned found[$];
+    logic squashed;
+    logic [63:0] line_va;
+    logic [63:0] spill_va;
+
+    lines_written++;
+    tag_csr = csr_now;
+    tag_ok  = tag_matches(l, csr_now) || tag_matches(l, csr_prev);
+    if (!tag_matches(l, csr_now)) tag_csr = csr_prev;
+    if (!tag_ok)
+      tb_fail($sformatf(
+              "micro-op cache line tagged asid %h priv %0d mode %0d, fetch ran with asid %h priv %0d mode %0d: %s",
+              l.asid,
+              l.priv,
+              l.mode,
+              csr_now.asid,
+              csr_now.priv,
+              csr_now.satp_mode,
+              line_text(
+                  l
+              )
+              ));
+
+    // stores since the last fence.i may or may not be seen by fetch
+    ok = expand_line(l.window, int'(l.entry), int'(l.last), 1'b0, tag_csr, expected, why);
+    if (!(ok && same_contents(expected, l))) begin
+      knp_uc_line_t stale;
+      if (expand_line(
+              l.window, int'(l.entry), int'(l.last), 1'b1, tag_csr, stale, why_old
+          ) && same_contents(
+              stale, l
+          )) begin
+        lines_stale++;
+      end else if (!ok) begin
+        tb_fail($sformatf(
+                "micro-op cache line cannot be built from the image (%s): %s", why, line_text(l)));
+      end else begin
+        tb_fail($sformatf(
+                "micro-op cache line differs from the model\n  written  %s\n  expected %s",
+                line_text(
+                    l
+                ),
+                line_text(
+                    expected
+                )
+                ));
+      end
+    end
+
+    // The newest candidate gives the i-cache ways and the shortest window for the
+    // cancelled-build check, so a guess never makes that check stricter.
+    find_records(l, found);
+    if (found.size() == 0)
+      tb_fail($sformatf(
+              "micro-op cache line written with no decoded block at the aligner for it: %s",
+              line_text(
+                  l
+              )
+              ));
+    r = int'(found[$]);
+    line_va = {l.window, 5'd0};
+    v.line = l;
+    v.written_at = cycle;
+    v.invalid_at = NEVER;
+    v.async_invalid = 1'b0;
+    v.uops_at_invalid = 0;
+    v.set = line_va[13:6];
+    v.way = (line_va[VA_W-1:6] == 64'(records[r].start) >> 6) ? records[r].way[0] : records[r].way[1];
+    spill_va = line_va + 64'(WINDOW_BYTES);
+    v.spill = l.straddle && spill_va[VA_W-1:6] != line_va[VA_W-1:6];
+    v.spill_set = spill_va[13:6];
+    v.spill_way = records[r].way[1];
+    if (v.spill && spill_va[VA_W-1:6] != (64'(records[r].start) >> 6) + 1)
+      tb_fail($sformatf("straddling line beyond its block's two i-cache lines: %s", line_text(l)));
+
+    // a squashed block is never built, so some candidate must have survived
+    squashed = 1'b1;
+    foreach (found[n]) if (records[found[n]].flushed_at >= cycle) squashed = 1'b0;
+    if (squashed)
+      tb_fail($sformatf(
+              "micro-op cache line written in cycle %0d, every block that could have built it was squashed (block %0d in cycle %0d): %s",
+              cycle,
+              records[r].ptr,
+              records[r].flushed_at,
+              line_text(
+                  l
+              )
+              ));
+    foreach (found[n]) if (records[found[n]].flushed_at == cycle) writes_on_squash++;
+
+    // a build must not survive an invalidation after its block was fetched
+    foreach (inval_events[k]) begin
+      knp_tb_event_t e;
+      logic hits;
+      e = inval_events[k];
+      hits = e.any_line || (e.set == v.set && e.way == v.way)
+          || (v.spill && e.set == v.spill_set && e.way == v.spill_way);
+      if (hits && e.at >= records[r].fetched_at && e.at + e.grace < cycle)
+        tb_fail($sformatf(
+                "micro-op cache line written in cycle %0d from a block fetched in cycle %0d, after %s in cycle %0d: %s",
+                cycle,
+                records[r].fetched_at,
+                e.cause,
+                e.at,
+                line_text(
+                    l
+                )
+                ));
+    end
+    records[r].built = 1'b1;
+    if (cycle - records[r].decoded_at < build_latency_min)
+      build_latency_min = cycle - records[r].decoded_at;
+    if (cycle - records[r].decoded_at > build_latency_max)
+      build_latency_max = cycle - records[r].decoded_at;
+    build_latency_count++;
+
+    // an apb flush completes in the cycle after its write and takes this line with it
+    versions.push_back(v);
+    by_window[l.window].push_back(versions.size() - 1);
+    foreach (inval_events[k]) begin
+      if (inval_events[k].cause == "an apb flush" && inval_events[k].at + 1 >= cycle) begin
+        invalidate(versions.size() - 1, cycle, 1'b1);
+        lines_flushed_on_write++;
+      end
+    end
+  endtask
+
+  // the csr state a lookup for a micro-op taken now ran under
+  function automatic knp_csr_t lookup_csr();
+    return (cycle <= csr_changed_at) ? csr_prev : csr_now;
+  endfunction
+
+  function automatic logic version_usable(int unsigned k);
+    knp_tb_version_t v;
+    v = versions[k];
+    if (v.written_at + 2 > cycle) return 1'b0;
+    if (v.invalid_at <= lookup_floor) return 1'b0;
+    if (v.invalid_at != NEVER && v.async_invalid && uops_taken - v.uops_at_invalid >= PAST_LOOKUP_UOPS)
+      return 1'b0;
+    return tag_matches(v.line, lookup_csr());
+  endfunction
+
+  function automatic string versions_text(knp_tb_window_t window);
+    string s;
+    s = "";
+    if (!by_window.exists(window)) return " none";
+    foreach (by_window[window][n]) begin
+      knp_tb_version_t v;
+      v = versions[by_window[window][n]];
+      s = {
+        s,
+        $sformatf(
+            "\n  written %0d, invalid from %0d%s: %s",
+            v.written_at,
+            v.invalid_at,
+            v.async_invalid ? " (eviction or flush)" : "",
+            line_text(
+                v.line
+            )
+        )
+      };
+    end
+    return s;
+  endfunction
+
+  // every micro-op cache micro-op must come from a line that a lookup could have hit
+  task automatic check_uop(knp_uop_out_t u);
+    knp_tb_window_t window;
+    int unsigned parcel;
+    int unsigned kept[$];
+
+    if (!out_open || u.ftq_idx != out_idx) begin
+      out_open = 1'b1;
+      out_idx = u.ftq_idx;
+      out_src_uc = u.src_uc;
+      out_window_open = 1'b0;
+      if (u.src_uc) uc_blocks++;
+    end else if (u.src_uc != out_src_uc) begin
+      tb_fail($sformatf(
+              "block %0d mixes micro-op cache and decoder micro-ops at pc %h", out_idx, u.pc));
+    end
+    if (!u.src_uc) begin
+      dec_uops++;
+      return;
+    end
+    if (uc_off)
+      tb_fail($sformatf("micro-op from the micro-op cache at pc %h with UC_EN clear", u.pc));
+
+    window = window_of(u.pc);
+    parcel = int'(u.pc[4:1]);
+    if (!out_window_open || window != out_window) begin
+      out_window_open = 1'b1;
+      out_window = window;
+      out_slot = 0;
+      out_candidates = {};
+      if (by_window.exists(window))
+        foreach (by_window[window][n]) begin
+          int unsigned k;
+          k = by_window[window][n];
+          if (versions[k].line.entry == 4'(parcel) && version_usable(k))
+            out_candidates.push_back(k);
+        end
+    end
+
+    foreach (out_candidates[n]) begin
+      knp_uc_uop_t slot;
+      int unsigned k;
+      k = out_candidates[n];
+      if (out_slot >= int'(versions[k].line.count)) continue;
+      slot = versions[k].line.uop[out_slot];
+      if (slot.op == u.op && int'(slot.first) == parcel
+          && int'(slot.last) == int'(parcel) + int'(u.op.npar))
+        kept.push_back(k);
+    end
+    if (kept.size() == 0)
+      tb_fail($sformatf(
+              "micro-op cache micro-op %0d of window %h (block %0d, pc %h, cls %0d op %0d imm %h npar %0d) has no valid line to come from; lookups after cycle %0d, lines of the window:%s",
+              out_slot,
+              {
+                window, 5'd0
+              },
+              u.ftq_idx,
+              u.pc,
+              u.op.cls,
+              u.op.op,
+              u.op.imm,
+              u.op.npar,
+              lookup_floor,
+              versions_text(
+                  window
+              )
+              ));
+    out_candidates = kept;
+    out_slot++;
+    uc_uops_checked++;
+    if (u.ofs == knp_ofs_t'(WINDOW_PARCELS)) uc_block_straddlers++;
+  endtask
+
+  task automatic note_event(string cause, logic any_line, logic [7:0] set, logic [1:0] way,
+                            int unsigned grace = 0);
+    knp_tb_event_t e;
+    e.at = cycle;
+    e.grace = grace;
+    e.cause = cause;
+    e.any_line = any_line;
+    e.set = set;
+    e.way = way;
+    inval_events.push_back(e);
+    while (inval_events.size() > 256) void'(inval_events.pop_front());
+  endtask
+
+  task automatic sfence(knp_redirect_t r);
+    logic all;
+    logic [ASID_W-1:0] asid;
+    all  = !r.asid_valid;
+    asid = r.asid;
+    if (sweep_open && cycle - sweep_start <= SWEEP_MERGE_CYCLES) begin
+      if (sweep_all != all || sweep_asid != asid) sfence_merges++;
+      if (!(!sweep_all && !all && sweep_asid == asid)) all = 1'b1;
+    end
+    sweep_open  = 1'b1;
+    sweep_start = cycle;
+    sweep_all   = all;
+    sweep_asid  = asid;
+    foreach (versions[k]) begin
+      if (versions[k].invalid_at != NEVER) continue;
+      if (all || versions[k].line.asid == asid) begin
+        invalidate(k, cycle, 1'b0);
+        sfence_invalidated++;
+      end
+    end
+    note_event("an sfence.vma", 1'b1, '0, '0);
+  endtask
+
+  task automatic redirect_taken(knp_redirect_t r);
+    lookup_floor = cycle;
+    out_open = 1'b0;
+    if (r.cause == CAUSE_FENCE_I) begin
+      foreach (records[k])
+      if (!records[k].built && records[k].fetched_at + FENCE_BUILD_CYCLES >= cycle
+            && records[k].decoded_at != NEVER) begin
+        fences_during_build++;
+        break;
+      end
+      invalidate_all(cycle, 1'b0, fence_i_invalidated);
+      note_event("a fence.i", 1'b1, '0, '0);
+      snapshot_due = 1'b1;
+    end
+    if (r.cause == CAUSE_SFENCE_VMA) sfence(r);
+    prune();
+  endtask
+
+  task automatic eviction(logic [7:0] set, logic [1:0] way);
+    foreach (versions[k]) begin
+      if (versions[k].invalid_at != NEVER) continue;
+      if ((versions[k].set == set && versions[k].way == way) ||
+          (versions[k].spill && versions[k].spill_set == set && versions[k].spill_way == way)) begin
+        invalidate(k, cycle, 1'b1);
+        evict_invalidated++;
+      end
+    end
+    note_event("an i-cache eviction", 1'b0, set, way);
+  endtask
+
+  task automatic flush_written();
+    apb_uc_flushes++;
+    invalidate_all(cycle + 1, 1'b1, flush_invalidated);
+    note_event("an apb flush", 1'b1, '0, '0, 1);
+  endtask
+
+  task automatic record_block(knp_fetch_blk_t b);
+    knp_tb_record_t r;
+    for (int k = records.size() - 1; k >= 0; k--) if (records[k].ptr == b.ptr) records.delete(k);
+    r.ptr = b.ptr;
+    r.start = b.start;
+    r.way = b.way;
+    r.fetched_at = cycle;
+    r.decoded_at = NEVER;
+    r.last_pc = b.start;
+    r.flushed_at = NEVER;
+    r.built = 1'b0;
+    records.push_back(r);
+    while (records.size() > RECORDS_KEPT) void'(records.pop_front());
+  endtask
+
+  // A flush that meets a decoded block exactly when its build would complete is the
+  // collision of a redirect with a build for a squashed block.
+  task automatic flush_seen(knp_flush_t f);
+    foreach (records[k]) begin
+      if (records[k].flushed_at != NEVER || !flush_hits(f, records[k].ptr)) continue;
+      records[k].flushed_at = cycle;
+      if (records[k].decoded_at != NEVER && !records[k].built && build_latency_count >= 8
+          && cycle - records[k].decoded_at >= build_latency_min
+          && cycle - records[k].decoded_at <= build_latency_max)
+        redirects_on_build++;
+    end
+  endtask
+
+  task automatic decoded(logic last, logic [DEC_WIDTH-1:0] lane_valid,
+                         knp_uop_t [DEC_WIDTH-1:0] uops);
+    foreach (records[k]) begin
+      if (records[k].ptr != uops[0].ptr || records[k].decoded_at != NEVER) continue;
+      for (int lane = 0; lane < DEC_WIDTH; lane++)
+      if (lane_valid[lane] && uops[lane].pc > records[k].last_pc)
+        records[k].last_pc = uops[lane].pc;
+      if (last) records[k].decoded_at = cycle;
+    end
+  endtask
+
+  // drop versions that no lookup can reach any more
+  task automatic prune();
+    knp_tb_version_t kept[$];
+    if (versions.size() < 4096) return;
+    foreach (versions[k]) begin
+      if (versions[k].invalid_at != NEVER && versions[k].invalid_at <= lookup_floor) continue;
+      if (versions[k].invalid_at != NEVER && uops_taken - versions[k].uops_at_invalid >= PAST_LOOKUP_UOPS)
+        continue;
+      kept.push_back(versions[k]);
+    end
+    versions = kept;
+    by_window.delete();
+    foreach (versions[k]) by_window[versions[k].line.window].push_back(k);
+  endtask
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      csr_now  = i_csr;
+      csr_prev = i_csr;
+      invalidate_all(cycle, 1'b0, fence_i_invalidated);
+      records.delete();
+      lookup_floor = cycle;
+      out_open = 1'b0;
+      sweep_open = 1'b0;
+      snapshot_due = 1'b1;
+    end else begin
+      if (snapshot_due) begin
+        for (int unsigned k = 0; k < MEM_MAX_BYTES; k++) fence_image[k] = mem[k];
+        snapshot_due = 1'b0;
+      end
+      if (i_csr != csr_now) begin
+        csr_prev = csr_now;
+        csr_now = i_csr;
+        csr_changed_at = cycle;
+      end
+      if (i_line_wr_valid) line_written(i_line_wr);
+      if (i_blk_fire) record_block(i_blk);
+      if (i_dec_fire) decoded(i_dec_last, i_dec_lane_valid, i_dec_uop);
+      if (i_uop_valid && i_uop_ready)
+        for (int lane = 0; lane < OUT_WIDTH; lane++) begin
+          if (!i_uop_lane_valid[lane]) continue;
+          check_uop(i_uop[lane]);
+          uops_taken++;
+        end
+      if (i_dec_flush.valid) flush_seen(i_dec_flush);
+      if (i_evict_valid) eviction(i_evict_set, i_evict_way);
+      if (i_apb_psel && i_apb_penable && i_apb_pwrite && i_apb_pready && !i_apb_pslverr
+          && i_apb_paddr == REG_FLUSH && i_apb_pwdata[0])
+        flush_written();
+      if (i_redirect_valid) redirect_taken(i_redirect);
+    end
+  end
+
+  function automatic logic cover_at_least(string name, longint unsigned count, string knob);
+    longint unsigned wanted;
+    wanted = plusarg_num(knob, 0);
+    if (count >= wanted) return 1'b1;
+    $display("FAIL cover point %s: %0d, at least %0d expected", name, count, wanted);
+    return 1'b0;
+  endfunction
+
+  function automatic logic report();
+    logic pass;
+    pass = 1'b1;
+    $display(
+        "micro-op cache model: monitor %s, %0d lines written (%0d from bytes stored since the last fence.i, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines, %0d decoder micro-ops",
+        i_monitor_present ? "present" : "absent", lines_written, lines_stale,
+        lines_flushed_on_write, uc_uops_checked, uc_blocks, dec_uops);
+    $display(
+        "micro-op cache model: lines invalidated by fence.i or reset %0d, sfence.vma %0d, eviction %0d, apb flush %0d (%0d flushes)",
+        fence_i_invalidated, sfence_invalidated, evict_invalidated, flush_invalidated,
+        apb_uc_flushes);
+    $display(
+        "micro-op cache model: sfence.vma restarts with a new scope %0d, fence.i with a build open %0d, flushes at a build's completion %0d, lines written in their squash cycle %0d, build latency %0d to %0d",
+        sfence_merges, fences_during_build, redirects_on_build, writes_on_squash,
+        build_latency_count == 0 ? 0 : build_latency_min, build_latency_max);
+    if (!i_monitor_present && plusarg_num("min_uc_lines", 0) != 0) begin
+      $display("FAIL the micro-op cache line monitor is not connected (knp_uc is not built)");
+      pass = 1'b0;
+    end
+    pass &= cover_at_least("micro-op cache lines written", lines_written, "min_uc_lines");
+    pass &= cover_at_least("micro-op cache micro-ops", uc_uops_checked, "min_uc_uops");
+    pass &= cover_at_least(
+        "block-end straddlers from the micro-op cache", uc_block_straddlers, "min_uc_straddlers"
+    );
+    pass &= cover_at_least(
+        "lines dropped by sfence.vma", sfence_invalidated, "min_uc_sfence_lines"
+    );
+    pass &= cover_at_least(
+        "sfence.vma restarts with a new scope", sfence_merges, "min_uc_sfence_merges"
+    );
+    pass &= cover_at_least("fence.i with a build open", fences_during_build, "min_uc_fence_builds");
+    pass &= cover_at_least(
+        "flushes at a build's completion", redirects_on_build, "min_uc_redirects_on_build"
+    );
+    pass &= cover_at_least("apb micro-op cache flushes", apb_uc_flushes, "min_uc_apb_flushes");
+    pass &= cover_at_least(
+        "lines dropped by an apb flush", flush_invalidated, "min_uc_flush_lines"
+    );
+    return pass;
+  endfunction
+
+endmodule
