@@ -74,7 +74,7 @@ module knp_tb_uc
     longint unsigned decoded_at;
     knp_vaddr_t      last_pc;
     longint unsigned flushed_at;
-    logic            built;
+    logic [1:0]      built;
   } knp_tb_record_t;
 
   // an invalidating event, for the cancelled-build check
@@ -350,10 +350,12 @@ module knp_tb_uc
     foreach (records[k]) begin
       knp_tb_window_t first_window;
       if (records[k].decoded_at == NEVER || records[k].decoded_at >= cycle) continue;
-      if (records[k].built || records[k].decoded_at + RECORD_AGE_CYCLES < cycle) continue;
+      if (records[k].decoded_at + RECORD_AGE_CYCLES < cycle) continue;
       first_window = window_of(64'(records[k].start));
-      if (first_window == l.window && records[k].start[4:1] == l.entry) found.push_back(k);
-      else if (first_window + 1'b1 == l.window && l.entry <= 4'd1 && window_of(
+      if (first_window == l.window && records[k].start[4:1] == l.entry && !records[k].built[0])
+        found.push_back(k);
+      else if (first_window + 1'b1 == l.window && l.entry <= 4'd1 && !records[k].built[1]
+               && window_of(
               64'(records[k].last_pc)
           ) == l.window)
         found.push_back(k);
@@ -436,13 +438,14 @@ module knp_tb_uc
     // The newest candidate gives the i-cache ways and the shortest window for the
     // cancelled-build check, so a guess never makes that check stricter.
     find_records(l, found);
-    if (found.size() == 0)
+    if (found.size() == 0) begin
       tb_fail($sformatf(
               "micro-op cache line written with no decoded block at the aligner for it: %s",
               line_text(
                   l
               )
               ));
+    end
     r = int'(found[$]);
     line_va = {l.window, 5'd0};
     v.line = l;
@@ -493,7 +496,8 @@ module knp_tb_uc
                 )
                 ));
     end
-    records[r].built = 1'b1;
+    if (window_of(64'(records[r].start)) == l.window) records[r].built[0] = 1'b1;
+    else records[r].built[1] = 1'b1;
     if (cycle - records[r].decoded_at < build_latency_min)
       build_latency_min = cycle - records[r].decoded_at;
     if (cycle - records[r].decoded_at > build_latency_max)
@@ -662,9 +666,20 @@ module knp_tb_uc
     lookup_floor = cycle;
     out_open = 1'b0;
     if (r.cause == CAUSE_FENCE_I) begin
+      if ($test$plusargs("uc_debug"))
+        foreach (records[k])
+        $display(
+            "fence %0d: record ptr %0d start %h fetched %0d decoded %0d built %b",
+            cycle,
+            records[k].ptr,
+            records[k].start,
+            records[k].fetched_at,
+            records[k].decoded_at,
+            records[k].built
+        );
       foreach (records[k])
-      if (!records[k].built && records[k].fetched_at + FENCE_BUILD_CYCLES >= cycle
-            && records[k].decoded_at != NEVER) begin
+      if (records[k].decoded_at == NEVER && records[k].fetched_at + FENCE_BUILD_CYCLES >= cycle)
+      begin
         fences_during_build++;
         break;
       end
@@ -704,7 +719,7 @@ module knp_tb_uc
     r.decoded_at = NEVER;
     r.last_pc = b.start;
     r.flushed_at = NEVER;
-    r.built = 1'b0;
+    r.built = '0;
     records.push_back(r);
     while (records.size() > RECORDS_KEPT) void'(records.pop_front());
   endtask
@@ -715,7 +730,7 @@ module knp_tb_uc
     foreach (records[k]) begin
       if (records[k].flushed_at != NEVER || !flush_hits(f, records[k].ptr)) continue;
       records[k].flushed_at = cycle;
-      if (records[k].decoded_at != NEVER && !records[k].built && build_latency_count >= 8
+      if (records[k].decoded_at != NEVER && records[k].built == '0 && build_latency_count >= 8
           && cycle - records[k].decoded_at >= build_latency_min
           && cycle - records[k].decoded_at <= build_latency_max)
         redirects_on_build++;
@@ -795,12 +810,16 @@ module knp_tb_uc
   endfunction
 
   function automatic logic report();
-    logic pass;
-    pass = 1'b1;
+    logic  pass;
+    string source;
+    pass   = 1'b1;
+    source = "none (knp_uc is not built)";
+    if ($test$plusargs("uc_shadow_builder")) source = "testbench builder";
+    if (i_monitor_present) source = "knp_uc";
     $display(
-        "micro-op cache model: monitor %s, %0d lines written (%0d from bytes stored since the last fence.i, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines, %0d decoder micro-ops",
-        i_monitor_present ? "present" : "absent", lines_written, lines_stale,
-        lines_flushed_on_write, uc_uops_checked, uc_blocks, dec_uops);
+        "micro-op cache model: lines from %s, %0d lines written (%0d from bytes stored since the last fence.i, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines, %0d decoder micro-ops",
+        source, lines_written, lines_stale, lines_flushed_on_write, uc_uops_checked, uc_blocks,
+        dec_uops);
     $display(
         "micro-op cache model: lines invalidated by fence.i or reset %0d, sfence.vma %0d, eviction %0d, apb flush %0d (%0d flushes)",
         fence_i_invalidated, sfence_invalidated, evict_invalidated, flush_invalidated,
@@ -809,7 +828,11 @@ module knp_tb_uc
         "micro-op cache model: sfence.vma restarts with a new scope %0d, fence.i with a build open %0d, flushes at a build's completion %0d, lines written in their squash cycle %0d, build latency %0d to %0d",
         sfence_merges, fences_during_build, redirects_on_build, writes_on_squash,
         build_latency_count == 0 ? 0 : build_latency_min, build_latency_max);
-    if (!i_monitor_present && plusarg_num("min_uc_lines", 0) != 0) begin
+    if (!i_monitor_present && !$test$plusargs(
+            "uc_shadow_builder"
+        ) && plusarg_num(
+            "min_uc_lines", 0
+        ) != 0) begin
       $display("FAIL the micro-op cache line monitor is not connected (knp_uc is not built)");
       pass = 1'b0;
     end

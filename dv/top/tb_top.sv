@@ -201,9 +201,26 @@ module tb_top;
 `else
   logic uc_line_wr_valid;
   knp_uc_line_t uc_line_wr;
-  assign uc_line_wr_valid = 1'b0;
-  assign uc_line_wr = '0;
   localparam logic UC_MONITOR = 1'b0;
+
+  // without knp_uc a testbench builder can feed the model's line checks
+  knp_tb_uc_shadow uc_shadow (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_enable($test$plusargs("uc_shadow_builder")),
+      .i_dec_fire(dut.u_dec.o_valid && dut.u_dec.i_ready),
+      .i_dec_last(dut.u_dec.o_last),
+      .i_dec_lane_valid(dut.u_dec.o_lane_valid),
+      .i_dec_uop(dut.u_dec.o_uop),
+      .i_dec_flush(dut.u_dec.i_flush),
+      .i_evict_valid(dut.u_icache.o_evict_valid),
+      .i_redirect_valid(redirect_valid),
+      .i_csr(csr),
+      .i_apb_flush(apb_psel && apb_penable && apb_pwrite && apb_pready && apb_paddr == 12'h008
+                   && apb_pwdata[0]),
+      .o_line_wr_valid(uc_line_wr_valid),
+      .o_line_wr(uc_line_wr)
+  );
 `endif
 
   knp_tb_uc uc_model (

@@ -2,7 +2,7 @@ TOP_BASE_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
-	top_uc_straddle top_uc_collide
+	top_uc_straddle top_uc_collide top_uc_shadow_fencei top_uc_shadow_branches
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
 TOP_TESTS := $(TOP_BASE_TESTS) $(UC_TESTS) $(NOUC_TESTS)
 TESTS += $(TOP_TESTS)
@@ -18,7 +18,7 @@ SPIKE_MEM ?= 0x80000000:0x100000
 
 TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/top/knp_tb_pkg.sv dv/top/knp_tb_axi_l2.sv \
 	dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv dv/top/knp_tb_backend.sv dv/top/knp_tb_uc.sv \
-	dv/top/knp_tb_figures.sv dv/top/tb_top.sv
+	dv/top/knp_tb_uc_shadow.sv dv/top/knp_tb_figures.sv dv/top/tb_top.sv
 
 # the line monitor needs the micro-op cache instance
 TOP_DEFINES := $(if $(shell grep -s 'knp_uc  *u_uc' rtl/top/knp_ifu.sv),+define+KNP_TB_UC_MONITOR)
@@ -53,6 +53,8 @@ SHARED_top_uc_redirect_l0off := top_uc_redirect
 SHARED_top_uc_flush    := top_calls
 SHARED_top_uc_straddle := top_straddle
 SHARED_top_uc_collide  := top_branches
+SHARED_top_uc_shadow_fencei := top_fencei
+SHARED_top_uc_shadow_branches := top_branches
 $(foreach t,$(TOP_BASE_TESTS),$(eval SHARED_$(t)_nouc := $(t)))
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
@@ -89,13 +91,20 @@ ARGS_top_uc_perf    := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect
 ARGS_top_uc_redirect := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
 	+commit_delay_min=4 +commit_delay_max=8 +min_latency_uc=100
 ARGS_top_uc_redirect_l0off := $(ARGS_top_uc_redirect) +apb_ctrl=7e +latency_suffix=_l0_miss
-ARGS_top_uc_smc     := $(UC_COVER) +min_fence_i=16 +min_uc_fence_builds=4
+ARGS_top_uc_smc     := $(UC_COVER) +ready_pct=100 +redirect_delay_max=0 +min_fence_i=16 \
+	+min_uc_fence_builds=8
 ARGS_top_uc_sfence  := $(UC_COVER) +min_sfence_vma=64 +min_uc_sfence_lines=1 +min_uc_sfence_merges=24
 ARGS_top_uc_flush   := $(UC_COVER) +apb_uc_flush_every=400 +min_uc_apb_flushes=5 \
 	+min_uc_flush_lines=1
 ARGS_top_uc_straddle := $(UC_COVER) $(ARGS_top_straddle) +min_uc_straddlers=20
 ARGS_top_uc_collide := $(UC_COVER) +redirect_delay_sweep +redirect_delay_max=8 \
 	+min_uc_redirects_on_build=1
+
+# the model's line checks fed by the testbench builder while knp_uc is absent
+ARGS_top_uc_shadow_fencei := $(ARGS_top_fencei) +uc_shadow_builder +min_uc_lines=100 \
+	+min_uc_sfence_lines=1
+ARGS_top_uc_shadow_branches := $(ARGS_top_branches) +uc_shadow_builder +min_uc_lines=1000 \
+	+redirect_delay_sweep +redirect_delay_max=8 +min_uc_redirects_on_build=1
 
 # every other top-level test again with UC_EN cleared from the first cycle out of reset
 $(foreach t,$(TOP_BASE_TESTS),$(eval ARGS_$(t)_nouc := $(ARGS_$(t)) +apb_ctrl=5f))

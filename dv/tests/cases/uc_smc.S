@@ -13,8 +13,9 @@ loop:
   li t1, 0x00000513
   or s2, s2, t1
 
-  # The store and the fence share a window with the patched instruction, so
-  # the window's line is being built when the fence is taken.
+  # The store and the fence open a block of 13 instructions that ends with
+  # the patched one. Decode takes three groups, so the block's line is still
+  # being built when the fence is taken.
   la t2, near_patch
   j near_window
 near_back:
@@ -36,7 +37,12 @@ far_back:
 near_window:
   sw s2, 0(t2)
   fence.i
-  addi a1, a1, 1
+  .option push
+  .option rvc
+  .rept 10
+  c.addi a1, 1
+  .endr
+  .option pop
 near_patch:
   addi a0, x0, 0
   j near_back
