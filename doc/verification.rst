@@ -5,8 +5,10 @@ The top-level testbench runs RISC-V programs written by the team through
 ``knp_ifu`` and compares every micro-op delivered on the correct path with
 the reference model's expansion of Spike's commit trace of the same program.
 The back end, the L2, the page-table walker and the APB master are testbench
-models behind the ports of ``knp_ifu``. Expected values come from Spike and
-from the reference model package ``knp_ref_pkg``, never from the design.
+models behind the ports of ``knp_ifu``. A model of the micro-op cache checks
+every line the cache writes and every micro-op it delivers. Expected values
+come from Spike and from the reference model package ``knp_ref_pkg``, never
+from the design.
 
 The unit testbenches under ``dv/unit`` and the proofs under ``dv/formal`` are
 described with their units. This document covers the top level.
@@ -188,6 +190,90 @@ as long. A cycle limit of 2,000,000 ends any run. The first
 mismatch stops the simulation with a ``FAIL`` line that names the cycle, the
 trace position and the expected and delivered micro-op.
 
+Micro-op cache model
+--------------------
+
+``knp_tb_uc`` holds the reference model of the micro-op cache contents. It
+watches the line writes of ``knp_uc`` (``o_line_wr_valid`` and
+``o_line_wr``) and, for the source of each line, the blocks that ``knp_align``
+accepts (start, FTQ pointer and the two source ways of ``knp_fetch_blk_t``),
+the decoder output and its flush, and the replaced lines that ``knp_icache``
+reports. Redirects, the CSR state and APB writes are taken from the ports of
+``knp_ifu``. The model computes every expected value from the memory image
+and the package ``knp_ref_pkg``.
+
+Every written line is compared with the model's expansion of the window. The
+model reads the window's parcels from the memory image (through an Sv39 or
+Sv48 walk of the image when translation applies), starting at the entry
+parcel, and splits them into instructions up to the line's last parcel. The
+last parcel must end an instruction, and it is 16 exactly when the line
+straddles. Adjacent instructions of the line are paired greedily with
+``ref_fuse``, and each micro-op must equal ``ref_fused_op`` or
+``ref_decode`` with its first and last window-relative parcels. ``count`` must
+equal the number of micro-ops, and slots past ``count`` are not compared. The
+image as it stood at the last FENCE.I is also accepted, because fetch may see
+either value of a byte stored since then. The ASID and privilege must equal
+``i_csr`` in the cycle of the write or before its last change. The
+specification does not say whether M-mode records Bare or the mode in
+``satp``, so ``mode`` may be either.
+
+Each line gets its source I-cache line (set VA[13:6] and the way that the
+aligner input reported), and a straddling line whose spill parcel lies in the
+next I-cache line also gets that line. The source is the newest block that
+reached the aligner, finished decode before the write and covers the line's
+window at its entry parcel (or, for a block's second window, decoded a
+micro-op there). The write fails when no such block exists, when every such
+block was flushed before the write, and when one of the following happened
+after that block reached the aligner and before the write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Model lines invalidated
+     - Also fails a later write of a line fetched before it
+   * - FENCE.I redirect, reset
+     - Every line, from the redirect cycle
+     - Yes
+   * - SFENCE.VMA redirect
+     - Lines of the named ASID, or every line without an ASID. A second
+       SFENCE.VMA within 62 cycles of the first takes the named ASID only
+       when both name the same one, and every line otherwise
+     - Yes
+   * - ``FLUSH.UC`` write on APB
+     - Every line, from the cycle after the access phase, including a line
+       written in that cycle
+     - Yes, from the second cycle after the access phase
+   * - I-cache eviction (``o_evict_valid``)
+     - Lines whose source or spill line is the replaced set and way
+     - Yes, for lines from that set and way
+
+``FLUSH.IC`` invalidates nothing in the model, because the specification
+does not tie the micro-op cache to it.
+
+Every micro-op taken with ``src_uc`` set must come from a model line. A block
+is served by one stream, so a block that mixes ``src_uc`` values fails. For
+each window that a micro-op cache block touches, the model collects the lines
+of that window and entry parcel whose tag matches the CSR state, that were
+written at least 2 cycles before the micro-op was taken and that were valid
+after the last redirect. A line invalidated by an eviction or an APB flush
+after that redirect still counts until 120 micro-ops have been taken since
+(64 in the queue, 8 in its output register and 16 in each of the three
+stages after the tag read), because lookups made before the event may still
+be in flight. Each micro-op of the window must then equal the next slot of
+at least one of those lines (op, first parcel, and last parcel equal to the
+first plus ``npar``), and the lines that do not match are dropped. With
+``UC_EN`` cleared no micro-op may carry ``src_uc``.
+
+While ``knp_uc`` is not built, the testbench builder ``knp_tb_uc_shadow``
+can stand in for it (``uc_shadow_builder``). It writes one line per window
+of every decoded block that neither faulted nor was flushed, one cycle after
+the block's last decoder group, and drops its pending lines on every
+redirect, eviction and ``FLUSH.UC`` write. It exercises the line checks and
+the invalidation bookkeeping against real decoder output, but never the
+checks of delivered micro-op cache micro-ops. ``uc_shadow_corrupt`` flips
+an immediate bit of one line to show that the model catches it.
+
 Programs and tests
 ------------------
 
@@ -332,12 +418,89 @@ during the run.
        9,000. The program mixes random conditional branches, a jump table,
        indirect calls and recursion 36 deep
      - 100 mispredicts, the sequence finished
+   * - ``top_NAME_nouc``
+     - as ``top_NAME``
+     - Every test above again with ``CTRL`` written to 0x5F (``UC_EN``
+       clear) in the first cycle out of each reset, while the first block
+       still waits for its cold fill. ``top_regs_nouc`` keeps ``UC_EN``
+       clear in every ``CTRL`` write of its sequence after the reset-value
+       reads
+     - those of ``top_NAME``, and no micro-op from the micro-op cache
+   * - ``top_uc_perf``
+     - ``uc_perf.S``
+     - Four loops of 216 bytes of 4-byte code (52 independent additions,
+       the counter and the branch) run 300 times, entered at byte offsets 0,
+       4, 16 and 28 of a 32-byte window (DR-6), with the back end always
+       ready
+     - the loop figures below
+   * - ``top_uc_redirect``
+     - ``uc_redirect.S``
+     - A branch on a random bit in a hot loop. Each successor starts a block
+       that ends early at a taken jump. Back end always ready
+     - 100 redirects measured on micro-op cache hits
+   * - ``top_uc_redirect_l0off``
+     - ``uc_redirect.S``
+     - The same with ``CTRL`` written to 0x7E (``L0_EN`` clear), so the
+       first block after every redirect misses the L0 and the L1 BTB
+       corrects its end at S2 (SR-4)
+     - 100 redirects measured on micro-op cache hits
+   * - ``top_uc_smc``
+     - ``uc_smc.S``
+     - Self-modifying code, 8 times. A store and FENCE.I open a block of 13
+       instructions whose last one is patched, so the redirect arrives while
+       that block is still in decode. Then a FENCE.I in another window with
+       fetch running ahead into the patched window, whose line the micro-op
+       cache holds from the previous pass. Back end always ready, redirects
+       without delay
+     - 16 FENCE.I redirects, 8 of them while a block fetched in the last 24
+       cycles had not left the decoder
+   * - ``top_uc_sfence``
+     - ``uc_sfence.S``
+     - Hot code run from the micro-op cache between pairs of SFENCE.VMA in
+       Bare mode: ASID 5 then all, all then ASID 5, ASID 0 then ASID 5, and
+       ASID 0 twice (DR-10)
+     - 64 SFENCE.VMA redirects, 24 second fences within 62 cycles with a
+       different scope, a line dropped by SFENCE.VMA
+   * - ``top_uc_flush``
+     - ``calls.S``
+     - ``FLUSH.UC`` written every 400 cycles while the program runs
+     - 5 flushes, a line dropped by a flush
+   * - ``top_uc_straddle``
+     - ``straddle.S``
+     - The DR-1 program, whose later passes run from the micro-op cache
+     - those of ``top_straddle``, 20 block-end straddlers from the
+       micro-op cache
+   * - ``top_uc_collide``
+     - generated, seed 1
+     - The ``top_branches`` program with redirect delays swept 0, 1, ..., 8
+       in turn, so redirects meet line builds of squashed blocks
+     - a collision, below
+   * - ``top_uc_shadow_fencei``, ``top_uc_shadow_branches``
+     - ``fencei.S``, generated
+     - ``top_fencei`` and ``top_uc_collide`` with the testbench builder
+       in place of ``knp_uc``
+     - 100 and 1,000 lines written, a line dropped by SFENCE.VMA, a
+       collision
+
+Every micro-op cache test also requires a written line and a micro-op from
+the micro-op cache, and fails while ``knp_uc`` and its line monitor are
+absent (``dv/known_failures``).
+
+A collision of a redirect with a build for a squashed block is counted when
+the decoder's flush removes a block whose last group left the decoder as many
+cycles earlier as the build latency seen on written lines (between its
+smallest and largest value, once 8 lines have been written). A line written
+in the cycle of its block's flush is counted separately, and a line written
+after it fails.
 
 Figures
 -------
 
-``top_perf`` prints each figure as ``FIGURE name value limit`` and fails
-when a limit is missed.
+``top_perf``, ``top_perf_nouc``, ``top_uc_perf``, ``top_uc_redirect`` and
+``top_uc_redirect_l0off`` print each figure as ``FIGURE name value limit``
+and fail when a limit is missed. Limits are the specification's.
+Measurements start 1,100 cycles after reset, because commit training waits
+for the predictor sweep, so the FTQ can fill and stall fetch during it.
 
 .. list-table::
    :header-rows: 1
@@ -368,7 +531,32 @@ when a limit is missed.
        at which ``i_redirect_valid`` is taken to the first edge at which an
        offered lane of the new block carries the target PC. The maximum is
        reported. Older blocks are still uncommitted because commits lag by 4
-       to 8 cycles
+       to 8 cycles. Only redirects whose first micro-op comes from the
+       decoder count, so with the micro-op cache on the figure may be
+       absent from ``top_perf``. ``top_perf_nouc`` always measures it
+   * - ``uc_loop_uops_per_cycle_at_N``
+     - 7.0
+     - ``top_uc_perf``, loop at byte offset N (0, 4, 16, 28) of its window.
+       After 50 passes, micro-ops taken with a PC in the loop between the
+       first and the last arrival at the loop head, divided by the cycles
+       between them. The last pass, whose branch is mispredicted, and any
+       head that arrives after the micro-op named by that redirect are left
+       out. At least 50 measured passes are required
+   * - ``uc_loop_share_at_N``
+     - 0.95
+     - The share of those micro-ops taken with ``src_uc`` set
+   * - ``redirect_to_uop_uc_hit``
+     - 4 cycles
+     - ``top_uc_redirect``. For every mispredict redirect into the loop
+       after the first 20, the cycles from the edge that takes the redirect
+       to the first edge offering a lane of the new block with the target
+       PC, when that lane carries ``src_uc``. The maximum is reported.
+       Redirects served by the decoder are reported as
+       ``redirect_to_uop_icache_hit`` with the limit 8
+   * - ``redirect_to_uop_uc_hit_l0_miss``
+     - 4 cycles
+     - The same in ``top_uc_redirect_l0off``, where every first block after
+       a redirect misses the L0 and is corrected at S2
 
 ``top_stream`` also prints ``stream_r_beats_per_cycle``, the R-channel
 beats per cycle while the straight-line code is fetched, without a limit. The
@@ -517,6 +705,34 @@ Testbench options
        ``block_straddlers``,
        ``page_straddlers``, ``axi_errors``, ``refetched_lines``,
        ``repeated_lines``, ``redirects_on_fill``)
+   * - ``apb_ctrl``
+     - 7F (hex)
+     - ``CTRL`` value written in the first cycle out of each reset, and kept
+       in every ``CTRL`` write of the register sequence
+   * - ``apb_uc_flush_every``
+     - 0
+     - Write ``FLUSH.UC`` at this period in cycles (not with ``reset_at``)
+   * - ``redirect_delay_sweep``
+     - off
+     - Redirect delays 0 to ``redirect_delay_max`` in turn instead of at
+       random
+   * - ``uc_shadow_builder``, ``uc_shadow_corrupt``
+     - off, 0
+     - Testbench line builder in place of ``knp_uc``, and the number of the
+       line it corrupts
+   * - ``uc_loop0_lo`` to ``uc_loop3_hi``, ``lat_lo``, ``lat_hi``
+     - 0
+     - Code ranges of the micro-op cache figures, from the program's labels
+   * - ``warm_iterations``, ``latency_suffix``
+     - 50, none
+     - Loop passes skipped before a loop figure, and a suffix for the name of
+       the redirect figures
+   * - ``min_uc_*``, ``min_latency_uc``
+     - 0
+     - Micro-op cache cover points (``lines``, ``uops``, ``straddlers``,
+       ``sfence_lines``, ``sfence_merges``, ``fence_builds``,
+       ``redirects_on_build``, ``apb_flushes``, ``flush_lines``) and
+       redirects measured on micro-op cache hits
    * - ``verbose``
      - off
      - Print every matched micro-op
@@ -529,8 +745,9 @@ Not covered
   ``CAUSE_CSR`` redirect that the interface specifies for MRET, SRET and CSR
   writes. Sv48, 2 MiB pages, U-mode, the permission
   checks, PMP denial, ASIDs and SFENCE.VMA with translation on are not
-  exercised (DR-10, DR-11, DR-12). SFENCE.VMA reaches the front end only as a
-  redirect (DR-10, DR-11, DR-12, the page-fault variant of
+  exercised (DR-11, DR-12). DR-10 is run in Bare mode only, by
+  ``top_uc_sfence``. SFENCE.VMA reaches the ITLB only as a
+  redirect (DR-11, DR-12, the page-fault variant of
   DR-2 and the faulting second page of a straddler). The walker model itself
   is not checked by any run.
 * Interrupts with a handler. An injected interrupt returns to the
@@ -554,9 +771,22 @@ Not covered
   Spike maps its boot ROM at 0x1000, so a representable twin of
   0x1234_0000_0000_1000 is not a fault there, and ``top_noncanon`` pairs
   0x1234_0000_4000_1000 with 0x4000_1000 instead.
-* The micro-op cache. ``src_uc`` is counted but not checked, and the
-  figures for micro-op cache throughput (7.0 micro-ops per cycle) and
-  redirect latency on a micro-op cache hit (4 cycles) are not measured.
+* The micro-op cache itself. ``knp_uc`` is not built, so every
+  ``top_uc_*`` test but the two testbench-builder runs fails, and the
+  delivered-micro-op checks of the model have never met a micro-op cache
+  micro-op. The eviction path of the model is exercised only through the
+  testbench builder.
+* The cycle of a micro-op cache lookup. The model bounds it by the last
+  redirect and by the 120 micro-ops that can be past the lookup, so a hit on
+  a line evicted or flushed within those 120 micro-ops is accepted. A line
+  build cancelled by an APB flush or an eviction is seen only when its line
+  is written anyway.
+* The L0 miss of ``top_uc_redirect_l0off`` comes from ``CTRL``, and the S2
+  correction is not observed. Predictor-RAM training cycles in the loop
+  kernels (DR-3) are not counted.
+* A collision of a redirect with a squashed block's build is inferred from
+  the decoder flush and the build latency seen on other lines, because a
+  cancelled build writes nothing.
 * The perceptron. Its sums and training are not compared with a model, and
   the copy-40 accuracy target is not measured. ``top_branches`` checks only
   that every branch is delivered and redirected correctly.
@@ -594,7 +824,16 @@ These cases are specified but wait for units that are not built.
    * - A PMP region narrower than the 64-byte granule (SR-5)
      - Spike configured with the same granule (G = 4), an NA4 entry that must
        act as OFF, and a TOR boundary inside a line
-   * - Two SFENCE.VMA of different scope within one sweep (DR-10), an Sv48
-       512 GiB leaf split in two (DR-11), a Bare-to-Sv39 switch without a fence
-       (DR-12)
-     - Programs for the micro-op cache and the ITLB once they exist
+   * - An Sv48 512 GiB leaf split in two (DR-11)
+     - A program that remaps a level-3 leaf touched in two 1 GiB regions,
+       once the ITLB is built
+   * - Two address spaces that map one virtual address to different code,
+       both hot in the micro-op cache, and SFENCE.VMA for one ASID only
+     - A program that switches ASID with ``CAUSE_CSR`` redirects under Sv39.
+       The model must keep the other ASID's lines valid, and the back end
+       checks that each address space runs its own code
+   * - A switch from Bare to Sv39 without SFENCE.VMA, with the same virtual
+       address mapped to different code (DR-12)
+     - A program that runs the window in Bare mode, writes ``satp`` and runs
+       it again translated. Lines and ITLB entries of the Bare run must not
+       hit

@@ -851,6 +851,7 @@ module knp_tb_uc
     pass &= cover_at_least(
         "flushes at a build's completion", redirects_on_build, "min_uc_redirects_on_build"
     );
+    pass &= cover_at_least("lines dropped by an eviction", evict_invalidated, "min_uc_evict_lines");
     pass &= cover_at_least("apb micro-op cache flushes", apb_uc_flushes, "min_uc_apb_flushes");
     pass &= cover_at_least(
         "lines dropped by an apb flush", flush_invalidated, "min_uc_flush_lines"

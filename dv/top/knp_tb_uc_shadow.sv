@@ -8,6 +8,8 @@ module knp_tb_uc_shadow
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic                         i_enable,
+    input  logic                         i_blk_fire,
+    input  knp_ftq_ptr_t                 i_blk_ptr,
     input  logic                         i_dec_fire,
     input  logic                         i_dec_last,
     input  logic         [DEC_WIDTH-1:0] i_dec_lane_valid,
@@ -25,13 +27,16 @@ module knp_tb_uc_shadow
   knp_uc_line_t ready[$];
   logic block_open;
   knp_ftq_ptr_t block_ptr;
-  logic block_fault;
+  logic block_dropped;
   int unsigned written;
+  longint unsigned fetched_at[knp_ftq_ptr_t];
+  longint unsigned cancelled_at;
   int unsigned corrupt_at;
 
   // a probe of the model: one written line gets a wrong immediate
   initial begin
     written = 0;
+    cancelled_at = 0;
     corrupt_at = int'(plusarg_num("uc_shadow_corrupt", 0));
   end
 
@@ -40,7 +45,7 @@ module knp_tb_uc_shadow
     knp_uc_line_t l;
     logic [4:0] first;
     first = {1'b0, u.pc[4:1]};
-    if (u.op.cls == CLS_FAULT) block_fault = 1'b1;
+    if (u.op.cls == CLS_FAULT) block_dropped = 1'b1;
     if (building.size() == 0 || building[$].window != u.pc[VA_W-1:5]) begin
       l = '0;
       l.window = u.pc[VA_W-1:5];
@@ -65,21 +70,24 @@ module knp_tb_uc_shadow
       ready = {};
       block_open = 1'b0;
     end else begin
+      if (i_blk_fire) fetched_at[i_blk_ptr] = cycle;
       if (i_dec_flush.valid && block_open && flush_hits(i_dec_flush, block_ptr)) begin
         building   = {};
         block_open = 1'b0;
       end
       if (i_dec_fire) begin
         if (!block_open || i_dec_uop[0].ptr != block_ptr) begin
+          // a block fetched before an invalidation is never built
           building = {};
-          block_fault = 1'b0;
+          block_dropped = !fetched_at.exists(i_dec_uop[0].ptr) ||
+              fetched_at[i_dec_uop[0].ptr] <= cancelled_at;
         end
         block_open = 1'b1;
         block_ptr  = i_dec_uop[0].ptr;
         for (int lane = 0; lane < DEC_WIDTH; lane++)
         if (i_dec_lane_valid[lane]) add_uop(i_dec_uop[lane]);
         if (i_dec_last) begin
-          if (!block_fault) foreach (building[k]) ready.push_back(building[k]);
+          if (!block_dropped) foreach (building[k]) ready.push_back(building[k]);
           building   = {};
           block_open = 1'b0;
         end
@@ -87,9 +95,10 @@ module knp_tb_uc_shadow
 
       // every invalidation cancels the builds in flight
       if (i_redirect_valid || i_evict_valid || i_apb_flush) begin
-        building   = {};
-        ready      = {};
-        block_open = 1'b0;
+        building = {};
+        ready = {};
+        block_dropped = 1'b1;
+        cancelled_at = cycle;
       end
       if (ready.size() != 0) begin
         knp_uc_line_t l;

@@ -208,6 +208,8 @@ module tb_top;
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_enable($test$plusargs("uc_shadow_builder")),
+      .i_blk_fire(dut.u_align.i_blk_valid && dut.u_align.o_blk_ready),
+      .i_blk_ptr(dut.u_align.i_blk.ptr),
       .i_dec_fire(dut.u_dec.o_valid && dut.u_dec.i_ready),
       .i_dec_last(dut.u_dec.o_last),
       .i_dec_lane_valid(dut.u_dec.o_lane_valid),

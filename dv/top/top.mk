@@ -2,7 +2,8 @@ TOP_BASE_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
-	top_uc_straddle top_uc_collide top_uc_shadow_fencei top_uc_shadow_branches
+	top_uc_straddle top_uc_collide top_uc_shadow_fencei top_uc_shadow_branches top_uc_shadow_stream \
+	top_uc_shadow_flush
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
 TOP_TESTS := $(TOP_BASE_TESTS) $(UC_TESTS) $(NOUC_TESTS)
 TESTS += $(TOP_TESTS)
@@ -55,6 +56,8 @@ SHARED_top_uc_straddle := top_straddle
 SHARED_top_uc_collide  := top_branches
 SHARED_top_uc_shadow_fencei := top_fencei
 SHARED_top_uc_shadow_branches := top_branches
+SHARED_top_uc_shadow_stream := top_stream
+SHARED_top_uc_shadow_flush := top_calls
 $(foreach t,$(TOP_BASE_TESTS),$(eval SHARED_$(t)_nouc := $(t)))
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
@@ -105,6 +108,10 @@ ARGS_top_uc_shadow_fencei := $(ARGS_top_fencei) +uc_shadow_builder +min_uc_lines
 	+min_uc_sfence_lines=1
 ARGS_top_uc_shadow_branches := $(ARGS_top_branches) +uc_shadow_builder +min_uc_lines=1000 \
 	+redirect_delay_sweep +redirect_delay_max=8 +min_uc_redirects_on_build=1
+ARGS_top_uc_shadow_stream := $(ARGS_top_stream) +uc_shadow_builder +min_uc_lines=1000 \
+	+min_uc_evict_lines=1000
+ARGS_top_uc_shadow_flush := +apb_uc_flush_every=400 +min_uc_apb_flushes=5 +min_uc_flush_lines=1 \
+	+uc_shadow_builder +min_uc_lines=100
 
 # every other top-level test again with UC_EN cleared from the first cycle out of reset
 $(foreach t,$(TOP_BASE_TESTS),$(eval ARGS_$(t)_nouc := $(ARGS_$(t)) +apb_ctrl=5f))
