@@ -265,15 +265,6 @@ at least one of those lines (op, first parcel, and last parcel equal to the
 first plus ``npar``), and the lines that do not match are dropped. With
 ``UC_EN`` cleared no micro-op may carry ``src_uc``.
 
-While ``knp_uc`` is not built, the testbench builder ``knp_tb_uc_shadow``
-can stand in for it (``uc_shadow_builder``). It writes one line per window
-of every decoded block that neither faulted nor was flushed, one cycle after
-the block's last decoder group, and drops its pending lines on every
-redirect, eviction and ``FLUSH.UC`` write. It exercises the line checks and
-the invalidation bookkeeping against real decoder output, but never the
-checks of delivered micro-op cache micro-ops. ``uc_shadow_corrupt`` flips
-an immediate bit of one line to show that the model catches it.
-
 Programs and tests
 ------------------
 
@@ -475,23 +466,18 @@ during the run.
      - The ``top_branches`` program with redirect delays swept 0, 1, ..., 8
        in turn, so redirects meet line builds of squashed blocks
      - a collision, below
-   * - ``top_uc_shadow_fencei``, ``top_uc_shadow_branches``
-     - ``fencei.S``, generated
-     - ``top_fencei`` and ``top_uc_collide`` with the testbench builder
-       in place of ``knp_uc``
-     - 100 and 1,000 lines written, a line dropped by SFENCE.VMA, a
-       collision
 
 Every micro-op cache test also requires a written line and a micro-op from
-the micro-op cache, and fails while ``knp_uc`` and its line monitor are
-absent (``dv/known_failures``).
+the micro-op cache.
 
 A collision of a redirect with a build for a squashed block is counted when
-the decoder's flush removes a block whose last group left the decoder as many
-cycles earlier as the build latency seen on written lines (between its
-smallest and largest value, once 8 lines have been written). A line written
-in the cycle of its block's flush is counted separately, and a line written
-after it fails.
+the decoder's flush removes a block that has no line yet and whose last group
+left the decoder as many cycles earlier as most written lines took from their
+block's last group to their write (2 cycles in ``top_uc_collide``, for 439 of
+770 lines), once 8 lines have been written. A cancelled build writes
+nothing, so this is how the collision is known to have been reached. A line
+written in the cycle of its block's flush is counted separately, and a line
+written after it fails.
 
 Figures
 -------
@@ -547,7 +533,8 @@ for the predictor sweep, so the FTQ can fill and stall fetch during it.
      - The share of those micro-ops taken with ``src_uc`` set
    * - ``redirect_to_uop_uc_hit``
      - 4 cycles
-     - ``top_uc_redirect``. For every mispredict redirect into the loop
+     - ``top_uc_redirect``, and ``top_perf`` on its miss loop. For every
+       mispredict redirect into the loop
        after the first 20, the cycles from the edge that takes the redirect
        to the first edge offering a lane of the new block with the target
        PC, when that lane carries ``src_uc``. The maximum is reported.
@@ -557,6 +544,42 @@ for the predictor sweep, so the FTQ can fill and stall fetch during it.
      - 4 cycles
      - The same in ``top_uc_redirect_l0off``, where every first block after
        a redirect misses the L0 and is corrected at S2
+
+Results at seed 1 with ``knp_uc`` merged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Make target
+     - Value
+     - Limit
+   * - ``uc_loop_uops_per_cycle_at_N``, N = 0, 4, 16, 28
+     - ``test-top_uc_perf``
+     - 7.714 at each offset
+     - 7.0
+   * - ``uc_loop_share_at_N``
+     - ``test-top_uc_perf``
+     - 1.000 at each offset
+     - 0.95
+   * - ``redirect_to_uop_uc_hit``
+     - ``test-top_uc_redirect``
+     - 6 (553 of 576 redirects at 4, 13 at 5, 10 at 6), missed
+     - 4
+   * - ``redirect_to_uop_uc_hit_l0_miss``
+     - ``test-top_uc_redirect_l0off``
+     - 5, missed
+     - 4
+   * - ``redirect_to_uop_uc_hit``
+     - ``test-top_perf``
+     - 9 (171 of 178 at 4), missed
+     - 4
+   * - ``redirect_to_uop_icache_hit``
+     - ``test-top_perf_nouc``
+     - 7
+     - 8
+
+The three missed figures are listed in ``dv/known_failures``.
 
 ``top_stream`` also prints ``stream_r_beats_per_cycle``, the R-channel
 beats per cycle while the straight-line code is fetched, without a limit. The
@@ -716,10 +739,6 @@ Testbench options
      - off
      - Redirect delays 0 to ``redirect_delay_max`` in turn instead of at
        random
-   * - ``uc_shadow_builder``, ``uc_shadow_corrupt``
-     - off, 0
-     - Testbench line builder in place of ``knp_uc``, and the number of the
-       line it corrupts
    * - ``uc_loop0_lo`` to ``uc_loop3_hi``, ``lat_lo``, ``lat_hi``
      - 0
      - Code ranges of the micro-op cache figures, from the program's labels
@@ -731,7 +750,8 @@ Testbench options
      - 0
      - Micro-op cache cover points (``lines``, ``uops``, ``straddlers``,
        ``sfence_lines``, ``sfence_merges``, ``fence_builds``,
-       ``redirects_on_build``, ``apb_flushes``, ``flush_lines``) and
+       ``redirects_on_build``, ``apb_flushes``, ``flush_lines``,
+       ``evict_lines``) and
        redirects measured on micro-op cache hits
    * - ``verbose``
      - off
@@ -761,8 +781,9 @@ Not covered
   because direct jumps that miss the BTB are redirected at predecode.
 * The high word of a counter past 2^32. Every counter stays far below it,
   so the shared shadow of the high word is only ever seen holding 0.
-* ``UC_MISS`` and ``ITLB_MISS``, and an exact ``IC_MISS``. The ``UC`` flush
-  has no visible effect while the micro-op cache delivers nothing.
+* ``UC_MISS`` and ``ITLB_MISS``, and an exact ``IC_MISS``. The effect of
+  the ``UC`` flush is checked by the micro-op cache model, not through the
+  counters.
 * Reset in the middle of an APB transfer whose setup phase came out of
   reset, and APB accesses in the cycle of a redirect during the quiet
   window.
@@ -771,11 +792,6 @@ Not covered
   Spike maps its boot ROM at 0x1000, so a representable twin of
   0x1234_0000_0000_1000 is not a fault there, and ``top_noncanon`` pairs
   0x1234_0000_4000_1000 with 0x4000_1000 instead.
-* The micro-op cache itself. ``knp_uc`` is not built, so every
-  ``top_uc_*`` test but the two testbench-builder runs fails, and the
-  delivered-micro-op checks of the model have never met a micro-op cache
-  micro-op. The eviction path of the model is exercised only through the
-  testbench builder.
 * The cycle of a micro-op cache lookup. The model bounds it by the last
   redirect and by the 120 micro-ops that can be past the lookup, so a hit on
   a line evicted or flushed within those 120 micro-ops is accepted. A line

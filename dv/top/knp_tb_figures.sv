@@ -60,6 +60,9 @@ module knp_tb_figures
   longint unsigned latency_count[2];
   longint unsigned latency_max[2];
   longint unsigned latency_sum[2];
+  longint unsigned latency_seen_uc[longint unsigned];
+  int unsigned latency_slow_shown;
+  logic latency_uc_only;
 
   initial begin
     string name;
@@ -73,8 +76,11 @@ module knp_tb_figures
       loop_uc_uops[k] = 0;
     end
     warm_iterations = int'(plusarg_num("warm_iterations", 50));
-    latency_lo = plusarg_hex("lat_lo", '0);
-    latency_hi = plusarg_hex("lat_hi", '0);
+    // without lat_lo the i-cache figure of the miss loop is left to the back end
+    latency_uc_only = plusarg_hex("lat_hi", '0) == 0;
+    latency_lo = plusarg_hex("lat_lo", plusarg_hex("miss_lo", '0));
+    latency_hi = plusarg_hex("lat_hi", plusarg_hex("miss_hi", '0));
+    latency_slow_shown = 0;
     if (!$value$plusargs("latency_suffix=%s", latency_suffix)) latency_suffix = "";
     latency_warm = int'(plusarg_num("warm_redirects", 20));
     latency_seen = 0;
@@ -145,13 +151,16 @@ module knp_tb_figures
       latency_count[source]++;
       latency_sum[source] += cycle - latency_start;
       if (cycle - latency_start > latency_max[source]) latency_max[source] = cycle - latency_start;
-      if (cycle - latency_start > IC_LATENCY_LIMIT)
-        $display(
-            "redirect in cycle %0d to %h: first micro-op after %0d cycles",
-            latency_start,
-            latency_target,
-            cycle - latency_start
-        );
+      if (source == 1) begin
+        if (latency_seen_uc.exists(cycle - latency_start)) latency_seen_uc[cycle-latency_start]++;
+        else latency_seen_uc[cycle-latency_start] = 1;
+      end
+      if (cycle - latency_start > (source == 1 ? UC_LATENCY_LIMIT : IC_LATENCY_LIMIT)
+          && latency_slow_shown < 5) begin
+        latency_slow_shown++;
+        $display("redirect in cycle %0d to %h: first micro-op after %0d cycles", latency_start,
+                 latency_target, cycle - latency_start);
+      end
       return;
     end
   endtask
@@ -214,6 +223,12 @@ module knp_tb_figures
           latency_max[0], latency_count[1],
           latency_count[1] == 0 ? 0.0 : real'(latency_sum[1]) / real'(latency_count[1]),
           latency_max[1]);
+      foreach (latency_seen_uc[latency])
+      $display(
+          "redirect latency on micro-op cache hits: %0d cycles %0d times",
+          latency,
+          latency_seen_uc[latency]
+      );
       if (latency_count[1] != 0) begin
         $display("FIGURE redirect_to_uop_uc_hit%s %0d %0d", latency_suffix, latency_max[1],
                  UC_LATENCY_LIMIT);
@@ -223,7 +238,7 @@ module knp_tb_figures
           pass = 1'b0;
         end
       end
-      if (latency_count[0] != 0) begin
+      if (latency_count[0] != 0 && !latency_uc_only) begin
         $display("FIGURE redirect_to_uop_icache_hit%s %0d %0d", latency_suffix, latency_max[0],
                  IC_LATENCY_LIMIT);
         if (latency_max[0] > IC_LATENCY_LIMIT) begin

@@ -6,7 +6,6 @@ module knp_tb_uc
 (
     input logic                            i_clk,
     input logic                            i_rst_n,
-    input logic                            i_monitor_present,
     input logic                            i_line_wr_valid,
     input knp_uc_line_t                    i_line_wr,
     input logic                            i_blk_fire,
@@ -136,7 +135,9 @@ module knp_tb_uc
   longint unsigned build_latency_min;
   longint unsigned build_latency_max;
   longint unsigned build_latency_count;
+  longint unsigned build_latency_seen[longint unsigned];
   logic uc_off;
+  longint unsigned probe_drop_at;
   logic [63:0] ctrl;
 
   initial begin
@@ -169,6 +170,7 @@ module knp_tb_uc
     build_latency_count = 0;
     ctrl = plusarg_hex("apb_ctrl", 64'h7f);
     uc_off = !ctrl[5];
+    probe_drop_at = plusarg_num("uc_probe_drop_at", 0);
   end
 
   // memory as fetch sees it
@@ -503,6 +505,9 @@ module knp_tb_uc
     if (cycle - records[r].decoded_at > build_latency_max)
       build_latency_max = cycle - records[r].decoded_at;
     build_latency_count++;
+    if (build_latency_seen.exists(cycle - records[r].decoded_at))
+      build_latency_seen[cycle-records[r].decoded_at]++;
+    else build_latency_seen[cycle-records[r].decoded_at] = 1;
 
     // an apb flush completes in the cycle after its write and takes this line with it
     versions.push_back(v);
@@ -724,6 +729,20 @@ module knp_tb_uc
     while (records.size() > RECORDS_KEPT) void'(records.pop_front());
   endtask
 
+  // the build latency of most written lines
+  function automatic longint unsigned usual_latency();
+    longint unsigned best;
+    longint unsigned best_count;
+    best = NEVER;
+    best_count = 0;
+    foreach (build_latency_seen[latency])
+    if (build_latency_seen[latency] > best_count) begin
+      best = latency;
+      best_count = build_latency_seen[latency];
+    end
+    return best;
+  endfunction
+
   // A flush that meets a decoded block exactly when its build would complete is the
   // collision of a redirect with a build for a squashed block.
   task automatic flush_seen(knp_flush_t f);
@@ -731,8 +750,7 @@ module knp_tb_uc
       if (records[k].flushed_at != NEVER || !flush_hits(f, records[k].ptr)) continue;
       records[k].flushed_at = cycle;
       if (records[k].decoded_at != NEVER && records[k].built == '0 && build_latency_count >= 8
-          && cycle - records[k].decoded_at >= build_latency_min
-          && cycle - records[k].decoded_at <= build_latency_max)
+          && cycle - records[k].decoded_at == usual_latency())
         redirects_on_build++;
     end
   endtask
@@ -798,6 +816,13 @@ module knp_tb_uc
           && i_apb_paddr == REG_FLUSH && i_apb_pwdata[0])
         flush_written();
       if (i_redirect_valid) redirect_taken(i_redirect);
+
+      // a probe of the model: forget every line as if it had been invalidated
+      if (probe_drop_at != 0 && cycle == probe_drop_at) begin
+        lookup_floor = cycle;
+        out_open = 1'b0;
+        invalidate_all(cycle, 1'b0, fence_i_invalidated);
+      end
     end
   end
 
@@ -810,16 +835,11 @@ module knp_tb_uc
   endfunction
 
   function automatic logic report();
-    logic  pass;
-    string source;
-    pass   = 1'b1;
-    source = "none (knp_uc is not built)";
-    if ($test$plusargs("uc_shadow_builder")) source = "testbench builder";
-    if (i_monitor_present) source = "knp_uc";
+    logic pass;
+    pass = 1'b1;
     $display(
-        "micro-op cache model: lines from %s, %0d lines written (%0d from bytes stored since the last fence.i, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines, %0d decoder micro-ops",
-        source, lines_written, lines_stale, lines_flushed_on_write, uc_uops_checked, uc_blocks,
-        dec_uops);
+        "micro-op cache model: %0d lines written (%0d from bytes stored since the last fence.i, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines, %0d decoder micro-ops",
+        lines_written, lines_stale, lines_flushed_on_write, uc_uops_checked, uc_blocks, dec_uops);
     $display(
         "micro-op cache model: lines invalidated by fence.i or reset %0d, sfence.vma %0d, eviction %0d, apb flush %0d (%0d flushes)",
         fence_i_invalidated, sfence_invalidated, evict_invalidated, flush_invalidated,
@@ -828,14 +848,13 @@ module knp_tb_uc
         "micro-op cache model: sfence.vma restarts with a new scope %0d, fence.i with a build open %0d, flushes at a build's completion %0d, lines written in their squash cycle %0d, build latency %0d to %0d",
         sfence_merges, fences_during_build, redirects_on_build, writes_on_squash,
         build_latency_count == 0 ? 0 : build_latency_min, build_latency_max);
-    if (!i_monitor_present && !$test$plusargs(
-            "uc_shadow_builder"
-        ) && plusarg_num(
-            "min_uc_lines", 0
-        ) != 0) begin
-      $display("FAIL the micro-op cache line monitor is not connected (knp_uc is not built)");
-      pass = 1'b0;
-    end
+    if (build_latency_count != 0)
+      $display(
+          "micro-op cache model: %0d of %0d lines written %0d cycles after their block's last decoder group",
+          build_latency_seen[usual_latency()],
+          build_latency_count,
+          usual_latency()
+      );
     pass &= cover_at_least("micro-op cache lines written", lines_written, "min_uc_lines");
     pass &= cover_at_least("micro-op cache micro-ops", uc_uops_checked, "min_uc_uops");
     pass &= cover_at_least(

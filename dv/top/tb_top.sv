@@ -192,45 +192,11 @@ module tb_top;
   );
 
   // micro-op cache contents, watched inside the front end
-`ifdef KNP_TB_UC_MONITOR
-  logic uc_line_wr_valid;
-  knp_uc_line_t uc_line_wr;
-  assign uc_line_wr_valid = dut.u_uc.o_line_wr_valid;
-  assign uc_line_wr = dut.u_uc.o_line_wr;
-  localparam logic UC_MONITOR = 1'b1;
-`else
-  logic uc_line_wr_valid;
-  knp_uc_line_t uc_line_wr;
-  localparam logic UC_MONITOR = 1'b0;
-
-  // without knp_uc a testbench builder can feed the model's line checks
-  knp_tb_uc_shadow uc_shadow (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_enable($test$plusargs("uc_shadow_builder")),
-      .i_blk_fire(dut.u_align.i_blk_valid && dut.u_align.o_blk_ready),
-      .i_blk_ptr(dut.u_align.i_blk.ptr),
-      .i_dec_fire(dut.u_dec.o_valid && dut.u_dec.i_ready),
-      .i_dec_last(dut.u_dec.o_last),
-      .i_dec_lane_valid(dut.u_dec.o_lane_valid),
-      .i_dec_uop(dut.u_dec.o_uop),
-      .i_dec_flush(dut.u_dec.i_flush),
-      .i_evict_valid(dut.u_icache.o_evict_valid),
-      .i_redirect_valid(redirect_valid),
-      .i_csr(csr),
-      .i_apb_flush(apb_psel && apb_penable && apb_pwrite && apb_pready && apb_paddr == 12'h008
-                   && apb_pwdata[0]),
-      .o_line_wr_valid(uc_line_wr_valid),
-      .o_line_wr(uc_line_wr)
-  );
-`endif
-
   knp_tb_uc uc_model (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_monitor_present(UC_MONITOR),
-      .i_line_wr_valid(uc_line_wr_valid),
-      .i_line_wr(uc_line_wr),
+      .i_line_wr_valid(dut.u_uc.o_line_wr_valid),
+      .i_line_wr(dut.u_uc.o_line_wr),
       .i_blk_fire(dut.u_align.i_blk_valid && dut.u_align.o_blk_ready),
       .i_blk(dut.u_align.i_blk),
       .i_dec_fire(dut.u_dec.o_valid && dut.u_dec.i_ready),

@@ -2,8 +2,7 @@ TOP_BASE_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
-	top_uc_straddle top_uc_collide top_uc_shadow_fencei top_uc_shadow_branches top_uc_shadow_stream \
-	top_uc_shadow_flush
+	top_uc_straddle top_uc_collide
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
 TOP_TESTS := $(TOP_BASE_TESTS) $(UC_TESTS) $(NOUC_TESTS)
 TESTS += $(TOP_TESTS)
@@ -19,10 +18,8 @@ SPIKE_MEM ?= 0x80000000:0x100000
 
 TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/top/knp_tb_pkg.sv dv/top/knp_tb_axi_l2.sv \
 	dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv dv/top/knp_tb_backend.sv dv/top/knp_tb_uc.sv \
-	dv/top/knp_tb_uc_shadow.sv dv/top/knp_tb_figures.sv dv/top/tb_top.sv
+	dv/top/knp_tb_figures.sv dv/top/tb_top.sv
 
-# the line monitor needs the micro-op cache instance
-TOP_DEFINES := $(if $(shell grep -s 'knp_uc  *u_uc' rtl/top/knp_ifu.sv),+define+KNP_TB_UC_MONITOR)
 
 # program, spike memory map and testbench options of each test
 PROG_top_smoke      := smoke
@@ -54,10 +51,6 @@ SHARED_top_uc_redirect_l0off := top_uc_redirect
 SHARED_top_uc_flush    := top_calls
 SHARED_top_uc_straddle := top_straddle
 SHARED_top_uc_collide  := top_branches
-SHARED_top_uc_shadow_fencei := top_fencei
-SHARED_top_uc_shadow_branches := top_branches
-SHARED_top_uc_shadow_stream := top_stream
-SHARED_top_uc_shadow_flush := top_calls
 $(foreach t,$(TOP_BASE_TESTS),$(eval SHARED_$(t)_nouc := $(t)))
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
@@ -103,16 +96,6 @@ ARGS_top_uc_straddle := $(UC_COVER) $(ARGS_top_straddle) +min_uc_straddlers=20
 ARGS_top_uc_collide := $(UC_COVER) +redirect_delay_sweep +redirect_delay_max=8 \
 	+min_uc_redirects_on_build=1
 
-# the model's line checks fed by the testbench builder while knp_uc is absent
-ARGS_top_uc_shadow_fencei := $(ARGS_top_fencei) +uc_shadow_builder +min_uc_lines=100 \
-	+min_uc_sfence_lines=1
-ARGS_top_uc_shadow_branches := $(ARGS_top_branches) +uc_shadow_builder +min_uc_lines=1000 \
-	+redirect_delay_sweep +redirect_delay_max=8 +min_uc_redirects_on_build=1
-ARGS_top_uc_shadow_stream := $(ARGS_top_stream) +uc_shadow_builder +min_uc_lines=1000 \
-	+min_uc_evict_lines=1000
-ARGS_top_uc_shadow_flush := +apb_uc_flush_every=400 +min_uc_apb_flushes=5 +min_uc_flush_lines=1 \
-	+uc_shadow_builder +min_uc_lines=100
-
 # every other top-level test again with UC_EN cleared from the first cycle out of reset
 $(foreach t,$(TOP_BASE_TESTS),$(eval ARGS_$(t)_nouc := $(ARGS_$(t)) +apb_ctrl=5f))
 
@@ -120,7 +103,7 @@ $(foreach t,$(TOP_BASE_TESTS),$(eval ARGS_$(t)_nouc := $(ARGS_$(t)) +apb_ctrl=5f
 
 $(TOP_BUILD)/tb_top: $(TOP_TB_FILES) $(PKG_FILES) $(LIB_FILES) $(RTL_F) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(TOP_BUILD)
-	$(VSIM) --top-module tb_top -Mdir $(TOP_BUILD) -o tb_top $(TOP_DEFINES) -f $(RTL_F) $(TOP_TB_FILES)
+	$(VSIM) --top-module tb_top -Mdir $(TOP_BUILD) -o tb_top -f $(RTL_F) $(TOP_TB_FILES)
 
 # program, image and spike trace
 $(PROG_BUILD)/%/prog.elf: $(CASES)/crt.S $(CASES)/link.ld

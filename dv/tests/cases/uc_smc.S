@@ -20,10 +20,17 @@ loop:
   j near_window
 near_back:
 
-  # The fence sits in another window; fetch runs ahead into the patched
-  # window, which the micro-op cache holds from the last iteration.
+  # The fence sits in another window, and fetch runs ahead into the patched
+  # window, which has just run twice and is held by the micro-op cache.
   la t2, far_patch
   addi s3, s2, 0x100
+  la s5, 1f
+  j far_window
+1:
+  la s5, 2f
+  j far_window
+2:
+  la s5, far_back
   j far_fence
 far_back:
 
@@ -58,4 +65,4 @@ far_window:
 far_patch:
   addi a0, x0, 0
   addi a3, a3, 1
-  j far_back
+  jr s5
