@@ -263,7 +263,9 @@ stages after the tag read), because lookups made before the event may still
 be in flight. Each micro-op of the window must then equal the next slot of
 at least one of those lines (op, first parcel, and last parcel equal to the
 first plus ``npar``), and the lines that do not match are dropped. With
-``UC_EN`` cleared no micro-op may carry ``src_uc``.
+``UC_EN`` cleared no micro-op may carry ``src_uc``. A run of ``top_uc_perf``
+with ``uc_probe_drop_at=3000`` stops in cycle 3001 at the first micro-op
+cache micro-op, which shows that this check can fail.
 
 Programs and tests
 ------------------
@@ -739,6 +741,10 @@ Testbench options
      - off
      - Redirect delays 0 to ``redirect_delay_max`` in turn instead of at
        random
+   * - ``uc_probe_drop_at``
+     - 0
+     - Cycle at which the micro-op cache model forgets every line, to show
+       that the next micro-op cache micro-op fails the run
    * - ``uc_loop0_lo`` to ``uc_loop3_hi``, ``lat_lo``, ``lat_hi``
      - 0
      - Code ranges of the micro-op cache figures, from the program's labels
