@@ -213,9 +213,8 @@ straddles. Adjacent instructions of the line are paired greedily with
 equal the number of micro-ops, and slots past ``count`` are not compared. The
 image as it stood at the last FENCE.I is also accepted, because fetch may see
 either value of a byte stored since then. The ASID and privilege must equal
-``i_csr`` in the cycle of the write or before its last change. The
-specification does not say whether M-mode records Bare or the mode in
-``satp``, so ``mode`` may be either.
+``i_csr`` in the cycle of the write or before its last change, and
+``mode`` must equal the ``satp`` mode of the same state.
 
 Each line gets its source I-cache line (set VA[13:6] and the way that the
 aligner input reported), and a straddling line whose spill parcel lies in the
@@ -240,7 +239,7 @@ after that block reached the aligner and before the write.
        SFENCE.VMA within 62 cycles of the first takes the named ASID only
        when both name the same one, and every line otherwise
      - Yes
-   * - ``FLUSH.UC`` write on APB
+   * - ``FLUSH.UC`` or ``FLUSH.IC`` write on APB
      - Every line, from the cycle after the access phase, including a line
        written in that cycle
      - Yes, from the second cycle after the access phase
@@ -248,8 +247,8 @@ after that block reached the aligner and before the write.
      - Lines whose source or spill line is the replaced set and way
      - Yes, for lines from that set and way
 
-``FLUSH.IC`` invalidates nothing in the model, because the specification
-does not tie the micro-op cache to it.
+The model does not follow replacement. A line that ``knp_uc`` replaces stays
+valid in the model, so a hit on it is caught only when its contents differ.
 
 Every micro-op taken with ``src_uc`` set must come from a model line. A block
 is served by one stream, so a block that mixes ``src_uc`` values fails. For

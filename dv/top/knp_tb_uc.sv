@@ -36,6 +36,7 @@ module knp_tb_uc
 
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
   localparam int unsigned WINDOW_W = VA_W - 5;
+  // FLUSH.IC clears this cache too, which stays inclusive of the I-cache
   localparam logic [APB_ADDR_W-1:0] REG_FLUSH = 12'h008;
 
   // A lookup made before an eviction or an APB flush may still reach the output. Such
@@ -333,12 +334,8 @@ module knp_tb_uc
     return 1'b1;
   endfunction
 
-  // The specification names the translation mode without saying whether M-mode records
-  // Bare or satp's mode, so either is taken.
   function automatic logic tag_matches(knp_uc_line_t l, knp_csr_t c);
-    logic [3:0] effective;
-    effective = translated(c) ? c.satp_mode : SATP_BARE;
-    return l.asid == c.asid && l.priv == c.priv && (l.mode == effective || l.mode == c.satp_mode);
+    return l.asid == c.asid && l.priv == c.priv && l.mode == c.satp_mode;
   endfunction
 
   function automatic knp_tb_window_t window_of(logic [63:0] va);
@@ -813,7 +810,7 @@ module knp_tb_uc
       if (i_dec_flush.valid) flush_seen(i_dec_flush);
       if (i_evict_valid) eviction(i_evict_set, i_evict_way);
       if (i_apb_psel && i_apb_penable && i_apb_pwrite && i_apb_pready && !i_apb_pslverr
-          && i_apb_paddr == REG_FLUSH && i_apb_pwdata[0])
+          && i_apb_paddr == REG_FLUSH && i_apb_pwdata[1:0] != 2'b00)
         flush_written();
       if (i_redirect_valid) redirect_taken(i_redirect);
 
