@@ -247,8 +247,10 @@ after that block reached the aligner and before the write.
      - Lines whose source or spill line is the replaced set and way
      - Yes, for lines from that set and way
 
-The model does not follow replacement. A line that ``knp_uc`` replaces stays
-valid in the model, so a hit on it is caught only when its contents differ.
+A written line also ends every model line of its set with the same entry
+parcel and window bits VA[16:11], as an eviction does. Replacement of other
+lines when ways run out is not followed. Such a line stays valid in the
+model, so a hit on it is caught only when its contents differ.
 
 Every micro-op taken with ``src_uc`` set must come from a model line. A block
 is served by one stream, so a block that mixes ``src_uc`` values fails. For

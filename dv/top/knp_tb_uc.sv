@@ -128,6 +128,7 @@ module knp_tb_uc
   longint unsigned sfence_invalidated;
   longint unsigned evict_invalidated;
   longint unsigned flush_invalidated;
+  longint unsigned replaced;
   longint unsigned apb_uc_flushes;
   longint unsigned sfence_merges;
   longint unsigned fences_during_build;
@@ -161,6 +162,7 @@ module knp_tb_uc
     sfence_invalidated = 0;
     evict_invalidated = 0;
     flush_invalidated = 0;
+    replaced = 0;
     apb_uc_flushes = 0;
     sfence_merges = 0;
     fences_during_build = 0;
@@ -506,6 +508,14 @@ module knp_tb_uc
       build_latency_seen[cycle-records[r].decoded_at]++;
     else build_latency_seen[cycle-records[r].decoded_at] = 1;
 
+    // a write frees the lines of its set with the same entry and window bits VA[16:11]
+    foreach (versions[k]) begin
+      if (versions[k].invalid_at != NEVER || versions[k].line.entry != l.entry) continue;
+      if (versions[k].line.window[11:0] != l.window[11:0]) continue;
+      invalidate(k, cycle, 1'b1);
+      replaced++;
+    end
+
     // an apb flush completes in the cycle after its write and takes this line with it
     versions.push_back(v);
     by_window[l.window].push_back(versions.size() - 1);
@@ -838,9 +848,9 @@ module knp_tb_uc
         "micro-op cache model: %0d lines written (%0d from bytes stored since the last fence.i, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines, %0d decoder micro-ops",
         lines_written, lines_stale, lines_flushed_on_write, uc_uops_checked, uc_blocks, dec_uops);
     $display(
-        "micro-op cache model: lines invalidated by fence.i or reset %0d, sfence.vma %0d, eviction %0d, apb flush %0d (%0d flushes)",
+        "micro-op cache model: lines invalidated by fence.i or reset %0d, sfence.vma %0d, eviction %0d, apb flush %0d (%0d flushes), a write with the same key %0d",
         fence_i_invalidated, sfence_invalidated, evict_invalidated, flush_invalidated,
-        apb_uc_flushes);
+        apb_uc_flushes, replaced);
     $display(
         "micro-op cache model: sfence.vma restarts with a new scope %0d, fence.i with a build open %0d, flushes at a build's completion %0d, lines written in their squash cycle %0d, build latency %0d to %0d",
         sfence_merges, fences_during_build, redirects_on_build, writes_on_squash,
