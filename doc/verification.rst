@@ -442,10 +442,10 @@ during the run.
      - ``uc_smc.S``
      - Self-modifying code, 8 times. A store and FENCE.I open a block of 13
        instructions whose last one is patched, so the redirect arrives while
-       that block is still in decode. Then a FENCE.I in another window with
-       fetch running ahead into the patched window, whose line the micro-op
-       cache holds from the previous pass. Back end always ready, redirects
-       without delay
+       that block is still in decode. Then the patched window of a second
+       patch runs twice, so the micro-op cache holds it, and a FENCE.I in
+       another window follows with fetch running ahead into it. Back end
+       always ready, redirects without delay
      - 16 FENCE.I redirects, 8 of them while a block fetched in the last 24
        cycles had not left the decoder
    * - ``top_uc_sfence``
@@ -487,9 +487,10 @@ Figures
 
 ``top_perf``, ``top_perf_nouc``, ``top_uc_perf``, ``top_uc_redirect`` and
 ``top_uc_redirect_l0off`` print each figure as ``FIGURE name value limit``
-and fail when a limit is missed. Limits are the specification's.
-Measurements start 1,100 cycles after reset, because commit training waits
-for the predictor sweep, so the FTQ can fill and stall fetch during it.
+and fail when a limit is missed. Limits are the specification's. The loop
+figures and the micro-op cache redirect figures count only from 1,100 cycles
+after reset, because commit training waits for the predictor sweep, so the
+FTQ can fill and stall fetch during it.
 
 .. list-table::
    :header-rows: 1
