@@ -464,6 +464,12 @@ during the run.
      - The DR-1 program, whose later passes run from the micro-op cache
      - those of ``top_straddle``, 20 block-end straddlers from the
        micro-op cache
+   * - ``top_uc_fuse_split``
+     - ``uc_fuse_split.S``
+     - A window that starts with a fusable LUI and ADDI, entered at its start
+       and by a branch-free block of 32 bytes from 28 bytes before it, which
+       ends inside the fused micro-op (SR-2), 200 times each
+     - 200 fused micro-ops
    * - ``top_uc_collide``
      - generated, seed 1
      - The ``top_branches`` program with redirect delays swept 0, 1, ..., 8
@@ -837,10 +843,6 @@ These cases are specified but wait for units that are not built.
      - A program that switches ASID with ``CAUSE_CSR`` redirects and runs both
        code images from the micro-op cache. The back-end model already fails a
        non-CFI micro-op whose implied next PC is wrong
-   * - A block that ends between the two instructions of a fused pair, with
-       a line for the pair built by another block (SR-2)
-     - Two entry points into one window, one at the pair's second instruction,
-       run hot from the micro-op cache
    * - The S3 perceptron override of the first block after a redirect, on the
        micro-op cache and the I-cache paths (SR-4)
      - The redirect-latency measurement with a cold L0 and a perceptron that

@@ -2,7 +2,7 @@ TOP_BASE_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
-	top_uc_straddle top_uc_collide
+	top_uc_straddle top_uc_collide top_uc_fuse_split
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
 TOP_TESTS := $(TOP_BASE_TESTS) $(UC_TESTS) $(NOUC_TESTS)
 TESTS += $(TOP_TESTS)
@@ -45,6 +45,7 @@ PROG_top_uc_perf    := uc_perf
 PROG_top_uc_redirect := uc_redirect
 PROG_top_uc_smc     := uc_smc
 PROG_top_uc_sfence  := uc_sfence
+PROG_top_uc_fuse_split := uc_fuse_split
 
 # tests that share another test's program and trace
 SHARED_top_uc_redirect_l0off := top_uc_redirect
@@ -93,6 +94,7 @@ ARGS_top_uc_sfence  := $(UC_COVER) +min_sfence_vma=64 +min_uc_sfence_lines=1 +mi
 ARGS_top_uc_flush   := $(UC_COVER) +apb_uc_flush_every=400 +min_uc_apb_flushes=5 \
 	+min_uc_flush_lines=1
 ARGS_top_uc_straddle := $(UC_COVER) $(ARGS_top_straddle) +min_uc_straddlers=20
+ARGS_top_uc_fuse_split := $(UC_COVER) +min_fused=200
 ARGS_top_uc_collide := $(UC_COVER) +redirect_delay_sweep +redirect_delay_max=8 \
 	+min_uc_redirects_on_build=1
 
