@@ -264,9 +264,16 @@ stages after the tag read), because lookups made before the event may still
 be in flight. Each micro-op of the window must then equal the next slot of
 at least one of those lines (op, first parcel, and last parcel equal to the
 first plus ``npar``), and the lines that do not match are dropped. With
-``UC_EN`` cleared no micro-op may carry ``src_uc``. A run of ``top_uc_perf``
-with ``uc_probe_drop_at=3000`` stops in cycle 3001 at the first micro-op
-cache micro-op, which shows that this check can fail.
+``UC_EN`` cleared no micro-op may carry ``src_uc``.
+
+The same check runs on every group that ``knp_uc`` hands to the queue
+(``o_valid`` and ``i_ready``), where the allowance is far smaller. Only the
+groups in C2 and C3 and one looked up in the cycle of the event can predate
+it, so a line invalidated by an eviction or an APB flush counts only until 3
+groups have left the cache since. Redirect invalidations, which the output
+check handles exactly, get 2 cycles of grace here. A run of ``top_uc_perf``
+with ``uc_probe_drop_at=3000``, which makes the model forget every line as an
+APB flush would, stops in cycle 3004 at the cache output.
 
 Programs and tests
 ------------------
@@ -751,8 +758,8 @@ Testbench options
        random
    * - ``uc_probe_drop_at``
      - 0
-     - Cycle at which the micro-op cache model forgets every line, to show
-       that the next micro-op cache micro-op fails the run
+     - Cycle at which the micro-op cache model forgets every line as an APB
+       flush would, to show that a later micro-op cache group fails the run
    * - ``uc_loop0_lo`` to ``uc_loop3_hi``, ``lat_lo``, ``lat_hi``
      - 0
      - Code ranges of the micro-op cache figures, from the program's labels
@@ -807,10 +814,10 @@ Not covered
   0x1234_0000_0000_1000 is not a fault there, and ``top_noncanon`` pairs
   0x1234_0000_4000_1000 with 0x4000_1000 instead.
 * The cycle of a micro-op cache lookup. The model bounds it by the last
-  redirect and by the 120 micro-ops that can be past the lookup, so a hit on
-  a line evicted or flushed within those 120 micro-ops is accepted. A line
-  build cancelled by an APB flush or an eviction is seen only when its line
-  is written anyway.
+  redirect and by the 3 groups that can be past the lookup, so a hit in the
+  cycle of an eviction or a flush, or within the two cycles after it, is
+  accepted. A line build cancelled by an APB flush or an eviction is seen
+  only when its line is written anyway.
 * The L0 miss of ``top_uc_redirect_l0off`` comes from ``CTRL``, and the S2
   correction is not observed. Predictor-RAM training cycles in the loop
   kernels (DR-3) are not counted.

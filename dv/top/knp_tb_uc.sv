@@ -10,6 +10,9 @@ module knp_tb_uc
     input knp_uc_line_t                    i_line_wr,
     input logic                            i_blk_fire,
     input knp_fetch_blk_t                  i_blk,
+    input logic                            i_uc_fire,
+    input logic           [  UC_WIDTH-1:0] i_uc_lane_valid,
+    input knp_uop_t       [  UC_WIDTH-1:0] i_uc_uop,
     input logic                            i_dec_fire,
     input logic                            i_dec_last,
     input logic           [ DEC_WIDTH-1:0] i_dec_lane_valid,
@@ -43,6 +46,11 @@ module knp_tb_uc
   // micro-ops sit in the queue, its output register or the three stages after the tags.
   localparam longint unsigned PAST_LOOKUP_UOPS = UQ_DEPTH + OUT_WIDTH + 3 * UC_WIDTH;
 
+  // At the cache's own output only the groups in C2 and C3, and one more for a lookup in the
+  // cycle of the event, can have been looked up before it.
+  localparam longint unsigned PAST_LOOKUP_GROUPS = 3;
+  localparam longint unsigned REDIRECT_GRACE_CYCLES = 2;
+
   // Lookups are disabled for the whole sweep, so a second fence this close always restarts it.
   localparam longint unsigned SWEEP_MERGE_CYCLES = 62;
   localparam int unsigned FENCE_BUILD_CYCLES = 24;
@@ -58,6 +66,7 @@ module knp_tb_uc
     longint unsigned invalid_at;
     logic            async_invalid;
     longint unsigned uops_at_invalid;
+    longint unsigned groups_at_invalid;
     logic [7:0]      set;
     logic [1:0]      way;
     logic            spill;
@@ -96,6 +105,7 @@ module knp_tb_uc
   // lookup bounds and tag state
   longint unsigned lookup_floor;
   longint unsigned uops_taken;
+  longint unsigned uc_groups;
   knp_csr_t csr_now;
   knp_csr_t csr_prev;
   longint unsigned csr_changed_at;
@@ -145,6 +155,7 @@ module knp_tb_uc
   initial begin
     lookup_floor = 0;
     uops_taken = 0;
+    uc_groups = 0;
     csr_now = '0;
     csr_prev = '0;
     csr_changed_at = 0;
@@ -367,6 +378,7 @@ module knp_tb_uc
     versions[k].invalid_at = at;
     versions[k].async_invalid = async;
     versions[k].uops_at_invalid = uops_taken;
+    versions[k].groups_at_invalid = uc_groups;
   endtask
 
   task automatic invalidate_all(longint unsigned at, logic async, ref longint unsigned count);
@@ -454,6 +466,7 @@ module knp_tb_uc
     v.invalid_at = NEVER;
     v.async_invalid = 1'b0;
     v.uops_at_invalid = 0;
+    v.groups_at_invalid = 0;
     v.set = line_va[13:6];
     v.way = (line_va[VA_W-1:6] == 64'(records[r].start) >> 6) ? records[r].way[0] : records[r].way[1];
     spill_va = line_va + 64'(WINDOW_BYTES);
@@ -638,6 +651,70 @@ module knp_tb_uc
     if (u.ofs == knp_ofs_t'(WINDOW_PARCELS)) uc_block_straddlers++;
   endtask
 
+  // A group leaving the cache was looked up at most a few groups ago, so asynchronous
+  // invalidations are checked here with a far smaller allowance than at the queue output.
+  // Redirect invalidations get two cycles of grace, because they are checked exactly there.
+  function automatic logic usable_at_output(int unsigned k);
+    knp_tb_version_t v;
+    v = versions[k];
+    if (v.written_at + 2 > cycle) return 1'b0;
+    if (v.invalid_at == NEVER) return tag_matches(v.line, lookup_csr());
+    if (v.async_invalid && uc_groups - v.groups_at_invalid >= PAST_LOOKUP_GROUPS) return 1'b0;
+    if (!v.async_invalid && v.invalid_at + REDIRECT_GRACE_CYCLES < cycle) return 1'b0;
+    return tag_matches(v.line, lookup_csr());
+  endfunction
+
+  task automatic check_group(logic [UC_WIDTH-1:0] lane_valid, knp_uop_t [UC_WIDTH-1:0] uops);
+    knp_tb_window_t window;
+    int unsigned slot;
+    int unsigned candidates[$];
+    logic open;
+    open = 1'b0;
+    for (int lane = 0; lane < UC_WIDTH; lane++) begin
+      int unsigned kept[$];
+      int unsigned parcel;
+      if (!lane_valid[lane]) continue;
+      parcel = int'(uops[lane].pc[4:1]);
+      if (!open || window_of(64'(uops[lane].pc)) != window) begin
+        open = 1'b1;
+        window = window_of(64'(uops[lane].pc));
+        slot = 0;
+        candidates = {};
+        if (by_window.exists(window))
+          foreach (by_window[window][n])
+          if (versions[by_window[window][n]].line.entry == 4'(parcel) && usable_at_output(
+                  by_window[window][n]
+              ))
+            candidates.push_back(by_window[window][n]);
+      end
+      foreach (candidates[n]) begin
+        knp_uc_uop_t line_slot;
+        if (slot >= int'(versions[candidates[n]].line.count)) continue;
+        line_slot = versions[candidates[n]].line.uop[slot];
+        if (line_slot.op == uops[lane].op && int'(line_slot.first) == parcel
+            && int'(line_slot.last) == int'(parcel) + int'(uops[lane].op.npar))
+          kept.push_back(candidates[n]);
+      end
+      if (kept.size() == 0)
+        tb_fail($sformatf(
+                "micro-op cache group of block %0d: micro-op %0d of window %h (pc %h) has no line that a lookup %0d groups ago could have hit; lines of the window:%s",
+                uops[lane].ptr,
+                slot,
+                {
+                  window, 5'd0
+                },
+                uops[lane].pc,
+                PAST_LOOKUP_GROUPS,
+                versions_text(
+                    window
+                )
+                ));
+      candidates = kept;
+      slot++;
+    end
+    uc_groups++;
+  endtask
+
   task automatic note_event(string cause, logic any_line, logic [7:0] set, logic [1:0] way,
                             int unsigned grace = 0);
     knp_tb_event_t e;
@@ -810,6 +887,7 @@ module knp_tb_uc
       end
       if (i_line_wr_valid) line_written(i_line_wr);
       if (i_blk_fire) record_block(i_blk);
+      if (i_uc_fire) check_group(i_uc_lane_valid, i_uc_uop);
       if (i_dec_fire) decoded(i_dec_last, i_dec_lane_valid, i_dec_uop);
       if (i_uop_valid && i_uop_ready)
         for (int lane = 0; lane < OUT_WIDTH; lane++) begin
@@ -824,12 +902,9 @@ module knp_tb_uc
         flush_written();
       if (i_redirect_valid) redirect_taken(i_redirect);
 
-      // a probe of the model: forget every line as if it had been invalidated
-      if (probe_drop_at != 0 && cycle == probe_drop_at) begin
-        lookup_floor = cycle;
-        out_open = 1'b0;
-        invalidate_all(cycle, 1'b0, fence_i_invalidated);
-      end
+      // a probe of the model: forget every line as an apb flush would
+      if (probe_drop_at != 0 && cycle == probe_drop_at)
+        invalidate_all(cycle, 1'b1, flush_invalidated);
     end
   end
 
@@ -845,8 +920,9 @@ module knp_tb_uc
     logic pass;
     pass = 1'b1;
     $display(
-        "micro-op cache model: %0d lines written (%0d from bytes stored since the last fence.i, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines, %0d decoder micro-ops",
-        lines_written, lines_stale, lines_flushed_on_write, uc_uops_checked, uc_blocks, dec_uops);
+        "micro-op cache model: %0d lines written (%0d from bytes stored since the last fence.i, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines at the output and %0d groups at the cache output, %0d decoder micro-ops",
+        lines_written, lines_stale, lines_flushed_on_write, uc_uops_checked, uc_blocks, uc_groups,
+        dec_uops);
     $display(
         "micro-op cache model: lines invalidated by fence.i or reset %0d, sfence.vma %0d, eviction %0d, apb flush %0d (%0d flushes), a write with the same key %0d",
         fence_i_invalidated, sfence_invalidated, evict_invalidated, flush_invalidated,
