@@ -814,9 +814,9 @@ Not covered
   0x1234_0000_0000_1000 is not a fault there, and ``top_noncanon`` pairs
   0x1234_0000_4000_1000 with 0x4000_1000 instead.
 * The cycle of a micro-op cache lookup. The model bounds it by the last
-  redirect and by the 3 groups that can be past the lookup, so a hit in the
-  cycle of an eviction or a flush, or within the two cycles after it, is
-  accepted. A line build cancelled by an APB flush or an eviction is seen
+  redirect and by the 3 groups that can be past the lookup, so a hit on an
+  evicted or flushed line is accepted in any of the next 3 groups that leave
+  the cache. A line build cancelled by an APB flush or an eviction is seen
   only when its line is written anyway.
 * The L0 miss of ``top_uc_redirect_l0off`` comes from ``CTRL``, and the S2
   correction is not observed. Predictor-RAM training cycles in the loop
