@@ -620,6 +620,74 @@ package knp_ref_pkg;
     return o;
   endfunction
 
+  // ref_uc_line: the micro-op cache line of one window, from its entry parcel
+  // through its last parcel (16 when the last instruction straddles into the
+  // next window), with adjacent instructions paired greedily. parcels holds
+  // the window and the next window's first parcel. Returns 0 with a reason
+  // when last does not end an instruction. The window and tag fields are left
+  // to the caller.
+  function automatic logic ref_uc_line(logic [WINDOW_PARCELS:0][15:0] parcels, int entry, int last,
+                                       output knp_uc_line_t line, output string why);
+    logic [31:0] raw[$];
+    int first[$];
+    int final_parcel[$];
+    int parcel;
+    int k;
+    knp_fuse_e pair;
+
+    line = '0;
+    line.entry = 4'(entry);
+    line.last = 5'(last);
+    line.straddle = (last == WINDOW_PARCELS);
+    why = "";
+    if (last < entry || last > WINDOW_PARCELS) begin
+      why = $sformatf("last parcel %0d with entry %0d", last, entry);
+      return 1'b0;
+    end
+
+    // instruction boundaries from the entry parcel
+    parcel = entry;
+    while (parcel <= last) begin
+      if (parcel >= WINDOW_PARCELS) begin
+        why = $sformatf("an instruction starts at parcel %0d, past the window", parcel);
+        return 1'b0;
+      end
+      if (parcels[parcel][1:0] == 2'b11) begin
+        raw.push_back({parcels[parcel+1], parcels[parcel]});
+        final_parcel.push_back(parcel + 1);
+      end else begin
+        raw.push_back({16'd0, parcels[parcel]});
+        final_parcel.push_back(parcel);
+      end
+      first.push_back(parcel);
+      parcel = final_parcel[$] + 1;
+    end
+    if (final_parcel[$] != last) begin
+      why = $sformatf("last parcel %0d is inside the instruction at parcel %0d", last, first[$]);
+      return 1'b0;
+    end
+
+    // greedy pairing, one micro-op per instruction or pair
+    k = 0;
+    while (k < raw.size()) begin
+      int slot;
+      slot = int'(line.count);
+      pair = (k + 1 < raw.size()) ? ref_fuse(raw[k], raw[k+1]) : FUSE_NONE;
+      line.uop[slot].first = 5'(first[k]);
+      if (pair != FUSE_NONE) begin
+        line.uop[slot].op   = ref_fused_op(raw[k], raw[k+1], pair);
+        line.uop[slot].last = 5'(final_parcel[k+1]);
+        k += 2;
+      end else begin
+        line.uop[slot].op   = ref_decode(raw[k]);
+        line.uop[slot].last = 5'(final_parcel[k]);
+        k += 1;
+      end
+      line.count++;
+    end
+    return 1'b1;
+  endfunction
+
   // one instruction of a fetch block as the aligner sees it
   typedef struct {
     logic [31:0] raw;

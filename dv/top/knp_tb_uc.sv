@@ -223,86 +223,33 @@ module knp_tb_uc
     return 1'b0;
   endfunction
 
-  function automatic logic [15:0] fetch_parcel(knp_tb_window_t window, int parcel, logic old,
-                                               knp_csr_t c, output logic ok);
-    knp_vaddr_t va;
-    logic [63:0] pa;
-    va = {window, 5'd0} + knp_vaddr_t'(2 * parcel);
-    ok = va_to_pa(va, c, pa);
-    return {image_byte(pa + 1, old), image_byte(pa, old)};
+  // the window's parcels and the straddler's spill parcel as fetch sees them
+  function automatic logic window_parcels(knp_tb_window_t window, int last, logic old, knp_csr_t c,
+                                          output logic [WINDOW_PARCELS:0][15:0] parcels);
+    parcels = '0;
+    for (int parcel = 0; parcel <= WINDOW_PARCELS; parcel++) begin
+      knp_vaddr_t va;
+      logic [63:0] pa;
+      va = {window, 5'd0} + knp_vaddr_t'(2 * parcel);
+      if (!va_to_pa(va, c, pa)) begin
+        if (parcel <= last) return 1'b0;
+        continue;
+      end
+      parcels[parcel] = {image_byte(pa + 1, old), image_byte(pa, old)};
+    end
+    return 1'b1;
   endfunction
 
-  // the model's line: instructions from the entry parcel through the last parcel, paired greedily
   function automatic logic expand_line(knp_tb_window_t window, int entry, int last, logic old,
                                        knp_csr_t c, output knp_uc_line_t line, output string why);
-    logic [31:0] raw[$];
-    int first[$];
-    int final_parcel[$];
-    int parcel;
-    int k;
-    logic ok;
-    logic [15:0] low;
-    logic [15:0] high;
-    knp_fuse_e pair;
-
+    logic [WINDOW_PARCELS:0][15:0] parcels;
     line = '0;
+    if (!window_parcels(window, last, old, c, parcels)) begin
+      why = "the window does not translate";
+      return 1'b0;
+    end
+    if (!ref_uc_line(parcels, entry, last, line, why)) return 1'b0;
     line.window = window;
-    line.entry = 4'(entry);
-    line.last = 5'(last);
-    line.straddle = (last == WINDOW_PARCELS);
-    if (last < entry || last > WINDOW_PARCELS) begin
-      why = $sformatf("last parcel %0d with entry %0d", last, entry);
-      return 1'b0;
-    end
-    parcel = entry;
-    while (parcel <= last) begin
-      if (parcel >= WINDOW_PARCELS) begin
-        why = $sformatf("an instruction starts at parcel %0d, past the window", parcel);
-        return 1'b0;
-      end
-      low = fetch_parcel(window, parcel, old, c, ok);
-      if (!ok) begin
-        why = "the window does not translate";
-        return 1'b0;
-      end
-      if (low[1:0] == 2'b11) begin
-        high = fetch_parcel(window, parcel + 1, old, c, ok);
-        if (!ok) begin
-          why = "the straddler's upper parcel does not translate";
-          return 1'b0;
-        end
-        raw.push_back({high, low});
-        final_parcel.push_back(parcel + 1);
-      end else begin
-        raw.push_back({16'd0, low});
-        final_parcel.push_back(parcel);
-      end
-      first.push_back(parcel);
-      parcel = final_parcel[$] + 1;
-    end
-    if (final_parcel[$] != last) begin
-      why = $sformatf("last parcel %0d is inside the instruction at parcel %0d", last, first[$]);
-      return 1'b0;
-    end
-
-    k = 0;
-    while (k < raw.size()) begin
-      int slot;
-      slot = int'(line.count);
-      pair = (k + 1 < raw.size()) ? ref_fuse(raw[k], raw[k+1]) : FUSE_NONE;
-      line.uop[slot].first = 5'(first[k]);
-      if (pair != FUSE_NONE) begin
-        line.uop[slot].op   = ref_fused_op(raw[k], raw[k+1], pair);
-        line.uop[slot].last = 5'(final_parcel[k+1]);
-        k += 2;
-      end else begin
-        line.uop[slot].op   = ref_decode(raw[k]);
-        line.uop[slot].last = 5'(final_parcel[k]);
-        k += 1;
-      end
-      line.count++;
-    end
-    why = "";
     return 1'b1;
   endfunction
 
