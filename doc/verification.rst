@@ -270,8 +270,8 @@ The same check runs on every group that ``knp_uc`` hands to the queue
 (``o_valid`` and ``i_ready``), where the allowance is far smaller. Only the
 groups in C2 and C3 and one looked up in the cycle of the event can predate
 it, so a line invalidated by an eviction or an APB flush counts only until 3
-groups have left the cache since. Redirect invalidations, which the output
-check handles exactly, get 2 cycles of grace here. A run of ``top_uc_perf``
+groups have left the cache since. Redirect invalidations and CSR changes,
+which the output check handles exactly, get 2 cycles of grace here. A run of ``top_uc_perf``
 with ``uc_probe_drop_at=3000``, which makes the model forget every line as an
 APB flush would, stops in cycle 3004 at the cache output.
 

@@ -600,15 +600,18 @@ module knp_tb_uc
 
   // A group leaving the cache was looked up at most a few groups ago, so asynchronous
   // invalidations are checked here with a far smaller allowance than at the queue output.
-  // Redirect invalidations get two cycles of grace, because they are checked exactly there.
+  // Redirects, with their invalidations and csr changes, get two cycles of grace, because
+  // they are checked exactly there.
   function automatic logic usable_at_output(int unsigned k);
     knp_tb_version_t v;
+    logic tag_ok;
     v = versions[k];
-    if (v.written_at + 2 > cycle) return 1'b0;
-    if (v.invalid_at == NEVER) return tag_matches(v.line, lookup_csr());
-    if (v.async_invalid && uc_groups - v.groups_at_invalid >= PAST_LOOKUP_GROUPS) return 1'b0;
-    if (!v.async_invalid && v.invalid_at + REDIRECT_GRACE_CYCLES < cycle) return 1'b0;
-    return tag_matches(v.line, lookup_csr());
+    tag_ok = tag_matches(v.line, csr_now) ||
+        (cycle <= csr_changed_at + REDIRECT_GRACE_CYCLES && tag_matches(v.line, csr_prev));
+    if (v.written_at + 2 > cycle || !tag_ok) return 1'b0;
+    if (v.invalid_at == NEVER) return 1'b1;
+    if (v.async_invalid) return uc_groups - v.groups_at_invalid < PAST_LOOKUP_GROUPS;
+    return v.invalid_at + REDIRECT_GRACE_CYCLES >= cycle;
   endfunction
 
   task automatic check_group(logic [UC_WIDTH-1:0] lane_valid, knp_uop_t [UC_WIDTH-1:0] uops);
