@@ -1,10 +1,13 @@
-TOP_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
-	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_stream_pf top_branches top_interrupts top_reset top_perf \
-	top_noncanon top_regs top_vm_perm top_sv48 top_vm_switch top_copy40 top_copy40_fixed \
-	top_perc_theta top_pred_off top_ras_nested top_ras_overflow top_ras_backend \
-	top_ras_overrides top_ras_predecode top_ind_pattern \
-	top_vm_fault top_vm_walk top_pmp_tor \
-	top_perc_flush
+TOP_BASE_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
+	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
+	top_noncanon top_regs
+PRED_TESTS := top_copy40 top_copy40_fixed top_perc_theta top_perc_flush top_pred_off top_ras_nested \
+	top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode top_ind_pattern
+VM_TESTS := top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_tor
+UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
+	top_uc_straddle top_uc_collide top_uc_fuse_split
+NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
+TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS)
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -18,7 +21,8 @@ SPIKE_MEM ?= 0x80000000:0x100000
 
 TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/model/knp_ref_ras_pkg.sv dv/top/knp_tb_pkg.sv \
 	dv/top/knp_tb_ras_pkg.sv dv/top/knp_tb_axi_l2.sv dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv \
-	dv/top/knp_tb_backend.sv dv/top/knp_tb_perc_model.sv dv/top/tb_top.sv
+	dv/top/knp_tb_backend.sv dv/top/knp_tb_perc_model.sv dv/top/knp_tb_uc.sv \
+	dv/top/knp_tb_figures.sv dv/top/tb_top.sv
 
 # copy-40 programs: iterations, and executions of the copy branch left out as warm-up
 COPY_TESTS := top_copy40 top_copy40_fixed
@@ -60,6 +64,18 @@ PROG_top_vm_fault   := vm_fault
 PROG_top_vm_walk    := vm_walk
 PROG_top_pmp_tor    := pmp_tor
 PROG_top_perc_flush := branches
+PROG_top_uc_perf    := uc_perf
+PROG_top_uc_redirect := uc_redirect
+PROG_top_uc_smc     := uc_smc
+PROG_top_uc_sfence  := uc_sfence
+PROG_top_uc_fuse_split := uc_fuse_split
+
+# tests that share another test's program and trace
+SHARED_top_uc_redirect_l0off := top_uc_redirect
+SHARED_top_uc_flush    := top_calls
+SHARED_top_uc_straddle := top_straddle
+SHARED_top_uc_collide  := top_branches
+$(foreach t,$(TOP_BASE_TESTS),$(eval SHARED_$(t)_nouc := $(t)))
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
 
@@ -107,6 +123,26 @@ ARGS_top_vm_fault   := +min_faults=21 +min_upper_faults=6 +min_walks=10
 ARGS_top_vm_walk    := +ptw_latency=300 +min_fences_in_walk=12 +min_sfence_vma=32 +min_walks=32
 ARGS_top_pmp_tor    := +min_faults=15 +min_upper_faults=3
 ARGS_top_perc_flush := +pred_flush_every=1500 +min_pred_flushes=5 +min_mispredicts=100
+
+# micro-op cache tests, which need knp_uc and its line monitor
+UC_COVER := +min_uc_lines=1 +min_uc_uops=1
+ARGS_top_uc_perf    := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
+	+commit_delay_min=4 +commit_delay_max=8
+ARGS_top_uc_redirect := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
+	+commit_delay_min=4 +commit_delay_max=8 +min_latency_uc=100
+ARGS_top_uc_redirect_l0off := $(ARGS_top_uc_redirect) +apb_ctrl=7e +latency_suffix=_l0_miss
+ARGS_top_uc_smc     := $(UC_COVER) +ready_pct=100 +redirect_delay_max=0 +min_fence_i=16 \
+	+min_uc_fence_builds=8
+ARGS_top_uc_sfence  := $(UC_COVER) +min_sfence_vma=64 +min_uc_sfence_lines=1 +min_uc_sfence_merges=24
+ARGS_top_uc_flush   := $(UC_COVER) +apb_uc_flush_every=400 +min_uc_apb_flushes=5 \
+	+min_uc_flush_lines=1
+ARGS_top_uc_straddle := $(UC_COVER) $(ARGS_top_straddle) +min_uc_straddlers=20
+ARGS_top_uc_fuse_split := $(UC_COVER) +min_fused=200
+ARGS_top_uc_collide := $(UC_COVER) +redirect_delay_sweep +redirect_delay_max=8 \
+	+min_uc_redirects_on_build=1
+
+# every other top-level test again with UC_EN cleared from the first cycle out of reset
+$(foreach t,$(TOP_BASE_TESTS),$(eval ARGS_$(t)_nouc := $(ARGS_$(t)) +apb_ctrl=5f))
 
 .PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
 
@@ -169,11 +205,11 @@ $(foreach t,$(RAS_GEN_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$
 define TOP_PROG
 $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S
 endef
-$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(RAS_GEN_TESTS),$(TOP_TESTS)),$(eval $(call TOP_PROG,$(t))))
+$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(RAS_GEN_TESTS),$(TOP_TESTS)),$(if $(PROG_$(t)),$(eval $(call TOP_PROG,$(t)))))
 
 # labels that bound measured windows and slow lines, and a supervisor entry
 $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
-	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream)_(lo|hi)$$/ \
+	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream|lat|uc_loop[0-9])_(lo|hi)$$/ \
 		{printf "+%s=%s ", $$3, $$1} $$3 == "s_main" {printf "+boot_addr=%s ", $$1} \
 		$$3 == "copy_branch" {printf "+copy_pc=%s ", $$1} \
 		$$3 == "ras_warm" {printf "+ras_warm=%s ", $$1} $$3 == "ind_site" {printf "+ind_pc=%s ", $$1}' > $@
@@ -181,9 +217,10 @@ $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
 define TOP_TEST
 build-$(1): $(TOP_BUILD)/tb_top
 
-test-$(1): build-$(1) $(PROG_BUILD)/$(1)/image.hex $(PROG_BUILD)/$(1)/trace.txt \
-		$(PROG_BUILD)/$(1)/symbols.args
-	$(TOP_BUILD)/tb_top $(RUN_ARGS) +image=$(PROG_BUILD)/$(1)/image.hex \
-		+trace=$(PROG_BUILD)/$(1)/trace.txt +csr=$(PROG_BUILD)/$(1)/csr.txt $$$$(cat $(PROG_BUILD)/$(1)/symbols.args) $(ARGS_$(1))
+test-$(1): build-$(1) $(PROG_BUILD)/$(2)/image.hex $(PROG_BUILD)/$(2)/trace.txt \
+		$(PROG_BUILD)/$(2)/symbols.args
+	$(TOP_BUILD)/tb_top $(RUN_ARGS) +image=$(PROG_BUILD)/$(2)/image.hex \
+		+trace=$(PROG_BUILD)/$(2)/trace.txt +csr=$(PROG_BUILD)/$(2)/csr.txt \
+		$$$$(cat $(PROG_BUILD)/$(2)/symbols.args) $(ARGS_$(1))
 endef
-$(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t))))
+$(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t),$(or $(SHARED_$(t)),$(t)))))
