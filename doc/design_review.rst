@@ -4,8 +4,8 @@ Design review
 The plan was reviewed against the requirements before design work started,
 by working concrete cases through it. A second set of cases came from a later
 reading of the plan and the requirements. Each finding below was fixed in the
-plan, and the table names the test or run that covers it. A covering test
-that does not exist yet is marked as not built.
+plan, and the table names the test or run that covers it. Where no test
+covers a case yet, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +24,10 @@ that does not exist yet is marked as not built.
      - Blocks carry their fall-through length. The BTBs record a straddler,
        even for a block without branches, and the aligner corrects a wrong
        fall-through with an override
-     - ``btb`` (straddle learning), ``ftq_directed`` (fall-through of start+34 after training), ``align`` and ``top_straddle`` (straddlers at block ends and page ends)
+     - ``btb`` (straddle learning), ``ftq_directed`` (fall-through of
+       start + 34 after training), ``align``, ``uc`` (straddling lines),
+       ``top_straddle`` (straddlers at block ends and page ends) and
+       ``top_uc_straddle`` (the same program from the micro-op cache)
    * - DR-2
      - A block's first instruction traps after the previous block had been
        freed and its entry reused, so a redirect naming the previous block hit
@@ -40,16 +43,20 @@ that does not exist yet is marked as not built.
      - Target missed
      - Training decides from values stored at prediction and touches a RAM
        only when something changes
-     - ``btb`` counts RAM cycles per training request and fails on one without a change. The perceptron drops a request with nothing to update at its queue input, which no test counts yet. The 7.0 measurement is not built
+     - ``btb`` counts RAM cycles per training request and fails on one
+       without a change. ``top_uc_perf`` measures the loop rate (7.714
+       micro-ops per cycle at each offset). No test counts the perceptron
+       requests dropped at its queue input or the predictor RAM cycles in
+       the loop kernels
    * - DR-4
      - Perceptron indexes depended on when BTB training landed, so weights
        were not a function of the committed stream
      - Verification blocked
      - History is updated at S1 from the complete L0 prediction. Indexes are
        stored in the FTQ and used for training
-     - ``knp_perc`` reports every read, sum, training request and written
-       row on its monitor ports for the reference model. The model itself
-       is not in this revision
+     - ``knp_tb_perc_model`` in every top-level test checks each lookup's
+       indexes against its own hash, each sum against its own weights and
+       each written row, from the monitor ports of ``knp_perc``
    * - DR-5
      - An L0 tagged by window lost entries when two taken blocks or a call
        and its continuation shared a window
@@ -62,9 +69,9 @@ that does not exist yet is marked as not built.
      - Target missed
      - Blocks are 32 bytes from any parcel. The micro-op cache reads two
        windows and the I-cache two halves per access
-     - The 7.0 measurement at four alignments is not written yet. The I-cache
-       two-half read is covered by ``icache``, and every top-level test runs
-       blocks of both windows from the micro-op cache
+     - ``top_uc_perf`` (loops at byte offsets 0, 4, 16 and 28, 7.714
+       micro-ops per cycle at each), ``uc`` (two-window hits) and ``icache``
+       (the two-half read)
    * - DR-7
      - Copy-40 branch: long folded segments hid the source branch
      - Target missed
@@ -93,29 +100,34 @@ that does not exist yet is marked as not built.
      - Data corruption
      - The second fence restarts the sweep at set 0 with scope "every line"
        unless both name the same ASID
-     - The restart rule is built in ``knp_uc``. No test sends two fences
-       within one sweep yet
+     - ``uc`` (several fences within one sweep, sweep restarts) and
+       ``top_uc_sfence`` (24 second fences of another scope within 62
+       cycles, Bare mode only)
    * - DR-11
      - An Sv48 512 GiB leaf split into two 1 GiB entries kept a stale half
        after an address-specific SFENCE.VMA
      - Data corruption
      - Split entries carry a bit and an address-specific fence drops every
        split entry of the ASID
-     - ``top_sv48``
+     - ``top_sv48`` (a 512 GiB leaf fenced by address), which also kills
+       mutant M38
    * - DR-12
      - A satp switch from Bare to Sv39 without SFENCE.VMA left untranslated
        lines hitting
      - Data corruption
      - ITLB entries and micro-op cache lines record the translation mode
-     - ``top_vm_switch`` for the ITLB, which switches satp in mid-run with
-       the micro-op cache on
+     - ``top_vm_switch`` (Bare, Sv39 and Sv48 at one VA without a fence,
+       with the micro-op cache on, whose model checks the mode of every
+       line) and ``uc`` (mode changes at one tag)
    * - DR-13
      - After a mispredict the named entry stays live, so the FTQ was never
        empty and the fetch bypass never applied
      - Target missed
      - Fetch bypasses the FTQ whenever the fetch pointer equals the write
        pointer
-     - ``ftq_directed`` (fetch request one cycle after a redirect with 29 older entries live) and ``top_perf`` (redirect to first micro-op)
+     - ``ftq_directed`` (fetch request one cycle after a redirect with 29
+       older entries live), ``top_perf_nouc`` (7 cycles on an I-cache hit)
+       and ``top_uc_redirect`` (micro-op cache hits, a known failure)
    * - SR-1
      - A micro-op cache hit follows a BTB prediction, made under another
        address space, that a non-branch instruction is taken. The hit bypasses
@@ -125,8 +137,10 @@ that does not exist yet is marked as not built.
        hit overrides a taken end that is not a CFI. The testbench's back end
        redirects only from control-flow micro-ops and fails a non-CFI micro-op
        whose next PC is wrong
-     - ``knp_uc`` overrides such an end at a hit. The back-end rule is in
-       every top-level test, and the two-address-space program is not written
+     - ``uc`` (taken ends on non-CFIs, each of which must be overridden).
+       The back-end rule runs in every top-level test. No top-level program
+       makes the BTB predict a taken non-CFI that then hits in the micro-op
+       cache
    * - SR-2
      - A block that ends between the two instructions of a fused pair
        delivered the fused micro-op and then the second instruction again
@@ -134,7 +148,9 @@ that does not exist yet is marked as not built.
      - Fusion is limited to pairs whose first parcels lie in one 32-byte
        window, inside one block. Micro-op cache lines record where
        micro-ops end and treat a block end inside a fused one as a miss
-     - ``dec_group`` and ``align`` (pairs split at a window edge), ``top_fusion``
+     - ``dec_group`` and ``align`` (pairs split at a window edge), ``uc``
+       (split fused pairs), ``top_fusion`` and ``top_uc_fuse_split`` (a block
+       that ends inside a fused pair in the micro-op cache)
    * - SR-3
      - The back end could not form the parcel offset of a fused AUIPC+JALR
        from its PC, so the FTQ cut the block after the AUIPC
@@ -149,7 +165,11 @@ that does not exist yet is marked as not built.
      - The I-cache always reads the block's whole 34-byte span and the
        aligner applies the S2 end read from the FTQ, so an override of a
        block's end never refetches it
-     - ``ftq_directed`` (a block known only to the L1 BTB with a taken branch at byte 12 is fetched once, and the flush spares it)
+     - ``ftq_directed`` (a block known only to the L1 BTB with a taken
+       branch at byte 12 is fetched once, and the flush spares it) and
+       ``top_uc_redirect_l0off`` (5 cycles against the limit of 4, a known
+       failure). No test covers the S3 perceptron override of the first
+       block after a redirect
    * - SR-5
      - A 64-byte PMP granule cannot enforce an NA4 region
      - Security
