@@ -370,38 +370,11 @@ flight are forgotten. A fetch is accepted in the first cycle after reset.
 Translation (knp_itlb)
 ----------------------
 
-Paged translation and the PMP are not built yet. ``knp_itlb`` implements only
-the untranslated path used in Bare mode and in M-mode: the physical address
-equals the virtual address and ``hit`` is 1 one cycle after the request. In
-Sv39 or Sv48 below M-mode it reports ``FAULT_PAGE`` for every access, so
-nothing runs untranslated. The walker request is held idle and the walker
-response and SFENCE.VMA inputs are not used.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Direction
-     - Meaning
-   * - ``i_csr``
-     - in
-     - Privilege and satp mode (``knp_csr_t``)
-   * - ``i_req_valid``, ``i_req``
-     - in
-     - Request in C1 (``knp_tlb_req_t``)
-   * - ``o_resp``
-     - out
-     - Answer in C2 (``knp_tlb_resp_t``)
-   * - ``o_ptw_req_valid``, ``i_ptw_req_ready``, ``o_ptw_req``
-     - out, in, out
-     - Walker request, held low
-   * - ``i_ptw_resp_valid``, ``i_ptw_resp``
-     - in
-     - Walker response, not used
-   * - ``i_sfence_valid``, ``i_sfence_asid_valid``, ``i_sfence_asid``,
-       ``i_sfence_addr_valid``, ``i_sfence_addr``
-     - in
-     - SFENCE.VMA, not used
+Every access is translated and checked by ``knp_itlb``, which is described
+in the Instruction TLB and PMP document. The request is made in C1 and the
+answer, with the physical address and the fault codes of the line and of the
+next line, is used in C2. On a miss the block stays in the wait queue and
+is replayed until the walk has installed its entry.
 
 Verification
 ------------
@@ -499,7 +472,7 @@ and the arrays, which the simulation tests cover.
 Limitations
 -----------
 
-Paged translation and the PMP are not built (see above). Streaming misses
+Streaming misses
 reach 0.915 beats per cycle rather than one, because 8 IDs with one burst
 each cannot cover the 35 cycles for which a burst holds its ID against the
 testbench slave.
