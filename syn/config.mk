@@ -1,0 +1,37 @@
+export KNP_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = knp_ifu
+export DESIGN_NICKNAME = knp_ifu
+
+export VERILOG_FILES = $(addprefix $(KNP_ROOT)/, \
+    $(shell cat $(KNP_ROOT)/rtl/knp_ifu.f) \
+    $(filter-out %stubs.sv,$(shell cat $(KNP_ROOT)/syn/knp_syn.f)))
+export SDC_FILE = $(KNP_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# The L0 BTB (64 entries compared at once) and the micro-op queue (16 writes
+# and 8 reads a cycle) are flop arrays by design, yet Yosys still lists them
+# as memories of up to 12,288 bits. Every array read through one port sits
+# behind knp_ram_sp and is on macros above 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 12288
+export ADDER_MAP_FILE :=
+
+# slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+
+# macros that knp_ram_macro can select
+KNP_FAKERAMS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x34 \
+    fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram_32x46
+export ADDITIONAL_LEFS = $(foreach ram,$(KNP_FAKERAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
+export ADDITIONAL_LIBS = $(foreach ram,$(KNP_FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
