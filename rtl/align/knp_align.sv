@@ -89,8 +89,10 @@ module knp_align
   );
 
   // input handshake
+  // Ready looks only at the held slot, so the decoder and queue ready chain
+  // stops here. A block that meets a stalled output is parked in that slot.
   assign out_free = !grp_valid_r || i_grp_ready;
-  assign o_blk_ready = i_rst_n && (drop_r || (!held_valid_r && out_free));
+  assign o_blk_ready = i_rst_n && (drop_r || !held_valid_r);
   assign blk_take = i_blk_valid && o_blk_ready;
   assign blk_use = blk_take && !drop_r && !flush_hits(i_flush, i_blk.ptr);
   assign held_hit = held_valid_r && flush_hits(i_flush, held_r.ptr);
@@ -178,6 +180,10 @@ module knp_align
       held_valid_nxt = !grp_last;
       held_nxt = cur;
       base_nxt = cur_base + base_step;
+    end else if (!held_valid_r && blk_use) begin
+      held_valid_nxt = 1'b1;
+      held_nxt = scan_blk;
+      base_nxt = '0;
     end
   end
 
