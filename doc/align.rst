@@ -66,10 +66,12 @@ Ports
      - ``knp_align_grp_t``
      - One group, registered
 
-``o_blk_ready`` is asserted when no block is held and the output register is
-empty or being read (``i_grp_ready``), so it depends combinationally on
-``i_grp_ready``. While later blocks are being dropped after a fault it is
-asserted whatever the decoder does. ``o_blk_ready``, ``o_grp_valid`` and
+``o_blk_ready`` is asserted when no block is held, and it does not depend on
+``i_grp_ready``, so the ready chain from the micro-op queue ends at the
+aligner. A block that arrives while the output register is full and not being
+read is analysed and placed in the held slot, and its first group is
+registered when the output frees. While later blocks are being dropped after a
+fault ``o_blk_ready`` is asserted whatever the decoder does. ``o_blk_ready``, ``o_grp_valid`` and
 ``o_pd_redirect_valid`` are low while ``i_rst_n`` is low.
 
 Boundaries and block end
