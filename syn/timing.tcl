@@ -32,16 +32,21 @@ puts $report [format "area um2: %.1f" $area]
 # worst path to each of the worst endpoints
 puts $report "paths: slack, logic depth, start point, end point"
 set paths [find_timing_paths -path_delay max -group_path_count 200 -endpoint_path_count 1]
-foreach path $paths {
+foreach path_end $paths {
+  set pins [[$path_end path] pins]
   set depth 0
-  foreach pin [$path pins] {
-    if {[$pin is_driver] && ![$pin is_top_level_port]} {
+  foreach pin $pins {
+    if {[sta::pin_direction $pin] == "output" && ![$pin is_top_level_port]} {
       incr depth
     }
   }
+  # the launching flop counts as a driver
+  if {![[lindex $pins end] is_top_level_port]} {
+    incr depth -1
+  }
   puts $report [format "path: %s %d %s %s" \
-    [sta::format_time [$path slack] 1] [expr {$depth - 1}] \
-    [get_full_name [$path startpoint]] [get_full_name [$path endpoint]]]
+    [sta::format_time [$path_end slack] 1] $depth \
+    [get_full_name [lindex $pins end]] [get_full_name [$path_end pin]]]
 }
 close $report
 
