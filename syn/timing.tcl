@@ -29,6 +29,15 @@ puts $report "standard cells: $cells"
 puts $report "macros: $macros"
 puts $report [format "area um2: %.1f" $area]
 
+# a flop path begins at the clock port
+proc path_start {pins} {
+  set start [lindex $pins end]
+  if {[get_full_name $start] == "i_clk"} {
+    set start [lindex $pins end-1]
+  }
+  return $start
+}
+
 # worst path to each of the worst endpoints
 puts $report "paths: slack, logic depth, start point, end point"
 set paths [find_timing_paths -path_delay max -group_path_count 200 -endpoint_path_count 1]
@@ -41,12 +50,27 @@ foreach path_end $paths {
     }
   }
   # the launching flop counts as a driver
-  if {![[lindex $pins end] is_top_level_port]} {
+  set start [path_start $pins]
+  if {![$start is_top_level_port]} {
     incr depth -1
   }
   puts $report [format "path: %s %d %s %s" \
     [sta::format_time [$path_end slack] 1] $depth \
-    [get_full_name [lindex $pins end]] [get_full_name [$path_end pin]]]
+    [get_full_name $start] [get_full_name [$path_end pin]]]
+}
+
+# worst endpoint of each unit
+foreach unit {u_bpu u_btb u_ftq u_icache u_align u_dec u_uq u_regs} {
+  set unit_pins [get_pins -quiet "${unit}.*/D"]
+  if {[llength $unit_pins] == 0} {
+    puts $report "unit: $unit none"
+    continue
+  }
+  set unit_path [find_timing_paths -path_delay max -to $unit_pins -group_path_count 1]
+  set unit_pins [[[lindex $unit_path 0] path] pins]
+  puts $report [format "unit: %s %s %s %s" $unit \
+    [sta::format_time [[lindex $unit_path 0] slack] 1] \
+    [get_full_name [path_start $unit_pins]] [get_full_name [lindex $unit_pins 0]]]
 }
 close $report
 
