@@ -12,6 +12,10 @@ export SDC_FILE = $(KNP_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# ABC's speed script did not finish on the flattened design, so the area
+# script maps it and the timing report shows the paths to fix in the RTL.
+export ABC_AREA = 1
+
 # The L0 BTB (64 entries compared at once) and the micro-op queue (16 writes
 # and 8 reads a cycle) are flop arrays by design, yet Yosys still lists them
 # as memories of up to 12,288 bits. Every array read through one port sits
