@@ -75,9 +75,12 @@ design buffers it. The reset paths are timed by the placed design.
 Results
 -------
 
-``make synth`` prints each figure as a ``FIGURE synth`` line, followed by
-the worst failing paths with their slack and logic depth (every cell on the
-path, buffers included).
+``make synth`` prints each figure as a ``FIGURE synth`` line, then the worst
+endpoint of each unit and the worst failing paths with their slack and logic
+depth (every cell on the path, buffers included). The figures below were
+measured with the settings of ``syn/config.mk`` on the revision before the
+two aligner changes described under worst paths. The design has not been
+synthesized again since those changes.
 
 .. list-table::
    :header-rows: 1
@@ -87,37 +90,125 @@ path, buffers included).
      - Limit
      - Target
    * - Worst setup slack, slow corner
-     - not measured
+     - -962.6 ps
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
-     - not measured
+     - -7,199,551.5 ps
      - 0 ps
      - ``make synth``
-   * - Standard cells, macros, area
-     - not measured
+   * - Standard cells
+     - 469,885
+     -
+     - ``make synth``
+   * - Macros
+     - 40
+     -
+     - ``make synth``
+   * - Area, cells and macros
+     - 107,333.2 um2
      -
      - ``make synth``
 
-No full-size run has completed at this revision. Yosys reaches ABC mapping of
-the flattened netlist after about 8 minutes, and ABC had not finished after
-more than 60 CPU minutes with the flow's speed script, nor after more than
-30 CPU minutes with its area script (``ABC_AREA=1``), on a shared machine.
-Running ABC on each large module (``SYNTH_HIERARCHICAL=1``) is the next step.
+ABC maps the flattened design with the flow's area script. The speed script
+had not finished after more than 60 CPU minutes and was stopped, so its
+results are not known.
 
 Worst paths
 -----------
 
-No path has been measured on the full design. One path was removed by
-reading the design. The ready of the micro-op queue ran combinationally
-through the decoder and the aligner into the I-cache output stage, its C2
-block decision and its MSHR requests. The aligner now asserts
-``o_blk_ready`` from its own held slot alone, so that chain ends in the
-aligner's registers and costs no cycle (the redirect to the first micro-op
-on an I-cache hit stays at 7 cycles in ``make test-top_perf``).
+Every one of the 200 worst endpoints fails, and each of their worst paths
+starts at the registered PC of the L1 BTB (``u_btb.u_l1.o_l1_pc``). The
+cell and net names of the flattened netlist do not show the logic between,
+so the following reading comes from the RTL. That register feeds the S2
+override, whose squash reaches every unit as the flush, and the flush then
+gates counters, pointers and wide load enables in the I-cache and the
+micro-op queue.
 
-The paths named as risks by the architecture remain to be timed: the S1
-next-PC loop through the L0 BTB compare, the redirect input through the
-next-PC mux to the RAM addresses, the MSHR release on the AXI R inputs of the
-same cycle, the 16-in 8-out queue and the I-cache tag compare behind the
-macro read.
+.. list-table::
+   :header-rows: 1
+
+   * - End point
+     - Slack
+     - Logic depth
+   * - ``u_icache.count_r``
+     - -962.6 ps
+     - 103
+   * - ``u_uq.head_out_r``
+     - -939.4 ps
+     - 105
+   * - ``u_icache.u_mshr.marked_r``
+     - -872.0 ps
+     - 85
+   * - ``u_uq.o_uop``
+     - -863.1 ps
+     - 93
+   * - ``u_icache.u_mshr.o_ar_addr``
+     - -846.6 ps
+     - 85
+   * - ``u_icache.u_mshr.state_r``
+     - -830.0 ps
+     - 84
+   * - ``u_uq.out_count_r``
+     - -822.6 ps
+     - 102
+   * - ``u_icache.queue_r``
+     - -821.2 ps
+     - 86
+
+The worst endpoint of each unit is listed below. Every failing one is reached
+from the same start point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Start point
+     - End point
+   * - ``knp_icache``
+     - -962.6 ps
+     - ``u_btb.u_l1.o_l1_pc``
+     - ``u_icache.count_r``
+   * - ``knp_uq``
+     - -939.4 ps
+     - ``u_btb.u_l1.o_l1_pc``
+     - ``u_uq.head_out_r``
+   * - ``knp_align``
+     - -261.4 ps
+     - ``u_btb.u_l1.o_l1_pc``
+     - ``u_align.o_grp`` (group register)
+   * - ``knp_dec``
+     - -40.2 ps
+     - ``u_btb.u_l1.o_l1_pc``
+     - ``u_dec.o_uop``
+   * - ``knp_btb``
+     - 256.9 ps
+     - ``i_redirect_valid``
+     - L1 BTB macro row select
+   * - ``knp_bpu``
+     - 368.3 ps
+     - ``i_redirect_valid``
+     - ``u_bpu.o_pc_hi``
+   * - ``knp_ftq``
+     - 503.3 ps
+     - ``u_btb.u_l1.o_l1_pc``
+     - ``u_ftq.o_wr_ptr``
+   * - ``knp_regs``
+     - 1,714.5 ps
+     - ``i_apb_paddr``
+     - ``u_regs.o_theta``
+
+Two changes in the aligner followed from these paths and from reading the
+design, and neither adds a cycle (the redirect to the first micro-op on an
+I-cache hit stays at 7 cycles in ``make test-top_perf``). The aligner now
+asserts ``o_blk_ready`` from its own held slot alone, so the ready of the
+micro-op queue no longer runs through the decoder and the aligner into the
+I-cache output stage. The group and held-block registers now load without
+the flush, and only their valid bits wait for it, which takes the flush off
+the wide load enable of ``u_align.o_grp``. The decoder's output register
+loads on the queue's ready, which contains the flush, so its endpoint is
+left to a fix in the queue. Paths that still fail belong to the predictor,
+the FTQ, the I-cache and the queue. The usual fix is to register the S2
+override squash before it is broadcast and to keep the flush out of the
+ready outputs, but neither has been made or timed.

@@ -61,6 +61,7 @@ module knp_align
   logic             [   INST_IDX_W-1:0]                    cur_base;
   logic                                                    cur_valid;
   logic                                                    load;
+  logic                                                    load_data;
 
   logic             [FETCH_PARCELS-1:0][             31:0] cur_raw;
   logic             [  ALIGN_LANES-1:0][FETCH_PARCELS-1:0] sel;
@@ -174,14 +175,21 @@ module knp_align
   // held block
   always_comb begin
     held_valid_nxt = held_valid_r && !held_hit;
+    if (load) held_valid_nxt = !grp_last;
+    else if (!held_valid_r && blk_use) held_valid_nxt = 1'b1;
+  end
+
+  // The data registers load without the flush, which arrives late from the
+  // predictor, so only the valid bits wait for it.
+  assign load_data = out_free && (held_valid_r || blk_take);
+
+  always_comb begin
     held_nxt = held_r;
     base_nxt = base_r;
-    if (load) begin
-      held_valid_nxt = !grp_last;
+    if (load_data) begin
       held_nxt = cur;
       base_nxt = cur_base + base_step;
-    end else if (!held_valid_r && blk_use) begin
-      held_valid_nxt = 1'b1;
+    end else if (!held_valid_r && blk_take) begin
       held_nxt = scan_blk;
       base_nxt = '0;
     end
@@ -213,7 +221,7 @@ module knp_align
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) grp_r <= grp_nxt;
+    if (load_data) grp_r <= grp_nxt;
     held_r <= held_nxt;
     base_r <= base_nxt;
     fault_ptr_r <= fault_ptr_nxt;
