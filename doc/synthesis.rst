@@ -16,8 +16,8 @@ which selects the macro tiling of ``knp_ram_sp`` (``knp_ram_tile`` and
 ``knp_ram_macro``). The design is flattened and mapped to the RVT cells at the
 slow corner (WC, 0.63 V, 100 C) by ABC. ``syn/timing.tcl`` then loads the
 netlist into OpenROAD, reads the SDC and writes
-``knp_synth_timing.rpt`` with the totals and the worst path to each of the
-200 worst endpoints, and ``knp_synth_paths.rpt`` with the ten worst paths in
+``knp_synth_timing.rpt`` with the totals, the worst path to each of the
+200 worst endpoints and the worst endpoint of each unit, and ``knp_synth_paths.rpt`` with the ten worst paths in
 full. ``syn/figures`` reads the first report and prints the figures. It
 fails when a field is missing or a line does not parse, and when the worst
 setup slack is negative.
