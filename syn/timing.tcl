@@ -1,0 +1,78 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# Before placement the reset is one unbuffered net with a load on every
+# control flop, so its paths are left to the placed design.
+set_false_path -from [get_ports i_rst_n]
+
+set report [open $::env(REPORTS_DIR)/knp_synth_timing.rpt w]
+
+# totals
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+}
+puts $report "time unit: [sta::unit_scale_abbreviation time][sta::unit_suffix time]"
+puts $report "worst setup slack: [sta::format_time [sta::worst_slack_cmd max] 1]"
+puts $report "total negative slack: [sta::format_time [sta::total_negative_slack_cmd max] 1]"
+puts $report "standard cells: $cells"
+puts $report "macros: $macros"
+puts $report [format "area um2: %.1f" $area]
+
+# a flop path begins at the clock port
+proc path_start {pins} {
+  set start [lindex $pins end]
+  if {[get_full_name $start] == "i_clk"} {
+    set start [lindex $pins end-1]
+  }
+  return $start
+}
+
+# worst path to each of the worst endpoints
+puts $report "paths: slack, logic depth, start point, end point"
+set paths [find_timing_paths -path_delay max -group_path_count 200 -endpoint_path_count 1]
+foreach path_end $paths {
+  set pins [[$path_end path] pins]
+  set depth 0
+  foreach pin $pins {
+    if {[sta::pin_direction $pin] == "output" && ![$pin is_top_level_port]} {
+      incr depth
+    }
+  }
+  # the launching flop counts as a driver
+  set start [path_start $pins]
+  if {![$start is_top_level_port]} {
+    incr depth -1
+  }
+  puts $report [format "path: %s %d %s %s" \
+    [sta::format_time [$path_end slack] 1] $depth \
+    [get_full_name $start] [get_full_name [$path_end pin]]]
+}
+
+# worst endpoint of each unit
+foreach unit {u_bpu u_btb u_ftq u_icache u_align u_dec u_uq u_regs} {
+  set unit_pins [get_pins -quiet "${unit}.*/D"]
+  if {[llength $unit_pins] == 0} {
+    puts $report "unit: $unit none"
+    continue
+  }
+  set unit_path [find_timing_paths -path_delay max -to $unit_pins -group_path_count 1]
+  set unit_pins [[[lindex $unit_path 0] path] pins]
+  puts $report [format "unit: %s %s %s %s" $unit \
+    [sta::format_time [[lindex $unit_path 0] slack] 1] \
+    [get_full_name [path_start $unit_pins]] [get_full_name [lindex $unit_pins 0]]]
+}
+close $report
+
+report_checks -path_delay max -group_path_count 10 -fields {fanout} -digits 1 \
+  > $::env(REPORTS_DIR)/knp_synth_paths.rpt
