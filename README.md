@@ -1,62 +1,45 @@
 # Knifepoint-IFU
 
 Knifepoint-IFU is the instruction front end of an 8-wide out-of-order RV64GC
-core, written in SystemVerilog. A decoupled branch predictor writes fetch
-blocks into a 32-entry fetch target queue. The fetch pipeline reads each block
-from a 64 KiB instruction cache, finds instruction boundaries, decodes up to
-six instructions per cycle with compressed expansion and fusion, and fills a
-64-entry micro-op queue that delivers up to 8 micro-ops per cycle to the back
-end.
+core, written in SystemVerilog. A decoupled branch predictor writes one fetch
+block per cycle into a 32-entry fetch target queue. Each block is served by
+exactly one of two streams: the 4,096-micro-op cache, or the 64 KiB
+instruction cache followed by the aligner and the 6-wide decoder. Both streams
+fill a 64-entry micro-op queue that delivers up to 8 micro-ops per cycle to
+the back end in program order.
 
 ```
-  back end: redirect, commit, CSR state                       APB
-        |                                                      |
-  +-----v------------------------------+              knp_regs: enables, flush,
-  |                                    |              threshold, event counters
-  | knp_bpu  next PC, history          |
-  | knp_btb  L0 (64, flops)            |
-  |          L1 (1,024 x 4, SRAM)      |
-  +-----+------------------------------+
+  back end: redirect, commit, CSR state                         APB
+        |                                                        |
+  +-----v----------------------------------+          knp_regs: enables, flush,
+  | knp_bpu   next PC, S0 to S3, history   |          threshold, event counters
+  | knp_btb   L0 (64, flops), L1 (4,096)   |
+  | knp_perc  hashed perceptron, 16 tables |
+  | knp_ind   indirect table, 32-entry RAS |
+  +-----+----------------------------------+
         | one block per cycle
   +-----v------+
-  | knp_ftq 32 |  redirect, squash, commit training
+  | knp_ftq 32 |  redirect, squash, commit training, prefetch pointer
   +-----+------+
-        | fetch (bypass when the queue is empty)
-  +-----v------+     +----------+
-  | knp_icache +-----> knp_itlb +-----> walker port, Sv39 and Sv48
-  | 64 KiB     |     +----------+
-  | 8 MSHRs    +-----> AXI4 read, 128 bits, 8 IDs
-  +-----+------+
-        | 17 parcels, predecode, faults
-  +-----v------+  predecode override -> knp_ftq
-  | knp_align  |
-  +-----+------+
-        | up to 6 instructions
-  +-----v------+
-  | knp_dec    |  RV64GC, RVC expansion, fusion
-  +-----+------+
-        | up to 6 micro-ops
-  +-----v------+
-  | knp_uq 64  |  in order, final blocks only
-  +-----+------+
-        | fetch (bypass when the queue is empty), joint handshake
-        +-------------------------------+
-  +-----v------+     +----------+   +-----v------+
-  | knp_icache +-----> knp_itlb |   | knp_uc     |  64 sets, 8 ways, 8 slots,
-  | 64 KiB     |     +----------+   | 4,096 uops |  lines built from the
-  | 8 MSHRs    +-----> AXI4 read    +--+------+--+  decoder stream
-  +-----+------+  <-- served blocks ---+      |
-        | 17 parcels, predecode, faults       | up to 16 micro-ops
-  +-----v------+  predecode override          |
-  | knp_align  |  -> knp_ftq                  |
-  +-----+------+                              |
-        | up to 6 instructions                |
-  +-----v------+                              |
-  | knp_dec    |  RV64GC, RVC, fusion         |
-  +-----+------+                              |
-        | up to 6 micro-ops                   |
-  +-----v------+                              |
-  | knp_uq 64  <------------------------------+
+        | fetch, joint handshake
+        +----------------------------------+
+  +-----v------+     +----------+    +-----v------+
+  | knp_icache +-----> knp_itlb +--> walker port, Sv39 and Sv48, PMP
+  | 64 KiB     |     +----------+    | knp_uc     |  64 sets, 8 ways, 8 slots,
+  | 8 MSHRs    +-----> AXI4 read     | 4,096 uops |  lines built from the
+  | prefetch   |  <-- served blocks -+--+------+--+  decoder stream
+  +-----+------+                        |      |
+        | 17 parcels, predecode, faults |      | up to 16 micro-ops
+  +-----v------+  predecode override    |      |
+  | knp_align  |  -> knp_ftq            |      |
+  +-----+------+                        |      |
+        | up to 6 instructions          |      |
+  +-----v------+                        |      |
+  | knp_dec    +------------------------+      |
+  +-----+------+  RV64GC, RVC, fusion          |
+        | up to 6 micro-ops                    |
+  +-----v------+                               |
+  | knp_uq 64  <-------------------------------+
   +-----+------+  in order, final blocks only
         | up to 8 micro-ops per cycle
      back end
@@ -64,96 +47,94 @@ end.
 
 ## Features
 
-| Unit | Built | Main storage |
+| Unit | Function | Main storage |
 |---|---|---|
-| `knp_bpu` | Next-PC select, S0 to S3, speculative global (128-bit) and path history with per-entry checkpoints, overrides | flops |
-| `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block, bimodal counters, training by read-modify-write only when something changes | L0 flops, L1 `knp_ram_sp` |
-| `knp_ind` | Indirect target table, 1,024 entries indexed and tagged by start PC and path history, trained at commit only on a miss or mispredict. Return-address stack, 32 entries, pushed and popped in S2, repaired on every restart from a per-block checkpoint | table `knp_ram_sp`, stack flops |
-| `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit and training requests | flops |
-| `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, error responses as access faults | `knp_ram_sp` |
-| `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits and 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, U/S execute checks, 16-entry PMP with a 64-byte granule checked per line | flops |
+| `knp_bpu` | Next-PC select, S0 to S3, speculative 128-bit global and path history with per-block checkpoints, S2, S3 and predecode overrides | flops |
+| `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block, bimodal counters, trained by read-modify-write only when something changes | L0 flops, L1 `knp_ram_sp` |
+| `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, two-cycle adder tree, S3 override, commit-time training under `THETA`, clear sweep | `knp_ram_sp` |
+| `knp_ind` | Indirect target table, 1,024 entries indexed by PC and path history, trained at commit on a miss or mispredict. Return address stack, 32 entries, pushed and popped in S2, repaired from a per-block checkpoint | table `knp_ram_sp`, stack flops |
+| `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops |
+| `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits, 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, execute permission checks, 16-entry PMP with a 64-byte granule | flops |
+| `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, fetch-directed prefetch, drop of blocks served by the micro-op cache | `knp_ram_sp` |
 | `knp_align` | Instruction boundaries over 17 parcels, straddlers, three predecode overrides, fusion pairing, fault micro-ops | flops |
 | `knp_dec` | 6-wide RV64GC with Zicsr and Zifencei, every compressed encoding, illegal encodings, LUI+ADDI, AUIPC+JALR and SLLI+SRLI fusion | none |
 | `knp_uc` | Micro-op cache, 64 sets by 8 ways by 8 slots, lines of one 32-byte window chaining up to three ways, both windows of a block in one lookup, the aligner's end checks at a hit, builder from the decoder stream, one-cycle invalidation on FENCE.I, flush and I-cache eviction, 64-cycle SFENCE.VMA sweep | data and tags `knp_ram_sp`, valid and inclusion flops |
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
-| `knp_regs` | APB registers with no wait states, twelve 64-bit event counters, L0 and L1 enables, the I-cache flush and the predictor flush | flops |
+| `knp_regs` | APB registers with no wait states, enables for every predictor, the micro-op cache and the prefetcher, three flushes, `THETA`, twelve 64-bit event counters | flops |
 
-Not built yet: the micro-op cache, the hashed perceptron, the indirect
-predictor and return-address stack and the prefetcher (see the known
-issues).
-Not built yet: the micro-op cache, the indirect
-Not built yet: the hashed perceptron, the indirect
-predictor and return-address stack, paged translation with the PMP and the
-prefetcher (see the known issues).
+The register header is `sw/knp_regs.h`. The ports, protocols and register map
+are specified in `doc/interface.rst` and `doc/registers.rst`.
 
 ## Measured results
 
-Every figure below is printed by the make target named in its row as a
-`FIGURE` line. Limits are the specification's.
+Every figure below is printed as a `FIGURE` line by the make target named in
+its row, with seed 1. Limits are the specification's.
 
 | Figure | Measured | Limit | Target |
 |---|---|---|---|
-| Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf`, `make test-ftq_directed` |
-| Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf`, `make test-ftq_directed` |
-| Back-end redirect to first micro-op in the miss loop, micro-op cache on | 9 cycles (fails, see the known issues) | 8 | `make test-top_perf` |
-| Back-end redirect to fetch request | 1 cycle | | `make test-ftq_directed` |
-| Demand-miss stream with prefetch on, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
-| Demand misses over one pass of 96 KiB of straight-line code, prefetch off | 2,577 | | `make test-top_stream_pf` |
-| Demand misses over the next pass, prefetch on | 2,555 (no prefetch burst issued) | fewer than with prefetch off | `make test-top_stream_pf` |
+| Hot loop from the micro-op cache, micro-ops per cycle, body at window offsets 0, 4, 16 and 28 | 7.714 at each | at least 7.0 | `make test-top_uc_perf` |
+| Share of those micro-ops from the micro-op cache | 1.000 at each | at least 0.95 | `make test-top_uc_perf` |
+| Back-end redirect to first micro-op, micro-op cache hit, worst case | 5 cycles | 4 | `make test-top_uc_redirect` |
+| The same with the first block missing the L0 and corrected at S2 | 5 cycles | 4 | `make test-top_uc_redirect_l0off` |
+| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
+| Back-end redirect to first micro-op, I-cache hit, worst case | 7 cycles | 8 | `make test-top_perf_nouc` |
+| Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
+| Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between | 0.884 | at least 0.99 | `make test-top_copy40` |
+| Copy-40 branch accuracy after warm-up, 39 fixed branches between | 0.976 | | `make test-top_copy40_fixed` |
+| Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
+| Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
+| Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
-| Micro-ops per cycle from the micro-op cache | not measured | 7.0 | micro-op cache not built |
-| Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | micro-op cache not built |
-| Copy-40 branch accuracy, 39 random branches between | 0.892 | 0.99 | `make test-top_copy40` |
-| Copy-40 branch accuracy, 39 fixed branches between | 0.970 | | `make test-top_copy40_fixed` |
-| Micro-ops per cycle from the micro-op cache | not measured | 7.0 | measurement test not written |
-| Redirect to first micro-op, micro-op cache hit | not measured | 4 cycles | measurement test not written |
-| Copy-40 branch accuracy | not measured | 99% | perceptron not built |
-| RTL lines covered, procedural code only | 99.4% | 90% | `make coverage` |
-| RTL branches covered | 97.8% | 90% | `make coverage` |
+| Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
+| Standard cells after synthesis, and macros | 469,885 and 40 | | `make synth` |
 
-`make check` runs 38 checks: `lint`, `elab`, 33 simulations, the two
-SymbiYosys proofs and the mutant table. With the ITLB in place, `lint`,
-`elab`, `test-icache`, `test-icache_stream` and every top-level test were run
-and pass. The proofs and the mutant table have not been re-run at this
-revision.
-`make check` runs 37 checks: `lint`, `elab`, 32 simulations, the two
-SymbiYosys proofs and the mutant table. `top_sv39` and `top_copy40` fail as
-listed in the known issues. The full set has not been rerun since the
-perceptron was added.
+The synthesis figures were measured on the revision before the aligner's
+ready change and have not been measured again since. `doc/synthesis.rst`
+lists the failing paths.
 
-| Proof or table | Result | Target |
+| Proof | Result | Target |
 |---|---|---|
 | Every fill matched to exactly one MSHR, no line held by two unmarked MSHRs | proved, abc pdr, unbounded | `make formal-mshr` |
 | Queue delivers every block's micro-ops exactly once and in order across stream switches and squashes (depth 8, 2 and 4 input lanes, 2 output lanes, abstract FTQ) | proved, k-induction | `make formal-uq` |
-| RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries, 3-bit addresses) | proved, abc pdr, unbounded | `make formal-ras` |
-| 30 one-line mutants of the built units | 23 killed, 5 proved equivalent with eqy, 1 waived, 1 surviving | `make mutants` |
+| RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries) | proved, abc pdr, unbounded | `make formal-ras` |
+| The micro-op cache never serves a block from a line after its invalidation (4 sets, 3 ways, 2 slots) | fails at step 6 of a depth-20 bounded proof, see the known issues | `make formal-uc` |
+
+`make coverage` and `make mutants` report line and branch coverage and the
+40-row mutant table; `doc/verification.rst` gives their results and what they
+leave out.
 
 ## Building and testing
 
 The test command is `make check`. It runs `lint` (Verilator `-Wall` and slang
 on the simulation and synthesis views), `elab` (Yosys reads the whole design
 and fails on a latch, a combinational loop or an undriven or multiply driven
-net), every unit and top-level test, and the SymbiYosys proofs, and closes
-with a count of passed and failed checks. `.ci/run` installs the packages the
-tests use and calls `make check`.
+net), every unit and top-level test, the SymbiYosys proofs, the mutant table
+and the coverage run, and closes with a count of passed and failed checks.
+Targets listed in `dv/known_failures` are run and reported but left out of the
+count. `.ci/run` installs the packages the tests use and calls `make check`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator lint and slang, waivers in `rtl/lint/knp.vlt` |
 | `make elab` | Yosys elaboration checks of `knp_ifu` |
 | `make test` | Unit and top-level simulations |
-| `make formal` | SymbiYosys proofs |
 | `make test-NAME` | One test |
+| `make formal` | SymbiYosys proofs |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv`, equivalence proofs in `dv/mutants/equiv` |
+| `make coverage` | Line and branch coverage of every test, exclusions in `dv/coverage/exclusions` |
+| `make synth` | ASAP7 synthesis and timing at the slow corner (`syn/config.mk`, `syn/constraint.sdc`), outside `make check` |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, the Debian
-package `gcc-riscv64-unknown-elf`, and Spike. Spike is not packaged by
-Debian; the tests use the binary shipped in the PyPI package `spike`.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible,
+the Debian packages `gcc-riscv64-unknown-elf` and `device-tree-compiler`, and
+Spike. Spike is not packaged by Debian; the tests use the binary shipped in
+the PyPI package `spike`. `make synth` also needs OpenROAD-flow-scripts,
+found through `FLOW_HOME`.
 
 Repository layout: `rtl/` holds the design with its file list
-`rtl/knp_ifu.f`, `dv/` the testbenches, reference model, programs
-(`dv/tests/cases/`) and proofs, `doc/` the specification, `syn/` the
-elaboration script and the macro wrapper list, and `sw/knp_regs.h` the
+`rtl/knp_ifu.f`, `dv/` the testbenches, reference models, programs
+(`dv/tests/cases/`), proofs and mutant scripts, `doc/` the specification,
+`syn/` the elaboration and synthesis scripts, and `sw/knp_regs.h` the
 register header.
 
 ## Documents
@@ -164,38 +145,30 @@ register header.
 | `doc/uop.rst` | Micro-op format, legality and fusion rules |
 | `doc/registers.rst` | Register map |
 | `doc/design_review.rst` | Findings of the design review and their tests |
-| `doc/verification.rst` | Testbench, programs and test plan |
+| `doc/verification.rst` | Testbenches, tests, proofs, coverage and mutants |
+| `doc/synthesis.rst` | Synthesis flow, constraints and timing results |
 | `doc/*.rst` | One design description per unit |
 
 ## Known issues
 
-Each line is a feature not yet built, a missed target, a failing test or a
-weakness found by a test, a proof or by reading the design.
+Each line is a missed target, a failing check, a feature not built yet or a
+weakness found by a test, a proof or by reading the design. The failing
+checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Micro-op cache (`knp_uc`) not built | The queue's cache stream is tied off. The 7.0 micro-ops per cycle and 4-cycle redirect targets are not measured, and the micro-op cache proof is not written |
-| Copy-40 accuracy below target | `top_copy40` reaches 0.892 of the specification's 0.99 and is listed in `dv/known_failures` |
-| Perceptron not checked bit-exactly | Its sums and written rows are exposed on monitor ports, but no reference model reads them in this revision |
-| Micro-op cache proof and unit testbench not written | `knp_uc` runs in every top-level test with `UC_EN` set after reset. The 7.0 micro-ops per cycle and 4-cycle redirect targets have no measurement test yet |
-| `top_perf` fails with the micro-op cache on | In the miss loop commit waits on L1 BTB training, the FTQ fills, and one redirect took 9 cycles to its first micro-op against the limit of 8. Listed in `dv/known_failures` |
-| Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
-| Indirect predictor and return-address stack (`knp_ind`) not built | Returns and indirect jumps are predicted from the L1 BTB target only. The RAS repair proof is not written |
-| ITLB timing not measured | The 48-entry CAM in C1 and the I-cache tag compare behind the ITLB answer in C2 have not been synthesized or timed |
-| SFENCE.VMA during a walk not exercised | No program fences while a walk is outstanding, so the dropped and retried walk is not run |
-| Hashed perceptron (`knp_perc`) not built | S3 passes the S2 prediction through. The copy-40 accuracy target is not measured, and `THETA` has no effect |
-| Returns and indirect jumps without an L1 slot | The RAS and the indirect table only replace the target of an L1 slot. A return or indirect jump whose target the L1 cannot hold (outside the 2 MiB region of its block) gets no slot, so it is predicted as fall-through and left to the back-end redirect |
-| Return and indirect predictions not checked against a model at the top level | A wrong RAS or indirect target costs a mispredict, which the top-level tests count but do not bound. The integration is checked by the BPU and FTQ assertions and the FTQ unit model of indirect training requests, and the unit's own model runs in `make test-ind` only |
-| Paged translation and the PMP not built | `knp_itlb` serves Bare mode and M-mode only and reports a page fault for every access in Sv39 and Sv48, so the walker port stays idle. `top_sv39` fails for this reason and is listed in `dv/known_failures` |
-| Fetch-directed prefetch not built | `PF_EN` has no effect |
-| `CTRL` bits 2 to 6 have no effect | The units they enable are not built |
-| Demand-miss stream at 0.915 beats per cycle, not 1.0 | Two attempts. With 8 IDs, one burst per ID and a first beat 31 cycles after the request, an ID turns over every 35 cycles, so 32 beats per 35 cycles is the ceiling against the test's slave |
-| Synthesis, timing and layout not run | `make synth` and `make pnr` do not exist yet, so no clock figure has been measured |
-| Line coverage misses continuous assignments | Verilator places no line or branch point in continuous assignments, instances or package functions, so `make coverage` measures that logic only through the procedural code that reads it |
-| Timing risks found by reading | The queue-to-I-cache ready chain is combinational, the aligner's unit estimate left almost no margin, and the MSHR release depends on the AXI R inputs in the same cycle |
-| Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder and the top level are checked against independent models |
-| Top level: no privilege or `satp` change in mid-run | `CAUSE_CSR` is specified but no program changes privilege after its start |
-| Top level: interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
-| Mutant M09 waived | Its extra loop pass reads one bit past the L0 valid vector. The read is X, so the branch is never taken in simulation and no test can kill it, while eqy cannot prove it equivalent because synthesis may resolve the X either way. The `btb` test checks that a full L0 always replaces an entry |
-| Queue proof uses an abstract FTQ | `knp_ftq` itself is not part of the exactly-once proof, and the four mutant equivalence proofs of the queue and MSHRs run at reduced sizes |
-| Known failures do not fail `make check` | `dv/known_failures` lists each with its reason, and the closing count leaves them out |
+| Redirect to first micro-op on a micro-op cache hit above 4 cycles | `top_uc_redirect` and `top_uc_redirect_l0off` reach 5 cycles in a few redirects, most take 4. Listed in `dv/known_failures` |
+| Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.884 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
+| Timing at 384 MHz not met | `make synth` gives -962.6 ps worst setup slack. Every worst path starts at the L1 BTB's registered PC and runs through the S2 override into the squash of the I-cache and the micro-op queue |
+| Micro-op cache invalidation proof fails | `formal-uc` finds a line still served two cycles after an eviction of its source line that fell in the cycle after the line was written. It is not reproduced in simulation and the cause (design or proof harness) is not settled |
+| Prefetcher issues no burst on the streaming program | Demand misses keep all 8 MSHRs busy or waiting, because the I-cache takes blocks up to the FTQ write pointer into its wait queue. `top_stream_pf` fails and the demand-miss stream stays at 0.915 beats per cycle. The prefetcher works in the unit test |
+| `top_uc_smc` misses its micro-op cache cover point | The program's 16 FENCE.I invalidate each line before a block looks it up, so the test checks the cancelled builds but never a hit |
+| Mutant M31 survives | It changes only which way a new micro-op cache line takes, so it changes the hit rate and no delivered micro-op |
+| Return and indirect jumps outside the L1 BTB's target range | The RAS and the indirect table replace the target of an L1 slot only, so a return or indirect jump whose target the L1 cannot hold gets no prediction |
+| RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
+| Event counters do not split conditional mispredicts by predictor | `MISP_COND` counts every conditional mispredict, whichever of the bimodal hint and the perceptron decided the direction |
+| Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
+| Queue proof uses an abstract FTQ | `knp_ftq` is not part of the exactly-once proof |
+| `make pnr` not built | No layout has been run |
+| Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models |
+| Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
