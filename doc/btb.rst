@@ -47,7 +47,10 @@ Ports
    * - ``o_s0_block``
      - out
      - Training takes the RAM in this cycle, so ``i_s0_valid`` must be low in
-       the same cycle. Driven from flops only
+       the same cycle. Driven from flops and ``i_s0_redirect`` only
+   * - ``i_s0_redirect``
+     - in
+     - A back-end redirect is at the next-PC mux this cycle
    * - ``o_ready``
      - out
      - The post-reset sweep has finished
@@ -226,10 +229,12 @@ RAM arbitration
 
 The sweep owns the RAM until it finishes. After that, a training access
 takes any cycle in which ``i_s0_valid`` is low. A training access that has
-waited 8 cycles asserts ``o_s0_block`` in the next cycle and takes it. The
-wait count restarts after each access, so ``o_s0_block`` is never asserted in
-two consecutive cycles, and a read and its write are each delayed by at most
-9 cycles. The RAM is never read and written in one cycle.
+waited 8 cycles asserts ``o_s0_block`` in the next cycle and takes it,
+unless ``i_s0_redirect`` is high in that cycle. The forced access then gives
+way once and takes the following cycle whatever ``i_s0_redirect`` is, so the
+redirect target is looked up in the redirect cycle. The wait count restarts
+after each access, so ``o_s0_block`` is never asserted in two consecutive
+cycles, and a read and its write are each delayed by at most 10 cycles. The RAM is never read and written in one cycle.
 
 Reset
 -----

@@ -139,7 +139,10 @@ the next.
 
 Training reads and writes use cycles in which S0 does not read the tables.
 After 8 cycles of waiting for one, the access is forced (``o_s0_block``): S0
-holds its block for that cycle. When the queue (4 entries) is full,
+holds its block for that cycle. A forced access gives way once to a back-end
+redirect (``i_s0_redirect``) and is forced in the following cycle instead,
+because the redirect target must leave S0 in the redirect cycle to reach the
+queue output within the specification's 4 cycles. When the queue (4 entries) is full,
 ``o_train_ready`` is low and the FTQ holds its commit.
 
 Sweep
@@ -177,6 +180,9 @@ Ports
    * - ``o_s0_block``
      - out
      - A forced training access takes the tables this cycle
+   * - ``i_s0_redirect``
+     - in
+     - A back-end redirect is at the next-PC mux this cycle
    * - ``o_s1_idx``
      - out
      - Indexes of the block looked up in the previous cycle

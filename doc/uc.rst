@@ -180,6 +180,8 @@ With a redirect in cycle 0, the first block is taken in cycle 1 by the FTQ's
 bypass, decided in cycle 2 and written into the queue in cycle 3. Its S3
 finishes in cycle 3, and the queue takes the FTQ's next final pointer
 (``o_final_ptr_nxt``), so the block is at the queue output in cycle 4.
+This needs the block to leave S0 in cycle 0, so a forced predictor training
+access gives way to the redirect (see the BPU's S0 rules).
 
 Lookup
 ------

@@ -7,6 +7,7 @@ module knp_btb
     input logic i_flush,
     input logic i_l0_en,
     input logic i_l1_en,
+    input logic i_s0_redirect,
 
     // l0 lookup in s1
     input  knp_vaddr_t i_s1_pc,
@@ -90,6 +91,7 @@ module knp_btb
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_ready      (o_ready),
+      .i_s0_redirect(i_s0_redirect),
       .i_train_valid(i_train_valid),
       .o_train_ready(o_train_ready),
       .i_train      (i_train),

@@ -7,6 +7,7 @@ module knp_ind
     input  logic i_clear,
     input  logic i_en,
     output logic o_ready,
+    input  logic i_s0_redirect,
 
     // indirect lookup in s0, answer in s2
     input  logic          i_s0_valid,
@@ -43,6 +44,7 @@ module knp_ind
       .i_clear      (i_clear),
       .i_en         (i_en),
       .o_ready      (o_ready),
+      .i_s0_redirect(i_s0_redirect),
       .i_s0_valid   (i_s0_valid),
       .i_s0_pc      (i_s0_pc),
       .i_s0_phist   (i_s0_phist),

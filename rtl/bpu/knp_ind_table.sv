@@ -10,6 +10,7 @@ module knp_ind_table
     input  logic i_clear,
     input  logic i_en,
     output logic o_ready,
+    input  logic i_s0_redirect,
 
     // lookup in s0, answer in s2
     input  logic          i_s0_valid,
@@ -54,6 +55,8 @@ module knp_ind_table
   logic                           needed;
   logic                           port_want;
   logic                           port_force;
+  logic                           force_due;
+  logic                           yield_r;
   logic                           grant;
 
   // ram port
@@ -107,7 +110,10 @@ module knp_ind_table
   assign needed = !i_train.meta.hit || i_train.mispredict;
 
   assign port_want = (state_r == TRAIN_READ) || (state_r == TRAIN_WRITE);
-  assign port_force = port_want && (wait_r == WAIT_W'(FORCE_WAIT));
+  // a forced cycle gives way once to a back-end redirect, because the redirect target must be
+  // looked up in the redirect cycle
+  assign force_due = port_want && (wait_r == WAIT_W'(FORCE_WAIT));
+  assign port_force = force_due && (!i_s0_redirect || yield_r);
   assign grant = port_want && !(i_s0_valid && i_en);
 
   always_comb begin
@@ -121,15 +127,17 @@ module knp_ind_table
     endcase
   end
 
-  assign wait_nxt = (port_want && !grant) ? wait_r + 1'b1 : '0;
+  assign wait_nxt = (port_want && !grant) ? (force_due ? wait_r : wait_r + 1'b1) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       state_r <= TRAIN_IDLE;
       wait_r  <= '0;
+      yield_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       wait_r  <= wait_nxt;
+      yield_r <= force_due && !port_force && !grant;
     end
   end
 
@@ -247,6 +255,9 @@ module knp_ind_table
 
   a_force_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_force |-> grant);
+
+  a_yield_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (yield_r && force_due) |-> port_force);
 
   a_lookup_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_valid |-> ##2 o_s2_valid);

@@ -7,6 +7,7 @@ module knp_perc
     input  logic               i_flush,
     input  logic [THETA_W-1:0] i_theta,
     output logic               o_ready,
+    input  logic               i_s0_redirect,
 
     // lookup in s0, sums in s3
     input  logic                            i_s0_valid,
@@ -87,6 +88,8 @@ module knp_perc
   logic              [ PERC_WAIT_W-1:0]                 wait_nxt;
   logic                                                 train_req;
   logic                                                 train_force;
+  logic                                                 force_due;
+  logic                                                 yield_r;
   logic                                                 train_grant;
   knp_perc_row_t     [ PERC_TABLES-1:0]                 new_row;
   knp_perc_row_t     [ PERC_TABLES-1:0]                 wr_row_r;
@@ -108,7 +111,10 @@ module knp_perc
   assign o_ready = !sweep_r;
 
   // ram arbitration: sweep, then a forced or idle training cycle, then the lookup
-  assign train_force = train_req && (wait_r == PERC_WAIT_W'(PERC_FORCE_WAIT));
+  // a forced cycle gives way once to a back-end redirect, because the redirect target must be
+  // looked up in the redirect cycle
+  assign force_due = train_req && (wait_r == PERC_WAIT_W'(PERC_FORCE_WAIT));
+  assign train_force = force_due && (!i_s0_redirect || yield_r);
   assign train_grant = train_req && !sweep_r && (!i_s0_valid || train_force);
   assign o_s0_block = train_force;
 
@@ -252,16 +258,18 @@ module knp_perc
   end
 
   assign train_req = queue_valid && !sweep_r && ((state_r == ST_READ) || (state_r == ST_WRITE));
-  assign wait_nxt  = (train_req && !train_grant) ? wait_r + 1'b1 : '0;
+  assign wait_nxt  = (train_req && !train_grant) ? (force_due ? wait_r : wait_r + 1'b1) : '0;
 
   // a flush sends a half-done update back to its read, because its row data predates the sweep
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       state_r <= ST_READ;
       wait_r  <= '0;
+      yield_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       wait_r  <= wait_nxt;
+      yield_r <= force_due && !train_force && !train_grant;
     end
   end
 
@@ -306,6 +314,9 @@ module knp_perc
 
   a_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r) <= PERC_FORCE_WAIT);
+
+  a_yield_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (yield_r && force_due) |-> train_force);
 
   a_access_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) train_grant |-> queue_valid);

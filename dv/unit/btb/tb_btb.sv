@@ -37,6 +37,7 @@ module tb_btb;
       .i_flush      (1'b0),
       .i_l0_en      (l0_en),
       .i_l1_en      (l1_en),
+      .i_s0_redirect(1'b0),
       .i_s1_pc      (s1_pc),
       .o_l0_hit     (l0_hit),
       .o_l0_pred    (l0_pred),

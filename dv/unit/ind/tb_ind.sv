@@ -40,6 +40,7 @@ module tb_ind;
       .i_clear           (clear),
       .i_en              (en),
       .o_ready           (ready),
+      .i_s0_redirect     (1'b0),
       .i_s0_valid        (s0_valid),
       .i_s0_pc           (s0_pc),
       .i_s0_phist        (s0_phist),
@@ -184,7 +185,14 @@ module tb_ind;
     bit      ok;
 
     if (ready !== model.ready())
-      fail($sformatf("ready %0d expected %0d left %0d rst %0d clear %0d", ready, model.ready(), model.sweep_left, rst_n, clear));
+      fail($sformatf(
+           "ready %0d expected %0d left %0d rst %0d clear %0d",
+           ready,
+           model.ready(),
+           model.sweep_left,
+           rst_n,
+           clear
+           ));
 
     e = pipe[1];
     if (s2_valid !== e.valid) begin
