@@ -172,7 +172,11 @@ Pipeline
 
 A block taken at the fetch handshake in cycle *t* is decided in cycle *t* + 1.
 Its ``o_served`` bit is final from *t* + 1 until its FTQ index is taken again,
-and a served block is delivered unless a flush removes it. A hit that cannot
+and a served block is delivered unless a flush removes it. A block that a
+flush removes in cycle *t* + 1 is not served. The key of its lookup is taken
+from ``i_csr`` in that cycle, and a change of ``i_csr`` always comes with a
+flush of every block, so a served block was fetched and decided under the
+same ``i_csr``. A hit that cannot
 enter C3 waits in C2 with its decision, and ``o_fetch_ready`` stays low until
 it moves, because the array outputs must be kept.
 
@@ -259,6 +263,9 @@ built only when all of these hold:
 
 * its lookup missed with ``i_enable`` set and the block not ``bad``,
 * it was not flushed before its last line is written,
+* it was taken at the aligner input after its fetch handshake, which gives
+  the source I-cache ways of its lines (a decoder stream for a block that was
+  not is never built, because its inclusion data would be unknown),
 * its first micro-op starts at the block's start and none is a fault or has
   ``pc_bad``,
 * no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse came after its fetch
@@ -321,8 +328,10 @@ Reset
 -----
 
 Reset clears every valid bit, the sweep, the builder and both pipeline
-stages. During reset ``o_fetch_ready``, ``o_valid`` and ``o_redirect_valid``
-are low. The arrays are not cleared, and nothing reads a way whose valid bit
+stages. During reset ``o_fetch_ready``, ``o_valid``, ``o_redirect_valid``,
+``o_miss`` and ``o_line_wr_valid`` are low and ``o_served`` is zero, from the
+first reset cycle on, whatever the state before it. No line is written in a
+reset cycle. The arrays are not cleared, and nothing reads a way whose valid bit
 is clear.
 
 Timing
@@ -343,7 +352,8 @@ distinct chain ways in a write, at most one way per chain position in a
 lookup, no hit during a sweep or an invalidation pulse, whole chains (every
 valid way names a valid head), no write during a sweep, a waiting C2 block
 that is served and holds fetch, a stable stream group under backpressure,
-contiguous lanes, and no ready or valid output in reset. Those of ``knp_uc``
+contiguous lanes, and no ready, valid, served, miss or line write output in
+reset. Those of ``knp_uc``
 itself are left out under ``FORMAL``.
 
 Verification

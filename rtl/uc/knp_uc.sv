@@ -235,8 +235,10 @@ module knp_uc
       .o_fix_pred(lookup.fix_pred)
   );
 
-  // the decision of the first c2 cycle stands while c2 waits
-  assign c2_hit_new = c2_valid_r && c2_first_r && c2_lookup_r && lookup.hit && !kill && !sweep_busy;
+  // the decision of the first c2 cycle stands while c2 waits. A block flushed in that cycle is not
+  // served, because the key is taken from i_csr in c2 and a csr change always comes with a flush
+  assign c2_hit_new = c2_valid_r && c2_first_r && c2_lookup_r && lookup.hit && !kill &&
+      !sweep_busy && !c2_flushed;
   always_comb begin
     c2_result = c2_first_r ? lookup : c2_result_r;
     c2_result.hit = c2_first_r ? c2_hit_new : c2_result_r.hit;
@@ -277,6 +279,7 @@ module knp_uc
   always_comb begin
     o_served = served_r;
     if (c2_hit_new) o_served[c2_ptr_r[FTQ_IDX_W-1:0]] = 1'b1;
+    if (!i_rst_n) o_served = '0;
   end
 
   assign o_miss = i_rst_n && c2_valid_r && c2_first_r && c2_enable_r && !c2_hit_new && !c2_flushed;
@@ -328,7 +331,7 @@ module knp_uc
   assign o_redirect.pred = c3_fix_pred_r;
 
   // arrays
-  assign wr_go = wr_req && !sweep_busy && !c2_valid_r;
+  assign wr_go = i_rst_n && wr_req && !sweep_busy && !c2_valid_r;
 
   knp_uc_array #(
       .SETS (SETS),
@@ -431,6 +434,9 @@ module knp_uc
 `ifndef FORMAL
   a_fetch_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> (!o_fetch_ready && !o_valid && !o_redirect_valid));
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> (!o_line_wr_valid && !o_miss && (o_served == '0)));
 
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready && !flush_hits(

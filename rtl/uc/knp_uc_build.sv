@@ -127,11 +127,11 @@ module knp_uc_build
         if (i_kill || evicted[i]) ok_r[i] <= 1'b0;
       end
       if (i_served_valid) ok_r[i_served_idx] <= 1'b0;
+      if (i_blk_fire) known_r[i_blk_idx] <= 1'b1;
       if (i_fetch_fire) begin
         ok_r[i_fetch.ptr[FTQ_IDX_W-1:0]] <= i_enable && !i_fetch.bad && !i_kill;
         known_r[i_fetch.ptr[FTQ_IDX_W-1:0]] <= 1'b0;
       end
-      if (i_blk_fire) known_r[i_blk_idx] <= 1'b1;
     end
   end
 
@@ -154,8 +154,9 @@ module knp_uc_build
     item_t item;
     grp_count = (COUNT_W + 1)'(base);
     grp_bad   = !starting && col_bad_r;
-    // a collection starts at the block's first parcel
+    // a collection starts at the block's first parcel, after the block left the aligner input
     if (starting && (i_dec_uop[0].ofs != 5'(i_dec_uop[0].op.npar))) grp_bad = 1'b1;
+    if (starting && !known_r[grp_ptr[FTQ_IDX_W-1:0]]) grp_bad = 1'b1;
     merged = col_item_r;
     for (int l = 0; l < DEC_WIDTH; l++) begin
       last_abs = 5'(grp_entry) + i_dec_uop[l].ofs;
@@ -172,8 +173,11 @@ module knp_uc_build
     end
   end
 
+  // a block whose source ways did not come with it at the aligner input after its fetch has no
+  // inclusion data, so it is not built
   assign complete = take && i_dec_last && !grp_flushed && !grp_bad &&
-      ok_r[grp_ptr[FTQ_IDX_W-1:0]] && !i_kill && !evicted[grp_ptr[FTQ_IDX_W-1:0]] && !wb_valid_r;
+      ok_r[grp_ptr[FTQ_IDX_W-1:0]] && known_r[grp_ptr[FTQ_IDX_W-1:0]] && !i_kill &&
+      !evicted[grp_ptr[FTQ_IDX_W-1:0]] && !wb_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

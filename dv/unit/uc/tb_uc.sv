@@ -171,6 +171,7 @@ module tb_uc;
     int                 group;
     int                 fault_at;
     bit                 squashed;
+    bit                 skipped;
     longint             inval_cycle;
     longint             evicted       [2];
   endclass
@@ -250,8 +251,9 @@ module tb_uc;
   int                  p_mutate;
   int                  p_fault;
   int                  p_cold;
-  int p_loop;
-  int p_evict_written;
+  int                  p_loop;
+  int                  p_evict_written;
+  int                  p_skip_blk;
   int                  p_csr;
 
   // bookkeeping
@@ -271,8 +273,8 @@ module tb_uc;
   int                  cnt_override_jal;
   int                  cnt_split_pair;
   int                  cnt_jump_pass;
-  int cnt_reset_event;
-  int cnt_evict_written;
+  int                  cnt_evict_written;
+  int                  cnt_skip_blk;
   int                  cnt_fused;
   int                  cnt_line_wr;
   int                  cnt_chain3;
@@ -792,6 +794,7 @@ module tb_uc;
       if (c.owner.fault_at >= 0) why = "a faulted block";
       else if (!c.owner.enabled) why = "a block fetched while the cache was disabled";
       else if (c.owner.squashed) why = "a squashed block";
+      else if (c.owner.skipped) why = "a block that never reached the aligner input";
       else if (c.owner.inval_cycle != NEVER) why = "a block fetched before an invalidation";
       else if (c.evict_cycle != NEVER) why = "a block whose source line was evicted";
       if (why == "") begin
@@ -825,8 +828,11 @@ module tb_uc;
     check_way = hit.way;
 
     // a fill that replaces the source line right after the write
-    if (evict_q.size() == 0 && chance_permille(p_evict_written) && ic_valid[hit.set][hit.way] &&
-        !placed_source(int'(hit.set), int'(hit.way))) begin
+    if (evict_q.size() == 0 && chance_permille(
+            p_evict_written
+        ) && ic_valid[hit.set][hit.way] && !placed_source(
+            int'(hit.set), int'(hit.way)
+        )) begin
       ic_valid[hit.set][hit.way] = 1'b0;
       evict_q.push_back(int'(hit.set) * IC_WAYS + int'(hit.way));
       cnt_evict_written++;
@@ -1065,15 +1071,15 @@ module tb_uc;
       dec_valid = 1'b0;
       blk_valid = 1'b0;
       #1;
-      if (line_wr_valid || miss) cnt_reset_event++;
-      if (fetch_ready || out_valid || redirect_valid)
+      if (fetch_ready || out_valid || redirect_valid || line_wr_valid || miss || served != '0)
         fail($sformatf(
-             "offered during reset: fetch ready %0b, valid %0b, line write %0b, override %0b, miss %0b",
+             "offered during reset: fetch ready %0b, valid %0b, line write %0b, override %0b, miss %0b, served %h",
              fetch_ready,
              out_valid,
              line_wr_valid,
              redirect_valid,
-             miss
+             miss,
+             served
              ));
       model_reset();
       reset_left--;
@@ -1190,7 +1196,17 @@ module tb_uc;
         icache_place(b, busy);
         b.blk_cycle = -1;
       end
-      if (evict_q.size() == 0 && !evict_valid) begin
+      if (evict_q.size() == 0 && !evict_valid && b.out.override == OVR_NONE && chance_permille(
+              p_skip_blk
+          )) begin
+        // decoder stream without the block at the aligner input
+        void'(blk_q.pop_front());
+        b.skipped = 1'b1;
+        b.blk_cycle = cycle;
+        b.ready_cycle = cycle + pick(2, 4);
+        dec_q.push_back(b);
+        cnt_skip_blk++;
+      end else if (evict_q.size() == 0 && !evict_valid) begin
         blk_valid = 1'b1;
         blk = '0;
         blk.ptr = b.ptr;
@@ -1418,6 +1434,7 @@ module tb_uc;
     p_cold = 3;
     p_loop = 80;
     p_evict_written = 0;
+    p_skip_blk = 0;
     enable = 1'b1;
     p_csr = 30;
     p_fetch = 80;
@@ -1539,6 +1556,15 @@ module tb_uc;
     p_fault = 5;
     run_mix("resets", MIX_CYCLES);
 
+    // stale source ways: decoder streams of blocks never seen at the aligner input, and fills
+    // that replace the source line of each new line
+    quiet();
+    p_loop = 90;
+    p_skip_blk = 400;
+    p_evict = 10;
+    p_evict_written = 500;
+    run_mix("aligner skipped", MIX_CYCLES / 2);
+
     // drain
     quiet();
     p_create = 0;
@@ -1563,8 +1589,8 @@ module tb_uc;
     $display(
         "coverage: csr changes %0d, resets %0d, fetch after reset %0d, misses while disabled %0d",
         cnt_csr, cnt_reset, cnt_after_reset, cnt_disabled);
-    $display("note: cycles in reset with a line write or miss pulse %0d", cnt_reset_event);
-    $display("coverage: evictions in the cycle after a line write %0d", cnt_evict_written);
+    $display("coverage: evictions in the cycle after a line write %0d, blocks past the aligner %0d",
+             cnt_evict_written, cnt_skip_blk);
     $display(
         "coverage: misses in a sweep %0d, other-asid hits after a sweep %0d, backpressure %0d, rewrites of a dead followed line %0d",
         cnt_sweep_miss, cnt_other_asid_hit, cnt_backpressure, cnt_capture_kill);
@@ -1573,7 +1599,7 @@ module tb_uc;
     if (cnt_hit == 0 || cnt_hit_two == 0 || cnt_line_wr == 0 || cnt_chain3 == 0 ||
         cnt_straddle == 0 || cnt_fence == 0 || cnt_flush_all == 0 || cnt_sfence_asid == 0 ||
         cnt_sfence_all == 0 || cnt_sfence_restart == 0 || cnt_evict_kill == 0 ||
-        cnt_cancel == 0 || cnt_evict_written == 0 || cnt_csr == 0 || cnt_reset == 0 || cnt_after_reset == 0 ||
+        cnt_cancel == 0 || cnt_evict_written == 0 || cnt_skip_blk == 0 || cnt_csr == 0 || cnt_reset == 0 || cnt_after_reset == 0 ||
         cnt_s2 == 0 || cnt_fault == 0 || cnt_disabled == 0 || cnt_sweep_miss == 0 ||
         cnt_override_fall == 0 || cnt_split_pair == 0 || misses_seen == 0) begin
       fail("a stimulus class was never exercised");
