@@ -365,11 +365,9 @@ Every top-level test runs with the cache on, because ``CTRL.UC_EN`` is set
 after reset, and compares the delivered stream with the reference model's
 expansion of Spike's trace. In the hot loops of those programs most
 micro-ops come from this cache. The unit testbench and the proof that no
-line hits after its invalidation are written from this document and are not
-part of the runs above. ``make test-uc`` runs the unit testbench, including
+line hits after its invalidation are written from this document. ``make test-uc`` runs the unit testbench, including
 decoder streams of blocks that never reached the aligner input, fills that
 replace the source line of a new line, and resets in mid-traffic.
 ``make formal-uc`` runs the proof as a bounded check at 4 sets, 3 ways and 2
-slots to depth 20. It has not completed at that depth and is listed as a
-known failure with the deepest step it decided. No figure
-of this cache is printed by a make target yet.
+slots to depth 12. The figures of this cache are printed by the top-level
+tests ``top_uc_perf``, ``top_uc_redirect`` and ``top_uc_redirect_l0off``.

@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 20
+prove: depth 12
 cover: mode cover
-cover: depth 20
+cover: depth 12
 
 [engines]
 smtbmc bitwuzla

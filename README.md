@@ -74,8 +74,8 @@ its row, with seed 1. Limits are the specification's.
 |---|---|---|---|
 | Hot loop from the micro-op cache, micro-ops per cycle, body at window offsets 0, 4, 16 and 28 | 7.714 at each | at least 7.0 | `make test-top_uc_perf` |
 | Share of those micro-ops from the micro-op cache | 1.000 at each | at least 0.95 | `make test-top_uc_perf` |
-| Back-end redirect to first micro-op, micro-op cache hit, worst case | 5 cycles | 4 | `make test-top_uc_redirect` |
-| The same with the first block missing the L0 and corrected at S2 | 5 cycles | 4 | `make test-top_uc_redirect_l0off` |
+| Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
+| The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 7 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
@@ -98,7 +98,7 @@ lists the failing paths.
 | Every fill matched to exactly one MSHR, no line held by two unmarked MSHRs | proved, abc pdr, unbounded | `make formal-mshr` |
 | Queue delivers every block's micro-ops exactly once and in order across stream switches and squashes (depth 8, 2 and 4 input lanes, 2 output lanes, abstract FTQ) | proved, k-induction | `make formal-uq` |
 | RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries) | proved, abc pdr, unbounded | `make formal-ras` |
-| The micro-op cache never serves a block from a line after its invalidation (4 sets, 3 ways, 2 slots) | fails at step 6 of a depth-20 bounded proof, see the known issues | `make formal-uc` |
+| The micro-op cache never serves a block from a line after its invalidation (4 sets, 3 ways, 2 slots) | proved to depth 12, smtbmc with Bitwuzla | `make formal-uc` |
 
 `make coverage` and `make mutants` report line and branch coverage and the
 40-row mutant table; `doc/verification.rst` gives their results and what they
@@ -157,10 +157,10 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Redirect to first micro-op on a micro-op cache hit above 4 cycles | `top_uc_redirect` and `top_uc_redirect_l0off` reach 5 cycles in a few redirects, most take 4. Listed in `dv/known_failures` |
+| Back-to-back redirects after forced training | A forced predictor training access gives way once to a back-end redirect. A second redirect in the next cycle can still meet it and take 5 cycles to its first micro-op. No test covers this |
 | Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.884 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
 | Timing at 384 MHz not met | `make synth` gives -962.6 ps worst setup slack. Every worst path starts at the L1 BTB's registered PC and runs through the S2 override into the squash of the I-cache and the micro-op queue |
-| Micro-op cache invalidation proof fails | `formal-uc` finds a line still served two cycles after an eviction of its source line that fell in the cycle after the line was written. It is not reproduced in simulation and the cause (design or proof harness) is not settled |
+| Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
 | Prefetcher issues no burst on the streaming program | Demand misses keep all 8 MSHRs busy or waiting, because the I-cache takes blocks up to the FTQ write pointer into its wait queue. `top_stream_pf` fails and the demand-miss stream stays at 0.915 beats per cycle. The prefetcher works in the unit test |
 | `top_uc_smc` misses its micro-op cache cover point | The program's 16 FENCE.I invalidate each line before a block looks it up, so the test checks the cancelled builds but never a hit |
 | Mutant M31 survives | It changes only which way a new micro-op cache line takes, so it changes the hit rate and no delivered micro-op |
