@@ -247,11 +247,11 @@ module knp_tb_figures
           pass = 1'b0;
         end
       end
-      if (latency_count[1] < plusarg_num("min_latency_uc", 0)) begin
-        $display("FAIL cover point redirects measured on micro-op cache hits: %0d, at least %0d",
-                 latency_count[1], plusarg_num("min_latency_uc", 0));
-        pass = 1'b0;
-      end
+    end
+    if (latency_count[1] < plusarg_num("min_latency_uc", 0)) begin
+      $display("FAIL cover point redirects measured on micro-op cache hits: %0d, at least %0d",
+               latency_count[1], plusarg_num("min_latency_uc", 0));
+      pass = 1'b0;
     end
     return pass;
   endfunction

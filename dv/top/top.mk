@@ -215,7 +215,9 @@ $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
 		$$3 == "ras_warm" {printf "+ras_warm=%s ", $$1} $$3 == "ind_site" {printf "+ind_pc=%s ", $$1}' > $@
 
 define TOP_TEST
-build-$(1): $(TOP_BUILD)/tb_top
+# the program is built with the binary, so that tests sharing a program never build it at once
+build-$(1): $(TOP_BUILD)/tb_top $(PROG_BUILD)/$(2)/image.hex $(PROG_BUILD)/$(2)/trace.txt \
+		$(PROG_BUILD)/$(2)/symbols.args
 
 test-$(1): build-$(1) $(PROG_BUILD)/$(2)/image.hex $(PROG_BUILD)/$(2)/trace.txt \
 		$(PROG_BUILD)/$(2)/symbols.args
