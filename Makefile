@@ -6,7 +6,7 @@ SEED      ?= 1
 JOBS      ?= $(shell nproc)
 
 PKG_FILES := rtl/pkg/knp_pkg.sv rtl/pkg/knp_uop_pkg.sv
-LIB_FILES := rtl/lib/knp_ram_sp.sv rtl/lib/knp_fifo.sv
+LIB_FILES := rtl/lib/knp_ram_sp.sv rtl/lib/knp_fifo.sv rtl/lib/knp_train_force.sv
 RTL_F     := rtl/knp_ifu.f
 
 # two-state simulation from random initial state with assertions on

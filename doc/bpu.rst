@@ -56,7 +56,8 @@ A block leaves S0 only when the FTQ will have a free entry for it
 its RAM for a forced training access (``i_s0_block``, ``i_perc_block`` and
 ``i_ind_block`` low). The three units give way once to a back-end redirect
 (their ``i_s0_redirect`` input), so a redirect target always leaves S0 in the
-redirect cycle unless the FTQ has no room. A start
+redirect cycle unless the FTQ has no room. The three share one wait counter
+module, ``knp_train_force``. A start
 that cannot leave is held in S0 and chosen again in the next cycle. While the
 BTB reports ``i_btb_ready`` low after reset, blocks leave S0 without an L1
 lookup, S1 predicts fall-through and S2 checks nothing, so fetch runs during

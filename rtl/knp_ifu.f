@@ -6,6 +6,7 @@ rtl/bpu/knp_ind_pkg.sv
 rtl/align/knp_align_pkg.sv
 rtl/lib/knp_ram_sp.sv
 rtl/lib/knp_fifo.sv
+rtl/lib/knp_train_force.sv
 rtl/bpu/knp_btb_l0.sv
 rtl/bpu/knp_btb_l1.sv
 rtl/bpu/knp_btb_train.sv

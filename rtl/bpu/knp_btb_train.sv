@@ -58,10 +58,6 @@ module knp_btb_train
   // engine
   state_e                        state_r;
   state_e                        state_nxt;
-  logic           [  WAIT_W-1:0] wait_r;
-  logic           [  WAIT_W-1:0] wait_nxt;
-  logic                          force_due;
-  logic                          yield_r;
   logic           [L1_WAY_W-1:0] victim_r;
   logic           [L1_WAY_W-1:0] victim_nxt;
   logic           [L1_WAY_W-1:0] wr_way_r;
@@ -275,27 +271,31 @@ module knp_btb_train
 
   assign o_req = i_ready && queue_valid && ((state_r == ST_READ) || (state_r == ST_WRITE));
   assign o_we = state_r == ST_WRITE;
-  assign force_due = o_req && (wait_r == WAIT_W'(FORCE_WAIT));
-  assign o_force = force_due && (!i_s0_redirect || yield_r);
   assign o_set = btb_set(work.start);
   assign o_way = wr_way_r;
   assign o_entry = wr_entry_r;
 
-  // wait for an idle s0 cycle, then force one. A forced cycle gives way once to a back-end
-  // redirect, because the redirect target must be looked up in the redirect cycle.
-  assign wait_nxt = (o_req && !i_grant) ? (force_due ? wait_r : wait_r + 1'b1) : '0;
+  // wait for an idle s0 cycle, then force one
+  knp_train_force #(
+      .FORCE_WAIT(FORCE_WAIT)
+  ) u_force (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (1'b0),
+      .i_req     (o_req),
+      .i_grant   (i_grant),
+      .i_redirect(i_s0_redirect),
+      .o_force   (o_force)
+  );
+
   assign victim_nxt = (state_r == ST_ROW && i_row_valid && full_set) ? victim_r + 1'b1 : victim_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r  <= ST_READ;
-      wait_r   <= '0;
-      yield_r  <= 1'b0;
       victim_r <= '0;
     end else begin
       state_r  <= state_nxt;
-      wait_r   <= wait_nxt;
-      yield_r  <= force_due && !o_force && !i_grant;
       victim_r <= victim_nxt;
     end
   end
@@ -319,17 +319,8 @@ module knp_btb_train
   a_push_only_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> in_change);
 
-  a_force_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_force |=> !o_force);
-
-  a_yield_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (yield_r && force_due) |-> o_force);
-
   a_force_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_force |-> i_grant);
-
-  a_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r) <= FORCE_WAIT);
 
   a_row_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,8 +2,7 @@ module knp_ind_table
   import knp_pkg::*;
   import knp_ind_pkg::*;
 #(
-    parameter  int unsigned FORCE_WAIT = IND_FORCE_WAIT,
-    localparam int unsigned WAIT_W     = $clog2(FORCE_WAIT + 1)
+    parameter int unsigned FORCE_WAIT = IND_FORCE_WAIT
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -36,51 +35,47 @@ module knp_ind_table
   } train_state_e;
 
   // sweep
-  logic                           sweep_r;
-  logic                           sweep_nxt;
-  knp_ind_row_addr_t              sweep_row_r;
-  knp_ind_row_addr_t              sweep_row_nxt;
+  logic              sweep_r;
+  logic              sweep_nxt;
+  knp_ind_row_addr_t sweep_row_r;
+  knp_ind_row_addr_t sweep_row_nxt;
 
   // training
-  train_state_e                   state_r;
-  train_state_e                   state_nxt;
-  knp_ind_idx_t                   work_idx_r;
-  knp_ind_entry_t                 work_entry_r;
-  knp_ind_row_t                   row_r;
-  knp_ind_row_t                   row_new;
-  knp_ind_entry_t                 entry_new;
-  logic              [WAIT_W-1:0] wait_r;
-  logic              [WAIT_W-1:0] wait_nxt;
-  logic                           accept;
-  logic                           needed;
-  logic                           port_want;
-  logic                           port_force;
-  logic                           force_due;
-  logic                           yield_r;
-  logic                           grant;
+  train_state_e      state_r;
+  train_state_e      state_nxt;
+  knp_ind_idx_t      work_idx_r;
+  knp_ind_entry_t    work_entry_r;
+  knp_ind_row_t      row_r;
+  knp_ind_row_t      row_new;
+  knp_ind_entry_t    entry_new;
+  logic              accept;
+  logic              needed;
+  logic              port_want;
+  logic              port_force;
+  logic              grant;
 
   // ram port
-  logic                           ram_req;
-  logic                           ram_we;
-  knp_ind_row_addr_t              ram_addr;
-  knp_ind_row_t                   ram_wdata;
-  knp_ind_row_t                   ram_rdata;
-  logic                           lookup_rd;
+  logic              ram_req;
+  logic              ram_we;
+  knp_ind_row_addr_t ram_addr;
+  knp_ind_row_t      ram_wdata;
+  knp_ind_row_t      ram_rdata;
+  logic              lookup_rd;
 
   // pipeline
-  knp_ind_idx_t                   s0_idx;
-  knp_ind_tag_t                   s0_tag;
-  logic                           s1_valid_r;
-  logic                           s1_read_r;
-  knp_ind_idx_t                   s1_idx_r;
-  knp_ind_tag_t                   s1_tag_r;
-  knp_ind_entry_t                 s1_entry;
-  logic                           s1_hit;
-  logic                           s2_valid_r;
-  logic                           s2_hit_r;
-  knp_vaddr_t                     s2_target_r;
-  knp_ind_idx_t                   s2_idx_r;
-  knp_ind_tag_t                   s2_tag_r;
+  knp_ind_idx_t      s0_idx;
+  knp_ind_tag_t      s0_tag;
+  logic              s1_valid_r;
+  logic              s1_read_r;
+  knp_ind_idx_t      s1_idx_r;
+  knp_ind_tag_t      s1_tag_r;
+  knp_ind_entry_t    s1_entry;
+  logic              s1_hit;
+  logic              s2_valid_r;
+  logic              s2_hit_r;
+  knp_vaddr_t        s2_target_r;
+  knp_ind_idx_t      s2_idx_r;
+  knp_ind_tag_t      s2_tag_r;
 
   // clear sweep, one row per cycle
   always_comb begin
@@ -110,11 +105,19 @@ module knp_ind_table
   assign needed = !i_train.meta.hit || i_train.mispredict;
 
   assign port_want = (state_r == TRAIN_READ) || (state_r == TRAIN_WRITE);
-  // a forced cycle gives way once to a back-end redirect, because the redirect target must be
-  // looked up in the redirect cycle
-  assign force_due = port_want && (wait_r == WAIT_W'(FORCE_WAIT));
-  assign port_force = force_due && (!i_s0_redirect || yield_r);
   assign grant = port_want && !(i_s0_valid && i_en);
+
+  knp_train_force #(
+      .FORCE_WAIT(FORCE_WAIT)
+  ) u_force (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (i_clear),
+      .i_req     (port_want),
+      .i_grant   (grant),
+      .i_redirect(i_s0_redirect),
+      .o_force   (port_force)
+  );
 
   always_comb begin
     state_nxt = state_r;
@@ -127,17 +130,11 @@ module knp_ind_table
     endcase
   end
 
-  assign wait_nxt = (port_want && !grant) ? (force_due ? wait_r : wait_r + 1'b1) : '0;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       state_r <= TRAIN_IDLE;
-      wait_r  <= '0;
-      yield_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      wait_r  <= wait_nxt;
-      yield_r <= force_due && !port_force && !grant;
     end
   end
 
@@ -250,14 +247,8 @@ module knp_ind_table
       i_train
   )));
 
-  a_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r) <= FORCE_WAIT);
-
   a_force_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_force |-> grant);
-
-  a_yield_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (yield_r && force_due) |-> port_force);
 
   a_lookup_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_valid |-> ##2 o_s2_valid);

@@ -84,12 +84,8 @@ module knp_perc
   // engine
   state_e                                               state_r;
   state_e                                               state_nxt;
-  logic              [ PERC_WAIT_W-1:0]                 wait_r;
-  logic              [ PERC_WAIT_W-1:0]                 wait_nxt;
   logic                                                 train_req;
   logic                                                 train_force;
-  logic                                                 force_due;
-  logic                                                 yield_r;
   logic                                                 train_grant;
   knp_perc_row_t     [ PERC_TABLES-1:0]                 new_row;
   knp_perc_row_t     [ PERC_TABLES-1:0]                 wr_row_r;
@@ -111,12 +107,20 @@ module knp_perc
   assign o_ready = !sweep_r;
 
   // ram arbitration: sweep, then a forced or idle training cycle, then the lookup
-  // a forced cycle gives way once to a back-end redirect, because the redirect target must be
-  // looked up in the redirect cycle
-  assign force_due = train_req && (wait_r == PERC_WAIT_W'(PERC_FORCE_WAIT));
-  assign train_force = force_due && (!i_s0_redirect || yield_r);
+  knp_train_force #(
+      .FORCE_WAIT(PERC_FORCE_WAIT)
+  ) u_force (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (i_flush),
+      .i_req     (train_req),
+      .i_grant   (train_grant),
+      .i_redirect(i_s0_redirect),
+      .o_force   (train_force)
+  );
+
   assign train_grant = train_req && !sweep_r && (!i_s0_valid || train_force);
-  assign o_s0_block = train_force;
+  assign o_s0_block  = train_force;
 
   always_comb begin
     ram_req   = 1'b0;
@@ -258,18 +262,13 @@ module knp_perc
   end
 
   assign train_req = queue_valid && !sweep_r && ((state_r == ST_READ) || (state_r == ST_WRITE));
-  assign wait_nxt  = (train_req && !train_grant) ? (force_due ? wait_r : wait_r + 1'b1) : '0;
 
   // a flush sends a half-done update back to its read, because its row data predates the sweep
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       state_r <= ST_READ;
-      wait_r  <= '0;
-      yield_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      wait_r  <= wait_nxt;
-      yield_r <= force_due && !train_force && !train_grant;
     end
   end
 
@@ -311,12 +310,6 @@ module knp_perc
   a_force_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       train_force |-> (train_grant || sweep_r));
-
-  a_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r) <= PERC_FORCE_WAIT);
-
-  a_yield_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (yield_r && force_due) |-> train_force);
 
   a_access_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) train_grant |-> queue_valid);
