@@ -282,6 +282,8 @@ accesses, so a training access for a request that changes nothing fails the
 test. It runs these sequences: the reset sweep with lookups during it, a
 training request queued during the sweep and a lookup in the first ready
 cycle, L0 install, update, invalidation and replacement beyond 64 entries,
+writes of new PCs into a full L0, each followed by lookups of the new PC, of
+the entry that the model replaced and of every PC written so far,
 a bimodal counter walk, slot install, ordering and replacement, target and
 type changes, returns, unrepresentable targets, straddle learning and
 unlearning, page-cut blocks, nine blocks in one set, training with S0 busy

@@ -599,12 +599,19 @@ module tb_btb;
     $display("  l0 hits %0d", l0_hits);
   endtask
 
-  // every write of a new pc into a full l0 installs it and keeps the level full
+  // every write of a new pc into a full l0 replaces the model's victim, so the level stays full
   task automatic test_l0_full_replace();
     knp_vaddr_t pcs[$];
+    knp_vaddr_t victim_pc;
+    bit full;
+    bit exp_hit;
+    knp_pred_t exp_pred;
     int live;
+    int exp_live;
+    int replaced;
     $display("l0 replacement when full");
     p_l0_lookup = 0;
+    replaced = 0;
 
     // empty the level, so that every entry comes from this test once it is full
     foreach (model.l0[k]) begin
@@ -618,30 +625,51 @@ module tb_btb;
     if (model.l0_count() != 0) fail("l0 not empty");
     for (int i = 0; i < L0_SIZE + 40; i++) pcs.push_back(48'h0000_0200_0000 + knp_vaddr_t'(i * 10));
     for (int i = 0; i < pcs.size(); i++) begin
-      l0_next_pc   = pcs[i];
+      full = (model.l0_count() == L0_SIZE);
+      victim_pc = model.l0[model.l0_pointer].pc;
+      l0_next_pc = pcs[i];
       l0_next_keep = 1;
       l0_next_pred = random_pred();
-      l0_next_wr   = 1;
+      l0_next_wr = 1;
       cycles(1);
+
+      // the new pc, then the one the model replaced
       l0_next_pc = pcs[i];
       l0_next_valid = 1;
       cycles(1);
-      if (l0_hit !== 1'b1)
-        fail($sformatf("l0 write %0d of a new pc %h did not install it", i, pcs[i]));
+      model.l0_lookup(pcs[i], 1'b1, exp_hit, exp_pred);
+      if (l0_hit !== exp_hit)
+        fail($sformatf("l0 write %0d of a new pc %h: hit %b, model %b", i, pcs[i], l0_hit, exp_hit
+             ));
+      if (full) begin
+        l0_next_pc = victim_pc;
+        l0_next_valid = 1;
+        cycles(1);
+        model.l0_lookup(victim_pc, 1'b1, exp_hit, exp_pred);
+        if (l0_hit !== exp_hit)
+          fail($sformatf("l0 write %0d: victim %h hit %b, model %b", i, victim_pc, l0_hit, exp_hit
+               ));
+        if (!exp_hit) replaced++;
+      end
       if (i < L0_SIZE - 1) continue;
 
-      // the design alone: exactly L0_SIZE of the pcs written so far still hit
+      // hits over every pc written so far, against the model
       live = 0;
+      exp_live = 0;
       for (int j = 0; j <= i; j++) begin
         l0_next_pc = pcs[j];
         l0_next_valid = 1;
         cycles(1);
+        model.l0_lookup(pcs[j], 1'b1, exp_hit, exp_pred);
         if (l0_hit === 1'b1) live++;
+        exp_live += int'(exp_hit);
       end
-      if (live != L0_SIZE)
+      if (live != exp_live)
         fail($sformatf(
-             "after write %0d into a full l0, %0d entries hit, expected %0d", i, live, L0_SIZE));
+             "after write %0d into a full l0, %0d entries hit, model %0d", i, live, exp_live));
     end
+    $display("  %0d writes into a full l0 replaced an entry", replaced);
+    if (replaced < pcs.size() - L0_SIZE) fail("a write into a full l0 replaced no entry");
   endtask
 
   task automatic test_counter_walk();
