@@ -325,11 +325,19 @@ Ports
        ``o_s2_override``
      - out
      - Entry update from the L1, and the override of that block
+   * - ``o_s2_src``
+     - out
+     - Direction source of each position of the S2 branch list, ``L0`` for a
+       branch that kept the L0 direction and ``BIM`` otherwise
    * - ``o_s3_valid``, ``o_s3_ptr``, ``o_s3_override``, ``o_s3_pred``,
        ``o_s3_sum``
      - out
      - The block becomes final, its S3 override and final prediction, and
        its sums
+   * - ``o_s3_perc``
+     - out
+     - The S3 directions are the perceptron's (``i_perc_en``, L1-checked
+       block, perceptron read)
    * - ``i_ind_en``
      - in
      - ``CTRL.IND_EN``

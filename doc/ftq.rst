@@ -35,6 +35,9 @@ up to a distance of 63, which covers a pointer one past a full queue.
    * - L1 metadata (``knp_btb_meta_t``)
      - 26
      - S2 (zero until then)
+   * - Direction source of each listed branch (``knp_dir_src_e``, 2 each)
+     - 4
+     - S1, S2, S3 when the perceptron decided, back-end redirect
    * - Perceptron metadata (``knp_perc_meta_t``: valid, 16 indexes, 2 sums)
      - 181
      - valid and indexes in S1, sums in S3
@@ -56,6 +59,15 @@ The checkpoints are the histories and the RAS state before the block. The
 state bits mirror the pointers and are checked against them by assertions.
 The RAS checkpoint and the indirect metadata are written when the block
 leaves S2 alive (``i_s2_live``), also while the L1 BTB sweeps.
+
+The direction sources follow the positions of the branch list. S1 marks
+both positions ``L0``, S2 writes ``i_s2_src`` from the BPU, and S3 marks
+both ``PERC`` when ``i_s3_perc`` is set. A predecode override keeps the
+positions of the branches it keeps, so it leaves the sources unchanged. In
+the cycle of a back-end redirect, ``o_redirect_src`` gives the source of
+the listed branch whose offset equals the redirect's ``ofs``, or ``NONE``
+when no listed branch is there. ``knp_regs`` counts it on a conditional
+mispredict, and the rules are given with the register map.
 
 Pointers
 --------

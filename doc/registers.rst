@@ -43,11 +43,11 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
      - 0
      - Bit 0 (write 1, reads 0): clear every counter. Bit 1: freeze the
        counters. Bits 31:2 read 0
-   * - 0x100 to 0x15C
+   * - 0x100 to 0x17C
      - Event counters
      - RO
      - 0
-     - Twelve 64-bit counters, below
+     - Sixteen 64-bit counters, below
 
 .. list-table:: ``CTRL``
    :header-rows: 1
@@ -78,8 +78,9 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
      - Fetch-directed prefetch
 
 Bits 31:7 read 0. A disabled predictor still trains, so enabling it later
-predicts from the committed history. A change of ``CTRL`` takes effect for blocks predicted
-after the write.
+predicts from the committed history. Each prediction stage reads ``CTRL``
+from the cycle after the access phase of the write, so a block in flight can
+see the old value in one stage and the new value in a later one.
 
 .. list-table:: ``FLUSH``
    :header-rows: 1
@@ -170,3 +171,56 @@ and 0 in cycle 0.
      - Prefetched lines first used by a demand fetch, either by a hit on the
        line or by a miss that waits on its MSHR. Each prefetched line counts
        at most once
+   * - 0x160
+     - ``MISP_COND_L0``
+     - ``MISP_COND`` events of a branch whose direction source is ``L0``
+   * - 0x168
+     - ``MISP_COND_BIM``
+     - ``MISP_COND`` events of a branch whose direction source is ``BIM``
+   * - 0x170
+     - ``MISP_COND_PERC``
+     - ``MISP_COND`` events of a branch whose direction source is ``PERC``
+   * - 0x178
+     - ``MISP_COND_NONE``
+     - ``MISP_COND`` events of a branch that the block's prediction does not
+       list, or whose direction source is ``NONE``
+
+Direction source
+----------------
+
+The FTQ keeps, for each conditional branch in the branch list of a block's
+prediction, the predictor that set its direction. A mispredict redirect with
+``cfi`` ``CFI_BRANCH`` counts in ``MISP_COND`` and in exactly one of the four
+counters above, chosen by the source of the listed branch at the redirect's
+``ofs`` in the named entry. The four counters therefore add up to
+``MISP_COND``. A branch that no predictor listed was predicted not taken by
+default and counts in ``MISP_COND_NONE``.
+
+The source of each listed branch is set as the block moves through the
+prediction stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Source of each branch in the list
+   * - Block written at S1
+     - ``L0`` for every branch from an L0 hit
+   * - L1 check at S2
+     - The list is replaced by the branches of the L1 slots. ``BIM`` (the
+       bimodal hint), except that while ``PERC_EN`` is set a branch that the
+       L0 listed at the same offset keeps the L0 direction and ``L0``
+   * - Perceptron sums at S3
+     - ``PERC`` for every branch of the final list, whether the perceptron
+       overrides or agrees, when the block was checked at S2, the
+       perceptron looked it up and ``PERC_EN`` is set at S3
+   * - Predecode override
+     - Unchanged for the branches kept
+   * - Back-end redirect
+     - Unchanged for the branches before ``ofs``. A conditional branch that
+       the redirect adds with its outcome is ``NONE``
+
+With the perceptron enabled nearly every listed branch ends as ``PERC``.
+``L0`` remains only when the perceptron has no sums for the block, or when
+``PERC_EN`` is cleared between the S2 and S3 cycles of the block. With
+``PERC_EN`` clear the L1-checked branches are ``BIM``.

@@ -3,7 +3,7 @@ Control registers (knp_regs)
 
 ``knp_regs`` is the APB slave of the front end. It holds the control
 registers, turns writes of ``FLUSH`` into one-cycle flush requests and keeps
-the ten event counters. The offsets, fields and the rules that software
+the sixteen event counters. The offsets, fields and the rules that software
 sees are given in the register map.
 
 APB access
@@ -91,6 +91,11 @@ Ports
      - 1, ``knp_redirect_t``
      - in
      - Back-end redirect, of which only ``cause`` and ``cfi`` are used
+   * - ``i_redirect_src``
+     - ``knp_dir_src_e``
+     - in
+     - Direction source of the branch that the redirect names, from the FTQ
+       in the same cycle. Counted only with ``cfi`` ``CFI_BRANCH``
    * - ``i_ic_miss``, ``i_uc_miss``, ``i_itlb_miss``
      - 1 each
      - in
@@ -197,7 +202,9 @@ access, ``o_ctrl``, ``o_theta`` and the flush outputs. The APB master issues
 random reads and writes to mapped, unmapped and unaligned addresses, writes
 to read-only registers, low-then-high counter pairs and high reads after a
 low read of another counter. Events are random in every cycle, with a phase
-of every event in every cycle. A model of the predictor raises
+of every event in every cycle. The direction source of a redirect is random
+too, and the model adds a conditional mispredict to ``MISP_COND`` and to the
+counter of its source. A model of the predictor raises
 ``i_flush_pred_busy`` after reset and after each ``o_flush_pred``.
 
 Resets of 1 to 4 cycles land in mid-traffic. The master either drops its
@@ -207,7 +214,8 @@ cycle after reset. A cycle limit stops the run. The test fails unless it has
 seen each register kind read and written, errors of every kind, counter
 pairs, clears, frozen events, every flush output, a busy read, resets in a
 transfer, both kinds of first access after reset, low reads with a carry
-pending and a wrap of both small instances.
+pending, a wrap of both small instances, every mispredict kind and a
+conditional mispredict of every direction source.
 
 The shipped build never carries into its high half in simulation, because
 that takes 2^32 events. Its carry path is the same RTL as in the small

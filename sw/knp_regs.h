@@ -41,6 +41,10 @@
 #define KNP_EV_ITLB_MISS 0x148u
 #define KNP_EV_PF_ISSUED 0x150u
 #define KNP_EV_PF_USED 0x158u
+#define KNP_EV_MISP_COND_L0 0x160u
+#define KNP_EV_MISP_COND_BIM 0x168u
+#define KNP_EV_MISP_COND_PERC 0x170u
+#define KNP_EV_MISP_COND_NONE 0x178u
 #define KNP_EV_HI 0x004u
 
 #endif

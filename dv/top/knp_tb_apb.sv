@@ -35,6 +35,7 @@ module knp_tb_apb
   localparam knp_tb_apb_addr_t EVENT_HIGH = 12'h004;
   localparam knp_tb_apb_data_t ID_VALUE = 32'h4B4E_5001;
   localparam knp_tb_apb_data_t CTRL_RESET = 32'h0000_007F;
+  localparam knp_tb_apb_data_t CTRL_PERC_EN = 32'h0000_0004;
   localparam knp_tb_apb_data_t CTRL_PF_EN = 32'h0000_0040;
   localparam knp_tb_apb_data_t THETA_RESET = 32'h0000_0028;
   localparam knp_tb_apb_data_t THETA_MASK = 32'h0000_00FF;
@@ -57,6 +58,10 @@ module knp_tb_apb
     EV_ITLB_MISS,
     EV_PF_ISSUED,
     EV_PF_USED,
+    EV_MISP_COND_L0,
+    EV_MISP_COND_BIM,
+    EV_MISP_COND_PERC,
+    EV_MISP_COND_NONE,
     EV_COUNT
   } knp_tb_event_e;
 
@@ -67,6 +72,7 @@ module knp_tb_apb
   localparam int unsigned PRED_SWEEP_CYCLES = 1024;
   localparam int unsigned SWEEP_EARLY = 4;
   localparam int unsigned SWEEP_LATE = 32;
+  localparam int unsigned PERC_OFF_MAX = 8;
 
   int unsigned accesses;
   knp_tb_apb_data_t ctrl_keep;
@@ -259,6 +265,17 @@ module knp_tb_apb
     expect_count("MISP_IND", values[EV_MISP_IND], stop.misp_ind - start.misp_ind);
     expect_count("MISP_RET", values[EV_MISP_RET], stop.misp_ret - start.misp_ret);
     expect_count("MISP_OTHER", values[EV_MISP_OTHER], stop.misp_other - start.misp_other);
+    $display(
+        "conditional mispredicts by source over the interval: l0 %0d bim %0d perc %0d none %0d",
+        values[EV_MISP_COND_L0], values[EV_MISP_COND_BIM], values[EV_MISP_COND_PERC],
+        values[EV_MISP_COND_NONE]);
+    expect_count("MISP_COND_L0", values[EV_MISP_COND_L0], stop.misp_cond_l0 - start.misp_cond_l0);
+    expect_count("MISP_COND_BIM", values[EV_MISP_COND_BIM],
+                 stop.misp_cond_bim - start.misp_cond_bim);
+    expect_count("MISP_COND_PERC", values[EV_MISP_COND_PERC],
+                 stop.misp_cond_perc - start.misp_cond_perc);
+    expect_count("MISP_COND_NONE", values[EV_MISP_COND_NONE],
+                 stop.misp_cond_none - start.misp_cond_none);
     intervals_checked++;
 
     // frozen counters hold until the freeze is lifted
@@ -337,7 +354,7 @@ module knp_tb_apb
 
   // error responses
   task automatic error_responses_check();
-    knp_tb_apb_addr_t unmapped [5] = '{12'h014, 12'h018, 12'h0FC, 12'h160, 12'hFFC};
+    knp_tb_apb_addr_t unmapped [5] = '{12'h014, 12'h018, 12'h0FC, 12'h180, 12'hFFC};
     knp_tb_apb_addr_t unaligned[4] = '{12'h001, 12'h006, 12'h00E, 12'h102};
     expect_write(REG_ID, '0, 1'b1, "ID");
     expect_read(REG_ID, ID_VALUE, 1'b0, "ID");
@@ -425,6 +442,7 @@ module knp_tb_apb
 
   knp_tb_apb_data_t theta_value;
   int unsigned      pred_flushes = 0;
+  int unsigned      perc_toggles = 0;
   // Demand misses over one pass of the stream with the prefetcher off, then one with it on.
   // A pass begins with the request for its first line and the second one ends with the first
   // request past the stream.
@@ -475,11 +493,34 @@ module knp_tb_apb
   endtask
   knp_tb_apb_data_t ctrl_value;
 
-  // mispredict counters against the back end once the trace is done
+  // the testbench's count as it stands at the read
+  task automatic final_count(knp_tb_event_e index, string name);
+    longint unsigned value;
+    longint unsigned at;
+    longint unsigned expected;
+    read_counter(index, value, at);
+    unique case (index)
+      EV_MISP_COND: expected = sampled_events.misp_cond;
+      EV_MISP_COND_L0: expected = sampled_events.misp_cond_l0;
+      EV_MISP_COND_BIM: expected = sampled_events.misp_cond_bim;
+      EV_MISP_COND_PERC: expected = sampled_events.misp_cond_perc;
+      default: expected = sampled_events.misp_cond_none;
+    endcase
+    $display("apb: %s %0d, testbench %0d", name, value, expected);
+    if (value != expected)
+      tb_fail($sformatf("%s reads %0d, the testbench counted %0d", name, value, expected));
+  endtask
+
+  // mispredict counters against the back end and the source model once the trace is done
   task automatic final_counters();
     longint unsigned value;
     longint unsigned at;
     do @(posedge i_clk); while (i_rst_n !== 1'b1 || i_trace_done !== 1'b1);
+    final_count(EV_MISP_COND, "MISP_COND");
+    final_count(EV_MISP_COND_L0, "MISP_COND_L0");
+    final_count(EV_MISP_COND_BIM, "MISP_COND_BIM");
+    final_count(EV_MISP_COND_PERC, "MISP_COND_PERC");
+    final_count(EV_MISP_COND_NONE, "MISP_COND_NONE");
     read_counter(EV_MISP_RET, value, at);
     $display("apb: MISP_RET %0d, back end %0d", value, sampled_events.misp_ret);
     if (value != sampled_events.misp_ret)
@@ -568,6 +609,21 @@ module knp_tb_apb
         expect_write(REG_FLUSH, FLUSH_PRED, 1'b0, "FLUSH");
         pred_flushes++;
       end
+    end else if (plusarg_num("perc_toggle_every", 0) != 0) begin
+      // short spells with PERC_EN clear until the trace ends, so that blocks in flight see the
+      // enable change between their stages
+      while (!i_rst_n) @(posedge i_clk);
+      while (i_trace_done !== 1'b1) begin
+        repeat ($urandom_range(
+            plusarg_num("perc_toggle_every", 0), 2 * plusarg_num("perc_toggle_every", 0)
+        ))
+        @(posedge i_clk);
+        expect_write(REG_CTRL, CTRL_RESET & ~CTRL_PERC_EN, 1'b0, "CTRL");
+        repeat ($urandom_range(1, PERC_OFF_MAX)) @(posedge i_clk);
+        expect_write(REG_CTRL, CTRL_RESET, 1'b0, "CTRL");
+        perc_toggles++;
+      end
+      $display("apb: PERC_EN cleared and set again %0d times", perc_toggles);
     end else if ($value$plusargs("theta=%h", theta_value)) begin
       // another training threshold for the whole run, written once out of reset
       while (!i_rst_n) @(posedge i_clk);

@@ -35,6 +35,10 @@ package knp_tb_pkg;
     logic [63:0] misp_ind;
     logic [63:0] misp_ret;
     logic [63:0] misp_other;
+    logic [63:0] misp_cond_l0;
+    logic [63:0] misp_cond_bim;
+    logic [63:0] misp_cond_perc;
+    logic [63:0] misp_cond_none;
   } knp_tb_events_t;
 
   // memory image shared by the l2 and walker models and the back end

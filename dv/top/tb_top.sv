@@ -56,6 +56,7 @@ module tb_top;
   logic apb_done;
   logic backend_hold;
   knp_tb_events_t backend_events;
+  knp_tb_events_t events;
   logic covers_met;
   int unsigned redirects_on_fill;
 
@@ -151,7 +152,7 @@ module tb_top;
       .i_prdata(apb_prdata),
       .i_pready(apb_pready),
       .i_pslverr(apb_pslverr),
-      .i_events(backend_events),
+      .i_events(events),
       .i_bursts(l2.bursts_accepted),
       .i_stream_starts(l2.stream_starts),
       .i_past_stream_ars(l2.past_stream_ars),
@@ -207,6 +208,41 @@ module tb_top;
       .i_mon_write_valid(dut.perc_mon_write_valid),
       .i_mon_write      (dut.perc_mon_write)
   );
+
+  // direction source of every listed branch, from the prediction stages
+  knp_tb_dir_src dir_src (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_psel          (apb_psel),
+      .i_penable       (apb_penable),
+      .i_pwrite        (apb_pwrite),
+      .i_paddr         (apb_paddr),
+      .i_pwdata        (apb_pwdata),
+      .i_wr_valid      (dut.wr_valid),
+      .i_wr_ptr        (dut.wr_ptr),
+      .i_wr_pred       (dut.wr_pred),
+      .i_s2_valid      (dut.s2_valid),
+      .i_s2_ptr        (dut.s2_ptr),
+      .i_s2_pred       (dut.s2_pred),
+      .i_s3_valid      (dut.s3_valid),
+      .i_s3_ptr        (dut.s3_ptr),
+      .i_s3_pred       (dut.s3_pred),
+      .i_perc_valid    (dut.perc_mon_pred_valid),
+      .i_perc_ptr      (dut.perc_mon_pred.ptr),
+      .i_pd_valid      (dut.pd_redirect_valid),
+      .i_pd            (dut.pd_redirect),
+      .i_redirect_valid(redirect_valid),
+      .i_redirect      (redirect)
+  );
+
+  // the back end's events, with the conditional mispredicts split by the source model
+  always_comb begin
+    events = backend_events;
+    events.misp_cond_l0 = dir_src.count[DIR_L0];
+    events.misp_cond_bim = dir_src.count[DIR_BIM];
+    events.misp_cond_perc = dir_src.count[DIR_PERC];
+    events.misp_cond_none = dir_src.count[DIR_NONE];
+  end
 
   // micro-op cache contents, watched inside the front end
   knp_tb_uc uc_model (
@@ -356,6 +392,31 @@ module tb_top;
       );
       covers_met &= cover_point(
           "lines requested again while in flight", l2.refetched_lines, "min_refetched_lines"
+      );
+      dir_src.report();
+      if (events.misp_cond_l0 + events.misp_cond_bim + events.misp_cond_perc +
+          events.misp_cond_none != events.misp_cond) begin
+        $display(
+            "FAIL the source model split %0d conditional mispredicts, the back end sent %0d",
+            events.misp_cond_l0 + events.misp_cond_bim + events.misp_cond_perc + events.misp_cond_none,
+            events.misp_cond);
+        covers_met = 1'b0;
+      end
+      covers_met &= cover_point(
+          "conditional mispredicts decided by the L0", events.misp_cond_l0, "min_misp_l0"
+      );
+      covers_met &= cover_point(
+          "conditional mispredicts decided by the bimodal hint",
+          events.misp_cond_bim,
+          "min_misp_bim"
+      );
+      covers_met &= cover_point(
+          "conditional mispredicts decided by the perceptron",
+          events.misp_cond_perc,
+          "min_misp_perc"
+      );
+      covers_met &= cover_point(
+          "conditional mispredicts of unlisted branches", events.misp_cond_none, "min_misp_none"
       );
       if (!apb_done) begin
         $display("FAIL the register sequence did not finish");

@@ -1,8 +1,8 @@
 TOP_BASE_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs
-PRED_TESTS := top_copy40 top_copy40_fixed top_perc_theta top_perc_flush top_pred_off top_ras_nested \
-	top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode top_ind_pattern
+PRED_TESTS := top_copy40 top_copy40_fixed top_perc_theta top_perc_toggle top_perc_flush top_pred_off \
+	top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode top_ind_pattern
 VM_TESTS := top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_tor
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
 	top_uc_straddle top_uc_collide top_uc_fuse_split
@@ -22,7 +22,7 @@ SPIKE_MEM ?= 0x80000000:0x100000
 TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/model/knp_ref_ras_pkg.sv dv/top/knp_tb_pkg.sv \
 	dv/top/knp_tb_ras_pkg.sv dv/top/knp_tb_axi_l2.sv dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv \
 	dv/top/knp_tb_backend.sv dv/top/knp_tb_perc_model.sv dv/top/knp_tb_uc.sv \
-	dv/top/knp_tb_figures.sv dv/top/tb_top.sv
+	dv/top/knp_tb_figures.sv dv/top/knp_tb_dir_src.sv dv/top/tb_top.sv
 
 # copy-40 programs: iterations, and executions of the copy branch left out as warm-up
 COPY_TESTS := top_copy40 top_copy40_fixed
@@ -72,6 +72,7 @@ PROG_top_uc_fuse_split := uc_fuse_split
 
 # tests that share another test's program and trace
 SHARED_top_uc_redirect_l0off := top_uc_redirect
+SHARED_top_perc_toggle := top_copy40
 SHARED_top_uc_flush    := top_calls
 SHARED_top_uc_straddle := top_straddle
 SHARED_top_uc_collide  := top_branches
@@ -108,10 +109,12 @@ ARGS_top_vm_perm    := +min_faults=17 +min_upper_faults=6 +min_csr_redirects=20 
 ARGS_top_sv48       := +min_faults=6 +min_walks=140 +min_sfence_vma=6 +min_uc_after_sfence=1
 ARGS_top_vm_switch  := +min_csr_redirects=20 +min_sfence_vma=4 +min_walks=8
 ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WARM) \
-	+copy_limit_permille=990
+	+copy_limit_permille=990 +apb_final
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
-ARGS_top_perc_theta := +theta=ff +min_perc_saturated=1
-ARGS_top_pred_off   := +ctrl=63 +min_mispredicts=100
+ARGS_top_perc_theta := +theta=ff +min_perc_saturated=1 +apb_final +min_misp_perc=100
+ARGS_top_perc_toggle := +perc_toggle_every=4 +apb_final +min_misp_l0=100 +min_misp_bim=1000 \
+	+min_misp_perc=1000 +min_misp_none=50
+ARGS_top_pred_off   := +ctrl=63 +min_mispredicts=100 +apb_final +min_misp_bim=1
 ARGS_top_ras_nested := +ras_figure=ras_nested +ras_max_mispredicts=0 +min_ras_right=2000 +apb_final
 ARGS_top_ras_overflow := +ras_figure=ras_overflow +ras_wrong_path_pushes=31 \
 	+min_ras_deep_mispredicts=60 +min_ras_right=100 +min_ras_overflows=60 +apb_final

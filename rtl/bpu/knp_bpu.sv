@@ -86,6 +86,9 @@ module knp_bpu
     output knp_btb_meta_t o_s2_meta,
     output logic          o_s2_override,
 
+    // direction source of each branch in the s2 list
+    output knp_dir_src_e [1:0] o_s2_src,
+
     // ftq checkpoint and indirect metadata of the block in s2
     output logic          o_s2_live,
     output knp_ras_ckpt_t o_s2_ras_ckpt,
@@ -95,6 +98,7 @@ module knp_bpu
     output logic                           o_s3_valid,
     output knp_ftq_ptr_t                   o_s3_ptr,
     output logic                           o_s3_override,
+    output logic                           o_s3_perc,
     output knp_pred_t                      o_s3_pred,
     output knp_perc_sum_t [PERC_BANKS-1:0] o_s3_sum,
 
@@ -263,6 +267,7 @@ module knp_bpu
   logic                            s2_check;
   knp_slot_view_t                  s2_view;
   logic           [PERC_BANKS-1:0] s2_dir;
+  knp_dir_src_e   [  L1_SLOTS-1:0] s2_slot_src;
   knp_pred_t                       s2_pred;
   logic           [        VA_W:0] s2_next;
   logic                            s2_differ;
@@ -344,14 +349,20 @@ module knp_bpu
   always_comb begin
     s2_dir = s2_view.hint;
     for (int s = 0; s < L1_SLOTS; s++) begin
+      s2_slot_src[s] = DIR_BIM;
       for (int i = 0; i < 2; i++) begin
         if (i_perc_en && s2_l0_hit_r && s2_pred_r.br_valid[i] &&
             (s2_pred_r.br_ofs[i] == s2_view.ofs[s])) begin
           s2_dir[s] = s2_pred_r.br_taken[i];
+          s2_slot_src[s] = DIR_L0;
         end
       end
     end
   end
+
+  // direction source per branch of the list, which starts at slot 1 when slot 0 is no branch
+  assign o_s2_src[0] = (s2_view.live[0] && s2_view.branch[0]) ? s2_slot_src[0] : s2_slot_src[1];
+  assign o_s2_src[1] = s2_slot_src[1];
 
   assign s2_ras_hit = i_ras_en && i_ras_ckpt.valid;
   assign s2_ind_hit = i_ind_en && s2_ind_r && i_ind_s2_hit;
@@ -401,6 +412,7 @@ module knp_bpu
   assign o_s3_valid = s3_valid_r && !i_restart_valid;
   assign o_s3_ptr = s3_ptr_r;
   assign o_s3_override = s3_override;
+  assign o_s3_perc = s3_use_perc;
   assign o_s3_pred = s3_pred;
   assign o_s3_sum = i_perc_s3_sum;
   assign o_perc_s3_valid = s3_valid_r && s3_perc_r;

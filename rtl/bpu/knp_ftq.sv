@@ -84,14 +84,19 @@ module knp_ftq
     input knp_pred_t                      i_s2_pred,
     input knp_btb_meta_t                  i_s2_meta,
     input logic                           i_s2_override,
+    input knp_dir_src_e  [           1:0] i_s2_src,
     input logic                           i_s2_live,
     input knp_ras_ckpt_t                  i_s2_ras_ckpt,
     input knp_ind_meta_t                  i_s2_ind_meta,
     input logic                           i_s3_valid,
     input knp_ftq_ptr_t                   i_s3_ptr,
     input logic                           i_s3_override,
+    input logic                           i_s3_perc,
     input knp_pred_t                      i_s3_pred,
     input knp_perc_sum_t [PERC_BANKS-1:0] i_s3_sum,
+
+    // direction source of the branch that a back-end redirect names
+    output knp_dir_src_e o_redirect_src,
 
     // bpu restart
     output logic                        o_restart_valid,
@@ -104,14 +109,14 @@ module knp_ftq
     output knp_ras_ckpt_t               o_restart_ras_ckpt
 );
 
-  // one entry stays empty, so no pointer is 32 ahead of the oldest entry, where ptr_younger
-  // would read the distance as a wrap
+  // all entries are used, because the two extra pointer bits keep a distance of 32 from a wrap
   localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
 
   // entry storage
   knp_vaddr_t                     start_r         [FTQ_DEPTH];
   logic           [FTQ_DEPTH-1:0] bad_r;
   knp_pred_t                      pred_r          [FTQ_DEPTH];
+  knp_dir_src_e   [          1:0] src_r           [FTQ_DEPTH];
   logic           [  GHIST_W-1:0] ghist_r         [FTQ_DEPTH];
   logic           [  PHIST_W-1:0] phist_r         [FTQ_DEPTH];
   knp_btb_meta_t                  meta_r          [FTQ_DEPTH];
@@ -140,6 +145,7 @@ module knp_ftq
   knp_pred_t                      redirect_old;
   knp_pred_t                      redirect_pred;
   logic           [          1:0] redirect_kept;
+  knp_dir_src_e   [          1:0] redirect_src;
   logic                           pd_valid;
   knp_ftq_ptr_t                   pd_ptr;
   knp_ftq_idx_t                   pd_idx;
@@ -191,6 +197,7 @@ module knp_ftq
   // cut the entry at the named instruction
   always_comb begin
     redirect_pred = redirect_old;
+    redirect_src  = src_r[redirect_idx];
     for (int i = 0; i < 2; i++) begin
       redirect_kept[i] = redirect_old.br_valid[i] && (redirect_old.br_ofs[i] < i_redirect.ofs);
       if (!redirect_kept[i]) begin
@@ -211,15 +218,27 @@ module knp_ftq
           redirect_pred.br_valid[1] = 1'b1;
           redirect_pred.br_ofs[1]   = i_redirect.ofs;
           redirect_pred.br_taken[1] = i_redirect.taken;
+          redirect_src[1]           = DIR_NONE;
         end else begin
           redirect_pred.br_valid[0] = 1'b1;
           redirect_pred.br_ofs[0]   = i_redirect.ofs;
           redirect_pred.br_taken[0] = i_redirect.taken;
+          redirect_src[0]           = DIR_NONE;
         end
       end
     end else begin
       redirect_pred.taken = 1'b0;
       redirect_pred.cfi   = CFI_NONE;
+    end
+  end
+
+  // a branch missing from the list was predicted by no one
+  always_comb begin
+    o_redirect_src = DIR_NONE;
+    for (int i = 0; i < 2; i++) begin
+      if (redirect_old.br_valid[i] && (redirect_old.br_ofs[i] == i_redirect.ofs)) begin
+        o_redirect_src = src_r[redirect_idx][i];
+      end
     end
   end
 
@@ -456,10 +475,12 @@ module knp_ftq
       ghist_r[wr_idx] <= i_wr_ghist;
       phist_r[wr_idx] <= i_wr_phist;
       meta_r[wr_idx] <= '0;
+      src_r[wr_idx] <= {DIR_L0, DIR_L0};
       perc_r[wr_idx].valid <= i_wr_perc_valid;
       perc_r[wr_idx].idx <= i_wr_perc_idx;
     end
     if (i_s3_valid) perc_r[s3_idx].sums <= i_s3_sum;
+    if (i_s3_valid && i_s3_perc) src_r[s3_idx] <= {DIR_PERC, DIR_PERC};
     if (s3_cut) pred_r[s3_idx] <= i_s3_pred;
 
     // a predecode override before s3 leaves the block without sums
@@ -471,9 +492,12 @@ module knp_ftq
     if (i_s2_valid) begin
       pred_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_pred;
       meta_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_meta;
+      src_r[i_s2_ptr[FTQ_IDX_W-1:0]]  <= i_s2_src;
     end
-    if (i_redirect_valid) pred_r[redirect_idx] <= redirect_pred;
-    else if (pd_valid) pred_r[pd_idx] <= i_pd_redirect.pred;
+    if (i_redirect_valid) begin
+      pred_r[redirect_idx] <= redirect_pred;
+      src_r[redirect_idx]  <= redirect_src;
+    end else if (pd_valid) pred_r[pd_idx] <= i_pd_redirect.pred;
   end
 
   function automatic logic ptr_le(knp_ftq_ptr_t a, knp_ftq_ptr_t b);

@@ -91,6 +91,14 @@ package knp_pkg;
     CFI_RET      = 3'd6
   } knp_cfi_e;
 
+  // predictor whose direction a conditional branch took
+  typedef enum logic [1:0] {
+    DIR_L0   = 2'd0,
+    DIR_BIM  = 2'd1,
+    DIR_PERC = 2'd2,
+    DIR_NONE = 2'd3
+  } knp_dir_src_e;
+
   typedef enum logic [1:0] {
     FAULT_NONE   = 2'd0,
     FAULT_PAGE   = 2'd1,

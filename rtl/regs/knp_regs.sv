@@ -36,6 +36,7 @@ module knp_regs
     // only the cause and the cfi type are counted
     input knp_redirect_t                 i_redirect,
     /* verilator lint_on UNUSEDSIGNAL */
+    input knp_dir_src_e                  i_redirect_src,
     input logic                          i_ic_miss,
     input logic                          i_uc_miss,
     input logic                          i_itlb_miss,
@@ -62,7 +63,7 @@ module knp_regs
   localparam int unsigned EVCTL_FREEZE = 1;
 
   // counters
-  localparam int unsigned COUNTERS = 12;
+  localparam int unsigned COUNTERS = 16;
   localparam int unsigned COUNTER_BYTES = 8;
   localparam int unsigned INDEX_W = $clog2(COUNTERS);
   localparam int unsigned INC_W = $clog2(OUT_WIDTH + 1);
@@ -79,7 +80,11 @@ module knp_regs
     EV_UC_MISS,
     EV_ITLB_MISS,
     EV_PF_ISSUED,
-    EV_PF_USED
+    EV_PF_USED,
+    EV_MISP_COND_L0,
+    EV_MISP_COND_BIM,
+    EV_MISP_COND_PERC,
+    EV_MISP_COND_NONE
   } event_e;
 
   typedef logic [INC_W-1:0] inc_t;
@@ -200,7 +205,15 @@ module knp_regs
     event_count[EV_UOPS_DEC] = i_uop_fire ? uops_dec : '0;
     if (mispredict) begin
       unique case (i_redirect.cfi)
-        CFI_BRANCH: event_count[EV_MISP_COND] = inc_t'(1);
+        CFI_BRANCH: begin
+          event_count[EV_MISP_COND] = inc_t'(1);
+          unique case (i_redirect_src)
+            DIR_L0:   event_count[EV_MISP_COND_L0] = inc_t'(1);
+            DIR_BIM:  event_count[EV_MISP_COND_BIM] = inc_t'(1);
+            DIR_PERC: event_count[EV_MISP_COND_PERC] = inc_t'(1);
+            default:  event_count[EV_MISP_COND_NONE] = inc_t'(1);
+          endcase
+        end
         CFI_JUMP_IND, CFI_CALL_IND: event_count[EV_MISP_IND] = inc_t'(1);
         CFI_RET: event_count[EV_MISP_RET] = inc_t'(1);
         default: event_count[EV_MISP_OTHER] = inc_t'(1);

@@ -112,9 +112,12 @@ module knp_ifu
   knp_pred_t                                      s2_pred;
   knp_btb_meta_t                                  s2_meta;
   logic                                           s2_override;
+  knp_dir_src_e        [                     1:0] s2_src;
   logic                                           s3_valid;
   knp_ftq_ptr_t                                   s3_ptr;
   logic                                           s3_override;
+  logic                                           s3_perc;
+  knp_dir_src_e                                   redirect_src;
   knp_pred_t                                      s3_pred;
   knp_perc_sum_t       [          PERC_BANKS-1:0] s3_sum;
 
@@ -398,12 +401,14 @@ module knp_ifu
       .o_s2_pred         (s2_pred),
       .o_s2_meta         (s2_meta),
       .o_s2_override     (s2_override),
+      .o_s2_src          (s2_src),
       .o_s2_live         (s2_live),
       .o_s2_ras_ckpt     (s2_ras_ckpt),
       .o_s2_ind_meta     (s2_ind_meta),
       .o_s3_valid        (s3_valid),
       .o_s3_ptr          (s3_ptr),
       .o_s3_override     (s3_override),
+      .o_s3_perc         (s3_perc),
       .o_s3_pred         (s3_pred),
       .o_s3_sum          (s3_sum),
       .i_restart_valid   (restart_valid),
@@ -464,14 +469,17 @@ module knp_ifu
       .i_s2_pred          (s2_pred),
       .i_s2_meta          (s2_meta),
       .i_s2_override      (s2_override),
+      .i_s2_src           (s2_src),
       .i_s2_live          (s2_live),
       .i_s2_ras_ckpt      (s2_ras_ckpt),
       .i_s2_ind_meta      (s2_ind_meta),
       .i_s3_valid         (s3_valid),
       .i_s3_ptr           (s3_ptr),
       .i_s3_override      (s3_override),
+      .i_s3_perc          (s3_perc),
       .i_s3_pred          (s3_pred),
       .i_s3_sum           (s3_sum),
+      .o_redirect_src     (redirect_src),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),
       .o_restart_target   (restart_target),
@@ -684,6 +692,7 @@ module knp_ifu
       .i_uop_src_uc     (uop_src_uc),
       .i_redirect_valid (i_redirect_valid),
       .i_redirect       (i_redirect),
+      .i_redirect_src   (redirect_src),
       .i_ic_miss        (icache_miss),
       .i_uc_miss        (uc_miss),
       .i_itlb_miss      (itlb_miss),

@@ -74,6 +74,8 @@ module tb_ftq;
 
   // the perceptron is left out here: never ready, so no block carries sums or overrides in s3
   logic s3_override;
+  logic s3_perc;
+  knp_dir_src_e [1:0] s2_src;
   knp_pred_t s3_pred;
   knp_perc_sum_t [PERC_BANKS-1:0] s3_sum;
   knp_vaddr_t [1:0] l1_target;
@@ -202,12 +204,14 @@ module tb_ftq;
       .o_s2_pred         (s2_pred),
       .o_s2_meta         (s2_meta),
       .o_s2_override     (s2_override),
+      .o_s2_src          (s2_src),
       .o_s2_live         (s2_live),
       .o_s2_ras_ckpt     (s2_ras_ckpt),
       .o_s2_ind_meta     (s2_ind_meta),
       .o_s3_valid        (s3_valid),
       .o_s3_ptr          (s3_ptr),
       .o_s3_override     (s3_override),
+      .o_s3_perc         (s3_perc),
       .o_s3_pred         (s3_pred),
       .o_s3_sum          (s3_sum),
       .i_restart_valid   (restart_valid),
@@ -267,14 +271,17 @@ module tb_ftq;
       .i_s2_pred          (s2_pred),
       .i_s2_meta          (s2_meta),
       .i_s2_override      (s2_override),
+      .i_s2_src           (s2_src),
       .i_s2_live          (s2_live),
       .i_s2_ras_ckpt      (s2_ras_ckpt),
       .i_s2_ind_meta      (s2_ind_meta),
       .i_s3_valid         (s3_valid),
       .i_s3_ptr           (s3_ptr),
       .i_s3_override      (s3_override),
+      .i_s3_perc          (s3_perc),
       .i_s3_pred          (s3_pred),
       .i_s3_sum           (s3_sum),
+      .o_redirect_src     (),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),
       .o_restart_target   (restart_target),

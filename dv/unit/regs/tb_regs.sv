@@ -2,7 +2,7 @@ module tb_regs;
   import knp_pkg::*;
 
   localparam int unsigned DUTS = 3;
-  localparam int unsigned COUNTERS = 12;
+  localparam int unsigned COUNTERS = 16;
   localparam int unsigned CYCLE_LIMIT = 400000;
   localparam int unsigned RANDOM_CYCLES = 150000;
   localparam int unsigned LONG_CYCLES = 40000;
@@ -40,6 +40,10 @@ module tb_regs;
   localparam int ITLB_MISS = 9;
   localparam int PF_ISSUED = 10;
   localparam int PF_USED = 11;
+  localparam int MISP_COND_L0 = 12;
+  localparam int MISP_COND_BIM = 13;
+  localparam int MISP_COND_PERC = 14;
+  localparam int MISP_COND_NONE = 15;
 
   typedef enum {
     KIND_ID,
@@ -91,11 +95,12 @@ module tb_regs;
   logic          [ OUT_WIDTH-1:0] src_uc;
   logic                           redirect_valid;
   knp_redirect_t                  redirect;
+  knp_dir_src_e                   redirect_src;
   logic                           ic_miss;
   logic                           uc_miss;
   logic                           itlb_miss;
   logic                           pf_issued;
-  logic                   [  1:0] pf_used;
+  logic          [           1:0] pf_used;
 
   knp_regs #(
       .COUNTER_LOW_W (FULL_LOW_W),
@@ -122,6 +127,7 @@ module tb_regs;
       .i_uop_src_uc     (src_uc),
       .i_redirect_valid (redirect_valid),
       .i_redirect       (redirect),
+      .i_redirect_src   (redirect_src),
       .i_ic_miss        (ic_miss),
       .i_uc_miss        (uc_miss),
       .i_itlb_miss      (itlb_miss),
@@ -154,6 +160,7 @@ module tb_regs;
       .i_uop_src_uc     (src_uc),
       .i_redirect_valid (redirect_valid),
       .i_redirect       (redirect),
+      .i_redirect_src   (redirect_src),
       .i_ic_miss        (ic_miss),
       .i_uc_miss        (uc_miss),
       .i_itlb_miss      (itlb_miss),
@@ -186,6 +193,7 @@ module tb_regs;
       .i_uop_src_uc     (src_uc),
       .i_redirect_valid (redirect_valid),
       .i_redirect       (redirect),
+      .i_redirect_src   (redirect_src),
       .i_ic_miss        (ic_miss),
       .i_uc_miss        (uc_miss),
       .i_itlb_miss      (itlb_miss),
@@ -249,6 +257,7 @@ module tb_regs;
   int               cnt_carry_read;
   int               cnt_wrap              [       DUTS];
   int               cnt_misp              [          4];
+  int               cnt_misp_src          [          4];
   int               cnt_nonzero_high;
 
   task automatic fail(string what);
@@ -296,8 +305,16 @@ module tb_regs;
       end
     end
     if (redirect_valid && redirect.cause == CAUSE_MISPREDICT) begin
-      if (redirect.cfi == CFI_BRANCH) events[MISP_COND] = 1;
-      else if (redirect.cfi == CFI_JUMP_IND || redirect.cfi == CFI_CALL_IND) events[MISP_IND] = 1;
+      if (redirect.cfi == CFI_BRANCH) begin
+        events[MISP_COND] = 1;
+        case (redirect_src)
+          DIR_L0:   events[MISP_COND_L0] = 1;
+          DIR_BIM:  events[MISP_COND_BIM] = 1;
+          DIR_PERC: events[MISP_COND_PERC] = 1;
+          default:  events[MISP_COND_NONE] = 1;
+        endcase
+      end else if (redirect.cfi == CFI_JUMP_IND || redirect.cfi == CFI_CALL_IND)
+        events[MISP_IND] = 1;
       else if (redirect.cfi == CFI_RET) events[MISP_RET] = 1;
       else events[MISP_OTHER] = 1;
     end
@@ -550,6 +567,7 @@ module tb_regs;
     redirect.cause = knp_cause_e'(($urandom_range(2) == 0) ? $urandom_range(5) : 0);
     redirect.cfi = knp_cfi_e'($urandom_range(6));
     redirect.ftq_idx = FTQ_IDX_W'($urandom);
+    redirect_src = knp_dir_src_e'($urandom_range(3));
     redirect.target = {$urandom(), $urandom()};
     ic_miss = dense || ($urandom_range(99) < p_miss);
     uc_miss = dense || ($urandom_range(99) < p_miss);
@@ -566,7 +584,10 @@ module tb_regs;
     note_transfer();
     if (rst_n && redirect_valid && redirect.cause == CAUSE_MISPREDICT) begin
       case (redirect.cfi)
-        CFI_BRANCH: cnt_misp[0]++;
+        CFI_BRANCH: begin
+          cnt_misp[0]++;
+          cnt_misp_src[int'(redirect_src)]++;
+        end
         CFI_JUMP_IND, CFI_CALL_IND: cnt_misp[1]++;
         CFI_RET: cnt_misp[2]++;
         default: cnt_misp[3]++;
@@ -734,6 +755,9 @@ module tb_regs;
              cnt_carry_read, cnt_nonzero_high, cnt_wrap[1], cnt_wrap[2]);
     $display("coverage: mispredicts cond %0d ind %0d ret %0d other %0d", cnt_misp[0], cnt_misp[1],
              cnt_misp[2], cnt_misp[3]);
+    $display("coverage: conditional mispredicts by source l0 %0d bim %0d perc %0d none %0d",
+             cnt_misp_src[DIR_L0], cnt_misp_src[DIR_BIM], cnt_misp_src[DIR_PERC],
+             cnt_misp_src[DIR_NONE]);
     for (int kind = 0; kind <= KIND_NONE; kind++) begin
       if (cnt_read[kind] == 0) fail($sformatf("no read of kind %0d", kind));
       if (cnt_write[kind] == 0) fail($sformatf("no write of kind %0d", kind));
@@ -745,6 +769,8 @@ module tb_regs;
       fail("a stimulus class was never exercised");
     foreach (cnt_flush_pulse[k]) if (cnt_flush_pulse[k] == 0) fail("a flush pulse was never seen");
     foreach (cnt_misp[k]) if (cnt_misp[k] == 0) fail("a mispredict class was never seen");
+    foreach (cnt_misp_src[k])
+    if (cnt_misp_src[k] == 0) fail("a conditional mispredict source was never seen");
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
     $display("PASS regs: %0d cycles", cycle);
     $finish;

@@ -60,7 +60,7 @@ the back end in program order.
 | `knp_dec` | 6-wide RV64GC with Zicsr and Zifencei, every compressed encoding, illegal encodings, LUI+ADDI, AUIPC+JALR and SLLI+SRLI fusion | none |
 | `knp_uc` | Micro-op cache, 64 sets by 8 ways by 8 slots, lines of one 32-byte window chaining up to three ways, both windows of a block in one lookup, the aligner's end checks at a hit, builder from the decoder stream, one-cycle invalidation on FENCE.I, flush and I-cache eviction, 64-cycle SFENCE.VMA sweep | data and tags `knp_ram_sp`, valid and inclusion flops |
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
-| `knp_regs` | APB registers with no wait states, enables for every predictor, the micro-op cache and the prefetcher, three flushes, `THETA`, twelve 64-bit event counters | flops |
+| `knp_regs` | APB registers with no wait states, enables for every predictor, the micro-op cache and the prefetcher, three flushes, `THETA`, sixteen 64-bit event counters, conditional mispredicts also counted by the predictor that set the direction | flops |
 
 The register header is `sw/knp_regs.h`. The ports, protocols and register map
 are specified in `doc/interface.rst` and `doc/registers.rst`.
@@ -167,7 +167,6 @@ checks are listed in `dv/known_failures`.
 | Mutant M31 survives | It changes only which way a new micro-op cache line takes, so it changes the hit rate and no delivered micro-op |
 | Return and indirect jumps outside the L1 BTB's target range | The RAS and the indirect table replace the target of an L1 slot only, so a return or indirect jump whose target the L1 cannot hold gets no prediction |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
-| Event counters do not split conditional mispredicts by predictor | `MISP_COND` counts every conditional mispredict, whichever of the bimodal hint and the perceptron decided the direction |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Queue proof uses an abstract FTQ | `knp_ftq` is not part of the exactly-once proof |
 | `make pnr` not built | No layout has been run |
