@@ -109,7 +109,7 @@ module knp_ftq
     output knp_ras_ckpt_t               o_restart_ras_ckpt
 );
 
-  // all entries are used, because the two extra pointer bits keep a distance of 32 from a wrap
+  // all entries are used, as two extra pointer bits let ptr_younger read a distance of 32 correctly
   localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
 
   // entry storage
