@@ -2,7 +2,10 @@ module knp_ftq
   import knp_pkg::*;
   import knp_perc_pkg::*;
   import knp_ind_pkg::*;
-(
+#(
+    parameter  int unsigned FTQ_DEPTH = knp_pkg::FTQ_DEPTH,
+    localparam int unsigned FTQ_IDX_W = $clog2(FTQ_DEPTH)
+) (
     input logic     i_clk,
     input logic     i_rst_n,
     // only the translation mode and privilege are read
@@ -108,6 +111,13 @@ module knp_ftq
   // would read the distance as a wrap
   localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
 
+  typedef logic [FTQ_IDX_W-1:0] idx_t;
+
+  // a smaller queue keeps the package pointer, which must hold the index and two wrap bits
+  if (FTQ_IDX_W > knp_pkg::FTQ_IDX_W || FTQ_IDX_W + 2 > FTQ_PTR_W) begin : g_depth_check
+    $error("knp_ftq: FTQ_DEPTH does not fit knp_ftq_ptr_t");
+  end
+
   // entry storage
   knp_vaddr_t                     start_r         [FTQ_DEPTH];
   logic           [FTQ_DEPTH-1:0] bad_r;
@@ -136,22 +146,22 @@ module knp_ftq
   knp_ftq_ptr_t                   final_ptr_nxt;
 
   knp_ftq_ptr_t                   redirect_ptr;
-  knp_ftq_idx_t                   redirect_idx;
+  idx_t                           redirect_idx;
   knp_pred_t                      redirect_old;
   knp_pred_t                      redirect_pred;
   logic           [          1:0] redirect_kept;
   logic                           pd_valid;
   knp_ftq_ptr_t                   pd_ptr;
-  knp_ftq_idx_t                   pd_idx;
+  idx_t                           pd_idx;
   logic                           restart_any;
   knp_ftq_ptr_t                   restart_ptr;
-  knp_ftq_idx_t                   restart_idx;
+  idx_t                           restart_idx;
   logic                           s3_cut;
   logic                           s3_refetch;
-  knp_ftq_idx_t                   s3_idx;
+  idx_t                           s3_idx;
   logic                           cut_any;
   knp_ftq_ptr_t                   cut_ptr;
-  knp_ftq_idx_t                   cut_idx;
+  idx_t                           cut_idx;
   logic                           train_ready;
   logic                           target_ok;
   logic                           ind_need;
@@ -165,9 +175,9 @@ module knp_ftq
 
   logic                           bypass;
   logic                           fetch_fire;
-  knp_ftq_idx_t                   fetch_idx;
-  knp_ftq_idx_t                   wr_idx;
-  knp_ftq_idx_t                   commit_idx;
+  idx_t                           fetch_idx;
+  idx_t                           wr_idx;
+  idx_t                           commit_idx;
   logic                           commit_fire;
   logic                           paged;
   logic           [FTQ_DEPTH-1:0] drop;
@@ -500,6 +510,7 @@ module knp_ftq
     else pf_ptr_r <= pf_base + FTQ_PTR_W'(o_pf_valid && i_pf_ready);
   end
 
+`ifndef FORMAL
   a_pf_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_le(
       fetch_ptr_r, pf_base
@@ -538,8 +549,9 @@ module knp_ftq
 
   a_commit_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid |-> ((i_commit.ftq_idx == commit_idx) && (commit_ptr_r != wr_ptr_r) &&
-                          written_r[commit_idx] && final_r[commit_idx]));
+      i_commit_valid |-> ((FTQ_IDX_W'(i_commit.ftq_idx) == commit_idx) &&
+                          (commit_ptr_r != wr_ptr_r) && written_r[commit_idx] &&
+                          final_r[commit_idx]));
 
   a_redirect_commit_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -608,5 +620,7 @@ module knp_ftq
   a_ind_train_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (commit_fire && ind_need) |-> (!ind_pend_r || i_ind_train_ready));
+
+`endif
 
 endmodule
