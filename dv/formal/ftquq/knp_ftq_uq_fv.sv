@@ -1,0 +1,628 @@
+module knp_ftq_uq_fv
+  import knp_pkg::*;
+  import knp_uop_pkg::*;
+  import knp_perc_pkg::*;
+  import knp_ind_pkg::*;
+#(
+    parameter int unsigned FTQ_ENTRIES = 4,
+    parameter int unsigned DEPTH = 8,
+    parameter int unsigned DEC_LANES = 2,
+    parameter int unsigned UC_LANES = 4,
+    parameter int unsigned OUT_LANES = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // branch predictor
+    input logic i_wr,
+    input logic i_s2_update,
+    input logic i_s2_override,
+    input logic i_s3,
+    input logic i_s3_override,
+
+    // fetch, streams and predecode overrides
+    input logic       i_fetch,
+    input logic       i_fetch_uc,
+    input logic [2:0] i_fetch_length,
+    input logic       i_dec_valid,
+    input logic [2:0] i_dec_size,
+    input logic       i_uc_valid,
+    input logic [2:0] i_uc_size,
+    input logic       i_pd,
+    input logic       i_pd_uc,
+    input logic [2:0] i_pd_length,
+
+    // back end
+    input logic       i_ready,
+    input logic       i_redirect,
+    input logic [1:0] i_redirect_distance,
+    input logic       i_redirect_keep,
+    input logic [2:0] i_redirect_cfi,
+    input logic       i_commit,
+    input logic       i_commit_empty,
+    input logic       i_commit_taken,
+    input logic [2:0] i_commit_cfi,
+    input logic [2:0] i_train_ready
+);
+
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned ENTRY_W = $clog2(FTQ_ENTRIES);
+  localparam int unsigned STREAMS = 2;
+  localparam int unsigned DEC = 0;
+  localparam int unsigned UC = 1;
+  localparam int unsigned MAX_LENGTH = 7;
+
+  typedef logic [2:0] seq_t;
+
+  // one block in hand per stream
+  logic             [  STREAMS-1:0] busy_r;
+  knp_ftq_ptr_t     [  STREAMS-1:0] block_r;
+  seq_t             [  STREAMS-1:0] length_r;
+  seq_t             [  STREAMS-1:0] progress_r;
+
+  // next block to fetch, next micro-op to deliver and next to be written
+  knp_ftq_ptr_t                     fetch_next_r;
+  knp_ftq_ptr_t                     deliver_block_r;
+  seq_t                             deliver_seq_r;
+  knp_ftq_ptr_t                     write_block_r;
+  seq_t                             write_seq_r;
+
+  // ftq ports
+  logic                             wr_valid;
+  logic                             s2_pending_r;
+  logic                             s2_live;
+  logic                             s2_valid;
+  logic                             s2_override;
+  logic                             s3_valid;
+  logic                             s3_override;
+  logic                             fetch_valid;
+  logic                             fetch_ready;
+  knp_fetch_req_t                   fetch;
+  logic                             pd_valid;
+  knp_pd_redirect_t                 pd_redirect;
+  logic                             redirect_valid;
+  knp_redirect_t                    redirect;
+  logic                             commit_valid;
+  logic                             commit_ready;
+  knp_commit_t                      commit;
+  knp_ftq_ptr_t                     final_ptr;
+  knp_ftq_ptr_t                     final_ptr_nxt;
+  knp_ftq_ptr_t                     wr_ptr;
+  knp_flush_t                       flush;
+
+  // queue ports
+  logic             [  STREAMS-1:0] stream_valid;
+  logic             [  STREAMS-1:0] stream_last;
+  logic             [  STREAMS-1:0] stream_ready;
+  seq_t             [  STREAMS-1:0] stream_size;
+  logic             [DEC_LANES-1:0] dec_lane_valid;
+  knp_uop_t         [DEC_LANES-1:0] dec_uop;
+  logic             [ UC_LANES-1:0] uc_lane_valid;
+  knp_uop_t         [ UC_LANES-1:0] uc_uop;
+  logic                             out_valid;
+  logic             [OUT_LANES-1:0] out_lane_valid;
+  knp_uop_out_t     [OUT_LANES-1:0] out_uop;
+  logic             [    CNT_W-1:0] count;
+
+  // ftq state read by the stimulus and the checks
+  knp_ftq_ptr_t                     commit_ptr;
+  knp_ftq_ptr_t                     fetch_ptr;
+
+  // checks
+  logic                             fetch_ok;
+  logic                             deliver_ok;
+  logic                             squash_ok;
+  logic                             accept_ok;
+  logic                             contract_ok;
+  logic                             ftq_ok;
+  logic                             queue_ok;
+  logic                             harness_ok;
+  knp_ftq_ptr_t                     deliver_block_nxt;
+  seq_t                             deliver_seq_nxt;
+
+  function automatic knp_ftq_ptr_t distance(knp_ftq_ptr_t younger, knp_ftq_ptr_t older);
+    return younger - older;
+  endfunction
+
+  function automatic logic ptr_le(knp_ftq_ptr_t a, knp_ftq_ptr_t b);
+    return !ptr_younger(a, b);
+  endfunction
+
+  function automatic logic live(knp_ftq_ptr_t p, knp_ftq_ptr_t oldest, knp_ftq_ptr_t next);
+    return distance(p, oldest) < distance(next, oldest);
+  endfunction
+
+  // p lies from lo to hi, both included
+  function automatic logic between(knp_ftq_ptr_t p, knp_ftq_ptr_t lo, knp_ftq_ptr_t hi);
+    return distance(p, lo) <= distance(hi, lo);
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] entry(knp_ftq_ptr_t p);
+    return p[ENTRY_W-1:0];
+  endfunction
+
+  // first block that a flush removes; a back-end redirect removes everything after its block
+  function automatic knp_ftq_ptr_t squash_start(knp_flush_t f);
+    return f.inclusive ? f.ptr : f.ptr + 1'b1;
+  endfunction
+
+  // a cursor moves back to the first squashed block
+  function automatic knp_ftq_ptr_t rewind(knp_ftq_ptr_t cursor, knp_flush_t f);
+    if (!f.valid) return cursor;
+    if (f.all) return f.ptr + 1'b1;
+    if (ptr_younger(cursor, squash_start(f))) return squash_start(f);
+    return cursor;
+  endfunction
+
+  function automatic seq_t clamp(logic [2:0] want, int unsigned lanes, seq_t left);
+    seq_t n;
+    n = (want == '0) ? 3'd1 : want;
+    if (32'(n) > lanes) n = seq_t'(lanes);
+    if (n > left) n = left;
+    return n;
+  endfunction
+
+  assign commit_ptr = u_ftq.commit_ptr_r;
+  assign fetch_ptr  = u_ftq.fetch_ptr_r;
+
+  // back-end redirect of a block that has been delivered at least in part
+  knp_ftq_ptr_t redirect_ptr;
+  logic         restart;
+
+  assign redirect_ptr = deliver_block_r - knp_ftq_ptr_t'(i_redirect_distance);
+  assign redirect_valid = i_redirect && live(
+      redirect_ptr, commit_ptr, wr_ptr
+  ) && (i_redirect_distance != '0 || deliver_seq_r != '0);
+
+  always_comb begin
+    redirect = '0;
+    redirect.cause = CAUSE_MISPREDICT;
+    redirect.ftq_idx = redirect_ptr[FTQ_IDX_W-1:0];
+    redirect.keep = i_redirect_keep;
+    redirect.taken = i_redirect_keep;
+    redirect.cfi = knp_cfi_e'(i_redirect_cfi);
+  end
+
+  // predecode override of a block that a stream holds, ignored by the ftq under a redirect;
+  // the block has left s2, so every older block has left s3 and is final
+  assign pd_valid = i_pd && busy_r[i_pd_uc] && between(
+      block_r[i_pd_uc], commit_ptr, final_ptr
+  ) && u_ftq.ckpt_seen_r[entry(
+      block_r[i_pd_uc]
+  )];
+  always_comb begin
+    pd_redirect = '0;
+    pd_redirect.ptr = block_r[i_pd_uc];
+  end
+  assign restart = redirect_valid || pd_valid;
+
+  // predictor pipeline, where a block reaches s3 only after s2
+  assign s3_valid = i_s3 && !restart && (final_ptr != wr_ptr) && u_ftq.ckpt_seen_r[entry(
+      final_ptr
+  )];
+  assign s3_override = s3_valid && i_s3_override;
+  assign s2_live = s2_pending_r && !restart && !s3_override;
+  assign s2_valid = s2_live && i_s2_update;
+  assign s2_override = s2_valid && i_s2_override;
+  assign wr_valid = i_wr && !restart && !s3_override && !s2_override && (32'(distance(
+      wr_ptr, commit_ptr
+  )) < FTQ_ENTRIES);
+
+  // fetch into a free stream
+  assign fetch_ready = i_fetch && !busy_r[i_fetch_uc];
+
+  // commit of a block delivered in full
+  assign commit_valid = i_commit && (commit_ptr != wr_ptr) && ptr_younger(
+      final_ptr, commit_ptr
+  ) && ptr_younger(
+      deliver_block_r, commit_ptr
+  ) && !(redirect_valid && redirect_ptr == commit_ptr);
+
+  always_comb begin
+    commit = '0;
+    commit.ftq_idx = commit_ptr[FTQ_IDX_W-1:0];
+    commit.empty = i_commit_empty;
+    commit.taken = i_commit_taken;
+    commit.cfi = knp_cfi_e'(i_commit_cfi);
+  end
+
+  knp_ftq #(
+      .FTQ_DEPTH(FTQ_ENTRIES)
+  ) u_ftq (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_csr              ('0),
+      .i_redirect_valid   (redirect_valid),
+      .i_redirect         (redirect),
+      .i_commit_valid     (commit_valid),
+      .o_commit_ready     (commit_ready),
+      .i_commit           (commit),
+      .o_fetch_valid      (fetch_valid),
+      .o_fetch            (fetch),
+      .i_fetch_ready      (fetch_ready),
+      .o_pf_valid         (),
+      .o_pf               (),
+      .i_pf_ready         (1'b0),
+      .i_pred_rd_ptr      ('0),
+      .o_pred_rd          (),
+      .i_pd_redirect_valid(pd_valid),
+      .i_uc_pred_rd_ptr   ('0),
+      .o_uc_pred_rd       (),
+      .i_pd_redirect      (pd_redirect),
+      .o_final_ptr        (final_ptr),
+      .o_final_ptr_nxt    (final_ptr_nxt),
+      .o_flush            (flush),
+      .o_btb_train_valid  (),
+      .o_btb_train        (),
+      .i_btb_train_ready  (i_train_ready[0]),
+      .o_perc_train_valid (),
+      .o_perc_train       (),
+      .i_perc_train_ready (i_train_ready[1]),
+      .o_ind_train_valid  (),
+      .o_ind_train        (),
+      .i_ind_train_ready  (i_train_ready[2]),
+      .i_wr_valid         (wr_valid),
+      .i_wr_start         ('0),
+      .i_wr_bad           (1'b0),
+      .i_wr_pred          ('0),
+      .i_wr_ghist         ('0),
+      .i_wr_phist         ('0),
+      .i_wr_perc_valid    (1'b0),
+      .i_wr_perc_idx      ('0),
+      .o_wr_ptr           (wr_ptr),
+      .o_room             (),
+      .i_s2_valid         (s2_valid),
+      .i_s2_ptr           (wr_ptr - 1'b1),
+      .i_s2_pred          ('0),
+      .i_s2_meta          ('0),
+      .i_s2_override      (s2_override),
+      .i_s2_live          (s2_live),
+      .i_s2_ras_ckpt      ('0),
+      .i_s2_ind_meta      ('0),
+      .i_s3_valid         (s3_valid),
+      .i_s3_ptr           (final_ptr),
+      .i_s3_override      (s3_override),
+      .i_s3_pred          ('0),
+      .i_s3_sum           ('0),
+      .o_restart_valid    (),
+      .o_restart_redirect (),
+      .o_restart_target   (),
+      .o_restart_start    (),
+      .o_restart_pred     (),
+      .o_restart_ghist    (),
+      .o_restart_phist    (),
+      .o_restart_ras_ckpt ()
+  );
+
+  // stream groups
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      seq_t want;
+      want = (s == DEC) ? i_dec_size : i_uc_size;
+      stream_size[s] = clamp(want, (s == DEC) ? DEC_LANES : UC_LANES, length_r[s] - progress_r[s]);
+      stream_last[s] = (progress_r[s] + stream_size[s]) == length_r[s];
+    end
+    stream_valid[DEC] = busy_r[DEC] && i_dec_valid;
+    stream_valid[UC] = busy_r[UC] && i_uc_valid;
+    dec_lane_valid = '0;
+    dec_uop = '0;
+    for (int unsigned k = 0; k < DEC_LANES; k++) begin
+      seq_t seq;
+      seq = progress_r[DEC] + seq_t'(k);
+      dec_lane_valid[k] = k < 32'(stream_size[DEC]);
+      dec_uop[k].ptr = block_r[DEC];
+      dec_uop[k].ofs = knp_ofs_t'(seq);
+      dec_uop[k].op.word = (seq == length_r[DEC] - 1'b1);
+    end
+    uc_lane_valid = '0;
+    uc_uop = '0;
+    for (int unsigned k = 0; k < UC_LANES; k++) begin
+      seq_t seq;
+      seq = progress_r[UC] + seq_t'(k);
+      uc_lane_valid[k] = k < 32'(stream_size[UC]);
+      uc_uop[k].ptr = block_r[UC];
+      uc_uop[k].ofs = knp_ofs_t'(seq);
+      uc_uop[k].op.word = (seq == length_r[UC] - 1'b1);
+      uc_uop[k].src_uc = 1'b1;
+    end
+  end
+
+  knp_uq #(
+      .DEPTH    (DEPTH),
+      .DEC_LANES(DEC_LANES),
+      .UC_LANES (UC_LANES),
+      .OUT_LANES(OUT_LANES)
+  ) u_uq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dec_valid     (stream_valid[DEC]),
+      .i_dec_lane_valid(dec_lane_valid),
+      .i_dec_uop       (dec_uop),
+      .i_dec_last      (stream_last[DEC]),
+      .o_dec_ready     (stream_ready[DEC]),
+      .i_uc_valid      (stream_valid[UC]),
+      .i_uc_lane_valid (uc_lane_valid),
+      .i_uc_uop        (uc_uop),
+      .i_uc_last       (stream_last[UC]),
+      .o_uc_ready      (stream_ready[UC]),
+      .i_flush         (flush),
+      .i_final_ptr     (final_ptr_nxt),
+      .i_csr           ('0),
+      .i_pc_hi         ('0),
+      .o_valid         (out_valid),
+      .o_lane_valid    (out_lane_valid),
+      .o_uop           (out_uop),
+      .i_ready         (i_ready),
+      .o_count         (count)
+  );
+
+  // the ftq hands out every block once and in order, and again only after a squash
+  assign fetch_ok = !fetch_valid || (fetch.ptr == fetch_next_r);
+
+  // delivered micro-ops follow the cursor, each one final
+  always_comb begin
+    knp_ftq_ptr_t block;
+    seq_t seq;
+    block = deliver_block_r;
+    seq = deliver_seq_r;
+    deliver_ok = 1'b1;
+    if (out_valid && i_ready) begin
+      for (int unsigned j = 0; j < OUT_LANES; j++) begin
+        if (out_lane_valid[j]) begin
+          if (out_uop[j].ftq_idx != block[FTQ_IDX_W-1:0]) deliver_ok = 1'b0;
+          if (out_uop[j].ofs != knp_ofs_t'(seq)) deliver_ok = 1'b0;
+          if (!ptr_younger(final_ptr, block)) deliver_ok = 1'b0;
+          if (out_uop[j].op.word) begin
+            block = block + 1'b1;
+            seq   = '0;
+          end else begin
+            seq = seq + 1'b1;
+          end
+        end
+      end
+    end
+    deliver_block_nxt = block;
+    deliver_seq_nxt   = seq;
+  end
+
+  // only a back-end redirect squashes a block that has begun to be delivered
+  assign squash_ok = !flush.valid || flush.all || (between(
+      squash_start(flush), deliver_block_r, wr_ptr
+  ) && !(deliver_block_r == squash_start(
+      flush
+  ) && deliver_seq_r != '0));
+
+  // a handshake off turn must be a discard of a flushed group
+  always_comb begin
+    accept_ok = 1'b1;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      if (stream_valid[s] && stream_ready[s] && !flush_hits(flush, block_r[s])) begin
+        if (block_r[s] != write_block_r) accept_ok = 1'b0;
+      end
+    end
+  end
+
+  // the rules that knp_ftq asserts on its inputs
+  always_comb begin
+    contract_ok = 1'b1;
+    if (wr_valid && 32'(distance(wr_ptr, commit_ptr)) >= FTQ_ENTRIES) contract_ok = 1'b0;
+    if (redirect_valid && !u_ftq.written_r[entry(redirect_ptr)]) contract_ok = 1'b0;
+    if (pd_valid && !redirect_valid && !(live(
+            block_r[i_pd_uc], commit_ptr, fetch_ptr
+        ) && u_ftq.fetched_r[entry(
+            block_r[i_pd_uc]
+        )]))
+      contract_ok = 1'b0;
+    if (commit_valid && !(u_ftq.written_r[entry(commit_ptr)] && u_ftq.final_r[entry(commit_ptr)]))
+      contract_ok = 1'b0;
+    if ((s2_valid || s2_live) && !u_ftq.written_r[entry(wr_ptr-1'b1)]) contract_ok = 1'b0;
+    if (s3_valid && !u_ftq.written_r[entry(final_ptr)]) contract_ok = 1'b0;
+    if (fetch_valid && fetch.ptr != wr_ptr && !u_ftq.written_r[entry(fetch.ptr)])
+      contract_ok = 1'b0;
+    if (redirect_valid && !u_ftq.ckpt_seen_r[entry(redirect_ptr)]) contract_ok = 1'b0;
+  end
+
+  // ftq pointers in order, within the queue, and no fetch while a flush is signalled
+  always_comb begin
+    ftq_ok = (32'(distance(wr_ptr, commit_ptr)) <= FTQ_ENTRIES) &&
+        between(fetch_ptr, commit_ptr, wr_ptr) && between(final_ptr, commit_ptr, wr_ptr);
+    if (!between(deliver_block_r, commit_ptr, final_ptr)) ftq_ok = 1'b0;
+    if (!between(write_block_r, deliver_block_r, fetch_ptr)) ftq_ok = 1'b0;
+    if (final_ptr == deliver_block_r && deliver_seq_r != '0) ftq_ok = 1'b0;
+    if (flush.valid && fetch_valid) ftq_ok = 1'b0;
+    if (fetch_ptr != fetch_next_r || u_uq.expected_r != write_block_r) ftq_ok = 1'b0;
+    if (s2_pending_r && wr_ptr == commit_ptr) ftq_ok = 1'b0;
+    for (int unsigned i = 0; i < FTQ_ENTRIES; i++) begin
+      knp_ftq_ptr_t p;
+      p = commit_ptr + knp_ftq_ptr_t'(i);
+      if (ptr_younger(wr_ptr, p)) begin
+        if (!u_ftq.written_r[entry(p)]) ftq_ok = 1'b0;
+        if (u_ftq.final_r[entry(p)] != ptr_younger(final_ptr, p)) ftq_ok = 1'b0;
+        if (u_ftq.fetched_r[entry(p)] != ptr_younger(fetch_ptr, p)) ftq_ok = 1'b0;
+        if (u_ftq.ckpt_seen_r[entry(p)] == (s2_pending_r && p == wr_ptr - 1'b1)) ftq_ok = 1'b0;
+        if (s2_pending_r && p == wr_ptr - 1'b1 && p == final_ptr - 1'b1) ftq_ok = 1'b0;
+      end else if (u_ftq.written_r[entry(p)]) begin
+        ftq_ok = 1'b0;
+      end
+    end
+  end
+
+  // a written block is in s2 in the next cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s2_pending_r <= 1'b0;
+    else s2_pending_r <= wr_valid;
+  end
+
+  // harness state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      block_r <= '0;
+      length_r <= '0;
+      progress_r <= '0;
+      fetch_next_r <= '0;
+      deliver_block_r <= '0;
+      deliver_seq_r <= '0;
+      write_block_r <= '0;
+      write_seq_r <= '0;
+    end else begin
+      deliver_block_r <= deliver_block_nxt;
+      deliver_seq_r   <= deliver_seq_nxt;
+
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        if (stream_valid[s] && stream_ready[s]) begin
+          progress_r[s] <= progress_r[s] + stream_size[s];
+          if (stream_last[s]) busy_r[s] <= 1'b0;
+          if (block_r[s] == write_block_r && !flush_hits(flush, block_r[s])) begin
+            write_seq_r <= write_seq_r + stream_size[s];
+            if (stream_last[s]) begin
+              write_block_r <= write_block_r + 1'b1;
+              write_seq_r   <= '0;
+            end
+          end
+        end
+      end
+
+      // a predecode override moves the end of the block, never behind what was sent
+      if (pd_valid && !redirect_valid) begin
+        seq_t sent;
+        seq_t length;
+        sent = progress_r[i_pd_uc];
+        if (stream_valid[i_pd_uc] && stream_ready[i_pd_uc]) sent = sent + stream_size[i_pd_uc];
+        length = (i_pd_length > sent) ? i_pd_length : sent + 1'b1;
+        if (sent != seq_t'(MAX_LENGTH)) length_r[i_pd_uc] <= length;
+      end
+
+      if (fetch_valid && fetch_ready) begin
+        fetch_next_r <= fetch_next_r + 1'b1;
+        busy_r[i_fetch_uc] <= 1'b1;
+        block_r[i_fetch_uc] <= fetch.ptr;
+        length_r[i_fetch_uc] <= (i_fetch_length == '0) ? 3'd1 : i_fetch_length;
+        progress_r[i_fetch_uc] <= '0;
+      end
+
+      if (flush.valid) begin
+        for (int unsigned s = 0; s < STREAMS; s++) begin
+          if (flush_hits(flush, block_r[s])) busy_r[s] <= 1'b0;
+        end
+        fetch_next_r <= rewind(fetch_next_r, flush);
+        if (flush.all) begin
+          deliver_block_r <= flush.ptr + 1'b1;
+          deliver_seq_r   <= '0;
+        end
+        if (flush.all || ptr_le(squash_start(flush), write_block_r)) begin
+          write_block_r <= rewind(write_block_r, flush);
+          write_seq_r   <= '0;
+        end
+      end
+    end
+  end
+
+  // the queue holds exactly the micro-ops from the delivery cursor to the write cursor
+  always_comb begin
+    knp_uop_t item;
+    knp_uop_t next;
+    queue_ok = (32'(u_uq.count_r) <= DEPTH) && (u_uq.out_count_r <= u_uq.count_r) &&
+        (32'(u_uq.out_count_r) <= OUT_LANES) && (count == u_uq.count_r) &&
+        (u_uq.head_out_r == u_uq.head_r + IDX_W'(u_uq.out_count_r));
+    item = u_uq.entry_r[u_uq.head_r];
+    if (u_uq.count_r != '0 && (item.ptr != deliver_block_r ||
+                               item.ofs != knp_ofs_t'(deliver_seq_r)))
+      queue_ok = 1'b0;
+    if (u_uq.count_r == '0 && (deliver_block_r != write_block_r || deliver_seq_r != write_seq_r))
+      queue_ok = 1'b0;
+    item = u_uq.entry_r[u_uq.head_r+IDX_W'(u_uq.count_r)-1'b1];
+    if (u_uq.count_r != '0 && (item.op.word ?
+        (write_block_r != item.ptr + 1'b1 || write_seq_r != '0) :
+        (write_block_r != item.ptr || knp_ofs_t'(write_seq_r) != item.ofs + 1'b1)))
+      queue_ok = 1'b0;
+    for (int unsigned i = 0; i + 1 < DEPTH; i++) begin
+      item = u_uq.entry_r[u_uq.head_r+IDX_W'(i)];
+      next = u_uq.entry_r[u_uq.head_r+IDX_W'(i+1)];
+      if (i + 1 < 32'(u_uq.count_r) && (item.op.word ?
+          (next.ptr != item.ptr + 1'b1 || next.ofs != '0) :
+          (next.ptr != item.ptr || next.ofs != item.ofs + 1'b1)))
+        queue_ok = 1'b0;
+    end
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      item = u_uq.entry_r[u_uq.head_r+IDX_W'(i)];
+      if (i < 32'(u_uq.count_r) && item.ofs >= knp_ofs_t'(MAX_LENGTH)) queue_ok = 1'b0;
+    end
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      item = u_uq.entry_r[u_uq.head_r+IDX_W'(j)];
+      if (out_lane_valid[j] != (j < 32'(u_uq.out_count_r))) queue_ok = 1'b0;
+      if (out_lane_valid[j]) begin
+        if (u_uq.out_ptr_r[j] != item.ptr || out_uop[j].ofs != item.ofs ||
+            out_uop[j].op.word != item.op.word ||
+            out_uop[j].ftq_idx != item.ptr[FTQ_IDX_W-1:0])
+          queue_ok = 1'b0;
+        if (!ptr_younger(final_ptr, item.ptr)) queue_ok = 1'b0;
+      end
+    end
+  end
+
+  // written blocks lie between the cursors, and each stream holds its own block
+  always_comb begin
+    harness_ok = 32'(distance(fetch_next_r, write_block_r)) <= 32'($countones(busy_r));
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      if (busy_r[s]) begin
+        if (!live(block_r[s], write_block_r, fetch_next_r)) harness_ok = 1'b0;
+        if (length_r[s] == '0 || progress_r[s] >= length_r[s]) harness_ok = 1'b0;
+        if (block_r[s] == write_block_r && progress_r[s] != write_seq_r) harness_ok = 1'b0;
+        if (block_r[s] != write_block_r && progress_r[s] != '0) harness_ok = 1'b0;
+      end
+    end
+    if (busy_r[DEC] && busy_r[UC] && block_r[DEC] == block_r[UC]) harness_ok = 1'b0;
+    if (write_seq_r != '0 && !((busy_r[DEC] && block_r[DEC] == write_block_r) ||
+                              (busy_r[UC] && block_r[UC] == write_block_r)))
+      harness_ok = 1'b0;
+    if (deliver_block_r == write_block_r && deliver_seq_r > write_seq_r) harness_ok = 1'b0;
+  end
+
+`ifdef FORMAL
+  // the solver starts in reset
+  logic first_r = 1'b1;
+
+  always_ff @(posedge i_clk) first_r <= 1'b0;
+
+  always_comb begin
+    if (first_r) assume (!i_rst_n);
+    if (i_rst_n) begin
+      assert (fetch_ok);
+      assert (deliver_ok);
+      assert (squash_ok);
+      assert (accept_ok);
+      assert (contract_ok);
+      assert (ftq_ok);
+      assert (queue_ok);
+      assert (harness_ok);
+    end
+  end
+`else
+  a_fetch_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_ok);
+
+  a_deliver_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deliver_ok);
+
+  a_squash_before_delivery :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) squash_ok);
+
+  a_accept_in_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_ok);
+
+  a_ftq_contract :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) contract_ok);
+
+  a_ftq_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ftq_ok);
+
+  a_queue_contents :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_ok);
+
+  a_harness_consistent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) harness_ok);
+`endif
+
+endmodule
