@@ -14,6 +14,12 @@ The queue has 32 entries in flops, and all 32 can be live. Pointers carry two
 bits above the index, so ``ptr_younger`` of ``knp_pkg`` compares ages exactly
 up to a distance of 63, which covers a pointer one past a full queue.
 
+The depth is the parameter ``FTQ_DEPTH``, which defaults to the package
+constant of the same name (32). Only the formal proof and its simulation test
+set it, to 4. The
+pointers keep the package type ``knp_ftq_ptr_t`` at every depth, and
+elaboration stops when the index and two wrap bits do not fit in it.
+
 .. list-table::
    :header-rows: 1
 
@@ -304,6 +310,14 @@ register.
 
 Verification
 ------------
+
+``make formal-ftquq`` proves, with 4 entries and a queue of 8, that the FTQ
+hands out blocks in order and that the FTQ and ``knp_uq`` together deliver
+the micro-ops of final blocks that are not squashed in program order, with
+none skipped or repeated (Verification, FTQ and queue proof). Yosys reads
+none of the module's assertions, which are left out under ``FORMAL``, so the
+harness checks the same input rules itself. ``ftq_uq`` runs the harness in
+simulation.
 
 ``ftq_random`` and ``ftq_directed`` (``dv/unit/ftq``) run ``knp_bpu``,
 ``knp_ftq`` and ``knp_btb`` against a synthetic program. A behavioural

@@ -271,6 +271,9 @@ proof is complete: the base case and 1-step induction both pass with
 harness with random choices, where the four checks are concurrent
 assertions.
 
+``make formal-ftquq`` proves the same property with ``knp_ftq`` in place of
+the abstract FTQ (Verification, FTQ and queue proof).
+
 The proof does not cover progress. A queue that stops taking groups or
 stops delivering is caught by the testbench, which checks each stream's
 ``ready`` against the model and has a cycle watchdog. Groups that arrive for

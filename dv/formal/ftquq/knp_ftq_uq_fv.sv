@@ -168,12 +168,12 @@ module knp_ftq_uq_fv
 
   // back-end redirect of a block that has been delivered at least in part
   knp_ftq_ptr_t redirect_ptr;
+  logic         redirect_started;
   logic         restart;
 
   assign redirect_ptr = deliver_block_r - knp_ftq_ptr_t'(i_redirect_distance);
-  assign redirect_valid = i_redirect && live(
-      redirect_ptr, commit_ptr, wr_ptr
-  ) && (i_redirect_distance != '0 || deliver_seq_r != '0);
+  assign redirect_started = i_redirect_distance != '0 || deliver_seq_r != '0;
+  assign redirect_valid = i_redirect && redirect_started && live(redirect_ptr, commit_ptr, wr_ptr);
 
   always_comb begin
     redirect = '0;
@@ -184,40 +184,45 @@ module knp_ftq_uq_fv
     redirect.cfi = knp_cfi_e'(i_redirect_cfi);
   end
 
-  // predecode override of a block that a stream holds, ignored by the ftq under a redirect;
-  // the block has left s2, so every older block has left s3 and is final
-  assign pd_valid = i_pd && busy_r[i_pd_uc] && between(
-      block_r[i_pd_uc], commit_ptr, final_ptr
-  ) && u_ftq.ckpt_seen_r[entry(
-      block_r[i_pd_uc]
-  )];
+  // predecode override of a block that a stream holds and that has left s2, when every older
+  // block has left s3 and is final; the ftq ignores it under a redirect
+  knp_ftq_ptr_t pd_block;
+  logic         pd_ready;
+
+  assign pd_block = block_r[i_pd_uc];
+  assign pd_ready = between(pd_block, commit_ptr, final_ptr) && u_ftq.ckpt_seen_r[entry(pd_block)];
+  assign pd_valid = i_pd && busy_r[i_pd_uc] && pd_ready;
+
   always_comb begin
     pd_redirect = '0;
-    pd_redirect.ptr = block_r[i_pd_uc];
+    pd_redirect.ptr = pd_block;
   end
   assign restart = redirect_valid || pd_valid;
 
   // predictor pipeline, where a block reaches s3 only after s2
-  assign s3_valid = i_s3 && !restart && (final_ptr != wr_ptr) && u_ftq.ckpt_seen_r[entry(
-      final_ptr
-  )];
+  logic s3_ready;
+  logic room;
+
+  assign s3_ready = (final_ptr != wr_ptr) && u_ftq.ckpt_seen_r[entry(final_ptr)];
+  assign room = 32'(distance(wr_ptr, commit_ptr)) < FTQ_ENTRIES;
+  assign s3_valid = i_s3 && !restart && s3_ready;
   assign s3_override = s3_valid && i_s3_override;
   assign s2_live = s2_pending_r && !restart && !s3_override;
   assign s2_valid = s2_live && i_s2_update;
   assign s2_override = s2_valid && i_s2_override;
-  assign wr_valid = i_wr && !restart && !s3_override && !s2_override && (32'(distance(
-      wr_ptr, commit_ptr
-  )) < FTQ_ENTRIES);
+  assign wr_valid = i_wr && !restart && !s3_override && !s2_override && room;
 
   // fetch into a free stream
   assign fetch_ready = i_fetch && !busy_r[i_fetch_uc];
 
-  // commit of a block delivered in full
-  assign commit_valid = i_commit && (commit_ptr != wr_ptr) && ptr_younger(
-      final_ptr, commit_ptr
-  ) && ptr_younger(
-      deliver_block_r, commit_ptr
-  ) && !(redirect_valid && redirect_ptr == commit_ptr);
+  // commit of a final block delivered in full
+  logic commit_final;
+  logic commit_delivered;
+
+  assign commit_final = ptr_younger(final_ptr, commit_ptr);
+  assign commit_delivered = ptr_younger(deliver_block_r, commit_ptr);
+  assign commit_valid = i_commit && commit_final && commit_delivered &&
+      !(redirect_valid && redirect_ptr == commit_ptr);
 
   always_comb begin
     commit = '0;
@@ -387,11 +392,15 @@ module knp_ftq_uq_fv
   end
 
   // only a back-end redirect squashes a block that has begun to be delivered
-  assign squash_ok = !flush.valid || flush.all || (between(
-      squash_start(flush), deliver_block_r, wr_ptr
-  ) && !(deliver_block_r == squash_start(
-      flush
-  ) && deliver_seq_r != '0));
+  knp_ftq_ptr_t squashed;
+  logic         squashed_ahead;
+  logic         squashed_delivered;
+
+  assign squashed = squash_start(flush);
+  assign squashed_ahead = between(squashed, deliver_block_r, wr_ptr);
+  assign squashed_delivered = !squashed_ahead ||
+      (squashed == deliver_block_r && deliver_seq_r != '0);
+  assign squash_ok = !flush.valid || flush.all || !squashed_delivered;
 
   // a handshake off turn must be a discard of a flushed group
   always_comb begin
@@ -408,15 +417,12 @@ module knp_ftq_uq_fv
     contract_ok = 1'b1;
     if (wr_valid && 32'(distance(wr_ptr, commit_ptr)) >= FTQ_ENTRIES) contract_ok = 1'b0;
     if (redirect_valid && !u_ftq.written_r[entry(redirect_ptr)]) contract_ok = 1'b0;
-    if (pd_valid && !redirect_valid && !(live(
-            block_r[i_pd_uc], commit_ptr, fetch_ptr
-        ) && u_ftq.fetched_r[entry(
-            block_r[i_pd_uc]
-        )]))
-      contract_ok = 1'b0;
-    if (commit_valid && !(u_ftq.written_r[entry(commit_ptr)] && u_ftq.final_r[entry(commit_ptr)]))
-      contract_ok = 1'b0;
-    if ((s2_valid || s2_live) && !u_ftq.written_r[entry(wr_ptr-1'b1)]) contract_ok = 1'b0;
+    if (pd_valid && !redirect_valid && !live(pd_block, commit_ptr, fetch_ptr)) contract_ok = 1'b0;
+    if (pd_valid && !redirect_valid && !u_ftq.fetched_r[entry(pd_block)]) contract_ok = 1'b0;
+    if (commit_valid && commit_ptr == wr_ptr) contract_ok = 1'b0;
+    if (commit_valid && !u_ftq.written_r[entry(commit_ptr)]) contract_ok = 1'b0;
+    if (commit_valid && !u_ftq.final_r[entry(commit_ptr)]) contract_ok = 1'b0;
+    if (s2_live && !u_ftq.written_r[entry(wr_ptr-1'b1)]) contract_ok = 1'b0;
     if (s3_valid && !u_ftq.written_r[entry(final_ptr)]) contract_ok = 1'b0;
     if (fetch_valid && fetch.ptr != wr_ptr && !u_ftq.written_r[entry(fetch.ptr)])
       contract_ok = 1'b0;
@@ -580,6 +586,20 @@ module knp_ftq_uq_fv
     if (deliver_block_r == write_block_r && deliver_seq_r > write_seq_r) harness_ok = 1'b0;
   end
 
+  // events the proof must be able to reach
+  logic block_done;
+  logic switch_done;
+  logic refetch;
+  logic full_commit;
+
+  assign block_done = out_valid && i_ready && out_lane_valid[0] && out_uop[0].op.word;
+  assign switch_done = out_valid && i_ready && out_lane_valid[1] &&
+      (out_uop[0].src_uc != out_uop[1].src_uc);
+  assign refetch = s3_override && flush.inclusive;
+  assign full_commit = commit_valid && commit_ready && (32'(distance(
+      wr_ptr, commit_ptr
+  )) == FTQ_ENTRIES);
+
 `ifdef FORMAL
   // the solver starts in reset
   logic first_r = 1'b1;
@@ -597,6 +617,12 @@ module knp_ftq_uq_fv
       assert (ftq_ok);
       assert (queue_ok);
       assert (harness_ok);
+      cover (block_done);
+      cover (switch_done);
+      cover (redirect_valid);
+      cover (pd_valid && !redirect_valid);
+      cover (refetch);
+      cover (full_commit);
     end
   end
 `else
@@ -623,6 +649,24 @@ module knp_ftq_uq_fv
 
   a_harness_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) harness_ok);
+
+  c_block_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) block_done);
+
+  c_switch_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) switch_done);
+
+  c_redirect :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) redirect_valid);
+
+  c_predecode_override :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pd_valid && !redirect_valid);
+
+  c_refetch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refetch);
+
+  c_full_commit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) full_commit);
 `endif
 
 endmodule

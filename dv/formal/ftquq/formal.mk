@@ -1,0 +1,11 @@
+FORMAL += ftquq
+
+.PHONY: formal-ftquq
+
+formal-ftquq:
+	rm -rf $(BUILD)/formal_ftquq $(BUILD)/formal_ftquq_cover
+	mkdir -p $(BUILD)
+	sby -f -d $(BUILD)/formal_ftquq dv/formal/ftquq/ftquq.sby prove
+	sby -f -d $(BUILD)/formal_ftquq_cover dv/formal/ftquq/ftquq.sby cover
+	grep -q '^PASS' $(BUILD)/formal_ftquq/status && grep -q '^PASS' $(BUILD)/formal_ftquq_cover/status && \
+		echo "PASS ftq and queue delivery proof (k-induction, unbounded) and cover"

@@ -97,6 +97,7 @@ lists the failing paths.
 |---|---|---|
 | Every fill matched to exactly one MSHR, no line held by two unmarked MSHRs | proved, abc pdr, unbounded | `make formal-mshr` |
 | Queue delivers every block's micro-ops exactly once and in order across stream switches and squashes (depth 8, 2 and 4 input lanes, 2 output lanes, abstract FTQ) | proved, k-induction | `make formal-uq` |
+| FTQ and queue together deliver the micro-ops of final blocks that are not squashed in program order, with none skipped or repeated, across stream switches, overrides and back-end redirects, and nothing of a squashed or non-final block (4 FTQ entries, queue depth 8, 2 and 4 input lanes, 2 output lanes) | proved, k-induction, unbounded | `make formal-ftquq` |
 | RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries) | proved, abc pdr, unbounded | `make formal-ras` |
 | The micro-op cache never serves a block from a line after its invalidation (4 sets, 3 ways, 2 slots) | proved to depth 12, smtbmc with Bitwuzla | `make formal-uc` |
 
@@ -169,7 +170,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Event counters do not split conditional mispredicts by predictor | `MISP_COND` counts every conditional mispredict, whichever of the bimodal hint and the perceptron decided the direction |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
-| Queue proof uses an abstract FTQ | `knp_ftq` is not part of the exactly-once proof |
+| Delivery progress not proved | The FTQ and queue proof shows that no block is skipped, repeated or delivered out of order, but not that a final block is eventually delivered. Progress is checked in simulation by the queue test's watchdog and the top-level tests |
 | `make pnr` not built | No layout has been run |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
