@@ -114,6 +114,7 @@ module knp_ftq_uq_fv
   logic                             deliver_ok;
   logic                             squash_ok;
   logic                             accept_ok;
+  logic                             progress_ok;
   logic                             contract_ok;
   logic                             ftq_ok;
   logic                             queue_ok;
@@ -412,6 +413,21 @@ module knp_ftq_uq_fv
     end
   end
 
+  // the queue holds nothing back: a group of the expected block that fits is taken, and a
+  // final micro-op at the head is offered
+  always_comb begin
+    knp_uop_t head;
+    head = u_uq.entry_r[u_uq.head_r];
+    progress_ok = 1'b1;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      if (stream_valid[s] && block_r[s] == write_block_r && !flush_hits(
+              flush, block_r[s]
+          ) && 32'(stream_size[s]) <= DEPTH - 32'(u_uq.count_r) && !stream_ready[s])
+        progress_ok = 1'b0;
+    end
+    if (u_uq.count_r != '0 && ptr_younger(final_ptr, head.ptr) && !out_valid) progress_ok = 1'b0;
+  end
+
   // the rules that knp_ftq asserts on its inputs
   always_comb begin
     contract_ok = 1'b1;
@@ -613,6 +629,7 @@ module knp_ftq_uq_fv
       assert (deliver_ok);
       assert (squash_ok);
       assert (accept_ok);
+      assert (progress_ok);
       assert (contract_ok);
       assert (ftq_ok);
       assert (queue_ok);
@@ -637,6 +654,9 @@ module knp_ftq_uq_fv
 
   a_accept_in_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_ok);
+
+  a_no_hold_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) progress_ok);
 
   a_ftq_contract :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) contract_ok);

@@ -170,7 +170,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Event counters do not split conditional mispredicts by predictor | `MISP_COND` counts every conditional mispredict, whichever of the bimodal hint and the perceptron decided the direction |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
-| Delivery progress not proved | The FTQ and queue proof shows that no block is skipped, repeated or delivered out of order, but not that a final block is eventually delivered. Progress is checked in simulation by the queue test's watchdog and the top-level tests |
+| Delivery progress not proved | The FTQ and queue proof shows that no block is skipped, repeated or delivered out of order and that the queue holds nothing back, but not that every final block is delivered in the end, because its harness lets the streams, the BPU and the back end stall without limit. Progress is checked in simulation by the queue test's watchdog and the top-level tests |
 | `make pnr` not built | No layout has been run |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
