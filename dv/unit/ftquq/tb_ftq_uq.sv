@@ -167,7 +167,9 @@ module tb_ftq_uq;
     end
   end
 
-  function automatic bit enough(string name, longint value, longint least);
+  // a cover point, also printed for the coverage report
+  function automatic bit enough(string name, string knob, longint value, longint least);
+    $display("COVER %s %0d %0d", knob, value, least);
     if (value < least) begin
       $display("FAIL %s: %0d, expected at least %0d", name, value, least);
       return 1'b0;
@@ -212,17 +214,17 @@ module tb_ftq_uq;
     end
 
     ok = 1'b1;
-    ok &= enough("micro-ops delivered", cnt_uops, 10000);
-    ok &= enough("blocks delivered", cnt_blocks, 2000);
-    ok &= enough("stream switches", cnt_switch, 500);
-    ok &= enough("back-end redirects", cnt_redirect, 100);
-    ok &= enough("predecode overrides", cnt_pd, 100);
-    ok &= enough("s3 refetches", cnt_s3_refetch, 100);
-    ok &= enough("s3 cuts", cnt_s3_cut, 100);
-    ok &= enough("s2 overrides", cnt_s2_override, 100);
-    ok &= enough("commits", cnt_commit, 2000);
-    ok &= enough("cycles with ftq full", cnt_full, 100);
-    ok &= enough("resets", cnt_reset, 5);
+    ok &= enough("micro-ops delivered", "ftq_uq_uops", cnt_uops, 10000);
+    ok &= enough("blocks delivered", "ftq_uq_blocks", cnt_blocks, 2000);
+    ok &= enough("stream switches", "ftq_uq_switches", cnt_switch, 500);
+    ok &= enough("back-end redirects", "ftq_uq_redirects", cnt_redirect, 100);
+    ok &= enough("predecode overrides", "ftq_uq_pd_overrides", cnt_pd, 100);
+    ok &= enough("s3 refetches", "ftq_uq_s3_refetches", cnt_s3_refetch, 100);
+    ok &= enough("s3 cuts", "ftq_uq_s3_cuts", cnt_s3_cut, 100);
+    ok &= enough("s2 overrides", "ftq_uq_s2_overrides", cnt_s2_override, 100);
+    ok &= enough("commits", "ftq_uq_commits", cnt_commit, 2000);
+    ok &= enough("cycles with ftq full", "ftq_uq_ftq_full", cnt_full, 100);
+    ok &= enough("resets", "ftq_uq_resets", cnt_reset, 5);
     if (ok) $display("PASS ftq_uq");
     $finish;
   end
