@@ -16,9 +16,9 @@ up to a distance of 63, which covers a pointer one past a full queue.
 
 The depth is the parameter ``FTQ_DEPTH``, which defaults to the package
 constant of the same name (32). Only the formal proof and its simulation test
-set it, to 4. The
-pointers keep the package type ``knp_ftq_ptr_t`` at every depth, and
-elaboration stops when the index and two wrap bits do not fit in it.
+set it, to 4. The pointers keep the package type ``knp_ftq_ptr_t`` at every
+depth, and elaboration stops when the index and two wrap bits do not fit in
+it.
 
 .. list-table::
    :header-rows: 1
