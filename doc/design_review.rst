@@ -100,9 +100,11 @@ covers a case yet, the row says so.
      - Data corruption
      - The second fence restarts the sweep at set 0 with scope "every line"
        unless both name the same ASID
-     - ``uc`` (several fences within one sweep, sweep restarts) and
+     - ``uc`` (several fences within one sweep, sweep restarts),
        ``top_uc_sfence`` (24 second fences of another scope within 62
-       cycles, Bare mode only)
+       cycles, Bare mode only) and ``top_vm_switch`` (an SFENCE.VMA for ASID
+       1 under Sv39, after which at least 64 blocks of ASID 2 must hit lines
+       written before it)
    * - DR-11
      - An Sv48 512 GiB leaf split into two 1 GiB entries kept a stale half
        after an address-specific SFENCE.VMA
@@ -138,9 +140,14 @@ covers a case yet, the row says so.
        redirects only from control-flow micro-ops and fails a non-CFI micro-op
        whose next PC is wrong
      - ``uc`` (taken ends on non-CFIs, each of which must be overridden).
-       The back-end rule runs in every top-level test. No top-level program
+       In every top-level test the back-end model fails any offered
+       micro-op, on the correct or a wrong path, that is predicted taken and
+       is not a branch or jump. ``top_vm_switch`` runs different code of two
+       ASIDs in one page from the micro-op cache. No top-level program
        makes the BTB predict a taken non-CFI that then hits in the micro-op
-       cache
+       cache, because a line write frees every line with the same window
+       bits and entry parcel whatever its ASID, so the case needs a cancelled
+       build
    * - SR-2
      - A block that ends between the two instructions of a fused pair
        delivered the fused micro-op and then the second instruction again

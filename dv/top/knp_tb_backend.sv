@@ -600,6 +600,13 @@ module knp_tb_backend
     for (int lane = 0; lane < OUT_WIDTH; lane++) begin
       if (i_uop_lane_valid[lane] && !i_uop[lane].pred_taken && i_uop[lane].pred_target != '0)
         tb_fail($sformatf("pred_target set without pred_taken: %s", uop_text(i_uop[lane])));
+
+      // wrong-path micro-ops too, which the trace comparison never sees
+      if (i_uop_lane_valid[lane] && i_uop[lane].pred_taken && i_uop[lane].op.cls != CLS_BRANCH
+          && i_uop[lane].op.cls != CLS_JUMP)
+        tb_fail($sformatf(
+                "predicted taken on a micro-op that is not a branch or jump: %s", uop_text(i_uop[lane])
+                ));
     end
 
     // a redirect taken at this edge releases the group

@@ -57,6 +57,18 @@ module knp_tb_uc
   localparam int unsigned RECORDS_KEPT = 96;
   localparam longint unsigned RECORD_AGE_CYCLES = 256;
 
+  // cache geometry of the specification, for the ways a line takes in its set
+  localparam int unsigned UC_SETS = 64;
+  localparam int unsigned UC_WAYS = 8;
+  localparam int unsigned UC_SLOTS = 8;
+  localparam int unsigned UC_SET_W = $clog2(UC_SETS);
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam int unsigned CTRL_UC_EN = 5;
+
+  // A sweep lasts 64 cycles and pauses only while C2 holds array data, which the
+  // fence's own redirect clears, so lookups this long after the fence are enabled again.
+  localparam longint unsigned SWEEP_DONE_CYCLES = 96;
+
   typedef logic [WINDOW_W-1:0] knp_tb_window_t;
 
   // one written line and the cycles in which lookups may hit it
@@ -72,6 +84,8 @@ module knp_tb_uc
     logic            spill;
     logic [7:0]      spill_set;
     logic [1:0]      spill_way;
+    int unsigned     ways;
+    logic            crowded;
   } knp_tb_version_t;
 
   // a block at the aligner input, the source of a line build
@@ -110,6 +124,7 @@ module knp_tb_uc
   knp_csr_t csr_prev;
   longint unsigned csr_changed_at;
   logic snapshot_due;
+  logic snapshot_taken;
 
   // sfence sweep
   logic sweep_open;
@@ -125,6 +140,21 @@ module knp_tb_uc
   knp_tb_window_t out_window;
   int unsigned out_slot;
   int unsigned out_candidates[$];
+
+  // whole block seen at the output, for the hit check after an sfence.vma for one asid
+  knp_vaddr_t out_start;
+  knp_uop_out_t out_last;
+  logic out_single_window;
+  logic out_fault;
+  longint unsigned out_lookup_after;
+  longint unsigned out_first_at;
+  longint unsigned idx_out_at[FTQ_DEPTH];
+
+  // the latest sfence.vma that named one asid, and the lines it spared
+  logic asid_fence_open;
+  logic [ASID_W-1:0] fenced_asid;
+  longint unsigned asid_fence_at;
+  logic uc_en_cleared;
 
   // counts
   longint unsigned lines_written;
@@ -148,8 +178,13 @@ module knp_tb_uc
   longint unsigned build_latency_max;
   longint unsigned build_latency_count;
   longint unsigned build_latency_seen[longint unsigned];
+  longint unsigned kept_asid_hits;
+  longint unsigned fenced_asid_misses;
+  longint unsigned rewritten_uops;
+  logic rewritten_window[knp_tb_window_t];
   logic uc_off;
   longint unsigned probe_drop_at;
+  logic probe_keep_on_flush;
   logic [63:0] ctrl;
 
   initial begin
@@ -160,6 +195,7 @@ module knp_tb_uc
     csr_prev = '0;
     csr_changed_at = 0;
     snapshot_due = 1'b1;
+    snapshot_taken = 1'b0;
     sweep_open = 1'b0;
     out_open = 1'b0;
     lines_written = 0;
@@ -182,9 +218,16 @@ module knp_tb_uc
     build_latency_min = NEVER;
     build_latency_max = 0;
     build_latency_count = 0;
+    kept_asid_hits = 0;
+    fenced_asid_misses = 0;
+    rewritten_uops = 0;
+    asid_fence_open = 1'b0;
+    uc_en_cleared = 1'b0;
+    foreach (idx_out_at[k]) idx_out_at[k] = 0;
     ctrl = plusarg_hex("apb_ctrl", 64'h7f);
     uc_off = !ctrl[5];
     probe_drop_at = plusarg_num("uc_probe_drop_at", 0);
+    probe_keep_on_flush = $test$plusargs("uc_probe_keep_on_flush");
   end
 
   // memory as fetch sees it
@@ -420,6 +463,8 @@ module knp_tb_uc
     v.spill = l.straddle && spill_va[VA_W-1:6] != line_va[VA_W-1:6];
     v.spill_set = spill_va[13:6];
     v.spill_way = records[r].way[1];
+    v.ways = line_ways(l);
+    v.crowded = 1'b0;
     if (v.spill && spill_va[VA_W-1:6] != (64'(records[r].start) >> 6) + 1)
       tb_fail($sformatf("straddling line beyond its block's two i-cache lines: %s", line_text(l)));
 
@@ -479,12 +524,37 @@ module knp_tb_uc
     // an apb flush completes in the cycle after its write and takes this line with it
     versions.push_back(v);
     by_window[l.window].push_back(versions.size() - 1);
+    crowd_check(l.window);
     foreach (inval_events[k]) begin
       if (inval_events[k].cause == "an apb flush" && inval_events[k].at + 1 >= cycle) begin
         invalidate(versions.size() - 1, cycle, 1'b1);
         lines_flushed_on_write++;
       end
     end
+  endtask
+
+  // one way per SLOTS slots, a long immediate or a fused pair taking two
+  function automatic int unsigned line_ways(knp_uc_line_t l);
+    int unsigned slots;
+    slots = 0;
+    for (int k = 0; k < int'(l.count) && k < WINDOW_PARCELS; k++)
+    slots += imm_is_short(l.uop[k].op) ? 1 : 2;
+    return (slots + UC_SLOTS - 1) / UC_SLOTS;
+  endfunction
+
+  // Free and invalid ways are taken first, so a line can only have been replaced
+  // when the valid lines of its set needed more ways than the set has.
+  task automatic crowd_check(knp_tb_window_t window);
+    int unsigned used;
+    int unsigned in_set[$];
+    used = 0;
+    foreach (versions[k]) begin
+      if (versions[k].invalid_at != NEVER) continue;
+      if (versions[k].line.window[UC_SET_W-1:0] != window[UC_SET_W-1:0]) continue;
+      in_set.push_back(k);
+      used += versions[k].ways;
+    end
+    if (used > UC_WAYS) foreach (in_set[n]) versions[in_set[n]].crowded = 1'b1;
   endtask
 
   // the csr state a lookup for a micro-op taken now ran under
@@ -532,15 +602,29 @@ module knp_tb_uc
     int unsigned kept[$];
 
     if (!out_open || u.ftq_idx != out_idx) begin
+      if (out_open && u.ftq_idx == knp_ftq_idx_t'(out_idx + 1'b1)) block_done();
       out_open = 1'b1;
       out_idx = u.ftq_idx;
       out_src_uc = u.src_uc;
       out_window_open = 1'b0;
+      out_start = knp_vaddr_t'(u.pc);
+      out_single_window = 1'b1;
+      out_fault = 1'b0;
+      out_lookup_after = lookup_floor;
+      out_first_at = cycle;
+      if (idx_out_at[int'(u.ftq_idx)] > out_lookup_after)
+        out_lookup_after = idx_out_at[int'(u.ftq_idx)];
       if (u.src_uc) uc_blocks++;
     end else if (u.src_uc != out_src_uc) begin
       tb_fail($sformatf(
               "block %0d mixes micro-op cache and decoder micro-ops at pc %h", out_idx, u.pc));
     end
+    out_last = u;
+    idx_out_at[int'(u.ftq_idx)] = cycle;
+    if (window_of(u.pc) != window_of(64'(out_start))) out_single_window = 1'b0;
+    if (u.op.cls == CLS_FAULT) out_fault = 1'b1;
+    if (u.src_uc && !translated(csr_now) && rewritten_window.exists(window_of(u.pc)))
+      rewritten_uops++;
     if (!u.src_uc) begin
       dec_uops++;
       return;
@@ -596,6 +680,93 @@ module knp_tb_uc
     out_slot++;
     uc_uops_checked++;
     if (u.ofs == knp_ofs_t'(WINDOW_PARCELS)) uc_block_straddlers++;
+  endtask
+
+  function automatic logic ends_with_cfi(knp_uc_line_t l, int unsigned end_parcel);
+    if (int'(l.last) < int'(end_parcel)) return 1'b0;
+    for (int k = 0; k < int'(l.count) && k < WINDOW_PARCELS; k++)
+    if (int'(l.uop[k].last) == int'(end_parcel) &&
+        (l.uop[k].op.cls == CLS_BRANCH || l.uop[k].op.cls == CLS_JUMP))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A block that lies in one window and ends taken on a CFI hits exactly when a valid line
+  // of its key reaches that CFI. After an sfence.vma for one asid, a line of another asid
+  // written before the fence must therefore still hit, and a line of the fenced asid must
+  // not. The block's lookup came after the older of the last redirect and the delivery of
+  // the previous block with its FTQ index, whose entry had to be freed first.
+  task automatic block_done();
+    knp_tb_window_t window;
+    int unsigned entry;
+    int unsigned end_parcel;
+    longint unsigned valid_until;
+    logic spared;
+    logic dropped;
+    if (!asid_fence_open || uc_off || uc_en_cleared) return;
+    if (!out_single_window || out_fault || !out_last.pred_taken) return;
+    end_parcel = int'(out_last.pc[4:1]) + int'(out_last.op.npar);
+    if (end_parcel >= WINDOW_PARCELS) return;
+    if (out_lookup_after < asid_fence_at + SWEEP_DONE_CYCLES) return;
+    if (out_lookup_after < csr_changed_at) return;
+    window = window_of(64'(out_start));
+    entry = int'(out_start[4:1]);
+    spared = 1'b0;
+    dropped = 1'b0;
+
+    // A missed block reached the aligner after its lookup, and the line that its own build
+    // writes comes later still, so a line that was valid until then was valid at the lookup.
+    valid_until = out_lookup_after;
+    if (!out_src_uc) begin
+      valid_until = out_first_at;
+      foreach (records[k])
+      if (records[k].ptr[FTQ_IDX_W-1:0] == out_idx && records[k].fetched_at >= out_lookup_after)
+        valid_until = records[k].fetched_at;
+    end
+    if (by_window.exists(window))
+      foreach (by_window[window][n]) begin
+        knp_tb_version_t v;
+        v = versions[by_window[window][n]];
+        if (int'(v.line.entry) != entry || !tag_matches(v.line, csr_now)) continue;
+        if (v.crowded || v.written_at >= asid_fence_at || !ends_with_cfi(v.line, end_parcel))
+          continue;
+        if (v.invalid_at > valid_until) spared = 1'b1;
+        else if (v.invalid_at == asid_fence_at && v.line.asid == fenced_asid) dropped = 1'b1;
+      end
+
+    if ($test$plusargs("uc_debug"))
+      $display(
+          "block %0d at %h asid %h: end %0d, looked up after %0d until %0d, src_uc %0d, spared %0d, dropped %0d%s",
+          out_idx,
+          out_start,
+          csr_now.asid,
+          end_parcel,
+          out_lookup_after,
+          valid_until,
+          out_src_uc,
+          spared,
+          dropped,
+          versions_text(
+              window
+          )
+      );
+    if (csr_now.asid != fenced_asid && spared) begin
+      if (!out_src_uc)
+        tb_fail($sformatf(
+                "block %0d at %h (asid %h) came from the decoder after an sfence.vma for asid %h in cycle %0d, but a line written before the fence still covers it; looked up after cycle %0d, lines of the window:%s",
+                out_idx,
+                out_start,
+                csr_now.asid,
+                fenced_asid,
+                asid_fence_at,
+                out_lookup_after,
+                versions_text(
+                    window
+                )
+                ));
+      kept_asid_hits++;
+    end
+    if (csr_now.asid == fenced_asid && dropped && !spared && !out_src_uc) fenced_asid_misses++;
   endtask
 
   // A group leaving the cache was looked up at most a few groups ago, so asynchronous
@@ -687,10 +858,13 @@ module knp_tb_uc
       if (sweep_all != all || sweep_asid != asid) sfence_merges++;
       if (!(!sweep_all && !all && sweep_asid == asid)) all = 1'b1;
     end
-    sweep_open  = 1'b1;
+    sweep_open = 1'b1;
     sweep_start = cycle;
-    sweep_all   = all;
-    sweep_asid  = asid;
+    sweep_all = all;
+    sweep_asid = asid;
+    asid_fence_open = !all;
+    fenced_asid = asid;
+    asid_fence_at = cycle;
     foreach (versions[k]) begin
       if (versions[k].invalid_at != NEVER) continue;
       if (all || versions[k].line.asid == asid) begin
@@ -744,7 +918,7 @@ module knp_tb_uc
 
   task automatic flush_written();
     apb_uc_flushes++;
-    invalidate_all(cycle + 1, 1'b1, flush_invalidated);
+    if (!probe_keep_on_flush) invalidate_all(cycle + 1, 1'b1, flush_invalidated);
     note_event("an apb flush", 1'b1, '0, '0, 1);
   endtask
 
@@ -824,11 +998,18 @@ module knp_tb_uc
       lookup_floor = cycle;
       out_open = 1'b0;
       sweep_open = 1'b0;
+      asid_fence_open = 1'b0;
       snapshot_due = 1'b1;
     end else begin
       if (snapshot_due) begin
-        for (int unsigned k = 0; k < MEM_MAX_BYTES; k++) fence_image[k] = mem[k];
-        snapshot_due = 1'b0;
+        rewritten_window.delete();
+        for (int unsigned k = 0; k < MEM_MAX_BYTES; k++) begin
+          if (snapshot_taken && fence_image[k] != mem[k])
+            rewritten_window[window_of(MEM_BASE+64'(k))] = 1'b1;
+          fence_image[k] = mem[k];
+        end
+        snapshot_due   = 1'b0;
+        snapshot_taken = 1'b1;
       end
       if (i_csr != csr_now) begin
         csr_prev = csr_now;
@@ -850,6 +1031,9 @@ module knp_tb_uc
       if (i_apb_psel && i_apb_penable && i_apb_pwrite && i_apb_pready && !i_apb_pslverr
           && i_apb_paddr == REG_FLUSH && i_apb_pwdata[1:0] != 2'b00)
         flush_written();
+      if (i_apb_psel && i_apb_penable && i_apb_pwrite && i_apb_pready && !i_apb_pslverr
+          && i_apb_paddr == REG_CTRL && !i_apb_pwdata[CTRL_UC_EN])
+        uc_en_cleared = 1'b1;
       if (i_redirect_valid) redirect_taken(i_redirect);
 
       // a probe of the model: forget every line as an apb flush would
@@ -881,6 +1065,9 @@ module knp_tb_uc
         "micro-op cache model: sfence.vma restarts with a new scope %0d, fence.i with a build open %0d, flushes at a build's completion %0d, lines written in their squash cycle %0d, build latency %0d to %0d",
         sfence_merges, fences_during_build, redirects_on_build, writes_on_squash,
         build_latency_count == 0 ? 0 : build_latency_min, build_latency_max);
+    $display(
+        "micro-op cache model: after an sfence.vma for one asid, %0d blocks of other asids hit lines written before it, %0d blocks of the fenced asid missed; %0d micro-ops from lines of windows rewritten before the last fence.i",
+        kept_asid_hits, fenced_asid_misses, rewritten_uops);
     if (build_latency_count != 0)
       $display(
           "micro-op cache model: %0d of %0d lines written %0d cycles after their block's last decoder group",
@@ -902,6 +1089,21 @@ module knp_tb_uc
     pass &= cover_at_least("fence.i with a build open", fences_during_build, "min_uc_fence_builds");
     pass &= cover_at_least(
         "flushes at a build's completion", redirects_on_build, "min_uc_redirects_on_build"
+    );
+    pass &= cover_at_least(
+        "blocks of other asids hitting after an sfence.vma for one asid",
+        kept_asid_hits,
+        "min_uc_kept_asid_hits"
+    );
+    pass &= cover_at_least(
+        "blocks of the fenced asid missing after an sfence.vma for one asid",
+        fenced_asid_misses,
+        "min_uc_fenced_asid_misses"
+    );
+    pass &= cover_at_least(
+        "micro-op cache micro-ops of code rewritten before the last fence.i",
+        rewritten_uops,
+        "min_uc_rewritten_uops"
     );
     pass &= cover_at_least("lines dropped by an eviction", evict_invalidated, "min_uc_evict_lines");
     pass &= cover_at_least("apb micro-op cache flushes", apb_uc_flushes, "min_uc_apb_flushes");

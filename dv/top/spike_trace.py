@@ -181,6 +181,8 @@ def parse(log_path, tohost, start):
                                 rs2_value])
                 states.append(fetch_state)
                 if store[1] and store[0] == tohost:
+                    if store[2] != 1:
+                        fail(f"the program ends with tohost {store[2]:#x}, not a pass")
                     records[-1][2] = pc + length_of(raw)
                     return records, states
                 continue

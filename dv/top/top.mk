@@ -106,7 +106,8 @@ ARGS_top_noncanon   := +min_faults=42 +min_wide_faults=36 +axi_forbid_hi=2000
 ARGS_top_regs       := +apb_regs +reset_at=9000 +min_mispredicts=100
 ARGS_top_vm_perm    := +min_faults=17 +min_upper_faults=6 +min_csr_redirects=20 +min_walks=4
 ARGS_top_sv48       := +min_faults=6 +min_walks=140 +min_sfence_vma=6 +min_uc_after_sfence=1
-ARGS_top_vm_switch  := +min_csr_redirects=20 +min_sfence_vma=4 +min_walks=8
+ARGS_top_vm_switch  := +min_csr_redirects=20 +min_sfence_vma=4 +min_walks=8 \
+	+min_uc_kept_asid_hits=64 +min_uc_fenced_asid_misses=8
 ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WARM) \
 	+copy_limit_permille=990
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
@@ -131,8 +132,8 @@ ARGS_top_uc_perf    := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect
 ARGS_top_uc_redirect := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
 	+commit_delay_min=4 +commit_delay_max=8 +min_latency_uc=100
 ARGS_top_uc_redirect_l0off := $(ARGS_top_uc_redirect) +apb_ctrl=7e +latency_suffix=_l0_miss
-ARGS_top_uc_smc     := $(UC_COVER) +ready_pct=100 +redirect_delay_max=0 +min_fence_i=16 \
-	+min_uc_fence_builds=8
+ARGS_top_uc_smc     := $(UC_COVER) +ready_pct=100 +redirect_delay_max=0 +min_fence_i=24 \
+	+min_uc_fence_builds=8 +min_uc_rewritten_uops=64
 ARGS_top_uc_sfence  := $(UC_COVER) +min_sfence_vma=64 +min_uc_sfence_lines=1 +min_uc_sfence_merges=24
 ARGS_top_uc_flush   := $(UC_COVER) +apb_uc_flush_every=400 +min_uc_apb_flushes=5 \
 	+min_uc_flush_lines=1

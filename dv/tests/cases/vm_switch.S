@@ -1,8 +1,10 @@
 # Translation mode and address space switches without a full fence. VA
 # 0x80038000 holds code A untranslated and under Sv48, and code B under Sv39.
-# VA 0x40000000 holds code C in address space 1 and code D in address space 2,
-# and address space 1 is then remapped to code E and fenced alone. The rest of
-# 0x80000000 to 0x8003ffff is mapped to itself by global 4 KiB pages.
+# VA 0x40000000 holds code C in address space 1 and code D in address space 2.
+# Address space 2 runs a loop in that page until the micro-op cache holds it,
+# address space 1 is then remapped to code E and fenced alone, and the loop
+# of address space 2 runs again. The rest of 0x80000000 to 0x8003ffff is
+# mapped to itself by global 4 KiB pages.
 
   .option norelax
   .equ PTE_BRANCH, 0x01
@@ -12,6 +14,9 @@
   .equ SATP_SV39_AS1, (8 << 60) | (1 << 44) | 0x80030
   .equ SATP_SV39_AS2, (8 << 60) | (2 << 44) | 0x80035
   .equ SATP_SV48_AS1, (9 << 60) | (1 << 44) | 0x8003c
+  # The loop of address space 2 ends its window, so that none of its lines
+  # runs on past the return.
+  .equ HOT_OFFSET, 0x54
 
   .text
   .globl main
@@ -59,23 +64,41 @@ s_entry:
   jalr ra, 0(t0)
   li t0, SATP_SV39_AS1
   csrw satp, t0
-  li t0, 0x40000000
-  jalr ra, 0(t0)
+  li s4, 0x40000000
+  li s3, 6
+  jal ra, repeat_call
+  # address space 2 runs its loop until its lines hit
+  li t0, SATP_SV39_AS2
+  csrw satp, t0
+  li s4, 0x40000000 + HOT_OFFSET
+  li s3, 12
+  jal ra, repeat_call
   # remap address space 1 and fence it alone
+  li t0, SATP_SV39_AS1
+  csrw satp, t0
   la t0, level0_as1
   li t1, (0x8003e << 10) | PTE_CODE
   sd t1, 0(t0)
   li t0, 1
   sfence.vma zero, t0
-  li t0, 0x40000000
-  jalr ra, 0(t0)
+  # one block per cycle at most, so the sweep is over at the next satp write
+  li t1, 128
+3:
+  addi t1, t1, -1
+  bnez t1, 3b
+  # lines of address space 2 written before the fence must still hit
   li t0, SATP_SV39_AS2
   csrw satp, t0
-  li t0, 0x40000000
-  jalr ra, 0(t0)
-  # restore for the next pass
+  li s4, 0x40000000 + HOT_OFFSET
+  li s3, 16
+  jal ra, repeat_call
+  # address space 1 now runs code E at 0x40000000, which its old line must not serve
   li t0, SATP_SV39_AS1
   csrw satp, t0
+  li s4, 0x40000000
+  li s3, 4
+  jal ra, repeat_call
+  # restore for the next pass
   la t0, level0_as1
   li t1, (0x8003a << 10) | PTE_CODE
   sd t1, 0(t0)
@@ -84,6 +107,16 @@ s_entry:
   addi s1, s1, -1
   bnez s1, 2b
   j finish
+
+  # calls the code at s4, s3 times
+  .balign 64
+repeat_call:
+  mv s5, ra
+1:
+  jalr ra, 0(s4)
+  addi s3, s3, -1
+  bnez s3, 1b
+  jr s5
 
   # fetch faults return to ra in the trapping mode, ecall continues at a6 in mode a7
   .balign 4
@@ -149,11 +182,22 @@ code_b:
   ret
   .balign 4096
 code_c:
+  li t1, 4
+1:
   addi a3, a3, 1
+  addi t1, t1, -1
+  bnez t1, 1b
   ret
   .balign 4096
 code_d:
   addi a4, a4, 1
+  ret
+  . = code_d + HOT_OFFSET
+  li t1, 8
+1:
+  addi a4, a4, 2
+  addi t1, t1, -1
+  bnez t1, 1b
   ret
   .balign 4096
 root_sv48:
@@ -165,5 +209,9 @@ level2_sv48:
   .dword (0x80000 << 10) | PTE_GIGA
   .balign 4096
 code_e:
+  li t1, 4
+1:
   addi a5, a5, 1
+  addi t1, t1, -1
+  bnez t1, 1b
   ret
