@@ -16,7 +16,7 @@
   .equ SATP_SV48_AS1, (9 << 60) | (1 << 44) | 0x8003c
   # The loop of address space 2 ends its window, so that none of its lines
   # runs on past the return.
-  .equ HOT_OFFSET, 0x54
+  .equ HOT_OFFSET, 0x754
 
   .text
   .globl main
@@ -86,6 +86,10 @@ s_entry:
 3:
   addi t1, t1, -1
   bnez t1, 3b
+  # new lines of address space 1 take free ways of the set of that loop
+  .irp n, 1, 2
+  jal ra, fill_\n
+  .endr
   # lines of address space 2 written before the fence must still hit
   li t0, SATP_SV39_AS2
   csrw satp, t0
@@ -117,6 +121,16 @@ repeat_call:
   addi s3, s3, -1
   bnez s3, 1b
   jr s5
+
+  # one window in the micro-op cache set of that loop per 2 KiB, each with
+  # its own key
+  .irp n, 1, 2
+  .balign 2048
+  .skip HOT_OFFSET & 0x7e0
+fill_\n:
+  addi t2, t2, \n
+  ret
+  .endr
 
   # fetch faults return to ra in the trapping mode, ecall continues at a6 in mode a7
   .balign 4

@@ -162,7 +162,6 @@ checks are listed in `dv/known_failures`.
 | Timing at 384 MHz not met | `make synth` gives -962.6 ps worst setup slack. Every worst path starts at the L1 BTB's registered PC and runs through the S2 override into the squash of the I-cache and the micro-op queue |
 | Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
 | Prefetcher issues no burst on the streaming program | Demand misses keep all 8 MSHRs busy or waiting, because the I-cache takes blocks up to the FTQ write pointer into its wait queue. `top_stream_pf` fails and the demand-miss stream stays at 0.915 beats per cycle. The prefetcher works in the unit test |
-| Mutant M31 survives | It changes only which way a new micro-op cache line takes, so it changes the hit rate and no delivered micro-op |
 | Return and indirect jumps outside the L1 BTB's target range | The RAS and the indirect table replace the target of an L1 slot only, so a return or indirect jump whose target the L1 cannot hold gets no prediction |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Event counters do not split conditional mispredicts by predictor | `MISP_COND` counts every conditional mispredict, whichever of the bimodal hint and the perceptron decided the direction |
