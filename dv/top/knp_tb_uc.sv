@@ -57,7 +57,7 @@ module knp_tb_uc
   localparam int unsigned RECORDS_KEPT = 96;
   localparam longint unsigned RECORD_AGE_CYCLES = 256;
 
-  // cache geometry of the specification, for the ways a line takes in its set
+  // cache geometry, for the ways a line takes in its set
   localparam int unsigned UC_SETS = 64;
   localparam int unsigned UC_WAYS = 8;
   localparam int unsigned UC_SLOTS = 8;
@@ -533,7 +533,7 @@ module knp_tb_uc
     end
   endtask
 
-  // one way per SLOTS slots, a long immediate or a fused pair taking two
+  // one way per UC_SLOTS slots, a long immediate or a fused pair taking two
   function automatic int unsigned line_ways(knp_uc_line_t l);
     int unsigned slots;
     slots = 0;
@@ -694,8 +694,8 @@ module knp_tb_uc
   // A block that lies in one window and ends taken on a CFI hits exactly when a valid line
   // of its key reaches that CFI. After an sfence.vma for one asid, a line of another asid
   // written before the fence must therefore still hit, and a line of the fenced asid must
-  // not. The block's lookup came after the older of the last redirect and the delivery of
-  // the previous block with its FTQ index, whose entry had to be freed first.
+  // not. The block's lookup came after both the last redirect and the delivery of the
+  // previous block with its FTQ index, whose entry had to be freed first.
   task automatic block_done();
     knp_tb_window_t window;
     int unsigned entry;
