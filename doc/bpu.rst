@@ -128,8 +128,22 @@ In S2 the target of an L1 slot is replaced before the prediction is built:
 leaves its RAM to training while the bit is clear. A replaced target that differs from the one S1 used gives an S2
 override like any other next-start difference. A return or indirect jump
 that has no L1 slot is predicted as fall-through and is left to the back-end
-redirect, and so is one whose target the L1 cannot hold, because the L1
-allocates no slot for such a target.
+redirect.
+
+A slot with ``no_target`` set (``i_l1_meta.slot_no_target``) holds no
+target of its own. It is live in S2 only when its target is replaced, and
+otherwise it is treated as absent, so the block falls through past it or
+ends at the other slot. A return or indirect jump whose target lies outside
+bits 47:21 of the block start is therefore never predicted taken to a
+truncated target. Apart from the slot type, the replacement conditions come
+from flops (the RAS top valid bit, the registered table hit and the
+enables), so the extra term is evaluated in parallel with the offset compare
+of the slot. Its effect on the S2 override path has not been measured with
+``make synth``.
+
+A direct jump or call whose target the L1 cannot hold has no slot. The
+aligner redirects it at predecode with its full target, and the restart
+pushes the RAS for a call, as for any call that missed the BTB.
 
 The RAS is pushed and popped by the block that leaves S2 alive (not squashed
 by a restart or an S3 override in that cycle). The operation follows the S2

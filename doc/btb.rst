@@ -81,7 +81,7 @@ L1 BTB storage
 --------------
 
 The L1 BTB has one ``knp_ram_sp`` instance per way, 1,024 rows of one
-101-bit entry. A lookup and a training read enable all four instances; a
+103-bit entry. A lookup and a training read enable all four instances; a
 training write enables only the way it changes, so no write mask is needed.
 
 The set index and tag together name the block start exactly, so the L1 BTB
@@ -129,13 +129,20 @@ over all sets.
    * - ``slot[1:0].ctr``
      - 2 each
      - Bimodal counter, taken when 2 or 3
+   * - ``slot[1:0].no_target``
+     - 1 each
+     - The slot holds a return or indirect jump whose target it cannot store,
+       and its target field is zero
    * - ``slot[1:0].target``
      - 20 each
      - Target bits 20:1
 
 A slot target is ``{start[47:21], target[20:1], 0}``. A target that does not
-share bits 47:21 with the block start, or has bit 0 set, cannot be stored
-and its CFI is never installed. Valid slots fill slot 0 first and are kept
+share bits 47:21 with the block start, or has bit 0 set, cannot be stored.
+A return (``CFI_RET``) or indirect jump or call (``CFI_JUMP_IND``,
+``CFI_CALL_IND``) with such a target is installed with ``no_target`` set,
+because the BPU takes its target from the RAS or the indirect table. Any other CFI
+with such a target is never installed. Valid slots fill slot 0 first and are kept
 in increasing offset order. Every field of an invalid slot is zero.
 
 Lookup
@@ -153,6 +160,8 @@ straddle bit (a straddler in a page-cut block crosses into the next page, so
 the rule is the same). Slots past the fall-through end are ignored. The
 prediction is then formed as follows:
 
+* Slots with ``no_target`` set are ignored, because the L1 has no target for
+  them.
 * Slots are taken in offset order. A slot is predicted taken when its type
   is not ``CFI_BRANCH``, or when its counter is 2 or more.
 * Every ``CFI_BRANCH`` slot up to and including the first taken slot enters
@@ -167,8 +176,8 @@ Fields of ``knp_pred_t`` that carry nothing are zero. A miss, a lookup while
 ``end_ofs`` equal to the nominal end and every other field zero.
 
 ``o_l1_meta`` reports the hit, the hitting way, the straddle bit and the
-slots exactly as stored (valid, offset, type, counter), including slots past
-the fall-through end. On a miss it is zero. ``i_l1_en`` is sampled in S0.
+slots exactly as stored (valid, offset, type, counter, ``no_target``),
+including slots past the fall-through end. On a miss it is zero. ``i_l1_en`` is sampled in S0.
 
 Training
 --------
@@ -181,14 +190,17 @@ any of these holds:
   ``last_ofs`` counts as taken when ``taken`` is set and its offset equals
   ``taken_ofs``, and as not taken otherwise. The counter saturates at 0 and
   3.
-* ``taken`` is set, no valid slot has offset ``taken_ofs`` and the target is
-  installable (``target_ok`` set and the target can be stored).
+* ``taken`` is set, no valid slot has offset ``taken_ofs`` and the CFI is
+  installable. It is installable when ``target_ok`` is set and either the
+  target can be stored, or ``cfi`` is a return or indirect jump or call, in
+  which case it is installed with ``no_target`` set.
 * ``taken`` is set and a valid slot has offset ``taken_ofs``, and either the
-  target is not installable, or the slot type differs from ``cfi``, or the
-  final prediction took that slot (``pred.taken`` and ``pred.end_ofs ==
-  taken_ofs``) with a target other than the committed one. Returns are
-  excluded from the target check, because their targets come from the
-  return address stack.
+  CFI is not installable, or the slot type differs from ``cfi``, or the
+  slot's ``no_target`` bit differs from the one the CFI is installed with,
+  or the CFI is installed with its target and the final prediction took
+  that slot (``pred.taken`` and ``pred.end_ofs == taken_ofs``) with a
+  target other than the committed one. Returns are excluded from the target check,
+  because their targets come from the return address stack.
 * The straddle bit is learned and differs. It is learned only when both the
   commit and the final prediction are not taken, and the learned value is
   ``pred.end_ofs == nominal end + 1``. On a miss, a learned value of 1 counts
@@ -214,12 +226,12 @@ The new entry is computed in this order:
    set. A new entry starts with no slots and straddle clear.
 #. Counters. Every valid ``CFI_BRANCH`` slot at an offset up to
    ``last_ofs`` steps its counter as above.
-#. Taken CFI. When a slot has offset ``taken_ofs`` and the target is
-   installable, its type and target are written, and its counter is set
-   to 2 when the type changes. When the target is not installable the slot
-   is dropped and the other slot moves to slot 0. With no such slot and an
-   installable target, a slot with counter 2 is inserted at its offset
-   position. With both slots in use, the slot with the higher offset is
+#. Taken CFI. When a slot has offset ``taken_ofs`` and the CFI is
+   installable, its type, ``no_target`` bit and target (zero with
+   ``no_target``) are written, and its counter is set to 2 when the type changes. When the CFI
+   is not installable the slot is dropped and the other slot moves to
+   slot 0. With no such slot and an installable CFI, a slot with counter 2
+   is inserted at its offset position. With both slots in use, the slot with the higher offset is
    dropped first. Inserting a CFI at offset nominal end + 1 also sets the
    straddle bit, or the slot would lie past the fall-through end.
 #. Straddle. When the straddle bit is learned it is written.
@@ -263,10 +275,12 @@ Assertions
    * - ``knp_btb_l1``
      - No RAM read and write in one cycle, one reader per cycle, no training
        access during the sweep, at most one hitting way, slots in offset
-       order, lookup answered two cycles later
+       order, ``no_target`` set only in return and indirect slots, lookup
+       answered two cycles later
    * - ``knp_btb_train``
      - Request held while not ready, a RAM access only with queued work,
-       only changing requests queued, ``o_s0_block`` never in consecutive
+       only changing requests queued, a zero target in work with
+       ``no_target``, ``o_s0_block`` never in consecutive
        cycles and always granted, wait bounded, row returned two cycles
        after a read
 
@@ -285,7 +299,8 @@ cycle, L0 install, update, invalidation and replacement beyond 64 entries,
 writes of new PCs into a full L0, each followed by lookups of the new PC, of
 the entry that the model replaced and of every PC written so far,
 a bimodal counter walk, slot install, ordering and replacement, target and
-type changes, returns, unrepresentable targets, straddle learning and
+type changes, returns, unrepresentable targets, returns, indirect jumps
+and indirect calls kept without a target, straddle learning and
 unlearning, page-cut blocks, nine blocks in one set, training with S0 busy
 in every cycle, random traffic with and without a reset in mid-traffic, and
 the L1 enable.

@@ -4,7 +4,8 @@ package knp_tb_pkg;
   import knp_uop_pkg::*;
 
   localparam logic [63:0] MEM_BASE = 64'h8000_0000;
-  localparam int unsigned MEM_MAX_BYTES = 1 << 20;
+  localparam int unsigned MEM_MAX_BYTES = 1 << 22;
+  localparam int unsigned MEM_DEFAULT_BYTES = 1 << 20;
 
   typedef enum int {
     TRAP_NONE        = 0,
@@ -43,7 +44,7 @@ package knp_tb_pkg;
 
   // memory image shared by the l2 and walker models and the back end
   logic [7:0] mem[MEM_MAX_BYTES];
-  longint unsigned mem_size = MEM_MAX_BYTES;
+  longint unsigned mem_size = MEM_DEFAULT_BYTES;
   longint unsigned cycle = 0;
   int unsigned fail_count = 0;
 

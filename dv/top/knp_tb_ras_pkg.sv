@@ -18,7 +18,10 @@ package knp_tb_ras_pkg;
     logic limit_set;
     logic [63:0] ind_pc;
     longint unsigned ind_warm;
+    logic ind_check;
     int unsigned site_returns[logic [63:0]];
+    logic [63:0] ind_follow[logic [63:0]];
+    logic [63:0] ind_last;
 
     longint unsigned returns;
     longint unsigned returns_warm;
@@ -37,6 +40,7 @@ package knp_tb_ras_pkg;
     longint unsigned ind_seen;
     longint unsigned ind_counted;
     longint unsigned ind_wrong;
+    longint unsigned ind_expected;
     int unsigned notes;
 
     function new();
@@ -47,6 +51,7 @@ package knp_tb_ras_pkg;
       wrong_path_pushes = int'(plusarg_num("ras_wrong_path_pushes", 0));
       ind_pc = plusarg_hex("ind_pc", '0);
       ind_warm = plusarg_num("ind_warm", 0);
+      ind_check = $test$plusargs("ind_check");
       returns = 0;
       returns_warm = 0;
       mispredicts = 0;
@@ -64,6 +69,7 @@ package knp_tb_ras_pkg;
       ind_seen = 0;
       ind_counted = 0;
       ind_wrong = 0;
+      ind_expected = 0;
       notes = 0;
       restart();
     endfunction
@@ -72,6 +78,8 @@ package knp_tb_ras_pkg;
     function void restart();
       model.clear();
       site_returns.delete();
+      ind_follow.delete();
+      ind_last = '0;
       warm = (warm_pc == '0);
     endfunction
 
@@ -94,7 +102,11 @@ package knp_tb_ras_pkg;
         if (ind_seen > ind_warm) begin
           ind_counted++;
           if (implied != last.next_pc) ind_wrong++;
+          // the target model expects the target that last followed the previous target
+          if (!ind_follow.exists(ind_last) || ind_follow[ind_last] != last.next_pc) ind_expected++;
         end
+        ind_follow[ind_last] = last.next_pc;
+        ind_last = last.next_pc;
       end
 
       if (cfi == CFI_RET) check_return(last, pred_taken, implied, mispredict);
@@ -222,6 +234,15 @@ package knp_tb_ras_pkg;
                    real'(ind_counted - ind_wrong) / real'(ind_counted));
           $display("%s: indirect jump at %h, %0d executions, %0d after warm-up, %0d mispredicted",
                    figure, ind_pc, ind_seen, ind_counted, ind_wrong);
+          if (ind_check) begin
+            $display("FIGURE %s_indirect_mispredicts %0d %0d", figure, ind_wrong, ind_expected);
+            if (ind_wrong > ind_expected) begin
+              $display(
+                  "FAIL %s: %0d indirect jumps at %h predicted wrong, the target model expects %0d",
+                  figure, ind_wrong, ind_pc, ind_expected);
+              pass = 1'b0;
+            end
+          end
         end
       end
       return pass;

@@ -300,7 +300,7 @@ module tb_top;
     boot_addr = plusarg_hex("boot_addr", MEM_BASE);
     if (!$value$plusargs("image=%s", image_path)) tb_fail("no +image");
     if (!$value$plusargs("trace=%s", trace_path)) tb_fail("no +trace");
-    mem_size = plusarg_hex("mem_size", 64'(MEM_MAX_BYTES));
+    mem_size = plusarg_hex("mem_size", 64'(MEM_DEFAULT_BYTES));
     if (mem_size > MEM_MAX_BYTES) tb_fail("+mem_size above the model's memory");
     max_cycles = plusarg_num("max_cycles", 2_000_000);
     reset_at = plusarg_num("reset_at", 0);

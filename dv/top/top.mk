@@ -2,7 +2,8 @@ TOP_BASE_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs
 PRED_TESTS := top_copy40 top_copy40_fixed top_perc_theta top_perc_toggle top_perc_flush top_pred_off \
-	top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode top_ind_pattern
+	top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode top_ind_pattern \
+	top_far_targets
 VM_TESTS := top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_tor
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
 	top_uc_straddle top_uc_collide top_uc_fuse_split
@@ -60,6 +61,7 @@ PROG_top_pred_off   := indirect
 PROG_top_ras_overflow := ras_overflow
 PROG_top_ras_backend := ras_backend
 PROG_top_ind_pattern := ind_pattern
+PROG_top_far_targets := far_targets
 PROG_top_vm_fault   := vm_fault
 PROG_top_vm_walk    := vm_walk
 PROG_top_pmp_tor    := pmp_tor
@@ -79,6 +81,7 @@ SHARED_top_uc_collide  := top_branches
 $(foreach t,$(TOP_BASE_TESTS),$(eval SHARED_$(t)_nouc := $(t)))
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
+MEM_top_far_targets := 0x80000000:0x300000
 
 ARGS_top_smoke      := +min_mispredicts=1
 ARGS_top_alu_fp     := +min_mispredicts=1
@@ -122,6 +125,8 @@ ARGS_top_ras_backend := +ras_figure=ras_backend +min_ras_right=1000 +min_mispred
 ARGS_top_ras_overrides := +ras_figure=ras_overrides +min_ras_right=300 +apb_final
 ARGS_top_ras_predecode := +ras_figure=ras_predecode +min_ras_right=300 +apb_final
 ARGS_top_ind_pattern := +ras_figure=ind_pattern +ind_warm=500 +apb_final
+ARGS_top_far_targets := +mem_size=300000 +ras_figure=far_targets +ras_max_mispredicts=0 \
+	+min_ras_right=1000 +ind_warm=320 +ind_check +apb_final
 ARGS_top_vm_fault   := +min_faults=21 +min_upper_faults=6 +min_walks=10
 ARGS_top_vm_walk    := +ptw_latency=300 +min_fences_in_walk=12 +min_sfence_vma=32 +min_walks=32
 ARGS_top_pmp_tor    := +min_faults=15 +min_upper_faults=3

@@ -324,8 +324,6 @@ module knp_bpu
   always_comb begin
     s2_view.fall_end = nominal_end(s2_start_r) + knp_ofs_t'(i_l1_hit && i_l1_meta.straddle);
     for (int s = 0; s < L1_SLOTS; s++) begin
-      s2_view.live[s] = i_l1_hit && i_l1_meta.slot_valid[s] &&
-          (i_l1_meta.slot_ofs[s] <= s2_view.fall_end);
       s2_view.branch[s] = i_l1_meta.slot_cfi[s] == CFI_BRANCH;
       s2_view.hint[s] = i_l1_meta.slot_ctr[s][1];
       s2_view.ofs[s] = i_l1_meta.slot_ofs[s];
@@ -341,6 +339,11 @@ module knp_bpu
         s2_view.target[s] = i_ind_s2_target;
         s2_retarget[s] = 1'b1;
       end
+
+      // a slot without a target of its own falls through unless it is replaced
+      s2_view.live[s] = i_l1_hit && i_l1_meta.slot_valid[s] &&
+          (i_l1_meta.slot_ofs[s] <= s2_view.fall_end) &&
+          (!i_l1_meta.slot_no_target[s] || s2_retarget[s]);
     end
   end
 

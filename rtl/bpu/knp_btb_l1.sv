@@ -184,11 +184,13 @@ module knp_btb_l1
   // slot decode
   assign fall_end = nominal_end(s2_pc_r) + knp_ofs_t'(hit && entry.straddle);
 
+  // a slot without a target needs the ras or the indirect table, so the l1 alone skips it
   always_comb begin
     for (int s = 0; s < L1_SLOTS; s++) begin
-      slot_live[s]   = hit && entry.slot[s].valid && (entry.slot[s].ofs <= fall_end);
+      slot_live[s]   = hit && entry.slot[s].valid && !entry.slot[s].no_target &&
+          (entry.slot[s].ofs <= fall_end);
       slot_branch[s] = entry.slot[s].cfi == CFI_BRANCH;
-      slot_taken[s]  = slot_live[s] && (!slot_branch[s] || entry.slot[s].ctr[1]);
+      slot_taken[s] = slot_live[s] && (!slot_branch[s] || entry.slot[s].ctr[1]);
     end
   end
 
@@ -236,9 +238,10 @@ module knp_btb_l1
     o_l1_meta.straddle = entry.straddle;
     for (int s = 0; s < L1_SLOTS; s++) begin
       o_l1_meta.slot_valid[s] = entry.slot[s].valid;
-      o_l1_meta.slot_ofs[s]   = entry.slot[s].ofs;
-      o_l1_meta.slot_cfi[s]   = entry.slot[s].cfi;
-      o_l1_meta.slot_ctr[s]   = entry.slot[s].ctr;
+      o_l1_meta.slot_ofs[s] = entry.slot[s].ofs;
+      o_l1_meta.slot_cfi[s] = entry.slot[s].cfi;
+      o_l1_meta.slot_ctr[s] = entry.slot[s].ctr;
+      o_l1_meta.slot_no_target[s] = entry.slot[s].no_target;
     end
   end
 
@@ -269,6 +272,13 @@ module knp_btb_l1
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (hit && entry.slot[1].valid) |-> (entry.slot[0].valid &&
                                         (entry.slot[0].ofs < entry.slot[1].ofs)));
+
+  for (genvar s = 0; s < L1_SLOTS; s++) begin : g_slot_check
+    a_no_target_type :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (hit && entry.slot[s].no_target) |->
+        (entry.slot[s].cfi inside {CFI_RET, CFI_JUMP_IND, CFI_CALL_IND}));
+  end
 
   a_lookup_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_valid |-> ##2 o_l1_valid);

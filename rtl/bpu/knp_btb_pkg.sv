@@ -35,6 +35,7 @@ package knp_btb_pkg;
     knp_ofs_t         ofs;
     knp_cfi_e         cfi;
     logic [1:0]       ctr;
+    logic             no_target;
     logic [TGT_W-1:0] target;
   } knp_btb_slot_t;
 
@@ -56,7 +57,8 @@ package knp_btb_pkg;
     logic             taken;
     knp_ofs_t         taken_ofs;
     knp_cfi_e         cfi;
-    logic             target_fits;
+    logic             install;
+    logic             no_target;
     logic [TGT_W-1:0] target;
     logic             learn_straddle;
     logic             straddle;
@@ -81,6 +83,12 @@ package knp_btb_pkg;
 
   function automatic logic target_fits(knp_vaddr_t start, knp_vaddr_t target);
     return (target[VA_W-1:TGT_HI] == start[VA_W-1:TGT_HI]) && !target[0];
+  endfunction
+
+  // returns and indirect jumps take their target from the ras or the indirect table, so their
+  // slot is kept without a target when the target is out of reach
+  function automatic logic target_elsewhere(knp_cfi_e cfi);
+    return (cfi == CFI_RET) || (cfi == CFI_JUMP_IND) || (cfi == CFI_CALL_IND);
   endfunction
 
   function automatic knp_vaddr_t expand_target(knp_vaddr_t start, logic [TGT_W-1:0] target);

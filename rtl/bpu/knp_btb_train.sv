@@ -36,6 +36,9 @@ module knp_btb_train
   // decision at the queue input
   knp_ofs_t                      in_nominal;
   logic                          in_fits;
+  logic                          in_no_target;
+  logic                          in_install;
+  logic                          in_slot_no_target;
   logic           [L1_SLOTS-1:0] in_slot_hit;
   logic           [L1_SLOTS-1:0] in_ctr_moves;
   knp_cfi_e                      in_slot_cfi;
@@ -83,9 +86,12 @@ module knp_btb_train
   // what would change, judged from the state seen at prediction
   assign in_nominal = nominal_end(i_train.start);
   assign in_fits = i_train.target_ok && target_fits(i_train.start, i_train.target);
+  assign in_no_target = i_train.target_ok && !in_fits && target_elsewhere(i_train.cfi);
+  assign in_install = in_fits || in_no_target;
 
   always_comb begin
     in_slot_cfi = CFI_NONE;
+    in_slot_no_target = 1'b0;
     for (int s = 0; s < L1_SLOTS; s++) begin
       in_slot_hit[s] = i_train.meta.hit && i_train.meta.slot_valid[s] &&
           (i_train.meta.slot_ofs[s] == i_train.taken_ofs);
@@ -94,7 +100,10 @@ module knp_btb_train
           (i_train.meta.slot_ofs[s] <= i_train.last_ofs) &&
           (ctr_step(i_train.meta.slot_ctr[s], i_train.taken &&
                     (i_train.taken_ofs == i_train.meta.slot_ofs[s])) != i_train.meta.slot_ctr[s]);
-      if (in_slot_hit[s]) in_slot_cfi = i_train.meta.slot_cfi[s];
+      if (in_slot_hit[s]) begin
+        in_slot_cfi = i_train.meta.slot_cfi[s];
+        in_slot_no_target = i_train.meta.slot_no_target[s];
+      end
     end
   end
 
@@ -102,11 +111,12 @@ module knp_btb_train
     in_slot_change = 1'b0;
     if (i_train.taken) begin
       if (|in_slot_hit) begin
-        in_slot_change = !in_fits || (in_slot_cfi != i_train.cfi) ||
-            (i_train.pred.taken && (i_train.pred.end_ofs == i_train.taken_ofs) &&
+        in_slot_change = !in_install || (in_slot_cfi != i_train.cfi) ||
+            (in_slot_no_target != in_no_target) ||
+            (!in_no_target && i_train.pred.taken && (i_train.pred.end_ofs == i_train.taken_ofs) &&
              (i_train.cfi != CFI_RET) && (i_train.pred.target != i_train.target));
       end else begin
-        in_slot_change = in_fits;
+        in_slot_change = in_install;
       end
     end
   end
@@ -117,8 +127,9 @@ module knp_btb_train
     in_work.taken = i_train.taken;
     in_work.taken_ofs = i_train.taken_ofs;
     in_work.cfi = i_train.cfi;
-    in_work.target_fits = in_fits;
-    in_work.target = i_train.target[TGT_HI-1:TGT_LO];
+    in_work.install = in_install;
+    in_work.no_target = in_no_target;
+    in_work.target = in_no_target ? '0 : i_train.target[TGT_HI-1:TGT_LO];
     in_work.learn_straddle = !i_train.taken && !i_train.pred.taken;
     in_work.straddle = i_train.pred.end_ofs == in_nominal + 5'd1;
   end
@@ -169,7 +180,7 @@ module knp_btb_train
   end
 
   assign hit = |way_hit;
-  assign allocate = !hit && ((work.taken && work.target_fits) ||
+  assign allocate = !hit && ((work.taken && work.install) ||
                              (work.learn_straddle && work.straddle));
   assign full_set = allocate && !any_free;
   assign way = hit ? hit_way : (any_free ? free_way : victim_r);
@@ -180,6 +191,7 @@ module knp_btb_train
     insert.ofs = work.taken_ofs;
     insert.cfi = work.cfi;
     insert.ctr = CTR_INIT;
+    insert.no_target = work.no_target;
     insert.target = work.target;
   end
 
@@ -208,11 +220,12 @@ module knp_btb_train
     end
     if (work.taken) begin
       if (|slot_hit) begin
-        if (work.target_fits) begin
+        if (work.install) begin
           for (int s = 0; s < L1_SLOTS; s++) begin
             if (slot_hit[s]) begin
               if (new_entry.slot[s].cfi != work.cfi) new_entry.slot[s].ctr = CTR_INIT;
               new_entry.slot[s].cfi = work.cfi;
+              new_entry.slot[s].no_target = work.no_target;
               new_entry.slot[s].target = work.target;
             end
           end
@@ -222,7 +235,7 @@ module knp_btb_train
         end else begin
           new_entry.slot[1] = '0;
         end
-      end else if (work.target_fits) begin
+      end else if (work.install) begin
         if (!new_entry.slot[0].valid) begin
           new_entry.slot[0] = insert;
         end else if (work.taken_ofs < new_entry.slot[0].ofs) begin
@@ -325,6 +338,10 @@ module knp_btb_train
   a_row_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_req && !o_we && i_grant) |-> ##2 i_row_valid);
+
+  a_no_target_elsewhere :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (queue_valid && work.no_target) |-> (work.install && (work.target == '0)));
 
   a_row_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> (state_r == ST_ROW));

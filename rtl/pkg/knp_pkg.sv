@@ -248,6 +248,7 @@ package knp_pkg;
     logic [1:0][OFS_W-1:0] slot_ofs;
     knp_cfi_e [1:0]        slot_cfi;
     logic [1:0][1:0]       slot_ctr;
+    logic [1:0]            slot_no_target;
     logic                  straddle;
   } knp_btb_meta_t;
 

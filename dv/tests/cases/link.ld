@@ -42,4 +42,9 @@ SECTIONS
   .edge 0x8003ffc0 : {
     KEEP(*(.edge))
   }
+
+  /* code 2 MiB above the rest, out of reach of a BTB slot target */
+  .far 0x80200000 : {
+    KEEP(*(.far))
+  }
 }

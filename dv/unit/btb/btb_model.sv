@@ -12,6 +12,7 @@ package btb_model_pkg;
     int         ofs;
     knp_cfi_e   cfi;
     int         ctr;
+    bit         no_target;
     knp_vaddr_t target;
   } slot_m;
 
@@ -80,6 +81,7 @@ package btb_model_pkg;
       s.ofs = 0;
       s.cfi = CFI_NONE;
       s.ctr = 0;
+      s.no_target = 0;
       s.target = '0;
       return s;
     endfunction
@@ -189,16 +191,18 @@ package btb_model_pkg;
       r.meta.straddle = e.straddle;
       for (int s = 0; s < 2; s++) begin
         r.meta.slot_valid[s] = e.slot[s].valid;
-        r.meta.slot_ofs[s]   = knp_ofs_t'(e.slot[s].ofs);
-        r.meta.slot_cfi[s]   = e.slot[s].cfi;
-        r.meta.slot_ctr[s]   = 2'(e.slot[s].ctr);
+        r.meta.slot_ofs[s] = knp_ofs_t'(e.slot[s].ofs);
+        r.meta.slot_cfi[s] = e.slot[s].cfi;
+        r.meta.slot_ctr[s] = 2'(e.slot[s].ctr);
+        r.meta.slot_no_target[s] = e.slot[s].no_target;
       end
       if (e.straddle) last++;
       r.pred.end_ofs = knp_ofs_t'(last);
       nbr = 0;
       for (int s = 0; s < 2; s++) begin
         bit taken;
-        if (!e.slot[s].valid || e.slot[s].ofs > last) continue;
+        // a slot without a stored target is never predicted from the l1 alone
+        if (!e.slot[s].valid || e.slot[s].no_target || e.slot[s].ofs > last) continue;
         taken = (e.slot[s].cfi != CFI_BRANCH) || (e.slot[s].ctr >= 2);
         if (e.slot[s].cfi == CFI_BRANCH) begin
           r.pred.br_valid[nbr] = 1;
@@ -226,8 +230,18 @@ package btb_model_pkg;
       return int'(t.pred.end_ofs) == fall_end(t.start) + 1;
     endfunction
 
+    // returns and indirect jumps are kept without a target when it does not fit
+    static function bit no_target_of(knp_btb_train_t t);
+      return t.target_ok && !fits(t.start, t.target) &&
+          (t.cfi inside {CFI_RET, CFI_JUMP_IND, CFI_CALL_IND});
+    endfunction
+
     static function bit installable(knp_btb_train_t t);
-      return t.target_ok && fits(t.start, t.target);
+      return (t.target_ok && fits(t.start, t.target)) || no_target_of(t);
+    endfunction
+
+    static function knp_vaddr_t stored_target(knp_btb_train_t t);
+      return no_target_of(t) ? knp_vaddr_t'(t.start >> 21 << 21) : t.target;
     endfunction
 
     static function int step(int ctr, bit taken);
@@ -252,8 +266,11 @@ package btb_model_pkg;
         end else begin
           if (!installable(t)) change = 1;
           if (t.meta.slot_cfi[in_slot] != t.cfi) change = 1;
-          if (t.pred.taken && t.pred.end_ofs == t.taken_ofs && t.cfi != CFI_RET &&
-              t.pred.target != t.target)
+          if (installable(t) && t.meta.slot_no_target[in_slot] != no_target_of(t)) change = 1;
+          if (!no_target_of(
+                  t
+              ) && t.pred.taken && t.pred.end_ofs == t.taken_ofs && t.cfi != CFI_RET &&
+                  t.pred.target != t.target)
             change = 1;
         end
       end
@@ -270,7 +287,8 @@ package btb_model_pkg;
         if (a.slot[s].valid != b.slot[s].valid) return 0;
         if (a.slot[s].valid) begin
           if (a.slot[s].ofs != b.slot[s].ofs || a.slot[s].cfi != b.slot[s].cfi ||
-              a.slot[s].ctr != b.slot[s].ctr || a.slot[s].target != b.slot[s].target)
+              a.slot[s].ctr != b.slot[s].ctr || a.slot[s].no_target != b.slot[s].no_target ||
+              a.slot[s].target != b.slot[s].target)
             return 0;
         end
       end
@@ -326,7 +344,8 @@ package btb_model_pkg;
           if (installable(t)) begin
             if (e.slot[match].cfi != t.cfi) e.slot[match].ctr = 2;
             e.slot[match].cfi = t.cfi;
-            e.slot[match].target = t.target;
+            e.slot[match].no_target = no_target_of(t);
+            e.slot[match].target = stored_target(t);
           end else begin
             // drop the slot, the other one moves to the front
             if (match == 0) e.slot[0] = e.slot[1];
@@ -338,7 +357,8 @@ package btb_model_pkg;
           fresh.ofs = int'(t.taken_ofs);
           fresh.cfi = t.cfi;
           fresh.ctr = 2;
-          fresh.target = t.target;
+          fresh.no_target = no_target_of(t);
+          fresh.target = stored_target(t);
           if (e.slot[0].valid) list.push_back(e.slot[0]);
           list.push_back(fresh);
           list.sort(x) with (x.ofs);

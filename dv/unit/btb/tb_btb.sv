@@ -756,7 +756,39 @@ module tb_btb;
     train_alone(request(pc, r, 1, 3, CFI_JUMP_IND, far_target(pc), 3),
                 "first slot target moves far", used);
     look(pc, r);
+    if (used != 2) fail("far indirect target did not rewrite the slot");
+    if (r.meta.slot_valid != 2'b11 || r.meta.slot_no_target != 2'b01)
+      fail("far indirect slot not kept");
+    if (!r.pred.taken || r.pred.end_ofs != 8) fail("far indirect slot predicted from the l1");
+    // the first slot becomes a direct jump with a far target and is dropped
+    train_alone(request(pc, r, 1, 3, CFI_JUMP, far_target(pc), 3), "far direct jump", used);
+    look(pc, r);
     if (r.meta.slot_valid != 2'b01 || r.meta.slot_ofs[0] != 8) fail("remaining slot not moved");
+
+    // returns and indirect calls with far targets
+    pc = 48'h0000_0040_0400;
+    look(pc, r);
+    train_alone(request(pc, r, 1, 5, CFI_RET, far_target(pc), 5), "far return at a miss", used);
+    look(pc, r);
+    if (!r.hit || r.meta.slot_no_target != 2'b01 || r.meta.slot_cfi[0] != CFI_RET)
+      fail("far return not installed");
+    if (r.pred.taken) fail("far return predicted taken from the l1");
+    train_alone(request(pc, r, 1, 5, CFI_RET, far_target(pc) + 48'h40, 5), "far return again",
+                used);
+    if (used != 0) fail("a far return with another far target trained the entry");
+    train_alone(request(pc, r, 1, 5, CFI_RET, pc + 48'h100, 5), "return comes near", used);
+    look(pc, r);
+    if (r.meta.slot_no_target != 2'b00 || !r.pred.taken || r.pred.target != pc + 48'h100)
+      fail("near return target not stored");
+    train_alone(request(pc, r, 1, 9, CFI_CALL_IND, far_target(pc), 9), "far indirect call", used);
+    look(pc, r);
+    if (r.meta.slot_valid != 2'b11 || r.meta.slot_no_target != 2'b10)
+      fail("far indirect call not kept");
+    t = request(pc, r, 1, 9, CFI_CALL_IND, far_target(pc), 9);
+    t.target_ok = 0;
+    train_alone(t, "indirect call target not ok", used);
+    look(pc, r);
+    if (r.meta.slot_valid != 2'b01) fail("slot of a target that is not ok kept");
   endtask
 
   task automatic test_straddle();
