@@ -62,6 +62,7 @@ module knp_btb_l1
   logic           [L1_WAY_W-1:0] hit_way;
   knp_btb_entry_t                entry;
   knp_ofs_t                      fall_end;
+  logic           [L1_SLOTS-1:0] slot_usable;
   logic           [L1_SLOTS-1:0] slot_live;
   logic           [L1_SLOTS-1:0] slot_taken;
   logic           [L1_SLOTS-1:0] slot_branch;
@@ -187,10 +188,10 @@ module knp_btb_l1
   // a slot without a target needs the ras or the indirect table, so the l1 alone skips it
   always_comb begin
     for (int s = 0; s < L1_SLOTS; s++) begin
-      slot_live[s]   = hit && entry.slot[s].valid && !entry.slot[s].no_target &&
-          (entry.slot[s].ofs <= fall_end);
+      slot_usable[s] = entry.slot[s].valid && !entry.slot[s].no_target;
+      slot_live[s]   = hit && slot_usable[s] && (entry.slot[s].ofs <= fall_end);
       slot_branch[s] = entry.slot[s].cfi == CFI_BRANCH;
-      slot_taken[s] = slot_live[s] && (!slot_branch[s] || entry.slot[s].ctr[1]);
+      slot_taken[s]  = slot_live[s] && (!slot_branch[s] || entry.slot[s].ctr[1]);
     end
   end
 

@@ -84,6 +84,8 @@ its row, with seed 1. Limits are the specification's.
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 0.972 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
+| Return mispredicts after warm-up, calls and returns between code 2 MiB apart | 0 | 0 | `make test-top_far_targets` |
+| Indirect jumps to code 2 MiB away, wrong targets after warm-up | 0 | 0 (target model) | `make test-top_far_targets` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
@@ -165,7 +167,7 @@ checks are listed in `dv/known_failures`.
 | `top_uc_smc` misses its micro-op cache cover point | The program's 16 FENCE.I invalidate each line before a block looks it up, so the test checks the cancelled builds but never a hit |
 | SFENCE.VMA for one ASID checked in the unit test only | `make test-uc` checks that lines of other ASIDs stay valid. At the top level `top_vm_switch` runs two ASIDs at one address with the micro-op cache on, but no check asserts that the other ASID's lines keep hitting |
 | Mutant M31 survives | It changes only which way a new micro-op cache line takes, so it changes the hit rate and no delivered micro-op |
-| Return and indirect jumps outside the L1 BTB's target range | The RAS and the indirect table replace the target of an L1 slot only, so a return or indirect jump whose target the L1 cannot hold gets no prediction |
+| Direct jumps and calls outside the L1 BTB's target range | A JAL whose target differs from its block start in bits 47:21 gets no L1 slot, so it is redirected at predecode on every execution. Returns and indirect jumps with such targets are kept in a slot without a target and predicted through the RAS and the indirect table |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Queue proof uses an abstract FTQ | `knp_ftq` is not part of the exactly-once proof |
