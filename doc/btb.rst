@@ -141,9 +141,10 @@ A slot target is ``{start[47:21], target[20:1], 0}``. A target that does not
 share bits 47:21 with the block start, or has bit 0 set, cannot be stored.
 A return (``CFI_RET``) or indirect jump or call (``CFI_JUMP_IND``,
 ``CFI_CALL_IND``) with such a target is installed with ``no_target`` set,
-because the BPU takes its target from the RAS or the indirect table. Any other CFI
-with such a target is never installed. Valid slots fill slot 0 first and are kept
-in increasing offset order. Every field of an invalid slot is zero.
+because the BPU takes its target from the RAS or the indirect table. Any
+other CFI with such a target is never installed. Valid slots fill slot 0
+first and are kept in increasing offset order. Every field of an invalid
+slot is zero.
 
 Lookup
 ------
@@ -160,8 +161,9 @@ straddle bit (a straddler in a page-cut block crosses into the next page, so
 the rule is the same). Slots past the fall-through end are ignored. The
 prediction is then formed as follows:
 
-* Slots with ``no_target`` set are ignored, because the L1 has no target for
-  them.
+* Slots with ``no_target`` set are ignored, because the L1 has no target
+  for them. ``o_l1_target`` of such a slot is ``{start[47:21], 20'b0, 0}``
+  and must not be used.
 * Slots are taken in offset order. A slot is predicted taken when its type
   is not ``CFI_BRANCH``, or when its counter is 2 or more.
 * Every ``CFI_BRANCH`` slot up to and including the first taken slot enters

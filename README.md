@@ -84,8 +84,8 @@ its row, with seed 1. Limits are the specification's.
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 0.972 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
-| Return mispredicts after warm-up, calls and returns between code 2 MiB apart | 0 | 0 | `make test-top_far_targets` |
-| Indirect jumps to code 2 MiB away, wrong targets after warm-up | 0 | 0 (target model) | `make test-top_far_targets` |
+| Return mispredicts after warm-up, calls and returns between code 2 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
+| Indirect jumps to code 2 MiB away, wrong targets after warm-up (the target model expects 0) | 0 | | `make test-top_far_targets` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
