@@ -1,6 +1,7 @@
   # main and the leaves sit at 0x8000_0000 and the rounds at 0x8020_0000, so every
   # call, return and indirect jump between them has a target outside bits 47:21 of
-  # its block start. Calls between the regions use auipc and jalr.
+  # its block start. Calls between the regions use auipc and jalr, and one direct
+  # call crosses the boundary from just below 0x8020_0000.
   .text
   .globl main
 main:
@@ -66,6 +67,7 @@ far_round:
   call near_leaf_a
   call far_mid
   call near_leaf_b
+  call edge_call
   li s7, 8
 
   # eight jumps per round over a cycle of eight cases, so every round starts at the same case
@@ -90,6 +92,19 @@ far_mid:
   addi sp, sp, -16
   sd ra, 8(sp)
   call near_leaf_a
+  ld ra, 8(sp)
+  addi sp, sp, 16
+  ret
+
+far_leaf:
+  addi a0, a0, 9
+  ret
+
+  .section .far_edge, "ax"
+edge_call:
+  addi sp, sp, -16
+  sd ra, 8(sp)
+  jal ra, far_leaf
   ld ra, 8(sp)
   addi sp, sp, 16
   ret

@@ -43,7 +43,11 @@ SECTIONS
     KEEP(*(.edge))
   }
 
-  /* code 2 MiB above the rest, out of reach of a BTB slot target */
+  /* code 2 MiB above the rest, out of reach of a BTB slot target, and code just below it */
+  .far_edge 0x801fffe0 : {
+    KEEP(*(.far_edge))
+  }
+
   .far 0x80200000 : {
     KEEP(*(.far))
   }
