@@ -1,7 +1,3 @@
-  # main and the leaves sit at 0x8000_0000 and the rounds at 0x8020_0000, so every
-  # call, return and indirect jump between them has a target outside bits 47:21 of
-  # its block start. Calls between the regions use auipc and jalr, and one direct
-  # call crosses the boundary from just below 0x8020_0000.
   .text
   .globl main
 main:
@@ -60,6 +56,8 @@ case7:
   addi a0, a0, 7
   jr s6
 
+  # 2 MiB above main, so no l1 slot can hold a target between the two regions, and
+  # calls between them need auipc and jalr
   .section .far, "ax"
 far_round:
   addi sp, sp, -16
@@ -100,6 +98,7 @@ far_leaf:
   addi a0, a0, 9
   ret
 
+  # just below 0x8020_0000, so a jal reaches across the boundary
   .section .far_edge, "ax"
 edge_call:
   addi sp, sp, -16
