@@ -42,4 +42,13 @@ SECTIONS
   .edge 0x8003ffc0 : {
     KEEP(*(.edge))
   }
+
+  /* code 2 MiB above the rest, out of reach of a BTB slot target, and code just below it */
+  .far_edge 0x801fffe0 : {
+    KEEP(*(.far_edge))
+  }
+
+  .far 0x80200000 : {
+    KEEP(*(.far))
+  }
 }

@@ -84,6 +84,8 @@ its row, with seed 1. Limits are the specification's.
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 0.972 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
+| Return mispredicts after warm-up, calls and returns between code 2 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
+| Indirect jumps to code 2 MiB away, wrong targets after warm-up (the target model expects 0) | 0 | | `make test-top_far_targets` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
@@ -163,7 +165,7 @@ checks are listed in `dv/known_failures`.
 | Timing at 384 MHz not met | `make synth` gives -962.6 ps worst setup slack. Every worst path starts at the L1 BTB's registered PC and runs through the S2 override into the squash of the I-cache and the micro-op queue |
 | Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
 | Prefetcher issues no burst on the streaming program | Demand misses keep all 8 MSHRs busy or waiting, because the I-cache takes blocks up to the FTQ write pointer into its wait queue. `top_stream_pf` fails and the demand-miss stream stays at 0.915 beats per cycle. The prefetcher works in the unit test |
-| Return and indirect jumps outside the L1 BTB's target range | The RAS and the indirect table replace the target of an L1 slot only, so a return or indirect jump whose target the L1 cannot hold gets no prediction |
+| Direct jumps and calls outside the L1 BTB's target range | A JAL whose target differs from its block start in bits 47:21 gets no L1 slot, so it is redirected at predecode on every execution. Returns and indirect jumps with such targets are kept in a slot without a target and predicted through the RAS and the indirect table |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress not proved | The FTQ and queue proof shows that no block is skipped, repeated or delivered out of order and that the queue holds nothing back, but not that every final block is delivered in the end, because its harness lets the streams, the BPU and the back end stall without limit. Progress is checked in simulation by the queue test's watchdog and the top-level tests |
