@@ -15,8 +15,8 @@ module knp_tb_apb
     input  logic                             i_pslverr,
     input  knp_tb_events_t                   i_events,
     input  int unsigned                      i_bursts,
-    input  int unsigned                      i_stream_starts,
-    input  int unsigned                      i_past_stream_ars,
+    input  int unsigned                      i_stream_entries,
+    input  int unsigned                      i_stream_exits,
     input  logic                             i_trace_done,
     output logic                             o_hold,
     output logic                             o_done
@@ -63,7 +63,6 @@ module knp_tb_apb
   localparam int unsigned MAX_WAIT_STATES = 16;
   localparam int unsigned GUARD_CYCLES = 8;
   localparam int unsigned FLUSH_WAIT_CYCLES = 300;
-  localparam int unsigned PASS_SETTLE_CYCLES = 1000;
   localparam int unsigned PRED_SWEEP_CYCLES = 1024;
   localparam int unsigned SWEEP_EARLY = 4;
   localparam int unsigned SWEEP_LATE = 32;
@@ -425,52 +424,73 @@ module knp_tb_apb
 
   knp_tb_apb_data_t theta_value;
   int unsigned      pred_flushes = 0;
-  // Demand misses over one pass of the stream with the prefetcher off, then one with it on.
-  // A pass begins with the request for its first line and the second one ends with the first
-  // request past the stream.
-  task automatic prefetch_compare();
-    longint unsigned off_misses;
-    longint unsigned off_issued;
-    longint unsigned on_misses;
-    longint unsigned on_issued;
-    longint unsigned on_used;
+  // One pass of the stream with the prefetcher off, then one with it on. A pass runs from its first
+  // micro-op on the right path to the first one after it, and the program leaves a loop between
+  // the passes that gives the register sequence time.
+  task automatic prefetch_pass(input bit enabled, output longint unsigned uops,
+                               output longint unsigned cycles, output longint unsigned misses,
+                               output longint unsigned issued, output longint unsigned used);
+    longint unsigned uops_uc;
+    longint unsigned uops_dec;
     longint unsigned at;
-    int unsigned past;
-    while (!i_rst_n) @(posedge i_clk);
-    expect_write(REG_CTRL, CTRL_RESET & ~CTRL_PF_EN, 1'b0, "CTRL");
-    while (i_stream_starts < 1) @(posedge i_clk);
+    int unsigned pass;
+    pass = enabled ? 2 : 1;
+    expect_write(REG_CTRL, enabled ? CTRL_RESET : (CTRL_RESET & ~CTRL_PF_EN), 1'b0, "CTRL");
+    if (i_stream_entries >= pass)
+      tb_fail($sformatf("pass %0d of the stream began before PF_EN was written", pass));
+    while (i_stream_entries < pass) @(posedge i_clk);
     expect_write(REG_EVCTL, EVCTL_CLEAR, 1'b0, "EVCTL");
-    while (i_stream_starts < 2) @(posedge i_clk);
+    while (i_stream_exits < pass) @(posedge i_clk);
     expect_write(REG_EVCTL, EVCTL_FREEZE, 1'b0, "EVCTL");
-    read_counter(EV_IC_MISS, off_misses, at);
-    read_counter(EV_PF_ISSUED, off_issued, at);
-    expect_write(REG_CTRL, CTRL_RESET, 1'b0, "CTRL");
-    expect_write(REG_EVCTL, EVCTL_CLEAR, 1'b0, "EVCTL");
-    // wrong-path requests past the end of the first pass can reach the bus after the second
-    // pass begins, so the count is sampled later, well inside the pass
-    repeat (PASS_SETTLE_CYCLES) @(posedge i_clk);
-    past = i_past_stream_ars;
-    while (i_past_stream_ars == past) @(posedge i_clk);
-    expect_write(REG_EVCTL, EVCTL_FREEZE, 1'b0, "EVCTL");
-    read_counter(EV_IC_MISS, on_misses, at);
-    read_counter(EV_PF_ISSUED, on_issued, at);
-    read_counter(EV_PF_USED, on_used, at);
-    expect_write(REG_EVCTL, '0, 1'b0, "EVCTL");
-    $display("FIGURE stream_demand_misses_prefetch_off %0d -", off_misses);
-    $display("FIGURE stream_demand_misses_prefetch_on %0d -", on_misses);
-    $display("prefetch on: %0d prefetch bursts, %0d used", on_issued, on_used);
-    if (off_issued != 0)
-      tb_fail($sformatf("%0d prefetch bursts counted with PF_EN clear", off_issued));
-    // a prefetch allocated between the CTRL write and the clear may be used in the window
-    if (on_used > on_issued + MSHR_COUNT)
-      tb_fail($sformatf("%0d prefetches used out of %0d issued", on_used, on_issued));
-    if (on_issued == 0 || on_used == 0 || on_misses >= off_misses)
+    read_counter(EV_CYCLES, cycles, at);
+    read_counter(EV_UOPS_UC, uops_uc, at);
+    read_counter(EV_UOPS_DEC, uops_dec, at);
+    read_counter(EV_IC_MISS, misses, at);
+    read_counter(EV_PF_ISSUED, issued, at);
+    read_counter(EV_PF_USED, used, at);
+    uops = uops_uc + uops_dec;
+    if (cycles == 0 || uops == 0)
       tb_fail($sformatf(
-              "%0d demand misses with the prefetcher on (%0d prefetch bursts, %0d used), %0d with it off",
-              on_misses,
-              on_issued,
-              on_used,
-              off_misses
+              "pass %0d of the stream counted %0d micro-ops in %0d cycles", pass, uops, cycles));
+  endtask
+
+  // micro-ops per cycle and demand misses with the prefetcher off and on
+  task automatic prefetch_compare();
+    longint unsigned uops[2];
+    longint unsigned cycles[2];
+    longint unsigned misses[2];
+    longint unsigned issued[2];
+    longint unsigned used[2];
+    real rate[2];
+    while (!i_rst_n) @(posedge i_clk);
+    for (int k = 0; k < 2; k++) begin
+      prefetch_pass(k == 1, uops[k], cycles[k], misses[k], issued[k], used[k]);
+      rate[k] = real'(uops[k]) / real'(cycles[k]);
+    end
+    expect_write(REG_EVCTL, '0, 1'b0, "EVCTL");
+    $display("FIGURE stream_uops_per_cycle_prefetch_off %.3f -", rate[0]);
+    $display("FIGURE stream_uops_per_cycle_prefetch_on %.3f -", rate[1]);
+    $display("FIGURE stream_demand_misses_prefetch_off %0d -", misses[0]);
+    $display("FIGURE stream_demand_misses_prefetch_on %0d -", misses[1]);
+    $display(
+        "stream: off %0d micro-ops in %0d cycles, on %0d in %0d, %0d prefetch bursts, %0d used",
+        uops[0], cycles[0], uops[1], cycles[1], issued[1], used[1]);
+    if (issued[0] != 0 || used[0] != 0)
+      tb_fail($sformatf(
+              "%0d prefetch bursts and %0d uses counted with PF_EN clear", issued[0], used[0]));
+    // a prefetch allocated before the window opened may be used in it
+    if (used[1] > issued[1] + MSHR_COUNT)
+      tb_fail($sformatf("%0d prefetches used out of %0d issued", used[1], issued[1]));
+    if (issued[1] == 0 || used[1] == 0)
+      tb_fail($sformatf("%0d prefetch bursts, %0d used with the prefetcher on", issued[1], used[1]
+              ));
+    if (rate[1] < rate[0] || misses[1] >= misses[0])
+      tb_fail($sformatf(
+              "prefetch on: %.3f micro-ops per cycle and %0d demand misses, off: %.3f and %0d",
+              rate[1],
+              misses[1],
+              rate[0],
+              misses[0]
               ));
   endtask
   knp_tb_apb_data_t ctrl_value;

@@ -65,8 +65,6 @@ module knp_tb_axi_l2
   longint unsigned stream_beats;
   longint unsigned stream_first;
   longint unsigned stream_last;
-  int unsigned stream_starts;
-  int unsigned past_stream_ars;
   int unsigned cycles_out_of_reset;
   int unsigned first_ar_cycle;
   logic first_ar_seen;
@@ -93,8 +91,6 @@ module knp_tb_axi_l2
     stream_lo = plusarg_hex("stream_lo", '0);
     stream_hi = plusarg_hex("stream_hi", '0);
     stream_beats = 0;
-    stream_starts = 0;
-    past_stream_ars = 0;
   end
 
   function automatic logic [1:0] resp_of(logic [63:0] line);
@@ -125,8 +121,6 @@ module knp_tb_axi_l2
     foreach (bursts[k]) if (bursts[k].line == line) refetched_lines++;
     if (lines_seen.exists(line)) repeated_lines++;
     lines_seen[line] = 1'b1;
-    if (stream_hi != 0 && line == stream_lo) stream_starts++;
-    if (stream_hi != 0 && line >= stream_hi) past_stream_ars++;
     first_beat = int'(i_araddr[5:4]);
     burst.id = i_arid;
     burst.line = line;

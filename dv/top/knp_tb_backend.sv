@@ -118,6 +118,14 @@ module knp_tb_backend
   longint unsigned chain_last_cycle[CHAINS];
   longint unsigned chain_blocks[CHAINS];
   longint unsigned chain_uops[CHAINS];
+
+  // passes over the stream range, counted on the right path
+  logic [63:0] stream_lo;
+  logic [63:0] stream_hi;
+  logic in_stream;
+  int unsigned stream_entries;
+  int unsigned stream_exits;
+
   int unsigned miss_seen;
   logic latency_open;
   logic [63:0] latency_target;
@@ -148,6 +156,11 @@ module knp_tb_backend
     chain_hi[0] = plusarg_hex("chain_hi", '0);
     chain_lo[1] = plusarg_hex("call_chain_lo", '0);
     chain_hi[1] = plusarg_hex("call_chain_hi", '0);
+    stream_lo = plusarg_hex("stream_lo", '0);
+    stream_hi = plusarg_hex("stream_hi", '0);
+    in_stream = 1'b0;
+    stream_entries = 0;
+    stream_exits = 0;
     miss_lo = plusarg_hex("miss_lo", '0);
     miss_hi = plusarg_hex("miss_hi", '0);
     warm_blocks = int'(plusarg_num("warm_blocks", 200));
@@ -432,6 +445,11 @@ module knp_tb_backend
       tb_fail($sformatf("trace %0d expects pc %h: %s", trace_pos, rec.pc, uop_text(u)));
     track_block(u, first_ofs);
     for (int k = 0; k < CHAINS; k++) if (chain_open[k] && !chain_closed[k]) chain_uops[k]++;
+    if (stream_hi != 0 && ((u.pc >= stream_lo) && (u.pc < stream_hi)) != in_stream) begin
+      in_stream = !in_stream;
+      if (in_stream) stream_entries++;
+      else stream_exits++;
+    end
 
     // expected micro-op
     covered = 1;

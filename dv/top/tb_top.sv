@@ -153,8 +153,8 @@ module tb_top;
       .i_pslverr(apb_pslverr),
       .i_events(backend_events),
       .i_bursts(l2.bursts_accepted),
-      .i_stream_starts(l2.stream_starts),
-      .i_past_stream_ars(l2.past_stream_ars),
+      .i_stream_entries(backend.stream_entries),
+      .i_stream_exits(backend.stream_exits),
       .i_trace_done(done),
       .o_hold(backend_hold),
       .o_done(apb_done)

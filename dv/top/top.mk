@@ -95,7 +95,7 @@ ARGS_top_traps      := +ready_pct=15 +commit_delay_min=20 +commit_delay_max=60 +
 ARGS_top_sv39       := +min_faults=12 +min_walks=2 \
 	+ready_pct=15 +commit_delay_min=20 +commit_delay_max=60
 ARGS_top_stream     := +min_repeated_lines=1000
-ARGS_top_stream_pf  := +pf_compare
+ARGS_top_stream_pf  := +pf_compare +commit_delay_min=40 +commit_delay_max=80
 ARGS_top_branches   := +min_mispredicts=100 +min_fused=100
 ARGS_top_interrupts := +interrupt_permille=20 +min_interrupts=200 +min_block_start_interrupts=20 \
 	+min_fused=100

@@ -17,6 +17,7 @@ module knp_icache
     input  logic           i_pf_valid,
     input  knp_fetch_req_t i_pf,
     output logic           o_pf_ready,
+    input  logic           i_ftq_full,
 
     input knp_flush_t i_flush,
     input logic       i_fence_i,
@@ -397,15 +398,16 @@ module knp_icache
   // c2 lookup; a block that the micro-op cache serves is dropped here, and leaves the queue if it
   // came from there
   assign c2_served = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
-  assign c2_live = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !c2_served &&
-      !flush_hits(i_flush, c2_r.ptr);
-  assign c2_ofs   = c2_va_r[4:1];
+  assign c2_live = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !c2_served && !flush_hits(
+      i_flush, c2_r.ptr
+  );
+  assign c2_ofs = c2_va_r[4:1];
   assign c2_upper = c2_va_r[5];
   assign c2_cross = (c2_va_r[11:5] == '1);
-  assign need_a   = !c2_r.bad;
-  assign need_b   = !c2_r.bad && c2_upper && !c2_cross;
+  assign need_a = !c2_r.bad;
+  assign need_b = !c2_r.bad && c2_upper && !c2_cross;
 
-  assign tlb_ok   = i_tlb_resp.hit;
+  assign tlb_ok = i_tlb_resp.hit;
   always_comb begin
     tlb_fault = i_tlb_resp.fault;
     if (c2_r.bad && (tlb_fault == FAULT_NONE)) tlb_fault = FAULT_ACCESS;
@@ -516,9 +518,14 @@ module knp_icache
       .i_enable     (i_pf_en),
       .i_flush      (i_flush.valid || invalidate),
       .i_blk_valid  (i_pf_valid),
+      .i_blk_ptr    (i_pf.ptr),
       .i_blk_start  (i_pf.start),
       .i_blk_bad    (i_pf.bad),
       .o_blk_ready  (o_pf_ready),
+      .i_seen_valid (fetch_go && !i_fetch.bad),
+      .i_seen_ptr   (i_fetch.ptr),
+      .i_seen_start (i_fetch.start),
+      .i_ftq_full   (i_ftq_full),
       .i_probe_ok   (pf_probe_ok),
       .o_probe_valid(pf_probe),
       .o_probe_va   (pf_probe_va),
@@ -863,7 +870,6 @@ module knp_icache
   // offset bits repeat the set, and the prefetcher needs only the outcome of its request
   logic unused;
   assign unused = ^{
-    i_pf.ptr,
     pf_req_id,
     pf_req_new,
     pf_req_done,

@@ -513,6 +513,7 @@ module knp_ifu
       .i_pf_valid     (pf_valid),
       .i_pf           (pf),
       .o_pf_ready     (pf_ready),
+      .i_ftq_full     (!ftq_room),
       .i_flush        (flush),
       .i_fence_i      (fence_i),
       .i_invalidate   (flush_ic),

@@ -8,6 +8,11 @@ main:
   li s1, 2
 1:
   call stream_lo
+  # a hot loop between the passes, long enough for a register sequence
+  li t0, 300
+3:
+  addi t0, t0, -1
+  bnez t0, 3b
   addi s1, s1, -1
   bnez s1, 1b
 

@@ -14,6 +14,7 @@ module tb_icache;
   localparam longint unsigned HOT_BASE = 64'h8000;
   localparam longint unsigned HOT_SIZE = 64'h3000;
   localparam int unsigned STREAM_LINES = 160;
+  localparam int unsigned PF_AHEAD = 8;
   localparam longint unsigned STREAM_BASE = 64'h10000;
 
   logic clk = 1'b0;
@@ -27,6 +28,7 @@ module tb_icache;
   logic pf_valid;
   knp_fetch_req_t pf;
   logic pf_ready;
+  logic ftq_full;
   logic pf_issued;
   logic [1:0] pf_used;
   knp_flush_t flush;
@@ -72,6 +74,7 @@ module tb_icache;
       .i_pf_valid     (pf_valid),
       .i_pf           (pf),
       .o_pf_ready     (pf_ready),
+      .i_ftq_full     (ftq_full),
       .i_flush        (flush),
       .i_fence_i      (fence_i),
       .i_invalidate   (1'b0),
@@ -379,6 +382,15 @@ module tb_icache;
     demand_fence[addr&~64'h3f] = 1'b1;
   endfunction
 
+  // lines the prefetcher may run ahead to, past the last line of a block, in its page
+  function automatic void demand_ahead(longint unsigned addr);
+    longint unsigned line;
+    line = addr & ~64'h3f;
+    for (int k = 1; k <= PF_AHEAD; k++) begin
+      if (((line + 64'(64 * k)) >> 12) == (line >> 12)) demand(line + 64'(64 * k));
+    end
+  endfunction
+
   function automatic void reset_model();
     expected.delete();
     planned.delete();
@@ -403,6 +415,7 @@ module tb_icache;
     fetch = '0;
     pf_en = STREAM ? !$test$plusargs("pf_off") : 1'b1;
     pf_valid = 1'b0;
+    ftq_full = 1'b0;
     pf = '0;
     flush = '0;
     fence_i = 1'b0;
@@ -565,6 +578,7 @@ module tb_icache;
         if (!pf.bad) begin
           demand(64'(pf.start));
           if (pf.start[5] && pf.start[11:6] != '1) demand(64'(pf.start) + 64'd64);
+          demand_ahead(64'(pf.start) + 64'(2 * FETCH_PARCELS - 2));
         end
         pf_index++;
         pf_taken++;
@@ -577,6 +591,7 @@ module tb_icache;
         if (!fetch.bad) begin
           demand(64'(fetch.start));
           demand(64'(fetch.start) + 64'(2 * FETCH_PARCELS - 2));
+          demand_ahead(64'(fetch.start) + 64'(2 * FETCH_PARCELS - 2));
           fetched_reset[64'(fetch.start)&~64'h3f] = 1'b1;
           fetched_reset[(64'(fetch.start)+64'(2*FETCH_PARCELS-2))&~64'h3f] = 1'b1;
         end
@@ -730,8 +745,9 @@ module tb_icache;
              (!STREAM || issued + planned.size() < 2 * STREAM_LINES))
       plan_block();
       pf_valid <= !fl_valid && (pf_index < planned.size());
+      ftq_full <= (planned.size() + expected.size() >= FTQ_DEPTH);
       if (pf_index < planned.size()) begin
-        pf.ptr   <= '0;
+        pf.ptr   <= next_ptr + knp_ftq_ptr_t'(pf_index);
         pf.start <= planned[pf_index].start;
         pf.bad   <= planned[pf_index].bad;
       end
