@@ -72,8 +72,12 @@ Ports
        lines it holds
    * - ``i_pf_valid``, ``i_pf``, ``o_pf_ready``
      - in, in, out
-     - Block at the FTQ prefetch pointer (``knp_fetch_req_t``, ``ptr`` not
-       used). The FTQ may withdraw or change it without a handshake
+     - Block at the FTQ prefetch pointer (``knp_fetch_req_t``). The FTQ may
+       withdraw or change it without a handshake
+   * - ``i_ftq_full``
+     - in
+     - The FTQ has no free entry. The prefetcher samples it one cycle late
+       and runs ahead of the youngest block only while it is high
    * - ``i_flush``
      - in
      - Drops every block with ``flush_hits(i_flush, ptr)``
@@ -244,9 +248,28 @@ write pointer. It is never older than the fetch pointer and returns to it on
 every flush. ``knp_icache_pf`` takes the block at that pointer when it has
 room for two lines and turns it into line addresses: the start line, and the
 following line when the block starts in an upper half and that line lies in
-the same page. A line equal to the last one taken is skipped, so sequential
-code yields one line per two blocks. Blocks with ``bad`` set yield nothing.
-The lines wait in a list of four.
+the same page. Blocks with ``bad`` set yield nothing, and a block that demand
+fetch takes in the same cycle yields nothing either, because its own lookup
+follows at once. The lines wait in a list of four.
+
+The prefetcher keeps an anchor and a reach. The anchor is the last line of
+the youngest block taken so far, by the prefetcher or by demand fetch (FTQ
+pointers decide which block is younger). The reach is the number of lines
+after the anchor that are already in the list. A line of a new block that
+lies between the anchor and the end of the reach is not listed again, so
+sequential code yields one line per two blocks. When a younger block moves
+the anchor to a line inside the reach, the rest of the reach is kept.
+Otherwise it starts again at zero.
+
+While the FTQ is full (``i_ftq_full``) and holds no block beyond the prefetch
+pointer, the prefetcher lists the line that follows the reach, one line per
+cycle, until the reach is ``AHEAD`` lines (8) or the next line lies in the
+next 4 KiB page. This run-ahead is the only way to start a fill beyond the
+youngest FTQ block. Demand fetch takes every block that the FTQ holds, so
+demand misses cover the FTQ, and a back end that keeps many blocks before
+commit leaves the FTQ with fewer lines ahead of delivery than there are
+MSHRs. The run-ahead stops at the page end because the next page may not be
+mapped, and the line is still checked by the ITLB without a walk.
 
 The oldest line that has not been probed is sent into C1 in a cycle that
 demand leaves free: no fill, no hold, no replay and no new block, no demand
@@ -277,8 +300,8 @@ a demand request merges, which counts one use, and otherwise travels with
 the fill into a per-line bit in flops beside the valid bits. The first demand
 hit on such a line counts one use and clears the bit. A line is therefore
 counted at most once. A flush, FENCE.I, the APB I-cache flush or a clear of
-``i_pf_en`` empties the line list and cancels a probe in C2. MSHRs already
-allocated are kept.
+``i_pf_en`` empties the line list, forgets the anchor and cancels a probe in
+C2. MSHRs already allocated are kept.
 
 AXI use
 -------

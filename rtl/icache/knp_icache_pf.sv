@@ -68,6 +68,7 @@ module knp_icache_pf
   logic [VA_LINE_W-1:0] second_line;
   logic [VA_LINE_W-1:0] first_delta;
   logic has_second;
+  logic blk_fetched;
   logic need_first;
   logic need_second;
   logic blk_take;
@@ -100,13 +101,16 @@ module knp_icache_pf
   assign clear = i_flush || !i_enable;
 
   // A block needs its start line, and the next one from an upper-half start in the same page.
-  // Lines from the anchor up to its reach are queued already.
+  // Lines from the anchor up to its reach are queued already, and a block that demand fetch
+  // takes in the same cycle is looked up there.
+  assign blk_fetched = i_seen_valid && (i_seen_ptr == i_blk_ptr);
   assign first_line = i_blk_start[VA_W-1:6];
   assign second_line = first_line + 1'b1;
   assign has_second = i_blk_start[5] && (i_blk_start[11:6] != '1);
   assign first_delta = first_line - anchor_line_r;
-  assign need_first = !(anchor_valid_r && (first_delta <= VA_LINE_W'(reach_r)));
-  assign need_second = has_second && !(anchor_valid_r && (first_delta < VA_LINE_W'(reach_r)));
+  assign need_first = !blk_fetched && !(anchor_valid_r && (first_delta <= VA_LINE_W'(reach_r)));
+  assign need_second = !blk_fetched && has_second &&
+      !(anchor_valid_r && (first_delta < VA_LINE_W'(reach_r)));
 
   assign o_blk_ready = i_rst_n && !clear && (32'(count_r) + 2 <= DEPTH);
   assign blk_take = i_blk_valid && o_blk_ready && !i_blk_bad;
