@@ -87,8 +87,9 @@ covers a case yet, the row says so.
      - ``icache`` (prefetch on and off, with the allocation rule as the
        assertion ``a_no_prefetch_alloc_while_demand_waits``),
        ``icache_stream`` (R beats per cycle with prefetch on, short of the
-       target) and ``top_stream_pf`` (demand misses with and without
-       prefetch, a known failure)
+       target), ``top_stream_pf`` and ``top_stream_pf_fast`` (micro-ops per
+       cycle and demand misses with and without prefetch, behind a back end
+       that commits late and one that commits early)
    * - DR-9
      - A refetch after FENCE.I merged into the marked MSHR, which never
        writes, and waited forever

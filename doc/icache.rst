@@ -404,9 +404,10 @@ Verification
 
 The testbench (``dv/unit/icache``) connects the cache to ``knp_itlb`` and to
 its own AXI slave and memory model. It also stands in for the FTQ: blocks
-are planned up to 32 ahead of delivery, fetch takes them in order, and the
-prefetch port offers the planned blocks from the fetch position on, as the
-FTQ prefetch pointer does. The expected block is computed from the
+are planned up to 32 ahead of delivery, fetch takes them in order, the
+prefetch port offers the planned blocks from the fetch position on with
+their FTQ pointers, as the FTQ prefetch pointer does, and ``i_ftq_full`` is
+high while 32 blocks are planned or waiting for delivery. The expected block is computed from the
 memory model, the error ranges and ``predecode()``, never from the cache. Both
 tests run with assertions on and from a random initial state.
 
@@ -430,7 +431,8 @@ tests run with assertions on and from a random initial state.
        attributes and stability, one burst per ID, RREADY, eviction only in a
        fill of its set, nothing during reset, fetch accepted in the first
        cycle after reset, no burst for a line that neither a fetched nor a
-       walked block needs, ``o_pf_issued`` pulses at least as many as the
+       walked block needs and that does not lie in the same page within 8
+       lines after the last line of such a block, ``o_pf_issued`` pulses at least as many as the
        bursts for lines no fetched block needed and at most all bursts,
        prefetch bursts and uses seen, cycle watchdog
    * - ``icache_stream``
@@ -451,8 +453,8 @@ Measured results (seed 1, ``make test-icache`` and ``make test-icache_stream``):
    * - R beats per cycle, streaming misses, prefetch on
      - 0.915 (644 beats in 704 cycles), limit 1.0
    * - Prefetch in ``icache``
-     - 8,255 blocks walked, 950 prefetch bursts (337 of them for lines that
-       no fetched block had needed yet), 626 uses
+     - 7,861 blocks walked, 1,313 prefetch bursts (551 of them for lines
+       that no fetched block had needed yet), 677 uses
    * - Prefetch in ``icache_stream``
      - 7 blocks walked, no prefetch burst
    * - Beats in flight, streaming misses
@@ -471,6 +473,42 @@ RLAST cycle. One beat per cycle would need an ID to be held for no more than
 cycle, two replays and one first lookup, which is 4 cycles per 4 beats.
 Prefetch does not change the figure, because it competes for the same
 8 IDs, and in this stream demand misses keep them all busy.
+
+At the top level, prefetch is measured on the straight-line code of
+``stream.S``, which is larger than the cache and runs three times. The second
+pass runs with ``PF_EN`` clear and the third with it set, so both find the
+cache full of lines from the pass before. The specification's limit is that
+the pass with prefetch must not be slower.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement (seed 1)
+     - Prefetch off
+     - Prefetch on
+   * - Micro-ops per cycle, back end committing 40 to 80 cycles after
+       delivery (``make test-top_stream_pf``)
+     - 2.825
+     - 3.035
+   * - Demand misses, same run
+     - 2,736
+     - 2,722
+   * - Prefetch bursts and uses, same run
+     - 0 and 0
+     - 961 and 958
+   * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
+       delivery (``make test-top_stream_pf_fast``)
+     - 4.275
+     - 4.196, missed
+   * - Demand misses, same run
+     - 2,489
+     - 2,568
+   * - Prefetch bursts and uses, same run
+     - 0 and 0
+     - 8 and 13
+
+A use may belong to a prefetch issued just before the pass began, so uses can
+exceed bursts.
 
 The formal proof (``dv/formal/mshr``, ``make formal-mshr``) runs
 ``knp_icache_mshr`` with 8 MSHRs, 2 request ports, a 2-bit line address, 1 set
@@ -500,14 +538,30 @@ reach 0.915 beats per cycle rather than one, because 8 IDs with one burst
 each cannot cover the 35 cycles for which a burst holds its ID against the
 testbench slave.
 
-The prefetcher rarely finds anything to do in a miss stream. The cache takes
-blocks from the FTQ into its 32-entry wait queue until that queue or the
-retry list fills, so the fetch pointer runs close to the write pointer and
-demand misses of every block in the FTQ already hold the MSHRs. The
-prefetcher sees blocks only while fetch is held, which is when every MSHR is
-busy or a demand miss waits, and then it may not allocate. On the streaming
-program of ``top_stream_pf`` it issues no burst, and the demand misses with
-and without it differ only by timing (2,555 against 2,577, seed 1), so that
-test fails and is listed as a known failure. Prefetch gets ahead of demand
-only when fetch is held while an MSHR is free, which an FTQ of 32 blocks in
-front of a wait queue of 32 blocks makes rare.
+Prefetch adds little in a miss stream. Demand fetch takes every block that
+the FTQ holds into the wait queue, so demand misses already cover the FTQ,
+and only the run-ahead reaches lines beyond it. Behind the default back end
+of the top-level testbench, which commits a block 1 to 8 cycles after
+delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 8
+bursts per pass. The two passes then differ mostly by the random latencies
+and backpressure of the testbench. At seed 1 the pass with prefetch is 1.8%
+slower, and at seeds 2 to 5 it is 0.1% to 0.5% faster, so
+``top_stream_pf_fast`` is listed as a known failure. No comparison of two
+passes with prefetch off was run to measure that variation.
+
+Behind a back end that commits 40 to 80 cycles after delivery, about half of
+the FTQ holds blocks that are delivered and not yet committed, and the
+run-ahead gains 6% to 9% at seeds 1 to 5. The gain is capped by C1, which
+demand keeps busy in most cycles with a fill, the first lookups and the
+replays of every line, so prefetch probes wait behind it. A temporary
+monitor, not kept in the testbench, showed this in ``top_stream_pf``.
+
+``IC_MISS`` counts a demand lookup that merges into a prefetch MSHR still in
+flight, so a late prefetch saves time without saving a miss. The two counts
+of ``top_stream_pf`` are close (2,722 with prefetch against 2,736 without at
+seed 1), and at seeds 2 and 4 the pass with prefetch counts more misses, so
+the tests compare micro-ops per cycle only.
+
+In a hot loop with the FTQ full, every new anchor at the loop head starts
+the run-ahead again, and its probes hit in the tags and are dropped. They use
+only cycles that demand leaves free, but they cost tag and ITLB reads.

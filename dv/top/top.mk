@@ -7,7 +7,7 @@ VM_TESTS := top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
 	top_uc_straddle top_uc_collide top_uc_fuse_split
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
-TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS)
+TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf top_stream_pf_fast $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS)
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -72,6 +72,7 @@ PROG_top_uc_fuse_split := uc_fuse_split
 
 # tests that share another test's program and trace
 SHARED_top_uc_redirect_l0off := top_uc_redirect
+SHARED_top_stream_pf_fast := top_stream_pf
 SHARED_top_uc_flush    := top_calls
 SHARED_top_uc_straddle := top_straddle
 SHARED_top_uc_collide  := top_branches
@@ -96,6 +97,7 @@ ARGS_top_sv39       := +min_faults=12 +min_walks=2 \
 	+ready_pct=15 +commit_delay_min=20 +commit_delay_max=60
 ARGS_top_stream     := +min_repeated_lines=1000
 ARGS_top_stream_pf  := +pf_compare +commit_delay_min=40 +commit_delay_max=80
+ARGS_top_stream_pf_fast := +pf_compare +pf_figure=stream_fast
 ARGS_top_branches   := +min_mispredicts=100 +min_fused=100
 ARGS_top_interrupts := +interrupt_permille=20 +min_interrupts=200 +min_block_start_interrupts=20 \
 	+min_fused=100

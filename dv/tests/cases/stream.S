@@ -4,8 +4,8 @@ main:
   addi sp, sp, -16
   sd ra, 8(sp)
 
-  # straight-line code larger than the i-cache, run twice
-  li s1, 2
+  # straight-line code larger than the i-cache, run three times
+  li s1, 3
 1:
   call stream_lo
   # a hot loop between the passes, long enough for a register sequence

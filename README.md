@@ -55,7 +55,7 @@ the back end in program order.
 | `knp_ind` | Indirect target table, 1,024 entries indexed by PC and path history, trained at commit on a miss or mispredict. Return address stack, 32 entries, pushed and popped in S2, repaired from a per-block checkpoint | table `knp_ram_sp`, stack flops |
 | `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops |
 | `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits, 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, execute permission checks, 16-entry PMP with a 64-byte granule | flops |
-| `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, fetch-directed prefetch, drop of blocks served by the micro-op cache | `knp_ram_sp` |
+| `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, fetch-directed prefetch that runs up to 8 lines past a full FTQ, drop of blocks served by the micro-op cache | `knp_ram_sp` |
 | `knp_align` | Instruction boundaries over 17 parcels, straddlers, three predecode overrides, fusion pairing, fault micro-ops | flops |
 | `knp_dec` | 6-wide RV64GC with Zicsr and Zifencei, every compressed encoding, illegal encodings, LUI+ADDI, AUIPC+JALR and SLLI+SRLI fusion | none |
 | `knp_uc` | Micro-op cache, 64 sets by 8 ways by 8 slots, lines of one 32-byte window chaining up to three ways, both windows of a block in one lookup, the aligner's end checks at a hit, builder from the decoder stream, one-cycle invalidation on FENCE.I, flush and I-cache eviction, 64-cycle SFENCE.VMA sweep | data and tags `knp_ram_sp`, valid and inclusion flops |
@@ -85,6 +85,10 @@ its row, with seed 1. Limits are the specification's.
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
+| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.825 and 3.035 | on not below off | `make test-top_stream_pf` |
+| Demand misses of those passes, prefetch off and on | 2,736 and 2,722 | | `make test-top_stream_pf` |
+| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.275 and 4.196, missed | on not below off | `make test-top_stream_pf_fast` |
+| Demand misses of those passes, prefetch off and on | 2,489 and 2,568 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 469,885 and 40 | | `make synth` |
@@ -161,7 +165,8 @@ checks are listed in `dv/known_failures`.
 | Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.892 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
 | Timing at 384 MHz not met | `make synth` gives -962.6 ps worst setup slack. Every worst path starts at the L1 BTB's registered PC and runs through the S2 override into the squash of the I-cache and the micro-op queue |
 | Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
-| Prefetcher issues no burst on the streaming program | Demand misses keep all 8 MSHRs busy or waiting, because the I-cache takes blocks up to the FTQ write pointer into its wait queue. `top_stream_pf` fails and the demand-miss stream stays at 0.915 beats per cycle. The prefetcher works in the unit test |
+| Prefetch slower behind the default back end at seed 1 | `top_stream_pf_fast` measures 4.196 micro-ops per cycle with prefetch against 4.275 without. Demand misses keep the 8 MSHRs busy, the prefetcher issues 8 bursts per pass, and seeds 2 to 5 are 0.1% to 0.5% faster with it, so the difference is mostly the testbench's random latencies, which no off-against-off run has measured |
+| Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | `top_uc_smc` misses its micro-op cache cover point | The program's 16 FENCE.I invalidate each line before a block looks it up, so the test checks the cancelled builds but never a hit |
 | SFENCE.VMA for one ASID checked in the unit test only | `make test-uc` checks that lines of other ASIDs stay valid. At the top level `top_vm_switch` runs two ASIDs at one address with the micro-op cache on, but no check asserts that the other ASID's lines keep hitting |
 | Mutant M31 survives | It changes only which way a new micro-op cache line takes, so it changes the hit rate and no delivered micro-op |
