@@ -407,9 +407,10 @@ its own AXI slave and memory model. It also stands in for the FTQ: blocks
 are planned up to 32 ahead of delivery, fetch takes them in order, the
 prefetch port offers the planned blocks from the fetch position on with
 their FTQ pointers, as the FTQ prefetch pointer does, and ``i_ftq_full`` is
-high while 32 blocks are planned or waiting for delivery. The expected block is computed from the
-memory model, the error ranges and ``predecode()``, never from the cache. Both
-tests run with assertions on and from a random initial state.
+high while 32 blocks are planned or waiting for delivery. The expected block
+is computed from the memory model, the error ranges and ``predecode()``,
+never from the cache. Both tests run with assertions on and from a random
+initial state.
 
 .. list-table::
    :header-rows: 1
@@ -432,9 +433,10 @@ tests run with assertions on and from a random initial state.
        fill of its set, nothing during reset, fetch accepted in the first
        cycle after reset, no burst for a line that neither a fetched nor a
        walked block needs and that does not lie in the same page within 8
-       lines after the last line of such a block, ``o_pf_issued`` pulses at least as many as the
-       bursts for lines no fetched block needed and at most all bursts,
-       prefetch bursts and uses seen, cycle watchdog
+       lines after the last line of such a block, ``o_pf_issued`` pulses at
+       least as many as the bursts for lines no fetched block needed and at
+       most all bursts,
+       prefetch bursts, run-ahead bursts and uses seen, cycle watchdog
    * - ``icache_stream``
      - 320 sequential 32-byte blocks over 160 cold lines, slave latency 30
        cycles from AR to the first beat, then the same blocks again, with
@@ -454,7 +456,8 @@ Measured results (seed 1, ``make test-icache`` and ``make test-icache_stream``):
      - 0.915 (644 beats in 704 cycles), limit 1.0
    * - Prefetch in ``icache``
      - 7,861 blocks walked, 1,313 prefetch bursts (551 of them for lines
-       that no fetched block had needed yet), 677 uses
+       that no fetched block had needed yet, 186 for lines that no fetched or
+       walked block had needed, from the run-ahead), 677 uses
    * - Prefetch in ``icache_stream``
      - 7 blocks walked, no prefetch burst
    * - Beats in flight, streaming misses
@@ -543,11 +546,14 @@ the FTQ holds into the wait queue, so demand misses already cover the FTQ,
 and only the run-ahead reaches lines beyond it. Behind the default back end
 of the top-level testbench, which commits a block 1 to 8 cycles after
 delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 8
-bursts per pass. The two passes then differ mostly by the random latencies
-and backpressure of the testbench. At seed 1 the pass with prefetch is 1.8%
-slower, and at seeds 2 to 5 it is 0.1% to 0.5% faster, so
-``top_stream_pf_fast`` is listed as a known failure. No comparison of two
-passes with prefetch off was run to measure that variation.
+bursts per pass. At seed 1 the pass with prefetch is 1.9% slower, so
+``top_stream_pf_fast`` is listed as a known failure, and at seeds 2 to 5 it
+is 0.1% to 0.5% faster. With a temporary change of the register driver that
+left ``PF_EN`` clear in both passes, the two passes of seed 1 differ by 0.1%,
+so the loss comes from the prefetcher. Its bursts take MSHRs that demand
+misses need a few cycles later, and every later random latency and
+backpressure decision of the testbench changes with them. Which of the two
+accounts for most of the loss was not measured.
 
 Behind a back end that commits 40 to 80 cycles after delivery, about half of
 the FTQ holds blocks that are delivered and not yet committed, and the

@@ -269,6 +269,7 @@ module tb_icache;
   int unsigned pf_issued_count = 0;
   int unsigned pf_used_count = 0;
   int unsigned pf_only_ar = 0;
+  int unsigned ahead_only_ar = 0;
   int unsigned pf_taken = 0;
   bit fetched_reset[longint unsigned];
   knp_ftq_ptr_t next_ptr;
@@ -302,6 +303,7 @@ module tb_icache;
   // lines asked for by blocks since the last reset and since the last fence.i
   bit demand_reset[longint unsigned];
   bit demand_fence[longint unsigned];
+  bit block_reset[longint unsigned];
   bit [7:0] ar_grace;
 
   // ar hold check
@@ -382,6 +384,11 @@ module tb_icache;
     demand_fence[addr&~64'h3f] = 1'b1;
   endfunction
 
+  function automatic void demand_block(longint unsigned addr);
+    demand(addr);
+    block_reset[addr&~64'h3f] = 1'b1;
+  endfunction
+
   // lines the prefetcher may run ahead to, past the last line of a block, in its page
   function automatic void demand_ahead(longint unsigned addr);
     longint unsigned line;
@@ -404,6 +411,7 @@ module tb_icache;
     in_flight = 0;
     demand_reset.delete();
     demand_fence.delete();
+    block_reset.delete();
     ar_grace = '0;
   endfunction
 
@@ -500,6 +508,7 @@ module tb_icache;
         b.line = 64'(araddr) & ~64'h3f;
         asked = demand_fence.exists(b.line) || (ar_grace[arid] && demand_reset.exists(b.line));
         if (!fetched_reset.exists(b.line)) pf_only_ar++;
+        if (!block_reset.exists(b.line)) ahead_only_ar++;
         if (!asked) fail($sformatf("ar for line %h that no block asked for", b.line));
         ar_grace[arid] = 1'b0;
         b.first = 32'(araddr[5:4]);
@@ -576,8 +585,8 @@ module tb_icache;
       // prefetch walk: the ftq offers the next planned block
       if (pf_valid && pf_ready) begin
         if (!pf.bad) begin
-          demand(64'(pf.start));
-          if (pf.start[5] && pf.start[11:6] != '1) demand(64'(pf.start) + 64'd64);
+          demand_block(64'(pf.start));
+          if (pf.start[5] && pf.start[11:6] != '1) demand_block(64'(pf.start) + 64'd64);
           demand_ahead(64'(pf.start) + 64'(2 * FETCH_PARCELS - 2));
         end
         pf_index++;
@@ -589,8 +598,8 @@ module tb_icache;
       // fetch accepted
       if (fetch_valid && fetch_ready) begin
         if (!fetch.bad) begin
-          demand(64'(fetch.start));
-          demand(64'(fetch.start) + 64'(2 * FETCH_PARCELS - 2));
+          demand_block(64'(fetch.start));
+          demand_block(64'(fetch.start) + 64'(2 * FETCH_PARCELS - 2));
           demand_ahead(64'(fetch.start) + 64'(2 * FETCH_PARCELS - 2));
           fetched_reset[64'(fetch.start)&~64'h3f] = 1'b1;
           fetched_reset[(64'(fetch.start)+64'(2*FETCH_PARCELS-2))&~64'h3f] = 1'b1;
@@ -806,8 +815,8 @@ module tb_icache;
           "icache: %0d resets, %0d page straddles, %0d faulted blocks, %0d misses, %0d ar, %0d evictions",
           resets, straddles, faulted_blocks, misses, ar_count, evictions);
       $display(
-          "icache: prefetch walked %0d blocks, %0d prefetch bursts (at least %0d for lines no fetch asked for), %0d used",
-          pf_taken, pf_issued_count, pf_only_ar, pf_used_count);
+          "icache: prefetch walked %0d blocks, %0d prefetch bursts (at least %0d for lines no fetch asked for, %0d for lines past every block), %0d used",
+          pf_taken, pf_issued_count, pf_only_ar, ahead_only_ar, pf_used_count);
       if (pf_issued_count < pf_only_ar || pf_issued_count > ar_count)
         fail($sformatf(
              "%0d prefetch bursts counted, expected %0d to %0d",
@@ -816,7 +825,8 @@ module tb_icache;
              ar_count
              ));
       if (delivered < 10000) fail("too few blocks delivered");
-      if (pf_taken == 0 || pf_issued_count == 0 || pf_only_ar == 0 || pf_used_count == 0)
+      if (pf_taken == 0 || pf_issued_count == 0 || pf_only_ar == 0 || ahead_only_ar == 0 ||
+          pf_used_count == 0)
         fail("prefetch coverage");
       if (straddles == 0 || fence_on_last == 0 || resets_in_burst == 0 || evictions == 0)
         fail("coverage");
