@@ -550,10 +550,14 @@ bursts per pass. At seed 1 the pass with prefetch is 1.9% slower, so
 ``top_stream_pf_fast`` is listed as a known failure, and at seeds 2 to 5 it
 is 0.1% to 0.5% faster. With a temporary change of the register driver that
 left ``PF_EN`` clear in both passes, the two passes of seed 1 differ by 0.1%,
-so the loss comes from the prefetcher. Its bursts take MSHRs that demand
-misses need a few cycles later, and every later random latency and
-backpressure decision of the testbench changes with them. Which of the two
-accounts for most of the loss was not measured.
+so the loss comes with the prefetcher. A temporary print of the prefetch
+bursts showed 16 around the pass, all for the first 16 lines of the
+straight-line code: 8 from the run-ahead past the hot loop before the pass,
+which lies in the line in front of that code, and 8 as the pass begins.
+They are used, and no burst follows in the rest of the pass. What makes the
+pass slower was not found. Every later random latency and backpressure
+decision of the testbench changes with the first burst, so a small change
+can move the result either way.
 
 Behind a back end that commits 40 to 80 cycles after delivery, about half of
 the FTQ holds blocks that are delivered and not yet committed, and the

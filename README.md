@@ -165,7 +165,7 @@ checks are listed in `dv/known_failures`.
 | Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.892 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
 | Timing at 384 MHz not met | `make synth` gives -962.6 ps worst setup slack. Every worst path starts at the L1 BTB's registered PC and runs through the S2 override into the squash of the I-cache and the micro-op queue |
 | Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
-| Prefetch slower behind the default back end at seed 1 | `top_stream_pf_fast` measures 4.196 micro-ops per cycle with prefetch against 4.275 without, while two passes with prefetch off differ by 0.1%. Demand misses keep the 8 MSHRs busy, the prefetcher issues 8 bursts per pass and takes MSHRs that demand misses need soon after. Seeds 2 to 5 are 0.1% to 0.5% faster with prefetch |
+| Prefetch slower behind the default back end at seed 1 | `top_stream_pf_fast` measures 4.196 micro-ops per cycle with prefetch against 4.275 without, while two passes with prefetch off differ by 0.1%. Demand misses keep the 8 MSHRs busy, and the prefetcher's bursts are all for the first 16 lines of the pass and are used. The cause of the loss was not found. Seeds 2 to 5 are 0.1% to 0.5% faster with prefetch |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | `top_uc_smc` misses its micro-op cache cover point | The program's 16 FENCE.I invalidate each line before a block looks it up, so the test checks the cancelled builds but never a hit |
 | SFENCE.VMA for one ASID checked in the unit test only | `make test-uc` checks that lines of other ASIDs stay valid. At the top level `top_vm_switch` runs two ASIDs at one address with the micro-op cache on, but no check asserts that the other ASID's lines keep hitting |
