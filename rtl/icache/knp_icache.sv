@@ -17,6 +17,7 @@ module knp_icache
     input  logic           i_pf_valid,
     input  knp_fetch_req_t i_pf,
     output logic           o_pf_ready,
+    input  logic           i_ftq_full,
 
     input knp_flush_t i_flush,
     input logic       i_fence_i,
@@ -516,9 +517,14 @@ module knp_icache
       .i_enable     (i_pf_en),
       .i_flush      (i_flush.valid || invalidate),
       .i_blk_valid  (i_pf_valid),
+      .i_blk_ptr    (i_pf.ptr),
       .i_blk_start  (i_pf.start),
       .i_blk_bad    (i_pf.bad),
       .o_blk_ready  (o_pf_ready),
+      .i_seen_valid (fetch_go && !i_fetch.bad),
+      .i_seen_ptr   (i_fetch.ptr),
+      .i_seen_start (i_fetch.start),
+      .i_ftq_full   (i_ftq_full),
       .i_probe_ok   (pf_probe_ok),
       .o_probe_valid(pf_probe),
       .o_probe_va   (pf_probe_va),
@@ -863,7 +869,6 @@ module knp_icache
   // offset bits repeat the set, and the prefetcher needs only the outcome of its request
   logic unused;
   assign unused = ^{
-    i_pf.ptr,
     pf_req_id,
     pf_req_new,
     pf_req_done,

@@ -4,10 +4,15 @@ main:
   addi sp, sp, -16
   sd ra, 8(sp)
 
-  # straight-line code larger than the i-cache, run twice
-  li s1, 2
+  # straight-line code larger than the i-cache, run three times
+  li s1, 3
 1:
   call stream_lo
+  # a hot loop between the passes, long enough for a register sequence
+  li t0, 300
+3:
+  addi t0, t0, -1
+  bnez t0, 3b
   addi s1, s1, -1
   bnez s1, 1b
 
