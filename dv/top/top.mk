@@ -7,7 +7,11 @@ VM_TESTS := top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
 	top_uc_straddle top_uc_collide top_uc_fuse_split
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
-TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS)
+# random programs: the fixed seeds run by make check, and variants for seed sweeps
+RANDOM_TESTS := top_random top_random_nouc
+RANDOM_SWEEP_TESTS := top_random_predoff top_random_pflush top_random_stress
+TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS) \
+	$(RANDOM_TESTS)
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -144,7 +148,8 @@ ARGS_top_uc_collide := $(UC_COVER) +redirect_delay_sweep +redirect_delay_max=8 \
 # every other top-level test again with UC_EN cleared from the first cycle out of reset
 $(foreach t,$(TOP_BASE_TESTS),$(eval ARGS_$(t)_nouc := $(ARGS_$(t)) +apb_ctrl=5f))
 
-.PHONY: $(addprefix build-,$(TOP_TESTS)) $(addprefix test-,$(TOP_TESTS))
+.PHONY: $(addprefix build-,$(TOP_TESTS) $(RANDOM_SWEEP_TESTS)) \
+	$(addprefix test-,$(TOP_TESTS) $(RANDOM_SWEEP_TESTS))
 
 $(TOP_BUILD)/tb_top: $(TOP_TB_FILES) $(PKG_FILES) $(LIB_FILES) $(RTL_F) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(TOP_BUILD)
@@ -202,10 +207,37 @@ $(PROG_BUILD)/%/ras.S: $(CASES)/gen_ras.py
 
 $(foreach t,$(RAS_GEN_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/ras.S))
 
+# random programs of gen_random.py, one folder per generator seed
+# The generator seed is SEED, so make test-top_random SEED=n runs program n with simulation
+# seed n. A test that sets RANDOM_SEED_<test> keeps its program whatever SEED is.
+RANDOM_ALL := $(RANDOM_TESTS) $(RANDOM_SWEEP_TESTS)
+random_seed = $(or $(RANDOM_SEED_$(1)),$(SEED))
+RANDOM_SEEDS := $(sort $(foreach t,$(RANDOM_ALL),$(call random_seed,$(t))))
+
+$(PROG_BUILD)/random_%/random.S: $(CASES)/gen_random.py
+	@mkdir -p $(@D)
+	python3 $< --seed $* > $@
+
+$(foreach s,$(RANDOM_SEEDS),$(eval $(PROG_BUILD)/random_$(s)/prog.elf: $(PROG_BUILD)/random_$(s)/random.S))
+
+RANDOM_COVER := +min_mispredicts=1 +min_fused=1 +min_exceptions=1 +min_fence_i=1 \
+	+min_block_straddlers=1 +min_page_straddlers=3
+RANDOM_BACKEND := +ready_pct=70 +commit_delay_max=24 +redirect_delay_max=6 \
+	+interrupt_permille=2 +min_interrupts=1
+ARGS_top_random := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +apb_uc_flush_every=4000 \
+	+min_uc_apb_flushes=1
+ARGS_top_random_nouc := $(RANDOM_COVER) $(RANDOM_BACKEND) +apb_ctrl=5f
+ARGS_top_random_predoff := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +ctrl=60
+ARGS_top_random_pflush := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +pred_flush_every=1500 \
+	+min_pred_flushes=2
+ARGS_top_random_stress := $(RANDOM_COVER) $(UC_COVER) +ready_pct=20 +commit_delay_min=16 \
+	+commit_delay_max=64 +redirect_delay_sweep +redirect_delay_max=8 +interrupt_permille=10 \
+	+min_interrupts=1
+
 define TOP_PROG
 $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S
 endef
-$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(RAS_GEN_TESTS),$(TOP_TESTS)),$(if $(PROG_$(t)),$(eval $(call TOP_PROG,$(t)))))
+$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(RAS_GEN_TESTS) $(RANDOM_TESTS),$(TOP_TESTS)),$(if $(PROG_$(t)),$(eval $(call TOP_PROG,$(t)))))
 
 # labels that bound measured windows and slow lines, and a supervisor entry
 $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
@@ -225,4 +257,5 @@ test-$(1): build-$(1) $(PROG_BUILD)/$(2)/image.hex $(PROG_BUILD)/$(2)/trace.txt 
 		+trace=$(PROG_BUILD)/$(2)/trace.txt +csr=$(PROG_BUILD)/$(2)/csr.txt \
 		$$$$(cat $(PROG_BUILD)/$(2)/symbols.args) $(ARGS_$(1))
 endef
-$(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t),$(or $(SHARED_$(t)),$(t)))))
+$(foreach t,$(filter-out $(RANDOM_TESTS),$(TOP_TESTS)),$(eval $(call TOP_TEST,$(t),$(or $(SHARED_$(t)),$(t)))))
+$(foreach t,$(RANDOM_ALL),$(eval $(call TOP_TEST,$(t),random_$(call random_seed,$(t)))))

@@ -1,0 +1,650 @@
+#!/usr/bin/env python3
+"""Write a seeded random program that mixes the control-flow cases of the directed programs.
+
+The program keeps a signature in s7 that every path adds its own constant to. The generator
+follows the same control flow on its own copy of the registers that decide it (the LCG in s2,
+the outcome history in s6, the loop counters), and the program compares s7 with the sum
+computed here. On a mismatch it stores 3 to tohost, so Spike exits with an error and no trace
+is built.
+"""
+
+import argparse
+import random
+
+MASK64 = (1 << 64) - 1
+LCG_MUL = 6364136223846793005
+LCG_ADD = 1442695040888963407
+
+# scratch registers of the fillers; s0 points to a scratch buffer
+FILL_REGS = ["a0", "a1", "a2", "a3", "a4", "a6", "a7", "t3", "t4"]
+FILL_RVC_REGS = ["a0", "a1", "a2", "a3", "a4", "a5"]
+FILL_FP_REGS = ["fa0", "fa1", "fa2", "fa3"]
+
+
+class Program:
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.rvc = False
+        self.labels = 0
+        self.data = []
+
+    def label(self, stem):
+        self.labels += 1
+        return f"{stem}_{self.labels}"
+
+    def put(self, text):
+        self.lines.append(text)
+
+    def i32(self, text):
+        if self.rvc:
+            self.put("  .option norvc")
+            self.rvc = False
+        self.put("  " + text)
+        return 4
+
+    def i16(self, text):
+        if not self.rvc:
+            self.put("  .option rvc")
+            self.rvc = True
+        self.put("  " + text)
+        return 2
+
+    def here(self, name):
+        self.put(f"{name}:")
+
+    def align(self, boundary):
+        # padding is laid down under norvc, so its size is known only from the boundary
+        self.i32_mode()
+        self.put(f"  .balign {boundary}")
+
+    def i32_mode(self):
+        if self.rvc:
+            self.put("  .option norvc")
+            self.rvc = False
+
+    def dead_parcels(self, count):
+        if count:
+            self.put(f"  .fill {count}, 2, 0x0001")
+
+    # one random instruction without effect on control flow, returns its size
+    def filler(self, size=None):
+        rng = self.rng
+        if size is None:
+            size = rng.choice([2, 2, 4, 4, 4])
+        if size == 2:
+            rd = rng.choice(FILL_RVC_REGS)
+            rs = rng.choice(FILL_RVC_REGS)
+            kind = rng.randrange(10)
+            if kind == 0:
+                return self.i16(f"c.addi {rd}, {rng.choice([-7, -1, 1, 3, 9, 31])}")
+            if kind == 1:
+                return self.i16(f"c.mv {rd}, {rs}")
+            if kind == 2:
+                return self.i16(f"c.add {rd}, {rs}")
+            if kind == 3:
+                return self.i16(f"c.slli {rd}, {rng.randrange(1, 63)}")
+            if kind == 4:
+                return self.i16(f"c.srli {rd}, {rng.randrange(1, 63)}")
+            if kind == 5:
+                return self.i16(f"c.li {rd}, {rng.randrange(-32, 32)}")
+            if kind == 6:
+                return self.i16(f"c.xor {rd}, {rs}")
+            if kind == 7:
+                return self.i16(f"c.ld {rd}, {8 * rng.randrange(32)}(s0)")
+            if kind == 8:
+                return self.i16(f"c.sd {rs}, {8 * rng.randrange(32)}(s0)")
+            return self.i16(f"c.addiw {rd}, {rng.randrange(-32, 32)}")
+        rd = rng.choice(FILL_REGS)
+        rs1 = rng.choice(FILL_REGS)
+        rs2 = rng.choice(FILL_REGS)
+        kind = rng.randrange(12)
+        if kind == 0:
+            return self.i32(f"add {rd}, {rs1}, {rs2}")
+        if kind == 1:
+            return self.i32(f"xori {rd}, {rs1}, {rng.randrange(-2048, 2048)}")
+        if kind == 2:
+            return self.i32(f"lui {rd}, {rng.randrange(1 << 20):#x}")
+        if kind == 3:
+            return self.i32(f"mul {rd}, {rs1}, {rs2}")
+        if kind == 4:
+            return self.i32(f"sraiw {rd}, {rs1}, {rng.randrange(32)}")
+        if kind == 5:
+            return self.i32(f"ld {rd}, {8 * rng.randrange(32)}(s0)")
+        if kind == 6:
+            return self.i32(f"sw {rs2}, {4 * rng.randrange(64)}(s0)")
+        if kind == 7:
+            fd, fa, fb = (rng.choice(FILL_FP_REGS) for _ in range(3))
+            return self.i32(f"fadd.d {fd}, {fa}, {fb}")
+        if kind == 8:
+            return self.i32(f"sltu {rd}, {rs1}, {rs2}")
+        if kind == 9:
+            return self.i32(f"auipc {rd}, {rng.randrange(1 << 20):#x}")
+        if kind == 10:
+            return self.i32(f"addi {rd}, {rs1}, {rng.randrange(-2048, 2048)}")
+        return self.i32(f"divuw {rd}, {rs1}, {rs2}")
+
+    def fillers(self, low, high):
+        size = 0
+        for _ in range(self.rng.randrange(low, high + 1)):
+            size += self.filler()
+        return size
+
+    # executed padding of exactly the given number of bytes
+    def pad(self, size):
+        while size >= 4 and self.rng.random() < 0.6:
+            size -= self.filler(4)
+        while size > 0:
+            size -= self.filler(2)
+
+    # a pair that the decoder fuses when both first parcels lie in one window, as
+    # (size, text) items
+    def plan_pair(self):
+        rng = self.rng
+        kind = rng.randrange(5)
+        if kind == 0:
+            rd = rng.choice(FILL_REGS)
+            return [(4, f"lui {rd}, {rng.randrange(1, 1 << 20):#x}"),
+                    (4, f"addi {rd}, {rd}, {rng.randrange(-2048, 2048)}")]
+        if kind == 1:
+            rd = rng.choice(FILL_RVC_REGS)
+            return [(2, f"c.lui {rd}, {rng.randrange(1, 32)}"),
+                    (2, f"c.addi {rd}, {rng.choice([-5, 1, 7])}")]
+        if kind == 2:
+            rd = rng.choice(FILL_REGS)
+            return [(4, f"slli {rd}, {rd}, {rng.randrange(1, 64)}"),
+                    (4, f"srli {rd}, {rd}, {rng.randrange(1, 64)}")]
+        if kind == 3:
+            rd = rng.choice(FILL_RVC_REGS)
+            return [(2, f"c.slli {rd}, {rng.randrange(1, 64)}"),
+                    (2, f"c.srli {rd}, {rng.randrange(1, 64)}")]
+        # lui and addiw, which is never fused
+        rd = rng.choice(FILL_REGS)
+        return [(4, f"lui {rd}, {rng.randrange(1, 1 << 20):#x}"),
+                (4, f"addiw {rd}, {rd}, {rng.randrange(-2048, 2048)}")]
+
+    def emit(self, items):
+        size = 0
+        for width, text in items:
+            size += self.i32(text) if width == 4 else self.i16(text)
+        return size
+
+    def fusable_pair(self):
+        return self.emit(self.plan_pair())
+
+
+class State:
+    def __init__(self, seed_value):
+        self.lcg = seed_value
+        self.history = 0
+        self.signature = 0
+        self.iteration = 0
+        self.loop = 0
+
+    def step(self):
+        self.lcg = (self.lcg * LCG_MUL + LCG_ADD) & MASK64
+
+    def add(self, value):
+        self.signature = (self.signature + value) & MASK64
+
+
+def signature_constant(rng):
+    return rng.randrange(1, 2048)
+
+
+# segments: each writes its code and returns a function that runs it on the State
+
+
+def seg_branch(prog, functions, in_loop):
+    rng = prog.rng
+    skip = prog.label("skip")
+    source = rng.choice(["lcg", "lcg", "lcg", "copy", "iter"] + (["loop", "loop"] if in_loop else []))
+    shift = rng.randrange(8, 56)
+    mask = rng.choice([1, 1, 3, 7, 15])
+    depth = rng.randrange(1, 20)
+    cond = rng.choice(["beqz", "bnez", "blt", "bgeu", "c.beqz", "c.bnez"])
+    taken_add = signature_constant(rng)
+    fall_add = signature_constant(rng)
+    straddle = rng.random() < 0.2
+
+    if source == "lcg":
+        prog.i32("mul s2, s2, s3")
+        prog.i32("add s2, s2, s4")
+        prog.i32(f"srli t0, s2, {shift}")
+        prog.i32(f"andi t0, t0, {mask}")
+        prog.i32("snez t1, t0")
+        prog.i32("slli s6, s6, 1")
+        prog.i32("or s6, s6, t1")
+    elif source == "copy":
+        prog.i32(f"srli t0, s6, {depth}")
+        prog.i32("andi t0, t0, 1")
+    elif source == "iter":
+        prog.i32(f"andi t0, s10, {mask}")
+    else:
+        prog.i32(f"andi t0, s9, {mask}")
+    if straddle:
+        # the branch starts in the window's last parcel
+        prog.align(32)
+        prog.pad(28 if cond.startswith("c.") else 30)
+    if cond.startswith("c."):
+        prog.i16("c.mv a5, t0")
+    if cond == "beqz":
+        prog.i32(f"beqz t0, {skip}")
+    elif cond == "bnez":
+        prog.i32(f"bnez t0, {skip}")
+    elif cond == "blt":
+        prog.i32(f"blt t0, s5, {skip}")
+    elif cond == "bgeu":
+        prog.i32(f"bgeu t0, s5, {skip}")
+    elif cond == "c.beqz":
+        prog.i16(f"c.beqz a5, {skip}")
+    else:
+        prog.i16(f"c.bnez a5, {skip}")
+    prog.fillers(0, 4)
+    if rng.random() < 0.3:
+        prog.fusable_pair()
+    prog.i32(f"addi s7, s7, {fall_add}")
+    prog.here(skip)
+    prog.i32(f"addi s7, s7, {taken_add}")
+
+    def run(state):
+        if source == "lcg":
+            state.step()
+            value = (state.lcg >> shift) & mask
+            state.history = ((state.history << 1) | (value != 0)) & MASK64
+        elif source == "copy":
+            value = (state.history >> depth) & 1
+        elif source == "iter":
+            value = state.iteration & mask
+        else:
+            value = state.loop & mask
+        if cond in ("beqz", "c.beqz"):
+            taken = value == 0
+        elif cond in ("bnez", "c.bnez"):
+            taken = value != 0
+        elif cond == "blt":
+            taken = value < 2
+        else:
+            taken = value >= 2
+        if not taken:
+            state.add(fall_add)
+        state.add(taken_add)
+    return run
+
+
+def function_entry(prog, name):
+    # entry at a random parcel of a window, behind dead padding
+    prog.align(32)
+    prog.dead_parcels(prog.rng.randrange(16))
+    prog.here(name)
+
+
+def emit_call(prog, target):
+    kind = prog.rng.randrange(4)
+    if kind == 0:
+        prog.i32(f"jal ra, {target}")
+    elif kind == 1:
+        prog.i32(f"la a6, {target}")
+        prog.i16("c.jalr a6")
+    else:
+        # auipc and jalr on ra, a fusable pair
+        prog.i32(f"call {target}")
+
+
+def emit_return(prog):
+    if prog.rng.random() < 0.5:
+        prog.i16("c.jr ra")
+    else:
+        prog.i32("ret")
+
+
+def seg_calls(prog, functions, in_loop):
+    rng = prog.rng
+    depth = rng.randrange(1, 5)
+    names = [prog.label("fn") for _ in range(depth)]
+    adds = [signature_constant(rng) for _ in range(depth)]
+
+    def body(out, level):
+        function_entry(out, names[level])
+        last = level == depth - 1
+        if not last:
+            out.i32("addi sp, sp, -16")
+            out.i32("sd ra, 8(sp)")
+        out.fillers(0, 5)
+        out.i32(f"addi s7, s7, {adds[level]}")
+        if not last:
+            emit_call(out, names[level + 1])
+            out.fillers(0, 2)
+            out.i32("ld ra, 8(sp)")
+            out.i32("addi sp, sp, 16")
+        emit_return(out)
+
+    functions.append(lambda out: [body(out, level) for level in range(depth)])
+    emit_call(prog, names[0])
+
+    def run(state):
+        for value in adds:
+            state.add(value)
+    return run
+
+
+def seg_recurse(prog, functions, in_loop, base=None):
+    rng = prog.rng
+    name = prog.label("rec")
+    shift = rng.randrange(8, 56)
+    if base is None:
+        base = rng.choice([1, 4, 20, 30, 33])
+    add = signature_constant(rng)
+
+    def body(out):
+        function_entry(out, name)
+        done = out.label("rec_done")
+        out.i32("addi sp, sp, -16")
+        out.i32("sd ra, 8(sp)")
+        out.fillers(0, 3)
+        out.i32(f"addi s7, s7, {add}")
+        out.i32("addi s8, s8, -1")
+        out.i32(f"beqz s8, {done}")
+        emit_call(out, name)
+        out.here(done)
+        out.i32("ld ra, 8(sp)")
+        out.i32("addi sp, sp, 16")
+        emit_return(out)
+
+    functions.append(body)
+    prog.i32("mul s2, s2, s3")
+    prog.i32("add s2, s2, s4")
+    prog.i32(f"srli s8, s2, {shift}")
+    prog.i32("andi s8, s8, 15")
+    prog.i32(f"addi s8, s8, {base}")
+    emit_call(prog, name)
+
+    def run(state):
+        state.step()
+        depth = ((state.lcg >> shift) & 15) + base
+        for _ in range(depth):
+            state.add(add)
+    return run
+
+
+def seg_indirect(prog, functions, in_loop):
+    rng = prog.rng
+    count = rng.choice([2, 4, 8])
+    source = rng.choice(["lcg", "lcg", "iter"] + (["loop"] if in_loop else []))
+    shift = rng.randrange(8, 56)
+    call = rng.random() < 0.4
+    table = prog.label("table")
+    adds = [signature_constant(rng) for _ in range(count)]
+    if source == "lcg":
+        prog.i32("mul s2, s2, s3")
+        prog.i32("add s2, s2, s4")
+        prog.i32(f"srli t1, s2, {shift}")
+        prog.i32(f"andi t1, t1, {count - 1}")
+    elif source == "iter":
+        prog.i32(f"andi t1, s10, {count - 1}")
+    else:
+        prog.i32(f"andi t1, s9, {count - 1}")
+    prog.i32("slli t1, t1, 3")
+    prog.i32(f"la t2, {table}")
+    prog.i32("add t2, t2, t1")
+    prog.i32("ld t2, 0(t2)")
+    if call:
+        names = [prog.label("case_fn") for _ in range(count)]
+
+        def body(out):
+            for name, value in zip(names, adds):
+                function_entry(out, name)
+                out.fillers(0, 3)
+                out.i32(f"addi s7, s7, {value}")
+                emit_return(out)
+
+        functions.append(body)
+        if rng.random() < 0.5:
+            prog.i16("c.jalr t2")
+        else:
+            prog.i32("jalr ra, 0(t2)")
+    else:
+        names = [prog.label("case") for _ in range(count)]
+        join = prog.label("join")
+        if rng.random() < 0.5:
+            prog.i16("c.jr t2")
+        else:
+            prog.i32("jr t2")
+        for name, value in zip(names, adds):
+            prog.i32_mode()
+            prog.put(f"  .balign {rng.choice([2, 4, 8, 32])}")
+            prog.here(name)
+            prog.fillers(0, 3)
+            prog.i32(f"addi s7, s7, {value}")
+            if rng.random() < 0.5:
+                prog.i16(f"c.j {join}")
+            else:
+                prog.i32(f"j {join}")
+        prog.here(join)
+    prog.data += [f"  .balign 8", f"{table}:"] + [f"  .dword {name}" for name in names]
+
+    def run(state):
+        if source == "lcg":
+            state.step()
+            index = (state.lcg >> shift) & (count - 1)
+        elif source == "iter":
+            index = state.iteration & (count - 1)
+        else:
+            index = state.loop & (count - 1)
+        state.add(adds[index])
+    return run
+
+
+def seg_window(prog, functions, in_loop, kind=None):
+    # a fusable pair or a 32-bit instruction placed against a window end
+    rng = prog.rng
+    prog.align(32)
+    if kind is None:
+        kind = rng.randrange(4)
+    pair = prog.plan_pair()
+    if kind == 0:
+        # pair that ends the window
+        prog.pad(32 - pair[0][0] - pair[1][0] - 2 * rng.randrange(3))
+        prog.emit(pair)
+    elif kind == 1:
+        # pair split by the window end
+        prog.pad(32 - pair[0][0])
+        prog.emit(pair)
+    elif kind == 2:
+        # straddler
+        prog.pad(30)
+        prog.filler(4)
+    else:
+        # straddler that is the first of a pair
+        prog.pad(30)
+        rd = rng.choice(FILL_REGS)
+        prog.i32(f"lui {rd}, {rng.randrange(1, 1 << 20):#x}")
+        prog.i32(f"addi {rd}, {rd}, 5")
+    prog.fillers(0, 3)
+    add = signature_constant(rng)
+    prog.i32(f"addi s7, s7, {add}")
+
+    def run(state):
+        state.add(add)
+    return run
+
+
+def seg_trap(prog, functions, in_loop):
+    prog.i32(prog.rng.choice(["ecall", "ebreak"]))
+    add = signature_constant(prog.rng)
+    prog.i32(f"addi s7, s7, {add}")
+
+    def run(state):
+        state.add(add)
+    return run
+
+
+def seg_fence_i(prog, functions, in_loop):
+    prog.i32("fence.i")
+    return lambda state: None
+
+
+def seg_loop(prog, functions, in_loop):
+    rng = prog.rng
+    count = rng.randrange(16, 64)
+    head = prog.label("loop")
+    prog.i32(f"li s9, {count}")
+    prog.align(rng.choice([2, 4, 32]))
+    prog.here(head)
+    runs = []
+    for _ in range(rng.randrange(2, 7)):
+        prog.fillers(1, 6)
+        kind = rng.random()
+        if kind < 0.5:
+            runs.append(seg_branch(prog, functions, True))
+        elif kind < 0.65:
+            runs.append(seg_indirect(prog, functions, True))
+        elif kind < 0.8:
+            runs.append(seg_calls(prog, functions, True))
+        elif kind < 0.9:
+            prog.fusable_pair()
+    prog.i32("addi s9, s9, -1")
+    prog.i32(f"bnez s9, {head}")
+
+    def run(state):
+        state.loop = count
+        while True:
+            for step in runs:
+                step(state)
+            state.loop -= 1
+            if state.loop == 0:
+                break
+    return run
+
+
+def deep_recursion(prog, functions, in_loop):
+    # 33 to 48 levels, past the 32 entries of the return address stack
+    return seg_recurse(prog, functions, in_loop, base=33)
+
+
+def window_straddler(prog, functions, in_loop):
+    return seg_window(prog, functions, in_loop, kind=prog.rng.choice([2, 3]))
+
+
+def page_function(prog, name, add, rng):
+    # code that runs into the end of a page with a 32-bit instruction in its last parcel
+    prog.align(4096)
+    lead = rng.choice([8, 12, 16, 24, 40])
+    prog.dead_parcels((4096 - lead) // 2)
+    prog.here(name)
+    prog.pad(lead - 2)
+    kind = rng.randrange(3)
+    if kind == 0:
+        prog.filler(4)
+    elif kind == 1:
+        rd = rng.choice(FILL_REGS)
+        prog.i32(f"lui {rd}, {rng.randrange(1, 1 << 20):#x}")
+        prog.i32(f"addi {rd}, {rd}, -3")
+    else:
+        prog.i32(f"addi s7, s7, {add}")
+        prog.i32(f"addi s7, s7, {-add}")
+    prog.fillers(1, 4)
+    prog.i32(f"addi s7, s7, {add}")
+    emit_return(prog)
+
+
+SEGMENTS = [(seg_branch, 30), (seg_calls, 8), (seg_recurse, 4), (seg_indirect, 8),
+            (seg_window, 12), (seg_loop, 6), (seg_trap, 1), (seg_fence_i, 0)]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--segments", type=int, default=40)
+    parser.add_argument("--iterations", type=int, default=6)
+    parser.add_argument("--fence-i", type=int, default=1, help="FENCE.I segments in the body")
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    prog = Program(rng)
+    functions = []
+
+    seed_value = rng.randrange(1, 1 << 62)
+    state = State(seed_value)
+    prog.put("  .option norelax")
+    prog.put("  .option norvc")
+    prog.put("  .text")
+    prog.put("  .globl main")
+    prog.align(4096)
+    prog.here("main")
+    prog.i32("addi sp, sp, -64")
+    prog.i32("sd ra, 56(sp)")
+    for index, reg in enumerate(["s0", "s1", "s2", "s3", "s4", "s5"]):
+        prog.i32(f"sd {reg}, {8 * index}(sp)")
+    prog.i32("la s0, scratch")
+    prog.i32(f"li s1, {args.iterations}")
+    prog.i32(f"li s2, {seed_value}")
+    prog.i32(f"li s3, {LCG_MUL}")
+    prog.i32(f"li s4, {LCG_ADD}")
+    prog.i32("li s5, 2")
+    for reg in ["s6", "s7", "s8", "s9", "s10"]:
+        prog.i32(f"li {reg}, 0")
+    prog.here("outer")
+
+    runs = []
+    kinds = [seg for seg, weight in SEGMENTS for _ in range(weight)]
+    page_names = [prog.label("page_fn") for _ in range(3)]
+    page_adds = [signature_constant(rng) for _ in page_names]
+
+    # every program has these, at random places in the body
+    chosen = [rng.choice(kinds) for _ in range(args.segments)]
+    required = ([seg_trap, deep_recursion, seg_indirect, seg_loop, seg_loop]
+                + [window_straddler] * 2 + [seg_fence_i] * args.fence_i)
+    for index, seg in zip(rng.sample(range(args.segments), len(required)), required):
+        chosen[index] = seg
+    page_at = dict(zip(rng.sample(range(args.segments), len(page_names)), page_names))
+    for index, seg in enumerate(chosen):
+        if rng.random() < 0.3:
+            # entry of the next segment at any parcel of a window
+            prog.align(32)
+            prog.pad(2 * rng.randrange(16))
+        if index in page_at:
+            emit_call(prog, page_at[index])
+            add = page_adds[page_names.index(page_at[index])]
+            runs.append(lambda st, add=add: st.add(add))
+        runs.append(seg(prog, functions, False))
+
+    prog.i32("addi s10, s10, 1")
+    prog.i32("addi s1, s1, -1")
+    prog.i32("beqz s1, outer_done")
+    prog.i32("j outer")
+    prog.here("outer_done")
+
+    for iteration in range(args.iterations):
+        state.iteration = iteration
+        for step in runs:
+            step(state)
+
+    prog.i32(f"li t1, {state.signature}")
+    prog.i32("bne s7, t1, signature_wrong")
+    for index, reg in enumerate(["s0", "s1", "s2", "s3", "s4", "s5"]):
+        prog.i32(f"ld {reg}, {8 * index}(sp)")
+    prog.i32("ld ra, 56(sp)")
+    prog.i32("addi sp, sp, 64")
+    prog.i32("ret")
+    prog.here("signature_wrong")
+    prog.i32("li t0, 3")
+    prog.i32("la t1, tohost")
+    prog.i32("sd t0, 0(t1)")
+    prog.i32("j signature_wrong")
+
+    for body in functions:
+        body(prog)
+    for name, add in zip(page_names, page_adds):
+        page_function(prog, name, add, rng)
+
+    prog.i32_mode()
+    prog.put("  .data")
+    prog.put("  .balign 64")
+    prog.put("scratch:")
+    prog.put("  .fill 64, 8, 0")
+    prog.lines += prog.data
+    print("\n".join(prog.lines))
+
+
+if __name__ == "__main__":
+    main()
