@@ -9,7 +9,7 @@ UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
 # random programs: the fixed seeds run by make check, and variants for seed sweeps
 RANDOM_TESTS := top_random top_random_nouc
-RANDOM_SWEEP_TESTS := top_random_predoff top_random_pflush top_random_stress
+RANDOM_SWEEP_TESTS := top_random_predoff top_random_pflush top_random_regs top_random_stress
 TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS) \
 	$(RANDOM_TESTS)
 TESTS += $(TOP_TESTS)
@@ -230,9 +230,10 @@ ARGS_top_random_nouc := $(RANDOM_COVER) $(RANDOM_BACKEND) +apb_ctrl=5f
 ARGS_top_random_predoff := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +ctrl=60
 ARGS_top_random_pflush := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +pred_flush_every=1500 \
 	+min_pred_flushes=2
+ARGS_top_random_regs := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +apb_regs +reset_at=15000
 ARGS_top_random_stress := $(RANDOM_COVER) $(UC_COVER) +ready_pct=20 +commit_delay_min=16 \
 	+commit_delay_max=64 +redirect_delay_sweep +redirect_delay_max=8 +interrupt_permille=10 \
-	+min_interrupts=1
+	+min_interrupts=1 +axi_arready_pct=30 +axi_latency=60 +axi_jitter=40
 
 define TOP_PROG
 $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S

@@ -479,6 +479,54 @@ def seg_trap(prog, functions, in_loop):
     return run
 
 
+def seg_patch(prog, functions, in_loop):
+    # store a new immediate into an instruction of a function, FENCE.I, then call it
+    rng = prog.rng
+    name = prog.label("patched")
+    slot = prog.label("slot")
+    wide = rng.random() < 0.5
+    base = rng.randrange(1, 1500) if wide else rng.randrange(1, 16)
+    # the slot may sit at any parcel, so only its upper parcel is written when it is wide
+    if wide:
+        upper = ((base << 20) | (23 << 15)) >> 16
+        prog.i32("slli t1, s10, 4")
+    else:
+        upper = (23 << 7) | (base << 2) | 0x1
+        prog.i32("slli t1, s10, 2")
+    prog.i32(f"li t2, {upper}")
+    prog.i32("add t1, t1, t2")
+    prog.i32(f"la t2, {slot}")
+    prog.i32("sh t1, 2(t2)" if wide else "sh t1, 0(t2)")
+    prog.i32("fence.i")
+    emit_call(prog, name)
+
+    def body(out):
+        function_entry(out, name)
+        out.fillers(0, 3)
+        out.here(slot)
+        if wide:
+            out.i32(f"addi s7, s7, {base}")
+        else:
+            out.i16(f"c.addi s7, {base}")
+        out.fillers(0, 2)
+        emit_return(out)
+
+    functions.append(body)
+
+    def run(state):
+        state.add(base + state.iteration)
+    return run
+
+
+def seg_sfence(prog, functions, in_loop):
+    if prog.rng.random() < 0.5:
+        prog.i32("sfence.vma")
+    else:
+        prog.i32(f"li a0, {prog.rng.randrange(1, 16)}")
+        prog.i32("sfence.vma x0, a0")
+    return lambda state: None
+
+
 def seg_fence_i(prog, functions, in_loop):
     prog.i32("fence.i")
     return lambda state: None
@@ -526,30 +574,76 @@ def window_straddler(prog, functions, in_loop):
     return seg_window(prog, functions, in_loop, kind=prog.rng.choice([2, 3]))
 
 
-def page_function(prog, name, add, rng):
-    # code that runs into the end of a page with a 32-bit instruction in its last parcel
-    prog.align(4096)
-    lead = rng.choice([8, 12, 16, 24, 40])
-    prog.dead_parcels((4096 - lead) // 2)
-    prog.here(name)
-    prog.pad(lead - 2)
-    kind = rng.randrange(3)
-    if kind == 0:
-        prog.filler(4)
-    elif kind == 1:
-        rd = rng.choice(FILL_REGS)
-        prog.i32(f"lui {rd}, {rng.randrange(1, 1 << 20):#x}")
-        prog.i32(f"addi {rd}, {rd}, -3")
-    else:
-        prog.i32(f"addi s7, s7, {add}")
-        prog.i32(f"addi s7, s7, {-add}")
-    prog.fillers(1, 4)
-    prog.i32(f"addi s7, s7, {add}")
-    emit_return(prog)
+class PageFunction:
+    """Code that runs into the end of a page with an instruction in its last parcel."""
+
+    def __init__(self, prog):
+        rng = prog.rng
+        self.name = prog.label("page_fn")
+        self.leaf = prog.label("page_leaf")
+        self.kind = rng.randrange(5)
+        self.lead = rng.choice([24, 28, 40, 64]) if self.kind == 3 else rng.choice([8, 12, 16, 24, 40])
+        self.add = signature_constant(rng)
+        self.fall_add = signature_constant(rng)
+        self.shift = rng.randrange(8, 56)
+
+    def write(self, prog):
+        rng = prog.rng
+        prog.align(4096)
+        prog.dead_parcels((4096 - self.lead) // 2)
+        prog.here(self.name)
+        if self.kind == 3:
+            prog.i32("addi sp, sp, -16")
+            prog.i32("sd ra, 8(sp)")
+        if self.kind == 0:
+            prog.pad(self.lead - 2)
+            prog.filler(4)
+        elif self.kind == 1:
+            prog.pad(self.lead - 2)
+            rd = rng.choice(FILL_REGS)
+            prog.i32(f"lui {rd}, {rng.randrange(1, 1 << 20):#x}")
+            prog.i32(f"addi {rd}, {rd}, -3")
+        elif self.kind == 2:
+            # a conditional branch across the page end
+            skip = prog.label("page_skip")
+            prog.i32("mul s2, s2, s3")
+            prog.i32("add s2, s2, s4")
+            prog.i32(f"srli t0, s2, {self.shift}")
+            prog.i32("andi t0, t0, 1")
+            prog.pad(self.lead - 2 - 16)
+            prog.i32(f"beqz t0, {skip}")
+            prog.i32(f"addi s7, s7, {self.fall_add}")
+            prog.here(skip)
+        elif self.kind == 3:
+            # auipc and jalr of a call split by the page end, or the auipc across it
+            prog.pad(self.lead - 8 - rng.choice([2, 4]))
+            prog.i32(f"call {self.leaf}")
+            prog.i32("ld ra, 8(sp)")
+            prog.i32("addi sp, sp, 16")
+        else:
+            prog.pad(self.lead - 2)
+            prog.i32(f"addi s7, s7, {self.fall_add}")
+        prog.fillers(1, 4)
+        prog.i32(f"addi s7, s7, {self.add}")
+        emit_return(prog)
+        if self.kind == 3:
+            function_entry(prog, self.leaf)
+            prog.fillers(0, 2)
+            prog.i32(f"addi s7, s7, {self.fall_add}")
+            emit_return(prog)
+
+    def run(self, state):
+        if self.kind == 2:
+            state.step()
+            if (state.lcg >> self.shift) & 1:
+                state.add(self.fall_add)
+        elif self.kind in (3, 4):
+            state.add(self.fall_add)
+        state.add(self.add)
 
 
 SEGMENTS = [(seg_branch, 30), (seg_calls, 8), (seg_recurse, 4), (seg_indirect, 8),
-            (seg_window, 12), (seg_loop, 6), (seg_trap, 1), (seg_fence_i, 0)]
+            (seg_window, 12), (seg_loop, 6), (seg_trap, 1), (seg_patch, 2), (seg_sfence, 1)]
 
 
 def main():
@@ -587,25 +681,23 @@ def main():
 
     runs = []
     kinds = [seg for seg, weight in SEGMENTS for _ in range(weight)]
-    page_names = [prog.label("page_fn") for _ in range(3)]
-    page_adds = [signature_constant(rng) for _ in page_names]
+    pages = [PageFunction(prog) for _ in range(4)]
 
     # every program has these, at random places in the body
     chosen = [rng.choice(kinds) for _ in range(args.segments)]
-    required = ([seg_trap, deep_recursion, seg_indirect, seg_loop, seg_loop]
+    required = ([seg_trap, deep_recursion, seg_indirect, seg_loop, seg_loop, seg_patch]
                 + [window_straddler] * 2 + [seg_fence_i] * args.fence_i)
     for index, seg in zip(rng.sample(range(args.segments), len(required)), required):
         chosen[index] = seg
-    page_at = dict(zip(rng.sample(range(args.segments), len(page_names)), page_names))
+    page_at = dict(zip(rng.sample(range(args.segments), len(pages)), pages))
     for index, seg in enumerate(chosen):
         if rng.random() < 0.3:
             # entry of the next segment at any parcel of a window
             prog.align(32)
             prog.pad(2 * rng.randrange(16))
         if index in page_at:
-            emit_call(prog, page_at[index])
-            add = page_adds[page_names.index(page_at[index])]
-            runs.append(lambda st, add=add: st.add(add))
+            emit_call(prog, page_at[index].name)
+            runs.append(page_at[index].run)
         runs.append(seg(prog, functions, False))
 
     prog.i32("addi s10, s10, 1")
@@ -634,8 +726,8 @@ def main():
 
     for body in functions:
         body(prog)
-    for name, add in zip(page_names, page_adds):
-        page_function(prog, name, add, rng)
+    for page in pages:
+        page.write(prog)
 
     prog.i32_mode()
     prog.put("  .data")
