@@ -565,6 +565,47 @@ def seg_loop(prog, functions, in_loop):
     return run
 
 
+class ConflictSet:
+    """Functions 16 KiB apart at one page offset, more than the I-cache ways of their set."""
+
+    COUNT = 5
+
+    def __init__(self, prog):
+        rng = prog.rng
+        self.names = [prog.label("conflict_fn") for _ in range(self.COUNT)]
+        self.adds = [signature_constant(rng) for _ in self.names]
+        self.offset = 2 * rng.randrange(2000)
+
+    def write(self, prog):
+        for name, add in zip(self.names, self.adds):
+            prog.align(16384)
+            prog.dead_parcels(self.offset // 2)
+            prog.here(name)
+            prog.fillers(2, 8)
+            prog.i32(f"addi s7, s7, {add}")
+            emit_return(prog)
+
+
+def seg_conflict_loop(prog, functions, in_loop):
+    # a loop over the conflicting functions, so their lines keep evicting each other
+    rng = prog.rng
+    count = rng.randrange(8, 24)
+    head = prog.label("conflict_loop")
+    order = rng.sample(range(ConflictSet.COUNT), ConflictSet.COUNT)
+    prog.i32(f"li s9, {count}")
+    prog.here(head)
+    for index in order:
+        emit_call(prog, prog.conflict.names[index])
+        prog.fillers(0, 2)
+    prog.i32("addi s9, s9, -1")
+    prog.i32(f"bnez s9, {head}")
+    total = sum(prog.conflict.adds)
+
+    def run(state):
+        state.add(total * count)
+    return run
+
+
 def deep_recursion(prog, functions, in_loop):
     # 33 to 48 levels, past the 32 entries of the return address stack
     return seg_recurse(prog, functions, in_loop, base=33)
@@ -685,7 +726,9 @@ def main():
 
     # every program has these, at random places in the body
     chosen = [rng.choice(kinds) for _ in range(args.segments)]
-    required = ([seg_trap, deep_recursion, seg_indirect, seg_loop, seg_loop, seg_patch]
+    prog.conflict = ConflictSet(prog)
+    required = ([seg_trap, deep_recursion, seg_indirect, seg_loop, seg_loop, seg_patch,
+                 seg_conflict_loop]
                 + [window_straddler] * 2 + [seg_fence_i] * args.fence_i)
     for index, seg in zip(rng.sample(range(args.segments), len(required)), required):
         chosen[index] = seg
@@ -728,6 +771,7 @@ def main():
         body(prog)
     for page in pages:
         page.write(prog)
+    prog.conflict.write(prog)
 
     prog.i32_mode()
     prog.put("  .data")
