@@ -222,16 +222,17 @@ $(foreach s,$(RANDOM_SEEDS),$(eval $(PROG_BUILD)/random_$(s)/prog.elf: $(PROG_BU
 
 RANDOM_COVER := +min_mispredicts=1 +min_fused=1 +min_exceptions=1 +min_fence_i=1 \
 	+min_block_straddlers=1 +min_page_straddlers=3
+RANDOM_UC_COVER := $(UC_COVER) +min_uc_evict_lines=1
 RANDOM_BACKEND := +ready_pct=70 +commit_delay_max=24 +redirect_delay_max=6 \
 	+interrupt_permille=2 +min_interrupts=1
-ARGS_top_random := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +apb_uc_flush_every=4000 \
+ARGS_top_random := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +apb_uc_flush_every=4000 \
 	+min_uc_apb_flushes=1
 ARGS_top_random_nouc := $(RANDOM_COVER) $(RANDOM_BACKEND) +apb_ctrl=5f
-ARGS_top_random_predoff := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +ctrl=60
-ARGS_top_random_pflush := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +pred_flush_every=1500 \
+ARGS_top_random_predoff := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +ctrl=60
+ARGS_top_random_pflush := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +pred_flush_every=1500 \
 	+min_pred_flushes=2
-ARGS_top_random_regs := $(RANDOM_COVER) $(RANDOM_BACKEND) $(UC_COVER) +apb_regs +reset_at=15000
-ARGS_top_random_stress := $(RANDOM_COVER) $(UC_COVER) +ready_pct=20 +commit_delay_min=16 \
+ARGS_top_random_regs := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +apb_regs +reset_at=15000
+ARGS_top_random_stress := $(RANDOM_COVER) $(RANDOM_UC_COVER) +ready_pct=20 +commit_delay_min=16 \
 	+commit_delay_max=64 +redirect_delay_sweep +redirect_delay_max=8 +interrupt_permille=10 \
 	+min_interrupts=1 +axi_arready_pct=30 +axi_latency=60 +axi_jitter=40
 
