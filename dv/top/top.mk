@@ -8,7 +8,8 @@ UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_
 	top_uc_straddle top_uc_collide top_uc_fuse_split
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
 # random programs: the fixed seeds run by make check, and variants for seed sweeps
-RANDOM_TESTS := top_random top_random_nouc
+# failing seeds of the sweeps stay in the list, each in dv/known_failures
+RANDOM_TESTS := top_random top_random_nouc top_random_s4 top_random_evict top_random_stress_s2
 RANDOM_SWEEP_TESTS := top_random_predoff top_random_pflush top_random_regs top_random_stress
 TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS) \
 	$(RANDOM_TESTS)
@@ -207,18 +208,25 @@ $(PROG_BUILD)/%/ras.S: $(CASES)/gen_ras.py
 
 $(foreach t,$(RAS_GEN_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/ras.S))
 
-# random programs of gen_random.py, one folder per generator seed
+# random programs of gen_random.py, one folder per seed, body segments and iterations
 # The generator seed is SEED, so make test-top_random SEED=n runs program n with simulation
 # seed n. A test that sets RANDOM_SEED_<test> keeps its program whatever SEED is.
 RANDOM_ALL := $(RANDOM_TESTS) $(RANDOM_SWEEP_TESTS)
-random_seed = $(or $(RANDOM_SEED_$(1)),$(SEED))
-RANDOM_SEEDS := $(sort $(foreach t,$(RANDOM_ALL),$(call random_seed,$(t))))
+RANDOM_SEED_top_random_s4 := 4
+RANDOM_SEED_top_random_evict := 2
+RANDOM_SEGMENTS_top_random_evict := 12
+RANDOM_ITERATIONS_top_random_evict := 2
+RANDOM_SEED_top_random_stress_s2 := 2
+random_prog = random_$(or $(RANDOM_SEED_$(1)),$(SEED))_$(or $(RANDOM_SEGMENTS_$(1)),40)_$(or \
+	$(RANDOM_ITERATIONS_$(1)),6)
+RANDOM_PROGS := $(sort $(foreach t,$(RANDOM_ALL),$(call random_prog,$(t))))
 
 $(PROG_BUILD)/random_%/random.S: $(CASES)/gen_random.py
 	@mkdir -p $(@D)
-	python3 $< --seed $* > $@
+	python3 $< --seed $(word 1,$(subst _, ,$*)) --segments $(word 2,$(subst _, ,$*)) \
+		--iterations $(word 3,$(subst _, ,$*)) > $@
 
-$(foreach s,$(RANDOM_SEEDS),$(eval $(PROG_BUILD)/random_$(s)/prog.elf: $(PROG_BUILD)/random_$(s)/random.S))
+$(foreach p,$(RANDOM_PROGS),$(eval $(PROG_BUILD)/$(p)/prog.elf: $(PROG_BUILD)/$(p)/random.S))
 
 RANDOM_COVER := +min_mispredicts=1 +min_fused=1 +min_exceptions=1 +min_fence_i=1 \
 	+min_block_straddlers=1 +min_page_straddlers=3
@@ -232,6 +240,9 @@ ARGS_top_random_predoff := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) 
 ARGS_top_random_pflush := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +pred_flush_every=1500 \
 	+min_pred_flushes=2
 ARGS_top_random_regs := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +apb_regs +reset_at=15000
+ARGS_top_random_s4 = $(ARGS_top_random)
+ARGS_top_random_evict = $(ARGS_top_random)
+ARGS_top_random_stress_s2 = $(ARGS_top_random_stress)
 ARGS_top_random_stress := $(RANDOM_COVER) $(RANDOM_UC_COVER) +ready_pct=20 +commit_delay_min=16 \
 	+commit_delay_max=64 +redirect_delay_sweep +redirect_delay_max=8 +interrupt_permille=10 \
 	+min_interrupts=1 +axi_arready_pct=30 +axi_latency=60 +axi_jitter=40
@@ -260,4 +271,4 @@ test-$(1): build-$(1) $(PROG_BUILD)/$(2)/image.hex $(PROG_BUILD)/$(2)/trace.txt 
 		$$$$(cat $(PROG_BUILD)/$(2)/symbols.args) $(ARGS_$(1))
 endef
 $(foreach t,$(filter-out $(RANDOM_TESTS),$(TOP_TESTS)),$(eval $(call TOP_TEST,$(t),$(or $(SHARED_$(t)),$(t)))))
-$(foreach t,$(RANDOM_ALL),$(eval $(call TOP_TEST,$(t),random_$(call random_seed,$(t)))))
+$(foreach t,$(RANDOM_ALL),$(eval $(call TOP_TEST,$(t),$(call random_prog,$(t)))))

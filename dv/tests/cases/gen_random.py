@@ -730,6 +730,8 @@ def main():
     required = ([seg_trap, deep_recursion, seg_indirect, seg_loop, seg_loop, seg_patch,
                  seg_conflict_loop]
                 + [window_straddler] * 2 + [seg_fence_i] * args.fence_i)
+    if len(required) > args.segments:
+        parser.error(f"--segments must be at least {len(required)}")
     for index, seg in zip(rng.sample(range(args.segments), len(required)), required):
         chosen[index] = seg
     page_at = dict(zip(rng.sample(range(args.segments), len(pages)), pages))
