@@ -163,7 +163,7 @@ checks are listed in `dv/known_failures`.
 | Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
 | Prefetcher issues no burst on the streaming program | Demand misses keep all 8 MSHRs busy or waiting, because the I-cache takes blocks up to the FTQ write pointer into its wait queue. `top_stream_pf` fails and the demand-miss stream stays at 0.915 beats per cycle. The prefetcher works in the unit test |
 | Micro-op cache line served after an I-cache eviction of its source line | The random programs hit a line after its source set and way were evicted, with no later line written for the window (21 of 100 seeds of `top_random`). `top_random_evict` is the shortest case. The delivered micro-ops are right because the code did not change |
-| Micro-op cache line written long after its block left the decoder | Under a slow L2 and back end a line is written up to 266 cycles after its block, beyond the 256 cycles for which the testbench model keeps the block, so 36 of 100 seeds of `top_random_stress` fail in the model and no further check runs on them |
+| Micro-op cache line written long after its block left the decoder | Under a slow L2 and back end a line can be written more than 256 cycles after its block, beyond the 256 cycles for which the testbench model keeps the block, (266 cycles in `top_random_stress_s2`), so 36 of 100 seeds of `top_random_stress` fail in the model and no further check runs on them |
 | `top_uc_smc` misses its micro-op cache cover point | The program's 16 FENCE.I invalidate each line before a block looks it up, so the test checks the cancelled builds but never a hit |
 | SFENCE.VMA for one ASID checked in the unit test only | `make test-uc` checks that lines of other ASIDs stay valid. At the top level `top_vm_switch` runs two ASIDs at one address with the micro-op cache on, but no check asserts that the other ASID's lines keep hitting |
 | Mutant M31 survives | It changes only which way a new micro-op cache line takes, so it changes the hit rate and no delivered micro-op |
