@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Write a seeded random program that mixes the control-flow cases of the directed programs.
-
-The program keeps a signature in s7 that every path adds its own constant to. The generator
-follows the same control flow on its own copy of the registers that decide it (the LCG in s2,
-the outcome history in s6, the loop counters), and the program compares s7 with the sum
-computed here. On a mismatch it stores 3 to tohost, so Spike exits with an error and no trace
-is built.
-"""
+"""Write a seeded random program that mixes the control-flow cases of the directed programs."""
 
 import argparse
 import random
@@ -173,6 +166,8 @@ class Program:
         return self.emit(self.plan_pair())
 
 
+# The generator follows the program's control flow on its own copy of the registers that
+# decide it, and sums the constants that each path adds to s7.
 class State:
     def __init__(self, seed_value):
         self.lcg = seed_value
@@ -421,7 +416,7 @@ def seg_indirect(prog, functions, in_loop):
             else:
                 prog.i32(f"j {join}")
         prog.here(join)
-    prog.data += [f"  .balign 8", f"{table}:"] + [f"  .dword {name}" for name in names]
+    prog.data += ["  .balign 8", f"{table}:"] + [f"  .dword {name}" for name in names]
 
     def run(state):
         if source == "lcg":
@@ -756,6 +751,7 @@ def main():
         for step in runs:
             step(state)
 
+    # a path that the generator did not follow stores 3 to tohost, so Spike fails
     prog.i32(f"li t1, {state.signature}")
     prog.i32("bne s7, t1, signature_wrong")
     for index, reg in enumerate(["s0", "s1", "s2", "s3", "s4", "s5"]):
