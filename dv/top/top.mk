@@ -224,7 +224,8 @@ RANDOM_PROGS := $(sort $(foreach t,$(RANDOM_ALL),$(call random_prog,$(t))))
 $(PROG_BUILD)/random_%/random.S: $(CASES)/gen_random.py
 	@mkdir -p $(@D)
 	python3 $< --seed $(word 1,$(subst _, ,$*)) --segments $(word 2,$(subst _, ,$*)) \
-		--iterations $(word 3,$(subst _, ,$*)) > $@
+		--iterations $(word 3,$(subst _, ,$*)) > $@.tmp
+	mv $@.tmp $@
 
 $(foreach p,$(RANDOM_PROGS),$(eval $(PROG_BUILD)/$(p)/prog.elf: $(PROG_BUILD)/$(p)/random.S))
 
