@@ -32,6 +32,8 @@ FORMAL :=
 .PHONY: test check coverage formal lint elab mutants clean $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
 
 test:
+	@mkdir -p $(BUILD)
+	-@$(MAKE) --no-print-directory -k -j 4 JOBS=2 $(addprefix build-,$(TESTS)) >$(BUILD)/build.log 2>&1
 	@dv/run_tests --jobs 4 $(TESTS)
 
 # every check that ci runs, with one closing count

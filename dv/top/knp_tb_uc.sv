@@ -55,7 +55,9 @@ module knp_tb_uc
   localparam longint unsigned SWEEP_MERGE_CYCLES = 62;
   localparam int unsigned FENCE_BUILD_CYCLES = 24;
   localparam int unsigned RECORDS_KEPT = 96;
-  localparam longint unsigned RECORD_AGE_CYCLES = 256;
+  // a line write may wait for a free c2 for as long as fetch keeps it busy, which the micro-op
+  // cache's specification does not bound, so a decoded block stays a candidate this long
+  localparam longint unsigned RECORD_AGE_CYCLES = 4096;
 
   // cache geometry, for the ways a line takes in its set
   localparam int unsigned UC_SETS = 64;
