@@ -1,8 +1,11 @@
 export KNP_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = knp_ifu
-export DESIGN_NICKNAME = knp_ifu
+
+# the whole design for make synth, one unit at a time for make pnr
+KNP_UNIT ?= knp_ifu
+export DESIGN_NAME = $(KNP_UNIT)
+export DESIGN_NICKNAME = $(KNP_UNIT)
 
 export VERILOG_FILES = $(addprefix $(KNP_ROOT)/, \
     $(shell cat $(KNP_ROOT)/rtl/knp_ifu.f) \
@@ -14,7 +17,10 @@ export SYNTH_ARGS = -noabc
 
 # ABC's speed script did not finish on the flattened design, so the area
 # script maps it and the timing report shows the paths to fix in the RTL.
+# The units are small enough for the speed script.
+ifeq ($(KNP_UNIT),knp_ifu)
 export ABC_AREA = 1
+endif
 
 # The L0 BTB (64 entries compared at once) and the micro-op queue (16 writes
 # and 8 reads a cycle) are flop arrays by design, yet Yosys still lists them
@@ -36,6 +42,25 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
+# utilization and placement density per unit, as unit:utilization:density
+KNP_FLOORPLANS = \
+    knp_ifu:40:0.55 \
+    knp_regs:40:0.60 \
+    knp_align:40:0.60 \
+    knp_dec:40:0.60 \
+    knp_uq:40:0.60 \
+    knp_ftq:40:0.60 \
+    knp_itlb:40:0.60 \
+    knp_icache:40:0.55 \
+    knp_btb:40:0.55 \
+    knp_perc:40:0.55 \
+    knp_ind:40:0.55 \
+    knp_uc:40:0.55
+KNP_FLOORPLAN = $(subst :, ,$(filter $(KNP_UNIT):%,$(KNP_FLOORPLANS)))
+ifeq ($(words $(KNP_FLOORPLAN)),3)
+export CORE_UTILIZATION = $(word 2,$(KNP_FLOORPLAN))
+export PLACE_DENSITY = $(word 3,$(KNP_FLOORPLAN))
+else
+$(error no floorplan for unit $(KNP_UNIT) in syn/config.mk)
+endif
 export MACRO_PLACE_HALO = 2 2

@@ -1,4 +1,4 @@
-current_design knp_ifu
+current_design $::env(DESIGN_NAME)
 
 set clock_period 2604
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
@@ -15,17 +15,67 @@ set backend_fraction 0.30
 set link_fraction 0.20
 set hold_fraction 0.05
 
-set backend_inputs [get_ports {i_boot_addr* i_redirect* i_commit_valid i_commit* i_csr* i_uop_ready}]
-set backend_outputs [get_ports {o_commit_ready o_uop*}]
-set link_inputs [get_ports {i_rst_n i_axi_* i_ptw_* i_apb_*}]
-set link_outputs [get_ports {o_axi_* o_ptw_* o_apb_*}]
+# A unit laid out alone sees its neighbours through the remaining ports. A
+# path between two units can be combinational on both sides, so each side
+# gets half the period.
+set unit_fraction 0.50
 
-set_input_delay -max [expr {$clock_period * $backend_fraction}] -clock core_clock $backend_inputs
-set_input_delay -min [expr {$clock_period * $hold_fraction}] -clock core_clock $backend_inputs
-set_output_delay -max [expr {$clock_period * $backend_fraction}] -clock core_clock $backend_outputs
-set_output_delay -min [expr {$clock_period * $hold_fraction}] -clock core_clock $backend_outputs
+set backend_patterns {i_boot_addr* i_redirect* i_commit_valid i_commit* i_csr* i_uop_ready
+  o_commit_ready o_uop*}
+set link_patterns {i_rst_n i_axi_* i_ptw_* i_apb_* o_axi_* o_ptw_* o_apb_*
+  i_psel i_penable i_pwrite i_paddr* i_pwdata* o_prdata* o_pready o_pslverr}
 
-set_input_delay -max [expr {$clock_period * $link_fraction}] -clock core_clock $link_inputs
-set_input_delay -min [expr {$clock_period * $hold_fraction}] -clock core_clock $link_inputs
-set_output_delay -max [expr {$clock_period * $link_fraction}] -clock core_clock $link_outputs
-set_output_delay -min [expr {$clock_period * $hold_fraction}] -clock core_clock $link_outputs
+proc matching_ports {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    foreach port [get_ports -quiet $pattern] {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+proc other_ports {ports taken} {
+  set names {}
+  foreach port $taken {
+    dict set names [get_full_name $port] 1
+  }
+  set others {}
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {$name != "i_clk" && ![dict exists $names $name]} {
+      lappend others $port
+    }
+  }
+  return $others
+}
+
+proc set_port_budget {ports fraction} {
+  global clock_period hold_fraction
+  set inputs {}
+  set outputs {}
+  foreach port $ports {
+    if {[get_property $port direction] == "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if {[llength $inputs] > 0} {
+    set_input_delay -max [expr {$clock_period * $fraction}] -clock core_clock $inputs
+    set_input_delay -min [expr {$clock_period * $hold_fraction}] -clock core_clock $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max [expr {$clock_period * $fraction}] -clock core_clock $outputs
+    set_output_delay -min [expr {$clock_period * $hold_fraction}] -clock core_clock $outputs
+  }
+}
+
+set backend_ports [matching_ports $backend_patterns]
+set link_ports [matching_ports $link_patterns]
+set unit_ports [other_ports [concat [all_inputs] [all_outputs]] \
+  [concat $backend_ports $link_ports]]
+
+set_port_budget $backend_ports $backend_fraction
+set_port_budget $link_ports $link_fraction
+set_port_budget $unit_ports $unit_fraction
