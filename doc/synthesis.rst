@@ -212,3 +212,64 @@ left to a fix in the queue. Paths that still fail belong to the predictor,
 the FTQ, the I-cache and the queue. The usual fix is to register the S2
 override squash before it is broadcast and to keep the flush out of the
 ready outputs, but neither has been made or timed.
+
+Place and route
+---------------
+
+At 469,885 cells the design is far past what the flow can lay out in one run,
+so ``make pnr`` lays out each of the eleven units alone at its full size. The
+units are listed in ``PNR_UNITS`` in ``syn/syn.mk``, and ``make pnr-UNIT``
+runs one of them. Every unit is read from the same file list, configuration
+and SDC as ``make synth``, with ``KNP_UNIT`` naming the top module. A table
+in ``syn/config.mk`` gives each unit its core utilization and placement
+density. Work, results, reports and one log per unit are placed under
+``$(BUILD)/pnr``, and ``PNR_CORES`` (2 by default) sets the threads of each
+run.
+
+Each unit goes through every step of the stock flow: synthesis, floorplan,
+placement, clock tree synthesis, global and detailed routing and the final
+report. ABC maps the units with the flow's speed script, which only the
+whole design is too large for. ``syn/pnr_report.tcl`` then loads the final
+database with the parasitics extracted from the routed wires and writes
+``knp_pnr.rpt``. It gives the worst setup and hold slack at both corners
+(WC at 0.63 V and 100 C, BC at 0.77 V and 25 C), the nets of two or more
+pins that carry no wire, and the cell and macro counts. The paths behind each
+slack are written next to it (``knp_pnr_setup_WC.rpt`` and the like).
+``syn/pnr_figures`` reads that report and the router's own violation report
+(``5_route_drc.rpt``), prints the figures of the unit as ``FIGURE pnr`` lines
+and fails the unit on a missing report, a line it does not parse, negative
+setup or hold slack at either corner, a router DRC violation or an unrouted
+net. A flow step that stops fails the unit as well. ``make pnr`` runs every
+unit and the gate-level check below, whatever fails first, and fails if any
+of them did.
+
+Unit constraints
+~~~~~~~~~~~~~~~~
+
+A unit's ports that are also ports of ``knp_ifu`` keep the budgets of the
+table above. The APB port of ``knp_regs`` (``i_psel``, ``i_paddr``,
+``o_prdata`` and the rest) is the top-level APB port under its unit names and
+gets the link budget. Every other port faces another unit and has a maximum
+delay of 40% (1,041.6 ps) and the usual minimum of 5% (130.2 ps). Each side
+of a path between two units then gets 60% of the period, and a path that
+crosses a unit without a flop gets the remaining 20% (520.8 ps). Such paths
+exist by design: ``knp_align`` passes the FTQ pointer of its input block
+straight to ``o_pred_rd_ptr``, and the decoder's ``o_grp_ready`` follows the
+ready of the queue. An even split of 50% would leave them no time at all.
+Ports whose unit names match a top-level pattern (``i_redirect*`` and
+``i_csr`` on ``knp_ftq``, ``knp_regs`` and ``knp_uq``) take the back-end
+budget even where another unit drives them. Budgets are checked per unit
+only, so a path that meets them on both sides can still fail once the units
+are joined.
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+``make gate`` synthesizes ``knp_regs`` with the same configuration and runs
+the netlist in Icarus Verilog with the platform's RVT cell models. Every flop
+starts unknown. The testbench holds reset for four cycles and from the first
+cycle after it checks on every cycle that each output of the block is known.
+It then reads ``ID``, ``CTRL``, ``THETA`` and an unmapped address, writes
+``THETA`` and ``CTRL`` and reads them back, and compares the results and the
+``o_ctrl`` and ``o_theta`` outputs with the register map. Only this unit is
+run at gate level, and no top-level test has been run on a netlist.

@@ -15,10 +15,11 @@ set backend_fraction 0.30
 set link_fraction 0.20
 set hold_fraction 0.05
 
-# A unit laid out alone sees its neighbours through the remaining ports. A
-# path between two units can be combinational on both sides, so each side
-# gets half the period.
-set unit_fraction 0.50
+# A unit laid out alone sees its neighbours through the remaining ports. Each
+# side of a path between two units gets 60% of the period, which leaves 20%
+# for a path that crosses a unit without a flop, such as a ready or a field
+# passed straight through.
+set unit_fraction 0.40
 
 set backend_patterns {i_boot_addr* i_redirect* i_commit_valid i_commit* i_csr* i_uop_ready
   o_commit_ready o_uop*}
