@@ -64,3 +64,8 @@ else
 $(error no floorplan for unit $(KNP_UNIT) in syn/config.mk)
 endif
 export MACRO_PLACE_HALO = 2 2
+
+# The router's last iterations rarely clear a violation left by then and take
+# minutes each, so it stops after ten. A violation left at the end fails
+# make pnr.
+export DETAILED_ROUTE_END_ITERATION = 10

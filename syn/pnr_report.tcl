@@ -2,12 +2,8 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
-# parasitics of the routed wires, as the final report of the flow
-if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
-  read_spef $::env(RESULTS_DIR)/6_final.spef
-} else {
-  estimate_parasitics -global_routing
-}
+# parasitics extracted from the routed wires
+read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set report [open $::env(REPORTS_DIR)/knp_pnr.rpt w]
 puts $report "time unit: [sta::unit_scale_abbreviation time][sta::unit_suffix time]"
