@@ -235,13 +235,21 @@ database with the parasitics extracted from the routed wires and writes
 (WC at 0.63 V and 100 C, BC at 0.77 V and 25 C), the nets of two or more
 pins that carry no wire, and the cell and macro counts. The paths behind each
 slack are written next to it (``knp_pnr_setup_WC.rpt`` and the like).
-``syn/pnr_figures`` reads that report and the router's own violation report
-(``5_route_drc.rpt``), prints the figures of the unit as ``FIGURE pnr`` lines
-and fails the unit on a missing report, a line it does not parse, negative
-setup or hold slack at either corner, a router DRC violation or an unrouted
-net. A flow step that stops fails the unit as well. ``make pnr`` runs every
-unit and the gate-level check below, whatever fails first, and fails if any
-of them did.
+``syn/pnr_figures`` reads that report and the router's violation report
+(``5_route_drc.rpt``), whose count must agree with the router's own metric.
+It prints the figures of the unit as ``FIGURE pnr`` lines and fails the unit
+on a missing report, a line it does not parse, negative setup or hold slack
+at either corner, a router DRC violation or an unrouted net. A flow step that
+stops fails the unit as well. ``make pnr`` goes on through every unit and the
+gate-level check below when one of them fails, and fails at the end if any
+did.
+
+Detailed routing stops after ten iterations (``DETAILED_ROUTE_END_ITERATION``)
+instead of the flow's 64. A violation still open at that point fails the
+unit. The limit bounds the run time, because each iteration takes minutes
+even on a small unit. The layout of ``knp_regs`` in the results below had two
+M1 spacing violations left after its third iteration and cleared them in its
+fifth.
 
 Unit constraints
 ~~~~~~~~~~~~~~~~
@@ -256,11 +264,45 @@ crosses a unit without a flop gets the remaining 20% (520.8 ps). Such paths
 exist by design: ``knp_align`` passes the FTQ pointer of its input block
 straight to ``o_pred_rd_ptr``, and the decoder's ``o_grp_ready`` follows the
 ready of the queue. An even split of 50% would leave them no time at all.
-Ports whose unit names match a top-level pattern (``i_redirect*`` and
-``i_csr`` on ``knp_ftq``, ``knp_regs`` and ``knp_uq``) take the back-end
-budget even where another unit drives them. Budgets are checked per unit
+Unit ports whose names match a top-level pattern, such as ``i_redirect`` and
+``i_csr`` on ``knp_ftq``, take the back-end budget even where another unit
+drives them. Budgets are checked per unit
 only, so a path that meets them on both sides can still fail once the units
 are joined.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each figure below is printed by ``make pnr-UNIT`` for the unit in its row,
+which was run with ``PNR_CORES=1``. Cells are standard cells without tap and
+filler cells. The same run prints a setup slack of 966.0 ps at the fast
+corner and a hold slack of 30.3 ps at the slow corner.
+
+Only ``knp_regs`` has been laid out to the end. The layout of ``knp_align``
+was started beside it and had not finished detailed routing when the results
+were collected, and the other nine units have not been started. Among them
+is every unit with RAM macros, so macro placement has not been tried either.
+``make pnr`` as a whole has therefore not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Setup slack, WC
+     - Hold slack, BC
+     - DRC violations
+     - Unrouted nets
+     - Result
+     - Target
+   * - ``knp_regs``
+     - 5,007
+     - 723.0 ps
+     - 42.3 ps
+     - 0
+     - 0
+     - Pass
+     - ``make pnr-knp_regs``
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
@@ -271,5 +313,6 @@ starts unknown. The testbench holds reset for four cycles and from the first
 cycle after it checks on every cycle that each output of the block is known.
 It then reads ``ID``, ``CTRL``, ``THETA`` and an unmapped address, writes
 ``THETA`` and ``CTRL`` and reads them back, and compares the results and the
-``o_ctrl`` and ``o_theta`` outputs with the register map. Only this unit is
-run at gate level, and no top-level test has been run on a netlist.
+``o_ctrl`` and ``o_theta`` outputs with the register map. ``make gate``
+prints ``PASS regs_gate`` on the netlist of the layout above. Only this unit
+is run at gate level, and no top-level test has been run on a netlist.

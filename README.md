@@ -88,10 +88,16 @@ its row, with seed 1. Limits are the specification's.
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 469,885 and 40 | | `make synth` |
+| `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
+| `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
 
 The synthesis figures were measured on the revision before the aligner's
 ready change and have not been measured again since. `doc/synthesis.rst`
 lists the failing paths.
+
+The design is too large to lay out whole, so `make pnr` lays out each unit
+alone at its full size, from the configuration and SDC of `make synth`. Only
+`knp_regs` has been laid out so far.
 
 | Proof | Result | Target |
 |---|---|---|
@@ -174,6 +180,8 @@ checks are listed in `dv/known_failures`.
 | Event counters do not split conditional mispredicts by predictor | `MISP_COND` counts every conditional mispredict, whichever of the bimodal hint and the perceptron decided the direction |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Queue proof uses an abstract FTQ | `knp_ftq` is not part of the exactly-once proof |
-| `make pnr` not built | No layout has been run |
+| `make pnr` not passed | Only `knp_regs` has been laid out to the end, and it passes. The layout of `knp_align` was started but had not finished routing, and the other nine units, among them every unit with RAM macros, have not been laid out |
+| Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do |
+| No top-level test on a netlist | `make gate` runs the synthesized `knp_regs` from unknown state and checks its outputs and registers. No top-level test has been run on a gate-level netlist |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
