@@ -10,6 +10,7 @@ module knp_icache_mshr
     localparam int unsigned ID_W = (COUNT > 1) ? $clog2(COUNT) : 1,
     localparam int unsigned BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1,
     localparam int unsigned BYTE_IDX_W = $clog2(BEAT_W / 8),
+    localparam int unsigned REQ_IDX_W = (REQS > 1) ? $clog2(REQS) : 1,
     localparam int unsigned ADDR_W = LINE_W + BEAT_IDX_W + BYTE_IDX_W
 ) (
     input logic i_clk,
@@ -130,12 +131,57 @@ module knp_icache_mshr
   // of its last beat and can be taken in that cycle. Its line is written one
   // cycle later, so it still merges as a done line in both cycles and is
   // never fetched twice.
+  //
+  // Every address compare is made at once, so only single-bit terms pass from
+  // one request to the next. The n-th new request of a cycle takes the n-th
+  // free entry.
+  logic [REQS-1:0][COUNT-1:0] req_held;
+  logic [REQS-1:0] req_written;
+  logic [REQS-1:0][REQS-1:0] req_same;
+  logic [COUNT-1:0] free;
+  logic [REQS-1:0][COUNT-1:0] free_nth;
+  logic [REQS-1:0] free_nth_any;
+  logic [REQS-1:0][ID_W-1:0] free_nth_id;
+  logic [REQS-1:0][REQ_IDX_W-1:0] new_before;
+
   always_comb begin
-    logic [COUNT-1:0] held;
-    logic [COUNT-1:0] placed;
-    logic [COUNT-1:0] taken;
-    logic written;
-    taken = busy & ~leaving;
+    for (int r = 0; r < REQS; r++) begin
+      for (int m = 0; m < COUNT; m++) begin
+        req_held[r][m] = live[m] && (line_r[m] == i_req_line[r]) && (set_r[m] == i_req_set[r]);
+      end
+      req_written[r] = done_valid_r && !done_marked_r && (done_line_r == i_req_line[r]) &&
+          (done_set_r == i_req_set[r]);
+      for (int q = 0; q < REQS; q++) begin
+        req_same[r][q] = (i_req_line[q] == i_req_line[r]) && (i_req_set[q] == i_req_set[r]);
+      end
+    end
+  end
+
+  // the first free entries, counted from the lowest
+  always_comb begin
+    logic [REQS-1:0] seen;
+    for (int m = 0; m < COUNT; m++) free[m] = !busy[m] || leaving[m];
+    seen = '0;
+    free_nth = '0;
+    for (int m = 0; m < COUNT; m++) begin
+      for (int n = 0; n < REQS; n++) begin
+        if (free[m] && !seen[n] && ((n == 0) || seen[n-1])) free_nth[n][m] = 1'b1;
+      end
+      for (int n = REQS - 1; n >= 0; n--) begin
+        if (free[m] && ((n == 0) || seen[n-1])) seen[n] = 1'b1;
+      end
+    end
+    for (int n = 0; n < REQS; n++) begin
+      free_nth_any[n] = (free_nth[n] != '0);
+      free_nth_id[n]  = first_one(free_nth[n]);
+    end
+  end
+
+  always_comb begin
+    logic                 placed;
+    logic [     ID_W-1:0] placed_id;
+    logic [REQ_IDX_W-1:0] count;
+    count = '0;
     alloc = '0;
     alloc_line = line_r;
     alloc_set = set_r;
@@ -146,35 +192,44 @@ module knp_icache_mshr
     o_req_done = '0;
     o_req_err = '0;
     for (int r = 0; r < REQS; r++) begin
-      for (int m = 0; m < COUNT; m++) begin
-        held[m]   = live[m] && (line_r[m] == i_req_line[r]) && (set_r[m] == i_req_set[r]);
-        placed[m] = alloc[m] && (alloc_line[m] == i_req_line[r]) && (alloc_set[m] == i_req_set[r]);
+      placed = 1'b0;
+      placed_id = '0;
+      for (int q = r - 1; q >= 0; q--) begin
+        if (o_req_new[q] && req_same[r][q]) begin
+          placed = 1'b1;
+          placed_id = o_req_id[q];
+        end
       end
-      written = done_valid_r && !done_marked_r && (done_line_r == i_req_line[r]) &&
-          (done_set_r == i_req_set[r]);
+      new_before[r] = count;
       if (i_req_valid[r]) begin
-        if (held != '0) begin
+        if (req_held[r] != '0) begin
           o_req_ok[r]   = 1'b1;
-          o_req_id[r]   = first_one(held);
+          o_req_id[r]   = first_one(req_held[r]);
           o_req_done[r] = leaving[o_req_id[r]];
           o_req_err[r]  = last_err;
-        end else if (written) begin
+        end else if (req_written[r]) begin
           o_req_ok[r]   = 1'b1;
           o_req_id[r]   = done_id_r;
           o_req_done[r] = 1'b1;
           o_req_err[r]  = done_err_r;
-        end else if (placed != '0) begin
+        end else if (placed) begin
           o_req_ok[r] = 1'b1;
-          o_req_id[r] = first_one(placed);
-        end else if (i_req_alloc[r] && (taken != '1)) begin
+          o_req_id[r] = placed_id;
+        end else if (i_req_alloc[r] && free_nth_any[count]) begin
           o_req_ok[r] = 1'b1;
           o_req_new[r] = 1'b1;
-          o_req_id[r] = first_one(~taken);
-          taken[o_req_id[r]] = 1'b1;
-          alloc[o_req_id[r]] = 1'b1;
-          alloc_line[o_req_id[r]] = i_req_line[r];
-          alloc_set[o_req_id[r]] = i_req_set[r];
-          alloc_beat[o_req_id[r]] = i_req_beat[r];
+          o_req_id[r] = free_nth_id[count];
+          count = count + 1'b1;
+        end
+      end
+    end
+    for (int r = 0; r < REQS; r++) begin
+      for (int m = 0; m < COUNT; m++) begin
+        if (o_req_new[r] && free_nth[new_before[r]][m]) begin
+          alloc[m] = 1'b1;
+          alloc_line[m] = i_req_line[r];
+          alloc_set[m] = i_req_set[r];
+          alloc_beat[m] = i_req_beat[r];
         end
       end
     end

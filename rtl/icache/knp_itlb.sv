@@ -72,6 +72,7 @@ module knp_itlb
   logic c1_sv48;
   logic c1_noncanon;
   logic [ENTRIES-1:0] c1_match;
+  logic c1_multi;
   leaf_t c1_leaf;
   logic c1_fault_hit;
 
@@ -83,11 +84,12 @@ module knp_itlb
   logic c2_noncanon_r;
   logic [1:0] c2_priv_r;
   logic [ENTRIES-1:0] c2_match_r;
+  logic c2_any_r;
+  logic c2_multi_r;
   leaf_t c2_leaf_r;
   logic c2_fault_hit_r;
   knp_fault_e c2_fault_kind_r;
   logic c2_after_install_r;
-  logic c2_multi;
   logic c2_gone;
   logic c2_hit;
   logic c2_miss;
@@ -159,6 +161,9 @@ module knp_itlb
     end
   end
 
+  // the count of matches is taken in c1, so c2 only checks that the entry stays
+  assign c1_multi = ((c1_match & (c1_match - 1'b1)) != '0);
+
   assign c1_fault_hit = fault_valid_r && (fault_vpn_r == i_req.vaddr[VA_W-1:PAGE_SHIFT]) &&
       (fault_sv48_r == c1_sv48) && (fault_asid_r == i_csr.asid);
 
@@ -178,6 +183,8 @@ module knp_itlb
       c2_noncanon_r <= c1_noncanon;
       c2_priv_r <= i_csr.priv;
       c2_match_r <= c1_match;
+      c2_any_r <= (c1_match != '0);
+      c2_multi_r <= c1_multi;
       c2_leaf_r <= c1_leaf;
       c2_fault_hit_r <= c1_fault_hit;
       c2_fault_kind_r <= fault_kind_r;
@@ -186,9 +193,8 @@ module knp_itlb
   end
 
   // c2: one entry must still hold the translation read in c1
-  assign c2_multi = ((c2_match_r & (c2_match_r - 1'b1)) != '0);
-  assign c2_gone  = ((c2_match_r & valid_r) != c2_match_r);
-  assign c2_hit   = (c2_match_r != '0) && !c2_multi && !c2_gone;
+  assign c2_gone = ((c2_match_r & valid_r) != c2_match_r);
+  assign c2_hit  = c2_any_r && !c2_multi_r && !c2_gone;
 
   always_comb begin
     c2_ppn = c2_leaf_r.ppn;
@@ -198,10 +204,14 @@ module knp_itlb
     end
   end
 
+  // The address is formed from the entry read in c1 before the hit is known,
+  // to keep the hit off the tag compare. A response without a hit or with a
+  // fault carries no address.
+  assign c2_pa = c2_paged_r ? {c2_ppn, c2_va_r[PAGE_SHIFT-1:0]} : c2_va_r;
+
   always_comb begin
     c2_miss = 1'b0;
     c2_trans_fault = FAULT_NONE;
-    c2_pa = c2_va_r;
     if (!c2_paged_r) begin
       if (c2_bad_r) c2_trans_fault = FAULT_ACCESS;
     end else if (c2_bad_r || c2_noncanon_r) begin
@@ -209,7 +219,6 @@ module knp_itlb
     end else if (c2_fault_hit_r) begin
       c2_trans_fault = c2_fault_kind_r;
     end else if (c2_hit) begin
-      c2_pa = {c2_ppn, c2_va_r[PAGE_SHIFT-1:0]};
       if (!c2_leaf_r.x || !c2_leaf_r.a || (c2_leaf_r.u != (c2_priv_r == PRIV_U))) begin
         c2_trans_fault = FAULT_PAGE;
       end
@@ -351,7 +360,7 @@ module knp_itlb
     valid_nxt = valid_r & ~fence_drop;
 
     // several entries for one page come from remapping without a fence; drop them all
-    if (c2_valid_r && c2_paged_r && c2_multi) valid_nxt &= ~c2_match_r;
+    if (c2_valid_r && c2_paged_r && c2_multi_r) valid_nxt &= ~c2_match_r;
     if (install) valid_nxt[install_idx] = 1'b1;
   end
 
