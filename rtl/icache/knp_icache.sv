@@ -68,6 +68,7 @@ module knp_icache
   localparam int unsigned WAY_W = 2;
   localparam int unsigned TAG_W = PA_W - 12;
   localparam int unsigned LINE_ADDR_W = PA_W - 6;
+  localparam int unsigned PAGE_LINE_W = $clog2(PAGE_BYTES / LINE_BYTES);
   localparam int unsigned VA_LINE_W = VA_W - 6;
   localparam int unsigned HALF_PARCELS = WINDOW_PARCELS;
   localparam int unsigned HALF_W = HALF_PARCELS * PARCEL_W;
@@ -397,15 +398,16 @@ module knp_icache
   // c2 lookup; a block that the micro-op cache serves is dropped here, and leaves the queue if it
   // came from there
   assign c2_served = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
-  assign c2_live = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !c2_served &&
-      !flush_hits(i_flush, c2_r.ptr);
-  assign c2_ofs   = c2_va_r[4:1];
+  assign c2_live = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !c2_served && !flush_hits(
+      i_flush, c2_r.ptr
+  );
+  assign c2_ofs = c2_va_r[4:1];
   assign c2_upper = c2_va_r[5];
   assign c2_cross = (c2_va_r[11:5] == '1);
-  assign need_a   = !c2_r.bad;
-  assign need_b   = !c2_r.bad && c2_upper && !c2_cross;
+  assign need_a = !c2_r.bad;
+  assign need_b = !c2_r.bad && c2_upper && !c2_cross;
 
-  assign tlb_ok   = i_tlb_resp.hit;
+  assign tlb_ok = i_tlb_resp.hit;
   always_comb begin
     tlb_fault = i_tlb_resp.fault;
     if (c2_r.bad && (tlb_fault == FAULT_NONE)) tlb_fault = FAULT_ACCESS;
@@ -436,7 +438,9 @@ module knp_icache
   assign req_valid = {miss_b, miss_a, retry_valid};
   assign {req_line[0], req_set[0], req_beat[0]} = retry_r[retry_head_r];
   assign req_line[1] = pa_line_a;
-  assign req_line[2] = pa_line_a + 1'b1;
+  // Line b is asked for only inside the page of line a, so only the line bits
+  // of the page offset are incremented, off the carry of the translated bits.
+  assign req_line[2] = {pa_line_a[LINE_ADDR_W-1:PAGE_LINE_W], pa_line_a[PAGE_LINE_W-1:0] + 1'b1};
   assign req_set[1] = c2_va_r[13:6];
   assign req_set[2] = c2_va_r[13:6] + 1'b1;
   assign req_beat[1] = c2_va_r[5:4];
@@ -958,5 +962,9 @@ module knp_icache
   a_ar_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_arvalid |-> (o_axi_araddr[3:0] == 4'h0));
+
+  a_line_b_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_valid[2] |-> (pa_line_a[PAGE_LINE_W-1:0] != '1));
 
 endmodule
