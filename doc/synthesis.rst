@@ -212,3 +212,120 @@ left to a fix in the queue. Paths that still fail belong to the predictor,
 the FTQ, the I-cache and the queue. The usual fix is to register the S2
 override squash before it is broadcast and to keep the flush out of the
 ready outputs, but neither has been made or timed.
+
+Units alone
+-----------
+
+A unit can be synthesized and timed alone at full size with the same flow,
+clock and SDC, for example ``make synth SYN_TOP=knp_icache``. The results are
+placed under ``$(BUILD)/syn`` in a folder named after the unit. A port whose
+name matches a port pattern of the SDC keeps that budget (``i_axi_*`` on the
+I-cache, ``i_ptw_*`` and ``i_csr`` on the ITLB, and ``o_uop`` of the micro-op
+cache, which feeds the queue but is held to the back-end budget). Every other
+port faces a flop or the logic of a neighbouring unit and gets no delay, so a
+path that crosses units is seen only in part. The paths of a unit that the S2
+override path of the full design hides can be found this way.
+
+The table gives the worst setup slack of each unit at the slow corner, as
+printed by the ``make synth`` command in the first column, before and after
+the changes described below, with the worst path before them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Before
+     - After
+     - Worst path before
+   * - ``make synth SYN_TOP=knp_btb``
+     - 1,032.8 ps
+     - not changed
+     - ``u_l0.valid_r`` to ``u_l0.pc_r`` (write enable of the free entry)
+   * - ``make synth SYN_TOP=knp_bpu``
+     - 1,081.4 ps
+     - not changed
+     - ``i_csr`` to ``hold_pc_r``
+   * - ``make synth SYN_TOP=knp_itlb``
+     - 960.9 ps
+     - 798.2 ps
+     - ``i_csr`` to ``u_pmp.region_r``
+   * - ``make synth SYN_TOP=knp_icache``
+     - -204.6 ps
+     - 368.1 ps
+     - ``i_axi_rvalid`` to ``u_mshr.marked_r``
+   * - ``make synth SYN_TOP=knp_align``
+     - 1,362.3 ps
+     - not changed
+     - ``i_blk`` to ``o_grp``
+   * - ``make synth SYN_TOP=knp_uc``
+     - not measured
+     - not measured
+     -
+
+After the changes the worst path of the ITLB runs from ``i_csr`` through the
+match count into ``c2_multi_r``. The worst path of the I-cache still starts
+at the AXI read channel (``i_axi_rid`` to ``u_mshr.marked_r``). The run of
+``knp_uc`` was started and did not finish mapping, so the micro-op cache has
+no figure.
+
+A path that crosses units is estimated from two runs. The arrival at the
+output of the first unit is taken from its run and set as the input delay of
+the second unit in its run. The S1 loop of the predictor and the read of the
+L1 BTB are added up from the runs of ``knp_btb`` and ``knp_bpu``. No make
+target prints these estimates. They were read from OpenSTA reports on the
+netlists of the unit runs, with the input delays set by hand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - ITLB response (``u_itlb.c2_*``) through the I-cache tag compare into
+       the MSHR allocation (``u_mshr.marked_r``)
+     - -610.7 ps
+     - 197.6 ps
+   * - S1 PC through the L0 BTB compare and the next-PC adder back to the S1
+       PC (594.1 ps in the L0 BTB, 939.1 ps in the BPU)
+     - 1,048.7 ps
+     - not changed
+   * - S1 PC through the L0 BTB and the next-PC mux to the L1 BTB macro
+       address (594.1 ps, 928.9 ps and 816.4 ps, each the worst of its unit)
+     - at least 214.6 ps
+     - not changed
+
+The ITLB response arrived at the I-cache at 820.1 ps (physical address),
+563.7 ps (hit) and 1,213.3 ps (fault), and the I-cache needed 2,371.2 ps more
+from the physical address. Three changes, none of which adds a cycle, bring
+this path and the AXI read path of the I-cache to a positive slack. After
+them the worst path of the estimate starts at the fault field of the
+response.
+
+* The MSHRs compare every request address with the entries and with the
+  other requests at once. The n-th new request of a cycle takes the n-th free
+  entry, found from the free entries directly. Only single-bit terms pass
+  from one request to the next, where the address compares and the search for
+  a free entry used to be repeated in a chain of four requests.
+* The ITLB counts the matching entries in C1 and keeps the count in a
+  register. It forms the physical address in C2 from the entry read in C1
+  before the hit is known, so the address reaches the I-cache at 560.3 ps
+  and the hit at 409.0 ps. A response without a hit or with a fault carries
+  no address, and the I-cache and the prefetcher read the address only with
+  a hit and no fault.
+* The second line of a block (line b) is requested only within the page of
+  the first, so only the six line bits of the page offset are incremented.
+  The full 42-bit increment had been mapped as a ripple chain of about
+  1,000 ps behind the translated address.
+
+The redirect input of the back end is not on a failing path. In the full
+design before these changes its worst paths had 256.9 ps (L1 BTB macro row
+select) and 368.3 ps (``u_bpu.o_pc_hi``) of slack, as listed above. The
+perceptron index, which the S1 prediction reaches through the history
+update, was not timed alone. The I-cache needs 1,463.5 ps from
+``i_uc_served`` to the MSHRs after the changes (1,838.8 ps before), so the
+path from the micro-op cache lookup meets timing if the served flags arrive
+before 1,121.5 ps. Their arrival is not known without a run of ``knp_uc``.
+
+The full design was not synthesized again after these changes. A run under
+the load of the shared machine was stopped by the system after 64 minutes,
+before mapping, so the S2 override path remains the worst path known.
