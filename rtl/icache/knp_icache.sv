@@ -398,16 +398,15 @@ module knp_icache
   // c2 lookup; a block that the micro-op cache serves is dropped here, and leaves the queue if it
   // came from there
   assign c2_served = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
-  assign c2_live = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !c2_served && !flush_hits(
-      i_flush, c2_r.ptr
-  );
-  assign c2_ofs = c2_va_r[4:1];
+  assign c2_live = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !c2_served &&
+      !flush_hits(i_flush, c2_r.ptr);
+  assign c2_ofs   = c2_va_r[4:1];
   assign c2_upper = c2_va_r[5];
   assign c2_cross = (c2_va_r[11:5] == '1);
-  assign need_a = !c2_r.bad;
-  assign need_b = !c2_r.bad && c2_upper && !c2_cross;
+  assign need_a   = !c2_r.bad;
+  assign need_b   = !c2_r.bad && c2_upper && !c2_cross;
 
-  assign tlb_ok = i_tlb_resp.hit;
+  assign tlb_ok   = i_tlb_resp.hit;
   always_comb begin
     tlb_fault = i_tlb_resp.fault;
     if (c2_r.bad && (tlb_fault == FAULT_NONE)) tlb_fault = FAULT_ACCESS;
