@@ -322,7 +322,7 @@ With these changes ``make test-icache``, ``make test-icache_stream``,
 (``top_smoke``, ``top_perf``, ``top_perf_nouc``, ``top_uc_perf``,
 ``top_uc_redirect``, ``top_uc_redirect_l0off``, ``top_sv39``, ``top_sv48``,
 ``top_vm_walk`` and ``top_vm_fault``). Their latency and throughput figures
-are unchanged. The rest of the suite was not run on them.
+equal those given in the README. The rest of the suite was not run on them.
 
 The redirect input of the back end is not on a failing path. In the full
 design before these changes its worst paths had 256.9 ps (L1 BTB macro row
