@@ -318,7 +318,8 @@ response.
   1,000 ps behind the translated address.
 
 With these changes ``make test-icache``, ``make test-icache_stream``,
-``make formal-mshr``, ``make lint`` and ten top-level tests pass
+``make formal-mshr``, ``make lint``, ``make elab`` and ten top-level tests
+pass
 (``top_smoke``, ``top_perf``, ``top_perf_nouc``, ``top_uc_perf``,
 ``top_uc_redirect``, ``top_uc_redirect_l0off``, ``top_sv39``, ``top_sv48``,
 ``top_vm_walk`` and ``top_vm_fault``). Their latency and throughput figures
@@ -333,6 +334,6 @@ update, was not timed alone. The I-cache needs 1,463.5 ps from
 path from the micro-op cache lookup meets timing if the served flags arrive
 before 1,121.5 ps. Their arrival is not known without a run of ``knp_uc``.
 
-The full design was not synthesized again after these changes. A run under
-the load of the shared machine was stopped by the system after 64 minutes,
+The full design was not synthesized again after these changes. The one
+attempt was stopped when the machine ran out of memory after 64 minutes,
 before mapping, so the S2 override path remains the worst path known.
