@@ -319,8 +319,7 @@ response.
 
 With these changes ``make test-icache``, ``make test-icache_stream``,
 ``make formal-mshr``, ``make lint``, ``make elab`` and ten top-level tests
-pass
-(``top_smoke``, ``top_perf``, ``top_perf_nouc``, ``top_uc_perf``,
+pass (``top_smoke``, ``top_perf``, ``top_perf_nouc``, ``top_uc_perf``,
 ``top_uc_redirect``, ``top_uc_redirect_l0off``, ``top_sv39``, ``top_sv48``,
 ``top_vm_walk`` and ``top_vm_fault``). Their latency and throughput figures
 equal those given in the README. The rest of the suite was not run on them.
