@@ -50,6 +50,7 @@ KNP_FLOORPLANS = \
     knp_dec:40:0.60 \
     knp_uq:40:0.60 \
     knp_ftq:40:0.60 \
+    knp_bpu:40:0.60 \
     knp_itlb:40:0.60 \
     knp_icache:40:0.55 \
     knp_btb:40:0.55 \

@@ -1,7 +1,9 @@
 SYN_WORK  := $(abspath $(BUILD))/syn
 SYN_CORES ?= 4
+SYN_TOP   ?= knp_ifu
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
+	KNP_UNIT=$(SYN_TOP)
 
 .PHONY: synth synth-flow-home
 
@@ -9,17 +11,18 @@ synth-flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FAIL synth: no flow in $(FLOW_HOME)"; exit 1; }
 
-# synthesis and slow-corner timing of the full-size design
+# synthesis and slow-corner timing of the full-size design, or of one unit
+# at full size with SYN_TOP (make synth SYN_TOP=knp_icache)
 synth: synth-flow-home
 	mkdir -p $(SYN_WORK)
 	TMPDIR=/tmp $(ORFS) synth
 	TMPDIR=/tmp $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=knp_synth_timing
-	syn/figures $(SYN_WORK)/reports/asap7/knp_ifu/base/knp_synth_timing.rpt
+	syn/figures $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base/knp_synth_timing.rpt
 
 # place and route, one unit at a time
 PNR_WORK  := $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
-PNR_UNITS ?= knp_regs knp_align knp_dec knp_uq knp_ftq knp_itlb \
+PNR_UNITS ?= knp_regs knp_align knp_dec knp_uq knp_ftq knp_bpu knp_itlb \
 	knp_icache knp_btb knp_perc knp_ind knp_uc
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
