@@ -150,6 +150,8 @@ module knp_ftq
   logic                           s3_refetch;
   knp_ftq_idx_t                   s3_idx;
   logic                           cut_any;
+  knp_flush_t                     squash_nxt;
+  knp_flush_t                     squash_r;
   knp_ftq_ptr_t                   cut_ptr;
   knp_ftq_idx_t                   cut_idx;
   logic                           train_ready;
@@ -224,7 +226,10 @@ module knp_ftq
   end
 
   // predecode override, ignored under a back-end redirect
-  assign pd_valid = i_pd_redirect_valid && !i_redirect_valid;
+  // an override from a block that the pending squash removes is stale
+  assign pd_valid = i_pd_redirect_valid && !i_redirect_valid && !flush_hits(
+      squash_r, i_pd_redirect.ptr
+  );
   assign pd_ptr = i_pd_redirect.ptr;
   assign pd_idx = pd_ptr[FTQ_IDX_W-1:0];
 
@@ -249,29 +254,41 @@ module knp_ftq
   assign o_restart_phist = phist_r[restart_idx];
   assign o_restart_ras_ckpt = ras_ckpt_r[restart_idx];
 
-  // flush
+  // The override squash (predecode or S3) reaches the fetch units one cycle late, from a register,
+  // to keep the prediction compare out of their flush logic. The fetch request is held off in
+  // both cycles, so no block written after the squash meets it. An S2 override needs no squash,
+  // because its block is the youngest one written.
   always_comb begin
-    o_flush = '0;
-    if (i_redirect_valid) begin
-      o_flush.valid = 1'b1;
-      o_flush.all   = 1'b1;
-      o_flush.ptr   = redirect_ptr;
-    end else if (pd_valid) begin
-      o_flush.valid = 1'b1;
-      o_flush.ptr   = pd_ptr;
+    squash_nxt = '0;
+    if (pd_valid) begin
+      squash_nxt.valid = 1'b1;
+      squash_nxt.ptr   = pd_ptr;
     end else if (s3_cut) begin
+      squash_nxt.valid     = 1'b1;
+      squash_nxt.inclusive = s3_refetch;
+      squash_nxt.ptr       = i_s3_ptr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) squash_r <= '0;
+    else squash_r <= squash_nxt;
+  end
+
+  // the back-end redirect stays in the same cycle
+  always_comb begin
+    o_flush = squash_r;
+    if (i_redirect_valid) begin
       o_flush.valid     = 1'b1;
-      o_flush.inclusive = s3_refetch;
-      o_flush.ptr       = i_s3_ptr;
-    end else if (i_s2_override) begin
-      o_flush.valid = 1'b1;
-      o_flush.ptr   = i_s2_ptr;
+      o_flush.all       = 1'b1;
+      o_flush.inclusive = 1'b0;
+      o_flush.ptr       = redirect_ptr;
     end
   end
 
   // fetch request, bypassing the block written this cycle
   assign bypass = (fetch_ptr_r == wr_ptr_r);
-  assign o_fetch_valid = i_rst_n && !o_flush.valid && (!bypass || i_wr_valid);
+  assign o_fetch_valid = i_rst_n && !cut_any && !squash_r.valid && (!bypass || i_wr_valid);
   always_comb begin
     if (bypass) begin
       o_fetch.ptr   = wr_ptr_r;
@@ -489,14 +506,14 @@ module knp_ftq
   knp_ftq_ptr_t pf_base;
 
   assign pf_base = ptr_younger(fetch_ptr_r, pf_ptr_r) ? fetch_ptr_r : pf_ptr_r;
-  assign o_pf_valid = i_rst_n && !o_flush.valid && (pf_base != wr_ptr_r);
+  assign o_pf_valid = i_rst_n && !cut_any && !squash_r.valid && (pf_base != wr_ptr_r);
   assign o_pf.ptr = pf_base;
   assign o_pf.start = start_r[pf_base[FTQ_IDX_W-1:0]];
   assign o_pf.bad = bad_r[pf_base[FTQ_IDX_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pf_ptr_r <= '0;
-    else if (o_flush.valid) pf_ptr_r <= fetch_ptr_nxt;
+    else if (cut_any) pf_ptr_r <= fetch_ptr_nxt;
     else pf_ptr_r <= pf_base + FTQ_PTR_W'(o_pf_valid && i_pf_ready);
   end
 
@@ -574,7 +591,7 @@ module knp_ftq
 
   a_fetch_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_fetch_valid && !i_fetch_ready) |=> (o_flush.valid || (o_fetch_valid && $stable(
+      (o_fetch_valid && !i_fetch_ready) |=> (cut_any || o_flush.valid || (o_fetch_valid && $stable(
       o_fetch
   ))));
 
@@ -592,6 +609,13 @@ module knp_ftq
   a_s2_live_names_youngest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_live |-> (i_s2_ptr + 1'b1 == wr_ptr_r && !restart_any && !s3_cut));
+
+  a_s2_override_youngest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_override |-> (i_s2_valid && !i_wr_valid && (i_s2_ptr + 1'b1 == wr_ptr_r)));
+
+  a_squash_not_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !squash_r.all);
 
   a_s2_update_is_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_valid |-> i_s2_live);

@@ -69,6 +69,7 @@ module knp_uq
   // output register
   logic         [OUT_LANES-1:0] out_valid_r;
   logic         [OUT_LANES-1:0] out_valid_nxt;
+  logic         [OUT_LANES-1:0] out_show;
   knp_uop_out_t [OUT_LANES-1:0] out_uop_r;
   knp_uop_out_t [OUT_LANES-1:0] out_uop_nxt;
   knp_ftq_ptr_t [OUT_LANES-1:0] out_ptr_r;
@@ -174,8 +175,17 @@ module knp_uq
     end
   end
 
+  // An override squash arrives a cycle after the block became final, so the output register can
+  // hold lanes of a block that is fetched again. They are hidden here and dropped by the flush.
+  // The back-end redirect (all set) is left out, because its cycle may still show lanes.
+  always_comb begin
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      out_show[j] = out_valid_r[j] && !(!i_flush.all && flush_hits(i_flush, out_ptr_r[j]));
+    end
+  end
+
   // the output register clears one edge into reset, so gate it for the first cycle
-  assign o_valid = out_valid_r[0] && i_rst_n;
+  assign o_valid = out_show[0] && i_rst_n;
   assign pop = o_valid && i_ready;
   assign hold = o_valid && !i_ready;
 
@@ -271,7 +281,7 @@ module knp_uq
     end
   end
 
-  assign o_lane_valid = out_valid_r & {OUT_LANES{i_rst_n}};
+  assign o_lane_valid = out_show & {OUT_LANES{i_rst_n}};
   assign o_uop = out_uop_r;
   assign o_count = count_r;
 
@@ -303,7 +313,7 @@ module knp_uq
       (o_lane_valid & (o_lane_valid + 1'b1)) == '0);
 
   a_idle_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> out_count_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_valid_r[0] |-> out_count_r == '0);
 
   a_hold_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -320,8 +320,8 @@ module knp_uq_fv
     end
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
       entry = u_dut.entry_r[u_dut.head_r+IDX_W'(j)];
-      if (out_lane_valid[j] != (j < 32'(u_dut.out_count_r))) queue_ok = 1'b0;
-      if (out_lane_valid[j]) begin
+      if (u_dut.out_valid_r[j] != (j < 32'(u_dut.out_count_r))) queue_ok = 1'b0;
+      if (u_dut.out_valid_r[j]) begin
         if (u_dut.out_ptr_r[j] != entry.ptr || out_uop[j].ofs != entry.ofs ||
             out_uop[j].op.word != entry.op.word || out_uop[j].ftq_idx != entry.ptr[FTQ_IDX_W-1:0])
           queue_ok = 1'b0;

@@ -674,7 +674,11 @@ module tb_ftq;
   longint n_pd_with_redirect = 0;
   bit allow_outside = 0;
 
+  // predecode squash, seen on the flush one cycle after the override
+  knp_flush_t squash_pend;
+
   task automatic model_reset();
+    squash_pend = '0;
     exp_wr_ptr = '0;
     exp_commit_ptr = '0;
     exp_pc_hi = boot_addr[63:48];
@@ -981,6 +985,13 @@ module tb_ftq;
     commit_valid = drive_cv;
     commit = drive_cv ? drive_cm : '0;
 
+    // a block removed by the pending squash sends no override
+    if (squash_pend.valid) begin
+      c2_q = c2_q.find(x) with (!flush_hits(squash_pend, x.ptr));
+      c3_q = c3_q.find(x) with (!flush_hits(squash_pend, x.ptr));
+      dq   = dq.find(x) with (!flush_hits(squash_pend, x.ptr));
+    end
+
     // aligner at c3
     pd_valid = 0;
     pd = '0;
@@ -1007,8 +1018,9 @@ module tb_ftq;
       return;
     end
 
-    // expected flush
-    ef = '0;
+    // expected flush: the back-end redirect at once, the predecode squash a cycle later, and
+    // nothing for an s2 override, whose block is the youngest
+    ef = squash_pend;
     if (drive_rv) begin
       e_ptr = exp_wr_ptr;
       for (int k = 0; k < (1 << FTQ_PTR_W); k++) begin
@@ -1020,12 +1032,11 @@ module tb_ftq;
           e_ptr = q;
       end
       ef = '{valid: 1, all: 1, inclusive: 0, ptr: e_ptr};
-    end else if (drive_pdv) begin
-      ef = '{valid: 1, all: 0, inclusive: 0, ptr: drive_pd.ptr};
-    end else if (s2_valid && s2_override) begin
-      ef = '{valid: 1, all: 0, inclusive: 0, ptr: s2_ptr};
     end
     if (flush != ef) fail($sformatf("flush %p, expected %p", flush, ef));
+    squash_pend = '0;
+    if (!drive_rv && drive_pdv) squash_pend = '{valid: 1, all: 0, inclusive: 0, ptr: drive_pd.ptr};
+    if ((drive_rv || drive_pdv) && fetch_valid) fail("fetch offered in a restart cycle");
 
     // s2 check of the l1 result against what s1 used
     if (s2_valid) begin
@@ -1129,6 +1140,11 @@ module tb_ftq;
       dq   = dq.find(x) with (!flush_hits(flush, x.ptr));
       if (flush.all) be_wait = 0;
       if (fetch_valid) fail("fetch offered in a flush cycle");
+    end
+    if (squash_pend.valid) begin
+      c2_q = c2_q.find(x) with (!flush_hits(squash_pend, x.ptr));
+      c3_q = c3_q.find(x) with (!flush_hits(squash_pend, x.ptr));
+      dq   = dq.find(x) with (!flush_hits(squash_pend, x.ptr));
     end
 
     // fetch request
