@@ -232,9 +232,9 @@ limits, ``last`` and the held-block valid bit. The jump target adder starts
 from the first direct jump in the block, which does not depend on the
 prediction, so it runs alongside the event scan.
 
-The flush arrives late in the cycle from the predictor's overrides. The group
-register and the held block therefore load without it, and only their valid
-bits depend on it.
+The flush comes from a register in the FTQ, except for a back-end redirect,
+which arrives from the port. The group register and the held block load
+without it, and only their valid bits depend on it.
 
 Assertions
 ----------

@@ -84,8 +84,8 @@ The block is overridden (``o_s2_override``) when one of these differs:
 
 An override squashes the block in S1, which is not written to the FTQ, and
 restarts S0 at the L1's next start with the history restored from B's
-checkpoint and advanced by the L1 prediction. This costs one bubble. The FTQ
-turns the override into a flush of every block younger than B.
+checkpoint and advanced by the L1 prediction. This costs one bubble. No
+block younger than B has been written, so the FTQ flushes nothing.
 
 S3 rebuilds the prediction from the same slots, with the same targets, with the perceptron
 directions (taken when the sum is at least zero) when ``i_perc_en`` is set,
@@ -93,9 +93,9 @@ the block was looked up in the L1 and the perceptron was read for it. It is
 overridden (``o_s3_override``) under the same rules as in S2, compared with
 the S2 prediction. The override squashes S1 and S2, rewrites the entry with
 the final prediction (``o_s3_pred``) and restarts S0 at its next start with
-B's checkpoint advanced by it. This costs two bubbles. The FTQ flushes every
-younger block, and B itself when its fetch has started, so B is fetched again
-with its final end.
+B's checkpoint advanced by it. This costs two bubbles. In the next cycle the
+FTQ flushes every younger block, and B itself when its fetch has started, so
+B is fetched again with its final end.
 
 A restart from the FTQ (back-end redirect or predecode override) squashes S1,
 S2 and S3 and starts S0 in the same cycle. It wins over an S3 override, which

@@ -82,8 +82,8 @@ Age order is commit, final and fetch (in either order), then write. The
 prefetch pointer lies between fetch and write. An entry at the prefetch
 pointer is offered on ``o_pf_valid`` and ``o_pf`` (``knp_fetch_req_t``), and
 ``i_pf_ready`` moves the pointer on. A pointer left behind by fetch is read
-as the fetch pointer, and every flush sets it to the fetch pointer, so the
-offered entry may change or be withdrawn without a handshake.
+as the fetch pointer, and every restart or S3 override sets it to the fetch
+pointer, so the offered entry may change or be withdrawn without a handshake.
 
 Normal operation
 ----------------
@@ -99,8 +99,8 @@ Fetch takes the block at the fetch pointer with valid/ready
 (``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``). When the fetch pointer
 equals the write pointer, the block being written in S1 is offered in the
 same cycle, so a redirected block reaches the I-cache in the cycle after the
-redirect even with older entries live. No block is offered in a cycle with
-a flush.
+redirect even with older entries live. No block is offered in the cycle of a
+restart or an S3 override, nor in a cycle with a flush.
 
 In S2 the BPU rewrites the entry with the S2 prediction and the L1 metadata.
 The block becomes final when it leaves S3 (``i_s3_valid``), its perceptron
@@ -121,30 +121,46 @@ Overrides and redirects
      - Final pointer
    * - S3 override (``i_s3_override``)
      - B in S3
-     - ``all`` 0, ``inclusive`` set when B's fetch has started, ``ptr`` B
+     - next cycle, ``all`` 0, ``inclusive`` set when B's fetch has started,
+       ``ptr`` B
      - write B + 1, fetch B when its fetch had started
      - B + 1
    * - S2 override (``i_s2_override``)
      - B in S2
-     - ``all`` 0, ``inclusive`` 0, ``ptr`` B
+     - none
      - unchanged (S1 is not written)
      - unchanged
    * - Predecode override (``i_pd_redirect``)
      - P, already fetched
-     - ``all`` 0, ``inclusive`` 0, ``ptr`` P
+     - next cycle, ``all`` 0, ``inclusive`` 0, ``ptr`` P
      - P + 1
      - P + 1
    * - Back-end redirect (``i_redirect``)
      - E, live
-     - ``all`` 1, ``ptr`` E
+     - same cycle, ``all`` 1, ``ptr`` E
      - E + 1
      - E + 1
 
-The flush is driven in the cycle of the event. A back-end redirect wins over
-a predecode override in the same cycle, both win over an S3 override, and
-that wins over an S2 override. An S3 override stores the final prediction in
-entry B. B's fetch has started when the fetch pointer is past B, and B is
-then fetched again rather than trimmed.
+A back-end redirect wins over a predecode override in the same cycle, both
+win over an S3 override, and that wins over an S2 override. An S3 override
+stores the final prediction in entry B. B's fetch has started when the fetch
+pointer is past B, and B is then fetched again rather than trimmed.
+
+The flush of a predecode or S3 override is registered and driven in the next
+cycle, which keeps the prediction compare and the predecode checks out of the
+flush logic of the fetch units. The pointers and the BPU restart change in the
+cycle of the override. Fetch offers no block in the override cycle nor in the
+flush cycle, so every block in the fetch units that the flush hits was
+fetched before the override. A back-end redirect in the flush cycle replaces
+the pending flush. A predecode override that the pending flush hits comes
+from a squashed block and is ignored. An S2 override drives no flush, because
+B is the youngest entry (S1 is not written in that cycle) and no fetch unit
+holds a younger block.
+
+The delay leaves one case to the micro-op queue. When B's fetch had started,
+B becomes final in the S3 override cycle and its old micro-ops can load into
+the queue's output register in that cycle. The queue hides output lanes that
+a flush without ``all`` hits, so they are never offered.
 
 A predecode override of a block that is not yet final clears its perceptron
 valid bit, because its sums will never arrive.
@@ -263,7 +279,8 @@ Ports
        register in the cycle in which its S3 makes it final
    * - ``o_flush``
      - out
-     - Flush of the fetch pipeline
+     - Flush of the fetch pipeline, the back-end redirect in its own cycle
+       and the override squash one cycle late
    * - ``o_btb_train_valid``, ``o_btb_train``, ``i_btb_train_ready``
      - out, out, in
      - Training request
@@ -294,8 +311,10 @@ predecode override names a fetched entry, that a commit names the entry at
 the commit pointer and that entry is final, that no entry is written twice in
 one cycle, that S2 names the youngest entry and S3 the oldest non-final one,
 that branch lists are packed from slot 0, that fetch offers only written
-entries and keeps its request stable until accepted or flushed, and that no
-block is offered during a flush. It also asserts that the RAS checkpoint is
+entries and keeps its request stable until accepted, restarted or flushed,
+that no block is offered during a flush, that an S2 override comes with no
+block write and names the youngest entry, and that the registered squash never
+has ``all`` set. It also asserts that the RAS checkpoint is
 written only for the youngest entry and never in a restart or S3 override
 cycle, that every S2 rewrite is of a live block, that every restart names an
 entry whose RAS checkpoint has been written, that a refused indirect request
@@ -312,7 +331,8 @@ executes the program, sends mispredict, exception and fence redirects and
 commit records, and checks that every delivered block lies on the executed
 path. A prediction model written from this manual checks every block
 written in S1 (pointer, start, history checkpoint), every S2 override
-decision, every flush, every fetch request, and every training request
+decision, every flush (the predecode squash one cycle after the override),
+every fetch request, and every training request
 against its own copy of the entries, and checks each committed block's
 checkpoint against the history of the committed stream. The random test
 covers both ``keep`` values, unrepresentable targets, overrides, commit

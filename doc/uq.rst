@@ -129,6 +129,15 @@ older than ``i_final_ptr`` in the cycle of the reload. A block can therefore
 leave in the cycle after ``i_final_ptr`` passes it, and the output never
 holds a micro-op that the FTQ can still override.
 
+The FTQ's flush of an S3 override arrives one cycle after the override, while
+the block already counts as final in the override cycle. When the override
+fetches the block again, its old micro-ops can reach the output register in
+that cycle. Output lanes hit by a flush without ``all`` are therefore not
+shown on ``o_lane_valid`` and ``o_valid``, and the flush removes them. They are
+always lanes loaded in the previous cycle, so no offered lane is withdrawn.
+The back-end redirect (``all`` set) hides nothing, because its own cycle may
+still show lanes.
+
 While ``o_valid`` is asserted and ``i_ready`` is low the group is held
 unchanged: lanes are never added. A flush in that cycle removes the flushed
 lanes, which always form a suffix of the group.
@@ -203,7 +212,8 @@ Assertions
 ----------
 
 The module carries concurrent assertions for simulation: occupancy at most
-``DEPTH``, the output group within the ring, contiguous output lanes, a held
+``DEPTH``, the output group within the ring, an empty output register only
+with an empty output group, contiguous output lanes, a held
 group stable unless flushed and never growing, flushed entries forming a
 suffix, a write never meeting a flush, one stream per expected block, and
 program order along the output (pointers never older than the lane before,
@@ -275,4 +285,5 @@ The proof does not cover progress. A queue that stops taking groups or
 stops delivering is caught by the testbench, which checks each stream's
 ``ready`` against the model and has a cycle watchdog. Groups that arrive for
 a block after it was flushed (stale groups) and the PC extension are covered
-by simulation only.
+by simulation only. The harness never flushes a final block, so the hidden
+output lanes of a late S3 flush are outside the proof as well.
