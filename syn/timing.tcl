@@ -60,7 +60,7 @@ foreach path_end $paths {
 }
 
 # worst endpoint of each unit
-foreach unit {u_bpu u_btb u_ftq u_icache u_align u_dec u_uq u_regs} {
+foreach unit {u_bpu u_btb u_perc u_ind u_ftq u_itlb u_icache u_align u_dec u_uc u_uq u_regs} {
   set unit_pins [get_pins -quiet "${unit}.*/D"]
   if {[llength $unit_pins] == 0} {
     puts $report "unit: $unit none"
