@@ -80,8 +80,8 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between | 0.892 | at least 0.99 | `make test-top_copy40` |
-| Copy-40 branch accuracy after warm-up, 39 fixed branches between | 0.972 | | `make test-top_copy40_fixed` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between | 0.882 | at least 0.99 | `make test-top_copy40` |
+| Copy-40 branch accuracy after warm-up, 39 fixed branches between | 0.970 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
@@ -158,7 +158,7 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Back-to-back redirects after forced training | A forced predictor training access gives way once to a back-end redirect. A second redirect in the next cycle can still meet it and take 5 cycles to its first micro-op. No test covers this |
-| Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.892 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
+| Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.882 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
 | Timing at 384 MHz not met | `make synth` gives -962.6 ps worst setup slack. Every worst path starts at the L1 BTB's registered PC and runs through the S2 override into the squash of the I-cache and the micro-op queue |
 | Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
 | Prefetcher issues no burst on the streaming program | Demand misses keep all 8 MSHRs busy or waiting, because the I-cache takes blocks up to the FTQ write pointer into its wait queue. `top_stream_pf` fails and the demand-miss stream stays at 0.915 beats per cycle. The prefetcher works in the unit test |
