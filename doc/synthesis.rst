@@ -79,8 +79,11 @@ Results
 endpoint of each unit and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
 measured with the settings of ``syn/config.mk`` on the revision before the
-two aligner changes described under worst paths. The design has not been
-synthesized again since those changes.
+two aligner changes and the registered override squash described under worst
+paths. A run of ``make synth`` on the revision with the registered squash was
+still in the ABC mapping after 35 minutes, on a machine shared with other
+synthesis runs, and did not finish in the time available. The figures of
+that revision are therefore not known.
 
 .. list-table::
    :header-rows: 1
@@ -200,15 +203,22 @@ from the same start point.
      - ``u_regs.o_theta``
 
 Two changes in the aligner followed from these paths and from reading the
-design, and neither adds a cycle (the redirect to the first micro-op on an
-I-cache hit stays at 7 cycles in ``make test-top_perf``). The aligner now
-asserts ``o_blk_ready`` from its own held slot alone, so the ready of the
-micro-op queue no longer runs through the decoder and the aligner into the
-I-cache output stage. The group and held-block registers now load without
-the flush, and only their valid bits wait for it, which takes the flush off
-the wide load enable of ``u_align.o_grp``. The decoder's output register
-loads on the queue's ready, which contains the flush, so its endpoint is
-left to a fix in the queue. Paths that still fail belong to the predictor,
-the FTQ, the I-cache and the queue. The usual fix is to register the S2
-override squash before it is broadcast and to keep the flush out of the
-ready outputs, but neither has been made or timed.
+design, and neither adds a cycle. The aligner asserts ``o_blk_ready`` from
+its own held slot alone, so the ready of the micro-op queue no longer runs
+through the decoder and the aligner into the I-cache output stage. The group
+and held-block registers load without the flush, and only their valid bits
+wait for it, which takes the flush off the wide load enable of
+``u_align.o_grp``.
+
+The flush itself was then taken off the prediction compare. The S2 override
+drives no flush, because its block is the youngest one written and no fetch
+unit holds a younger block. The FTQ registers the squash of a predecode or S3
+override and drives it one cycle later, and it offers no fetch request in the
+override cycle nor in the flush cycle. Only the back-end redirect still
+reaches the fetch units in its own cycle, from the port. The micro-op queue's
+stream ready and survivor count, the I-cache queue count and the other flush
+compares therefore start at a register or at ``i_redirect*``. The BPU keeps
+its bubbles (one for an S2 override, two for an S3 override), and fetch of
+the corrected block starts one cycle later after a predecode or S3 override.
+The redirect latencies and the L0 taken rate are unchanged (``make
+test-top_perf``, ``make test-top_perf_nouc``, ``make test-top_uc_redirect``).

@@ -90,7 +90,8 @@ its row, with seed 1. Limits are the specification's.
 | Standard cells after synthesis, and macros | 469,885 and 40 | | `make synth` |
 
 The synthesis figures were measured on the revision before the aligner's
-ready change and have not been measured again since. `doc/synthesis.rst`
+ready change and the registered override squash, and have not been measured
+again since. `doc/synthesis.rst`
 lists the failing paths.
 
 | Proof | Result | Target |
@@ -159,7 +160,7 @@ checks are listed in `dv/known_failures`.
 |---|---|
 | Back-to-back redirects after forced training | A forced predictor training access gives way once to a back-end redirect. A second redirect in the next cycle can still meet it and take 5 cycles to its first micro-op. No test covers this |
 | Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.882 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
-| Timing at 384 MHz not met | `make synth` gives -962.6 ps worst setup slack. Every worst path starts at the L1 BTB's registered PC and runs through the S2 override into the squash of the I-cache and the micro-op queue |
+| Timing at 384 MHz not met or not known | `make synth` gave -962.6 ps worst setup slack before the override squash was registered. Every worst path started at the L1 BTB's registered PC and ran through the S2 override into the squash of the I-cache and the micro-op queue. The revision with the registered squash has not been synthesized to the end |
 | Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
 | Prefetcher issues no burst on the streaming program | Demand misses keep all 8 MSHRs busy or waiting, because the I-cache takes blocks up to the FTQ write pointer into its wait queue. `top_stream_pf` fails and the demand-miss stream stays at 0.915 beats per cycle. The prefetcher works in the unit test |
 | `top_uc_smc` misses its micro-op cache cover point | The program's 16 FENCE.I invalidate each line before a block looks it up, so the test checks the cancelled builds but never a hit |
