@@ -81,7 +81,7 @@ depth (every cell on the path, buffers included). The figures below were
 measured with the settings of ``syn/config.mk`` on the revision before the
 two aligner changes and the registered override squash described under worst
 paths. A run of ``make synth`` on the revision with the registered squash was
-still in the ABC mapping after 35 minutes, on a machine shared with other
+still in the ABC mapping after 58 minutes, on a machine shared with other
 synthesis runs, and did not finish in the time available. The figures of
 that revision are therefore not known.
 
