@@ -42,9 +42,11 @@ module knp_tb_uc
   // FLUSH.IC clears this cache too, which stays inclusive of the I-cache
   localparam logic [APB_ADDR_W-1:0] REG_FLUSH = 12'h008;
 
-  // A lookup made before an eviction or an APB flush may still reach the output. Such
-  // micro-ops sit in the queue, its output register or the three stages after the tags.
-  localparam longint unsigned PAST_LOOKUP_UOPS = UQ_DEPTH + OUT_WIDTH + 3 * UC_WIDTH;
+  // A lookup made before an eviction or an APB flush may still reach the output. Its group
+  // can wait in C2 and C3 for as long as older decoder blocks take, so the bound is counted
+  // from the group's own exit from the cache: the block's groups sit in the queue or its
+  // output register behind at most this many micro-ops.
+  localparam longint unsigned QUEUE_UOPS = UQ_DEPTH + OUT_WIDTH + UC_WIDTH;
 
   // At the cache's own output only the groups in C2 and C3, and one more for a lookup in the
   // cycle of the event, can have been looked up before it.
@@ -77,7 +79,6 @@ module knp_tb_uc
     longint unsigned written_at;
     longint unsigned invalid_at;
     logic            async_invalid;
-    longint unsigned uops_at_invalid;
     longint unsigned groups_at_invalid;
     logic [7:0]      set;
     logic [1:0]      way;
@@ -120,6 +121,11 @@ module knp_tb_uc
   longint unsigned lookup_floor;
   longint unsigned uops_taken;
   longint unsigned uc_groups;
+  longint unsigned uops_at_group[longint unsigned];
+  longint unsigned block_group[FTQ_DEPTH];
+  longint unsigned block_group_uops[FTQ_DEPTH];
+  knp_ftq_ptr_t last_group_ptr;
+  logic group_seen;
   knp_csr_t csr_now;
   knp_csr_t csr_prev;
   longint unsigned csr_changed_at;
@@ -191,6 +197,7 @@ module knp_tb_uc
     lookup_floor = 0;
     uops_taken = 0;
     uc_groups = 0;
+    group_seen = 1'b0;
     csr_now = '0;
     csr_prev = '0;
     csr_changed_at = 0;
@@ -367,7 +374,6 @@ module knp_tb_uc
   task automatic invalidate(int unsigned k, longint unsigned at, logic async);
     versions[k].invalid_at = at;
     versions[k].async_invalid = async;
-    versions[k].uops_at_invalid = uops_taken;
     versions[k].groups_at_invalid = uc_groups;
   endtask
 
@@ -455,7 +461,6 @@ module knp_tb_uc
     v.written_at = cycle;
     v.invalid_at = NEVER;
     v.async_invalid = 1'b0;
-    v.uops_at_invalid = 0;
     v.groups_at_invalid = 0;
     v.set = line_va[13:6];
     v.way = (line_va[VA_W-1:6] == 64'(records[r].start) >> 6) ? records[r].way[0] : records[r].way[1];
@@ -562,14 +567,29 @@ module knp_tb_uc
     return (cycle <= csr_changed_at) ? csr_prev : csr_now;
   endfunction
 
-  function automatic logic version_usable(int unsigned k);
+  // after an eviction or an apb flush, only a block whose first group left the cache while the
+  // line was usable there, and is still within the queue, may carry its micro-ops
+  function automatic logic version_usable(int unsigned k, knp_ftq_idx_t idx);
     knp_tb_version_t v;
     v = versions[k];
     if (v.written_at + 2 > cycle) return 1'b0;
     if (v.invalid_at <= lookup_floor) return 1'b0;
-    if (v.invalid_at != NEVER && v.async_invalid && uops_taken - v.uops_at_invalid >= PAST_LOOKUP_UOPS)
+    if (v.invalid_at != NEVER && v.async_invalid &&
+        (block_group[int'(idx)] >= v.groups_at_invalid + PAST_LOOKUP_GROUPS ||
+         uops_taken - block_group_uops[int'(idx)] >= QUEUE_UOPS))
       return 1'b0;
     return tag_matches(v.line, lookup_csr());
+  endfunction
+
+  // a version that no group left with can no longer reach the output
+  function automatic logic version_retired(int unsigned k);
+    longint unsigned last_group;
+    if (versions[k].invalid_at == NEVER) return 1'b0;
+    if (versions[k].invalid_at <= lookup_floor) return 1'b1;
+    if (!versions[k].async_invalid) return 1'b0;
+    last_group = versions[k].groups_at_invalid + PAST_LOOKUP_GROUPS - 1;
+    if (uc_groups <= last_group) return 1'b0;
+    return uops_taken - uops_at_group[last_group] >= QUEUE_UOPS;
   endfunction
 
   function automatic string versions_text(knp_tb_window_t window);
@@ -643,7 +663,7 @@ module knp_tb_uc
         foreach (by_window[window][n]) begin
           int unsigned k;
           k = by_window[window][n];
-          if (versions[k].line.entry == 4'(parcel) && version_usable(k))
+          if (versions[k].line.entry == 4'(parcel) && version_usable(k, u.ftq_idx))
             out_candidates.push_back(k);
         end
     end
@@ -790,6 +810,7 @@ module knp_tb_uc
     int unsigned slot;
     int unsigned candidates[$];
     logic open;
+    knp_ftq_idx_t idx;
     open = 1'b0;
     for (int lane = 0; lane < UC_WIDTH; lane++) begin
       int unsigned kept[$];
@@ -833,6 +854,16 @@ module knp_tb_uc
       candidates = kept;
       slot++;
     end
+
+    // the groups of a block leave back to back, and a squash ends the block
+    idx = uops[0].ptr[FTQ_IDX_W-1:0];
+    if (!group_seen || uops[0].ptr != last_group_ptr) begin
+      block_group[int'(idx)] = uc_groups;
+      block_group_uops[int'(idx)] = uops_taken;
+    end
+    group_seen = 1'b1;
+    last_group_ptr = uops[0].ptr;
+    uops_at_group[uc_groups] = uops_taken;
     uc_groups++;
   endtask
 
@@ -954,6 +985,7 @@ module knp_tb_uc
   // A flush that meets a decoded block exactly when its build would complete is the
   // collision of a redirect with a build for a squashed block.
   task automatic flush_seen(knp_flush_t f);
+    if (flush_hits(f, last_group_ptr)) group_seen = 1'b0;
     foreach (records[k]) begin
       if (records[k].flushed_at != NEVER || !flush_hits(f, records[k].ptr)) continue;
       records[k].flushed_at = cycle;
@@ -978,12 +1010,7 @@ module knp_tb_uc
   task automatic prune();
     knp_tb_version_t kept[$];
     if (versions.size() < 4096) return;
-    foreach (versions[k]) begin
-      if (versions[k].invalid_at != NEVER && versions[k].invalid_at <= lookup_floor) continue;
-      if (versions[k].invalid_at != NEVER && uops_taken - versions[k].uops_at_invalid >= PAST_LOOKUP_UOPS)
-        continue;
-      kept.push_back(versions[k]);
-    end
+    foreach (versions[k]) if (!version_retired(k)) kept.push_back(versions[k]);
     versions = kept;
     by_window.delete();
     foreach (versions[k]) by_window[versions[k].line.window].push_back(k);

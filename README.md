@@ -171,7 +171,6 @@ checks are listed in `dv/known_failures`.
 | Prefetch slower behind the default back end at seed 1 | `top_stream_pf_fast` measures 4.196 micro-ops per cycle with prefetch against 4.275 without, while two passes with prefetch off differ by 0.1%. Demand misses keep the 8 MSHRs busy, and the prefetcher's bursts are all for the first 16 lines of the pass and are used. The cause of the loss was not found. Seeds 2 to 5 are 0.1% to 0.5% faster with prefetch |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | Direct jumps and calls outside the L1 BTB's target range | A JAL whose target differs from its block start in bits 47:21 gets no L1 slot, so it is redirected at predecode on every execution. Returns and indirect jumps with such targets are kept in a slot without a target and predicted through the RAS and the indirect table |
-| Micro-op cache line served after an I-cache eviction of its source line | The random programs hit a line after its source set and way were evicted, with no later line written for the window (21 of 100 seeds of `top_random`). `top_random_evict` is the shortest case. The delivered micro-ops are right because the code did not change |
 | Micro-op cache line written long after its block left the decoder | Under a slow L2 and back end a line can be written more than 256 cycles after its block, beyond the 256 cycles for which the testbench model keeps the block, (266 cycles in `top_random_stress_s2`), so 36 of 100 seeds of `top_random_stress` fail in the model and no further check runs on them |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
