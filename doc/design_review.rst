@@ -76,9 +76,9 @@ covers a case yet, the row says so.
      - Copy-40 branch: long folded segments hid the source branch
      - Target missed
      - Short disjoint history segments, path history only in the newest ones
-     - ``top_copy40`` (random intervening branches, 0.882, below the 0.99
+     - ``top_copy40`` (random intervening branches, 0.888, below the 0.99
        target and listed as a known failure) and ``top_copy40_fixed``
-       (0.970)
+       (0.956)
    * - DR-8
      - Prefetch kept two MSHRs for demand, so only six fills streamed
      - Minor

@@ -491,24 +491,24 @@ the pass with prefetch must not be slower.
      - Prefetch on
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
-     - 2.825
-     - 3.035
+     - 2.835
+     - 3.028
    * - Demand misses, same run
-     - 2,736
-     - 2,722
+     - 2,687
+     - 2,721
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 961 and 958
+     - 989 and 993
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
-     - 4.275
-     - 4.196, missed
+     - 4.262
+     - 4.282
    * - Demand misses, same run
-     - 2,489
-     - 2,568
+     - 2,514
+     - 2,530
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 8 and 13
+     - 9 and 13
 
 A use may belong to a prefetch issued just before the pass began, so uses can
 exceed bursts.
@@ -545,19 +545,13 @@ Prefetch adds little in a miss stream. Demand fetch takes every block that
 the FTQ holds into the wait queue, so demand misses already cover the FTQ,
 and only the run-ahead reaches lines beyond it. Behind the default back end
 of the top-level testbench, which commits a block 1 to 8 cycles after
-delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 8
-bursts per pass. At seed 1 the pass with prefetch is 1.9% slower, so
-``top_stream_pf_fast`` is listed as a known failure, and at seeds 2 to 5 it
-is 0.1% to 0.5% faster. With a temporary change of the register driver that
-left ``PF_EN`` clear in both passes, the two passes of seed 1 differ by 0.1%,
-so the loss comes with the prefetcher. A temporary print of the prefetch
-bursts showed 16 around the pass, all for the first 16 lines of the
-straight-line code: 8 from the run-ahead past the hot loop before the pass,
-which lies in the line in front of that code, and 8 as the pass begins.
-They are used, and no burst follows in the rest of the pass. What makes the
-pass slower was not found. Every later random latency and backpressure
-decision of the testbench changes with the first burst, so a small change
-can move the result either way.
+delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues
+about 9 bursts per pass, all near its start, so the gain is 0.5% at seed 1.
+On the revision before the registered override squash the same pass was
+1.9% slower with prefetch at seed 1 (4.196 against 4.275) and 0.1% to 0.5%
+faster at seeds 2 to 5, and the cause of that loss was not found. Every
+later random latency and backpressure decision of the testbench changes with
+the first burst, so a small change can move the result either way.
 
 Behind a back end that commits 40 to 80 cycles after delivery, about half of
 the FTQ holds blocks that are delivered and not yet committed, and the

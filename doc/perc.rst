@@ -246,11 +246,11 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500
-     - 0.882
+     - 0.888
      - 0.99
      - ``make test-top_copy40``
    * - The same with the 39 branches fixed
-     - 0.970
+     - 0.956
      - none
      - ``make test-top_copy40_fixed``
 

@@ -80,17 +80,17 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between | 0.882 | at least 0.99 | `make test-top_copy40` |
-| Copy-40 branch accuracy after warm-up, 39 fixed branches between | 0.970 | | `make test-top_copy40_fixed` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between | 0.888 | at least 0.99 | `make test-top_copy40` |
+| Copy-40 branch accuracy after warm-up, 39 fixed branches between | 0.956 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Return mispredicts after warm-up, calls and returns between code 2 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
 | Indirect jumps to code 2 MiB away, wrong targets after warm-up (the target model expects 0) | 0 | | `make test-top_far_targets` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
-| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.825 and 3.035 | on not below off | `make test-top_stream_pf` |
-| Demand misses of those passes, prefetch off and on | 2,736 and 2,722 | | `make test-top_stream_pf` |
-| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.275 and 4.196, missed | on not below off | `make test-top_stream_pf_fast` |
-| Demand misses of those passes, prefetch off and on | 2,489 and 2,568 | | `make test-top_stream_pf_fast` |
+| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.835 and 3.028 | on not below off | `make test-top_stream_pf` |
+| Demand misses of those passes, prefetch off and on | 2,687 and 2,721 | | `make test-top_stream_pf` |
+| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.262 and 4.282 | on not below off | `make test-top_stream_pf_fast` |
+| Demand misses of those passes, prefetch off and on | 2,514 and 2,530 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 469,885 and 40 | | `make synth` |
@@ -176,10 +176,9 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Back-to-back redirects after forced training | A forced predictor training access gives way once to a back-end redirect. A second redirect in the next cycle can still meet it and take 5 cycles to its first micro-op. No test covers this |
-| Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.882 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
+| Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.888 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
 | Timing at 384 MHz not met or not known | `make synth` gave -962.6 ps worst setup slack before the override squash was registered. Every worst path started at the L1 BTB's registered PC and ran through the S2 override into the squash of the I-cache and the micro-op queue. The revision with the registered squash has not been synthesized to the end |
 | Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
-| Prefetch slower behind the default back end at seed 1 | `top_stream_pf_fast` measures 4.196 micro-ops per cycle with prefetch against 4.275 without, while two passes with prefetch off differ by 0.1%. Demand misses keep the 8 MSHRs busy, and the prefetcher's bursts are all for the first 16 lines of the pass and are used. The cause of the loss was not found. Seeds 2 to 5 are 0.1% to 0.5% faster with prefetch |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | Direct jumps and calls outside the L1 BTB's target range | A JAL whose target differs from its block start in bits 47:21 gets no L1 slot, so it is redirected at predecode on every execution. Returns and indirect jumps with such targets are kept in a slot without a target and predicted through the RAS and the indirect table |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
