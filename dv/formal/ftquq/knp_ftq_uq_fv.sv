@@ -80,6 +80,7 @@ module knp_ftq_uq_fv
   logic                             fetch_ready;
   knp_fetch_req_t                   fetch;
   logic                             pd_valid;
+  logic                             pd_taken;
   knp_pd_redirect_t                 pd_redirect;
   logic                             redirect_valid;
   knp_redirect_t                    redirect;
@@ -90,6 +91,11 @@ module knp_ftq_uq_fv
   knp_ftq_ptr_t                     final_ptr_nxt;
   knp_ftq_ptr_t                     wr_ptr;
   knp_flush_t                       flush;
+  knp_flush_t                       squash_nxt;
+  knp_flush_t                       squash_r;
+  knp_flush_t                       hide;
+  knp_ftq_ptr_t                     fetch_expect;
+  logic                             refetch;
 
   // queue ports
   logic             [  STREAMS-1:0] stream_valid;
@@ -186,7 +192,8 @@ module knp_ftq_uq_fv
   end
 
   // predecode override of a block that a stream holds and that has left s2, when every older
-  // block has left s3 and is final; the ftq ignores it under a redirect
+  // block has left s3 and is final; the ftq ignores it under a redirect, and from a block that
+  // the squash in flight removes
   knp_ftq_ptr_t pd_block;
   logic         pd_ready;
 
@@ -198,7 +205,8 @@ module knp_ftq_uq_fv
     pd_redirect = '0;
     pd_redirect.ptr = pd_block;
   end
-  assign restart = redirect_valid || pd_valid;
+  assign pd_taken = pd_valid && !redirect_valid && !flush_hits(squash_r, pd_block);
+  assign restart  = redirect_valid || pd_taken;
 
   // predictor pipeline, where a block reaches s3 only after s2
   logic s3_ready;
@@ -212,6 +220,32 @@ module knp_ftq_uq_fv
   assign s2_valid = s2_live && i_s2_update;
   assign s2_override = s2_valid && i_s2_override;
   assign wr_valid = i_wr && !restart && !s3_override && !s2_override && room;
+
+  // The override squash reaches the streams and the queue on the flush one cycle after the
+  // ftq has moved its pointers, so the ftq fetch pointer runs ahead of the stream cursor then.
+  assign refetch = s3_override && ptr_younger(fetch_expect, final_ptr);
+  assign fetch_expect = rewind(fetch_next_r, squash_r);
+
+  always_comb begin
+    squash_nxt = '0;
+    if (pd_taken) begin
+      squash_nxt.valid = 1'b1;
+      squash_nxt.ptr   = pd_block;
+    end else if (s3_override) begin
+      squash_nxt.valid     = 1'b1;
+      squash_nxt.inclusive = refetch;
+      squash_nxt.ptr       = final_ptr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) squash_r <= '0;
+    else squash_r <= squash_nxt;
+  end
+
+  // output lanes of a block that the squash in flight removes are not offered, except in the
+  // cycle of a back-end redirect, which removes them as well
+  assign hide = redirect_valid ? '0 : squash_r;
 
   // fetch into a free stream
   assign fetch_ready = i_fetch && !busy_r[i_fetch_uc];
@@ -378,7 +412,7 @@ module knp_ftq_uq_fv
         if (out_lane_valid[j]) begin
           if (out_uop[j].ftq_idx != block[FTQ_IDX_W-1:0]) deliver_ok = 1'b0;
           if (out_uop[j].ofs != knp_ofs_t'(seq)) deliver_ok = 1'b0;
-          if (!ptr_younger(final_ptr, block)) deliver_ok = 1'b0;
+          if (!ptr_younger(final_ptr, block) || flush_hits(hide, block)) deliver_ok = 1'b0;
           if (out_uop[j].op.word) begin
             block = block + 1'b1;
             seq   = '0;
@@ -414,7 +448,7 @@ module knp_ftq_uq_fv
   end
 
   // the queue holds nothing back: a group of the expected block that fits is taken, and a
-  // final micro-op at the head is offered
+  // final micro-op at the head is offered unless the squash in flight removes it
   always_comb begin
     knp_uop_t head;
     head = u_uq.entry_r[u_uq.head_r];
@@ -425,7 +459,12 @@ module knp_ftq_uq_fv
           ) && 32'(stream_size[s]) <= DEPTH - 32'(u_uq.count_r) && !stream_ready[s])
         progress_ok = 1'b0;
     end
-    if (u_uq.count_r != '0 && ptr_younger(final_ptr, head.ptr) && !out_valid) progress_ok = 1'b0;
+    if (u_uq.count_r != '0 && ptr_younger(
+            final_ptr, head.ptr
+        ) && !flush_hits(
+            hide, head.ptr
+        ) && !out_valid)
+      progress_ok = 1'b0;
   end
 
   // the rules that knp_ftq asserts on its inputs
@@ -433,8 +472,8 @@ module knp_ftq_uq_fv
     contract_ok = 1'b1;
     if (wr_valid && 32'(distance(wr_ptr, commit_ptr)) >= FTQ_ENTRIES) contract_ok = 1'b0;
     if (redirect_valid && !u_ftq.written_r[entry(redirect_ptr)]) contract_ok = 1'b0;
-    if (pd_valid && !redirect_valid && !live(pd_block, commit_ptr, fetch_ptr)) contract_ok = 1'b0;
-    if (pd_valid && !redirect_valid && !u_ftq.fetched_r[entry(pd_block)]) contract_ok = 1'b0;
+    if (pd_taken && !live(pd_block, commit_ptr, fetch_ptr)) contract_ok = 1'b0;
+    if (pd_taken && !u_ftq.fetched_r[entry(pd_block)]) contract_ok = 1'b0;
     if (commit_valid && commit_ptr == wr_ptr) contract_ok = 1'b0;
     if (commit_valid && !u_ftq.written_r[entry(commit_ptr)]) contract_ok = 1'b0;
     if (commit_valid && !u_ftq.final_r[entry(commit_ptr)]) contract_ok = 1'b0;
@@ -445,15 +484,30 @@ module knp_ftq_uq_fv
     if (redirect_valid && !u_ftq.ckpt_seen_r[entry(redirect_ptr)]) contract_ok = 1'b0;
   end
 
-  // ftq pointers in order, within the queue, and no fetch while a flush is signalled
+  // ftq pointers in order, within the queue, the override squash flushed a cycle late, and no
+  // fetch in the cycle of a cut nor while a flush is signalled
   always_comb begin
     ftq_ok = (32'(distance(wr_ptr, commit_ptr)) <= FTQ_ENTRIES) &&
         between(fetch_ptr, commit_ptr, wr_ptr) && between(final_ptr, commit_ptr, wr_ptr);
     if (!between(deliver_block_r, commit_ptr, final_ptr)) ftq_ok = 1'b0;
-    if (!between(write_block_r, deliver_block_r, fetch_ptr)) ftq_ok = 1'b0;
+    if (!between(rewind(write_block_r, squash_r), deliver_block_r, fetch_ptr)) ftq_ok = 1'b0;
     if (final_ptr == deliver_block_r && deliver_seq_r != '0) ftq_ok = 1'b0;
     if (flush.valid && fetch_valid) ftq_ok = 1'b0;
-    if (fetch_ptr != fetch_next_r || u_uq.expected_r != write_block_r) ftq_ok = 1'b0;
+    if ((restart || s3_override) && fetch_valid) ftq_ok = 1'b0;
+    if (redirect_valid ? !(flush.valid && flush.all && !flush.inclusive && flush.ptr == redirect_ptr)
+                       : flush != squash_r)
+      ftq_ok = 1'b0;
+    if (u_ftq.squash_r != squash_r) ftq_ok = 1'b0;
+    if (32'(distance(fetch_next_r, commit_ptr)) > FTQ_ENTRIES) ftq_ok = 1'b0;
+    if (!between(write_block_r, deliver_block_r, fetch_next_r)) ftq_ok = 1'b0;
+    if (squash_r.valid) begin
+      if (wr_ptr != squash_r.ptr + 1'b1 || final_ptr != wr_ptr || s2_pending_r) ftq_ok = 1'b0;
+      if (!live(squash_r.ptr, commit_ptr, wr_ptr)) ftq_ok = 1'b0;
+      if (squash_r.inclusive && fetch_ptr != squash_r.ptr) ftq_ok = 1'b0;
+      if (!between(squash_start(squash_r), deliver_block_r, wr_ptr)) ftq_ok = 1'b0;
+      if (squash_start(squash_r) == deliver_block_r && deliver_seq_r != '0) ftq_ok = 1'b0;
+    end
+    if (fetch_ptr != fetch_expect || u_uq.expected_r != write_block_r) ftq_ok = 1'b0;
     if (s2_pending_r && wr_ptr == commit_ptr) ftq_ok = 1'b0;
     for (int unsigned i = 0; i < FTQ_ENTRIES; i++) begin
       knp_ftq_ptr_t p;
@@ -507,7 +561,7 @@ module knp_ftq_uq_fv
       end
 
       // a predecode override moves the end of the block, never behind what was sent
-      if (pd_valid && !redirect_valid) begin
+      if (pd_taken) begin
         seq_t sent;
         seq_t length;
         sent = progress_r[i_pd_uc];
@@ -573,14 +627,16 @@ module knp_ftq_uq_fv
     end
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
       item = u_uq.entry_r[u_uq.head_r+IDX_W'(j)];
-      if (out_lane_valid[j] != (j < 32'(u_uq.out_count_r))) queue_ok = 1'b0;
-      if (out_lane_valid[j]) begin
+      if (u_uq.out_valid_r[j] != (j < 32'(u_uq.out_count_r))) queue_ok = 1'b0;
+      if (out_lane_valid[j] != (u_uq.out_valid_r[j] && !flush_hits(hide, item.ptr)))
+        queue_ok = 1'b0;
+      if (u_uq.out_valid_r[j]) begin
         if (u_uq.out_ptr_r[j] != item.ptr || out_uop[j].ofs != item.ofs ||
             out_uop[j].op.word != item.op.word ||
             out_uop[j].ftq_idx != item.ptr[FTQ_IDX_W-1:0])
           queue_ok = 1'b0;
-        if (!ptr_younger(final_ptr, item.ptr)) queue_ok = 1'b0;
       end
+      if (out_lane_valid[j] && !ptr_younger(final_ptr, item.ptr)) queue_ok = 1'b0;
     end
   end
 
@@ -605,13 +661,11 @@ module knp_ftq_uq_fv
   // events the proof must be able to reach
   logic block_done;
   logic switch_done;
-  logic refetch;
   logic full_commit;
 
   assign block_done = out_valid && i_ready && out_lane_valid[0] && out_uop[0].op.word;
   assign switch_done = out_valid && i_ready && out_lane_valid[1] &&
       (out_uop[0].src_uc != out_uop[1].src_uc);
-  assign refetch = s3_override && flush.inclusive;
   assign full_commit = commit_valid && commit_ready && (32'(distance(
       wr_ptr, commit_ptr
   )) == FTQ_ENTRIES);
@@ -637,7 +691,8 @@ module knp_ftq_uq_fv
       cover (block_done);
       cover (switch_done);
       cover (redirect_valid);
-      cover (pd_valid && !redirect_valid);
+      cover (pd_taken);
+      cover (pd_valid && !redirect_valid && !pd_taken);
       cover (refetch);
       cover (full_commit);
     end
@@ -680,7 +735,10 @@ module knp_ftq_uq_fv
   cover property (@(posedge i_clk) disable iff (!i_rst_n) redirect_valid);
 
   c_predecode_override :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) pd_valid && !redirect_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pd_taken);
+
+  c_stale_predecode_override :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pd_valid && !redirect_valid && !pd_taken);
 
   c_refetch :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) refetch);
