@@ -451,6 +451,7 @@ module knp_ftq_uq_fv
   // final micro-op at the head is offered unless the squash in flight removes it
   always_comb begin
     knp_uop_t head;
+    logic     head_due;
     head = u_uq.entry_r[u_uq.head_r];
     progress_ok = 1'b1;
     for (int unsigned s = 0; s < STREAMS; s++) begin
@@ -459,12 +460,8 @@ module knp_ftq_uq_fv
           ) && 32'(stream_size[s]) <= DEPTH - 32'(u_uq.count_r) && !stream_ready[s])
         progress_ok = 1'b0;
     end
-    if (u_uq.count_r != '0 && ptr_younger(
-            final_ptr, head.ptr
-        ) && !flush_hits(
-            hide, head.ptr
-        ) && !out_valid)
-      progress_ok = 1'b0;
+    head_due = u_uq.count_r != '0 && ptr_younger(final_ptr, head.ptr);
+    if (head_due && !flush_hits(hide, head.ptr) && !out_valid) progress_ok = 1'b0;
   end
 
   // the rules that knp_ftq asserts on its inputs
