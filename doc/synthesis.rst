@@ -345,9 +345,12 @@ update, was not timed alone. The I-cache needs 1,463.5 ps from
 path from the micro-op cache lookup meets timing if the served flags arrive
 before 1,121.5 ps. Their arrival is not known without a run of ``knp_uc``.
 
-The full design was not synthesized again after these changes. The one
-attempt was stopped when the machine ran out of memory after 64 minutes,
-before mapping, so the S2 override path remains the worst path known.
+The full design was not synthesized to the end after these changes. Two
+attempts were stopped when the machine ran out of memory, before mapping,
+and a third, on the merged revision with every change above, was still in
+the ABC mapping after 70 minutes when the results were collected. The S2
+override path therefore remains the worst path known, and the slack after
+the changes is not known.
 
 Place and route
 ---------------
