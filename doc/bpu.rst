@@ -130,12 +130,11 @@ override like any other next-start difference. A return or indirect jump
 that has no L1 slot is predicted as fall-through and is left to the back-end
 redirect.
 
-A slot with ``no_target`` set (``i_l1_meta.slot_no_target``) holds no
-target of its own. It is live in S2 only when its target is replaced, and
-otherwise it is treated as absent, so the block falls through past it or
-ends at the other slot. A return or indirect jump whose target lies outside
-bits 47:21 of the block start is therefore never predicted taken to a
-truncated target. Apart from the slot type, the replacement conditions come
+A slot without a stored target (``i_l1_meta.slot_no_target``) is live in
+S2 only when its target is replaced, and otherwise it is treated as absent,
+so the block falls through past it or ends at the other slot. A return or
+indirect jump whose target lies two or more 2 MiB regions from the block
+start is therefore never predicted taken to a truncated target. Apart from the slot type, the replacement conditions come
 from flops (the RAS top valid bit, the registered table hit and the
 enables), so the extra term is evaluated in parallel with the offset compare
 of the slot. Its effect on the S2 override path has not been measured with

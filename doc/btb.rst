@@ -81,8 +81,9 @@ L1 BTB storage
 --------------
 
 The L1 BTB has one ``knp_ram_sp`` instance per way, 1,024 rows of one
-103-bit entry. A lookup and a training read enable all four instances; a
-training write enables only the way it changes, so no write mask is needed.
+105-bit entry, which the wrapper builds from four 256x128 macros. A lookup
+and a training read enable all four instances; a training write enables only
+the way it changes, so no write mask is needed.
 
 The set index and tag together name the block start exactly, so the L1 BTB
 never aliases.
@@ -129,22 +130,47 @@ over all sets.
    * - ``slot[1:0].ctr``
      - 2 each
      - Bimodal counter, taken when 2 or 3
-   * - ``slot[1:0].no_target``
-     - 1 each
-     - The slot holds a return or indirect jump whose target it cannot store,
-       and its target field is zero
+   * - ``slot[1:0].region``
+     - 2 each
+     - Target bits 47:21 relative to the block start (``knp_btb_region_e``,
+       below)
    * - ``slot[1:0].target``
      - 20 each
      - Target bits 20:1
 
-A slot target is ``{start[47:21], target[20:1], 0}``. A target that does not
-share bits 47:21 with the block start, or has bit 0 set, cannot be stored.
-A return (``CFI_RET``) or indirect jump or call (``CFI_JUMP_IND``,
-``CFI_CALL_IND``) with such a target is installed with ``no_target`` set,
-because the BPU takes its target from the RAS or the indirect table. Any
-other CFI with such a target is never installed. Valid slots fill slot 0
-first and are kept in increasing offset order. Every field of an invalid
-slot is zero.
+Bits 47:21 of an address are its 2 MiB region number. The region field
+gives the target's region number from the block start's, counted modulo
+2\ :sup:`27`, so the numbers wrap at both ends of the address space.
+
+.. list-table:: Slot region field
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Target bits 47:21
+   * - 0
+     - ``REGION_SAME``
+     - ``start[47:21]``
+   * - 1
+     - ``REGION_NEXT``
+     - ``start[47:21] + 1``
+   * - 2
+     - ``REGION_PREV``
+     - ``start[47:21] - 1``
+   * - 3
+     - ``REGION_NONE``
+     - Not stored, and the target field is zero
+
+A slot target is the region number given by the region field, followed by
+``target[20:1]`` and a zero bit. A JAL reaches 1 MiB either way and a
+conditional branch 4 KiB, and a block spans at most 34 bytes, so every
+direct jump, call and branch can be stored. A target two or more regions
+away, or with bit 0 set, cannot be stored. A return (``CFI_RET``) or
+indirect jump or call (``CFI_JUMP_IND``, ``CFI_CALL_IND``) with such a
+target is installed with ``REGION_NONE``, because the BPU takes its target
+from the RAS or the indirect table. Any other CFI with such a target is never
+installed. Valid slots fill slot 0 first and are kept in increasing offset
+order. Every field of an invalid slot is zero.
 
 Lookup
 ------
@@ -153,6 +179,10 @@ The lookup reads the set in S0. The RAM registers the row into S1, and the
 row is registered again into S2, where the tags are compared and the
 prediction is formed from the hitting entry. ``o_l1_valid`` follows
 ``i_s0_valid`` by exactly two cycles whether or not the lookup hits.
+The region numbers one above and one below the start's are computed in S1
+from the registered start PC and registered into S2, so the upper target
+bits of a slot come from a 3:1 mux on its region field and no adder lies on
+the S2 target path.
 
 The nominal fall-through end of a block starting at ``pc`` is
 ``min(15, (4096 - pc[11:0]) / 2 - 1)``, which cuts the block at the 4 KiB
@@ -161,7 +191,7 @@ straddle bit (a straddler in a page-cut block crosses into the next page, so
 the rule is the same). Slots past the fall-through end are ignored. The
 prediction is then formed as follows:
 
-* Slots with ``no_target`` set are ignored, because the L1 has no target
+* Slots with ``REGION_NONE`` are ignored, because the L1 has no target
   for them. ``o_l1_target`` of such a slot is ``{start[47:21], 20'b0, 0}``
   and must not be used.
 * Slots are taken in offset order. A slot is predicted taken when its type
@@ -178,8 +208,9 @@ Fields of ``knp_pred_t`` that carry nothing are zero. A miss, a lookup while
 ``end_ofs`` equal to the nominal end and every other field zero.
 
 ``o_l1_meta`` reports the hit, the hitting way, the straddle bit and the
-slots exactly as stored (valid, offset, type, counter, ``no_target``),
-including slots past the fall-through end. On a miss it is zero. ``i_l1_en`` is sampled in S0.
+slots exactly as stored (valid, offset, type, counter), with
+``slot_no_target`` set for a slot with ``REGION_NONE``, including slots past
+the fall-through end. On a miss it is zero. ``i_l1_en`` is sampled in S0.
 
 Training
 --------
@@ -195,10 +226,11 @@ any of these holds:
 * ``taken`` is set, no valid slot has offset ``taken_ofs`` and the CFI is
   installable. It is installable when ``target_ok`` is set and either the
   target can be stored, or ``cfi`` is a return or indirect jump or call, in
-  which case it is installed with ``no_target`` set.
+  which case it is installed with ``REGION_NONE``.
 * ``taken`` is set and a valid slot has offset ``taken_ofs``, and either the
   CFI is not installable, or the slot type differs from ``cfi``, or the
-  slot's ``no_target`` bit differs from the one the CFI is installed with,
+  slot's ``slot_no_target`` bit differs from whether the CFI is installed
+  with ``REGION_NONE``,
   or the CFI is installed with its target and the final prediction took
   that slot (``pred.taken`` and ``pred.end_ofs == taken_ofs``) with a
   target other than the committed one. Returns are excluded from the target check,
@@ -229,8 +261,8 @@ The new entry is computed in this order:
 #. Counters. Every valid ``CFI_BRANCH`` slot at an offset up to
    ``last_ofs`` steps its counter as above.
 #. Taken CFI. When a slot has offset ``taken_ofs`` and the CFI is
-   installable, its type, ``no_target`` bit and target (zero with
-   ``no_target``) are written, and its counter is set to 2 when the type changes. When the CFI
+   installable, its type, region field and target (zero with
+   ``REGION_NONE``) are written, and its counter is set to 2 when the type changes. When the CFI
    is not installable the slot is dropped and the other slot moves to
    slot 0. With no such slot and an installable CFI, a slot with counter 2
    is inserted at its offset position. With both slots in use, the slot with the higher offset is
@@ -277,12 +309,12 @@ Assertions
    * - ``knp_btb_l1``
      - No RAM read and write in one cycle, one reader per cycle, no training
        access during the sweep, at most one hitting way, slots in offset
-       order, ``no_target`` set only in return and indirect slots, lookup
+       order, ``REGION_NONE`` only in return and indirect slots, lookup
        answered two cycles later
    * - ``knp_btb_train``
      - Request held while not ready, a RAM access only with queued work,
-       only changing requests queued, a zero target in work with
-       ``no_target``, ``o_s0_block`` never in consecutive
+       only changing requests queued, a return or indirect type and a zero
+       target in work installed with ``REGION_NONE``, ``o_s0_block`` never in consecutive
        cycles and always granted, wait bounded, row returned two cycles
        after a read
 
@@ -302,7 +334,9 @@ writes of new PCs into a full L0, each followed by lookups of the new PC, of
 the entry that the model replaced and of every PC written so far,
 a bimodal counter walk, slot install, ordering and replacement, target and
 type changes, returns, unrepresentable targets, returns, indirect jumps
-and indirect calls kept without a target, straddle learning and
+and indirect calls kept without a target, jumps, calls, branches and
+returns into the regions above and below, with region numbers wrapping at
+both ends of the address space, straddle learning and
 unlearning, page-cut blocks, nine blocks in one set, training with S0 busy
 in every cycle, random traffic with and without a reset in mid-traffic, and
 the L1 enable.

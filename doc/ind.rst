@@ -263,8 +263,8 @@ start, and a block waits in S0 while ``o_s0_block`` is high. In S2 a hit
 replaces the L1 target of an indirect jump or call slot, and the RAS top, when
 valid and ``CTRL.RAS_EN`` is set, replaces the L1 target of a return slot.
 Both keep full 48-bit targets, so a slot that the L1 holds without a target
-(``no_target``, for a target outside bits 47:21 of the block start) is predicted
-taken only through them.
+(``slot_no_target``, for a target two or more 2 MiB regions from the block
+start) is predicted taken only through them.
 The BPU stores ``o_ras_ckpt`` as the checkpoint of the S2 block, and the
 metadata (hit from the table, index and tag recomputed from the block's start
 and path history) in the FTQ. At commit the FTQ trains the table for an

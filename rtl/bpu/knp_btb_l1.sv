@@ -54,6 +54,7 @@ module knp_btb_l1
   logic                          s2_lookup_r;
   logic                          s2_train_r;
   knp_vaddr_t                    s2_pc_r;
+  knp_btb_near_t                 s2_near_r;
   knp_btb_row_t                  s2_row_r;
 
   // s2 prediction
@@ -156,6 +157,7 @@ module knp_btb_l1
   always_ff @(posedge i_clk) begin
     if (i_s0_valid) s1_pc_r <= i_s0_pc;
     if (s1_valid_r) s2_pc_r <= s1_pc_r;
+    if (s1_valid_r) s2_near_r <= near_regions(s1_pc_r);
     if (s1_lookup_r || s1_train_r) s2_row_r <= ram_rdata;
   end
 
@@ -188,7 +190,7 @@ module knp_btb_l1
   // a slot without a target needs the ras or the indirect table, so the l1 alone skips it
   always_comb begin
     for (int s = 0; s < L1_SLOTS; s++) begin
-      slot_usable[s] = entry.slot[s].valid && !entry.slot[s].no_target;
+      slot_usable[s] = entry.slot[s].valid && (entry.slot[s].region != REGION_NONE);
       slot_live[s]   = hit && slot_usable[s] && (entry.slot[s].ofs <= fall_end);
       slot_branch[s] = entry.slot[s].cfi == CFI_BRANCH;
       slot_taken[s]  = slot_live[s] && (!slot_branch[s] || entry.slot[s].ctr[1]);
@@ -206,10 +208,11 @@ module knp_btb_l1
       o_l1_pred.br_taken[0] = slot_taken[0];
     end
     if (slot_taken[0]) begin
-      o_l1_pred.taken   = 1'b1;
+      o_l1_pred.taken = 1'b1;
       o_l1_pred.end_ofs = entry.slot[0].ofs;
-      o_l1_pred.cfi     = entry.slot[0].cfi;
-      o_l1_pred.target  = expand_target(s2_pc_r, entry.slot[0].target);
+      o_l1_pred.cfi = entry.slot[0].cfi;
+      o_l1_pred.target =
+          expand_target(s2_pc_r, s2_near_r, entry.slot[0].region, entry.slot[0].target);
     end else begin
       if (slot_live[1] && slot_branch[1]) begin
         if (o_l1_pred.br_valid[0]) begin
@@ -223,10 +226,11 @@ module knp_btb_l1
         end
       end
       if (slot_taken[1]) begin
-        o_l1_pred.taken   = 1'b1;
+        o_l1_pred.taken = 1'b1;
         o_l1_pred.end_ofs = entry.slot[1].ofs;
-        o_l1_pred.cfi     = entry.slot[1].cfi;
-        o_l1_pred.target  = expand_target(s2_pc_r, entry.slot[1].target);
+        o_l1_pred.cfi = entry.slot[1].cfi;
+        o_l1_pred.target =
+            expand_target(s2_pc_r, s2_near_r, entry.slot[1].region, entry.slot[1].target);
       end
     end
   end
@@ -242,14 +246,14 @@ module knp_btb_l1
       o_l1_meta.slot_ofs[s] = entry.slot[s].ofs;
       o_l1_meta.slot_cfi[s] = entry.slot[s].cfi;
       o_l1_meta.slot_ctr[s] = entry.slot[s].ctr;
-      o_l1_meta.slot_no_target[s] = entry.slot[s].no_target;
+      o_l1_meta.slot_no_target[s] = entry.slot[s].region == REGION_NONE;
     end
   end
 
   // both slot targets, for the perceptron override in s3
   always_comb begin
     for (int s = 0; s < L1_SLOTS; s++)
-    o_l1_target[s] = expand_target(s2_pc_r, entry.slot[s].target);
+    o_l1_target[s] = expand_target(s2_pc_r, s2_near_r, entry.slot[s].region, entry.slot[s].target);
   end
 
   assign o_l1_valid = s2_valid_r;
@@ -277,7 +281,7 @@ module knp_btb_l1
   for (genvar s = 0; s < L1_SLOTS; s++) begin : g_slot_check
     a_no_target_type :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (hit && entry.slot[s].no_target) |->
+        (hit && entry.slot[s].valid && (entry.slot[s].region == REGION_NONE)) |->
         (entry.slot[s].cfi inside {CFI_RET, CFI_JUMP_IND, CFI_CALL_IND}));
   end
 

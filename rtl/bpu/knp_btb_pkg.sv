@@ -16,10 +16,12 @@ package knp_btb_pkg;
   // the tag keeps start[47:15] and start[4:1]; with the set index it names the start exactly
   localparam int unsigned L1_TAG_W = (VA_W - 15) + 4;
 
-  // a slot keeps target[20:1] and takes target[47:21] from the block start
+  // a slot keeps target[20:1], and its region field says whether target[47:21] is the block
+  // start's 2 MiB region number, the one above or the one below
   localparam int unsigned TGT_LO = 1;
   localparam int unsigned TGT_W = 20;
   localparam int unsigned TGT_HI = TGT_LO + TGT_W;
+  localparam int unsigned REGION_W = VA_W - TGT_HI;
 
   // counters
   localparam logic [1:0] CTR_INIT = 2'd2;
@@ -29,13 +31,27 @@ package knp_btb_pkg;
 
   typedef logic [L1_SET_W-1:0] knp_btb_set_t;
   typedef logic [L1_TAG_W-1:0] knp_btb_tag_t;
+  typedef logic [REGION_W-1:0] knp_btb_region_t;
+
+  typedef enum logic [1:0] {
+    REGION_SAME = 2'd0,
+    REGION_NEXT = 2'd1,
+    REGION_PREV = 2'd2,
+    REGION_NONE = 2'd3
+  } knp_btb_region_e;
+
+  // region numbers on either side of a block start's
+  typedef struct packed {
+    knp_btb_region_t next;
+    knp_btb_region_t prev;
+  } knp_btb_near_t;
 
   typedef struct packed {
     logic             valid;
     knp_ofs_t         ofs;
     knp_cfi_e         cfi;
     logic [1:0]       ctr;
-    logic             no_target;
+    knp_btb_region_e  region;
     logic [TGT_W-1:0] target;
   } knp_btb_slot_t;
 
@@ -58,7 +74,7 @@ package knp_btb_pkg;
     knp_ofs_t         taken_ofs;
     knp_cfi_e         cfi;
     logic             install;
-    logic             no_target;
+    knp_btb_region_e  region;
     logic [TGT_W-1:0] target;
     logic             learn_straddle;
     logic             straddle;
@@ -81,8 +97,22 @@ package knp_btb_pkg;
     return (&pc[11:5]) ? {1'b0, ~pc[4:1]} : knp_ofs_t'(WINDOW_PARCELS - 1);
   endfunction
 
-  function automatic logic target_fits(knp_vaddr_t start, knp_vaddr_t target);
-    return (target[VA_W-1:TGT_HI] == start[VA_W-1:TGT_HI]) && !target[0];
+  function automatic knp_btb_near_t near_regions(knp_vaddr_t pc);
+    knp_btb_near_t near;
+    near.next = pc[VA_W-1:TGT_HI] + 1'b1;
+    near.prev = pc[VA_W-1:TGT_HI] - 1'b1;
+    return near;
+  endfunction
+
+  // region numbers wrap at the ends of the address space, as the jump adders do
+  function automatic knp_btb_region_e target_region(knp_vaddr_t start, knp_vaddr_t target);
+    knp_btb_region_t distance;
+    distance = target[VA_W-1:TGT_HI] - start[VA_W-1:TGT_HI];
+    if (target[0]) return REGION_NONE;
+    if (distance == '0) return REGION_SAME;
+    if (distance == knp_btb_region_t'(1)) return REGION_NEXT;
+    if (&distance) return REGION_PREV;
+    return REGION_NONE;
   endfunction
 
   // returns and indirect jumps take their target from the ras or the indirect table, so their
@@ -91,8 +121,14 @@ package knp_btb_pkg;
     return (cfi == CFI_RET) || (cfi == CFI_JUMP_IND) || (cfi == CFI_CALL_IND);
   endfunction
 
-  function automatic knp_vaddr_t expand_target(knp_vaddr_t start, logic [TGT_W-1:0] target);
-    return {start[VA_W-1:TGT_HI], target, 1'b0};
+  // the neighbouring region numbers are formed a cycle ahead, so only a 3:1 mux is left here
+  function automatic knp_vaddr_t expand_target(knp_vaddr_t start, knp_btb_near_t near,
+                                               knp_btb_region_e region, logic [TGT_W-1:0] target);
+    knp_btb_region_t upper;
+    upper = start[VA_W-1:TGT_HI];
+    if (region == REGION_NEXT) upper = near.next;
+    if (region == REGION_PREV) upper = near.prev;
+    return {upper, target, 1'b0};
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

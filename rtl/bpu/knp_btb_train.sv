@@ -34,58 +34,60 @@ module knp_btb_train
   localparam int unsigned COUNT_W = $clog2(TRAIN_QUEUE_DEPTH + 1);
 
   // decision at the queue input
-  knp_ofs_t                      in_nominal;
-  logic                          in_fits;
-  logic                          in_no_target;
-  logic                          in_install;
-  logic                          in_slot_no_target;
-  logic           [L1_SLOTS-1:0] in_slot_hit;
-  logic           [L1_SLOTS-1:0] in_ctr_moves;
-  knp_cfi_e                      in_slot_cfi;
-  logic                          in_slot_change;
-  logic                          in_straddle_change;
-  logic                          in_change;
-  knp_btb_work_t                 in_work;
+  knp_ofs_t                       in_nominal;
+  knp_btb_region_e                in_region;
+  logic                           in_fits;
+  logic                           in_no_target;
+  logic                           in_install;
+  logic                           in_slot_no_target;
+  logic            [L1_SLOTS-1:0] in_slot_hit;
+  logic            [L1_SLOTS-1:0] in_ctr_moves;
+  knp_cfi_e                       in_slot_cfi;
+  logic                           in_slot_change;
+  logic                           in_straddle_change;
+  logic                           in_change;
+  knp_btb_work_t                  in_work;
 
   // queue
-  logic                          queue_push;
-  logic                          queue_valid;
-  logic                          queue_pop;
-  knp_btb_work_t                 work;
-  logic           [  WORK_W-1:0] queue_data;
+  logic                           queue_push;
+  logic                           queue_valid;
+  logic                           queue_pop;
+  knp_btb_work_t                  work;
+  logic            [  WORK_W-1:0] queue_data;
   // occupancy is not needed, only full and empty
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [ COUNT_W-1:0] queue_count;
+  logic            [ COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // engine
-  state_e                        state_r;
-  state_e                        state_nxt;
-  logic           [L1_WAY_W-1:0] victim_r;
-  logic           [L1_WAY_W-1:0] victim_nxt;
-  logic           [L1_WAY_W-1:0] wr_way_r;
-  knp_btb_entry_t                wr_entry_r;
+  state_e                         state_r;
+  state_e                         state_nxt;
+  logic            [L1_WAY_W-1:0] victim_r;
+  logic            [L1_WAY_W-1:0] victim_nxt;
+  logic            [L1_WAY_W-1:0] wr_way_r;
+  knp_btb_entry_t                 wr_entry_r;
 
   // modify
-  knp_btb_tag_t                  tag;
-  knp_ofs_t                      nominal;
-  logic           [ L1_WAYS-1:0] way_hit;
-  logic                          hit;
-  logic           [L1_WAY_W-1:0] hit_way;
-  logic                          any_free;
-  logic           [L1_WAY_W-1:0] free_way;
-  logic                          allocate;
-  logic                          full_set;
-  logic           [L1_WAY_W-1:0] way;
-  knp_btb_entry_t                old_entry;
-  knp_btb_entry_t                new_entry;
-  knp_btb_slot_t                 insert;
-  logic           [L1_SLOTS-1:0] slot_hit;
-  logic                          write;
+  knp_btb_tag_t                   tag;
+  knp_ofs_t                       nominal;
+  logic            [ L1_WAYS-1:0] way_hit;
+  logic                           hit;
+  logic            [L1_WAY_W-1:0] hit_way;
+  logic                           any_free;
+  logic            [L1_WAY_W-1:0] free_way;
+  logic                           allocate;
+  logic                           full_set;
+  logic            [L1_WAY_W-1:0] way;
+  knp_btb_entry_t                 old_entry;
+  knp_btb_entry_t                 new_entry;
+  knp_btb_slot_t                  insert;
+  logic            [L1_SLOTS-1:0] slot_hit;
+  logic                           write;
 
   // what would change, judged from the state seen at prediction
   assign in_nominal = nominal_end(i_train.start);
-  assign in_fits = i_train.target_ok && target_fits(i_train.start, i_train.target);
+  assign in_region = target_region(i_train.start, i_train.target);
+  assign in_fits = i_train.target_ok && (in_region != REGION_NONE);
   assign in_no_target = i_train.target_ok && !in_fits && target_elsewhere(i_train.cfi);
   assign in_install = in_fits || in_no_target;
 
@@ -128,8 +130,8 @@ module knp_btb_train
     in_work.taken_ofs = i_train.taken_ofs;
     in_work.cfi = i_train.cfi;
     in_work.install = in_install;
-    in_work.no_target = in_no_target;
-    in_work.target = in_no_target ? '0 : i_train.target[TGT_HI-1:TGT_LO];
+    in_work.region = in_fits ? in_region : REGION_NONE;
+    in_work.target = in_fits ? i_train.target[TGT_HI-1:TGT_LO] : '0;
     in_work.learn_straddle = !i_train.taken && !i_train.pred.taken;
     in_work.straddle = i_train.pred.end_ofs == in_nominal + 5'd1;
   end
@@ -191,7 +193,7 @@ module knp_btb_train
     insert.ofs = work.taken_ofs;
     insert.cfi = work.cfi;
     insert.ctr = CTR_INIT;
-    insert.no_target = work.no_target;
+    insert.region = work.region;
     insert.target = work.target;
   end
 
@@ -225,7 +227,7 @@ module knp_btb_train
             if (slot_hit[s]) begin
               if (new_entry.slot[s].cfi != work.cfi) new_entry.slot[s].ctr = CTR_INIT;
               new_entry.slot[s].cfi = work.cfi;
-              new_entry.slot[s].no_target = work.no_target;
+              new_entry.slot[s].region = work.region;
               new_entry.slot[s].target = work.target;
             end
           end
@@ -341,7 +343,10 @@ module knp_btb_train
 
   a_no_target_elsewhere :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (queue_valid && work.no_target) |-> (work.install && (work.target == '0)));
+      (queue_valid && work.install && (work.region == REGION_NONE)) |->
+      (target_elsewhere(
+      work.cfi
+  ) && (work.target == '0)));
 
   a_row_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> (state_r == ST_ROW));

@@ -110,8 +110,12 @@ package btb_model_pkg;
       return ((to_page_end < 16) ? to_page_end : 16) - 1;
     endfunction
 
+    // the target lies in the start's 2 MiB region or in one of its neighbours, with the
+    // region number wrapping at the ends of the 48-bit space
     static function bit fits(knp_vaddr_t start, knp_vaddr_t target);
-      return ((start >> 21) == (target >> 21)) && (target % 2 == 0);
+      bit [26:0] distance;
+      distance = 27'((target >> 21) - (start >> 21));
+      return (distance inside {27'd0, 27'd1, 27'h7ff_ffff}) && (target % 2 == 0);
     endfunction
 
     static function bit same_block(knp_vaddr_t a, knp_vaddr_t b);

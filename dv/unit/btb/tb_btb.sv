@@ -394,6 +394,21 @@ module tb_btb;
     return (start ^ 48'h1000_0000) & ~48'h1;
   endfunction
 
+  // a target in the 2 MiB region above or below the start's
+  function automatic knp_vaddr_t neighbour_target(knp_vaddr_t start);
+    knp_vaddr_t region;
+    region = (start >> 21) + ($urandom_range(1) ? 48'd1 : -48'd1);
+    return (region << 21) | (knp_vaddr_t'($urandom) & 48'h1f_fffe);
+  endfunction
+
+  function automatic knp_vaddr_t any_target(knp_vaddr_t start);
+    int pick;
+    pick = $urandom_range(7);
+    if (pick == 0) return far_target(start);
+    if (pick == 1) return neighbour_target(start);
+    return near_target(start);
+  endfunction
+
   function automatic block_t random_block(knp_vaddr_t start);
     block_t b;
     int last;
@@ -411,7 +426,7 @@ module tb_btb;
       end
       b.ofs[i] = ofs;
       b.cfi[i] = ($urandom_range(2) != 0) ? CFI_BRANCH : knp_cfi_e'($urandom_range(2, 6));
-      b.target[i] = ($urandom_range(7) == 0) ? far_target(start) : near_target(start);
+      b.target[i] = any_target(start);
       b.target_ok[i] = ($urandom_range(15) != 0);
       b.bias[i] = $urandom_range(100);
     end
@@ -439,7 +454,7 @@ module tb_btb;
         t.target = b.target[i];
         // returns and indirect jumps change targets, some of them far
         if (b.cfi[i] inside {CFI_RET, CFI_JUMP_IND, CFI_CALL_IND} && $urandom_range(1)) begin
-          t.target = ($urandom_range(3) == 0) ? far_target(b.start) : near_target(b.start);
+          t.target = ($urandom_range(3) == 0) ? far_target(b.start) : any_target(b.start);
         end
         t.target_ok = b.target_ok[i];
         t.last_ofs  = knp_ofs_t'(b.ofs[i]);
@@ -791,6 +806,75 @@ module tb_btb;
     if (r.meta.slot_valid != 2'b01) fail("slot of a target that is not ok kept");
   endtask
 
+  task automatic test_neighbour_regions();
+    knp_vaddr_t pc;
+    knp_vaddr_t target;
+    lookup_m r;
+    int used;
+    $display("targets in the neighbouring 2 MiB regions");
+
+    // jump up and call down across the boundary at 0x40_0000
+    pc = 48'h0000_003f_ffe0;
+    target = 48'h0000_0040_0104;
+    look(pc, r);
+    train_alone(request(pc, r, 1, 6, CFI_JUMP, target, 6), "jump to the region above", used);
+    look(pc, r);
+    if (!r.hit || r.meta.slot_no_target != 2'b00 || !r.pred.taken || r.pred.target != target)
+      fail("jump to the region above not predicted");
+    pc = 48'h0000_0040_0020;
+    target = 48'h0000_003f_f00a;
+    look(pc, r);
+    train_alone(request(pc, r, 1, 3, CFI_CALL, target, 3), "call to the region below", used);
+    look(pc, r);
+    if (!r.hit || !r.pred.taken || r.pred.cfi != CFI_CALL || r.pred.target != target)
+      fail("call to the region below not predicted");
+
+    // a conditional branch across the boundary, and a return from the region above
+    pc = 48'h0000_003f_fff0;
+    target = 48'h0000_0040_0400;
+    look(pc, r);
+    train_alone(request(pc, r, 1, 2, CFI_BRANCH, target, 2), "branch to the region above", used);
+    look(pc, r);
+    if (!r.pred.taken || r.pred.target != target) fail("branch to the region above not predicted");
+    train_alone(request(pc, r, 1, 5, CFI_RET, 48'h0000_0010_0010, 5), "return to the region below",
+                used);
+    look(pc, r);
+    if (r.meta.slot_valid != 2'b11 || r.meta.slot_no_target != 2'b00)
+      fail("return to the region below not stored with its target");
+
+    // region numbers wrap at both ends of the address space
+    pc = 48'hffff_ffff_ffc0;
+    target = 48'h0000_0000_0100;
+    look(pc, r);
+    train_alone(request(pc, r, 1, 4, CFI_JUMP, target, 4), "jump past the top", used);
+    look(pc, r);
+    if (!r.pred.taken || r.pred.target != target) fail("jump past the top not predicted");
+    pc = 48'h0000_0000_0040;
+    target = 48'hffff_fff0_0000;
+    look(pc, r);
+    train_alone(request(pc, r, 1, 7, CFI_CALL_IND, target, 7), "indirect call below zero", used);
+    look(pc, r);
+    if (!r.pred.taken || r.pred.target != target) fail("indirect call below zero not predicted");
+
+    // a target that moves between the regions above and below is rewritten
+    train_alone(request(pc, r, 1, 7, CFI_CALL_IND, 48'h0000_0020_0200, 7), "indirect call moves up",
+                used);
+    look(pc, r);
+    if (used != 2 || r.pred.target != 48'h0000_0020_0200) fail("moved target not rewritten");
+
+    // two regions away is still out of reach
+    pc = 48'h0000_003f_ff80;
+    look(pc, r);
+    train_alone(request(pc, r, 1, 6, CFI_JUMP, 48'h0000_0060_0000, 6), "jump two regions up", used);
+    look(pc, r);
+    if (r.hit) fail("jump two regions up installed");
+    train_alone(request(pc, r, 1, 6, CFI_RET, 48'hffff_ffe0_0100, 6), "return two regions down",
+                used);
+    look(pc, r);
+    if (!r.hit || r.meta.slot_no_target != 2'b01 || r.pred.taken)
+      fail("return two regions down not kept without a target");
+  endtask
+
   task automatic test_straddle();
     knp_vaddr_t pc;
     knp_vaddr_t page;
@@ -951,6 +1035,7 @@ module tb_btb;
     test_counter_walk();
     test_slots();
     test_unrepresentable();
+    test_neighbour_regions();
     test_straddle();
     test_conflicts();
     test_forced();
