@@ -9,6 +9,8 @@ module knp_tb_backend
     input  logic                           i_rst_n,
     input  logic           [     XLEN-1:0] i_boot_addr,
     input  logic                           i_hold,
+    input  logic                           i_pd_commit_valid,
+    input  logic           [     XLEN-1:0] i_pd_commit_parcel,
     input  logic                           i_uop_valid,
     input  logic           [OUT_WIDTH-1:0] i_uop_lane_valid,
     input  knp_uop_out_t   [OUT_WIDTH-1:0] i_uop,
@@ -795,6 +797,7 @@ module knp_tb_backend
       end
       watch_latency();
       check_output();
+      if (i_pd_commit_valid) ras.predecode_override(i_pd_commit_parcel);
 
       if (o_commit_valid && i_commit_ready) begin
         void'(commits.pop_front());

@@ -4,7 +4,7 @@ package knp_tb_pkg;
   import knp_uop_pkg::*;
 
   localparam logic [63:0] MEM_BASE = 64'h8000_0000;
-  localparam int unsigned MEM_MAX_BYTES = 1 << 22;
+  localparam int unsigned MEM_MAX_BYTES = 1 << 23;
   localparam int unsigned MEM_DEFAULT_BYTES = 1 << 20;
 
   typedef enum int {

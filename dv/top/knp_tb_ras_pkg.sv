@@ -22,6 +22,11 @@ package knp_tb_ras_pkg;
     int unsigned site_returns[logic [63:0]];
     logic [63:0] ind_follow[logic [63:0]];
     logic [63:0] ind_last;
+    // direct jumps and branches whose targets lie in the next or previous 2 MiB region, each a
+    // 32-bit instruction named by a far_site_N label of the program
+    longint unsigned far_execs[logic [63:0]];
+    longint unsigned far_min_execs;
+    int unsigned far_sites;
 
     longint unsigned returns;
     longint unsigned returns_warm;
@@ -41,6 +46,9 @@ package knp_tb_ras_pkg;
     longint unsigned ind_counted;
     longint unsigned ind_wrong;
     longint unsigned ind_expected;
+    longint unsigned far_overrides;
+    longint unsigned far_overrides_warm;
+    longint unsigned far_mispredicts_warm;
     int unsigned notes;
 
     function new();
@@ -52,6 +60,11 @@ package knp_tb_ras_pkg;
       ind_pc = plusarg_hex("ind_pc", '0);
       ind_warm = plusarg_num("ind_warm", 0);
       ind_check = $test$plusargs("ind_check");
+      for (int i = 0; plusarg_hex($sformatf("far_site_%0d", i), '0) != '0; i++) begin
+        far_execs[plusarg_hex($sformatf("far_site_%0d", i), '0)] = 0;
+      end
+      far_min_execs = plusarg_num("min_far_site_execs", 1);
+      far_sites = int'(plusarg_num("far_sites", 0));
       returns = 0;
       returns_warm = 0;
       mispredicts = 0;
@@ -70,6 +83,9 @@ package knp_tb_ras_pkg;
       ind_counted = 0;
       ind_wrong = 0;
       ind_expected = 0;
+      far_overrides = 0;
+      far_overrides_warm = 0;
+      far_mispredicts_warm = 0;
       notes = 0;
       restart();
     endfunction
@@ -109,8 +125,25 @@ package knp_tb_ras_pkg;
         ind_last = last.next_pc;
       end
 
+      if (warm && far_execs.exists(last.pc)) begin
+        far_execs[last.pc]++;
+        if (mispredict) begin
+          far_mispredicts_warm++;
+          note($sformatf("far site %h to %h mispredicted after warm-up", last.pc, last.next_pc));
+        end
+      end
+
       if (cfi == CFI_RET) check_return(last, pred_taken, implied, mispredict);
       if (redirect) model.wrong_path(wrong_path_pushes);
+    endfunction
+
+    // a committed block that a taken override at predecode ended, by the end parcel's address
+    function void predecode_override(logic [63:0] parcel);
+      if (!enabled || !far_execs.exists(parcel - 64'd2)) return;
+      far_overrides++;
+      if (!warm) return;
+      far_overrides_warm++;
+      note($sformatf("far site %h overridden at predecode after warm-up", parcel - 64'd2));
     endfunction
 
     function void check_return(knp_tb_rec_t last, logic pred_taken, logic [63:0] implied,
@@ -224,6 +257,34 @@ package knp_tb_ras_pkg;
           "min_ras_deep_mispredicts"
       );
       pass &= cover_at_least("pushes onto a full stack", model.overflows, "min_ras_overflows");
+      if (far_execs.size() != far_sites) begin
+        $display("FAIL %s: %0d far sites found in the program, %0d expected", figure,
+                 far_execs.size(), far_sites);
+        pass = 1'b0;
+      end
+      if (far_execs.size() != 0) begin
+        $display("%s: %0d far sites, %0d predecode overrides at them, %0d after warm-up", figure,
+                 far_execs.size(), far_overrides, far_overrides_warm);
+        $display("FIGURE %s_far_site_overrides %0d 0", figure, far_overrides_warm);
+        $display("FIGURE %s_far_site_mispredicts %0d 0", figure, far_mispredicts_warm);
+        if (far_overrides_warm != 0) begin
+          $display("FAIL %s: %0d predecode overrides at far sites after warm-up", figure,
+                   far_overrides_warm);
+          pass = 1'b0;
+        end
+        if (far_mispredicts_warm != 0) begin
+          $display("FAIL %s: %0d mispredicts at far sites after warm-up", figure,
+                   far_mispredicts_warm);
+          pass = 1'b0;
+        end
+        foreach (far_execs[site]) begin
+          if (far_execs[site] < far_min_execs) begin
+            $display("FAIL %s: far site %h ran %0d times after warm-up, at least %0d expected",
+                     figure, site, far_execs[site], far_min_execs);
+            pass = 1'b0;
+          end
+        end
+      end
       if (ind_pc != '0) begin
         if (ind_counted == 0) begin
           $display("FAIL %s: no execution of the indirect jump at %h after %0d of warm-up", figure,

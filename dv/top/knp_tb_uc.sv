@@ -1032,7 +1032,7 @@ module knp_tb_uc
     end else begin
       if (snapshot_due) begin
         rewritten_window.delete();
-        for (int unsigned k = 0; k < MEM_MAX_BYTES; k++) begin
+        for (int unsigned k = 0; k < int'(mem_size); k++) begin
           if (snapshot_taken && fence_image[k] != mem[k])
             rewritten_window[window_of(MEM_BASE+64'(k))] = 1'b1;
           fence_image[k] = mem[k];

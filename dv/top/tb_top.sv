@@ -59,6 +59,16 @@ module tb_top;
   knp_tb_events_t events;
   logic covers_met;
   int unsigned redirects_on_fill;
+  knp_vaddr_t ftq_start[FTQ_DEPTH];
+  logic [FTQ_DEPTH-1:0] pd_seen;
+  knp_ofs_t pd_end[FTQ_DEPTH];
+  logic [XLEN-1:0] pd_end_parcel[FTQ_DEPTH];
+  knp_ftq_idx_t pd_idx;
+  knp_vaddr_t pd_start;
+  logic pd_taken;
+  logic [XLEN-1:0] pd_parcel;
+  logic pd_commit_valid;
+  logic [XLEN-1:0] pd_commit_parcel;
 
   string image_path;
   string trace_path;
@@ -161,11 +171,39 @@ module tb_top;
       .o_done(apb_done)
   );
 
+  // Taken overrides at predecode are kept by FTQ entry and passed on a cycle after the entry
+  // commits up to the jump they end at, so that overrides of wrong-path blocks are left out.
+  assign pd_taken = dut.pd_redirect_valid && dut.pd_redirect.pred.taken;
+  assign pd_idx = dut.pd_redirect.ptr[FTQ_IDX_W-1:0];
+  assign pd_start = ftq_start[pd_idx];
+  assign pd_parcel = {{(XLEN - VA_W) {pd_start[VA_W-1]}}, pd_start} +
+      XLEN'(2 * int'(dut.pd_redirect.pred.end_ofs));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pd_seen <= '0;
+      pd_commit_valid <= 1'b0;
+    end else begin
+      if (dut.wr_valid) pd_seen[dut.wr_ptr[FTQ_IDX_W-1:0]] <= 1'b0;
+      if (pd_taken) pd_seen[pd_idx] <= 1'b1;
+      pd_commit_valid <= commit_valid && commit_ready && !commit.empty &&
+          pd_seen[commit.ftq_idx] && (commit.last_ofs >= pd_end[commit.ftq_idx]);
+    end
+    if (dut.wr_valid) ftq_start[dut.wr_ptr[FTQ_IDX_W-1:0]] <= dut.wr_start;
+    if (pd_taken) begin
+      pd_end[pd_idx] <= dut.pd_redirect.pred.end_ofs;
+      pd_end_parcel[pd_idx] <= pd_parcel;
+    end
+    pd_commit_parcel <= pd_end_parcel[commit.ftq_idx];
+  end
+
   knp_tb_backend backend (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_boot_addr(boot_addr),
       .i_hold(backend_hold),
+      .i_pd_commit_valid(pd_commit_valid),
+      .i_pd_commit_parcel(pd_commit_parcel),
       .i_uop_valid(uop_valid),
       .i_uop_lane_valid(uop_lane_valid),
       .i_uop(uop),

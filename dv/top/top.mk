@@ -87,7 +87,7 @@ SHARED_top_uc_collide  := top_branches
 $(foreach t,$(TOP_BASE_TESTS),$(eval SHARED_$(t)_nouc := $(t)))
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
-MEM_top_far_targets := 0x80000000:0x300000
+MEM_top_far_targets := 0x80000000:0x500000
 
 ARGS_top_smoke      := +min_mispredicts=1
 ARGS_top_alu_fp     := +min_mispredicts=1
@@ -133,8 +133,8 @@ ARGS_top_ras_backend := +ras_figure=ras_backend +min_ras_right=1000 +min_mispred
 ARGS_top_ras_overrides := +ras_figure=ras_overrides +min_ras_right=300 +apb_final
 ARGS_top_ras_predecode := +ras_figure=ras_predecode +min_ras_right=300 +apb_final
 ARGS_top_ind_pattern := +ras_figure=ind_pattern +ind_warm=500 +apb_final
-ARGS_top_far_targets := +mem_size=300000 +ras_figure=far_targets +ras_max_mispredicts=0 \
-	+min_ras_right=1000 +ind_warm=320 +ind_check +apb_final
+ARGS_top_far_targets := +mem_size=500000 +ras_figure=far_targets +ras_max_mispredicts=0 \
+	+min_ras_right=1000 +ind_warm=320 +ind_check +far_sites=6 +min_far_site_execs=300 +apb_final
 ARGS_top_vm_fault   := +min_faults=21 +min_upper_faults=6 +min_walks=10
 ARGS_top_vm_walk    := +ptw_latency=300 +min_fences_in_walk=12 +min_sfence_vma=32 +min_walks=32
 ARGS_top_pmp_tor    := +min_faults=15 +min_upper_faults=3
@@ -269,7 +269,8 @@ $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
 	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream|lat|uc_loop[0-9])_(lo|hi)$$/ \
 		{printf "+%s=%s ", $$3, $$1} $$3 == "s_main" {printf "+boot_addr=%s ", $$1} \
 		$$3 == "copy_branch" {printf "+copy_pc=%s ", $$1} \
-		$$3 == "ras_warm" {printf "+ras_warm=%s ", $$1} $$3 == "ind_site" {printf "+ind_pc=%s ", $$1}' > $@
+		$$3 == "ras_warm" {printf "+ras_warm=%s ", $$1} $$3 == "ind_site" {printf "+ind_pc=%s ", $$1} \
+		$$3 ~ /^far_site_[0-9]+$$/ {printf "+%s=%s ", $$3, $$1}' > $@
 
 define TOP_TEST
 # the program is built with the binary, so that tests sharing a program never build it at once

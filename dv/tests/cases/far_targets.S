@@ -56,9 +56,34 @@ case7:
   addi a0, a0, 7
   jr s6
 
-  # 2 MiB above main, so no l1 slot can hold a target between the two regions, and
-  # calls between them need auipc and jalr
+  # 4 MiB above main, so no l1 slot can hold a target between the two regions, and calls
+  # between them need auipc and jalr. The section starts 32 bytes below 0x8040_0000 with code
+  # that is reached across that boundary, so the assembler sees the branches and keeps them
+  # short
   .section .far, "ax"
+edge_call:
+  addi sp, sp, -16
+  sd ra, 8(sp)
+  .option push
+  .option norvc
+  .globl far_site_0
+far_site_0:
+  jal ra, far_leaf
+  .option pop
+  ld ra, 8(sp)
+  addi sp, sp, 16
+  ret
+
+edge_hop:
+  addi a0, a0, 1
+  .option push
+  .option norvc
+  .globl far_site_4
+far_site_4:
+  bgez s1, edge_hop_back
+  .option pop
+
+  .org 0x20
 far_round:
   addi sp, sp, -16
   sd ra, 8(sp)
@@ -66,6 +91,23 @@ far_round:
   call far_mid
   call near_leaf_b
   call edge_call
+
+  # a call, a jump and a branch down into the next region below, each coming back up.
+  # s1 counts rounds down to 1, so the branches on it are always taken
+  .option push
+  .option norvc
+  .globl far_site_1
+far_site_1:
+  jal ra, low_leaf
+  .globl far_site_2
+far_site_2:
+  j low_hop
+low_hop_back:
+  .globl far_site_3
+far_site_3:
+  bgez s1, edge_hop
+edge_hop_back:
+  .option pop
   li s7, 8
 
   # eight jumps per round over a cycle of eight cases, so every round starts at the same case
@@ -98,15 +140,20 @@ far_leaf:
   addi a0, a0, 9
   ret
 
-  # just below 0x8020_0000, so a jal reaches across the boundary
-  .section .far_edge, "ax"
-edge_call:
-  addi sp, sp, -16
-  sd ra, 8(sp)
-  jal ra, far_leaf
-  ld ra, 8(sp)
-  addi sp, sp, 16
+  # 4 KiB below 0x8040_0000, in reach of a jal from the far code
+  .section .far_low, "ax"
+low_leaf:
+  addi a0, a0, 11
   ret
+
+low_hop:
+  xori a0, a0, 13
+  .option push
+  .option norvc
+  .globl far_site_5
+far_site_5:
+  j low_hop_back
+  .option pop
 
   .section .rodata
   .balign 8

@@ -43,12 +43,13 @@ SECTIONS
     KEEP(*(.edge))
   }
 
-  /* code 2 MiB above the rest, out of reach of a BTB slot target, and code just below it */
-  .far_edge 0x801fffe0 : {
-    KEEP(*(.far_edge))
+  /* code from 0x8040_0000 on, out of reach of a BTB slot target from the rest, with a few
+     jumps and branches into the 2 MiB region below it */
+  .far_low 0x803ff000 : {
+    KEEP(*(.far_low))
   }
 
-  .far 0x80200000 : {
+  .far 0x803fffe0 : {
     KEEP(*(.far))
   }
 }
