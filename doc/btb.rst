@@ -65,7 +65,8 @@ L0 BTB
 ------
 
 Each of the 64 entries holds a valid bit, the full 48-bit block start PC and
-a ``knp_pred_t``. A lookup compares ``i_s1_pc`` with every valid entry and
+a ``knp_pred_t``, whose target is kept in full, so the L0 can hold any
+target that the BPU predicts. A lookup compares ``i_s1_pc`` with every valid entry and
 selects the matching prediction through a one-hot AND-OR mux.
 
 A write first compares ``i_l0_wr_pc`` with every valid entry. When an entry
