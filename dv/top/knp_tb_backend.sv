@@ -43,6 +43,8 @@ module knp_tb_backend
   int unsigned redirect_delay_max;
   logic redirect_delay_sweep;
   int unsigned redirect_delay_next;
+  int unsigned redirect_repeat;
+  int unsigned repeat_gap_max;
   int unsigned interrupt_permille;
   longint unsigned watchdog_cycles;
   logic verbose;
@@ -67,6 +69,13 @@ module knp_tb_backend
   logic redirect_pending;
   int unsigned redirect_wait;
   knp_redirect_t redirect_next;
+
+  // copies of the last redirect still to send, and the wait before the next
+  int unsigned repeat_left;
+  int unsigned repeat_wait;
+  knp_redirect_t repeat_rec;
+  longint unsigned redirects_repeated;
+  logic repeat_sent;
 
   knp_tb_commit_t commits[$];
 
@@ -149,6 +158,9 @@ module knp_tb_backend
     redirect_delay_max = int'(plusarg_num("redirect_delay_max", 4));
     redirect_delay_sweep = $test$plusargs("redirect_delay_sweep");
     redirect_delay_next = 0;
+    redirect_repeat = int'(plusarg_num("redirect_repeat", 0));
+    repeat_gap_max = int'(plusarg_num("redirect_repeat_gap_max", 0));
+    redirects_repeated = 0;
     interrupt_permille = int'(plusarg_num("interrupt_permille", 0));
     watchdog_cycles = plusarg_num("watchdog", 20000);
     verbose = $test$plusargs("verbose");
@@ -313,12 +325,22 @@ module knp_tb_backend
     must_end_block = 1'b0;
     block_open = 1'b0;
     redirect_pending = 1'b0;
+    repeat_left = 0;
     commits.delete();
     last_progress = cycle;
     group_held = 1'b0;
     latency_open = 1'b0;
     csr_now = csr_at(0);
     if (ras != null) ras.restart();
+  endtask
+
+  // 1 to redirect_repeat copies of a mispredict redirect, each 0 to repeat_gap_max cycles after
+  // the one before
+  task automatic arm_repeat(knp_redirect_t rec);
+    if (redirect_repeat == 0) return;
+    repeat_rec  = rec;
+    repeat_left = $urandom_range(redirect_repeat, 1);
+    repeat_wait = $urandom_range(repeat_gap_max);
   endtask
 
   task automatic queue_commit(knp_commit_t rec);
@@ -680,6 +702,8 @@ module knp_tb_backend
         blocks_committed, redirects_sent[CAUSE_MISPREDICT], redirects_sent[CAUSE_EXCEPTION],
         redirects_sent[CAUSE_INTERRUPT], redirects_sent[CAUSE_FENCE_I],
         redirects_sent[CAUSE_SFENCE_VMA]);
+    $display("redirects sent again: %0d", redirects_repeated);
+    pass &= cover_point("redirects sent again", redirects_repeated, "min_redirects_repeated");
     $display("mispredicts by kind: conditional %0d indirect %0d return %0d other %0d",
              events.misp_cond, events.misp_ind, events.misp_ret, events.misp_other);
     $display(
@@ -814,6 +838,11 @@ module knp_tb_backend
         end
       end
 
+      // A copy of the redirect is sent only while no micro-op of its target has been taken,
+      // because the trace walk has no way back.
+      if (path != PATH_AWAIT) repeat_left = 0;
+      repeat_sent = 1'b0;
+
       // redirect after its delay, the named block ends with it
       o_redirect_valid <= 1'b0;
       if (redirect_pending && !i_hold) begin
@@ -829,14 +858,28 @@ module knp_tb_backend
           path = PATH_AWAIT;
           redirect_cycle = cycle + 1;
           for (int k = 0; k < CHAINS; k++) chain_closed[k] = chain_closed[k] || chain_open[k];
+          if (redirect_next.cause == CAUSE_MISPREDICT) arm_repeat(redirect_next);
         end else begin
           redirect_wait--;
         end
+      end else if (repeat_left != 0 && !i_hold) begin
+        if (repeat_wait == 0) begin
+          o_redirect_valid <= 1'b1;
+          o_redirect <= repeat_rec;
+          redirects_repeated++;
+          repeat_sent = 1'b1;
+          redirect_cycle = cycle + 1;
+          repeat_left--;
+          repeat_wait = $urandom_range(repeat_gap_max);
+        end else begin
+          repeat_wait--;
+        end
       end
 
-      // commit records in order
+      // commit records in order, none while a copy of the redirect may still name its block
       if (!(o_commit_valid && !i_commit_ready)) begin
-        if (commits.size() != 0 && commits[0].ready_at <= cycle) begin
+        if (commits.size() != 0 && commits[0].ready_at <= cycle && repeat_left == 0
+            && !repeat_sent) begin
           o_commit_valid <= 1'b1;
           o_commit <= commits[0].rec;
         end else begin
@@ -854,7 +897,7 @@ module knp_tb_backend
                 trace.size(),
                 trace_pos < trace.size() ? trace[trace_pos].pc : 64'h0
                 ));
-      o_done <= (path == PATH_DONE) && commits.size() == 0 && !redirect_pending;
+      o_done <= (path == PATH_DONE) && commits.size() == 0 && !redirect_pending && repeat_left == 0;
     end
   end
 

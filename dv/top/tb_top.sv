@@ -362,6 +362,37 @@ module tb_top;
               ));
   end
 
+  // forced training accesses of the btb, perceptron and indirect table that meet a redirect,
+  // and those that meet one in two and in three consecutive cycles
+  logic [2:0] force_due;
+  logic [2:0] force_met_r;
+  logic [2:0] force_met_twice_r;
+  longint unsigned forced_redirects;
+  longint unsigned forced_b2b_redirects;
+  longint unsigned forced_b2b2b_redirects;
+  initial begin
+    forced_redirects = 0;
+    forced_b2b_redirects = 0;
+    forced_b2b2b_redirects = 0;
+  end
+  assign force_due = {
+    dut.u_btb.u_train.u_force.force_due,
+    dut.u_perc.u_force.force_due,
+    dut.u_ind.u_table.u_force.force_due
+  };
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      force_met_r <= '0;
+      force_met_twice_r <= '0;
+    end else begin
+      force_met_r <= force_due & {3{redirect_valid}};
+      force_met_twice_r <= force_due & force_met_r & {3{redirect_valid}};
+      if (redirect_valid && force_due != '0) forced_redirects++;
+      if (redirect_valid && (force_due & force_met_r) != '0) forced_b2b_redirects++;
+      if (redirect_valid && (force_due & force_met_twice_r) != '0) forced_b2b2b_redirects++;
+    end
+  end
+
   // end of run
   always @(posedge clk) begin
     // the final counter reads of the apb master come after the trace
@@ -387,6 +418,22 @@ module tb_top;
             "FIGURE stream_r_beats_per_cycle %.3f -",
             real'(l2.stream_beats - 1) / real'(l2.stream_last - l2.stream_first)
         );
+      $display(
+          "forced training accesses meeting a redirect: %0d, in two consecutive cycles: %0d, in three: %0d",
+          forced_redirects, forced_b2b_redirects, forced_b2b2b_redirects);
+      covers_met &= cover_point(
+          "forced training accesses meeting a redirect", forced_redirects, "min_forced_redirects"
+      );
+      covers_met &= cover_point(
+          "forced training accesses meeting redirects in two consecutive cycles",
+          forced_b2b_redirects,
+          "min_forced_b2b_redirects"
+      );
+      covers_met &= cover_point(
+          "forced training accesses meeting redirects in three consecutive cycles",
+          forced_b2b2b_redirects,
+          "min_forced_b2b2b_redirects"
+      );
       covers_met &= cover_point(
           "lines requested again after their fill", l2.repeated_lines, "min_repeated_lines"
       );

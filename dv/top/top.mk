@@ -5,7 +5,7 @@ PRED_TESTS := top_copy40 top_copy40_fixed top_perc_theta top_perc_toggle top_per
 	top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode top_ind_pattern \
 	top_far_targets
 VM_TESTS := top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_tor
-UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_sfence top_uc_flush \
+UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_b2b top_uc_smc top_uc_sfence top_uc_flush \
 	top_uc_straddle top_uc_collide top_uc_fuse_split
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
 # random programs: the fixed seeds run by make check, and variants for seed sweeps
@@ -73,6 +73,7 @@ PROG_top_pmp_tor    := pmp_tor
 PROG_top_perc_flush := branches
 PROG_top_uc_perf    := uc_perf
 PROG_top_uc_redirect := uc_redirect
+PROG_top_uc_b2b     := uc_b2b
 PROG_top_uc_smc     := uc_smc
 PROG_top_uc_sfence  := uc_sfence
 PROG_top_uc_fuse_split := uc_fuse_split
@@ -147,6 +148,10 @@ ARGS_top_uc_perf    := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect
 ARGS_top_uc_redirect := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
 	+commit_delay_min=4 +commit_delay_max=8 +min_latency_uc=100
 ARGS_top_uc_redirect_l0off := $(ARGS_top_uc_redirect) +apb_ctrl=7e +latency_suffix=_l0_miss
+ARGS_top_uc_b2b     := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
+	+commit_delay_min=4 +commit_delay_max=8 +redirect_repeat=3 +redirect_repeat_gap_max=2 \
+	+latency_suffix=_b2b +min_latency_uc=100 +min_redirects_repeated=100 +min_forced_redirects=50 \
+	+min_forced_b2b_redirects=10 +min_forced_b2b2b_redirects=1
 ARGS_top_uc_smc     := $(UC_COVER) +ready_pct=100 +redirect_delay_max=0 +min_fence_i=24 \
 	+min_uc_fence_builds=8 +min_uc_rewritten_uops=64
 ARGS_top_uc_sfence  := $(UC_COVER) +min_sfence_vma=64 +min_uc_sfence_lines=1 +min_uc_sfence_merges=24
