@@ -243,12 +243,13 @@ RAM arbitration
 
 The sweep owns the RAM until it finishes. After that, a training access
 takes any cycle in which ``i_s0_valid`` is low. A training access that has
-waited 8 cycles asserts ``o_s0_block`` in the next cycle and takes it,
-unless ``i_s0_redirect`` is high in that cycle. The forced access then gives
-way once and takes the following cycle whatever ``i_s0_redirect`` is, so the
-redirect target is looked up in the redirect cycle. The wait count restarts
-after each access, so ``o_s0_block`` is never asserted in two consecutive
-cycles, and a read and its write are each delayed by at most 10 cycles. The RAM is never read and written in one cycle.
+waited 8 cycles asserts ``o_s0_block`` in the next cycle in which
+``i_s0_redirect`` is low and takes that cycle, so the redirect target is
+looked up in the redirect cycle. The wait count restarts after each access,
+so ``o_s0_block`` is never asserted in two consecutive cycles, and a read
+and its write are each delayed by at most 9 cycles plus the cycles with
+``i_s0_redirect`` high that the forced access meets. The RAM is never read and
+written in one cycle.
 
 Reset
 -----

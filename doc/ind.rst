@@ -153,10 +153,10 @@ truncated. Only one request is in work at a time, and ``o_train_ready`` is
 low from its acceptance until its write has been done. The read and the
 write each take a cycle in which no lookup is issued. When an access has
 waited 8 cycles for such a cycle, ``o_s0_block`` is raised and the access
-takes the next cycle. A forced access gives way once to a back-end redirect
-(``i_s0_redirect``) and takes the cycle after it, so a training request
-completes within 22 cycles of its acceptance while the unit is not
-sweeping.
+takes the next cycle. A forced access gives way to every back-end redirect
+(``i_s0_redirect``) and takes the first cycle without one, so a training
+request completes within 20 cycles of its acceptance, plus the redirect
+cycles that its forced accesses meet, while the unit is not sweeping.
 
 A lookup issued while ``o_train_ready`` is high sees every request accepted
 before it. A lookup issued while a request is in work may see the entry

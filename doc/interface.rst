@@ -225,7 +225,11 @@ has committed and after every redirect that names the block. A block that is
 cut to empty gets a record with ``empty`` set. ``i_commit_valid`` and
 ``i_commit`` are held until ``o_commit_ready``. The front end frees the entry
 and trains the predictors from the record. It lowers ``o_commit_ready`` while
-its training queue is full.
+its training queue is full. Predictor training takes cycles in which no
+redirect arrives, so redirects in *n* consecutive cycles can delay training
+by *n* cycles and, with a full training queue, keep ``o_commit_ready`` low for
+as long. A back end that sent a redirect in every cycle would hold training
+and commit.
 
 A commit record and a redirect can arrive in the same cycle. When they name
 different entries both take effect. The back end never sends a commit record

@@ -139,8 +139,8 @@ the next.
 
 Training reads and writes use cycles in which S0 does not read the tables.
 After 8 cycles of waiting for one, the access is forced (``o_s0_block``): S0
-holds its block for that cycle. A forced access gives way once to a back-end
-redirect (``i_s0_redirect``) and is forced in the following cycle instead,
+holds its block for that cycle. A forced access gives way to every back-end
+redirect (``i_s0_redirect``) and is forced in the first cycle without one,
 because the redirect target must leave S0 in the redirect cycle to reach the
 queue output within the specification's 4 cycles. When the queue (4 entries) is full,
 ``o_train_ready`` is low and the FTQ holds its commit.

@@ -76,6 +76,7 @@ its row, with seed 1. Limits are the specification's.
 | Share of those micro-ops from the micro-op cache | 1.000 at each | at least 0.95 | `make test-top_uc_perf` |
 | Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
+| The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
@@ -175,7 +176,6 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Back-to-back redirects after forced training | A forced predictor training access gives way once to a back-end redirect. A second redirect in the next cycle can still meet it and take 5 cycles to its first micro-op. No test covers this |
 | Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.888 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
 | Timing at 384 MHz not met or not known | `make synth` gave -962.6 ps worst setup slack before the override squash was registered. Every worst path started at the L1 BTB's registered PC and ran through the S2 override into the squash of the I-cache and the micro-op queue. The revision with the registered squash has not been synthesized to the end |
 | Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
