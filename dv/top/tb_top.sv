@@ -370,10 +370,12 @@ module tb_top;
   longint unsigned forced_redirects;
   longint unsigned forced_b2b_redirects;
   longint unsigned forced_b2b2b_redirects;
+  longint unsigned forced_b2b_by_unit[3];
   initial begin
     forced_redirects = 0;
     forced_b2b_redirects = 0;
     forced_b2b2b_redirects = 0;
+    foreach (forced_b2b_by_unit[k]) forced_b2b_by_unit[k] = 0;
   end
   assign force_due = {
     dut.u_btb.u_train.u_force.force_due,
@@ -390,6 +392,8 @@ module tb_top;
       if (redirect_valid && force_due != '0) forced_redirects++;
       if (redirect_valid && (force_due & force_met_r) != '0) forced_b2b_redirects++;
       if (redirect_valid && (force_due & force_met_twice_r) != '0) forced_b2b2b_redirects++;
+      for (int k = 0; k < 3; k++)
+      if (redirect_valid && force_due[k] && force_met_r[k]) forced_b2b_by_unit[k]++;
     end
   end
 
@@ -421,6 +425,9 @@ module tb_top;
       $display(
           "forced training accesses meeting a redirect: %0d, in two consecutive cycles: %0d, in three: %0d",
           forced_redirects, forced_b2b_redirects, forced_b2b2b_redirects);
+      $display(
+          "forced training accesses meeting redirects in two consecutive cycles: btb %0d, perceptron %0d, indirect table %0d",
+          forced_b2b_by_unit[2], forced_b2b_by_unit[1], forced_b2b_by_unit[0]);
       covers_met &= cover_point(
           "forced training accesses meeting a redirect", forced_redirects, "min_forced_redirects"
       );
@@ -428,6 +435,21 @@ module tb_top;
           "forced training accesses meeting redirects in two consecutive cycles",
           forced_b2b_redirects,
           "min_forced_b2b_redirects"
+      );
+      covers_met &= cover_point(
+          "forced btb training accesses meeting redirects in two consecutive cycles",
+          forced_b2b_by_unit[2],
+          "min_forced_b2b_btb"
+      );
+      covers_met &= cover_point(
+          "forced perceptron training accesses meeting redirects in two consecutive cycles",
+          forced_b2b_by_unit[1],
+          "min_forced_b2b_perc"
+      );
+      covers_met &= cover_point(
+          "forced indirect training accesses meeting redirects in two consecutive cycles",
+          forced_b2b_by_unit[0],
+          "min_forced_b2b_ind"
       );
       covers_met &= cover_point(
           "forced training accesses meeting redirects in three consecutive cycles",

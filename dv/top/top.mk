@@ -150,8 +150,9 @@ ARGS_top_uc_redirect := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirec
 ARGS_top_uc_redirect_l0off := $(ARGS_top_uc_redirect) +apb_ctrl=7e +latency_suffix=_l0_miss
 ARGS_top_uc_b2b     := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
 	+commit_delay_min=4 +commit_delay_max=8 +redirect_repeat=3 +redirect_repeat_gap_max=2 \
-	+latency_suffix=_b2b +min_latency_uc=100 +min_redirects_repeated=100 +min_forced_redirects=50 \
-	+min_forced_b2b_redirects=10 +min_forced_b2b2b_redirects=1
+	+latency_suffix=_b2b +min_latency_uc=100 +min_redirects_repeated=100 +min_forced_redirects=200 \
+	+min_forced_b2b_redirects=50 +min_forced_b2b_btb=10 +min_forced_b2b_perc=10 +min_forced_b2b_ind=2 \
+	+min_forced_b2b2b_redirects=1
 ARGS_top_uc_smc     := $(UC_COVER) +ready_pct=100 +redirect_delay_max=0 +min_fence_i=24 \
 	+min_uc_fence_builds=8 +min_uc_rewritten_uops=64
 ARGS_top_uc_sfence  := $(UC_COVER) +min_sfence_vma=64 +min_uc_sfence_lines=1 +min_uc_sfence_merges=24

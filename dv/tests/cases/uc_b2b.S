@@ -2,9 +2,10 @@
   .text
   .globl main
 
-  # Two branches on random bits in a hot loop. Each of them trains the
-  # perceptron at commit, which keeps its training queue busy while the loop
-  # runs from the micro-op cache, so training accesses are forced.
+  # Two branches and an indirect jump on random bits in a hot loop. Their
+  # commits keep the training queues of the perceptron, the BTB and the
+  # indirect table busy while the loop runs from the micro-op cache, so
+  # training accesses are forced.
 main:
   li s1, 1500
   li s2, 0x1234567
@@ -30,10 +31,26 @@ first_taken:
 second:
   beqz t2, second_taken
   addi a2, a2, 1
-  j join
+  j third
   .balign 16
 second_taken:
   addi a3, a3, 1
+  j third
+  .balign 16
+third:
+  srli t3, s2, 29
+  andi t3, t3, 1
+  slli t3, t3, 4
+  la t4, third_a
+  add t4, t4, t3
+  jr t4
+  .balign 16
+third_a:
+  addi a4, a4, 1
+  j join
+  .balign 16
+third_b:
+  addi a5, a5, 1
   j join
   .balign 16
 join:
