@@ -8,4 +8,4 @@ formal-uc:
 	sby -f -d $(BUILD)/formal_uc dv/formal/uc/uc.sby prove
 	sby -f -d $(BUILD)/formal_uc_cover dv/formal/uc/uc.sby cover
 	grep -q '^PASS' $(BUILD)/formal_uc/status && grep -q '^PASS' $(BUILD)/formal_uc_cover/status && \
-		echo "PASS uc invalidation proof (bounded, depth 12) and cover"
+		echo "PASS uc invalidation proof (k-induction, unbounded) and cover"

@@ -1,6 +1,7 @@
 module tb_uc;
   import knp_pkg::*;
   import knp_uop_pkg::*;
+  import knp_uc_pkg::*;
   import knp_uc_tb_pkg::*;
 
   localparam int unsigned SETS = 64;
@@ -109,24 +110,56 @@ module tb_uc;
   );
 
   // the invalidation property of the proof, on the same ports
-  logic       check_capture;
-  logic [1:0] check_way;
-  logic       check_ok;
-  logic       check_have;
-  logic       check_dead;
-  logic       check_pending;
+  logic                                                 check_capture;
+  logic         [            1:0]                       check_way;
+  logic         [            1:0]                       check_spill_way;
+  logic                                                 check_ok;
+  logic                                                 check_have;
+  logic                                                 check_dead;
+  logic                                                 check_pending;
+  logic         [UC_WINDOW_W-1:0]                       check_window;
+  logic         [            3:0]                       check_entry;
+  logic         [     ASID_W-1:0]                       check_asid;
+  logic         [            1:0]                       check_priv;
+  logic         [            3:0]                       check_mode;
+  logic                                                 check_straddle;
+  logic         [            1:0]                       check_line_way;
+  logic         [            1:0]                       check_line_spill_way;
+  logic                                                 check_look;
+  logic                                                 check_look_dead;
+  knp_ftq_idx_t                                         check_look_idx;
+  logic         [            1:0][WAYS-1:0]             hit_sel;
+  knp_uc_tag_t  [            1:0][WAYS-1:0][SETS/2-1:0] tag_mem;
 
-  knp_uc_inval_check u_check (
+  // ways that the hit of this cycle reads, any chain position
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        hit_sel[x][w] = 1'b0;
+        for (int k = 0; k < UC_CHAIN; k++) begin
+          hit_sel[x][w] = hit_sel[x][w] | u_dut.lookup.sel[x][k][w];
+        end
+      end
+    end
+  end
+
+  knp_uc_inval_check #(
+      .WAYS(WAYS)
+  ) u_check (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_capture          (check_capture),
       .i_line_way         (check_way),
+      .i_spill_way        (check_spill_way),
       .i_csr              (csr),
       .i_fetch_fire       (fetch_valid && fetch_ready),
       .i_fetch            (fetch),
       .i_served           (served),
       .i_line_wr_valid    (line_wr_valid),
       .i_line_wr          (line_wr),
+      .i_hit_valid        (u_dut.c2_hit_new),
+      .i_hit_sel          (hit_sel),
+      .i_hit_tag          (u_dut.c2_tag),
       .i_fence_i          (fence_i),
       .i_flush_all        (flush_all),
       .i_sfence_valid     (sfence_valid),
@@ -138,7 +171,68 @@ module tb_uc;
       .o_ok               (check_ok),
       .o_have             (check_have),
       .o_dead             (check_dead),
-      .o_pending          (check_pending)
+      .o_pending          (check_pending),
+      .o_window           (check_window),
+      .o_entry            (check_entry),
+      .o_asid             (check_asid),
+      .o_priv             (check_priv),
+      .o_mode             (check_mode),
+      .o_straddle         (check_straddle),
+      .o_way              (check_line_way),
+      .o_spill_way        (check_line_spill_way),
+      .o_look             (check_look),
+      .o_look_dead        (check_look_dead),
+      .o_look_idx         (check_look_idx)
+  );
+
+  // invariants behind the invalidation proof, on the cache at full size
+  for (genvar p = 0; p < 2; p++) begin : g_parity
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      for (genvar r = 0; r < SETS / 2; r++) begin : g_row
+        assign tag_mem[p][w][r] = u_dut.u_array.g_parity[p].g_way[w].u_tag.mem_r[r];
+      end
+    end
+  end
+
+  knp_uc_inval_inv #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_inv (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_have        (check_have),
+      .i_dead        (check_dead),
+      .i_window      (check_window),
+      .i_entry       (check_entry),
+      .i_asid        (check_asid),
+      .i_priv        (check_priv),
+      .i_mode        (check_mode),
+      .i_straddle    (check_straddle),
+      .i_way         (check_line_way),
+      .i_spill_way   (check_line_spill_way),
+      .i_look        (check_look),
+      .i_look_dead   (check_look_dead),
+      .i_look_idx    (check_look_idx),
+      .i_valid       (u_dut.u_state.valid_r),
+      .i_alias       (u_dut.u_state.alias_r),
+      .i_ic_hi       (u_dut.u_state.ic_hi_r),
+      .i_ic_way      (u_dut.u_state.ic_way_r),
+      .i_spill       (u_dut.u_state.spill_r),
+      .i_spill_way_of(u_dut.u_state.spill_way_r),
+      .i_tag_mem     (tag_mem),
+      .i_tag_rd      (u_dut.tag),
+      .i_c2_valid    (u_dut.c2_valid_r),
+      .i_c2_first    (u_dut.c2_first_r),
+      .i_c2_lookup   (u_dut.c2_lookup_r),
+      .i_c2_ptr      (u_dut.c2_ptr_r),
+      .i_c2_start    (u_dut.c2_start_r),
+      .i_served      (u_dut.served_r),
+      .i_sweep_active(u_dut.u_state.sweep_active_r),
+      .i_sweep_set   (u_dut.u_state.sweep_set_r),
+      .i_sweep_all   (u_dut.u_state.sweep_all_r),
+      .i_sweep_asid  (u_dut.u_state.sweep_asid_r),
+      .i_cmp_valid   (u_dut.u_state.cmp_valid_r),
+      .i_cmp_set     (u_dut.u_state.cmp_set_r)
   );
 
   // small ftq: the prediction read port is combinational from the entries
@@ -826,6 +920,7 @@ module tb_uc;
       lines.push_back(l);
     end
     check_way = hit.way;
+    check_spill_way = hit.spill_way;
 
     // a fill that replaces the source line right after the write
     if (evict_q.size() == 0 && chance_permille(
@@ -1054,6 +1149,7 @@ module tb_uc;
     evict_valid = 1'b0;
     check_capture = chance(20);
     check_way = '0;
+    check_spill_way = '0;
     out_ready = chance(p_ready);
     dec_ready = chance(p_dec_ready);
     blk_ready = chance(p_blk_ready);
@@ -1481,6 +1577,7 @@ module tb_uc;
     evict_way = '0;
     check_capture = 1'b0;
     check_way = '0;
+    check_spill_way = '0;
     epoch = '0;
     bare_generation = '0;
     foreach (generation[k]) generation[k] = '0;
