@@ -365,9 +365,11 @@ Every top-level test runs with the cache on, because ``CTRL.UC_EN`` is set
 after reset, and compares the delivered stream with the reference model's
 expansion of Spike's trace. In the hot loops of those programs most
 micro-ops come from this cache. The unit testbench and the proof that no
-line hits after its invalidation are written from this document. ``make test-uc`` runs the unit testbench, including
-decoder streams of blocks that never reached the aligner input, fills that
-replace the source line of a new line, and resets in mid-traffic.
-``make formal-uc`` runs the proof as a bounded check at 4 sets, 3 ways and 2
-slots to depth 12. The figures of this cache are printed by the top-level
-tests ``top_uc_perf``, ``top_uc_redirect`` and ``top_uc_redirect_l0off``.
+line hits after its invalidation are written from this document. ``make
+test-uc`` runs the unit testbench, including decoder streams of blocks that
+never reached the aligner input, fills that replace the source line of a new
+line, and resets in mid-traffic. ``make formal-uc`` proves by k-induction, at
+4 sets, 3 ways and 2 slots, that no hit reads a line of either window after
+its invalidation, including an eviction of a straddler's spill line. The
+figures of this cache are printed by the top-level tests ``top_uc_perf``,
+``top_uc_redirect`` and ``top_uc_redirect_l0off``.

@@ -112,7 +112,7 @@ alone at its full size, from the configuration and SDC of `make synth`. Only
 | Queue delivers every block's micro-ops exactly once and in order across stream switches and squashes (depth 8, 2 and 4 input lanes, 2 output lanes, abstract FTQ) | proved, k-induction | `make formal-uq` |
 | FTQ and queue together deliver the micro-ops of final blocks that are not squashed in program order, with none skipped or repeated, across stream switches, overrides and back-end redirects, and nothing of a squashed or non-final block (4 FTQ entries, queue depth 8, 2 and 4 input lanes, 2 output lanes) | proved, k-induction, unbounded | `make formal-ftquq` |
 | RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries) | proved, abc pdr, unbounded | `make formal-ras` |
-| The micro-op cache never serves a block from a line after its invalidation (4 sets, 3 ways, 2 slots) | proved to depth 12, smtbmc with Bitwuzla | `make formal-uc` |
+| The micro-op cache never serves a block from a line after its invalidation, in the first window of a block or the second, including the eviction of a straddler's spill line (4 sets, 3 ways, 2 slots) | proved, k-induction, unbounded | `make formal-uc` |
 
 `make coverage` and `make mutants` report line and branch coverage and the
 40-row mutant table; `doc/verification.rst` gives their results and what they
@@ -178,7 +178,7 @@ checks are listed in `dv/known_failures`.
 | Back-to-back redirects after forced training | A forced predictor training access gives way once to a back-end redirect. A second redirect in the next cycle can still meet it and take 5 cycles to its first micro-op. No test covers this |
 | Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.888 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
 | Timing at 384 MHz not met or not known | `make synth` gave -962.6 ps worst setup slack before the override squash was registered. Every worst path started at the L1 BTB's registered PC and ran through the S2 override into the squash of the I-cache and the micro-op queue. The revision with the registered squash has not been synthesized to the end |
-| Micro-op cache invalidation proof is bounded at depth 12 | Deeper runs found no counterexample through step 17, but each step past 14 takes more than 6 minutes. The proof covers the first window of a block only, not a straddler's spill line |
+| Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its set, so a line refilled into another way while a block built from it is in flight is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | Direct jumps and calls outside the L1 BTB's target range | A JAL whose target differs from its block start in bits 47:21 gets no L1 slot, so it is redirected at predecode on every execution. Returns and indirect jumps with such targets are kept in a slot without a target and predicted through the RAS and the indirect table |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
