@@ -43,19 +43,19 @@ module knp_uc_fv
     input logic           [          1:0] i_evict_way
 );
 
-  // the i-cache places each line in a way fixed by its set and a base chosen at reset, so the
-  // source ways of a line are known even when the decoder stream and the aligner input
-  // disagree on the block, and neighbouring lines sit in different ways
+  // the i-cache places each line, by VA[15:6], in a way fixed by its set and tag bits and a
+  // base chosen at reset, so the source ways of a line are known even when the decoder stream
+  // and the aligner input disagree on the block. Neighbouring lines, and lines of one set that
+  // differ in VA[15:14], sit in different ways
   logic [1:0] way_r;
 
-  function automatic logic [1:0] line_way(logic [7:0] line);
-    return way_r ^ line[1:0];
+  function automatic logic [1:0] line_way(logic [9:0] line);
+    return way_r ^ (line[1:0] + line[9:8]);
   endfunction
 
   // fetch starts vary in VA[15:1] under high bits fixed at reset, and the aligner input and the
   // decoder stream carry the start that the ftq fetched for their pointer
   localparam int unsigned LOW_W = 15;
-  localparam int unsigned SET_W = $clog2(SETS);
   logic             [ VA_W-1:LOW_W+1]                       high_r;
   logic             [        LOW_W:1]                       start_r         [FTQ_DEPTH];
   knp_uop_t         [  DEC_WIDTH-1:0]                       dec_uop;
@@ -111,8 +111,8 @@ module knp_uc_fv
       dec_uop[k].pc = {high_r, start_r[i_dec_uop[0].ptr[FTQ_IDX_W-1:0]], 1'b0} +
           knp_vaddr_t'(2 * (32'(i_dec_uop[k].ofs) - 32'(i_dec_uop[k].op.npar)));
     end
-    blk.way[0] = line_way(blk.start[13:6]);
-    blk.way[1] = line_way(blk.start[13:6] + 8'(blk.start[5]));
+    blk.way[0] = line_way(blk.start[15:6]);
+    blk.way[1] = line_way(blk.start[15:6] + 10'(blk.start[5]));
   end
 
   knp_uc #(
@@ -180,8 +180,8 @@ module knp_uc_fv
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_capture          (i_capture),
-      .i_line_way         (line_way(line_wr.window[8:1])),
-      .i_spill_way        (line_way(line_wr.window[8:1] + 8'd1)),
+      .i_line_way         (line_way(line_wr.window[10:1])),
+      .i_spill_way        (line_way(line_wr.window[10:1] + 10'd1)),
       .i_csr              (csr),
       .i_fetch_fire       (i_fetch_valid && fetch_ready),
       .i_fetch            (fetch),
@@ -336,26 +336,26 @@ module knp_uc_fv
   // invariants of the harness: blocks and lines carry the ways of their i-cache lines, the
   // collection follows the decoder stream, and collected micro-ops stay inside their window
   always_comb begin
-    logic [7:0] line;
+    logic [9:0] line;
     if (i_rst_n) begin
       for (int i = 0; i < FTQ_DEPTH; i++) begin
-        line = start_r[i][13:6];
+        line = start_r[i][15:6];
         if (u_dut.u_build.known_r[i]) begin
-          assert (u_dut.u_build.way_r[i] == {line_way(line + 8'(start_r[i][5])), line_way(line)});
+          assert (u_dut.u_build.way_r[i] == {line_way(line + 10'(start_r[i][5])), line_way(line)});
         end
       end
-      line = u_dut.u_build.wb_window_r[8:1];
+      line = u_dut.u_build.wb_window_r[10:1];
       if (u_dut.u_build.wb_valid_r) begin
         assert (u_dut.u_build.wb_way_r ==
-                {line_way(line + 8'(u_dut.u_build.wb_window_r[0])), line_way(line)});
+                {line_way(line + 10'(u_dut.u_build.wb_window_r[0])), line_way(line)});
       end
       for (int s = 0; s < SETS; s++) begin
         for (int w = 0; w < WAYS; w++) begin
-          line = 8'({u_dut.u_state.ic_hi_r[s][w], SET_W'(s)} >> 1);
+          line = tag_mem[s%2][w][s/2].window[10:1];
           if (u_dut.u_state.valid_r[s][w]) begin
             assert (u_dut.u_state.ic_way_r[s][w] == line_way(line));
             if (u_dut.u_state.spill_r[s][w])
-              assert (u_dut.u_state.spill_way_r[s][w] == line_way(line + 8'd1));
+              assert (u_dut.u_state.spill_way_r[s][w] == line_way(line + 10'd1));
           end
         end
       end
