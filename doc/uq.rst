@@ -251,7 +251,8 @@ Formal proof
 ``make formal-uq`` runs SymbiYosys on ``knp_uq`` with ``DEPTH`` 8, 2 decoder
 lanes, 4 micro-op cache lanes and 2 output lanes. The harness
 (``dv/formal/uq/knp_uq_fv.sv``) is an abstract FTQ that creates blocks of 1 to
-7 micro-ops, hands each block to one of the two streams (each stream holds
+7 micro-ops, hands each block to one of the two streams of the shared stream
+model ``dv/formal/common/knp_stream_fv.sv`` (each stream holds
 one block at a time, so a stream can hold a block younger than the expected
 one), advances the final pointer, and issues flushes of all three kinds: a
 back-end redirect naming any block from the one before the delivery cursor
@@ -284,9 +285,13 @@ assertions.
 ``make formal-ftquq`` proves the same property with ``knp_ftq`` in place of
 the abstract FTQ (Verification, FTQ and queue proof).
 
-The proof does not cover progress. A queue that stops taking groups or
-stops delivering is caught by the testbench, which checks each stream's
-``ready`` against the model and has a cycle watchdog. Groups that arrive for
+This proof does not cover progress. ``make formal-delivery`` checks, with
+``knp_ftq`` and at smaller sizes, that a final block is delivered within a
+bound when every stall of the back end, the streams and fetch is bounded,
+to a bounded depth (Verification, FTQ and queue delivery bound). Here a
+queue that stops taking groups or stops delivering is caught by the
+testbench, which checks each stream's ``ready`` against the model and has a
+cycle watchdog. Groups that arrive for
 a block after it was flushed (stale groups) and the PC extension are covered
 by simulation only. The harness never flushes a final block, so the hidden
 output lanes of a late S3 flush are outside the proof as well.

@@ -1,18 +1,22 @@
 [tasks]
 prove
 cover
+delivery
 
 [options]
 prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 12
+delivery: mode bmc
+delivery: depth 20
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL knp_pkg.sv knp_uop_pkg.sv knp_perc_pkg.sv knp_ind_pkg.sv knp_ftq.sv knp_uq.sv knp_ftq_uq_fv.sv --top knp_ftq_uq_fv
+~delivery: read_slang -DFORMAL knp_pkg.sv knp_uop_pkg.sv knp_perc_pkg.sv knp_ind_pkg.sv knp_ftq.sv knp_uq.sv knp_stream_fv.sv knp_ftq_uq_fv.sv --top knp_ftq_uq_fv
+delivery: read_slang -DFORMAL knp_pkg.sv knp_uop_pkg.sv knp_perc_pkg.sv knp_ind_pkg.sv knp_ftq.sv knp_uq.sv knp_stream_fv.sv knp_ftq_uq_fv.sv --top knp_ftq_uq_fv -G FTQ_ENTRIES=2 -G DEPTH=4 -G DEC_LANES=1 -G UC_LANES=2 -G MAX_LENGTH=2 -G PROVE_DELIVERY=1
 prep -top knp_ftq_uq_fv
 memory_map
 techmap
@@ -26,4 +30,5 @@ rtl/bpu/knp_perc_pkg.sv
 rtl/bpu/knp_ind_pkg.sv
 rtl/bpu/knp_ftq.sv
 rtl/uq/knp_uq.sv
+dv/formal/common/knp_stream_fv.sv
 dv/formal/ftquq/knp_ftq_uq_fv.sv

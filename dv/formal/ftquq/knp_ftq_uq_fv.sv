@@ -8,7 +8,11 @@ module knp_ftq_uq_fv
     parameter int unsigned DEPTH = 8,
     parameter int unsigned DEC_LANES = 2,
     parameter int unsigned UC_LANES = 4,
-    parameter int unsigned OUT_LANES = 2
+    parameter int unsigned OUT_LANES = 2,
+    parameter int unsigned MAX_LENGTH = 7,
+    parameter int unsigned READY_WAIT = 2,
+    parameter int unsigned OFFER_WAIT = 2,
+    parameter bit PROVE_DELIVERY = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,7 +46,10 @@ module knp_ftq_uq_fv
     input logic       i_commit_empty,
     input logic       i_commit_taken,
     input logic [2:0] i_commit_cfi,
-    input logic [2:0] i_train_ready
+    input logic [2:0] i_train_ready,
+
+    // block to follow from s3 to delivery
+    input logic i_watch
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
@@ -51,22 +58,28 @@ module knp_ftq_uq_fv
   localparam int unsigned STREAMS = 2;
   localparam int unsigned DEC = 0;
   localparam int unsigned UC = 1;
-  localparam int unsigned MAX_LENGTH = 7;
+
+  // While the followed block waits for a fetch, a request is offered at least once in 3 cycles,
+  // because an S3 cut and its flush close two. A step toward the block (a fetch, a group written
+  // or an output group taken, at or before it) then comes at least every STEP_BOUND cycles, and
+  // there are at most STEPS of them, each carrying a block or at least one micro-op.
+  localparam int unsigned STEP_BOUND = (3 * OFFER_WAIT > READY_WAIT) ? 3 * OFFER_WAIT : READY_WAIT;
+  localparam int unsigned STEPS = FTQ_ENTRIES + 2 * FTQ_ENTRIES * MAX_LENGTH;
+  localparam int unsigned DELIVERY_BOUND = STEP_BOUND * STEPS + 1;
+  localparam int unsigned AGE_W = $clog2(DELIVERY_BOUND + 1);
+  localparam int unsigned WAIT_W = $clog2(READY_WAIT + OFFER_WAIT + 1);
 
   typedef logic [2:0] seq_t;
 
-  // one block in hand per stream
-  logic             [  STREAMS-1:0] busy_r;
-  knp_ftq_ptr_t     [  STREAMS-1:0] block_r;
-  seq_t             [  STREAMS-1:0] length_r;
-  seq_t             [  STREAMS-1:0] progress_r;
-
-  // next block to fetch, next micro-op to deliver and next to be written
+  // stream model, and the next block to fetch
+  logic             [  STREAMS-1:0] busy;
+  knp_ftq_ptr_t     [  STREAMS-1:0] block;
+  seq_t             [  STREAMS-1:0] stream_size;
+  knp_ftq_ptr_t                     deliver_block;
+  seq_t                             deliver_seq;
+  knp_ftq_ptr_t                     write_block;
+  seq_t                             write_seq;
   knp_ftq_ptr_t                     fetch_next_r;
-  knp_ftq_ptr_t                     deliver_block_r;
-  seq_t                             deliver_seq_r;
-  knp_ftq_ptr_t                     write_block_r;
-  seq_t                             write_seq_r;
 
   // ftq ports
   logic                             wr_valid;
@@ -101,7 +114,6 @@ module knp_ftq_uq_fv
   logic             [  STREAMS-1:0] stream_valid;
   logic             [  STREAMS-1:0] stream_last;
   logic             [  STREAMS-1:0] stream_ready;
-  seq_t             [  STREAMS-1:0] stream_size;
   logic             [DEC_LANES-1:0] dec_lane_valid;
   knp_uop_t         [DEC_LANES-1:0] dec_uop;
   logic             [ UC_LANES-1:0] uc_lane_valid;
@@ -124,9 +136,8 @@ module knp_ftq_uq_fv
   logic                             contract_ok;
   logic                             ftq_ok;
   logic                             queue_ok;
+  logic                             stream_ok;
   logic                             harness_ok;
-  knp_ftq_ptr_t                     deliver_block_nxt;
-  seq_t                             deliver_seq_nxt;
 
   function automatic knp_ftq_ptr_t distance(knp_ftq_ptr_t younger, knp_ftq_ptr_t older);
     return younger - older;
@@ -162,14 +173,6 @@ module knp_ftq_uq_fv
     return cursor;
   endfunction
 
-  function automatic seq_t clamp(logic [2:0] want, int unsigned lanes, seq_t left);
-    seq_t n;
-    n = (want == '0) ? 3'd1 : want;
-    if (32'(n) > lanes) n = seq_t'(lanes);
-    if (n > left) n = left;
-    return n;
-  endfunction
-
   assign commit_ptr = u_ftq.commit_ptr_r;
   assign fetch_ptr  = u_ftq.fetch_ptr_r;
 
@@ -178,8 +181,8 @@ module knp_ftq_uq_fv
   logic         redirect_started;
   logic         restart;
 
-  assign redirect_ptr = deliver_block_r - knp_ftq_ptr_t'(i_redirect_distance);
-  assign redirect_started = i_redirect_distance != '0 || deliver_seq_r != '0;
+  assign redirect_ptr = deliver_block - knp_ftq_ptr_t'(i_redirect_distance);
+  assign redirect_started = i_redirect_distance != '0 || deliver_seq != '0;
   assign redirect_valid = i_redirect && redirect_started && live(redirect_ptr, commit_ptr, wr_ptr);
 
   always_comb begin
@@ -197,9 +200,9 @@ module knp_ftq_uq_fv
   knp_ftq_ptr_t pd_block;
   logic         pd_ready;
 
-  assign pd_block = block_r[i_pd_uc];
+  assign pd_block = block[i_pd_uc];
   assign pd_ready = between(pd_block, commit_ptr, final_ptr) && u_ftq.ckpt_seen_r[entry(pd_block)];
-  assign pd_valid = i_pd && busy_r[i_pd_uc] && pd_ready;
+  assign pd_valid = i_pd && busy[i_pd_uc] && pd_ready;
 
   always_comb begin
     pd_redirect = '0;
@@ -248,14 +251,14 @@ module knp_ftq_uq_fv
   assign hide = redirect_valid ? '0 : squash_r;
 
   // fetch into a free stream
-  assign fetch_ready = i_fetch && !busy_r[i_fetch_uc];
+  assign fetch_ready = i_fetch && !busy[i_fetch_uc];
 
   // commit of a final block delivered in full
   logic commit_final;
   logic commit_delivered;
 
   assign commit_final = ptr_younger(final_ptr, commit_ptr);
-  assign commit_delivered = ptr_younger(deliver_block_r, commit_ptr);
+  assign commit_delivered = ptr_younger(deliver_block, commit_ptr);
   assign commit_valid = i_commit && commit_final && commit_delivered &&
       !(redirect_valid && redirect_ptr == commit_ptr);
 
@@ -335,38 +338,55 @@ module knp_ftq_uq_fv
       .o_restart_ras_ckpt ()
   );
 
-  // stream groups
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      seq_t want;
-      want = (s == DEC) ? i_dec_size : i_uc_size;
-      stream_size[s] = clamp(want, (s == DEC) ? DEC_LANES : UC_LANES, length_r[s] - progress_r[s]);
-      stream_last[s] = (progress_r[s] + stream_size[s]) == length_r[s];
-    end
-    stream_valid[DEC] = busy_r[DEC] && i_dec_valid;
-    stream_valid[UC] = busy_r[UC] && i_uc_valid;
-    dec_lane_valid = '0;
-    dec_uop = '0;
-    for (int unsigned k = 0; k < DEC_LANES; k++) begin
-      seq_t seq;
-      seq = progress_r[DEC] + seq_t'(k);
-      dec_lane_valid[k] = k < 32'(stream_size[DEC]);
-      dec_uop[k].ptr = block_r[DEC];
-      dec_uop[k].ofs = knp_ofs_t'(seq);
-      dec_uop[k].op.word = (seq == length_r[DEC] - 1'b1);
-    end
-    uc_lane_valid = '0;
-    uc_uop = '0;
-    for (int unsigned k = 0; k < UC_LANES; k++) begin
-      seq_t seq;
-      seq = progress_r[UC] + seq_t'(k);
-      uc_lane_valid[k] = k < 32'(stream_size[UC]);
-      uc_uop[k].ptr = block_r[UC];
-      uc_uop[k].ofs = knp_ofs_t'(seq);
-      uc_uop[k].op.word = (seq == length_r[UC] - 1'b1);
-      uc_uop[k].src_uc = 1'b1;
-    end
-  end
+  knp_stream_fv #(
+      .DEC_LANES (DEC_LANES),
+      .UC_LANES  (UC_LANES),
+      .OUT_LANES (OUT_LANES),
+      .MAX_LENGTH(MAX_LENGTH)
+  ) u_streams (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dec_valid     (i_dec_valid),
+      .i_dec_size      (i_dec_size),
+      .i_uc_valid      (i_uc_valid),
+      .i_uc_size       (i_uc_size),
+      .i_start         (fetch_valid && fetch_ready),
+      .i_start_uc      (i_fetch_uc),
+      .i_start_ptr     (fetch.ptr),
+      .i_start_length  (i_fetch_length),
+      .i_resize        (pd_taken),
+      .i_resize_uc     (i_pd_uc),
+      .i_resize_length (i_pd_length),
+      .i_flush         (flush),
+      .i_next_ptr      (fetch_next_r),
+      .o_dec_valid     (stream_valid[DEC]),
+      .o_dec_lane_valid(dec_lane_valid),
+      .o_dec_uop       (dec_uop),
+      .o_dec_last      (stream_last[DEC]),
+      .i_dec_ready     (stream_ready[DEC]),
+      .o_uc_valid      (stream_valid[UC]),
+      .o_uc_lane_valid (uc_lane_valid),
+      .o_uc_uop        (uc_uop),
+      .o_uc_last       (stream_last[UC]),
+      .i_uc_ready      (stream_ready[UC]),
+      .i_out_valid     (out_valid),
+      .i_out_lane_valid(out_lane_valid),
+      .i_out_uop       (out_uop),
+      .i_out_ready     (i_ready),
+      .i_final_ptr     (final_ptr),
+      .i_hide          (hide),
+      .o_busy          (busy),
+      .o_block         (block),
+      .o_progress      (),
+      .o_size          (stream_size),
+      .o_deliver_block (deliver_block),
+      .o_deliver_seq   (deliver_seq),
+      .o_write_block   (write_block),
+      .o_write_seq     (write_seq),
+      .o_deliver_ok    (deliver_ok),
+      .o_accept_ok     (accept_ok),
+      .o_stream_ok     (stream_ok)
+  );
 
   knp_uq #(
       .DEPTH    (DEPTH),
@@ -400,52 +420,15 @@ module knp_ftq_uq_fv
   // the ftq hands out every block once and in order, and again only after a squash
   assign fetch_ok = !fetch_valid || (fetch.ptr == fetch_next_r);
 
-  // delivered micro-ops follow the cursor, each one final
-  always_comb begin
-    knp_ftq_ptr_t block;
-    seq_t seq;
-    block = deliver_block_r;
-    seq = deliver_seq_r;
-    deliver_ok = 1'b1;
-    if (out_valid && i_ready) begin
-      for (int unsigned j = 0; j < OUT_LANES; j++) begin
-        if (out_lane_valid[j]) begin
-          if (out_uop[j].ftq_idx != block[FTQ_IDX_W-1:0]) deliver_ok = 1'b0;
-          if (out_uop[j].ofs != knp_ofs_t'(seq)) deliver_ok = 1'b0;
-          if (!ptr_younger(final_ptr, block) || flush_hits(hide, block)) deliver_ok = 1'b0;
-          if (out_uop[j].op.word) begin
-            block = block + 1'b1;
-            seq   = '0;
-          end else begin
-            seq = seq + 1'b1;
-          end
-        end
-      end
-    end
-    deliver_block_nxt = block;
-    deliver_seq_nxt   = seq;
-  end
-
   // only a back-end redirect squashes a block that has begun to be delivered
   knp_ftq_ptr_t squashed;
   logic         squashed_ahead;
   logic         squashed_delivered;
 
   assign squashed = squash_start(flush);
-  assign squashed_ahead = between(squashed, deliver_block_r, wr_ptr);
-  assign squashed_delivered = !squashed_ahead ||
-      (squashed == deliver_block_r && deliver_seq_r != '0);
+  assign squashed_ahead = between(squashed, deliver_block, wr_ptr);
+  assign squashed_delivered = !squashed_ahead || (squashed == deliver_block && deliver_seq != '0);
   assign squash_ok = !flush.valid || flush.all || !squashed_delivered;
-
-  // a handshake off turn must be a discard of a flushed group
-  always_comb begin
-    accept_ok = 1'b1;
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      if (stream_valid[s] && stream_ready[s] && !flush_hits(flush, block_r[s])) begin
-        if (block_r[s] != write_block_r) accept_ok = 1'b0;
-      end
-    end
-  end
 
   // the queue holds nothing back: a group of the expected block that fits is taken, and a
   // final micro-op at the head is offered unless the squash in flight removes it
@@ -455,8 +438,8 @@ module knp_ftq_uq_fv
     head = u_uq.entry_r[u_uq.head_r];
     progress_ok = 1'b1;
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      if (stream_valid[s] && block_r[s] == write_block_r && !flush_hits(
-              flush, block_r[s]
+      if (stream_valid[s] && block[s] == write_block && !flush_hits(
+              flush, block[s]
           ) && 32'(stream_size[s]) <= DEPTH - 32'(u_uq.count_r) && !stream_ready[s])
         progress_ok = 1'b0;
     end
@@ -486,9 +469,9 @@ module knp_ftq_uq_fv
   always_comb begin
     ftq_ok = (32'(distance(wr_ptr, commit_ptr)) <= FTQ_ENTRIES) &&
         between(fetch_ptr, commit_ptr, wr_ptr) && between(final_ptr, commit_ptr, wr_ptr);
-    if (!between(deliver_block_r, commit_ptr, final_ptr)) ftq_ok = 1'b0;
-    if (!between(rewind(write_block_r, squash_r), deliver_block_r, fetch_ptr)) ftq_ok = 1'b0;
-    if (final_ptr == deliver_block_r && deliver_seq_r != '0) ftq_ok = 1'b0;
+    if (!between(deliver_block, commit_ptr, final_ptr)) ftq_ok = 1'b0;
+    if (!between(rewind(write_block, squash_r), deliver_block, fetch_ptr)) ftq_ok = 1'b0;
+    if (final_ptr == deliver_block && deliver_seq != '0) ftq_ok = 1'b0;
     if (flush.valid && fetch_valid) ftq_ok = 1'b0;
     if ((restart || s3_override) && fetch_valid) ftq_ok = 1'b0;
     if (redirect_valid ? !(flush.valid && flush.all && !flush.inclusive && flush.ptr == redirect_ptr)
@@ -496,15 +479,15 @@ module knp_ftq_uq_fv
       ftq_ok = 1'b0;
     if (u_ftq.squash_r != squash_r) ftq_ok = 1'b0;
     if (32'(distance(fetch_next_r, commit_ptr)) > FTQ_ENTRIES) ftq_ok = 1'b0;
-    if (!between(write_block_r, deliver_block_r, fetch_next_r)) ftq_ok = 1'b0;
+    if (!between(write_block, deliver_block, fetch_next_r)) ftq_ok = 1'b0;
     if (squash_r.valid) begin
       if (wr_ptr != squash_r.ptr + 1'b1 || final_ptr != wr_ptr || s2_pending_r) ftq_ok = 1'b0;
       if (!live(squash_r.ptr, commit_ptr, wr_ptr)) ftq_ok = 1'b0;
       if (squash_r.inclusive && fetch_ptr != squash_r.ptr) ftq_ok = 1'b0;
-      if (!between(squash_start(squash_r), deliver_block_r, wr_ptr)) ftq_ok = 1'b0;
-      if (squash_start(squash_r) == deliver_block_r && deliver_seq_r != '0) ftq_ok = 1'b0;
+      if (!between(squash_start(squash_r), deliver_block, wr_ptr)) ftq_ok = 1'b0;
+      if (squash_start(squash_r) == deliver_block && deliver_seq != '0) ftq_ok = 1'b0;
     end
-    if (fetch_ptr != fetch_expect || u_uq.expected_r != write_block_r) ftq_ok = 1'b0;
+    if (fetch_ptr != fetch_expect || u_uq.expected_r != write_block) ftq_ok = 1'b0;
     if (s2_pending_r && wr_ptr == commit_ptr) ftq_ok = 1'b0;
     for (int unsigned i = 0; i < FTQ_ENTRIES; i++) begin
       knp_ftq_ptr_t p;
@@ -527,69 +510,11 @@ module knp_ftq_uq_fv
     else s2_pending_r <= wr_valid;
   end
 
-  // harness state
+  // fetch cursor
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= '0;
-      block_r <= '0;
-      length_r <= '0;
-      progress_r <= '0;
-      fetch_next_r <= '0;
-      deliver_block_r <= '0;
-      deliver_seq_r <= '0;
-      write_block_r <= '0;
-      write_seq_r <= '0;
-    end else begin
-      deliver_block_r <= deliver_block_nxt;
-      deliver_seq_r   <= deliver_seq_nxt;
-
-      for (int unsigned s = 0; s < STREAMS; s++) begin
-        if (stream_valid[s] && stream_ready[s]) begin
-          progress_r[s] <= progress_r[s] + stream_size[s];
-          if (stream_last[s]) busy_r[s] <= 1'b0;
-          if (block_r[s] == write_block_r && !flush_hits(flush, block_r[s])) begin
-            write_seq_r <= write_seq_r + stream_size[s];
-            if (stream_last[s]) begin
-              write_block_r <= write_block_r + 1'b1;
-              write_seq_r   <= '0;
-            end
-          end
-        end
-      end
-
-      // a predecode override moves the end of the block, never behind what was sent
-      if (pd_taken) begin
-        seq_t sent;
-        seq_t length;
-        sent = progress_r[i_pd_uc];
-        if (stream_valid[i_pd_uc] && stream_ready[i_pd_uc]) sent = sent + stream_size[i_pd_uc];
-        length = (i_pd_length > sent) ? i_pd_length : sent + 1'b1;
-        if (sent != seq_t'(MAX_LENGTH)) length_r[i_pd_uc] <= length;
-      end
-
-      if (fetch_valid && fetch_ready) begin
-        fetch_next_r <= fetch_next_r + 1'b1;
-        busy_r[i_fetch_uc] <= 1'b1;
-        block_r[i_fetch_uc] <= fetch.ptr;
-        length_r[i_fetch_uc] <= (i_fetch_length == '0) ? 3'd1 : i_fetch_length;
-        progress_r[i_fetch_uc] <= '0;
-      end
-
-      if (flush.valid) begin
-        for (int unsigned s = 0; s < STREAMS; s++) begin
-          if (flush_hits(flush, block_r[s])) busy_r[s] <= 1'b0;
-        end
-        fetch_next_r <= rewind(fetch_next_r, flush);
-        if (flush.all) begin
-          deliver_block_r <= flush.ptr + 1'b1;
-          deliver_seq_r   <= '0;
-        end
-        if (flush.all || ptr_le(squash_start(flush), write_block_r)) begin
-          write_block_r <= rewind(write_block_r, flush);
-          write_seq_r   <= '0;
-        end
-      end
-    end
+    if (!i_rst_n) fetch_next_r <= '0;
+    else if (flush.valid) fetch_next_r <= rewind(fetch_next_r, flush);
+    else if (fetch_valid && fetch_ready) fetch_next_r <= fetch_next_r + 1'b1;
   end
 
   // the queue holds exactly the micro-ops from the delivery cursor to the write cursor
@@ -600,15 +525,14 @@ module knp_ftq_uq_fv
         (32'(u_uq.out_count_r) <= OUT_LANES) && (count == u_uq.count_r) &&
         (u_uq.head_out_r == u_uq.head_r + IDX_W'(u_uq.out_count_r));
     item = u_uq.entry_r[u_uq.head_r];
-    if (u_uq.count_r != '0 && (item.ptr != deliver_block_r ||
-                               item.ofs != knp_ofs_t'(deliver_seq_r)))
+    if (u_uq.count_r != '0 && (item.ptr != deliver_block || item.ofs != knp_ofs_t'(deliver_seq)))
       queue_ok = 1'b0;
-    if (u_uq.count_r == '0 && (deliver_block_r != write_block_r || deliver_seq_r != write_seq_r))
+    if (u_uq.count_r == '0 && (deliver_block != write_block || deliver_seq != write_seq))
       queue_ok = 1'b0;
     item = u_uq.entry_r[u_uq.head_r+IDX_W'(u_uq.count_r)-1'b1];
     if (u_uq.count_r != '0 && (item.op.word ?
-        (write_block_r != item.ptr + 1'b1 || write_seq_r != '0) :
-        (write_block_r != item.ptr || knp_ofs_t'(write_seq_r) != item.ofs + 1'b1)))
+        (write_block != item.ptr + 1'b1 || write_seq != '0) :
+        (write_block != item.ptr || knp_ofs_t'(write_seq) != item.ofs + 1'b1)))
       queue_ok = 1'b0;
     for (int unsigned i = 0; i + 1 < DEPTH; i++) begin
       item = u_uq.entry_r[u_uq.head_r+IDX_W'(i)];
@@ -638,21 +562,98 @@ module knp_ftq_uq_fv
   end
 
   // written blocks lie between the cursors, and each stream holds its own block
+  assign harness_ok = stream_ok && !(deliver_block == write_block && deliver_seq > write_seq);
+
+  // stalls of the back end, the streams and fetch, each counted up to its bound
+  typedef logic [WAIT_W-1:0] wait_t;
+
+  logic                ready_stall;
+  logic  [STREAMS-1:0] stream_stall;
+  logic                fetch_stall;
+  logic                unfair;
+  wait_t               ready_wait_r;
+  wait_t [STREAMS-1:0] stream_wait_r;
+  wait_t               fetch_wait_r;
+
+  assign ready_stall  = out_valid && !i_ready;
+  assign stream_stall = busy & ~stream_valid;
+  assign fetch_stall  = fetch_valid && !fetch_ready && (busy != '1);
+
   always_comb begin
-    harness_ok = 32'(distance(fetch_next_r, write_block_r)) <= 32'($countones(busy_r));
+    unfair = ready_stall && 32'(ready_wait_r) + 1 >= READY_WAIT;
+    unfair = unfair || (fetch_stall && 32'(fetch_wait_r) + 1 >= OFFER_WAIT);
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      if (busy_r[s]) begin
-        if (!live(block_r[s], write_block_r, fetch_next_r)) harness_ok = 1'b0;
-        if (length_r[s] == '0 || progress_r[s] >= length_r[s]) harness_ok = 1'b0;
-        if (block_r[s] == write_block_r && progress_r[s] != write_seq_r) harness_ok = 1'b0;
-        if (block_r[s] != write_block_r && progress_r[s] != '0) harness_ok = 1'b0;
-      end
+      if (stream_stall[s] && 32'(stream_wait_r[s]) + 1 >= OFFER_WAIT) unfair = 1'b1;
     end
-    if (busy_r[DEC] && busy_r[UC] && block_r[DEC] == block_r[UC]) harness_ok = 1'b0;
-    if (write_seq_r != '0 && !((busy_r[DEC] && block_r[DEC] == write_block_r) ||
-                              (busy_r[UC] && block_r[UC] == write_block_r)))
-      harness_ok = 1'b0;
-    if (deliver_block_r == write_block_r && deliver_seq_r > write_seq_r) harness_ok = 1'b0;
+  end
+
+  // refused fetch offers add up until the next fetch, because offers need not come in a row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_wait_r  <= '0;
+      stream_wait_r <= '0;
+      fetch_wait_r  <= '0;
+    end else begin
+      ready_wait_r <= ready_stall && 32'(ready_wait_r) < READY_WAIT ? ready_wait_r + 1'b1 : '0;
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        stream_wait_r[s] <= (stream_stall[s] && 32'(stream_wait_r[s]) < OFFER_WAIT) ?
+            stream_wait_r[s] + 1'b1 : '0;
+      end
+      if (fetch_valid && fetch_ready) fetch_wait_r <= '0;
+      else if (fetch_stall && 32'(fetch_wait_r) < OFFER_WAIT) fetch_wait_r <= fetch_wait_r + 1'b1;
+    end
+  end
+
+  // one block followed from the cycle it becomes final, and dropped at the first unfair stall
+  logic                     watch_r;
+  knp_ftq_ptr_t             watch_ptr_r;
+  logic         [AGE_W-1:0] watch_age_r;
+  logic         [AGE_W-1:0] watch_idle_r;
+  logic                     watch_start;
+  logic                     watch_done;
+  logic                     watch_delivered;
+  logic                     watch_step;
+  logic                     step_ok;
+  logic                     delivery_ok;
+
+  assign watch_start = s3_valid && i_watch;
+  assign watch_delivered = ptr_younger(deliver_block, watch_ptr_r);
+  assign watch_done = watch_delivered || !live(watch_ptr_r, commit_ptr, wr_ptr);
+
+  always_comb begin
+    watch_step = out_valid && i_ready;
+    if (fetch_valid && fetch_ready && !ptr_younger(fetch.ptr, watch_ptr_r)) watch_step = 1'b1;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      if (stream_valid[s] && stream_ready[s] && block[s] == write_block && !flush_hits(
+              flush, write_block
+          ) && !ptr_younger(
+              write_block, watch_ptr_r
+          ))
+        watch_step = 1'b1;
+    end
+  end
+
+  assign step_ok = !watch_r || watch_done || 32'(watch_idle_r) < STEP_BOUND;
+  assign delivery_ok = !watch_r || watch_done || 32'(watch_age_r) < DELIVERY_BOUND;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_r <= 1'b0;
+      watch_ptr_r <= '0;
+      watch_age_r <= '0;
+      watch_idle_r <= '0;
+    end else if (watch_r && !watch_done && !unfair) begin
+      if (32'(watch_age_r) < DELIVERY_BOUND) watch_age_r <= watch_age_r + 1'b1;
+      if (watch_step) watch_idle_r <= '0;
+      else if (32'(watch_idle_r) < STEP_BOUND) watch_idle_r <= watch_idle_r + 1'b1;
+    end else if (watch_start && !unfair) begin
+      watch_r <= 1'b1;
+      watch_ptr_r <= final_ptr;
+      watch_age_r <= '0;
+      watch_idle_r <= '0;
+    end else begin
+      watch_r <= 1'b0;
+    end
   end
 
   // events the proof must be able to reach
@@ -685,6 +686,10 @@ module knp_ftq_uq_fv
       assert (ftq_ok);
       assert (queue_ok);
       assert (harness_ok);
+      if (PROVE_DELIVERY) begin
+        assert (step_ok);
+        assert (delivery_ok);
+      end
       cover (block_done);
       cover (switch_done);
       cover (redirect_valid);
@@ -692,6 +697,7 @@ module knp_ftq_uq_fv
       cover (pd_valid && !redirect_valid && !pd_taken);
       cover (refetch);
       cover (full_commit);
+      cover (watch_r && watch_delivered);
     end
   end
 `else
@@ -722,6 +728,12 @@ module knp_ftq_uq_fv
   a_harness_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) harness_ok);
 
+  a_delivery_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_ok);
+
+  a_delivery_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) delivery_ok);
+
   c_block_done :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) block_done);
 
@@ -742,6 +754,9 @@ module knp_ftq_uq_fv
 
   c_full_commit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) full_commit);
+
+  c_watch_delivered :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watch_r && watch_delivered);
 `endif
 
 endmodule

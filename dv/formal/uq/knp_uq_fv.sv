@@ -39,23 +39,18 @@ module knp_uq_fv
   knp_ftq_ptr_t                 write_ptr_r;
   knp_ftq_ptr_t                 final_ptr_r;
 
-  // one block in hand per stream
-  logic         [  STREAMS-1:0] busy_r;
-  knp_ftq_ptr_t [  STREAMS-1:0] block_r;
-  seq_t         [  STREAMS-1:0] length_r;
-  seq_t         [  STREAMS-1:0] progress_r;
-
-  // next micro-op to be delivered and next to be written
-  knp_ftq_ptr_t                 deliver_block_r;
-  seq_t                         deliver_seq_r;
-  knp_ftq_ptr_t                 write_block_r;
-  seq_t                         write_seq_r;
+  // stream model
+  logic         [  STREAMS-1:0] busy;
+  knp_ftq_ptr_t [  STREAMS-1:0] block;
+  knp_ftq_ptr_t                 deliver_block;
+  seq_t                         deliver_seq;
+  knp_ftq_ptr_t                 write_block;
+  seq_t                         write_seq;
 
   // dut ports
   logic         [  STREAMS-1:0] stream_valid;
   logic         [  STREAMS-1:0] stream_last;
   logic         [  STREAMS-1:0] stream_ready;
-  seq_t         [  STREAMS-1:0] stream_size;
   logic         [DEC_LANES-1:0] dec_lane_valid;
   knp_uop_t     [DEC_LANES-1:0] dec_uop;
   logic         [ UC_LANES-1:0] uc_lane_valid;
@@ -70,33 +65,22 @@ module knp_uq_fv
   logic                         deliver_ok;
   logic                         accept_ok;
   logic                         queue_ok;
+  logic                         stream_ok;
   logic                         harness_ok;
-  knp_ftq_ptr_t                 deliver_block_nxt;
-  seq_t                         deliver_seq_nxt;
 
   function automatic knp_ftq_ptr_t distance(knp_ftq_ptr_t younger, knp_ftq_ptr_t older);
     return younger - older;
   endfunction
 
-  function automatic seq_t clamp(logic [2:0] want, int unsigned lanes, seq_t left);
-    seq_t n;
-    n = (want == '0) ? 3'd1 : want;
-    if (32'(n) > lanes) n = seq_t'(lanes);
-    if (n > left) n = left;
-    return n;
-  endfunction
-
   // stimulus
   logic create;
   logic create_slot;
-  seq_t create_length;
   logic final_step;
   logic do_flush;
 
   assign create_slot = i_create_uc;
-  assign create_length = (i_create_len == '0) ? 3'd1 : i_create_len;
-  assign create = i_create && !busy_r[create_slot] && !do_flush && (32'(distance(
-      write_ptr_r, deliver_block_r
+  assign create = i_create && !busy[create_slot] && !do_flush && (32'(distance(
+      write_ptr_r, deliver_block
   )) < WINDOW);
   assign final_step = i_final_step && (final_ptr_r != write_ptr_r) && !do_flush;
 
@@ -111,7 +95,7 @@ module knp_uq_fv
           flush.ptr = final_ptr_r + i_flush_dist;
           flush.inclusive = i_flush_kind[0];
         end
-      end else if (distance(write_ptr_r, deliver_block_r) >= i_flush_dist) begin
+      end else if (distance(write_ptr_r, deliver_block) >= i_flush_dist) begin
         // back-end redirect naming a delivered or live block
         do_flush  = 1'b1;
         flush.all = 1'b1;
@@ -121,38 +105,55 @@ module knp_uq_fv
     flush.valid = do_flush;
   end
 
-  // stream groups
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      seq_t want;
-      want = (s == DEC) ? i_dec_size : i_uc_size;
-      stream_size[s] = clamp(want, (s == DEC) ? DEC_LANES : UC_LANES, length_r[s] - progress_r[s]);
-      stream_last[s] = (progress_r[s] + stream_size[s]) == length_r[s];
-    end
-    stream_valid[DEC] = busy_r[DEC] && i_dec_valid;
-    stream_valid[UC] = busy_r[UC] && i_uc_valid;
-    dec_lane_valid = '0;
-    dec_uop = '0;
-    for (int unsigned k = 0; k < DEC_LANES; k++) begin
-      seq_t seq;
-      seq = progress_r[DEC] + seq_t'(k);
-      dec_lane_valid[k] = k < 32'(stream_size[DEC]);
-      dec_uop[k].ptr = block_r[DEC];
-      dec_uop[k].ofs = knp_ofs_t'(seq);
-      dec_uop[k].op.word = (seq == length_r[DEC] - 1'b1);
-    end
-    uc_lane_valid = '0;
-    uc_uop = '0;
-    for (int unsigned k = 0; k < UC_LANES; k++) begin
-      seq_t seq;
-      seq = progress_r[UC] + seq_t'(k);
-      uc_lane_valid[k] = k < 32'(stream_size[UC]);
-      uc_uop[k].ptr = block_r[UC];
-      uc_uop[k].ofs = knp_ofs_t'(seq);
-      uc_uop[k].op.word = (seq == length_r[UC] - 1'b1);
-      uc_uop[k].src_uc = 1'b1;
-    end
-  end
+  knp_stream_fv #(
+      .DEC_LANES (DEC_LANES),
+      .UC_LANES  (UC_LANES),
+      .OUT_LANES (OUT_LANES),
+      .MAX_LENGTH(MAX_LENGTH)
+  ) u_streams (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dec_valid     (i_dec_valid),
+      .i_dec_size      (i_dec_size),
+      .i_uc_valid      (i_uc_valid),
+      .i_uc_size       (i_uc_size),
+      .i_start         (create),
+      .i_start_uc      (create_slot),
+      .i_start_ptr     (write_ptr_r),
+      .i_start_length  (i_create_len),
+      .i_resize        (1'b0),
+      .i_resize_uc     (1'b0),
+      .i_resize_length ('0),
+      .i_flush         (flush),
+      .i_next_ptr      (write_ptr_r),
+      .o_dec_valid     (stream_valid[DEC]),
+      .o_dec_lane_valid(dec_lane_valid),
+      .o_dec_uop       (dec_uop),
+      .o_dec_last      (stream_last[DEC]),
+      .i_dec_ready     (stream_ready[DEC]),
+      .o_uc_valid      (stream_valid[UC]),
+      .o_uc_lane_valid (uc_lane_valid),
+      .o_uc_uop        (uc_uop),
+      .o_uc_last       (stream_last[UC]),
+      .i_uc_ready      (stream_ready[UC]),
+      .i_out_valid     (out_valid),
+      .i_out_lane_valid(out_lane_valid),
+      .i_out_uop       (out_uop),
+      .i_out_ready     (i_ready),
+      .i_final_ptr     (final_ptr_r),
+      .i_hide          ('0),
+      .o_busy          (busy),
+      .o_block         (block),
+      .o_progress      (),
+      .o_size          (),
+      .o_deliver_block (deliver_block),
+      .o_deliver_seq   (deliver_seq),
+      .o_write_block   (write_block),
+      .o_write_seq     (write_seq),
+      .o_deliver_ok    (deliver_ok),
+      .o_accept_ok     (accept_ok),
+      .o_stream_ok     (stream_ok)
+  );
 
   knp_uq #(
       .DEPTH    (DEPTH),
@@ -183,105 +184,22 @@ module knp_uq_fv
       .o_count         (count)
   );
 
-  // delivered micro-ops follow the cursor, each one final
-  always_comb begin
-    knp_ftq_ptr_t block;
-    seq_t seq;
-    block = deliver_block_r;
-    seq = deliver_seq_r;
-    deliver_ok = 1'b1;
-    if (out_valid && i_ready) begin
-      for (int unsigned j = 0; j < OUT_LANES; j++) begin
-        if (out_lane_valid[j]) begin
-          if (out_uop[j].ftq_idx != block[FTQ_IDX_W-1:0]) deliver_ok = 1'b0;
-          if (out_uop[j].ofs != knp_ofs_t'(seq)) deliver_ok = 1'b0;
-          if (!ptr_younger(final_ptr_r, block)) deliver_ok = 1'b0;
-          if (out_uop[j].op.word) begin
-            block = block + 1'b1;
-            seq   = '0;
-          end else begin
-            seq = seq + 1'b1;
-          end
-        end
-      end
-    end
-    deliver_block_nxt = block;
-    deliver_seq_nxt   = seq;
-  end
-
-  // a handshake off turn must be a discard of a flushed group
-  always_comb begin
-    accept_ok = 1'b1;
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      if (stream_valid[s] && stream_ready[s] && !flush_hits(flush, block_r[s])) begin
-        if (block_r[s] != write_block_r) accept_ok = 1'b0;
-      end
-    end
-  end
-
-  // harness state
+  // abstract ftq state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_ptr_r <= '0;
       final_ptr_r <= '0;
-      busy_r <= '0;
-      block_r <= '0;
-      length_r <= '0;
-      progress_r <= '0;
-      deliver_block_r <= '0;
-      deliver_seq_r <= '0;
-      write_block_r <= '0;
-      write_seq_r <= '0;
     end else begin
-      deliver_block_r <= deliver_block_nxt;
-      deliver_seq_r   <= deliver_seq_nxt;
       if (final_step) final_ptr_r <= final_ptr_r + 1'b1;
-
-      for (int unsigned s = 0; s < STREAMS; s++) begin
-        if (stream_valid[s] && stream_ready[s]) begin
-          progress_r[s] <= progress_r[s] + stream_size[s];
-          if (stream_last[s]) busy_r[s] <= 1'b0;
-          if (block_r[s] == write_block_r && !flush_hits(flush, block_r[s])) begin
-            write_seq_r <= write_seq_r + stream_size[s];
-            if (stream_last[s]) begin
-              write_block_r <= write_block_r + 1'b1;
-              write_seq_r   <= '0;
-            end
-          end
-        end
-      end
-
-      if (create) begin
-        write_ptr_r <= write_ptr_r + 1'b1;
-        busy_r[create_slot] <= 1'b1;
-        block_r[create_slot] <= write_ptr_r;
-        length_r[create_slot] <= create_length;
-        progress_r[create_slot] <= '0;
-      end
-
+      if (create) write_ptr_r <= write_ptr_r + 1'b1;
       if (do_flush) begin
-        for (int unsigned s = 0; s < STREAMS; s++) begin
-          if (flush_hits(flush, block_r[s])) busy_r[s] <= 1'b0;
-        end
         if (flush.all) begin
           write_ptr_r <= flush.ptr + 1'b1;
           final_ptr_r <= flush.ptr + 1'b1;
-          deliver_block_r <= flush.ptr + 1'b1;
-          deliver_seq_r <= '0;
-          write_block_r <= flush.ptr + 1'b1;
-          write_seq_r <= '0;
         end else if (flush.inclusive) begin
           write_ptr_r <= flush.ptr;
-          if (!ptr_younger(flush.ptr, write_block_r)) begin
-            write_block_r <= flush.ptr;
-            write_seq_r   <= '0;
-          end
         end else begin
           write_ptr_r <= flush.ptr + 1'b1;
-          if (ptr_younger(write_block_r, flush.ptr)) begin
-            write_block_r <= flush.ptr + 1'b1;
-            write_seq_r   <= '0;
-          end
         end
       end
     end
@@ -291,20 +209,19 @@ module knp_uq_fv
   always_comb begin
     knp_uop_t entry;
     knp_uop_t next;
-    queue_ok = (u_dut.expected_r == write_block_r) && (32'(u_dut.count_r) <= DEPTH) &&
+    queue_ok = (u_dut.expected_r == write_block) && (32'(u_dut.count_r) <= DEPTH) &&
                (u_dut.out_count_r <= u_dut.count_r) && (32'(u_dut.out_count_r) <= OUT_LANES) &&
                (count == u_dut.count_r) &&
                (u_dut.head_out_r == u_dut.head_r + IDX_W'(u_dut.out_count_r));
     entry = u_dut.entry_r[u_dut.head_r];
-    if (u_dut.count_r != '0 && (entry.ptr != deliver_block_r ||
-                                entry.ofs != knp_ofs_t'(deliver_seq_r)))
+    if (u_dut.count_r != '0 && (entry.ptr != deliver_block || entry.ofs != knp_ofs_t'(deliver_seq)))
       queue_ok = 1'b0;
-    if (u_dut.count_r == '0 && (deliver_block_r != write_block_r || deliver_seq_r != write_seq_r))
+    if (u_dut.count_r == '0 && (deliver_block != write_block || deliver_seq != write_seq))
       queue_ok = 1'b0;
     entry = u_dut.entry_r[u_dut.head_r+IDX_W'(u_dut.count_r)-1'b1];
     if (u_dut.count_r != '0 && (entry.op.word ?
-        (write_block_r != entry.ptr + 1'b1 || write_seq_r != '0) :
-        (write_block_r != entry.ptr || knp_ofs_t'(write_seq_r) != entry.ofs + 1'b1)))
+        (write_block != entry.ptr + 1'b1 || write_seq != '0) :
+        (write_block != entry.ptr || knp_ofs_t'(write_seq) != entry.ofs + 1'b1)))
       queue_ok = 1'b0;
     for (int unsigned i = 0; i + 1 < DEPTH; i++) begin
       entry = u_dut.entry_r[u_dut.head_r+IDX_W'(i)];
@@ -331,26 +248,17 @@ module knp_uq_fv
   end
 
   // pointers stay inside the window, and each stream holds its own block
-  always_comb begin
-    harness_ok = (32'(distance(write_ptr_r, deliver_block_r)) <= WINDOW) &&
-        (distance(final_ptr_r, deliver_block_r) <= distance(write_ptr_r, deliver_block_r)) &&
-        (distance(write_block_r, deliver_block_r) <= distance(write_ptr_r, deliver_block_r)) &&
-        !(final_ptr_r == deliver_block_r && deliver_seq_r != '0) &&
-        (32'(distance(write_ptr_r, write_block_r)) <= 32'($countones(busy_r)));
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      if (busy_r[s]) begin
-        if (distance(block_r[s], write_block_r) >= distance(write_ptr_r, write_block_r))
-          harness_ok = 1'b0;
-        if (length_r[s] == '0 || progress_r[s] >= length_r[s]) harness_ok = 1'b0;
-        if (block_r[s] == write_block_r && progress_r[s] != write_seq_r) harness_ok = 1'b0;
-        if (block_r[s] != write_block_r && progress_r[s] != '0) harness_ok = 1'b0;
-      end
-    end
-    if (busy_r[DEC] && busy_r[UC] && block_r[DEC] == block_r[UC]) harness_ok = 1'b0;
-    if (write_seq_r != '0 && !((busy_r[DEC] && block_r[DEC] == write_block_r) ||
-                              (busy_r[UC] && block_r[UC] == write_block_r)))
-      harness_ok = 1'b0;
-  end
+  assign harness_ok = stream_ok && (32'(distance(
+      write_ptr_r, deliver_block
+  )) <= WINDOW) && (distance(
+      final_ptr_r, deliver_block
+  ) <= distance(
+      write_ptr_r, deliver_block
+  )) && (distance(
+      write_block, deliver_block
+  ) <= distance(
+      write_ptr_r, deliver_block
+  )) && !(final_ptr_r == deliver_block && deliver_seq != '0);
 
 `ifdef FORMAL
   // the solver starts in reset

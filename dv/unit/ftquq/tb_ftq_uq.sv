@@ -5,6 +5,8 @@ module tb_ftq_uq;
   localparam int unsigned PHASE = 2000;
   localparam int unsigned FTQ_ENTRIES = 4;
   localparam int unsigned OUT_LANES = 2;
+  localparam int unsigned READY_WAIT = 3;
+  localparam int unsigned OFFER_WAIT = 3;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -37,10 +39,13 @@ module tb_ftq_uq;
   logic       commit_taken;
   logic [2:0] commit_cfi;
   logic [2:0] train_ready;
+  logic       watch;
 
   knp_ftq_uq_fv #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .OUT_LANES  (OUT_LANES)
+      .OUT_LANES  (OUT_LANES),
+      .READY_WAIT (READY_WAIT),
+      .OFFER_WAIT (OFFER_WAIT)
   ) u_fv (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
@@ -68,7 +73,8 @@ module tb_ftq_uq;
       .i_commit_empty     (commit_empty),
       .i_commit_taken     (commit_taken),
       .i_commit_cfi       (commit_cfi),
-      .i_train_ready      (train_ready)
+      .i_train_ready      (train_ready),
+      .i_watch            (watch)
   );
 
   // rates in percent, drawn again every phase
@@ -82,6 +88,7 @@ module tb_ftq_uq;
   int     p_redirect;
   int     p_commit;
   int     p_train;
+  bit     fair;
 
   // events seen
   longint cycle;
@@ -97,6 +104,10 @@ module tb_ftq_uq;
   longint cnt_commit;
   longint cnt_full;
   longint cnt_reset;
+  longint cnt_watched;
+  longint cnt_watch_dropped;
+  int     watch_age_peak;
+  int     watch_idle_peak;
   int     last_src;
   bit     ok;
 
@@ -115,6 +126,7 @@ module tb_ftq_uq;
     p_redirect = int'($urandom % 6);
     p_commit = 10 + int'($urandom % 90);
     p_train = 50 + int'($urandom % 51);
+    fair = chance(50);
   endtask
 
   task automatic drive();
@@ -143,6 +155,19 @@ module tb_ftq_uq;
     commit_taken = chance(50);
     commit_cfi = 3'($urandom % 7);
     train_ready = {chance(p_train), chance(p_train), chance(p_train)};
+    watch = chance(30);
+  endtask
+
+  // in a fair phase every stall ends one cycle before its bound
+  task automatic keep_fair();
+    if (!fair || !rst_n) return;
+    if (32'(u_fv.ready_wait_r) + 1 >= READY_WAIT) ready = 1'b1;
+    if (32'(u_fv.stream_wait_r[0]) + 1 >= OFFER_WAIT) dec_valid = 1'b1;
+    if (32'(u_fv.stream_wait_r[1]) + 1 >= OFFER_WAIT) uc_valid = 1'b1;
+    if (32'(u_fv.fetch_wait_r) + 1 >= OFFER_WAIT && u_fv.busy != '1) begin
+      fetch = 1'b1;
+      fetch_uc = u_fv.busy[0];
+    end
   endtask
 
   // event counts
@@ -166,6 +191,14 @@ module tb_ftq_uq;
       if (u_fv.s2_override) cnt_s2_override++;
       if (u_fv.commit_valid && u_fv.commit_ready) cnt_commit++;
       if (32'(u_fv.wr_ptr - u_fv.commit_ptr) == FTQ_ENTRIES) cnt_full++;
+      if (u_fv.watch_r && u_fv.watch_delivered) begin
+        cnt_watched++;
+        if (int'(u_fv.watch_age_r) > watch_age_peak) watch_age_peak = int'(u_fv.watch_age_r);
+      end
+      if (u_fv.watch_r && !u_fv.watch_done && u_fv.unfair) cnt_watch_dropped++;
+      if (u_fv.watch_r && !u_fv.watch_done && int'(u_fv.watch_idle_r) > watch_idle_peak) begin
+        watch_idle_peak = int'(u_fv.watch_idle_r);
+      end
     end
   end
 
@@ -194,6 +227,10 @@ module tb_ftq_uq;
     cnt_commit = 0;
     cnt_full = 0;
     cnt_reset = 0;
+    cnt_watched = 0;
+    cnt_watch_dropped = 0;
+    watch_age_peak = 0;
+    watch_idle_peak = 0;
     last_src = -1;
     rst_n = 1'b0;
     draw_rates();
@@ -214,6 +251,7 @@ module tb_ftq_uq;
         rst_n = 1'b1;
       end
       drive();
+      keep_fair();
     end
 
     ok = 1'b1;
@@ -229,6 +267,11 @@ module tb_ftq_uq;
     ok &= enough("commits", "ftq_uq_commits", cnt_commit, 2000);
     ok &= enough("cycles with ftq full", "ftq_uq_ftq_full", cnt_full, 100);
     ok &= enough("resets", "ftq_uq_resets", cnt_reset, 5);
+    ok &= enough("watched blocks delivered", "ftq_uq_watched", cnt_watched, 2000);
+    ok &= enough("watches dropped unfair", "ftq_uq_watch_dropped", cnt_watch_dropped, 100);
+    $display("watched block age at delivery: peak %0d, bound %0d", watch_age_peak,
+             u_fv.DELIVERY_BOUND);
+    $display("cycles without a step: peak %0d, bound %0d", watch_idle_peak, u_fv.STEP_BOUND);
     if (ok) $display("PASS ftq_uq");
     $finish;
   end

@@ -1,6 +1,7 @@
 TESTS += uq
 
-UQ_SRC := $(PKG_FILES) rtl/uq/knp_uq.sv dv/formal/uq/knp_uq_fv.sv dv/unit/uq/tb_uq.sv
+UQ_SRC := $(PKG_FILES) rtl/uq/knp_uq.sv dv/formal/common/knp_stream_fv.sv \
+	dv/formal/uq/knp_uq_fv.sv dv/unit/uq/tb_uq.sv
 
 .PHONY: build-uq
 
