@@ -9,10 +9,11 @@ prove: depth 1
 cover: mode cover
 cover: depth 12
 delivery: mode bmc
-delivery: depth 20
+delivery: depth 22
 
 [engines]
-smtbmc bitwuzla
+~delivery: smtbmc bitwuzla
+delivery: abc bmc3
 
 [script]
 ~delivery: read_slang -DFORMAL knp_pkg.sv knp_uop_pkg.sv knp_perc_pkg.sv knp_ind_pkg.sv knp_ftq.sv knp_uq.sv knp_stream_fv.sv knp_ftq_uq_fv.sv --top knp_ftq_uq_fv

@@ -624,11 +624,9 @@ module knp_ftq_uq_fv
     watch_step = out_valid && i_ready;
     if (fetch_valid && fetch_ready && !ptr_younger(fetch.ptr, watch_ptr_r)) watch_step = 1'b1;
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      if (stream_valid[s] && stream_ready[s] && block[s] == write_block && !flush_hits(
-              flush, write_block
-          ) && !ptr_younger(
-              write_block, watch_ptr_r
-          ))
+      logic written;
+      written = stream_valid[s] && stream_ready[s] && block[s] == write_block;
+      if (written && !flush_hits(flush, write_block) && !ptr_younger(write_block, watch_ptr_r))
         watch_step = 1'b1;
     end
   end
