@@ -252,9 +252,8 @@ Formal proof
 lanes, 4 micro-op cache lanes and 2 output lanes. The harness
 (``dv/formal/uq/knp_uq_fv.sv``) is an abstract FTQ that creates blocks of 1 to
 7 micro-ops, hands each block to one of the two streams of the shared stream
-model ``dv/formal/common/knp_stream_fv.sv`` (each stream holds
-one block at a time, so a stream can hold a block younger than the expected
-one), advances the final pointer, and issues flushes of all three kinds: a
+model ``dv/formal/common/knp_stream_fv.sv`` (each stream holds one block at a
+time, so a stream can hold a block younger than the expected one), advances the final pointer, and issues flushes of all three kinds: a
 back-end redirect naming any block from the one before the delivery cursor
 to the newest, and overrides of any block that is not final. Live pointers
 stay within 12 blocks. Stream group sizes, valid, back-end ready and reset
@@ -291,7 +290,7 @@ bound when every stall of the back end, the streams and fetch is bounded,
 to a bounded depth (Verification, FTQ and queue delivery bound). Here a
 queue that stops taking groups or stops delivering is caught by the
 testbench, which checks each stream's ``ready`` against the model and has a
-cycle watchdog. Groups that arrive for
-a block after it was flushed (stale groups) and the PC extension are covered
-by simulation only. The harness never flushes a final block, so the hidden
-output lanes of a late S3 flush are outside the proof as well.
+cycle watchdog. Groups that arrive for a block after it was flushed (stale
+groups) and the PC extension are covered by simulation only. The harness
+never flushes a final block, so the hidden output lanes of a late S3 flush
+are outside the proof as well.

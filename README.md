@@ -111,7 +111,7 @@ alone at its full size, from the configuration and SDC of `make synth`. Only
 | Every fill matched to exactly one MSHR, no line held by two unmarked MSHRs | proved, abc pdr, unbounded | `make formal-mshr` |
 | Queue delivers every block's micro-ops exactly once and in order across stream switches and squashes (depth 8, 2 and 4 input lanes, 2 output lanes, abstract FTQ) | proved, k-induction | `make formal-uq` |
 | FTQ and queue together deliver the micro-ops of final blocks that are not squashed in program order, with none skipped or repeated, across stream switches, overrides and back-end redirects, and nothing of a squashed or non-final block (4 FTQ entries, queue depth 8, 2 and 4 input lanes, 2 output lanes) | proved, k-induction, unbounded | `make formal-ftquq` |
-| With the back end ready at least once in every 2 cycles of valid output, each stream offering a group at least once in every 2 cycles and fetch refusing at most one offer in a row, a block that becomes final is delivered, or leaves the FTQ by a squash, with a step toward it at least every 6 cycles and within 61 cycles (2 FTQ entries, queue depth 4, blocks of 1 or 2 micro-ops) | bounded, depth 22, abc bmc3 | `make formal-delivery` |
+| With the back end ready at least once in every 2 cycles of valid output, each stream offering a group at least once in every 2 cycles and fetch refusing at most one offer in a row, a block that becomes final gets a step toward delivery at least every 6 cycles until it is delivered or leaves the FTQ by a squash, which bounds its delivery at 61 cycles (2 FTQ entries, queue depth 4, blocks of 1 or 2 micro-ops) | bounded, depth 22, abc bmc3 | `make formal-delivery` |
 | RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries) | proved, abc pdr, unbounded | `make formal-ras` |
 | The micro-op cache never serves a block from a line after its invalidation (4 sets, 3 ways, 2 slots) | proved to depth 12, smtbmc with Bitwuzla | `make formal-uc` |
 
