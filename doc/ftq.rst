@@ -348,10 +348,10 @@ the micro-ops of final blocks that are not squashed in program order, with
 none skipped or repeated (Verification, FTQ and queue proof). Yosys reads
 none of the module's assertions, which are left out under ``FORMAL``, so the
 harness checks the same input rules itself. ``make formal-delivery`` checks
-the same pair at 2 entries and a queue of 4, to a bounded depth, for a bound
-on the time from a block becoming final to its delivery when every stall of
-the back end, the streams and fetch is bounded (Verification, FTQ and queue
-delivery bound). ``ftq_uq`` runs the harness in simulation.
+the same pair at 2 entries and a queue of 4 for a bound on the time from a
+block becoming final to its delivery when every stall of the back end, the
+streams and fetch is bounded (Verification, FTQ and queue delivery bound).
+``ftq_uq`` runs the harness in simulation.
 
 ``ftq_random`` and ``ftq_directed`` (``dv/unit/ftq``) run ``knp_bpu``,
 ``knp_ftq`` and ``knp_btb`` against a synthetic program. A behavioural

@@ -286,8 +286,8 @@ the abstract FTQ (Verification, FTQ and queue proof).
 
 This proof does not cover progress. ``make formal-delivery`` checks, with
 ``knp_ftq`` and at smaller sizes, that a final block is delivered within a
-bound when every stall of the back end, the streams and fetch is bounded,
-to a bounded depth (Verification, FTQ and queue delivery bound). Here a
+bound when every stall of the back end, the streams and fetch is bounded
+(Verification, FTQ and queue delivery bound). Here a
 queue that stops taking groups or stops delivering is caught by the
 testbench, which checks each stream's ``ready`` against the model and has a
 cycle watchdog. Groups that arrive for a block after it was flushed (stale

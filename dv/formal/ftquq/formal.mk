@@ -19,4 +19,4 @@ formal-delivery:
 	mkdir -p $(BUILD)
 	sby -f -d $(BUILD)/formal_delivery dv/formal/ftquq/ftquq.sby delivery
 	grep -q '^PASS' $(BUILD)/formal_delivery/status && \
-		echo "PASS ftq and queue delivery bound (bounded, depth 22)"
+		echo "PASS ftq and queue delivery step bound (k-induction, unbounded)"

@@ -8,12 +8,11 @@ prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 12
-delivery: mode bmc
-delivery: depth 22
+delivery: mode prove
+delivery: depth 8
 
 [engines]
-~delivery: smtbmc bitwuzla
-delivery: abc bmc3
+smtbmc bitwuzla
 
 [script]
 ~delivery: read_slang -DFORMAL knp_pkg.sv knp_uop_pkg.sv knp_perc_pkg.sv knp_ind_pkg.sv knp_ftq.sv knp_uq.sv knp_stream_fv.sv knp_ftq_uq_fv.sv --top knp_ftq_uq_fv

@@ -111,7 +111,7 @@ alone at its full size, from the configuration and SDC of `make synth`. Only
 | Every fill matched to exactly one MSHR, no line held by two unmarked MSHRs | proved, abc pdr, unbounded | `make formal-mshr` |
 | Queue delivers every block's micro-ops exactly once and in order across stream switches and squashes (depth 8, 2 and 4 input lanes, 2 output lanes, abstract FTQ) | proved, k-induction | `make formal-uq` |
 | FTQ and queue together deliver the micro-ops of final blocks that are not squashed in program order, with none skipped or repeated, across stream switches, overrides and back-end redirects, and nothing of a squashed or non-final block (4 FTQ entries, queue depth 8, 2 and 4 input lanes, 2 output lanes) | proved, k-induction, unbounded | `make formal-ftquq` |
-| With the back end ready at least once in every 2 cycles of valid output, each stream offering a group at least once in every 2 cycles and fetch refusing at most one offer in a row, a block that becomes final gets a step toward delivery at least every 6 cycles until it is delivered or leaves the FTQ by a squash, which bounds its delivery at 61 cycles (2 FTQ entries, queue depth 4, blocks of 1 or 2 micro-ops) | bounded, depth 22, abc bmc3 | `make formal-delivery` |
+| With the back end ready at least once in every 2 cycles of valid output, each stream offering a group at least once in every 2 cycles and fetch refusing at most one offer between two fetches, a block that becomes final gets a step toward delivery at least every 6 cycles until it is delivered or leaves the FTQ by a squash, so that counting steps bounds its delivery at 61 cycles (2 FTQ entries, queue depth 4, blocks of 1 or 2 micro-ops) | proved, k-induction, unbounded | `make formal-delivery` |
 | RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries) | proved, abc pdr, unbounded | `make formal-ras` |
 | The micro-op cache never serves a block from a line after its invalidation (4 sets, 3 ways, 2 slots) | proved to depth 12, smtbmc with Bitwuzla | `make formal-uc` |
 
@@ -184,7 +184,7 @@ checks are listed in `dv/known_failures`.
 | Direct jumps and calls outside the L1 BTB's target range | A JAL whose target differs from its block start in bits 47:21 gets no L1 slot, so it is redirected at predecode on every execution. Returns and indirect jumps with such targets are kept in a slot without a target and predicted through the RAS and the indirect table |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
-| Delivery progress proved only to a bounded depth | `make formal-delivery` proves, at 2 FTQ entries and a queue of 4, that a final block gets a step toward delivery at least every 6 cycles when no stall of the back end, a stream or fetch reaches 2 cycles or refused offers, up to depth 22 from reset. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`). Neither is proved by induction, and the wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
+| Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
 | `make pnr` not passed | Only `knp_regs` has been laid out to the end, and it passes. The layout of `knp_align` was started but had not finished routing, and the other ten units, among them every unit with RAM macros, have not been laid out |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do |
 | No top-level test on a netlist | `make gate` runs the synthesized `knp_regs` from unknown state and checks its outputs and registers. No top-level test has been run on a gate-level netlist |
