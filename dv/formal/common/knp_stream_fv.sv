@@ -54,7 +54,6 @@ module knp_stream_fv
     // stream state
     output logic         [STREAMS-1:0]      o_busy,
     output knp_ftq_ptr_t [STREAMS-1:0]      o_block,
-    output logic         [STREAMS-1:0][2:0] o_progress,
     output logic         [STREAMS-1:0][2:0] o_size,
 
     // cursors
@@ -285,7 +284,6 @@ module knp_stream_fv
   assign o_write_block = write_block_r;
   assign o_write_seq = write_seq_r;
 
-  assign o_progress = progress_r;
   assign o_size = stream_size;
 
 endmodule

@@ -377,7 +377,6 @@ module knp_ftq_uq_fv
       .i_hide          (hide),
       .o_busy          (busy),
       .o_block         (block),
-      .o_progress      (),
       .o_size          (stream_size),
       .o_deliver_block (deliver_block),
       .o_deliver_seq   (deliver_seq),

@@ -144,7 +144,6 @@ module knp_uq_fv
       .i_hide          ('0),
       .o_busy          (busy),
       .o_block         (block),
-      .o_progress      (),
       .o_size          (),
       .o_deliver_block (deliver_block),
       .o_deliver_seq   (deliver_seq),
