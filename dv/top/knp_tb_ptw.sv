@@ -17,9 +17,13 @@ module knp_tb_ptw
   longint unsigned resp_at;
   knp_ptw_resp_t resp_held;
   int unsigned walks;
+  int unsigned leaf_walks[4];
+  int unsigned fault_walks;
 
   initial begin
-    walks   = 0;
+    walks = 0;
+    leaf_walks = '{default: 0};
+    fault_walks = 0;
     latency = plusarg_num("ptw_latency", 12);
   end
 
@@ -82,6 +86,8 @@ module knp_tb_ptw
         resp_at = cycle + latency;
         resp_held = walk(i_req);
         walks++;
+        if (resp_held.page_fault || resp_held.access_fault) fault_walks++;
+        else leaf_walks[resp_held.size]++;
         if ($test$plusargs("verbose"))
           $display(
               "walk %0d: vpn %h mode %0d root %h -> ppn %h size %0d xwr %b%b%b a %b pf %b af %b",

@@ -373,6 +373,13 @@ module tb_top;
       if (reset_at != 0 && resets_done == 0) tb_fail("the run ended before the reset");
       covers_met = 1'b1;
       covers_met &= cover_point("walks", ptw.walks, "min_walks");
+      covers_met &= cover_point("walks to a 4 KiB leaf", ptw.leaf_walks[PAGE_4K], "min_walks_4k");
+      covers_met &= cover_point("walks to a 2 MiB leaf", ptw.leaf_walks[PAGE_2M], "min_walks_2m");
+      covers_met &= cover_point("walks to a 1 GiB leaf", ptw.leaf_walks[PAGE_1G], "min_walks_1g");
+      covers_met &= cover_point(
+          "walks to a 512 GiB leaf", ptw.leaf_walks[PAGE_512G], "min_walks_512g"
+      );
+      covers_met &= cover_point("walks that fault", ptw.fault_walks, "min_fault_walks");
       covers_met &= cover_point("sfence.vma during a walk", fences_in_walk, "min_fences_in_walk");
       covers_met &= cover_point("predictor flushes", apb.pred_flushes, "min_pred_flushes");
       covers_met &= cover_point("axi error bursts", l2.error_bursts, "min_axi_errors");

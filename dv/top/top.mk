@@ -10,7 +10,8 @@ UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_smc top_uc_
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
 # random programs: the fixed seeds run by make check, and variants for seed sweeps
 # failing seeds of the sweeps stay in the list, each in dv/known_failures
-RANDOM_TESTS := top_random top_random_nouc top_random_s4 top_random_evict top_random_stress_s2
+RANDOM_TESTS := top_random top_random_nouc top_random_s4 top_random_evict top_random_stress_s2 \
+	top_random_vm top_random_vm48
 RANDOM_SWEEP_TESTS := top_random_predoff top_random_pflush top_random_regs top_random_stress
 TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf top_stream_pf_fast $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS) \
 	$(RANDOM_TESTS)
@@ -219,7 +220,8 @@ $(PROG_BUILD)/%/ras.S: $(CASES)/gen_ras.py
 
 $(foreach t,$(RAS_GEN_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/ras.S))
 
-# random programs of gen_random.py, one folder per seed, body segments and iterations
+# random programs of gen_random.py, one folder per seed, body segments, iterations and, for a
+# translated program, its mode
 # The generator seed is SEED, so make test-top_random SEED=n runs program n with simulation
 # seed n. A test that sets RANDOM_SEED_<test> keeps its program whatever SEED is.
 RANDOM_ALL := $(RANDOM_TESTS) $(RANDOM_SWEEP_TESTS)
@@ -228,14 +230,16 @@ RANDOM_SEED_top_random_evict := 2
 RANDOM_SEGMENTS_top_random_evict := 12
 RANDOM_ITERATIONS_top_random_evict := 2
 RANDOM_SEED_top_random_stress_s2 := 2
+RANDOM_VM_top_random_vm := sv39
+RANDOM_VM_top_random_vm48 := sv48
 random_prog = random_$(or $(RANDOM_SEED_$(1)),$(SEED))_$(or $(RANDOM_SEGMENTS_$(1)),40)_$(or \
-	$(RANDOM_ITERATIONS_$(1)),6)
+	$(RANDOM_ITERATIONS_$(1)),6)$(if $(RANDOM_VM_$(1)),_$(RANDOM_VM_$(1)))
 RANDOM_PROGS := $(sort $(foreach t,$(RANDOM_ALL),$(call random_prog,$(t))))
 
 $(PROG_BUILD)/random_%/random.S: $(CASES)/gen_random.py
 	@mkdir -p $(@D)
 	python3 $< --seed $(word 1,$(subst _, ,$*)) --segments $(word 2,$(subst _, ,$*)) \
-		--iterations $(word 3,$(subst _, ,$*)) > $@.tmp
+		--iterations $(word 3,$(subst _, ,$*)) $(addprefix --vm ,$(word 4,$(subst _, ,$*))) > $@.tmp
 	mv $@.tmp $@
 
 $(foreach p,$(RANDOM_PROGS),$(eval $(PROG_BUILD)/$(p)/prog.elf: $(PROG_BUILD)/$(p)/random.S))
@@ -252,6 +256,12 @@ ARGS_top_random_predoff := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) 
 ARGS_top_random_pflush := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +pred_flush_every=1500 \
 	+min_pred_flushes=2
 ARGS_top_random_regs := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +apb_regs +reset_at=15000
+# translated programs: ITLB misses are seen as walk requests
+RANDOM_VM_COVER := +min_walks=40 +min_walks_4k=20 +min_walks_2m=1 +min_walks_1g=1 \
+	+min_fault_walks=6 +min_faults=18 +min_upper_faults=6 +min_sfence_vma=6 +min_csr_redirects=24
+ARGS_top_random_vm := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) $(RANDOM_VM_COVER) \
+	+apb_uc_flush_every=4000 +min_uc_apb_flushes=1
+ARGS_top_random_vm48 := $(ARGS_top_random_vm) +min_walks_512g=1
 ARGS_top_random_s4 = $(ARGS_top_random)
 ARGS_top_random_evict = $(ARGS_top_random)
 ARGS_top_random_stress_s2 = $(ARGS_top_random_stress)

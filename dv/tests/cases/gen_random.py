@@ -175,6 +175,7 @@ class State:
         self.signature = 0
         self.iteration = 0
         self.loop = 0
+        self.remap = 0
 
     def step(self):
         self.lcg = (self.lcg * LCG_MUL + LCG_ADD) & MASK64
@@ -678,6 +679,410 @@ class PageFunction:
         state.add(self.add)
 
 
+
+# Translated mode. The image is mapped to itself by global 4 KiB leaves, and three more times
+# by a 2 MiB, a 1 GiB and, under Sv48, a 512 GiB leaf. Two address spaces share these and
+# differ in one page, and address space 1 has a page whose leaf the body rewrites. Data and
+# stores stay on the identity mapping, because the back-end model applies stores at the
+# address that Spike logs.
+IMAGE_BASE = 0x80000000
+IMAGE_PAGES = 256
+PTE_POINTER = 0x01
+PTE_GLOBAL_RWX = 0xEF
+PTE_RWX = 0xCF
+PTE_GLOBAL_R = 0xE3
+PTE_USER = 0x10
+PTE_PPN_SHIFT = 10
+SATP_MODE = {"sv39": 8, "sv48": 9}
+SWITCH_VA = 0x40200000
+REMAP_VA = 0x40201000
+ALIAS_BASE = {"2m": 0x40000000, "1g": 0xC0000000, "512g": 0x8080000000}
+ASID_MAIN = 1
+ASID_OTHER = 2
+TABLES = ["pt_top_as1", "pt_top_as2", "pt_root_as1", "pt_root_as2", "pt_l1_ident", "pt_l0_ident",
+          "pt_l1_low_as1", "pt_l1_low_as2", "pt_l0_as1", "pt_l0_as2"]
+
+
+class TwinPages:
+    """Two pages with a function at one offset, run through one virtual page."""
+
+    def __init__(self, prog, stem, pair_aligned):
+        rng = prog.rng
+        self.pages = [prog.label(stem) for _ in range(2)]
+        self.adds = [signature_constant(rng) for _ in range(2)]
+        self.offset = 2 * rng.randrange(1800)
+        self.pair_aligned = pair_aligned
+
+    def write(self, prog):
+        prog.align(8192 if self.pair_aligned else 4096)
+        for page, add in zip(self.pages, self.adds):
+            prog.align(4096)
+            prog.here(page)
+            prog.dead_parcels(self.offset // 2)
+            prog.fillers(1, 6)
+            prog.i32(f"addi s7, s7, {add}")
+            emit_return(prog)
+
+
+class FaultPages:
+    """A page without X and an unmapped page, each behind a page that ends in a function
+    whose last instruction crosses into it."""
+
+    def __init__(self, prog):
+        rng = prog.rng
+        self.lead = [prog.label("vm_lead") for _ in range(2)]
+        self.straddle = [prog.label("vm_straddle_fn") for _ in range(2)]
+        self.adds = [signature_constant(rng) for _ in range(2)]
+        self.sizes = [rng.choice([12, 16, 24, 40]) for _ in range(2)]
+        self.targets = ["vm_nx_page", "vm_unmapped_page"]
+
+    def write(self, prog):
+        for lead, name, add, size, target in zip(self.lead, self.straddle, self.adds, self.sizes,
+                                                  self.targets):
+            prog.align(4096)
+            prog.here(lead)
+            prog.dead_parcels((4096 - size) // 2)
+            prog.here(name)
+            prog.pad(size - 8)
+            prog.i32(f"addi s7, s7, {add}")
+            prog.filler(2)
+            # the 32-bit instruction in the last parcel faults in its upper half
+            prog.filler(4)
+            prog.here(target)
+            prog.put("  .fill 2047, 2, 0x0001")
+
+
+def vm_pte(prog, reg, label, flags):
+    prog.i32(f"la {reg}, {label}")
+    prog.i32(f"srli {reg}, {reg}, 12")
+    prog.i32(f"slli {reg}, {reg}, {PTE_PPN_SHIFT}")
+    prog.i32(f"ori {reg}, {reg}, {flags}")
+
+
+def vm_store_pte(prog, table, index, label, flags):
+    vm_pte(prog, "t1", label, flags)
+    prog.i32(f"la t0, {table} + {8 * index}")
+    prog.i32("sd t1, 0(t0)")
+
+
+# identity leaf of the page that holds label
+def vm_ident_slot(prog, reg, label):
+    prog.i32(f"la {reg}, {label}")
+    prog.i32(f"srli {reg}, {reg}, 12")
+    prog.i32(f"slli {reg}, {reg}, 3")
+    prog.i32("la t2, pt_l0_ident")
+    prog.i32(f"add {reg}, {reg}, t2")
+    prog.i32(f"li t2, {(IMAGE_BASE >> 12) * 8}")
+    prog.i32(f"sub {reg}, {reg}, t2")
+
+
+def vm_setup(prog, mode):
+    # machine mode: trap vector, pmp, tables, satp, then supervisor mode at vm_body
+    prog.i32("la t0, vm_trap")
+    prog.i32("csrw mtvec, t0")
+    prog.i32("li t0, -1")
+    prog.i32("csrw pmpaddr0, t0")
+    prog.i32("li t0, 0x1f")
+    prog.i32("csrw pmpcfg0, t0")
+
+    loop = prog.label("vm_ident")
+    prog.i32("la t0, pt_l0_ident")
+    prog.i32(f"li t1, {((IMAGE_BASE >> 12) << PTE_PPN_SHIFT) | PTE_GLOBAL_RWX:#x}")
+    prog.i32(f"li t2, {IMAGE_PAGES}")
+    prog.i32(f"li t3, {1 << PTE_PPN_SHIFT:#x}")
+    prog.here(loop)
+    prog.i32("sd t1, 0(t0)")
+    prog.i32("add t1, t1, t3")
+    prog.i32("addi t0, t0, 8")
+    prog.i32("addi t2, t2, -1")
+    prog.i32(f"bnez t2, {loop}")
+
+    # user pages
+    loop = prog.label("vm_user")
+    vm_ident_slot(prog, "t0", "vm_user_lo")
+    vm_ident_slot(prog, "t3", "vm_user_hi")
+    prog.here(loop)
+    prog.i32("ld t1, 0(t0)")
+    prog.i32(f"ori t1, t1, {PTE_USER:#x}")
+    prog.i32("sd t1, 0(t0)")
+    prog.i32("addi t0, t0, 8")
+    prog.i32(f"bne t0, t3, {loop}")
+
+    # holes for the fault segments
+    vm_ident_slot(prog, "t0", "vm_unmapped_page")
+    prog.i32("sd zero, 0(t0)")
+    vm_ident_slot(prog, "t0", "vm_nx_page")
+    vm_pte(prog, "t1", "vm_nx_page", PTE_GLOBAL_R)
+    prog.i32("sd t1, 0(t0)")
+
+    giga_leaf = ((IMAGE_BASE >> 12) << PTE_PPN_SHIFT) | PTE_GLOBAL_RWX
+    vm_store_pte(prog, "pt_l1_ident", 0, "pt_l0_ident", PTE_POINTER)
+    for asid, other in ((1, "as1"), (2, "as2")):
+        vm_store_pte(prog, f"pt_root_{other}", 1, f"pt_l1_low_{other}", PTE_POINTER)
+        vm_store_pte(prog, f"pt_root_{other}", 2, "pt_l1_ident", PTE_POINTER)
+        prog.i32(f"li t1, {giga_leaf:#x}")
+        prog.i32(f"la t0, pt_root_{other} + 24")
+        prog.i32("sd t1, 0(t0)")
+        prog.i32(f"la t0, pt_l1_low_{other}")
+        prog.i32("sd t1, 0(t0)")
+        vm_store_pte(prog, f"pt_l1_low_{other}", 1, f"pt_l0_{other}", PTE_POINTER)
+        vm_store_pte(prog, f"pt_l0_{other}", 0, prog.switch.pages[asid - 1], PTE_RWX)
+        if mode == "sv48":
+            vm_store_pte(prog, f"pt_top_{other}", 0, f"pt_root_{other}", PTE_POINTER)
+            prog.i32(f"li t1, {PTE_GLOBAL_RWX:#x}")
+            prog.i32(f"la t0, pt_top_{other} + 8")
+            prog.i32("sd t1, 0(t0)")
+    vm_store_pte(prog, "pt_l0_as1", 1, prog.remap.pages[0], PTE_RWX)
+
+    root = "pt_top" if mode == "sv48" else "pt_root"
+    for asid in (ASID_MAIN, ASID_OTHER):
+        prog.i32(f"la t1, {root}_as{asid}")
+        prog.i32("srli t1, t1, 12")
+        prog.i32(f"li t0, {(SATP_MODE[mode] << 60) | (asid << 44):#x}")
+        prog.i32("or t1, t1, t0")
+        prog.i32(f"la t0, vm_satp_as{asid}")
+        prog.i32("sd t1, 0(t0)")
+    prog.i32(f"la t0, vm_satp_as{ASID_MAIN}")
+    prog.i32("ld t1, 0(t0)")
+    prog.i32("csrw satp, t1")
+    prog.i32("sfence.vma")
+    prog.i32("la t0, vm_body")
+    prog.i32("csrw mepc, t0")
+    prog.i32("li t0, 0x1800")
+    prog.i32("csrc mstatus, t0")
+    prog.i32("li t0, 0x800")
+    prog.i32("csrs mstatus, t0")
+    prog.i32("mret")
+    prog.here("vm_body")
+
+
+def vm_trap(prog):
+    # fetch faults return to ra, an ecall from user mode to ra in supervisor mode, every other
+    # trap (ecall, ebreak) past its 32-bit instruction
+    prog.align(4)
+    prog.here("vm_trap")
+    fetch = prog.label("vm_trap_fetch")
+    user = prog.label("vm_trap_user")
+    prog.i32("csrr t6, mcause")
+    prog.i32("li t5, 8")
+    prog.i32(f"beq t6, t5, {user}")
+    prog.i32("li t5, 1")
+    prog.i32(f"beq t6, t5, {fetch}")
+    prog.i32("li t5, 12")
+    prog.i32(f"beq t6, t5, {fetch}")
+    prog.i32("csrr t6, mepc")
+    prog.i32("addi t6, t6, 4")
+    prog.i32("csrw mepc, t6")
+    prog.i32("mret")
+    prog.here(user)
+    prog.i32("li t5, 0x1800")
+    prog.i32("csrc mstatus, t5")
+    prog.i32("li t5, 0x800")
+    prog.i32("csrs mstatus, t5")
+    prog.here(fetch)
+    prog.i32("csrw mepc, ra")
+    prog.i32("mret")
+
+
+def vm_user_write(prog):
+    # user functions touch no memory, because the data pages are supervisor pages
+    prog.align(4096)
+    prog.here("vm_user_lo")
+    for name, items, add in prog.user:
+        function_entry(prog, name)
+        prog.emit(items)
+        prog.i32(f"addi s7, s7, {add}")
+        prog.i32("ecall")
+    prog.align(4096)
+    prog.here("vm_user_hi")
+
+
+def seg_vm_user(prog, functions, in_loop):
+    # sret into a user function, whose ecall returns to ra in supervisor mode
+    rng = prog.rng
+    name = prog.label("user_fn")
+    back = prog.label("user_back")
+    items = []
+    for _ in range(rng.randrange(1, 8)):
+        rd = rng.choice(FILL_RVC_REGS)
+        kind = rng.randrange(5)
+        if kind == 0:
+            items.append((2, f"c.addi {rd}, {rng.choice([-3, 1, 5])}"))
+        elif kind == 1:
+            items.append((2, f"c.mv {rd}, {rng.choice(FILL_RVC_REGS)}"))
+        elif kind == 2:
+            items.append((4, f"xori {rd}, {rd}, {rng.randrange(-2048, 2048)}"))
+        elif kind == 3:
+            items += prog.plan_pair()
+        else:
+            items.append((4, f"mul {rd}, {rd}, {rng.choice(FILL_RVC_REGS)}"))
+    add = signature_constant(rng)
+    prog.user.append((name, items, add))
+    prog.i32(f"la t0, {name}")
+    prog.i32("csrw sepc, t0")
+    prog.i32("li t0, 0x100")
+    prog.i32("csrc sstatus, t0")
+    prog.i32(f"la ra, {back}")
+    prog.i32("sret")
+    prog.here(back)
+
+    def run(state):
+        state.add(add)
+    return run
+
+
+def vm_data(prog):
+    prog.put("  .balign 8")
+    for asid in (ASID_MAIN, ASID_OTHER):
+        prog.put(f"vm_satp_as{asid}:")
+        prog.put("  .dword 0")
+    for table in TABLES:
+        prog.put("  .balign 4096")
+        prog.put(f"{table}:")
+        prog.put("  .fill 512, 8, 0")
+
+
+def vm_far_call(prog, target, delta):
+    prog.i32(f"la t0, {target}")
+    if delta:
+        prog.i32(f"li t1, {delta:#x}")
+        prog.i32("add t0, t0, t1")
+    prog.i32("jalr ra, 0(t0)")
+
+
+def vm_call_va(prog, address):
+    prog.i32(f"li t0, {address:#x}")
+    prog.i32("jalr ra, 0(t0)")
+
+
+def seg_vm_alias(prog, functions, in_loop, size=None):
+    # a call chain entered through a superpage alias of its code, and sometimes at its own
+    # address too
+    rng = prog.rng
+    if size is None:
+        size = rng.choice([key for key in ALIAS_BASE if key != "512g" or prog.vm == "sv48"])
+    delta = ALIAS_BASE[size] - IMAGE_BASE
+    depth = rng.randrange(1, 4)
+    names = [prog.label("alias_fn") for _ in range(depth)]
+    adds = [signature_constant(rng) for _ in range(depth)]
+    twice = rng.random() < 0.5
+
+    def body(out):
+        for level in range(depth):
+            function_entry(out, names[level])
+            last = level == depth - 1
+            if not last:
+                out.i32("addi sp, sp, -16")
+                out.i32("sd ra, 8(sp)")
+            out.fillers(0, 5)
+            out.i32(f"addi s7, s7, {adds[level]}")
+            if not last:
+                emit_call(out, names[level + 1])
+                out.fillers(0, 2)
+                out.i32("ld ra, 8(sp)")
+                out.i32("addi sp, sp, 16")
+            emit_return(out)
+
+    functions.append(body)
+    vm_far_call(prog, names[0], delta)
+    if twice:
+        prog.fillers(0, 2)
+        emit_call(prog, names[0])
+    # a function that runs across a page end, inside one superpage here
+    page = rng.choice(prog.pages) if rng.random() < 0.4 else None
+    if page:
+        vm_far_call(prog, page.name, delta)
+
+    def run(state):
+        for _ in range(2 if twice else 1):
+            for value in adds:
+                state.add(value)
+        if page:
+            page.run(state)
+    return run
+
+
+def seg_vm_switch(prog, functions, in_loop):
+    # the same virtual page in the other address space, then back, without a fence
+    switch = prog.switch
+    add = signature_constant(prog.rng)
+    prog.i32(f"la t0, vm_satp_as{ASID_OTHER}")
+    prog.i32("ld t0, 0(t0)")
+    prog.i32("csrw satp, t0")
+    vm_call_va(prog, SWITCH_VA + switch.offset)
+    prog.i32(f"la t0, vm_satp_as{ASID_MAIN}")
+    prog.i32("ld t0, 0(t0)")
+    prog.i32("csrw satp, t0")
+    vm_call_va(prog, SWITCH_VA + switch.offset)
+    prog.i32(f"addi s7, s7, {add}")
+
+    def run(state):
+        state.add(switch.adds[1])
+        state.add(switch.adds[0])
+        state.add(add)
+    return run
+
+
+def seg_vm_remap(prog, functions, in_loop):
+    # run the page, swap its leaf between the two pages, fence and run it again
+    remap = prog.remap
+    scope = prog.rng.randrange(4)
+    prog.fillers(0, 2)
+    vm_call_va(prog, REMAP_VA + remap.offset)
+    prog.i32("la t0, pt_l0_as1 + 8")
+    prog.i32("ld t1, 0(t0)")
+    prog.i32(f"xori t1, t1, {1 << PTE_PPN_SHIFT:#x}")
+    prog.i32("sd t1, 0(t0)")
+    if scope == 0:
+        prog.i32("sfence.vma")
+    elif scope == 1:
+        prog.i32(f"li t2, {ASID_MAIN}")
+        prog.i32("sfence.vma x0, t2")
+    elif scope == 2:
+        prog.i32(f"li t2, {REMAP_VA + remap.offset:#x}")
+        prog.i32("sfence.vma t2, x0")
+    else:
+        prog.i32(f"li t2, {REMAP_VA:#x}")
+        prog.i32(f"li t3, {ASID_MAIN}")
+        prog.i32("sfence.vma t2, t3")
+    vm_call_va(prog, REMAP_VA + remap.offset)
+
+    def run(state):
+        state.add(remap.adds[state.remap])
+        state.remap ^= 1
+        state.add(remap.adds[state.remap])
+    return run
+
+
+def seg_vm_fault(prog, functions, in_loop, kind=None):
+    # fetch faults that the handler returns from to ra
+    rng = prog.rng
+    faults = prog.faults
+    if kind is None:
+        kind = rng.randrange(4)
+    add = signature_constant(rng)
+    if kind == 0:
+        vm_far_call(prog, "vm_nx_page", 2 * rng.randrange(2048))
+    elif kind == 1:
+        vm_far_call(prog, "vm_unmapped_page", 2 * rng.randrange(2048))
+    elif kind == 3:
+        # a user page, which supervisor mode does not execute
+        vm_far_call(prog, "vm_user_lo", 2 * rng.randrange(2048))
+    else:
+        which = rng.randrange(2)
+        emit_call(prog, faults.straddle[which])
+    prog.i32(f"addi s7, s7, {add}")
+
+    def run(state):
+        if kind == 2:
+            state.add(faults.adds[which])
+        state.add(add)
+    return run
+
+
+VM_SEGMENTS = [(seg_vm_alias, 3), (seg_vm_switch, 2), (seg_vm_remap, 2), (seg_vm_fault, 3),
+               (seg_vm_user, 2)]
+
 SEGMENTS = [(seg_branch, 30), (seg_calls, 8), (seg_recurse, 4), (seg_indirect, 8),
             (seg_window, 12), (seg_loop, 6), (seg_trap, 1), (seg_patch, 2), (seg_sfence, 1)]
 
@@ -688,9 +1093,12 @@ def main():
     parser.add_argument("--segments", type=int, default=40)
     parser.add_argument("--iterations", type=int, default=6)
     parser.add_argument("--fence-i", type=int, default=1, help="FENCE.I segments in the body")
+    parser.add_argument("--vm", choices=["sv39", "sv48"],
+                        help="run the body in supervisor mode under this translation mode")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     prog = Program(rng)
+    prog.vm = args.vm
     functions = []
 
     seed_value = rng.randrange(1, 1 << 62)
@@ -713,11 +1121,19 @@ def main():
     prog.i32("li s5, 2")
     for reg in ["s6", "s7", "s8", "s9", "s10"]:
         prog.i32(f"li {reg}, 0")
+    if args.vm:
+        prog.switch = TwinPages(prog, "vm_switch_page", False)
+        prog.remap = TwinPages(prog, "vm_remap_page", True)
+        prog.faults = FaultPages(prog)
+        prog.user = []
+        vm_setup(prog, args.vm)
     prog.here("outer")
 
     runs = []
-    kinds = [seg for seg, weight in SEGMENTS for _ in range(weight)]
+    kinds = [seg for seg, weight in SEGMENTS + (VM_SEGMENTS if args.vm else [])
+             for _ in range(weight)]
     pages = [PageFunction(prog) for _ in range(4)]
+    prog.pages = pages
 
     # every program has these, at random places in the body
     chosen = [rng.choice(kinds) for _ in range(args.segments)]
@@ -725,6 +1141,11 @@ def main():
     required = ([seg_trap, deep_recursion, seg_indirect, seg_loop, seg_loop, seg_patch,
                  seg_conflict_loop]
                 + [window_straddler] * 2 + [seg_fence_i] * args.fence_i)
+    if args.vm:
+        sizes = ["2m", "1g"] + (["512g"] if args.vm == "sv48" else [])
+        required += ([lambda p, f, i, size=size: seg_vm_alias(p, f, i, size) for size in sizes]
+                     + [seg_vm_switch, seg_vm_remap, seg_vm_user]
+                     + [lambda p, f, i, kind=kind: seg_vm_fault(p, f, i, kind) for kind in range(4)])
     if len(required) > args.segments:
         parser.error(f"--segments must be at least {len(required)}")
     for index, seg in zip(rng.sample(range(args.segments), len(required)), required):
@@ -770,6 +1191,12 @@ def main():
     for page in pages:
         page.write(prog)
     prog.conflict.write(prog)
+    if args.vm:
+        prog.switch.write(prog)
+        prog.remap.write(prog)
+        prog.faults.write(prog)
+        vm_user_write(prog)
+        vm_trap(prog)
 
     prog.i32_mode()
     prog.put("  .data")
@@ -777,6 +1204,8 @@ def main():
     prog.put("scratch:")
     prog.put("  .fill 64, 8, 0")
     prog.lines += prog.data
+    if args.vm:
+        vm_data(prog)
     print("\n".join(prog.lines))
 
 
