@@ -118,6 +118,7 @@ module knp_tb_uc
   knp_tb_record_t records[$];
   knp_tb_event_t inval_events[$];
   logic [7:0] fence_image[MEM_MAX_BYTES];
+  logic [7:0] sfence_image[MEM_MAX_BYTES];
 
   // lookup bounds and tag state
   longint unsigned lookup_floor;
@@ -133,6 +134,7 @@ module knp_tb_uc
   longint unsigned csr_changed_at;
   logic snapshot_due;
   logic snapshot_taken;
+  logic tables_due;
 
   // sfence sweep
   logic sweep_open;
@@ -167,6 +169,7 @@ module knp_tb_uc
   // counts
   longint unsigned lines_written;
   longint unsigned lines_stale;
+  longint unsigned lines_old_tables;
   longint unsigned lines_flushed_on_write;
   longint unsigned uc_uops_checked;
   longint unsigned uc_block_straddlers;
@@ -205,10 +208,12 @@ module knp_tb_uc
     csr_changed_at = 0;
     snapshot_due = 1'b1;
     snapshot_taken = 1'b0;
+    tables_due = 1'b1;
     sweep_open = 1'b0;
     out_open = 1'b0;
     lines_written = 0;
     lines_stale = 0;
+    lines_old_tables = 0;
     lines_flushed_on_write = 0;
     uc_uops_checked = 0;
     uc_block_straddlers = 0;
@@ -249,8 +254,17 @@ module knp_tb_uc
     return c.priv != PRIV_M && c.satp_mode != SATP_BARE;
   endfunction
 
-  // Sv39 and Sv48 walk of the image, 0 on a fault
-  function automatic logic va_to_pa(knp_vaddr_t va, knp_csr_t c, output logic [63:0] pa);
+  function automatic logic [63:0] pte_read(logic [63:0] pa, logic old_tables);
+    logic [63:0] pte;
+    if (!old_tables) return mem_read8(pa);
+    for (int k = 0; k < 8; k++)
+    pte[8*k+:8] = in_image(pa + 64'(k)) ? sfence_image[int'(pa+64'(k)-MEM_BASE)] : 8'h00;
+    return pte;
+  endfunction
+
+  // Sv39 and Sv48 walk of the image, or of its tables as of the latest sfence.vma, 0 on a fault
+  function automatic logic va_to_pa(knp_vaddr_t va, knp_csr_t c, logic old_tables,
+                                    output logic [63:0] pa);
     logic [63:0] table_addr;
     logic [63:0] pte;
     logic [8:0] vpn[4];
@@ -261,7 +275,7 @@ module knp_tb_uc
     for (int k = 0; k < 4; k++) vpn[k] = va[12+9*k+:9];
     table_addr = 64'(c.satp_ppn) << 12;
     for (int level = levels - 1; level >= 0; level--) begin
-      pte = mem_read8(table_addr + 64'(vpn[level]) * 8);
+      pte = pte_read(table_addr + 64'(vpn[level]) * 8, old_tables);
       if (!pte[0]) return 1'b0;
       if (pte[1] || pte[3]) begin
         logic [63:0] ppn;
@@ -276,14 +290,15 @@ module knp_tb_uc
   endfunction
 
   // the window's parcels and the straddler's spill parcel as fetch sees them
-  function automatic logic window_parcels(knp_tb_window_t window, int last, logic old, knp_csr_t c,
+  function automatic logic window_parcels(knp_tb_window_t window, int last, logic old,
+                                          logic old_tables, knp_csr_t c,
                                           output logic [WINDOW_PARCELS:0][15:0] parcels);
     parcels = '0;
     for (int parcel = 0; parcel <= WINDOW_PARCELS; parcel++) begin
       knp_vaddr_t va;
       logic [63:0] pa;
       va = {window, 5'd0} + knp_vaddr_t'(2 * parcel);
-      if (!va_to_pa(va, c, pa)) begin
+      if (!va_to_pa(va, c, old_tables, pa)) begin
         if (parcel <= last) return 1'b0;
         continue;
       end
@@ -293,10 +308,11 @@ module knp_tb_uc
   endfunction
 
   function automatic logic expand_line(knp_tb_window_t window, int entry, int last, logic old,
-                                       knp_csr_t c, output knp_uc_line_t line, output string why);
+                                       logic old_tables, knp_csr_t c, output knp_uc_line_t line,
+                                       output string why);
     logic [WINDOW_PARCELS:0][15:0] parcels;
     line = '0;
-    if (!window_parcels(window, last, old, c, parcels)) begin
+    if (!window_parcels(window, last, old, old_tables, c, parcels)) begin
       why = "the window does not translate";
       return 1'b0;
     end
@@ -420,16 +436,35 @@ module knp_tb_uc
               )
               ));
 
-    // stores since the last fence.i may or may not be seen by fetch
-    ok = expand_line(l.window, int'(l.entry), int'(l.last), 1'b0, tag_csr, expected, why);
+    // stores since the last fence.i may or may not be seen by fetch, and page-table stores
+    // since the last sfence.vma may or may not be seen by translation
+    ok = expand_line(l.window, int'(l.entry), int'(l.last), 1'b0, 1'b0, tag_csr, expected, why);
     if (!(ok && same_contents(expected, l))) begin
       knp_uc_line_t stale;
-      if (expand_line(
-              l.window, int'(l.entry), int'(l.last), 1'b1, tag_csr, stale, why_old
-          ) && same_contents(
-              stale, l
-          )) begin
-        lines_stale++;
+      logic stale_ok;
+      stale_ok = 1'b0;
+      for (int old_tables = 0; old_tables < 2 && !stale_ok; old_tables++) begin
+        for (int old = 0; old < 2 && !stale_ok; old++) begin
+          if (old == 0 && old_tables == 0) continue;
+          if (expand_line(
+                  l.window,
+                  int'(l.entry),
+                  int'(l.last),
+                  1'(old),
+                  1'(old_tables),
+                  tag_csr,
+                  stale,
+                  why_old
+              ) && same_contents(
+                  stale, l
+              )) begin
+            stale_ok = 1'b1;
+            if (old != 0) lines_stale++;
+            if (old_tables != 0) lines_old_tables++;
+          end
+        end
+      end
+      if (stale_ok) begin
       end else if (!ok) begin
         tb_fail($sformatf(
                 "micro-op cache line cannot be built from the image (%s): %s", why, line_text(l)));
@@ -933,7 +968,10 @@ module knp_tb_uc
       note_event("a fence.i", 1'b1, '0, '0);
       snapshot_due = 1'b1;
     end
-    if (r.cause == CAUSE_SFENCE_VMA) sfence(r);
+    if (r.cause == CAUSE_SFENCE_VMA) begin
+      sfence(r);
+      tables_due = 1'b1;
+    end
     prune();
   endtask
 
@@ -1029,7 +1067,12 @@ module knp_tb_uc
       sweep_open = 1'b0;
       asid_fence_open = 1'b0;
       snapshot_due = 1'b1;
+      tables_due = 1'b1;
     end else begin
+      if (tables_due) begin
+        for (int unsigned k = 0; k < mem_size && k < MEM_MAX_BYTES; k++) sfence_image[k] = mem[k];
+        tables_due = 1'b0;
+      end
       if (snapshot_due) begin
         rewritten_window.delete();
         for (int unsigned k = 0; k < MEM_MAX_BYTES; k++) begin
@@ -1083,9 +1126,9 @@ module knp_tb_uc
     logic pass;
     pass = 1'b1;
     $display(
-        "micro-op cache model: %0d lines written (%0d from bytes stored since the last fence.i, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines at the output and %0d groups at the cache output, %0d decoder micro-ops",
-        lines_written, lines_stale, lines_flushed_on_write, uc_uops_checked, uc_blocks, uc_groups,
-        dec_uops);
+        "micro-op cache model: %0d lines written (%0d from bytes stored since the last fence.i, %0d through page tables as of the last sfence.vma, %0d flushed as written), %0d micro-ops from %0d blocks checked against lines at the output and %0d groups at the cache output, %0d decoder micro-ops",
+        lines_written, lines_stale, lines_old_tables, lines_flushed_on_write, uc_uops_checked,
+        uc_blocks, uc_groups, dec_uops);
     $display(
         "micro-op cache model: lines invalidated by fence.i or reset %0d, sfence.vma %0d, eviction %0d, apb flush %0d (%0d flushes), a write with the same key %0d",
         fence_i_invalidated, sfence_invalidated, evict_invalidated, flush_invalidated,
