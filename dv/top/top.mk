@@ -12,7 +12,8 @@ NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
 # failing seeds of the sweeps stay in the list, each in dv/known_failures
 RANDOM_TESTS := top_random top_random_nouc top_random_s4 top_random_evict top_random_stress_s2 \
 	top_random_vm top_random_vm48
-RANDOM_SWEEP_TESTS := top_random_predoff top_random_pflush top_random_regs top_random_stress
+RANDOM_SWEEP_TESTS := top_random_predoff top_random_pflush top_random_regs top_random_stress \
+	top_random_vm_stress top_random_vm48_nouc
 TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf top_stream_pf_fast $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS) \
 	$(RANDOM_TESTS)
 TESTS += $(TOP_TESTS)
@@ -232,6 +233,8 @@ RANDOM_ITERATIONS_top_random_evict := 2
 RANDOM_SEED_top_random_stress_s2 := 2
 RANDOM_VM_top_random_vm := sv39
 RANDOM_VM_top_random_vm48 := sv48
+RANDOM_VM_top_random_vm_stress := sv39
+RANDOM_VM_top_random_vm48_nouc := sv48
 random_prog = random_$(or $(RANDOM_SEED_$(1)),$(SEED))_$(or $(RANDOM_SEGMENTS_$(1)),40)_$(or \
 	$(RANDOM_ITERATIONS_$(1)),6)$(if $(RANDOM_VM_$(1)),_$(RANDOM_VM_$(1)))
 RANDOM_PROGS := $(sort $(foreach t,$(RANDOM_ALL),$(call random_prog,$(t))))
@@ -262,12 +265,15 @@ RANDOM_VM_COVER := +min_walks=30 +min_walks_4k=20 +min_walks_2m=1 +min_walks_1g=
 ARGS_top_random_vm := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) $(RANDOM_VM_COVER) \
 	+apb_uc_flush_every=4000 +min_uc_apb_flushes=1
 ARGS_top_random_vm48 := $(ARGS_top_random_vm) +min_walks_512g=1
+ARGS_top_random_vm48_nouc := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_VM_COVER) +min_walks_512g=1 \
+	+apb_ctrl=5f
 ARGS_top_random_s4 = $(ARGS_top_random)
 ARGS_top_random_evict = $(ARGS_top_random)
 ARGS_top_random_stress_s2 = $(ARGS_top_random_stress)
 ARGS_top_random_stress := $(RANDOM_COVER) $(RANDOM_UC_COVER) +ready_pct=20 +commit_delay_min=16 \
 	+commit_delay_max=64 +redirect_delay_sweep +redirect_delay_max=8 +interrupt_permille=10 \
 	+min_interrupts=1 +axi_arready_pct=30 +axi_latency=60 +axi_jitter=40
+ARGS_top_random_vm_stress = $(ARGS_top_random_stress) $(RANDOM_VM_COVER)
 
 define TOP_PROG
 $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S
