@@ -679,7 +679,6 @@ class PageFunction:
         state.add(self.add)
 
 
-
 # Translated mode. The image is mapped to itself by global 4 KiB leaves, and three more times
 # by a 2 MiB, a 1 GiB and, under Sv48, a 512 GiB leaf. Two address spaces share these and
 # differ in one page, and address space 1 has a page whose leaf the body rewrites. Data and
@@ -1061,10 +1060,11 @@ def seg_vm_fault(prog, functions, in_loop, kind=None):
     if kind is None:
         kind = rng.randrange(4)
     add = signature_constant(rng)
+    # the labels of the fault pages lie one parcel into the page
     if kind == 0:
-        vm_far_call(prog, "vm_nx_page", 2 * rng.randrange(2048))
+        vm_far_call(prog, "vm_nx_page", min(2 * rng.randrange(2048), 4092))
     elif kind == 1:
-        vm_far_call(prog, "vm_unmapped_page", 2 * rng.randrange(2048))
+        vm_far_call(prog, "vm_unmapped_page", min(2 * rng.randrange(2048), 4092))
     elif kind == 3:
         # a user page, which supervisor mode does not execute
         vm_far_call(prog, "vm_user_lo", 2 * rng.randrange(2048))
