@@ -261,7 +261,7 @@ ARGS_top_random_pflush := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +
 ARGS_top_random_regs := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) +apb_regs +reset_at=15000
 # translated programs: ITLB misses are seen as walk requests
 RANDOM_VM_COVER := +min_walks=30 +min_walks_4k=20 +min_walks_2m=1 +min_walks_1g=1 \
-	+min_fault_walks=6 +min_faults=18 +min_upper_faults=6 +min_sfence_vma=6 +min_csr_redirects=24
+	+min_fault_walks=6 +min_faults=24 +min_upper_faults=6 +min_sfence_vma=6 +min_csr_redirects=24
 ARGS_top_random_vm := $(RANDOM_COVER) $(RANDOM_BACKEND) $(RANDOM_UC_COVER) $(RANDOM_VM_COVER) \
 	+apb_uc_flush_every=4000 +min_uc_apb_flushes=1
 ARGS_top_random_vm48 := $(ARGS_top_random_vm) +min_walks_512g=1
