@@ -695,6 +695,10 @@ PTE_PPN_SHIFT = 10
 SATP_MODE = {"sv39": 8, "sv48": 9}
 SWITCH_VA = 0x40200000
 REMAP_VA = 0x40201000
+# 64 pages that map one page, and an unmapped page after them
+MANY_VA = 0x40202000
+MANY_PAGES = 64
+MANY_FIRST_SLOT = 2
 ALIAS_BASE = {"2m": 0x40000000, "1g": 0xC0000000, "512g": 0x8080000000}
 ASID_MAIN = 1
 ASID_OTHER = 2
@@ -721,6 +725,35 @@ class TwinPages:
             prog.fillers(1, 6)
             prog.i32(f"addi s7, s7, {add}")
             emit_return(prog)
+
+
+class ManyPage:
+    """A page whose last parcel and first parcel hold the two halves of one 32-bit
+    instruction, so that through consecutive virtual pages that map it a function at its end
+    runs on at its start."""
+
+    def __init__(self, prog):
+        rng = prog.rng
+        self.lead = rng.choice([12, 16, 24])
+        self.adds = [signature_constant(rng) for _ in range(3)]
+
+    def entry_va(self, page):
+        return MANY_VA + 4096 * page + 4096 - self.lead
+
+    def write(self, prog):
+        encoding = (self.adds[1] << 20) | (23 << 15) | (23 << 7) | 0x13
+        prog.align(4096)
+        prog.here("vm_many_page")
+        prog.put(f"  .half {encoding >> 16:#x}")
+        prog.fillers(0, 3)
+        prog.i32(f"addi s7, s7, {self.adds[2]}")
+        emit_return(prog)
+        prog.i32_mode()
+        prog.put(f"  .org vm_many_page + {4096 - self.lead}")
+        prog.pad(self.lead - 6)
+        prog.i32(f"addi s7, s7, {self.adds[0]}")
+        # addi s7, s7 with its upper half at the start of the page
+        prog.put(f"  .half {encoding & 0xFFFF:#x}")
 
 
 class FaultPages:
@@ -832,6 +865,19 @@ def vm_setup(prog, mode):
             prog.i32(f"la t0, pt_top_{other} + 8")
             prog.i32("sd t1, 0(t0)")
     vm_store_pte(prog, "pt_l0_as1", 1, prog.remap.pages[0], PTE_RWX)
+
+    loop = prog.label("vm_many")
+    vm_pte(prog, "t1", "vm_many_page", PTE_GLOBAL_RWX)
+    prog.i32(f"la t0, pt_l0_as1 + {8 * MANY_FIRST_SLOT}")
+    prog.i32(f"la t3, pt_l0_as2 + {8 * MANY_FIRST_SLOT}")
+    prog.i32(f"li t2, {MANY_PAGES}")
+    prog.here(loop)
+    prog.i32("sd t1, 0(t0)")
+    prog.i32("sd t1, 0(t3)")
+    prog.i32("addi t0, t0, 8")
+    prog.i32("addi t3, t3, 8")
+    prog.i32("addi t2, t2, -1")
+    prog.i32(f"bnez t2, {loop}")
 
     root = "pt_top" if mode == "sv48" else "pt_root"
     for asid in (ASID_MAIN, ASID_OTHER):
@@ -1053,6 +1099,39 @@ def seg_vm_remap(prog, functions, in_loop):
     return run
 
 
+def seg_vm_many(prog, functions, in_loop):
+    # calls through a run of the 64 pages that map one page, more than the ITLB holds over
+    # the program, and sometimes through the last one, whose straddler then faults
+    rng = prog.rng
+    many = prog.many
+    count = rng.randrange(4, 17)
+    stride = rng.randrange(1, 4)
+    first = rng.randrange(MANY_PAGES - 1 - (count - 1) * stride)
+    fault = rng.random() < 0.5
+    loop = prog.label("many_loop")
+    add = signature_constant(rng)
+    prog.i32(f"li s11, {many.entry_va(first):#x}")
+    prog.i32(f"li s8, {count}")
+    prog.here(loop)
+    prog.i32("jalr ra, 0(s11)")
+    prog.i32(f"li t0, {4096 * stride:#x}")
+    prog.i32("add s11, s11, t0")
+    prog.i32("addi s8, s8, -1")
+    prog.i32(f"bnez s8, {loop}")
+    if fault:
+        vm_call_va(prog, many.entry_va(MANY_PAGES - 1))
+    prog.i32(f"addi s7, s7, {add}")
+
+    def run(state):
+        for _ in range(count):
+            for value in many.adds:
+                state.add(value)
+        if fault:
+            state.add(many.adds[0])
+        state.add(add)
+    return run
+
+
 def seg_vm_fault(prog, functions, in_loop, kind=None):
     # fetch faults that the handler returns from to ra
     rng = prog.rng
@@ -1081,7 +1160,7 @@ def seg_vm_fault(prog, functions, in_loop, kind=None):
 
 
 VM_SEGMENTS = [(seg_vm_alias, 3), (seg_vm_switch, 2), (seg_vm_remap, 2), (seg_vm_fault, 3),
-               (seg_vm_user, 2)]
+               (seg_vm_user, 2), (seg_vm_many, 2)]
 
 SEGMENTS = [(seg_branch, 30), (seg_calls, 8), (seg_recurse, 4), (seg_indirect, 8),
             (seg_window, 12), (seg_loop, 6), (seg_trap, 1), (seg_patch, 2), (seg_sfence, 1)]
@@ -1125,6 +1204,7 @@ def main():
         prog.switch = TwinPages(prog, "vm_switch_page", False)
         prog.remap = TwinPages(prog, "vm_remap_page", True)
         prog.faults = FaultPages(prog)
+        prog.many = ManyPage(prog)
         prog.user = []
         vm_setup(prog, args.vm)
     prog.here("outer")
@@ -1144,7 +1224,7 @@ def main():
     if args.vm:
         sizes = ["2m", "1g"] + (["512g"] if args.vm == "sv48" else [])
         required += ([lambda p, f, i, size=size: seg_vm_alias(p, f, i, size) for size in sizes]
-                     + [seg_vm_switch, seg_vm_remap, seg_vm_user]
+                     + [seg_vm_switch, seg_vm_remap, seg_vm_user, seg_vm_many]
                      + [lambda p, f, i, kind=kind: seg_vm_fault(p, f, i, kind) for kind in range(4)])
     if len(required) > args.segments:
         parser.error(f"--segments must be at least {len(required)}")
@@ -1195,6 +1275,7 @@ def main():
         prog.switch.write(prog)
         prog.remap.write(prog)
         prog.faults.write(prog)
+        prog.many.write(prog)
         vm_user_write(prog)
         vm_trap(prog)
 
