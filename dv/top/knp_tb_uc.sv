@@ -464,11 +464,10 @@ module knp_tb_uc
           end
         end
       end
-      if (stale_ok) begin
-      end else if (!ok) begin
+      if (!stale_ok && !ok) begin
         tb_fail($sformatf(
                 "micro-op cache line cannot be built from the image (%s): %s", why, line_text(l)));
-      end else begin
+      end else if (!stale_ok) begin
         tb_fail($sformatf(
                 "micro-op cache line differs from the model\n  written  %s\n  expected %s",
                 line_text(
