@@ -4,37 +4,39 @@ module knp_tb_uc
   import knp_ref_pkg::*;
   import knp_tb_pkg::*;
 (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input logic                            i_line_wr_valid,
-    input knp_uc_line_t                    i_line_wr,
-    input logic                            i_blk_fire,
-    input knp_fetch_blk_t                  i_blk,
-    input logic                            i_uc_fire,
-    input logic           [  UC_WIDTH-1:0] i_uc_lane_valid,
-    input knp_uop_t       [  UC_WIDTH-1:0] i_uc_uop,
-    input logic                            i_dec_fire,
-    input logic                            i_dec_last,
-    input logic           [ DEC_WIDTH-1:0] i_dec_lane_valid,
-    input knp_uop_t       [ DEC_WIDTH-1:0] i_dec_uop,
-    input knp_flush_t                      i_dec_flush,
-    input logic                            i_evict_valid,
-    input logic           [           7:0] i_evict_set,
-    input logic           [           1:0] i_evict_way,
-    input logic                            i_redirect_valid,
-    input knp_redirect_t                   i_redirect,
-    input knp_csr_t                        i_csr,
-    input logic                            i_uop_valid,
-    input logic           [ OUT_WIDTH-1:0] i_uop_lane_valid,
-    input knp_uop_out_t   [ OUT_WIDTH-1:0] i_uop,
-    input logic                            i_uop_ready,
-    input logic                            i_apb_psel,
-    input logic                            i_apb_penable,
-    input logic                            i_apb_pwrite,
-    input logic           [APB_ADDR_W-1:0] i_apb_paddr,
-    input logic           [APB_DATA_W-1:0] i_apb_pwdata,
-    input logic                            i_apb_pready,
-    input logic                            i_apb_pslverr
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic                              i_line_wr_valid,
+    input knp_uc_line_t                      i_line_wr,
+    input logic                              i_blk_fire,
+    input knp_fetch_blk_t                    i_blk,
+    input logic                              i_uc_fire,
+    input logic             [  UC_WIDTH-1:0] i_uc_lane_valid,
+    input knp_uop_t         [  UC_WIDTH-1:0] i_uc_uop,
+    input logic                              i_dec_fire,
+    input logic                              i_dec_last,
+    input logic             [ DEC_WIDTH-1:0] i_dec_lane_valid,
+    input knp_uop_t         [ DEC_WIDTH-1:0] i_dec_uop,
+    input knp_flush_t                        i_dec_flush,
+    input logic                              i_pd_valid,
+    input knp_pd_redirect_t                  i_pd,
+    input logic                              i_evict_valid,
+    input logic             [           7:0] i_evict_set,
+    input logic             [           1:0] i_evict_way,
+    input logic                              i_redirect_valid,
+    input knp_redirect_t                     i_redirect,
+    input knp_csr_t                          i_csr,
+    input logic                              i_uop_valid,
+    input logic             [ OUT_WIDTH-1:0] i_uop_lane_valid,
+    input knp_uop_out_t     [ OUT_WIDTH-1:0] i_uop,
+    input logic                              i_uop_ready,
+    input logic                              i_apb_psel,
+    input logic                              i_apb_penable,
+    input logic                              i_apb_pwrite,
+    input logic             [APB_ADDR_W-1:0] i_apb_paddr,
+    input logic             [APB_DATA_W-1:0] i_apb_pwdata,
+    input logic                              i_apb_pready,
+    input logic                              i_apb_pslverr
 );
 
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
@@ -157,6 +159,7 @@ module knp_tb_uc
   longint unsigned out_lookup_after;
   longint unsigned out_first_at;
   longint unsigned idx_out_at[FTQ_DEPTH];
+  longint unsigned idx_override_at[FTQ_DEPTH];
 
   // the latest sfence.vma that named one asid, and the lines it spared
   logic asid_fence_open;
@@ -188,6 +191,7 @@ module knp_tb_uc
   longint unsigned build_latency_seen[longint unsigned];
   longint unsigned kept_asid_hits;
   longint unsigned fenced_asid_misses;
+  longint unsigned overridden_blocks;
   longint unsigned rewritten_uops;
   logic rewritten_window[knp_tb_window_t];
   logic uc_off;
@@ -229,10 +233,12 @@ module knp_tb_uc
     build_latency_count = 0;
     kept_asid_hits = 0;
     fenced_asid_misses = 0;
+    overridden_blocks = 0;
     rewritten_uops = 0;
     asid_fence_open = 1'b0;
     uc_en_cleared = 1'b0;
     foreach (idx_out_at[k]) idx_out_at[k] = 0;
+    foreach (idx_override_at[k]) idx_override_at[k] = NEVER;
     ctrl = plusarg_hex("apb_ctrl", 64'h7f);
     uc_off = !ctrl[5];
     probe_drop_at = plusarg_num("uc_probe_drop_at", 0);
@@ -713,8 +719,8 @@ module knp_tb_uc
     return 1'b0;
   endfunction
 
-  // A block that lies in one window and ends taken on a CFI hits exactly when a valid line
-  // of its key reaches that CFI. After an sfence.vma for one asid, a line of another asid
+  // A block that lies in one window and is looked up predicted taken at a CFI hits exactly
+  // when a valid line of its key reaches that CFI. After an sfence.vma for one asid, a line of another asid
   // written before the fence must therefore still hit, and a line of the fenced asid must
   // not. The block's lookup came after both the last redirect and the delivery of the
   // previous block with its FTQ index, whose entry had to be freed first.
@@ -723,6 +729,7 @@ module knp_tb_uc
     int unsigned entry;
     int unsigned end_parcel;
     longint unsigned valid_until;
+    longint unsigned override_at;
     logic spared;
     logic dropped;
     if (!asid_fence_open || uc_off || uc_en_cleared) return;
@@ -731,6 +738,22 @@ module knp_tb_uc
     if (end_parcel >= WINDOW_PARCELS) return;
     if (out_lookup_after < asid_fence_at + SWEEP_DONE_CYCLES) return;
     if (out_lookup_after < csr_changed_at) return;
+
+    // A block overridden at predecode was looked up with another predicted end, so its
+    // delivered taken end says nothing about whether the lookup could hit.
+    override_at = idx_override_at[int'(out_idx)];
+    if (override_at != NEVER && override_at >= out_lookup_after) begin
+      overridden_blocks++;
+      if ($test$plusargs("uc_debug"))
+        $display(
+            "block %0d at %h: overridden in cycle %0d after its lookup, not judged",
+            out_idx,
+            out_start,
+            override_at
+        );
+      return;
+    end
+
     window = window_of(64'(out_start));
     entry = int'(out_start[4:1]);
     spared = 1'b0;
@@ -1056,6 +1079,7 @@ module knp_tb_uc
           uops_taken++;
         end
       if (i_dec_flush.valid) flush_seen(i_dec_flush);
+      if (i_pd_valid) idx_override_at[int'(i_pd.ptr[FTQ_IDX_W-1:0])] = cycle;
       if (i_evict_valid) eviction(i_evict_set, i_evict_way);
       if (i_apb_psel && i_apb_penable && i_apb_pwrite && i_apb_pready && !i_apb_pslverr
           && i_apb_paddr == REG_FLUSH && i_apb_pwdata[1:0] != 2'b00)
@@ -1095,8 +1119,8 @@ module knp_tb_uc
         sfence_merges, fences_during_build, redirects_on_build, writes_on_squash,
         build_latency_count == 0 ? 0 : build_latency_min, build_latency_max);
     $display(
-        "micro-op cache model: after an sfence.vma for one asid, %0d blocks of other asids hit lines written before it, %0d blocks of the fenced asid missed; %0d micro-ops from lines of windows rewritten before the last fence.i",
-        kept_asid_hits, fenced_asid_misses, rewritten_uops);
+        "micro-op cache model: after an sfence.vma for one asid, %0d blocks of other asids hit lines written before it, %0d blocks of the fenced asid missed, %0d blocks overridden after their lookup not judged; %0d micro-ops from lines of windows rewritten before the last fence.i",
+        kept_asid_hits, fenced_asid_misses, overridden_blocks, rewritten_uops);
     if (build_latency_count != 0)
       $display(
           "micro-op cache model: %0d of %0d lines written %0d cycles after their block's last decoder group",

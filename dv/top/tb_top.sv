@@ -260,6 +260,8 @@ module tb_top;
       .i_dec_lane_valid(dut.u_dec.o_lane_valid),
       .i_dec_uop(dut.u_dec.o_uop),
       .i_dec_flush(dut.u_dec.i_flush),
+      .i_pd_valid(dut.pd_redirect_valid),
+      .i_pd(dut.pd_redirect),
       .i_evict_valid(dut.u_icache.o_evict_valid),
       .i_evict_set(dut.u_icache.o_evict_set),
       .i_evict_way(dut.u_icache.o_evict_way),
