@@ -25,6 +25,7 @@ TESTS :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
+-include dv/gate/gate.mk
 FORMAL :=
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include syn/syn.mk

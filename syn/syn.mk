@@ -27,7 +27,7 @@ PNR_UNITS ?= knp_regs knp_align knp_dec knp_uq knp_ftq knp_bpu knp_itlb \
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr gate $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr gate gate-fakeram gate-top gate-top-netlist gate-top-reset gate-top-smoke gate-align $(addprefix pnr-,$(PNR_UNITS))
 
 # every unit runs, and the target fails if any one of them does
 pnr: synth-flow-home
@@ -36,6 +36,7 @@ pnr: synth-flow-home
 	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
 	done; \
 	$(MAKE) --no-print-directory gate || failed="$$failed gate"; \
+	$(MAKE) --no-print-directory gate-top || failed="$$failed gate-top"; \
 	if [ -n "$$failed" ]; then echo "FAIL pnr:$$failed"; exit 1; fi; \
 	echo "PASS pnr"
 
@@ -63,3 +64,83 @@ gate: synth-flow-home
 	  { echo "FAIL regs_gate: netlist does not build, see $(BUILD)/gate/iverilog.log"; exit 1; }
 	vvp -n $(BUILD)/gate/tb_regs_gate | tee $(BUILD)/gate/regs_gate.log
 	@grep -q '^PASS' $(BUILD)/gate/regs_gate.log && ! grep -q '^FAIL' $(BUILD)/gate/regs_gate.log
+
+# Verilator runs netlists on cell models that Yosys builds from the liberty
+# files, because they simulate faster than the platform's UDP models. Icarus
+# keeps the UDP models for their handling of x.
+GATE_LIBERTY = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_[0-9]*.lib*))
+GATE_CELL_MODELS = $(abspath $(BUILD))/gate/asap7_cells.v
+GATE_VSIM = $(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -Irtl/pkg -DKNP_NETLIST
+GATE_PKG_FILES = $(filter %_pkg.sv,$(shell cat $(RTL_F)))
+
+$(GATE_CELL_MODELS):
+	@test -n "$(GATE_LIBERTY)" || { echo "FAIL gate: no ASAP7 liberty files in $(FLOW_HOME)"; exit 1; }
+	mkdir -p $(@D)
+	TMPDIR=/tmp yosys -q -l $(@D)/asap7_cells.log \
+	  -p "read_liberty -ignore_miss_func $(GATE_LIBERTY); write_verilog -noattr $@.tmp"
+	mv $@.tmp $@
+
+# the knp_align netlist of a gate-level build under its own unit test, a small
+# check of the cell models and the netlist build before the full design
+GATE_ALIGN_NETLIST = $(PNR_WORK)/results/asap7/knp_align/base/1_2_yosys.v
+
+gate-align: synth-flow-home $(GATE_CELL_MODELS)
+	mkdir -p $(PNR_WORK)/logs $(BUILD)/gate/align
+	TMPDIR=/tmp $(PNR_FLOW) KNP_UNIT=knp_align synth >$(PNR_WORK)/logs/knp_align_synth.log 2>&1 || \
+	  { echo "FAIL align_gate: synthesis stopped, see $(PNR_WORK)/logs/knp_align_synth.log"; exit 1; }
+	$(GATE_VSIM) --top-module knp_align_tb -Mdir $(BUILD)/gate/align -o knp_align_tb \
+	  $(PKG_FILES) rtl/align/knp_align_pkg.sv $(GATE_ALIGN_NETLIST) $(GATE_CELL_MODELS) \
+	  $(ALIGN_TB) >$(BUILD)/gate/align/build.log 2>&1 || \
+	  { echo "FAIL align_gate: netlist does not build, see $(BUILD)/gate/align/build.log"; exit 1; }
+	$(BUILD)/gate/align/knp_align_tb $(RUN_ARGS)
+
+# the knp_ifu netlist of make synth: from unknown state through reset in
+# Icarus, then top_smoke in Verilator
+GATE_TOP_NETLIST ?= $(SYN_WORK)/results/asap7/knp_ifu/base/1_2_yosys.v
+GATE_TOP_WORK = $(BUILD)/gate/top
+GATE_TOP_TEST = top_smoke
+GATE_TOP_PROG = $(PROG_BUILD)/$(GATE_TOP_TEST)
+
+gate-top:
+	@failed=; \
+	$(MAKE) --no-print-directory gate-fakeram || failed="$$failed fakeram"; \
+	$(MAKE) --no-print-directory gate-top-reset || failed="$$failed reset"; \
+	$(MAKE) --no-print-directory gate-top-smoke || failed="$$failed $(GATE_TOP_TEST)"; \
+	if [ -n "$$failed" ]; then echo "FAIL gate_top:$$failed"; exit 1; fi; \
+	echo "PASS gate_top"
+
+# the ram models in Icarus, where a word never written must read as x
+gate-fakeram:
+	@command -v iverilog >/dev/null || { echo "FAIL fakeram: iverilog not found"; exit 1; }
+	mkdir -p $(BUILD)/gate
+	iverilog -g2012 -s tb_fakeram -o $(BUILD)/gate/tb_fakeram $(FAKERAM_SRC) \
+	  2>$(BUILD)/gate/fakeram_iverilog.log || \
+	  { echo "FAIL fakeram: models do not build, see $(BUILD)/gate/fakeram_iverilog.log"; exit 1; }
+	vvp -n $(BUILD)/gate/tb_fakeram | tee $(BUILD)/gate/fakeram.log
+	@grep -q '^PASS' $(BUILD)/gate/fakeram.log && ! grep -q '^FAIL' $(BUILD)/gate/fakeram.log
+
+gate-top-netlist: synth-flow-home
+	@test -f "$(GATE_TOP_NETLIST)" || \
+	  { echo "FAIL gate_top: no netlist at $(GATE_TOP_NETLIST), run make synth first"; exit 1; }
+
+gate-top-reset: gate-top-netlist
+	@command -v iverilog >/dev/null || { echo "FAIL ifu_gate: iverilog not found"; exit 1; }
+	mkdir -p $(GATE_TOP_WORK)
+	iverilog -g2012 -s tb_ifu_gate -o $(GATE_TOP_WORK)/tb_ifu_gate $(PKG_FILES) dv/gate/tb_ifu_gate.sv \
+	  $(GATE_TOP_NETLIST) $(GATE_CELLS) $(FAKERAM_MODELS) 2>$(GATE_TOP_WORK)/iverilog.log || \
+	  { echo "FAIL ifu_gate: netlist does not build, see $(GATE_TOP_WORK)/iverilog.log"; exit 1; }
+	vvp -n $(GATE_TOP_WORK)/tb_ifu_gate | tee $(GATE_TOP_WORK)/ifu_gate.log
+	@grep -q '^PASS' $(GATE_TOP_WORK)/ifu_gate.log && ! grep -q '^FAIL' $(GATE_TOP_WORK)/ifu_gate.log
+
+gate-top-smoke: gate-top-netlist $(GATE_CELL_MODELS) $(GATE_TOP_PROG)/image.hex \
+		$(GATE_TOP_PROG)/trace.txt $(GATE_TOP_PROG)/symbols.args
+	mkdir -p $(GATE_TOP_WORK)
+	$(GATE_VSIM) --top-module tb_top -Mdir $(GATE_TOP_WORK) -o tb_top $(GATE_PKG_FILES) \
+	  $(GATE_TOP_NETLIST) $(GATE_CELL_MODELS) $(FAKERAM_MODELS) $(TOP_TB_FILES) \
+	  >$(GATE_TOP_WORK)/build.log 2>&1 || \
+	  { echo "FAIL $(GATE_TOP_TEST) on the netlist: does not build, see $(GATE_TOP_WORK)/build.log"; exit 1; }
+	$(GATE_TOP_WORK)/tb_top $(RUN_ARGS) +image=$(GATE_TOP_PROG)/image.hex +trace=$(GATE_TOP_PROG)/trace.txt \
+	  +csr=$(GATE_TOP_PROG)/csr.txt $$(cat $(GATE_TOP_PROG)/symbols.args) $(ARGS_$(GATE_TOP_TEST)) \
+	  | tee $(GATE_TOP_WORK)/$(GATE_TOP_TEST).log
+	@grep -q '^PASS' $(GATE_TOP_WORK)/$(GATE_TOP_TEST).log && ! grep -q '^FAIL' $(GATE_TOP_WORK)/$(GATE_TOP_TEST).log

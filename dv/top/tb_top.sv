@@ -180,6 +180,11 @@ module tb_top;
       .o_csr(csr)
   );
 
+  // The monitors below watch signals inside the front end, which a flattened
+  // netlist does not keep, so a netlist run checks the ports alone.
+`ifdef KNP_NETLIST
+  assign events = backend_events;
+`else
   // bit-exact perceptron model on the monitor ports
   knp_tb_perc_model perc_model (
       .i_clk            (clk),
@@ -278,6 +283,7 @@ module tb_top;
       .i_apb_pready(apb_pready),
       .i_apb_pslverr(apb_pslverr)
   );
+`endif
 
   knp_tb_figures figures (
       .i_clk(clk),
@@ -393,6 +399,7 @@ module tb_top;
       covers_met &= cover_point(
           "lines requested again while in flight", l2.refetched_lines, "min_refetched_lines"
       );
+`ifndef KNP_NETLIST
       dir_src.report();
       if (events.misp_cond_l0 + events.misp_cond_bim + events.misp_cond_perc +
           events.misp_cond_none != events.misp_cond) begin
@@ -402,6 +409,7 @@ module tb_top;
             events.misp_cond);
         covers_met = 1'b0;
       end
+`endif
       covers_met &= cover_point(
           "conditional mispredicts decided by the L0", events.misp_cond_l0, "min_misp_l0"
       );
@@ -422,7 +430,9 @@ module tb_top;
         $display("FAIL the register sequence did not finish");
         covers_met = 1'b0;
       end
+`ifndef KNP_NETLIST
       if (!uc_model.report()) covers_met = 1'b0;
+`endif
       if (!figures.report()) covers_met = 1'b0;
       if (backend.report() && covers_met) $display("PASS");
       else $display("FAIL");

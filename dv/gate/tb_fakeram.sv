@@ -1,0 +1,141 @@
+`timescale 1ns / 10ps
+
+module tb_fakeram;
+  localparam int unsigned OPERATIONS = 4000;
+  localparam int unsigned SHAPES = 9;
+
+  // geometry of each macro
+  function automatic int unsigned shape_depth(int unsigned shape);
+    case (shape)
+      0, 1, 2, 3, 4: return 256;
+      5: return 128;
+      6, 7: return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(int unsigned shape);
+    case (shape)
+      0: return 256;
+      1: return 128;
+      2: return 64;
+      3: return 34;
+      4: return 32;
+      5: return 64;
+      6: return 256;
+      7: return 28;
+      default: return 46;
+    endcase
+  endfunction
+
+  logic clk = 1'b0;
+  logic started = 1'b0;
+  int unsigned errors = 0;
+  int unsigned reads_checked = 0;
+  int unsigned fresh_reads = 0;
+
+  always #5 clk = !clk;
+
+  for (genvar shape = 0; shape < SHAPES; shape++) begin : g_shape
+    localparam int unsigned DEPTH = shape_depth(shape);
+    localparam int unsigned WIDTH = shape_width(shape);
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+    logic req = 1'b0;
+    logic we = 1'b0;
+    logic [ADDR_W-1:0] addr = '0;
+    logic [WIDTH-1:0] wdata = '0;
+    logic [WIDTH-1:0] macro_rdata;
+    logic [WIDTH-1:0] model_rdata;
+    logic read_r = 1'b0;
+    logic fresh_r = 1'b0;
+    logic [DEPTH-1:0] written = '0;
+
+    knp_ram_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .i_clk  (clk),
+        .i_ce   (req),
+        .i_we   (we),
+        .i_addr (addr),
+        .i_wdata(wdata),
+        .o_rdata(macro_rdata)
+    );
+
+    // reference array
+    logic [WIDTH-1:0] model_mem[DEPTH];
+
+    always @(posedge clk) begin
+      if (req && we) model_mem[addr] <= wdata;
+      if (req && !we) model_rdata <= model_mem[addr];
+    end
+
+    // random traffic, mostly to a few rows so that reads find written data
+    always @(negedge clk) begin
+      if (started) begin
+        req <= ($urandom % 4) != 0;
+        we <= ($urandom % 3) == 0;
+        addr <= ADDR_W'(($urandom % 2 == 0) ? $urandom % 8 : $urandom % DEPTH);
+        wdata <= WIDTH'({
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        });
+      end
+    end
+
+    always @(posedge clk) begin
+      read_r <= read_r || (req && !we);
+      if (req && !we) fresh_r <= !written[addr];
+      if (req && we) written[addr] <= 1'b1;
+    end
+
+    // Read data is compared on every cycle once a read has happened, so that
+    // holding through writes and idle cycles is checked too. A never-written
+    // word must read as x in a four-state simulator.
+    always @(negedge clk) begin
+      if (read_r) begin
+        if (fresh_r) begin
+          fresh_reads++;
+`ifndef VERILATOR
+          if (^macro_rdata !== 1'bx) begin
+            $display("FAIL fakeram: %0dx%0d never-written word read as %h", DEPTH, WIDTH,
+                     macro_rdata);
+            errors++;
+          end
+`endif
+        end else if (macro_rdata !== model_rdata) begin
+          $display("FAIL fakeram: %0dx%0d read %h, expected %h at %0t", DEPTH, WIDTH, macro_rdata,
+                   model_rdata, $time);
+          errors++;
+        end else begin
+          reads_checked++;
+        end
+      end
+    end
+  end
+
+  initial begin
+    repeat (2) @(negedge clk);
+    started = 1'b1;
+    repeat (OPERATIONS) @(negedge clk);
+    $display("fakeram: %0d read data compared, %0d checks of never-written words", reads_checked,
+             fresh_reads);
+    if (reads_checked < OPERATIONS * SHAPES / 2 || fresh_reads == 0) begin
+      $display("FAIL fakeram: only %0d read data and %0d never-written words compared",
+               reads_checked, fresh_reads);
+      errors++;
+    end
+    if (errors == 0) $display("PASS fakeram");
+    $finish;
+  end
+
+endmodule
