@@ -443,15 +443,147 @@ is every unit with RAM macros, so macro placement has not been tried either.
      - Pass
      - ``make pnr-knp_regs``
 
-Gate-level check
-~~~~~~~~~~~~~~~~
+Gate-level simulation
+---------------------
 
-``make gate`` synthesizes ``knp_regs`` with the same configuration and runs
-the netlist in Icarus Verilog with the platform's RVT cell models. Every flop
-starts unknown. The testbench holds reset for four cycles and from the first
-cycle after it checks on every cycle that each output of the block is known.
-It then reads ``ID``, ``CTRL``, ``THETA`` and an unmapped address, writes
-``THETA`` and ``CTRL`` and reads them back, and compares the results and the
-``o_ctrl`` and ``o_theta`` outputs with the register map. ``make gate``
-prints ``PASS regs_gate`` on the netlist of the layout above. Only this unit
-is run at gate level, and no top-level test has been run on a netlist.
+Netlists are simulated with the platform's cell models in Icarus Verilog,
+where every flop and RAM word starts unknown, and with functional cell models
+in Verilator, where they start at random values. The RAM macros have only LEF
+and liberty views in the platform, so ``dv/gate/fakeram`` holds a behavioural
+model of each macro that ``knp_ram_macro`` can select, with the pin names of
+the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Simulator
+     - What runs
+   * - ``make gate``
+     - ``knp_regs``, synthesized by the target
+     - Icarus
+     - Reset from unknown state, every output known after reset, register
+       reads and writes against the register map
+   * - ``make gate-align``
+     - ``knp_align``, synthesized by the target
+     - Verilator
+     - The aligner unit test (``test-align``) on the netlist
+   * - ``make gate-top``
+     - ``knp_ifu`` of a previous ``make synth``
+     - Icarus, then Verilator
+     - The RAM models, reset from unknown state with the inputs idle, then
+       ``top_smoke`` through the top-level testbench
+
+Cell and RAM models
+~~~~~~~~~~~~~~~~~~~
+
+Icarus uses the platform's RVT models (``verilog/stdcell``), whose flops are
+UDP tables that keep X. Verilator 5.052 accepts these models as well when it
+is run with ``--timing``, and the aligner unit test passes on them, but the
+functional models below ran the same test in less than half the time.
+Verilator therefore uses cell models that Yosys builds from the slow-corner
+RVT liberty files (``read_liberty`` without ``-lib``, which turns each cell's
+``function`` and ``ff`` groups into logic and flops). The clock-gate cells
+have no function in the liberty and are left out, so a netlist that used one
+would not build. The model file is written to ``$(BUILD)/gate`` on each
+build and is never committed.
+
+Every fakeram macro is one port with no write mask. Its liberty times
+``rd_out`` from the rising clock only, so the model registers read data.
+A read (``ce_in`` high, ``we_in`` low) loads ``rd_out`` from the addressed
+word, and a write stores ``wd_in``. The liberty does not say what ``rd_out``
+does during a write or an idle cycle, and the models hold it, as
+``knp_ram_sp`` does in RTL simulation. A word never written reads as X in
+Icarus. An unknown ``ce_in``, ``we_in`` or address in a cycle that may
+access the macro makes the read data unknown and, where a write may happen,
+the addressed word or the whole array unknown. ``test-fakeram`` (part of
+``make test``, Verilator) and ``make gate-fakeram`` (Icarus) run each of the
+nine macro models through ``knp_ram_macro`` with random reads and writes and
+compare every cycle's read data with a reference array. The Icarus run also
+checks that a never-written word reads as X. The 64x28 macro is modelled
+and tested, although the tiling of ``knp_ram_tile`` never selects it,
+because an array of at most 28 bits and fewer than 128 words stays in flops.
+
+Reset check
+~~~~~~~~~~~
+
+``dv/gate/tb_ifu_gate.sv`` runs the netlist in Icarus from unknown state. It
+holds reset for six cycles and then runs 1,200 cycles (``+cycles=N``), past
+the 1,024-cycle clear sweep of the predictor RAMs. The inputs are idle: no
+redirect, commit, read data, walker response or APB transfer, the partners'
+ready inputs high, machine mode and the boot address 0x8000_0000. From the
+second cycle of reset it checks on every cycle that the control outputs are
+known and, in reset, that no valid or ready is asserted. The control outputs
+are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Also checked
+   * - ``o_uop_valid``, ``o_uop_lane_valid``
+     -
+   * - ``o_commit_ready``
+     -
+   * - ``o_axi_arvalid``
+     - Address, ID, length, size, burst and protection known while it is
+       asserted
+   * - ``o_axi_rready``
+     -
+   * - ``o_ptw_req_valid``
+     - Request known while it is asserted
+   * - ``o_apb_pready``, ``o_apb_pslverr``
+     -
+
+The run fails if no read request is issued after reset, because fetch would
+then not have started.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` builds the top-level testbench (``dv/top/tb_top.sv``) with
+``KNP_NETLIST`` defined, in which the netlist takes the place of the RTL. The
+netlist keeps the port names of ``knp_ifu`` as flat vectors of the same
+widths, and the testbench's packed structs connect to them directly. The
+monitors that read signals inside the design (the perceptron model, the
+direction source model and the micro-op cache model) are left out, so the
+run checks at the ports only: the back-end model compares the delivered
+micro-ops with the expansion of Spike's committed stream, and the AXI, walker
+and APB models check their protocols. The run uses the program, trace and
+options of ``top_smoke`` with the Makefile's seed. Verilator builds the
+netlist with ``-O1``.
+
+``make gate-top`` fails with a ``FAIL gate_top`` line when the netlist of
+``make synth`` is missing (``GATE_TOP_NETLIST`` names another one), and
+``make pnr`` runs it after ``make gate``, so ``make synth`` must have run
+before.
+
+Results
+~~~~~~~
+
+The table lists the runs made on the current revision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Result
+   * - ``make gate``
+     - ``knp_regs``
+     - ``PASS regs_gate`` on the netlist of the layout above
+   * - ``make test-fakeram``, ``make gate-fakeram``
+     - none, RAM models only
+     - ``PASS fakeram`` in Verilator and in Icarus
+   * - ``make gate-align``
+     - ``knp_align``
+     - ``PASS align``, the unit test passes on the netlist
+   * - ``make gate-top``
+     - ``knp_ifu``
+     - FULL_PLACEHOLDER
+
+The testbench of ``make gate-top`` was also built with ``KNP_NETLIST``
+defined and the RTL in place of the netlist, and ``top_smoke`` passes in
+that build, which shows that the testbench runs and passes without the
+monitors that it leaves out.

@@ -127,9 +127,11 @@ gate-top-netlist: synth-flow-home
 gate-top-reset: gate-top-netlist
 	@command -v iverilog >/dev/null || { echo "FAIL ifu_gate: iverilog not found"; exit 1; }
 	mkdir -p $(GATE_TOP_WORK)
-	iverilog -g2012 -s tb_ifu_gate -o $(GATE_TOP_WORK)/tb_ifu_gate $(PKG_FILES) dv/gate/tb_ifu_gate.sv \
+	iverilog -g2012 -s tb_ifu_gate -o $(GATE_TOP_WORK)/tb_ifu_gate dv/gate/tb_ifu_gate.sv \
 	  $(GATE_TOP_NETLIST) $(GATE_CELLS) $(FAKERAM_MODELS) 2>$(GATE_TOP_WORK)/iverilog.log || \
 	  { echo "FAIL ifu_gate: netlist does not build, see $(GATE_TOP_WORK)/iverilog.log"; exit 1; }
+	@! grep 'expects .* bit' $(GATE_TOP_WORK)/iverilog.log || \
+	  { echo "FAIL ifu_gate: port widths of the testbench differ from the netlist"; exit 1; }
 	vvp -n $(GATE_TOP_WORK)/tb_ifu_gate | tee $(GATE_TOP_WORK)/ifu_gate.log
 	@grep -q '^PASS' $(GATE_TOP_WORK)/ifu_gate.log && ! grep -q '^FAIL' $(GATE_TOP_WORK)/ifu_gate.log
 

@@ -1,8 +1,21 @@
 `timescale 1ns / 10ps
 
+// Icarus does not elaborate the packages, so the port widths of knp_ifu are
+// given here. The build fails on a port width that differs from the netlist.
 module tb_ifu_gate;
-  import knp_pkg::*;
-  import knp_uop_pkg::*;
+  localparam int unsigned XLEN = 64;
+  localparam int unsigned OUT_WIDTH = 8;
+  localparam int unsigned REDIRECT_W = 164;
+  localparam int unsigned COMMIT_W = 84;
+  localparam int unsigned CSR_W = 1058;
+  localparam int unsigned UOP_W = 221;
+  localparam int unsigned PTW_REQ_W = 100;
+  localparam int unsigned PTW_RESP_W = 55;
+  localparam int unsigned AXI_ADDR_W = 48;
+  localparam int unsigned AXI_ID_W = 3;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
 
   localparam int unsigned RESET_CYCLES = 6;
   localparam logic [XLEN-1:0] BOOT_ADDR = 64'h8000_0000;
@@ -21,10 +34,10 @@ module tb_ifu_gate;
   always #5 clk = !clk;
 
   // inputs idle, partners always ready
-  knp_csr_t csr;
+  logic [CSR_W-1:0] csr;
   logic uop_valid;
   logic [OUT_WIDTH-1:0] uop_lane_valid;
-  knp_uop_out_t [OUT_WIDTH-1:0] uop;
+  logic [OUT_WIDTH*UOP_W-1:0] uop;
   logic commit_ready;
   logic axi_arvalid;
   logic [AXI_ADDR_W-1:0] axi_araddr;
@@ -35,25 +48,23 @@ module tb_ifu_gate;
   logic [2:0] axi_arprot;
   logic axi_rready;
   logic ptw_req_valid;
-  knp_ptw_req_t ptw_req;
+  logic [PTW_REQ_W-1:0] ptw_req;
   logic [APB_DATA_W-1:0] apb_prdata;
   logic apb_pready;
   logic apb_pslverr;
 
-  always_comb begin
-    csr = '0;
-    csr.priv = PRIV_M;
-  end
+  // privilege is the top field of the csr state
+  assign csr = {PRIV_M, (CSR_W - 2)'(0)};
 
   knp_ifu dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_boot_addr(BOOT_ADDR),
       .i_redirect_valid(1'b0),
-      .i_redirect('0),
+      .i_redirect(REDIRECT_W'(0)),
       .i_commit_valid(1'b0),
       .o_commit_ready(commit_ready),
-      .i_commit('0),
+      .i_commit(COMMIT_W'(0)),
       .i_csr(csr),
       .o_uop_valid(uop_valid),
       .o_uop_lane_valid(uop_lane_valid),
@@ -69,20 +80,20 @@ module tb_ifu_gate;
       .o_axi_arprot(axi_arprot),
       .i_axi_rvalid(1'b0),
       .o_axi_rready(axi_rready),
-      .i_axi_rdata('0),
-      .i_axi_rid('0),
-      .i_axi_rresp('0),
+      .i_axi_rdata(AXI_DATA_W'(0)),
+      .i_axi_rid(AXI_ID_W'(0)),
+      .i_axi_rresp(2'b00),
       .i_axi_rlast(1'b0),
       .o_ptw_req_valid(ptw_req_valid),
       .i_ptw_req_ready(1'b1),
       .o_ptw_req(ptw_req),
       .i_ptw_resp_valid(1'b0),
-      .i_ptw_resp('0),
+      .i_ptw_resp(PTW_RESP_W'(0)),
       .i_apb_psel(1'b0),
       .i_apb_penable(1'b0),
       .i_apb_pwrite(1'b0),
-      .i_apb_paddr('0),
-      .i_apb_pwdata('0),
+      .i_apb_paddr(APB_ADDR_W'(0)),
+      .i_apb_pwdata(APB_DATA_W'(0)),
       .o_apb_prdata(apb_prdata),
       .o_apb_pready(apb_pready),
       .o_apb_pslverr(apb_pslverr)

@@ -138,16 +138,18 @@ count. `.ci/run` installs the packages the tests use and calls `make check`.
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv`, equivalence proofs in `dv/mutants/equiv` |
 | `make coverage` | Line and branch coverage of every test, exclusions in `dv/coverage/exclusions` |
 | `make synth` | ASAP7 synthesis and timing at the slow corner (`syn/config.mk`, `syn/constraint.sdc`), outside `make check` |
-| `make pnr` | ASAP7 layout of each unit alone, from the same config and SDC, and `make gate`, outside `make check` |
+| `make pnr` | ASAP7 layout of each unit alone, from the same config and SDC, then `make gate` and `make gate-top`, outside `make check` |
 | `make pnr-UNIT` | Layout of one unit, such as `make pnr-knp_regs` |
 | `make gate` | The synthesized `knp_regs` netlist in Icarus Verilog, started from unknown state |
+| `make gate-align` | The aligner unit test on the synthesized `knp_align` netlist, in Verilator |
+| `make gate-top` | The `knp_ifu` netlist of `make synth`: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible,
 the Debian packages `gcc-riscv64-unknown-elf` and `device-tree-compiler`, and
 Spike. Spike is not packaged by Debian; the tests use the binary shipped in
 the PyPI package `spike`. `make synth` and `make pnr` also need
-OpenROAD-flow-scripts, found through `FLOW_HOME`, and `make gate` needs
-Icarus Verilog.
+OpenROAD-flow-scripts, found through `FLOW_HOME`, and `make gate` and
+`make gate-top` need Icarus Verilog.
 
 Repository layout: `rtl/` holds the design with its file list
 `rtl/knp_ifu.f`, `dv/` the testbenches, reference models, programs
