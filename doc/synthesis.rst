@@ -537,7 +537,9 @@ are the following.
      -
 
 The run fails if no read request is issued after reset, because fetch would
-then not have started.
+then not have started. Icarus does not elaborate the packages, so the
+testbench gives the port widths of ``knp_ifu`` itself, and the build fails
+when one of them differs from the netlist.
 
 Top-level test on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -581,7 +583,8 @@ The table lists the runs made on the current revision.
      - ``PASS align``, the unit test passes on the netlist
    * - ``make gate-top``
      - ``knp_ifu``
-     - FULL_PLACEHOLDER
+     - Not run. The synthesis of this revision had not written its netlist
+       when the results were collected
 
 The testbench of ``make gate-top`` was also built with ``KNP_NETLIST``
 defined and the RTL in place of the netlist, and ``top_smoke`` passes in
