@@ -188,7 +188,7 @@ checks are listed in `dv/known_failures`.
 | Delivery progress not proved | The FTQ and queue proof shows that no block is skipped, repeated or delivered out of order and that the queue holds nothing back, but not that every final block is delivered in the end, because its harness lets the streams, the BPU and the back end stall without limit. Progress is checked in simulation by the queue test's watchdog and the top-level tests |
 | `make pnr` not passed | Only `knp_regs` has been laid out to the end, and it passes. The layout of `knp_align` was started but had not finished routing, and the other ten units, among them every unit with RAM macros, have not been laid out |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do |
-| No top-level test on a netlist | `make gate` runs the synthesized `knp_regs` from unknown state and checks its outputs and registers. No top-level test has been run on a gate-level netlist |
+| Top-level netlist test not yet run | `make gate-top` runs the `knp_ifu` netlist of `make synth` from unknown state through reset in Icarus and then `top_smoke` in Verilator, but no netlist of the current revision existed to run it on. On unit netlists, `make gate` passes on `knp_regs` in Icarus and the aligner unit test passes on `knp_align` in Verilator (`make gate-align`), with the cell models that `make gate-top` uses |
 | Proof harnesses repeat their stream model | The queue proof (`dv/formal/uq`) and the FTQ and queue proof (`dv/formal/ftquq`) each hold their own copy of the logic that drives the two input streams, so a change to one is not seen by the other |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
