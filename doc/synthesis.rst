@@ -492,18 +492,28 @@ build and is never committed.
 Every fakeram macro is one port with no write mask. Its liberty times
 ``rd_out`` from the rising clock only, so the model registers read data.
 A read (``ce_in`` high, ``we_in`` low) loads ``rd_out`` from the addressed
-word, and a write stores ``wd_in``. The liberty does not say what ``rd_out``
-does during a write or an idle cycle, and the models hold it, as
-``knp_ram_sp`` does in RTL simulation. A word never written reads as X in
+word, and a write stores ``wd_in``. A word never written reads as X in
 Icarus. An unknown ``ce_in``, ``we_in`` or address in a cycle that may
 access the macro makes the read data unknown and, where a write may happen,
-the addressed word or the whole array unknown. ``test-fakeram`` (part of
-``make test``, Verilator) and ``make gate-fakeram`` (Icarus) run each of the
-nine macro models through ``knp_ram_macro`` with random reads and writes and
-compare every cycle's read data with a reference array. The Icarus run also
-checks that a never-written word reads as X. The 64x28 macro is modelled
-and tested, although the tiling of ``knp_ram_tile`` never selects it,
-because an array of at most 28 bits and fewer than 128 words stays in flops.
+the addressed word or the whole array unknown.
+
+The liberty does not say what ``rd_out`` does during a write or an idle
+cycle. The models hold it, as ``knp_ram_sp`` does in RTL simulation, and the
+design relies on the hold through idle cycles, so a macro that replaces the
+fakeram must keep its read data while it is not enabled. This was found with
+``knp_ram_sp`` changed by hand to return random data in every cycle that
+does not follow a read. ``top_random``, ``top_uc_collide`` and
+``top_copy40`` then failed in the micro-op cache model. With random data
+only from a write on, until the next read, ``top_random`` and
+``top_uc_collide`` passed.
+
+``test-fakeram`` (part of ``make test``, Verilator) and ``make
+gate-fakeram`` (Icarus) run each of the nine macro models through
+``knp_ram_macro`` with random reads and writes and compare every cycle's
+read data with a reference array. The Icarus run also checks that a
+never-written word reads as X. The 64x28 macro is modelled and tested,
+although the tiling of ``knp_ram_tile`` never selects it, because an array
+of at most 28 bits and fewer than 128 words stays in flops.
 
 Reset check
 ~~~~~~~~~~~
