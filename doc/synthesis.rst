@@ -379,9 +379,10 @@ slack are written next to it (``knp_pnr_setup_WC.rpt`` and the like).
 It prints the figures of the unit as ``FIGURE pnr`` lines and fails the unit
 on a missing report, a line it does not parse, negative setup or hold slack
 at either corner, a router DRC violation or an unrouted net. A flow step that
-stops fails the unit as well. ``make pnr`` goes on through every unit and the
-gate-level check below when one of them fails, and fails at the end if any
-did.
+stops fails the unit as well. ``make pnr`` then runs ``make gate`` and
+``make gate-top`` (Gate-level simulation below). It goes on through every
+unit and both gate-level runs when one of them fails, and fails at the end
+if any did.
 
 Detailed routing stops after ten iterations (``DETAILED_ROUTE_END_ITERATION``)
 instead of the flow's 64. A violation still open at that point fails the
@@ -584,7 +585,7 @@ The table lists the runs made on the current revision.
      - Result
    * - ``make gate``
      - ``knp_regs``
-     - ``PASS regs_gate`` on the netlist of the layout above
+     - ``PASS regs_gate``
    * - ``make test-fakeram``, ``make gate-fakeram``
      - none, RAM models only
      - ``PASS fakeram`` in Verilator and in Icarus
