@@ -141,16 +141,18 @@ count. `.ci/run` installs the packages the tests use and calls `make check`.
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv`, equivalence proofs in `dv/mutants/equiv` |
 | `make coverage` | Line and branch coverage of every test, exclusions in `dv/coverage/exclusions` |
 | `make synth` | ASAP7 synthesis and timing at the slow corner (`syn/config.mk`, `syn/constraint.sdc`), outside `make check` |
-| `make pnr` | ASAP7 layout of each unit alone, from the same config and SDC, and `make gate`, outside `make check` |
+| `make pnr` | ASAP7 layout of each unit alone, from the same config and SDC, then `make gate` and `make gate-top`, outside `make check` |
 | `make pnr-UNIT` | Layout of one unit, such as `make pnr-knp_regs` |
 | `make gate` | The synthesized `knp_regs` netlist in Icarus Verilog, started from unknown state |
+| `make gate-align` | The aligner unit test on the synthesized `knp_align` netlist, in Verilator |
+| `make gate-top` | The `knp_ifu` netlist of `make synth`: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible,
 the Debian packages `gcc-riscv64-unknown-elf` and `device-tree-compiler`, and
 Spike. Spike is not packaged by Debian; the tests use the binary shipped in
 the PyPI package `spike`. `make synth` and `make pnr` also need
-OpenROAD-flow-scripts, found through `FLOW_HOME`, and `make gate` needs
-Icarus Verilog.
+OpenROAD-flow-scripts, found through `FLOW_HOME`, and `make gate` and
+`make gate-top` need Icarus Verilog.
 
 Repository layout: `rtl/` holds the design with its file list
 `rtl/knp_ifu.f`, `dv/` the testbenches, reference models, programs
@@ -187,6 +189,7 @@ checks are listed in `dv/known_failures`.
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
 | `make pnr` not passed | Only `knp_regs` has been laid out to the end, and it passes. The layout of `knp_align` was started but had not finished routing, and the other ten units, among them every unit with RAM macros, have not been laid out |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do |
-| No top-level test on a netlist | `make gate` runs the synthesized `knp_regs` from unknown state and checks its outputs and registers. No top-level test has been run on a gate-level netlist |
+| Top-level netlist test not yet run | `make gate-top` runs the `knp_ifu` netlist of `make synth` from unknown state through reset in Icarus and then `top_smoke` in Verilator, but no netlist of the current revision existed to run it on. On unit netlists, `make gate` passes on `knp_regs` in Icarus and the aligner unit test passes on `knp_align` in Verilator (`make gate-align`), with the cell models that `make gate-top` uses |
+| Design relies on RAM read data holding while idle | Logic reads a RAM's output in cycles after the read cycle, and `knp_ram_sp` and the gate-level macro models hold the data while the RAM is idle. The platform's own fakeram Verilog drives X when `ce_in` is low, and the liberty says nothing about it. With `knp_ram_sp` changed in a scratch copy to return random data in every cycle not right after a read, `top_random`, `top_uc_collide` and `top_copy40` failed |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
