@@ -59,9 +59,17 @@ foreach path_end $paths {
     [get_full_name $start] [get_full_name [$path_end pin]]]
 }
 
-# worst endpoint of each unit
+# worst endpoint of each unit; a flat netlist keeps the unit in the cell name
+# and a hierarchical one in the instance path
+set flop_inputs [get_pins -quiet -hierarchical */D]
 foreach unit {u_bpu u_btb u_perc u_ind u_ftq u_itlb u_icache u_align u_dec u_uc u_uq u_regs} {
-  set unit_pins [get_pins -quiet "${unit}.*/D"]
+  set unit_pins {}
+  foreach pin $flop_inputs {
+    set name [get_full_name $pin]
+    if {[string match "${unit}.*" $name] || [string match "${unit}/*" $name]} {
+      lappend unit_pins $pin
+    }
+  }
   if {[llength $unit_pins] == 0} {
     puts $report "unit: $unit none"
     continue
