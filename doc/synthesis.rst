@@ -412,16 +412,30 @@ are joined.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each figure below is printed by ``make pnr-UNIT`` for the unit in its row,
-which was run with ``PNR_CORES=1``. Cells are standard cells without tap and
-filler cells. The same run prints a setup slack of 966.0 ps at the fast
-corner and a hold slack of 30.3 ps at the slow corner.
+Each figure below is printed by ``make pnr-UNIT`` for the unit in its row.
+Cells are standard cells without tap and filler cells. ``knp_regs`` was run
+with ``PNR_CORES=1`` and ``knp_dec`` with ``PNR_CORES=2``. The same runs
+print a setup slack at the fast corner of 966.0 ps for ``knp_regs`` and
+309.4 ps for ``knp_dec``, and a hold slack at the slow corner of 30.3 ps and
+23.4 ps.
 
-Only ``knp_regs`` has been laid out to the end. The layout of ``knp_align``
-was started beside it and had not finished detailed routing when the results
-were collected, and the other ten units have not been started. Among them
-is every unit with RAM macros, so macro placement has not been tried either.
-``make pnr`` as a whole has therefore not been run.
+``knp_regs`` and ``knp_dec`` have been laid out to the end, and both pass.
+The router left 5,788 violations on ``knp_dec`` after its first pass, 1,291
+after its third and none after its fifth, with each of the early passes
+taking about ten minutes beside other runs on the machine. The whole run took
+62 minutes. The worst setup path of ``knp_dec`` runs from ``i_flush`` to
+``o_lane_valid`` without a flop, so it is timed against the 520.8 ps that
+the port budgets leave to a path crossing a unit, and it meets them by
+57.1 ps. Its worst hold path at the slow corner starts at the ``i_grp``
+input.
+
+``knp_align`` was started earlier beside ``knp_regs`` and had not finished
+detailed routing when its results were collected. ``knp_uq`` was started
+after ``knp_dec`` and had not finished when the results were collected.
+``knp_ftq`` and ``knp_bpu`` have not been started, because the units are
+laid out one at a time to leave memory for other runs on the machine. The
+units with RAM macros have not been started either, so macro placement has
+not been tried. ``make pnr`` as a whole has therefore not been run.
 
 .. list-table::
    :header-rows: 1
@@ -442,6 +456,14 @@ is every unit with RAM macros, so macro placement has not been tried either.
      - 0
      - Pass
      - ``make pnr-knp_regs``
+   * - ``knp_dec``
+     - 12,988
+     - 57.1 ps
+     - 50.6 ps
+     - 0
+     - 0
+     - Pass
+     - ``make pnr-knp_dec``
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
