@@ -186,7 +186,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress not proved | The FTQ and queue proof shows that no block is skipped, repeated or delivered out of order and that the queue holds nothing back, but not that every final block is delivered in the end, because its harness lets the streams, the BPU and the back end stall without limit. Progress is checked in simulation by the queue test's watchdog and the top-level tests |
-| `make pnr` not passed | Only `knp_regs` and `knp_dec` have been laid out to the end, and both pass. `knp_align` was started but had not finished routing, `knp_uq` was started but had not finished, and `knp_ftq`, `knp_bpu` and every unit with RAM macros have not been laid out |
+| `make pnr` not passed | Only `knp_regs` and `knp_dec` have been laid out to the end, and both pass. `knp_align` was started but had not finished routing, `knp_uq` was stopped in synthesis after 18 minutes, and `knp_ftq`, `knp_bpu` and every unit with RAM macros have not been laid out |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do |
 | No top-level test on a netlist | `make gate` runs the synthesized `knp_regs` from unknown state and checks its outputs and registers. No top-level test has been run on a gate-level netlist |
 | Proof harnesses repeat their stream model | The queue proof (`dv/formal/uq`) and the FTQ and queue proof (`dv/formal/ftquq`) each hold their own copy of the logic that drives the two input streams, so a change to one is not seen by the other |
