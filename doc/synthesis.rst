@@ -431,10 +431,10 @@ input.
 
 ``knp_align`` was started earlier beside ``knp_regs`` and had not finished
 detailed routing when its results were collected. ``knp_uq`` was started
-after ``knp_dec`` and stopped after 18 minutes, still in the ABC mapping of
-synthesis.
-``knp_ftq`` and ``knp_bpu`` have not been started, because the units are
-laid out one at a time to leave memory for other runs on the machine. The
+after ``knp_dec`` and was stopped when the results were collected, 18 minutes
+in, while ABC was still mapping it. ``knp_ftq`` and ``knp_bpu`` have not
+been started, because the units are laid out one at a time to leave memory
+for other runs on the machine. The
 units with RAM macros have not been started either, so macro placement has
 not been tried. ``make pnr`` as a whole has therefore not been run.
 
