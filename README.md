@@ -98,6 +98,8 @@ its row, with seed 1. Limits are the specification's.
 | Standard cells after synthesis, and macros | 469,885 and 40 | | `make synth` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
+| `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 57.1 ps and 50.6 ps | 0 ps | `make pnr-knp_dec` |
+| `knp_dec` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_dec` |
 
 The synthesis figures were measured on the revision before the aligner's
 ready change and the registered override squash, and have not been measured
@@ -106,7 +108,7 @@ lists the failing paths.
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
 alone at its full size, from the configuration and SDC of `make synth`. Only
-`knp_regs` has been laid out so far.
+`knp_regs` and `knp_dec` have been laid out to the end.
 
 | Proof | Result | Target |
 |---|---|---|
@@ -187,7 +189,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | Only `knp_regs` has been laid out to the end, and it passes. The layout of `knp_align` was started but had not finished routing, and the other ten units, among them every unit with RAM macros, have not been laid out |
+| `make pnr` not passed | Only `knp_regs` and `knp_dec` have been laid out to the end, and both pass. `knp_align` was started but had not finished routing, `knp_uq` was stopped in synthesis after 18 minutes, and `knp_ftq`, `knp_bpu` and every unit with RAM macros have not been laid out |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do |
 | Top-level netlist test not yet run | `make gate-top` runs the `knp_ifu` netlist of `make synth` from unknown state through reset in Icarus and then `top_smoke` in Verilator, but no netlist of the current revision existed to run it on. On unit netlists, `make gate` passes on `knp_regs` in Icarus and the aligner unit test passes on `knp_align` in Verilator (`make gate-align`), with the cell models that `make gate-top` uses |
 | Design relies on RAM read data holding while idle | Logic reads a RAM's output in cycles after the read cycle, and `knp_ram_sp` and the gate-level macro models hold the data while the RAM is idle. The platform's own fakeram Verilog drives X when `ce_in` is low, and the liberty says nothing about it. With `knp_ram_sp` changed in a scratch copy to return random data in every cycle not right after a read, `top_random`, `top_uc_collide` and `top_copy40` failed |
