@@ -80,10 +80,15 @@ endpoint of each unit and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
 measured with the settings of ``syn/config.mk`` on the revision before the
 two aligner changes and the registered override squash described under worst
-paths. A run of ``make synth`` on the revision with the registered squash was
-still in the ABC mapping after 58 minutes, on a machine shared with other
-synthesis runs, and did not finish in the time available. The figures of
-that revision are therefore not known.
+paths. No run of ``make synth`` on a later revision has finished, so the
+figures of the registered squash and of the later changes are not known.
+The last two runs were made side by side on the same revision. The flat
+run of ``syn/config.mk`` spent about 25 minutes in the Yosys passes before
+ABC and was still in the ABC area mapping after 2 hours 40 minutes. A run
+with ``SYNTH_HIERARCHICAL=1 ABC_AREA=0``, which keeps each unit as a module
+and maps it alone with the speed script, mapped every module but ``knp_uq``
+in about 50 minutes, and ``knp_uq``, whose 64 flop entries take 16 writes
+and 8 reads a cycle, was still being mapped 55 minutes later.
 
 .. list-table::
    :header-rows: 1
