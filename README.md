@@ -193,5 +193,7 @@ checks are listed in `dv/known_failures`.
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do |
 | Top-level netlist test not yet run | `make gate-top` runs the `knp_ifu` netlist of `make synth` from unknown state through reset in Icarus and then `top_smoke` in Verilator, but no netlist of the current revision existed to run it on. On unit netlists, `make gate` passes on `knp_regs` in Icarus and the aligner unit test passes on `knp_align` in Verilator (`make gate-align`), with the cell models that `make gate-top` uses |
 | Design relies on RAM read data holding while idle | Logic reads a RAM's output in cycles after the read cycle, and `knp_ram_sp` and the gate-level macro models hold the data while the RAM is idle. The platform's own fakeram Verilog drives X when `ce_in` is low, and the liberty says nothing about it. With `knp_ram_sp` changed in a scratch copy to return random data in every cycle not right after a read, `top_random`, `top_uc_collide` and `top_copy40` failed |
+| Back-to-back redirect test repeats one redirect | `top_uc_b2b` sends copies of the same mispredict redirect 0 to 2 cycles apart. A redirect for an older instruction in the next cycle, which takes another FTQ index, is not sent by that test |
+| Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
