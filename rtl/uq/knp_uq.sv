@@ -48,6 +48,7 @@ module knp_uq
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned WR_LANES = UC_LANES;
+  localparam int unsigned WR_IDX_W = (WR_LANES > 1) ? $clog2(WR_LANES) : 1;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [CNT_W-1:0] cnt_t;
@@ -155,11 +156,16 @@ module knp_uq
   assign write_last = (uc_take && i_uc_last) || (dec_take && i_dec_last);
   assign tail = head_r + idx_t'(count_r);
 
-  // rotate the write group onto the ring
+  // rotate the write group onto the ring. Each entry picks its own lane, so an entry sees one
+  // lane mux and not a chain of one mux per lane.
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) entry_nxt[e] = entry_r[e];
-    for (int unsigned k = 0; k < WR_LANES; k++) begin
-      if (write && (cnt_t'(k) < write_size)) entry_nxt[tail+idx_t'(k)] = write_uop[k];
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      idx_t lane;
+      lane = idx_t'(e) - tail;
+      if (write && (32'(lane) < WR_LANES) && (cnt_t'(lane) < write_size)) begin
+        entry_nxt[e] = write_uop[WR_IDX_W'(lane)];
+      end
     end
   end
 
