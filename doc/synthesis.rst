@@ -84,7 +84,8 @@ paths. No run of ``make synth`` on a later revision has finished, so the
 figures of the registered squash and of the later changes are not known.
 The last two runs were made side by side on the same revision. The flat
 run of ``syn/config.mk`` spent about 25 minutes in the Yosys passes before
-ABC and was still in the ABC area mapping after 2 hours 40 minutes. A run
+ABC. After 2 hours 49 minutes of ABC area mapping, ABC had grown to 14 GB
+and was stopped by the machine's memory limit. A run
 with ``SYNTH_HIERARCHICAL=1 ABC_AREA=0``, which keeps each unit as a module
 and maps it alone with the speed script, mapped every module but ``knp_uq``
 in about 50 minutes, and ``knp_uq``, whose 64 flop entries take 16 writes
