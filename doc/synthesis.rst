@@ -289,6 +289,33 @@ at the AXI read channel (``i_axi_rid`` to ``u_mshr.marked_r``). The run of
 ``knp_uc`` was started and did not finish mapping, so the micro-op cache has
 no figure.
 
+The queue was synthesized alone after the change of its write, with the
+unit budgets of the place-and-route section in the SDC (40% of the period on
+each port that faces another unit). ``make synth SYN_TOP=knp_uq`` took 13
+minutes, of which ABC took most, and printed the figures below. Every one of
+the 200 worst endpoints fails, and every path among the 20 worst starts at
+``i_flush``. The worst end at ``o_lane_valid`` and ``o_valid``, through the
+hiding of squashed lanes in the output register, and at ``head_out_r``
+(depth 39). The next is ``i_uc_lane_valid`` to ``o_uc_ready``. Each of these
+paths crosses units, so the budgets on both of its ends decide it, and its
+slack in the joined design is not known.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - Worst setup slack, slow corner
+     - -363.6 ps
+     - ``make synth SYN_TOP=knp_uq``
+   * - Total negative slack, slow corner
+     - -105,727.9 ps
+     - ``make synth SYN_TOP=knp_uq``
+   * - Standard cells
+     - 191,189
+     - ``make synth SYN_TOP=knp_uq``
+
 A path that crosses units is estimated from two runs. The arrival at the
 output of the first unit is taken from its run and set as the input delay of
 the second unit in its run. The S1 loop of the predictor and the read of the
