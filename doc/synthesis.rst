@@ -291,8 +291,8 @@ no figure.
 
 The queue was synthesized alone after the change of its write, with the
 unit budgets of the place-and-route section in the SDC (40% of the period on
-each port that faces another unit). ``make synth SYN_TOP=knp_uq`` took 13
-minutes, of which ABC took most, and printed the figures below. Every one of
+each port that faces another unit). ``make synth SYN_TOP=knp_uq`` took about
+13 minutes and printed the figures below. Every one of
 the 200 worst endpoints fails, and every path among the 20 worst starts at
 ``i_flush``. The worst end at ``o_lane_valid`` and ``o_valid``, through the
 hiding of squashed lanes in the output register, and at ``head_out_r``
