@@ -89,7 +89,8 @@ and was stopped by the machine's memory limit. A run
 with ``SYNTH_HIERARCHICAL=1 ABC_AREA=0``, which keeps each unit as a module
 and maps it alone with the speed script, mapped every module but ``knp_uq``
 in about 50 minutes, and ``knp_uq``, whose 64 flop entries take 16 writes
-and 8 reads a cycle, was still being mapped 55 minutes later. The queue then
+and 8 reads a cycle, was still being mapped 80 minutes later, when the run
+was stopped. The queue then
 wrote its ring lane by lane, which gave each entry a chain of 16 write
 muxes, and its write now gives each entry one lane mux that is selected
 by the entry's distance from the tail. No synthesis has been run since.

@@ -183,7 +183,7 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.888 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
-| Timing at 384 MHz not met or not known | `make synth` gave -962.6 ps worst setup slack before the override squash was registered. Every worst path started at the L1 BTB's registered PC and ran through the S2 override into the squash of the I-cache and the micro-op queue. No later revision has been synthesized to the end. The flat run was stopped by the memory limit after 2 hours 49 minutes in ABC, and a hierarchical run with the speed script was still mapping `knp_uq` after 55 minutes, having mapped every other module. Both runs were made before the queue's write was changed from a chain of 16 write muxes per entry to one lane mux per entry. The queue's output register still reads the ring after the write, so that lane mux stands in front of a 64-to-1 read mux. After the change, `make synth SYN_TOP=knp_uq` finished in 13 minutes with -363.6 ps against the unit port budgets, every failing path starting at `i_flush` |
+| Timing at 384 MHz not met or not known | `make synth` gave -962.6 ps worst setup slack before the override squash was registered. Every worst path started at the L1 BTB's registered PC and ran through the S2 override into the squash of the I-cache and the micro-op queue. No later revision has been synthesized to the end. The flat run was stopped by the memory limit after 2 hours 49 minutes in ABC, and a hierarchical run with the speed script was stopped after 80 minutes of mapping `knp_uq`, having mapped every other module. Both runs were made before the queue's write was changed from a chain of 16 write muxes per entry to one lane mux per entry. The queue's output register still reads the ring after the write, so that lane mux stands in front of a 64-to-1 read mux. After the change, `make synth SYN_TOP=knp_uq` finished in 13 minutes with -363.6 ps against the unit port budgets, every failing path starting at `i_flush` |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
