@@ -85,15 +85,16 @@ figures of the registered squash and of the later changes are not known.
 The last two runs were made side by side on the same revision. The flat
 run of ``syn/config.mk`` spent about 25 minutes in the Yosys passes before
 ABC. After 2 hours 49 minutes of ABC area mapping, ABC had grown to 14 GB
-and was stopped by the machine's memory limit. A run
-with ``SYNTH_HIERARCHICAL=1 ABC_AREA=0``, which keeps each unit as a module
-and maps it alone with the speed script, mapped every module but ``knp_uq``
-in about 50 minutes, and ``knp_uq``, whose 64 flop entries take 16 writes
-and 8 reads a cycle, was still being mapped 80 minutes later, when the run
-was stopped. The queue then
-wrote its ring lane by lane, which gave each entry a chain of 16 write
-muxes, and its write now gives each entry one lane mux that is selected
-by the entry's distance from the tail. No synthesis has been run since.
+and was stopped by the machine's memory limit. A run with
+``SYNTH_HIERARCHICAL=1 ABC_AREA=0``, which keeps each unit as a module and
+maps it alone with the speed script, mapped every module but ``knp_uq`` in
+about 50 minutes, and ``knp_uq``, whose 64 flop entries take 16 writes and
+8 reads a cycle, was still being mapped 80 minutes later, when the run was
+stopped. The queue then wrote its ring lane by lane, which gave each entry a
+chain of 16 write muxes. Its write now gives each entry one lane mux,
+selected by the entry's distance from the tail, and the queue alone then
+synthesizes in about 13 minutes (Units alone, below). The whole design has
+not been synthesized since.
 
 .. list-table::
    :header-rows: 1
