@@ -15,11 +15,11 @@ export SDC_FILE = $(KNP_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# ABC's speed script did not finish on the flattened design, so the area
-# script maps it and the timing report shows the paths to fix in the RTL.
-# The units are small enough for the speed script.
+# The flattened design did not map within the memory of the machine, so the
+# whole design keeps its module hierarchy and ABC maps one module at a time
+# with the speed script. The netlist is still timed as a whole.
 ifeq ($(KNP_UNIT),knp_ifu)
-export ABC_AREA = 1
+export SYNTH_HIERARCHICAL = 1
 endif
 
 # The L0 BTB (64 entries compared at once) and the micro-op queue (16 writes
