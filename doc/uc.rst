@@ -178,7 +178,9 @@ from ``i_csr`` in that cycle, and a change of ``i_csr`` always comes with a
 flush of every block, so a served block was fetched and decided under the
 same ``i_csr``. A hit that cannot
 enter C3 waits in C2 with its decision, and ``o_fetch_ready`` stays low until
-it moves, because the array outputs must be kept.
+it moves. Array read data is valid only in the cycle after a read, so in each
+cycle of the wait the arrays read the block's two rows again, and the chain
+data select in the next cycle uses that read.
 
 With a redirect in cycle 0, the first block is taken in cycle 1 by the FTQ's
 bypass, decided in cycle 2 and written into the queue in cycle 3. Its S3
@@ -324,7 +326,7 @@ Invalidation
 A lookup in the cycle of an invalidation already sees it, so no line hits
 after the cycle of its invalidation. The APB I-cache flush also flushes this
 cache, which stays inclusive of the I-cache. The sweep pauses in a cycle in
-which C2 holds array data.
+which C2 holds a lookup, because the arrays may read that block's rows again.
 
 Reset
 -----
@@ -342,7 +344,8 @@ Timing
 The C2 path runs from the tag array outputs through the key compare, the
 chain select of the head's masks and the end checks to ``o_served`` and the
 I-cache's C2 drop. The chain data select runs in parallel from the same way
-selects. C3 selects each lane's slot by its micro-op number among 48 slots
+selects. The stall that follows the hit decision also selects the array read
+rows, beside the fetch handshake that already gates the read. C3 selects each lane's slot by its micro-op number among 48 slots
 and feeds the queue's rotate. A line write takes its slot positions from two
 prefix counts over the write buffer.
 
@@ -353,7 +356,8 @@ The modules carry concurrent assertions: one access per array and cycle,
 distinct chain ways in a write, at most one way per chain position in a
 lookup, no hit during a sweep or an invalidation pulse, whole chains (every
 valid way names a valid head), no write during a sweep, a waiting C2 block
-that is served and holds fetch, a stable stream group under backpressure,
+that is served and holds fetch, a C2 hit whose rows were read in the cycle
+before, a stable stream group under backpressure,
 contiguous lanes, and no ready, valid, served, miss or line write output in
 reset. Those of ``knp_uc``
 itself are left out under ``FORMAL``.

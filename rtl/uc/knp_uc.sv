@@ -96,6 +96,8 @@ module knp_uc
   logic                                                    rd_valid;
   logic         [          1:0][     SET_W-1:0]            fetch_set;
   logic         [          1:0][     ROW_W-1:0]            rd_row;
+  logic                                                    array_rd;
+  logic         [          1:0][     ROW_W-1:0]            array_row;
 
   // c2
   logic                                                    c2_valid_r;
@@ -106,6 +108,7 @@ module knp_uc
   knp_vaddr_t                                              c2_start_r;
   result_t                                                 c2_result_r;
   logic         [          1:0][     SET_W-1:0]            c2_set;
+  logic         [          1:0][     ROW_W-1:0]            c2_row;
   logic                                                    c2_parity;
   logic                                                    c2_flushed;
   logic                                                    c2_live;
@@ -206,6 +209,11 @@ module knp_uc
   assign c2_set[0] = c2_start_r[5+:SET_W];
   assign c2_set[1] = c2_set[0] + 1'b1;
   assign c2_parity = c2_set[0][0];
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      c2_row[p] = (c2_parity == 1'(p)) ? ROW_W'(c2_set[0] >> 1) : ROW_W'(c2_set[1] >> 1);
+    end
+  end
   assign c2_tag[0] = tag[c2_parity];
   assign c2_tag[1] = tag[!c2_parity];
   assign c2_valid_ways = rd_valid_ways;
@@ -331,6 +339,11 @@ module knp_uc
   assign o_redirect.pred = c3_fix_pred_r;
 
   // arrays
+  // Read data is valid for one cycle only, so a stalled c2 reads its rows again
+  // for the next cycle. Fetch, sweep and line writes wait while c2 holds.
+  assign array_rd = rd_valid || c2_stall;
+  assign array_row = c2_stall ? c2_row : rd_row;
+
   assign wr_go = i_rst_n && wr_req && !sweep_busy && !c2_valid_r;
 
   knp_uc_array #(
@@ -339,8 +352,8 @@ module knp_uc
       .SLOTS(SLOTS)
   ) u_array (
       .i_clk         (i_clk),
-      .i_rd_valid    (rd_valid),
-      .i_rd_row      (rd_row),
+      .i_rd_valid    (array_rd),
+      .i_rd_row      (array_row),
       .i_sweep_valid (sweep_rd_valid),
       .i_sweep_parity(sweep_rd_set[0]),
       .i_sweep_row   (ROW_W'(sweep_rd_set >> 1)),
@@ -473,6 +486,13 @@ module knp_uc
   a_served_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (c2_valid_r && !c2_first_r) |-> o_served[c2_ptr_r[FTQ_IDX_W-1:0]]);
+
+  a_data_read_for_c2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (c2_live && c2_result.hit) |-> ($past(
+      array_rd
+  ) && ($past(
+      array_row
+  ) == c2_row)));
 
   a_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_go |-> (!fetch_fire && !sweep_rd_valid));
