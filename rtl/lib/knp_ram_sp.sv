@@ -26,17 +26,44 @@ module knp_ram_sp #(
 `else
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
+  logic [WIDTH-1:0] unknown_data;
+
+  // Read data is valid only in the cycle after a read, as on the macros, whose
+  // models drive it unknown while ce_in is low. Every other cycle returns x in
+  // four-state simulators and new random data in Verilator.
+`ifdef VERILATOR
+  localparam int unsigned LONGS = (WIDTH + 63) / 64;
+  localparam logic [63:0] GOLDEN = 64'h9e37_79b9_7f4a_7c15;
+
+  // A generator of its own, so that the testbench's $urandom sequence does not
+  // depend on the RAMs. It starts from the random initial state of the run.
+  logic [63:0] noise_r;
+
+  function automatic logic [LONGS*64-1:0] noise(logic [63:0] state);
+    logic [LONGS*64-1:0] bits;
+    logic [63:0] z;
+    for (int i = 0; i < LONGS; i++) begin
+      z = state + 64'(i + 1) * GOLDEN;
+      z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+      bits[i*64+:64] = z ^ (z >> 31);
+    end
+    return bits;
+  endfunction
+
+  always_ff @(posedge i_clk) noise_r <= noise_r + 64'(LONGS) * GOLDEN;
+
+  assign unknown_data = WIDTH'(noise(noise_r));
+`else
+  assign unknown_data = 'x;
+`endif
 
   // rows never written read as x in four-state simulators and as random data
   // under the random initial state of the two-state run
   always_ff @(posedge i_clk) begin
-    if (i_req) begin
-      if (i_we) begin
-        mem_r[i_addr] <= i_wdata;
-      end else begin
-        rdata_r <= mem_r[i_addr];
-      end
-    end
+    if (i_req && i_we) mem_r[i_addr] <= i_wdata;
+    if (i_req && !i_we) rdata_r <= mem_r[i_addr];
+    else rdata_r <= unknown_data;
   end
 
   assign o_rdata = rdata_r;

@@ -30,11 +30,17 @@ module knp_ram_tile #(
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
+`ifdef FORMAL
+    // proofs take any read data in a cycle that does not follow a read, as the macros give
+    (* anyseq *) logic [WIDTH-1:0] formal_data;
+`endif
+
     always_ff @(posedge i_clk) begin
-      if (i_req) begin
-        if (i_we) mem_r[i_addr] <= i_wdata;
-        else rdata_r <= mem_r[i_addr];
-      end
+      if (i_req && i_we) mem_r[i_addr] <= i_wdata;
+      if (i_req && !i_we) rdata_r <= mem_r[i_addr];
+`ifdef FORMAL
+      if (!i_req || i_we) rdata_r <= formal_data;
+`endif
     end
 
     assign o_rdata = rdata_r;
