@@ -33,6 +33,8 @@ module tb_fakeram;
   int unsigned errors = 0;
   int unsigned reads_checked = 0;
   int unsigned fresh_reads = 0;
+  int unsigned idle_checked = 0;
+  int unsigned idle_held = 0;
 
   always #5 clk = !clk;
 
@@ -48,6 +50,7 @@ module tb_fakeram;
     logic [WIDTH-1:0] macro_rdata;
     logic [WIDTH-1:0] model_rdata;
     logic read_r = 1'b0;
+    logic seen_r = 1'b0;
     logic fresh_r = 1'b0;
     logic [DEPTH-1:0] written = '0;
 
@@ -93,14 +96,16 @@ module tb_fakeram;
     end
 
     always @(posedge clk) begin
-      read_r <= read_r || (req && !we);
+      read_r <= req && !we;
+      seen_r <= seen_r || (req && !we);
       if (req && !we) fresh_r <= !written[addr];
       if (req && we) written[addr] <= 1'b1;
     end
 
-    // Read data is compared on every cycle once a read has happened, so that
-    // holding through writes and idle cycles is checked too. A never-written
-    // word must read as x in a four-state simulator.
+    // Read data is compared in the cycle after each read. In every other cycle
+    // it must be unknown: x in a four-state simulator, and in Verilator other
+    // than the word read last. A never-written word must read as x in a
+    // four-state simulator.
     always @(negedge clk) begin
       if (read_r) begin
         if (fresh_r) begin
@@ -119,6 +124,17 @@ module tb_fakeram;
         end else begin
           reads_checked++;
         end
+      end else if (seen_r) begin
+        idle_checked++;
+`ifdef VERILATOR
+        if (macro_rdata == model_rdata) idle_held++;
+`else
+        if (^macro_rdata !== 1'bx) begin
+          $display("FAIL fakeram: %0dx%0d read data %h known in a cycle without a read at %0t",
+                   DEPTH, WIDTH, macro_rdata, $time);
+          errors++;
+        end
+`endif
       end
     end
   end
@@ -129,9 +145,17 @@ module tb_fakeram;
     repeat (OPERATIONS) @(negedge clk);
     $display("fakeram: %0d read data compared, %0d checks of never-written words", reads_checked,
              fresh_reads);
-    if (reads_checked < OPERATIONS * SHAPES / 2 || fresh_reads == 0) begin
-      $display("FAIL fakeram: only %0d read data and %0d never-written words compared",
-               reads_checked, fresh_reads);
+    $display("fakeram: %0d cycles without a read checked, %0d of them held the word read last",
+             idle_checked, idle_held);
+    if (idle_checked == 0 || idle_held * 100 > idle_checked) begin
+      $display("FAIL fakeram: read data not unknown in cycles without a read");
+      errors++;
+    end
+    if (reads_checked + idle_checked < OPERATIONS * SHAPES / 2 || reads_checked == 0 ||
+        fresh_reads == 0) begin
+      $display(
+          "FAIL fakeram: only %0d reads, %0d other cycles and %0d never-written words compared",
+          reads_checked, idle_checked, fresh_reads);
       errors++;
     end
     if (errors == 0) $display("PASS fakeram");
