@@ -559,20 +559,70 @@ Icarus. An unknown ``ce_in``, ``we_in`` or address in a cycle that may
 access the macro makes the read data unknown and, where a write may happen,
 the addressed word or the whole array unknown.
 
-The liberty does not say what ``rd_out`` does during a write or an idle
-cycle. The models hold it, as ``knp_ram_sp`` does in RTL simulation, and the
-design relies on the hold through idle cycles, so a macro that replaces the
-fakeram must keep its read data while it is not enabled. This was found with
-``knp_ram_sp`` changed by hand to return random data in every cycle that
-does not follow a read. ``top_random``, ``top_uc_collide`` and
-``top_copy40`` then failed in the micro-op cache model. With random data
-only from a write on, until the next read, ``top_random`` and
-``top_uc_collide`` passed.
+Read data is valid only in the cycle after a read. The platform's own model
+drives ``rd_out`` to X while ``ce_in`` is low, and the liberty says nothing
+about it. The model here makes ``rd_out`` unknown in every cycle without a
+read, after a write as well, where the platform's model returns the word
+before the write. Unknown is X in Icarus and new random data in every such
+cycle in Verilator, from a generator inside each model, so that the
+testbench's own random sequence does not change. ``knp_ram_sp`` behaves the
+same way in RTL simulation, in every test, and the flop arrays of
+``knp_ram_tile`` return free data under ``FORMAL``, so the micro-op cache
+proof (``make formal-uc``) covers it too.
+
+The design therefore uses read data only in the cycle after its read. Where
+a value is needed later, it is loaded into a register in that cycle or read
+again. The table lists every RAM user. The flop counts are those added for
+this rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Arrays
+     - Use of read data
+     - Added flops
+   * - ``knp_icache``
+     - Tags, data and predecode of each way
+     - Hit compare, way select and block assembly in C2, the cycle after the
+       C1 read. The block goes into the output register
+     - 0
+   * - ``knp_btb`` (L1)
+     - One per way
+     - Row registered in S2 after a lookup or training read
+       (``s2_row_r``)
+     - 0
+   * - ``knp_ind``
+     - One table
+     - Tag compare in S1 into ``s2_hit_r`` and ``s2_target_r``, and the
+       training row into ``row_r``
+     - 0
+   * - ``knp_perc``
+     - 16 tables
+     - Weights registered after the column select (``s2_weight_r``), and the
+       updated training row into ``wr_row_r``
+     - 0
+   * - ``knp_uc``
+     - Tags and data, one per set parity and way
+     - Lookup in C2. The decision is kept in ``c2_result_r``, and a hit that
+       waits in C2 for C3 reads its two rows again in every cycle of the
+       wait, while fetch, the sweep and line writes are held off anyway
+     - 0
+
+Of these, only the micro-op cache had used read data after its cycle. Its
+chain data select read the data arrays in every cycle that a hit waited in
+C2, and under this model ``top_random``, ``top_uc_collide`` and
+``top_copy40`` failed in the micro-op cache model until the re-read was
+added. A register after the way select would have cost 3,696 flops (two
+windows of 24 slots of 77 bits). The re-read costs none and changes neither
+throughput nor the redirect latencies.
 
 ``test-fakeram`` (part of ``make test``, Verilator) and ``make
 gate-fakeram`` (Icarus) run each of the nine macro models through
-``knp_ram_macro`` with random reads and writes and compare every cycle's
-read data with a reference array. The Icarus run also checks that a
+``knp_ram_macro`` with random reads and writes. They compare the read data
+of the cycle after each read with a reference array and check every other
+cycle: in Icarus the read data must be X, and in Verilator at most 1% of those
+cycles may return the word read last. The Icarus run also checks that a
 never-written word reads as X. The 64x28 macro is modelled and tested,
 although the tiling of ``knp_ram_tile`` never selects it, because an array
 of at most 28 bits and fewer than 128 words stays in flops.
