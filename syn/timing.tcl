@@ -11,22 +11,35 @@ set report [open $::env(REPORTS_DIR)/knp_synth_timing.rpt w]
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
+set flops 0
 set macros 0
+set macro_bits 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   if {[$master isBlock]} {
     incr macros
+    # the macro size is read from the fakeram name (words x bits)
+    if {[regexp {^fakeram[0-9]*_([0-9]+)x([0-9]+)$} [$master getName] -> words bits]} {
+      set macro_bits [expr {$macro_bits + $words * $bits}]
+    } else {
+      puts $report "unknown macro: [$master getName]"
+    }
   } else {
     incr cells
+    if {[$master isSequential]} {
+      incr flops
+    }
   }
 }
 puts $report "time unit: [sta::unit_scale_abbreviation time][sta::unit_suffix time]"
 puts $report "worst setup slack: [sta::format_time [sta::worst_slack_cmd max] 1]"
 puts $report "total negative slack: [sta::format_time [sta::total_negative_slack_cmd max] 1]"
 puts $report "standard cells: $cells"
+puts $report "flops: $flops"
 puts $report "macros: $macros"
+puts $report "macro bits: $macro_bits"
 puts $report [format "area um2: %.1f" $area]
 
 # a flop path begins at the clock port
