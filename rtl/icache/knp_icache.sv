@@ -159,6 +159,8 @@ module knp_icache
   knp_vaddr_t c2_va_r;
   logic c2_replay;
   logic c2_served;
+  logic c2_drop;
+  logic c2_early;
   logic c2_live;
   logic [3:0] c2_ofs;
   logic c2_upper;
@@ -168,6 +170,7 @@ module knp_icache
   logic tlb_ok;
   knp_fault_e tlb_fault;
   logic lookup;
+  logic lookup_early;
   logic [TAG_W-1:0] pa_tag;
   logic [LINE_ADDR_W-1:0] pa_line_a;
   logic [WAYS-1:0] hit_way_a;
@@ -398,22 +401,27 @@ module knp_icache
 
   // c2 lookup; a block that the micro-op cache serves is dropped here, and leaves the queue if it
   // came from there
+  // The served flags and the flush arrive late, so a miss goes to the mshrs
+  // without them and is killed there at the end of the cycle.
   assign c2_served = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
-  assign c2_live = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !c2_served &&
-      !flush_hits(i_flush, c2_r.ptr);
-  assign c2_ofs   = c2_va_r[4:1];
+  assign c2_drop = c2_served || flush_hits(i_flush, c2_r.ptr);
+  assign c2_early = c2_valid_r && !(c2_from_queue_r && c2_kill_r);
+  assign c2_live = c2_early && !c2_drop;
+
+  assign c2_ofs = c2_va_r[4:1];
   assign c2_upper = c2_va_r[5];
   assign c2_cross = (c2_va_r[11:5] == '1);
-  assign need_a   = !c2_r.bad;
-  assign need_b   = !c2_r.bad && c2_upper && !c2_cross;
+  assign need_a = !c2_r.bad;
+  assign need_b = !c2_r.bad && c2_upper && !c2_cross;
 
-  assign tlb_ok   = i_tlb_resp.hit;
+  assign tlb_ok = i_tlb_resp.hit;
   always_comb begin
     tlb_fault = i_tlb_resp.fault;
     if (c2_r.bad && (tlb_fault == FAULT_NONE)) tlb_fault = FAULT_ACCESS;
   end
 
-  assign lookup = c2_live && tlb_ok && (tlb_fault == FAULT_NONE);
+  assign lookup_early = c2_early && tlb_ok && (tlb_fault == FAULT_NONE);
+  assign lookup = lookup_early && !c2_drop;
   assign o_tlb_walk_ok = c2_live;
   assign pa_tag = i_tlb_resp.paddr[PA_W-1:12];
   assign pa_line_a = i_tlb_resp.paddr[PA_W-1:6];
@@ -427,8 +435,8 @@ module knp_icache
 
   assign hit_a = (hit_way_a != '0);
   assign hit_b = (hit_way_b != '0);
-  assign miss_a = lookup && need_a && !c2_r.err[0] && !hit_a;
-  assign miss_b = lookup && need_b && !c2_r.err[1] && !hit_b && (i_tlb_resp.fault_next == FAULT_NONE);
+  assign miss_a = lookup_early && need_a && !c2_r.err[0] && !hit_a;
+  assign miss_b = lookup_early && need_b && !c2_r.err[1] && !hit_b && (i_tlb_resp.fault_next == FAULT_NONE);
   assign ok_a = !need_a || (tlb_fault != FAULT_NONE) || c2_r.err[0] || hit_a;
   assign ok_b = !need_b || (tlb_fault != FAULT_NONE) || (i_tlb_resp.fault_next != FAULT_NONE) ||
       c2_r.err[1] || hit_b;
@@ -458,7 +466,7 @@ module knp_icache
   // a line is listed once, so it is never fetched twice
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      refused[l] = req_valid[l+1] && !req_ok[l+1];
+      refused[l] = req_valid[l+1] && !c2_drop && !req_ok[l+1];
       repeated[l] = 1'b0;
       repeated_slot[l] = '0;
       for (int i = 0; i < RETRY_DEPTH; i++) begin
@@ -552,6 +560,7 @@ module knp_icache
       .i_rst_n     (i_rst_n),
       .i_req_valid ({pf_req_valid, req_valid}),
       .i_req_alloc ({!demand_waiting, demand_alloc, demand_alloc, 1'b1}),
+      .i_req_kill  ({1'b0, c2_drop, c2_drop, 1'b0}),
       .i_req_pf    (4'b1000),
       .i_req_line  ({pf_req_line, req_line}),
       .i_req_set   ({pf_req_set, req_set}),

@@ -19,6 +19,7 @@ module knp_icache_mshr
     // lookup and allocation
     input  logic [REQS-1:0]                 i_req_valid,
     input  logic [REQS-1:0]                 i_req_alloc,
+    input  logic [REQS-1:0]                 i_req_kill,
     input  logic [REQS-1:0]                 i_req_pf,
     input  logic [REQS-1:0][    LINE_W-1:0] i_req_line,
     input  logic [REQS-1:0][     SET_W-1:0] i_req_set,
@@ -87,6 +88,8 @@ module knp_icache_mshr
   logic [COUNT-1:0] live;
   logic [COUNT-1:0] leaving;
   logic [COUNT-1:0] alloc;
+  logic [COUNT-1:0] alloc_pre;
+  logic [COUNT-1:0] alloc_kill;
   logic [COUNT-1:0][LINE_W-1:0] alloc_line;
   logic [COUNT-1:0][SET_W-1:0] alloc_set;
   logic [COUNT-1:0][BEAT_IDX_W-1:0] alloc_beat;
@@ -143,6 +146,9 @@ module knp_icache_mshr
   logic [REQS-1:0] free_nth_any;
   logic [REQS-1:0][ID_W-1:0] free_nth_id;
   logic [REQS-1:0][REQ_IDX_W-1:0] new_before;
+  logic [REQS-1:0] req_ok_pre;
+  logic [REQS-1:0] req_new_pre;
+  logic [REQS-1:0] req_on_kill;
 
   always_comb begin
     for (int r = 0; r < REQS; r++) begin
@@ -177,63 +183,77 @@ module knp_icache_mshr
     end
   end
 
+  // A killed request arrives late, so it is placed like any other and only
+  // its outputs and its entry are dropped at the end. Its entry stays free,
+  // and a request placed on its line is refused.
   always_comb begin
     logic                 placed;
     logic [     ID_W-1:0] placed_id;
+    logic                 placed_kill;
     logic [REQ_IDX_W-1:0] count;
     count = '0;
-    alloc = '0;
+    alloc_pre = '0;
+    alloc_kill = '0;
     alloc_line = line_r;
     alloc_set = set_r;
     alloc_beat = first_r;
-    o_req_ok = '0;
+    req_ok_pre = '0;
+    req_new_pre = '0;
+    req_on_kill = '0;
     o_req_id = '0;
-    o_req_new = '0;
     o_req_done = '0;
     o_req_err = '0;
     for (int r = 0; r < REQS; r++) begin
       placed = 1'b0;
       placed_id = '0;
+      placed_kill = 1'b0;
       for (int q = r - 1; q >= 0; q--) begin
-        if (o_req_new[q] && req_same[r][q]) begin
+        if (req_new_pre[q] && req_same[r][q]) begin
           placed = 1'b1;
           placed_id = o_req_id[q];
+          placed_kill = i_req_kill[q];
         end
       end
       new_before[r] = count;
       if (i_req_valid[r]) begin
         if (req_held[r] != '0) begin
-          o_req_ok[r]   = 1'b1;
+          req_ok_pre[r] = 1'b1;
           o_req_id[r]   = first_one(req_held[r]);
           o_req_done[r] = leaving[o_req_id[r]];
           o_req_err[r]  = last_err;
         end else if (req_written[r]) begin
-          o_req_ok[r]   = 1'b1;
+          req_ok_pre[r] = 1'b1;
           o_req_id[r]   = done_id_r;
           o_req_done[r] = 1'b1;
           o_req_err[r]  = done_err_r;
         end else if (placed) begin
-          o_req_ok[r] = 1'b1;
-          o_req_id[r] = placed_id;
+          req_ok_pre[r]  = 1'b1;
+          req_on_kill[r] = placed_kill;
+          o_req_id[r]    = placed_id;
         end else if (i_req_alloc[r] && free_nth_any[count]) begin
-          o_req_ok[r] = 1'b1;
-          o_req_new[r] = 1'b1;
-          o_req_id[r] = free_nth_id[count];
-          count = count + 1'b1;
+          req_ok_pre[r]  = 1'b1;
+          req_new_pre[r] = 1'b1;
+          o_req_id[r]    = free_nth_id[count];
+          count          = count + 1'b1;
         end
       end
     end
     for (int r = 0; r < REQS; r++) begin
       for (int m = 0; m < COUNT; m++) begin
-        if (o_req_new[r] && free_nth[new_before[r]][m]) begin
-          alloc[m] = 1'b1;
+        if (req_new_pre[r] && free_nth[new_before[r]][m]) begin
+          alloc_pre[m]  = 1'b1;
+          alloc_kill[m] = i_req_kill[r];
           alloc_line[m] = i_req_line[r];
-          alloc_set[m] = i_req_set[r];
+          alloc_set[m]  = i_req_set[r];
           alloc_beat[m] = i_req_beat[r];
         end
       end
     end
   end
+
+  assign o_req_ok = req_ok_pre & ~i_req_kill & ~req_on_kill;
+  assign o_req_new = req_new_pre & ~i_req_kill;
+  assign alloc = alloc_pre & ~alloc_kill;
 
   // read address channel
   always_comb begin
@@ -242,10 +262,11 @@ module knp_icache_mshr
     end
   end
 
-  // a new entry goes straight to the address register when none is waiting
+  // a new entry goes straight to the address register when none is waiting,
+  // unless the first one is killed, which leaves the others for the next cycle
   assign ar_direct = (ar_pending == '0);
-  assign ar_pick = ar_direct ? first_one(alloc) : first_one(ar_pending);
-  assign ar_load = (!ar_valid_r || i_ar_ready) && ((ar_pending | alloc) != '0);
+  assign ar_pick = ar_direct ? first_one(alloc_pre) : first_one(ar_pending);
+  assign ar_load = (!ar_valid_r || i_ar_ready) && (!ar_direct || alloc[ar_pick]);
 
   // read data channel
   assign o_r_ready = i_rst_n;
@@ -358,7 +379,8 @@ module knp_icache_mshr
       pf_used[m]  = 1'b0;
       alloc_pf[m] = 1'b0;
       for (int r = 0; r < REQS; r++) begin
-        if (i_req_valid[r] && !i_req_pf[r] && live[m] && (line_r[m] == i_req_line[r]) &&
+        if (i_req_valid[r] && !i_req_kill[r] && !i_req_pf[r] && live[m] &&
+            (line_r[m] == i_req_line[r]) &&
             (set_r[m] == i_req_set[r])) begin
           pf_used[m] = pf_line_r[m];
         end

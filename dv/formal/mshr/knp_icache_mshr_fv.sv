@@ -11,6 +11,7 @@ module knp_icache_mshr_fv #(
     input logic                          i_rst_n,
     input logic [       1:0]             i_req_valid,
     input logic [       1:0]             i_req_alloc,
+    input logic [       1:0]             i_req_kill,
     input logic [       1:0]             i_req_pf,
     input logic [       1:0][LINE_W-1:0] i_req_line,
     input logic [       1:0][ SET_W-1:0] i_req_set,
@@ -60,6 +61,7 @@ module knp_icache_mshr_fv #(
       .i_rst_n     (i_rst_n),
       .i_req_valid (i_req_valid),
       .i_req_alloc (i_req_alloc),
+      .i_req_kill  (i_req_kill),
       .i_req_pf    (i_req_pf),
       .i_req_line  (i_req_line),
       .i_req_set   (i_req_set),
@@ -241,10 +243,12 @@ module knp_icache_mshr_fv #(
           assert (!(g_last_r && !g_last_marked_r && g_last_line_r == i_req_line[r] &&
                     g_last_set_r == i_req_set[r]));
         end
-        if (i_req_valid[r] && !req_ok[r] && i_req_alloc[r]) begin
+        // a killed request keeps the entry it was given from the next one
+        if (i_req_valid[r] && !i_req_kill[r] && !req_ok[r] && i_req_alloc[r]) begin
           for (int m = 0; m < COUNT; m++) begin
             assert ((g_busy[m] && !freeing[m]) ||
-                    (r == 1 && i_req_valid[0] && req_new[0] && req_id[0] == ID_W'(m)));
+                    (r == 1 && i_req_valid[0] && req_new[0] && req_id[0] == ID_W'(m)) ||
+                    (r == 1 && i_req_valid[0] && i_req_kill[0]));
           end
         end
       end
@@ -289,6 +293,7 @@ module knp_icache_mshr_fv #(
       cover (i_req_valid[0] && req_done[0] && free_valid);
       cover (i_req_valid[0] && req_done[0] && done_valid);
       cover (i_req_valid[0] && req_new[0] && free_valid && req_id[0] == free_id);
+      cover (i_req_valid[0] && i_req_kill[0] && i_req_valid[1] && req_new[1]);
     end
   end
 
