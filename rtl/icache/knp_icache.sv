@@ -755,9 +755,31 @@ module knp_icache
 
   assign hold_push = hold_valid_r && hold_follow_r;
 
+  // Flushed entries form the young end of the queue, so the survivors are
+  // counted from the head to the first flushed entry instead of adding up the
+  // flushed ones, which takes a long adder tree behind the flush.
+  logic [QUEUE_DEPTH-1:0] gone;
+  logic [QUEUE_DEPTH-1:0] gone_first;
+  logic [Q_PTR_W-1:0] gone_idx;
+  logic [Q_CNT_W-1:0] gone_left;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      gone[i] = (32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) &&
+          flush_hits(i_flush, queue_r[i].ptr);
+    end
+    gone_idx = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      gone_first[i] = gone[i] && !gone[(i+QUEUE_DEPTH-1)%QUEUE_DEPTH];
+      if (gone_first[i]) gone_idx = gone_idx | Q_PTR_W'(i);
+    end
+  end
+
+  // a full queue that is flushed whole has no first entry
+  assign gone_left = (gone_first != '0) ? Q_CNT_W'(Q_PTR_W'(gone_idx - head_r)) : '0;
+
   // wait queue update
   always_comb begin
-    logic [Q_CNT_W-1:0] flushed;
     logic [Q_PTR_W-1:0] prev;
     entry_t held;
     queue_nxt = queue_r;
@@ -789,16 +811,9 @@ module knp_icache
       end
     end
 
-    // flushed entries form the young end of the queue
-    flushed = '0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) && flush_hits(
-              i_flush, queue_r[i].ptr
-          )) begin
-        flushed = flushed + 1'b1;
-      end
+    if (gone != '0) begin
+      count_nxt = gone_left;
     end
-    count_nxt = count_r - flushed;
 
     if (c2_replay && c2_served && !flush_hits(i_flush, c2_r.ptr)) begin
       head_nxt  = head_r + 1'b1;
@@ -874,8 +889,23 @@ module knp_icache
 
   assign o_blk_valid = i_rst_n && out_valid_r && !out_pending_r;
   assign o_blk = out_r;
-  assign o_miss = i_rst_n && c2_live && (miss_a || miss_b) && !c2_r.missed;
-  assign o_pf_used = pf_used_mshr + 2'(pf_used_line[0]) + 2'(pf_used_line[1]);
+  // event outputs leave from registers, a cycle late, to keep the lookup off
+  // the counters
+  logic miss_r;
+  logic [1:0] pf_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      miss_r <= 1'b0;
+      pf_used_r <= '0;
+    end else begin
+      miss_r <= c2_live && (miss_a || miss_b) && !c2_r.missed;
+      pf_used_r <= pf_used_mshr + 2'(pf_used_line[0]) + 2'(pf_used_line[1]);
+    end
+  end
+
+  assign o_miss = i_rst_n && miss_r;
+  assign o_pf_used = pf_used_r;
 
   /* verilator lint_off UNUSED */
   // offset bits repeat the set, and the prefetcher needs only the outcome of its request
@@ -935,6 +965,13 @@ module knp_icache
   ) && $onehot0(
       hit_way_b
   )));
+
+  // the survivor count agrees with the flushed entries counted one by one
+  a_flush_young_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (gone != '0) |-> (32'(count_r) - $countones(
+      gone
+  ) == 32'(gone_left)));
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= QUEUE_DEPTH);
