@@ -115,6 +115,7 @@ module knp_bpu
 
   localparam int unsigned HI_W = XLEN - VA_W;
   localparam int unsigned PAGE_PARCEL_W = 11;
+  localparam int unsigned LOW_W = 6;
 
   // functions take whole packed types and read a few fields of them
   /* verilator lint_off UNUSEDSIGNAL */
@@ -136,13 +137,27 @@ module knp_bpu
   endfunction
 
   // next block start, with the flag of an unrepresentable sequential pc
+  // The block length is known late, so it is added to the low six bits only and
+  // selects between the upper bits and their increment, which come from the start alone.
   function automatic logic [VA_W:0] next_of(knp_vaddr_t start, knp_pred_t p, logic paged);
-    logic [VA_W:0] sum;
-    logic          bad;
-    sum = {1'b0, start} + (VA_W + 1)'({p.end_ofs + 1'b1, 1'b0});
+    logic [     LOW_W:0] low;
+    logic [VA_W-LOW_W:0] high;
+    logic [      VA_W:0] sum;
+    logic                bad;
+    low  = {1'b0, start[LOW_W-1:0]} + (LOW_W + 1)'({p.end_ofs + 1'b1, 1'b0});
+    high = low[LOW_W] ? {1'b0, start[VA_W-1:LOW_W]} + 1'b1 : {1'b0, start[VA_W-1:LOW_W]};
+    sum  = {high, low[LOW_W-1:0]};
     if (p.taken) return {1'b0, p.target};
     bad = paged ? (!start[VA_W-1] && sum[VA_W-1]) : sum[VA_W];
     return {bad, sum[VA_W-1:0]};
+  endfunction
+
+  // next block start of a block that falls through at the given end
+  function automatic logic [VA_W:0] fall_next(knp_vaddr_t start, knp_ofs_t end_ofs, logic paged);
+    knp_pred_t p;
+    p = '0;
+    p.end_ofs = end_ofs;
+    return next_of(start, p, paged);
   endfunction
 
   // what a prediction adds to the histories
@@ -373,8 +388,38 @@ module knp_bpu
   // s2: l1 check and override
   assign s2_pred = slot_pred(s2_view, s2_dir);
   assign s2_check = s2_valid_r && s2_lookup_r;
-  assign s2_next = next_of(s2_start_r, s2_pred, paged);
-  assign s2_differ = (s2_next != s2_next_r) || (hist_effect(s2_start_r, s2_pred) != s2_effect_r);
+
+  logic [L1_SLOTS-1:0] s2_taken;
+  logic s2_long;
+  logic [1:0][VA_W:0] s2_fall_next;
+  logic [1:0] s2_fall_differ;
+  logic [L1_SLOTS-1:0] s2_target_differ;
+  logic s2_next_differ;
+
+  // The next pc is chosen from candidates compared with the s1 guess ahead of
+  // the direction, so neither the adder nor the 49-bit compare waits for the l1 hit.
+  assign s2_taken = s2_view.live & (~s2_view.branch | s2_dir);
+  assign s2_long  = i_l1_hit && i_l1_meta.straddle;
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      s2_fall_next[k]   = fall_next(s2_start_r, nominal_end(s2_start_r) + knp_ofs_t'(k), paged);
+      s2_fall_differ[k] = (s2_fall_next[k] != s2_next_r);
+    end
+    for (int s = 0; s < L1_SLOTS; s++) begin
+      s2_target_differ[s] = ({1'b0, s2_view.target[s]} != s2_next_r);
+    end
+    if (s2_taken[0]) begin
+      s2_next = {1'b0, s2_view.target[0]};
+      s2_next_differ = s2_target_differ[0];
+    end else if (s2_taken[1]) begin
+      s2_next = {1'b0, s2_view.target[1]};
+      s2_next_differ = s2_target_differ[1];
+    end else begin
+      s2_next = s2_fall_next[s2_long];
+      s2_next_differ = s2_fall_differ[s2_long];
+    end
+  end
+  assign s2_differ = s2_next_differ || (hist_effect(s2_start_r, s2_pred) != s2_effect_r);
   assign s2_update = s2_check && !i_restart_valid && !s3_override;
   assign s2_override = s2_update && s2_differ;
   assign s2_qualify = i_l1_hit && (|i_l1_meta.slot_valid || i_l1_meta.straddle);
@@ -405,9 +450,34 @@ module knp_bpu
     for (int s = 0; s < L1_SLOTS; s++) s3_dir[s] = !i_perc_s3_sum[s][SUM_W-1];
   end
   assign s3_pred = s3_use_perc ? slot_pred(s3_view_r, s3_dir) : s3_pred_r;
-  assign s3_next = next_of(s3_start_r, s3_pred, paged);
+
+  logic [L1_SLOTS-1:0] s3_taken;
+  logic [VA_W:0] s3_fall_next;
+  logic s3_fall_differ;
+  logic [L1_SLOTS-1:0] s3_target_differ;
+  logic s3_next_differ;
+
+  // candidates as in s2, all from registers, so only the sign picks one
+  assign s3_taken = s3_view_r.live & (~s3_view_r.branch | s3_dir);
+  assign s3_fall_next = fall_next(s3_start_r, s3_view_r.fall_end, paged);
+  assign s3_fall_differ = (s3_fall_next != s3_next_r);
+  always_comb begin
+    for (int s = 0; s < L1_SLOTS; s++) begin
+      s3_target_differ[s] = ({1'b0, s3_view_r.target[s]} != s3_next_r);
+    end
+    if (s3_taken[0]) begin
+      s3_next = {1'b0, s3_view_r.target[0]};
+      s3_next_differ = s3_target_differ[0];
+    end else if (s3_taken[1]) begin
+      s3_next = {1'b0, s3_view_r.target[1]};
+      s3_next_differ = s3_target_differ[1];
+    end else begin
+      s3_next = s3_fall_next;
+      s3_next_differ = s3_fall_differ;
+    end
+  end
   assign s3_override = s3_valid_r && s3_use_perc && !i_restart_valid &&
-      ((s3_next != s3_next_r) || (hist_effect(
+      (s3_next_differ || (hist_effect(
       s3_start_r, s3_pred
   ) != s3_effect_r));
   assign s3_l0_wr = s3_l0_hit_r ? (s3_pred != s3_s1_pred_r) : s3_l0_keep_r;
@@ -629,6 +699,16 @@ module knp_bpu
   a_s3_override_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_override |-> (s3_check_r && s3_perc_r && i_perc_en));
+
+  a_s2_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_check |-> (s2_next == next_of(
+      s2_start_r, s2_pred, paged
+  )));
+
+  a_s3_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_use_perc |-> (s3_next == next_of(
+      s3_start_r, s3_pred, paged
+  )));
 
   a_one_override :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_override && s2_override));
