@@ -243,53 +243,102 @@ placed under ``$(BUILD)/syn`` in a folder named after the unit. A port whose
 name matches a port pattern of the SDC keeps that budget (``i_axi_*`` on the
 I-cache, ``i_ptw_*`` and ``i_csr`` on the ITLB, and ``o_uop`` of the micro-op
 cache, which feeds the queue but is held to the back-end budget). Every other
-port faces a flop or the logic of a neighbouring unit. The figures below
-were measured when such ports had no delay, before the unit budgets of the
-place-and-route section were added to the SDC, so a path that crosses units
-is seen in them only in part. The paths of a unit that the S2
-override path of the full design hides can be found this way.
+port faces a neighbouring unit and gets 40% of the period, so logic between
+a flop and such a port has 1,562.4 ps, and a path that enters and leaves the
+unit without a flop has 520.8 ps.
 
-The table gives the worst setup slack of each unit at the slow corner, as
-printed by the ``make synth`` command in the first column, before and after
-the changes described below, with the worst path before them.
+``make synth`` prints the cell and flop counts and the bits of the RAM
+macros that the unit instantiates (``FIGURE synth flops`` and ``FIGURE synth
+macro bits``). The flops are the sequential cells of the netlist, and the
+macro bits are read from the fakeram names (words by bits). The table gives
+the figures of each unit as printed by its ``make synth SYN_TOP=`` run, on
+the revision with the changes described under paths across units. Where a
+unit was changed, the figures before the change are given as well. The
+micro-op queue, the micro-op cache and the perceptron are not part of this
+table.
 
 .. list-table::
    :header-rows: 1
 
-   * - Command
-     - Before
-     - After
-     - Worst path before
-   * - ``make synth SYN_TOP=knp_btb``
-     - 1,032.8 ps
-     - not changed
-     - ``u_l0.valid_r`` to ``u_l0.pc_r`` (write enable of the free entry)
+   * - Target
+     - Cells
+     - Flops
+     - Macro bits
+     - Worst slack
+     - Worst path
    * - ``make synth SYN_TOP=knp_bpu``
-     - 1,081.4 ps
-     - not changed
-     - ``i_csr`` to ``hold_pc_r``
-   * - ``make synth SYN_TOP=knp_itlb``
-     - 960.9 ps
-     - 798.2 ps
-     - ``i_csr`` to ``u_pmp.region_r``
+     - 9,382
+     - 1,274
+     - 0
+     - -516.9 ps (-684.4 ps before)
+     - ``i_l1_hit`` to ``o_perc_s0_phist`` (``i_l1_hit`` to ``o_s0_pc``
+       before)
+   * - ``make synth SYN_TOP=knp_btb``
+     - 49,906
+     - 8,749
+     - 524,288
+     - -200.4 ps
+     - ``i_s1_pc`` to ``o_l0_pred``
+   * - ``make synth SYN_TOP=knp_ftq``
+     - 124,235
+     - 17,811
+     - 0
+     - -61.5 ps
+     - ``i_pd_redirect`` to ``o_room``
    * - ``make synth SYN_TOP=knp_icache``
-     - -204.6 ps
-     - 368.1 ps
-     - ``i_axi_rvalid`` to ``u_mshr.marked_r``
+     - 109,118 (108,892 before)
+     - 11,258 (11,255 before)
+     - 720,896
+     - 0.7 ps (-520.5 ps before)
+     - ``i_fetch_valid`` to ``o_tlb_req`` (``i_tlb_resp`` to ``o_pf_used``
+       before)
+   * - ``make synth SYN_TOP=knp_itlb``
+     - 31,835
+     - 6,700
+     - 0
+     - 342.0 ps
+     - ``i_walk_ok`` to ``o_miss``
    * - ``make synth SYN_TOP=knp_align``
-     - 1,362.3 ps
-     - not changed
-     - ``i_blk`` to ``o_grp``
-   * - ``make synth SYN_TOP=knp_uc``
-     - not measured
-     - not measured
-     -
+     - 13,968
+     - 1,016
+     - 0
+     - 304.4 ps
+     - ``i_blk`` to ``o_grp`` (group register)
+   * - ``make synth SYN_TOP=knp_dec``
+     - 12,340
+     - 1,152
+     - 0
+     - 120.7 ps
+     - ``i_flush`` to ``o_lane_valid``
+   * - ``make synth SYN_TOP=knp_ind``
+     - 14,781
+     - 1,980
+     - 65,536
+     - 471.1 ps
+     - ``i_s0_redirect`` to ``o_s0_block``
+   * - ``make synth SYN_TOP=knp_regs``
+     - 6,483
+     - 1,114
+     - 0
+     - 886.8 ps
+     - ``i_flush_pred_busy`` to ``o_prdata``
 
-After the changes the worst path of the ITLB runs from ``i_csr`` through the
-match count into ``c2_multi_r``. The worst path of the I-cache still starts
-at the AXI read channel (``i_axi_rid`` to ``u_mshr.marked_r``). The run of
-``knp_uc`` was started and did not finish mapping, so the micro-op cache has
-no figure.
+Every unit has more than four cells per flop: the decoder 10.7, the aligner
+13.7, the I-cache 9.7, the BPU 7.4, the FTQ 7.0, the register block 5.8,
+the BTB 5.7, the ITLB 4.8 and the indirect predictor 7.5. Every unit mapped
+well within an hour. The Yosys step took from 38 seconds (``knp_ind``) to
+4 minutes 50 seconds (``knp_itlb``), 18 minutes 40 seconds for the I-cache and
+42 minutes for the BTB, whose run shared the machine with several other
+syntheses and used the processor for 23 of those minutes.
+
+In the failing runs every endpoint among the 200 worst is an output reached
+from an input, a path that enters and leaves the unit without a flop and
+has 520.8 ps. These paths are timed across units below. In the BTB it is the L0 lookup (721 ps from ``i_s1_pc`` to
+``o_l0_pred``), and in the BPU the S2 and S1 next-PC select, from the L1
+answer or the L0 answer to the S0 outputs (1,025 ps from ``i_l1_hit`` and
+804 ps from ``i_l0_hit`` to ``o_s0_pc``). In the FTQ it is the predecode
+override to the room flag of the BPU (582 ps from ``i_pd_redirect`` to
+``o_room``).
 
 The queue was synthesized alone after the change of its write, with the
 unit budgets of the place-and-route section in the SDC (40% of the period on
@@ -318,77 +367,135 @@ slack in the joined design is not known.
      - 191,189
      - ``make synth SYN_TOP=knp_uq``
 
-A path that crosses units is estimated from two runs. The arrival at the
-output of the first unit is taken from its run and set as the input delay of
-the second unit in its run. The S1 loop of the predictor and the read of the
-L1 BTB are added up from the runs of ``knp_btb`` and ``knp_bpu``. No make
-target prints these estimates. They were read from OpenSTA reports on the
-netlists of the unit runs, with the input delays set by hand.
+Paths across units
+------------------
+
+A path that crosses units is estimated from the unit runs. The arrival at
+the output of the first unit, with its real input delays, is set as the
+input delay of the next unit in its run, and the slack is taken at the flop
+or macro pin where the path ends. No make target prints these estimates.
+They were read from OpenSTA reports on the netlists of the ``make synth
+SYN_TOP=`` runs in the table above, with the input delays set by hand. They
+include no wire between units.
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Before
-     - After
-   * - ITLB response (``u_itlb.c2_*``) through the I-cache tag compare into
-       the MSHR allocation (``u_mshr.marked_r``)
-     - -610.7 ps
-     - 197.6 ps
-   * - S1 PC through the L0 BTB compare and the next-PC adder back to the S1
-       PC (594.1 ps in the L0 BTB, 939.1 ps in the BPU)
-     - 1,048.7 ps
-     - not changed
-   * - S1 PC through the L0 BTB and the next-PC mux to the L1 BTB macro
-       address (594.1 ps, 928.9 ps and 816.4 ps, each the worst of its unit)
-     - at least 214.6 ps
-     - not changed
+     - Arrival at each unit boundary
+     - Slack
+   * - S1 loop: S1 PC through the L0 lookup and the next-PC select back to
+       the S1 PC
+     - ``o_s1_pc`` 110.8 ps, ``o_l0_pred`` 832.0 ps
+     - 902.1 ps
+   * - S1 PC through the L0 lookup and the next-PC select to the L1 BTB
+       macro address and enable
+     - ``o_l0_pred`` 832.0 ps, ``o_s0_pc`` 1,636.0 ps, ``o_s0_valid``
+       1,635.8 ps. The BTB needs 658.7 ps from ``i_s0_pc`` and 816.8 ps
+       from ``i_s0_valid`` to the macro pins, setup included
+     - 309.3 ps (address), 151.4 ps (enable)
+   * - S2 override: L1 tag compare through the override to the L1 BTB macro
+       address and enable
+     - ``o_l1_hit`` 693.7 ps, ``o_l1_meta`` 721.3 ps, ``o_l1_target``
+       808.3 ps, ``o_s0_pc`` 1,718.3 ps, ``o_s0_valid`` 1,721.7 ps
+     - 227.0 ps (address), 65.5 ps (enable)
+   * - Back-end redirect through the FTQ into the I-cache flush
+     - ``i_redirect`` 781.2 ps (the back-end budget), ``o_flush``
+       1,244.5 ps
+     - 138.9 ps
+   * - Back-end redirect through the FTQ and the next-PC select to the L1
+       BTB macro address
+     - ``o_restart_target`` 802.6 ps, ``o_restart_valid`` 1,034.6 ps,
+       ``o_restart_start`` 1,475.4 ps, ``o_s0_pc`` 2,278.2 ps,
+       ``o_s0_valid`` 2,248.0 ps
+     - -332.9 ps (address), -460.8 ps (enable)
+   * - ITLB response through the I-cache tag compare into the MSHRs
+     - ``o_resp`` 1,006.7 ps (every field taken at the latest one)
+     - 167.8 ps
 
-The ITLB response arrived at the I-cache at 820.1 ps (physical address),
-563.7 ps (hit) and 1,213.3 ps (fault), and the I-cache needed 2,371.2 ps more
-from the physical address. Three changes, none of which adds a cycle, bring
-this path and the AXI read path of the I-cache to a positive slack. After
-them the worst path of the estimate starts at the fault field of the
-response.
+The back-end redirect fails in this estimate. Its worst path runs from the
+redirect index through the FTQ read of the redirected block's start
+(``o_restart_start``) and the fall-through adder of the BPU to the S0 PC.
+The BPU takes that sum only for a predecode override, because a back-end
+redirect restarts at its own target, which reaches the BPU at 802.6 ps. The
+netlist still times the read, and the path must be removed in the RTL, for
+example by giving the predecode override its own start and prediction,
+read at the predecode pointer, so that the back-end redirect reaches S0
+only through its target and the selects. This change was not made. With
+the start and prediction at the unit budget of 1,041.6 ps instead, the S0
+PC is at 1,893.4 ps (51.9 ps of slack at the macro address) and the S0 valid
+at 1,863.2 ps (-76.4 ps at the macro enable). The histories of the
+redirected block (``o_restart_ghist``, 1,475.4 ps) are read the same way and
+feed the perceptron indexes.
 
-* The MSHRs compare every request address with the entries and with the
-  other requests at once. The n-th new request of a cycle takes the n-th free
-  entry, found from the free entries directly. Only single-bit terms pass
-  from one request to the next, where the address compares and the search for
-  a free entry used to be repeated in a chain of four requests.
-* The ITLB counts the matching entries in C1 and keeps the count in a
-  register. It forms the physical address in C2 from the entry read in C1
-  before the hit is known, so the address reaches the I-cache at 560.3 ps
-  and the hit at 409.0 ps. A response without a hit or with a fault carries
-  no address, and the I-cache and the prefetcher read the address only with
-  a hit and no fault.
-* The second line of a block (line b) is requested only within the page of
-  the first, so only the six line bits of the page offset are incremented.
-  The full 42-bit increment had been mapped as a ripple chain of about
-  1,000 ps behind the translated address.
+The S2 override also sets the S0 histories (``o_perc_s0_ghist``,
+``o_perc_s0_phist``, 1,731.4 ps at the BPU output) from which the perceptron
+forms its indexes, and the perceptron was not part of these runs, so that
+path is not estimated here. The BPU output for the indirect table
+(``o_ind_s0_*``) is at 1,706.2 ps.
 
-With these changes ``make test-icache``, ``make test-icache_stream``,
-``make formal-mshr``, ``make lint``, ``make elab`` and ten top-level tests
-pass (``top_smoke``, ``top_perf``, ``top_perf_nouc``, ``top_uc_perf``,
-``top_uc_redirect``, ``top_uc_redirect_l0off``, ``top_sv39``, ``top_sv48``,
-``top_vm_walk`` and ``top_vm_fault``). Their latency and throughput figures
-equal those given in the README. The rest of the suite was not run on them.
+The micro-op cache served flags (``i_uc_served``) need 1,005.4 ps in the
+I-cache to the latest flop, a wait-queue entry, and 788.9 ps to the MSHRs
+(1,463.5 ps to the MSHRs before the change). The I-cache therefore meets
+timing if the flags arrive at its port by 1,579.5 ps. Their arrival from
+``knp_uc`` is not measured here.
 
-The redirect input of the back end is not on a failing path. In the full
-design before these changes its worst paths had 256.9 ps (L1 BTB macro row
-select) and 368.3 ps (``u_bpu.o_pc_hi``) of slack, as listed above. The
-perceptron index, which the S1 prediction reaches through the history
-update, was not timed alone. The I-cache needs 1,463.5 ps from
-``i_uc_served`` to the MSHRs after the changes (1,838.8 ps before), so the
-path from the micro-op cache lookup meets timing if the served flags arrive
-before 1,121.5 ps. Their arrival is not known without a run of ``knp_uc``.
+Changes
+~~~~~~~
+
+The changes below add no cycle. ``make test-top_perf`` and ``make
+test-top_perf_nouc`` give 1.000 blocks per cycle on L0 taken branches,
+``make test-top_uc_redirect``, ``make test-top_uc_redirect_l0off`` and
+``make test-top_uc_b2b`` give 4 cycles from a redirect to the first micro-op
+on a micro-op cache hit and 6 on an I-cache hit, as before.
+
+* The next PC of a block that falls through is its start plus its length. The
+  length comes from the L0 or L1 answer, so the BPU adds it to the low six
+  bits only and uses the carry to choose the upper bits or their increment,
+  which are formed from the registered start.
+* In S2 and S3 the fall-through and both slot targets are each compared
+  with the next PC that the stage before guessed, ahead of the direction.
+  The direction then selects the candidate and its compare, so neither the
+  adder nor the 49-bit compare waits for the L1 hit or the perceptron sum.
+  A simulation assertion checks each choice against the full computation.
+* A miss in C2 reaches the MSHRs without the served flag and the flush, and
+  the MSHRs take a kill for each request at the end of the cycle. A killed
+  request is placed like any other, and only its outputs and its entry are
+  dropped, so the entry stays free and a later request of the same cycle
+  that merges into its line is refused. ``make formal-mshr`` proves the MSHR
+  properties with the kill inputs free.
+* The I-cache counts the survivors of a flush in its wait queue from the
+  head to the first flushed entry, because the flushed entries form the
+  young end of the queue. The 32-input adder tree that added up the flushed
+  entries behind the flush pointer is gone. A simulation assertion checks
+  the new count against the old one.
+* The I-cache miss and prefetch-use events leave the I-cache from registers,
+  one cycle late, which takes the tag compare off the event counters.
+
+With these changes ``make lint``, ``make test-icache``, ``make
+test-icache_stream`` (0.915 R beats per cycle, as before), ``make
+formal-mshr``, ``make test-ftq_random``, ``make test-ftq_directed``, ``make
+test-ftq_uq`` and the top-level tests ``top_smoke``, ``top_perf``,
+``top_perf_nouc``, ``top_uc_redirect``, ``top_uc_redirect_l0off``,
+``top_uc_b2b``, ``top_branches``, ``top_calls``, ``top_random``,
+``top_random_nouc`` and ``top_sv39`` pass. The rest of the suite was not run
+on them.
+
+Earlier changes, measured on the earlier revision, brought the ITLB response
+path into the I-cache from -610.7 ps to 197.6 ps. The MSHRs compare every
+request address with the entries and with the other requests at once, and
+the n-th new request of a cycle takes the n-th free entry. The ITLB counts
+the matching entries in C1 and forms the physical address in C2 from the
+entry read in C1 before the hit is known, and a response without a hit or
+with a fault carries no address. Line b of a block is requested only within
+the page of line a, so only the six line bits of the page offset are
+incremented.
 
 The full design was not synthesized to the end after these changes. Two
 attempts were stopped when the machine ran out of memory, before mapping,
 and a third, on the merged revision with every change above, was still in
-the ABC mapping after 70 minutes when the results were collected. The S2
-override path therefore remains the worst path known, and the slack after
-the changes is not known.
+the ABC mapping after 70 minutes when the results were collected. The slack
+of the whole design after the changes is therefore not known.
 
 Place and route
 ---------------
