@@ -472,7 +472,7 @@ on a micro-op cache hit and 6 on an I-cache hit, as before.
 * The I-cache miss and prefetch-use events leave the I-cache from registers,
   one cycle late, which takes the tag compare off the event counters.
 
-With these changes ``make lint``, ``make test-icache``, ``make
+With these changes ``make lint``, ``make elab``, ``make test-icache``, ``make
 test-icache_stream`` (0.915 R beats per cycle, as before), ``make
 formal-mshr``, ``make test-ftq_random``, ``make test-ftq_directed``, ``make
 test-ftq_uq`` and the top-level tests ``top_smoke``, ``top_perf``,
