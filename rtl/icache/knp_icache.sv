@@ -159,6 +159,8 @@ module knp_icache
   knp_vaddr_t c2_va_r;
   logic c2_replay;
   logic c2_served;
+  logic c2_drop;
+  logic c2_early;
   logic c2_live;
   logic [3:0] c2_ofs;
   logic c2_upper;
@@ -168,6 +170,7 @@ module knp_icache
   logic tlb_ok;
   knp_fault_e tlb_fault;
   logic lookup;
+  logic lookup_early;
   logic [TAG_W-1:0] pa_tag;
   logic [LINE_ADDR_W-1:0] pa_line_a;
   logic [WAYS-1:0] hit_way_a;
@@ -398,22 +401,27 @@ module knp_icache
 
   // c2 lookup; a block that the micro-op cache serves is dropped here, and leaves the queue if it
   // came from there
+  // The served flags and the flush arrive late, so a miss goes to the mshrs
+  // without them and is killed there at the end of the cycle.
   assign c2_served = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
-  assign c2_live = c2_valid_r && !(c2_from_queue_r && c2_kill_r) && !c2_served &&
-      !flush_hits(i_flush, c2_r.ptr);
-  assign c2_ofs   = c2_va_r[4:1];
+  assign c2_drop = c2_served || flush_hits(i_flush, c2_r.ptr);
+  assign c2_early = c2_valid_r && !(c2_from_queue_r && c2_kill_r);
+  assign c2_live = c2_early && !c2_drop;
+
+  assign c2_ofs = c2_va_r[4:1];
   assign c2_upper = c2_va_r[5];
   assign c2_cross = (c2_va_r[11:5] == '1);
-  assign need_a   = !c2_r.bad;
-  assign need_b   = !c2_r.bad && c2_upper && !c2_cross;
+  assign need_a = !c2_r.bad;
+  assign need_b = !c2_r.bad && c2_upper && !c2_cross;
 
-  assign tlb_ok   = i_tlb_resp.hit;
+  assign tlb_ok = i_tlb_resp.hit;
   always_comb begin
     tlb_fault = i_tlb_resp.fault;
     if (c2_r.bad && (tlb_fault == FAULT_NONE)) tlb_fault = FAULT_ACCESS;
   end
 
-  assign lookup = c2_live && tlb_ok && (tlb_fault == FAULT_NONE);
+  assign lookup_early = c2_early && tlb_ok && (tlb_fault == FAULT_NONE);
+  assign lookup = lookup_early && !c2_drop;
   assign o_tlb_walk_ok = c2_live;
   assign pa_tag = i_tlb_resp.paddr[PA_W-1:12];
   assign pa_line_a = i_tlb_resp.paddr[PA_W-1:6];
@@ -427,8 +435,8 @@ module knp_icache
 
   assign hit_a = (hit_way_a != '0);
   assign hit_b = (hit_way_b != '0);
-  assign miss_a = lookup && need_a && !c2_r.err[0] && !hit_a;
-  assign miss_b = lookup && need_b && !c2_r.err[1] && !hit_b && (i_tlb_resp.fault_next == FAULT_NONE);
+  assign miss_a = lookup_early && need_a && !c2_r.err[0] && !hit_a;
+  assign miss_b = lookup_early && need_b && !c2_r.err[1] && !hit_b && (i_tlb_resp.fault_next == FAULT_NONE);
   assign ok_a = !need_a || (tlb_fault != FAULT_NONE) || c2_r.err[0] || hit_a;
   assign ok_b = !need_b || (tlb_fault != FAULT_NONE) || (i_tlb_resp.fault_next != FAULT_NONE) ||
       c2_r.err[1] || hit_b;
@@ -458,7 +466,7 @@ module knp_icache
   // a line is listed once, so it is never fetched twice
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      refused[l] = req_valid[l+1] && !req_ok[l+1];
+      refused[l] = req_valid[l+1] && !c2_drop && !req_ok[l+1];
       repeated[l] = 1'b0;
       repeated_slot[l] = '0;
       for (int i = 0; i < RETRY_DEPTH; i++) begin
@@ -552,6 +560,7 @@ module knp_icache
       .i_rst_n     (i_rst_n),
       .i_req_valid ({pf_req_valid, req_valid}),
       .i_req_alloc ({!demand_waiting, demand_alloc, demand_alloc, 1'b1}),
+      .i_req_kill  ({1'b0, c2_drop, c2_drop, 1'b0}),
       .i_req_pf    (4'b1000),
       .i_req_line  ({pf_req_line, req_line}),
       .i_req_set   ({pf_req_set, req_set}),
@@ -746,9 +755,31 @@ module knp_icache
 
   assign hold_push = hold_valid_r && hold_follow_r;
 
+  // Flushed entries form the young end of the queue, so the survivors are
+  // counted from the head to the first flushed entry instead of adding up the
+  // flushed ones, which takes a long adder tree behind the flush.
+  logic [QUEUE_DEPTH-1:0] gone;
+  logic [QUEUE_DEPTH-1:0] gone_first;
+  logic [Q_PTR_W-1:0] gone_idx;
+  logic [Q_CNT_W-1:0] gone_left;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      gone[i] = (32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) &&
+          flush_hits(i_flush, queue_r[i].ptr);
+    end
+    gone_idx = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      gone_first[i] = gone[i] && !gone[(i+QUEUE_DEPTH-1)%QUEUE_DEPTH];
+      if (gone_first[i]) gone_idx = gone_idx | Q_PTR_W'(i);
+    end
+  end
+
+  // a full queue that is flushed whole has no first entry
+  assign gone_left = (gone_first != '0) ? Q_CNT_W'(Q_PTR_W'(gone_idx - head_r)) : '0;
+
   // wait queue update
   always_comb begin
-    logic [Q_CNT_W-1:0] flushed;
     logic [Q_PTR_W-1:0] prev;
     entry_t held;
     queue_nxt = queue_r;
@@ -780,16 +811,9 @@ module knp_icache
       end
     end
 
-    // flushed entries form the young end of the queue
-    flushed = '0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) && flush_hits(
-              i_flush, queue_r[i].ptr
-          )) begin
-        flushed = flushed + 1'b1;
-      end
+    if (gone != '0) begin
+      count_nxt = gone_left;
     end
-    count_nxt = count_r - flushed;
 
     if (c2_replay && c2_served && !flush_hits(i_flush, c2_r.ptr)) begin
       head_nxt  = head_r + 1'b1;
@@ -865,8 +889,23 @@ module knp_icache
 
   assign o_blk_valid = i_rst_n && out_valid_r && !out_pending_r;
   assign o_blk = out_r;
-  assign o_miss = i_rst_n && c2_live && (miss_a || miss_b) && !c2_r.missed;
-  assign o_pf_used = pf_used_mshr + 2'(pf_used_line[0]) + 2'(pf_used_line[1]);
+  // event outputs leave from registers, a cycle late, to keep the lookup off
+  // the counters
+  logic miss_r;
+  logic [1:0] pf_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      miss_r <= 1'b0;
+      pf_used_r <= '0;
+    end else begin
+      miss_r <= c2_live && (miss_a || miss_b) && !c2_r.missed;
+      pf_used_r <= pf_used_mshr + 2'(pf_used_line[0]) + 2'(pf_used_line[1]);
+    end
+  end
+
+  assign o_miss = i_rst_n && miss_r;
+  assign o_pf_used = pf_used_r;
 
   /* verilator lint_off UNUSED */
   // offset bits repeat the set, and the prefetcher needs only the outcome of its request
@@ -926,6 +965,13 @@ module knp_icache
   ) && $onehot0(
       hit_way_b
   )));
+
+  // the survivor count agrees with the flushed entries counted one by one
+  a_flush_young_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (gone != '0) |-> (32'(count_r) - $countones(
+      gone
+  ) == 32'(gone_left)));
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= QUEUE_DEPTH);
