@@ -79,6 +79,22 @@ package knp_uop_pkg;
     knp_vaddr_t   pred_target;
   } knp_uop_t;
 
+  // micro-op queue entry, the part of a micro-op that is not shared by its block
+  typedef struct packed {
+    knp_op_t      op;
+    knp_ftq_ptr_t ptr;
+    knp_ofs_t     ofs;
+    logic         src_uc;
+    logic         pred_taken;
+  } knp_uq_entry_t;
+
+  // micro-op queue block record: start and predicted target of one fetch block
+  typedef struct packed {
+    knp_vaddr_t start;
+    logic       bad;
+    knp_vaddr_t target;
+  } knp_uq_block_t;
+
   // micro-op at the output port
   typedef struct packed {
     knp_op_t         op;

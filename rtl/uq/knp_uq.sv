@@ -48,69 +48,109 @@ module knp_uq
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned WR_LANES = UC_LANES;
-  localparam int unsigned WR_IDX_W = (WR_LANES > 1) ? $clog2(WR_LANES) : 1;
+  localparam int unsigned BANKS = OUT_LANES;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned ROW_W = IDX_W - BANK_W;
+  localparam int unsigned CANDS = (WR_LANES + BANKS - 1) / BANKS;
+
+  // The queue never holds more blocks than the FTQ has entries, nor more than it has entries
+  // itself, so a record per FTQ index is enough.
+  localparam int unsigned BLOCKS = (DEPTH < FTQ_DEPTH) ? DEPTH : FTQ_DEPTH;
+  localparam int unsigned BLK_W = $clog2(BLOCKS);
+  localparam int unsigned BLK_ROW_W = BLK_W - BANK_W;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
-  // queue state
-  knp_uop_t                     entry_r        [DEPTH];
-  knp_uop_t                     entry_nxt      [DEPTH];
-  idx_t                         head_r;
-  idx_t                         head_nxt;
-  idx_t                         head_out_r;
-  idx_t                         head_out_nxt;
-  cnt_t                         count_r;
-  cnt_t                         count_nxt;
-  cnt_t                         out_count_r;
-  cnt_t                         out_count_nxt;
-  knp_ftq_ptr_t                 expected_r;
-  knp_ftq_ptr_t                 expected_nxt;
+  // ring, banked by position mod BANKS
+  knp_uq_entry_t [    DEPTH-1:0]                 entry_r;
+  knp_uq_entry_t [    DEPTH-1:0]                 entry_nxt;
+  knp_uq_block_t [   BLOCKS-1:0]                 block_r;
+  knp_uq_block_t [   BLOCKS-1:0]                 block_nxt;
+  idx_t                                          head_r;
+  idx_t                                          head_nxt;
+  idx_t                                          head_out_r;
+  idx_t                                          head_out_nxt;
+  cnt_t                                          count_r;
+  cnt_t                                          count_nxt;
+  cnt_t                                          out_count_r;
+  cnt_t                                          out_count_nxt;
+  knp_ftq_ptr_t                                  expected_r;
+  knp_ftq_ptr_t                                  expected_nxt;
 
   // output register
-  logic         [OUT_LANES-1:0] out_valid_r;
-  logic         [OUT_LANES-1:0] out_valid_nxt;
-  logic         [OUT_LANES-1:0] out_show;
-  knp_uop_out_t [OUT_LANES-1:0] out_uop_r;
-  knp_uop_out_t [OUT_LANES-1:0] out_uop_nxt;
-  knp_ftq_ptr_t [OUT_LANES-1:0] out_ptr_r;
-  knp_ftq_ptr_t [OUT_LANES-1:0] out_ptr_nxt;
+  logic          [OUT_LANES-1:0]                 out_valid_r;
+  logic          [OUT_LANES-1:0]                 out_valid_nxt;
+  logic          [OUT_LANES-1:0]                 out_show;
+  knp_uq_entry_t [OUT_LANES-1:0]                 out_entry_r;
+  knp_uq_entry_t [OUT_LANES-1:0]                 out_entry_nxt;
+  knp_vaddr_t    [OUT_LANES-1:0]                 out_pc_r;
+  knp_vaddr_t    [OUT_LANES-1:0]                 out_pc_nxt;
+  logic          [OUT_LANES-1:0]                 out_bad_r;
+  logic          [OUT_LANES-1:0]                 out_bad_nxt;
+  knp_vaddr_t    [OUT_LANES-1:0]                 out_target_r;
+  knp_vaddr_t    [OUT_LANES-1:0]                 out_target_nxt;
+  logic                                          out_paged_r;
+  logic          [     HI_W-1:0]                 out_hi_r;
+  logic                                          out_load;
 
   // stream selection
-  knp_ftq_ptr_t                 dec_ptr;
-  knp_ftq_ptr_t                 uc_ptr;
-  cnt_t                         dec_size;
-  cnt_t                         uc_size;
-  cnt_t                         space;
-  logic                         dec_drop;
-  logic                         uc_drop;
-  logic                         dec_turn;
-  logic                         uc_turn;
-  logic                         dec_take;
-  logic                         uc_take;
-  logic                         write;
-  logic                         write_last;
-  cnt_t                         write_size;
-  knp_uop_t     [ WR_LANES-1:0] write_uop;
-  idx_t                         tail;
+  knp_ftq_ptr_t                                  dec_ptr;
+  knp_ftq_ptr_t                                  uc_ptr;
+  cnt_t                                          space;
+  logic          [ WR_LANES-1:0]                 room;
+  logic                                          dec_fits;
+  logic                                          uc_fits;
+  logic                                          dec_drop;
+  logic                                          uc_drop;
+  logic                                          dec_turn;
+  logic                                          uc_turn;
+  logic                                          dec_take;
+  logic                                          uc_take;
+  logic                                          uc_selected;
+  logic                                          write;
+  logic                                          write_last;
+  cnt_t                                          write_size;
+  logic          [ WR_LANES-1:0]                 write_lane;
+  knp_uop_t      [ WR_LANES-1:0]                 write_uop;
+  idx_t                                          tail;
+
+  // ring write
+  knp_uq_entry_t [    CANDS-1:0][BANKS-1:0]      cand;
+  logic          [    CANDS-1:0][BANKS-1:0]      cand_valid;
+
+  // block record write
+  knp_vaddr_t                                    write_start;
+  knp_vaddr_t                                    write_target;
+  logic                                          write_taken;
+
+  // ring read and bypass
+  cnt_t                                          avail;
+  knp_uq_entry_t [    BANKS-1:0]                 bank_read;
+  knp_uq_entry_t [OUT_LANES-1:0]                 ring_lane;
+  knp_uq_block_t [    BANKS-1:0]                 block_read;
+  knp_uq_block_t [OUT_LANES-1:0]                 lane_block;
+  knp_uop_t      [OUT_LANES-1:0]                 bypass_uop;
+  logic          [OUT_LANES-1:0]                 bypass_valid;
+  logic          [OUT_LANES-1:0]                 from_ring;
+  knp_ftq_ptr_t  [OUT_LANES-1:0]                 lane_ptr;
+  logic                                          paged;
 
   // flush and pop
-  logic         [    DEPTH-1:0] occupied;
-  logic         [    DEPTH-1:0] flushed;
-  cnt_t                         survivors;
-  cnt_t                         survivors_left;
-  logic                         pop;
-  logic                         hold;
-  logic                         paged;
+  logic          [    DEPTH-1:0]                 occupied;
+  logic          [    DEPTH-1:0]                 flushed;
+  cnt_t                                          survivors;
+  cnt_t                                          survivors_left;
+  logic          [OUT_LANES-1:0]                 out_hit;
+  cnt_t                                          out_kept;
+  logic                                          pop;
+  logic                                          hold;
 
   // output refill
-  logic         [OUT_LANES-1:0] fresh_valid;
-  cnt_t                         fresh_count;
-  cnt_t                         fresh_avail;
-  logic         [OUT_LANES-1:0] held_valid;
-  cnt_t                         held_count;
+  logic          [OUT_LANES-1:0]                 fresh_valid;
+  logic          [OUT_LANES-1:0]                 held_valid;
 
-  function automatic cnt_t lane_count(logic [WR_LANES-1:0] lanes);
+  function automatic cnt_t ones(logic [WR_LANES-1:0] lanes);
     cnt_t n;
     n = '0;
     for (int unsigned k = 0; k < WR_LANES; k++) n = n + cnt_t'(lanes[k]);
@@ -124,12 +164,33 @@ module knp_uq
     return {{HI_W{1'b0}}, addr};
   endfunction
 
+  function automatic knp_uq_entry_t to_entry(knp_uop_t u);
+    knp_uq_entry_t e;
+    e.op = u.op;
+    e.ptr = u.ptr;
+    e.ofs = u.ofs;
+    e.src_uc = u.src_uc;
+    e.pred_taken = u.pred_taken;
+    return e;
+  endfunction
+
+  // offset of the first parcel of a micro-op, in bytes from its block start
+  function automatic knp_vaddr_t first_bytes(knp_ofs_t ofs, knp_op_t op);
+    return knp_vaddr_t'({ofs - knp_ofs_t'(op.npar), 1'b0});
+  endfunction
+
   // stream selection
   assign dec_ptr = i_dec_uop[0].ptr;
   assign uc_ptr = i_uc_uop[0].ptr;
-  assign dec_size = lane_count(WR_LANES'(i_dec_lane_valid));
-  assign uc_size = lane_count(i_uc_lane_valid);
   assign space = cnt_t'(DEPTH) - count_r;
+
+  // lanes are contiguous, so a group fits when no lane at or past the free space is valid
+  always_comb begin
+    for (int unsigned k = 0; k < WR_LANES; k++) room[k] = cnt_t'(k) < space;
+  end
+
+  assign uc_fits = (i_uc_lane_valid & ~room) == '0;
+  assign dec_fits = (i_dec_lane_valid & ~room[DEC_LANES-1:0]) == '0;
 
   // groups of completed or flushed blocks are accepted and discarded
   assign dec_drop = ptr_younger(expected_r, dec_ptr) || flush_hits(i_flush, dec_ptr);
@@ -137,34 +198,97 @@ module knp_uq
   assign dec_turn = (dec_ptr == expected_r) && !flush_hits(i_flush, dec_ptr);
   assign uc_turn = (uc_ptr == expected_r) && !flush_hits(i_flush, uc_ptr);
 
-  assign uc_take = i_uc_valid && uc_turn && (uc_size <= space);
-  assign dec_take = i_dec_valid && dec_turn && (dec_size <= space) && !(i_uc_valid && uc_turn);
+  assign uc_take = i_uc_valid && uc_turn && uc_fits;
+  assign dec_take = i_dec_valid && dec_turn && dec_fits && !(i_uc_valid && uc_turn);
 
-  assign o_uc_ready = i_rst_n && (uc_drop || (uc_turn && (uc_size <= space)));
-  assign o_dec_ready = i_rst_n && (dec_drop ||
-                                   (dec_turn && (dec_size <= space) && !(i_uc_valid && uc_turn)));
+  assign o_uc_ready = i_rst_n && (uc_drop || (uc_turn && uc_fits));
+  assign o_dec_ready = i_rst_n && (dec_drop || (dec_turn && dec_fits && !(i_uc_valid && uc_turn)));
 
-  // write group
+  // The data select leaves out the flush, which stops both streams when it hits their block.
+  assign uc_selected = i_uc_valid && (uc_ptr == expected_r);
+
   always_comb begin
-    write_uop = '0;
-    for (int unsigned k = 0; k < DEC_LANES; k++) write_uop[k] = i_dec_uop[k];
-    if (uc_take) write_uop = i_uc_uop;
+    write_uop = i_uc_uop;
+    if (!uc_selected) begin
+      for (int unsigned k = 0; k < DEC_LANES; k++) write_uop[k] = i_dec_uop[k];
+    end
+  end
+
+  always_comb begin
+    write_lane = '0;
+    if (uc_take) write_lane = i_uc_lane_valid;
+    if (dec_take) write_lane = WR_LANES'(i_dec_lane_valid);
   end
 
   assign write = uc_take || dec_take;
-  assign write_size = uc_take ? uc_size : (dec_take ? dec_size : '0);
+  assign write_size = ones(write_lane);
   assign write_last = (uc_take && i_uc_last) || (dec_take && i_dec_last);
   assign tail = head_r + idx_t'(count_r);
 
-  // rotate the write group onto the ring. Each entry picks its own lane, so an entry sees one
-  // lane mux and not a chain of one mux per lane.
+  // rotate each run of BANKS write lanes by the tail, so that bank b sees one lane per run
   always_comb begin
-    for (int unsigned e = 0; e < DEPTH; e++) entry_nxt[e] = entry_r[e];
+    for (int unsigned c = 0; c < CANDS; c++) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (c * BANKS + b < WR_LANES) begin
+          cand[c][b] = to_entry(write_uop[c*BANKS+b]);
+          cand_valid[c][b] = write_lane[c*BANKS+b];
+        end else begin
+          cand[c][b] = '0;
+          cand_valid[c][b] = 1'b0;
+        end
+      end
+    end
+    for (int unsigned s = 0; s < BANK_W; s++) begin
+      if (tail[s]) begin
+        knp_uq_entry_t [CANDS-1:0][BANKS-1:0] shifted;
+        logic [CANDS-1:0][BANKS-1:0] shifted_valid;
+        for (int unsigned c = 0; c < CANDS; c++) begin
+          for (int unsigned b = 0; b < BANKS; b++) begin
+            shifted[c][b] = cand[c][(b+BANKS-(1<<s))%BANKS];
+            shifted_valid[c][b] = cand_valid[c][(b+BANKS-(1<<s))%BANKS];
+          end
+        end
+        cand = shifted;
+        cand_valid = shifted_valid;
+      end
+    end
+  end
+
+  // an entry takes the run that its distance from the tail falls in
+  always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      idx_t lane;
-      lane = idx_t'(e) - tail;
-      if (write && (32'(lane) < WR_LANES) && (cnt_t'(lane) < write_size)) begin
-        entry_nxt[e] = write_uop[WR_IDX_W'(lane)];
+      idx_t rel;
+      rel = idx_t'(e) - tail;
+      entry_nxt[e] = entry_r[e];
+      for (int unsigned c = 0; c < CANDS; c++) begin
+        if (write && (32'(rel >> BANK_W) == c) && cand_valid[c][e%BANKS]) begin
+          entry_nxt[e] = cand[c][e%BANKS];
+        end
+      end
+    end
+  end
+
+  // block record: start and bad flag from lane 0, target from the predicted-taken lane
+  assign write_start = write_uop[0].pc - first_bytes(write_uop[0].ofs, write_uop[0].op);
+
+  always_comb begin
+    write_taken  = 1'b0;
+    write_target = '0;
+    for (int unsigned k = 0; k < WR_LANES; k++) begin
+      if (write_lane[k] && write_uop[k].pred_taken) begin
+        write_taken  = 1'b1;
+        write_target = write_target | write_uop[k].pred_target;
+      end
+    end
+  end
+
+  always_comb begin
+    block_nxt = block_r;
+    for (int unsigned r = 0; r < BLOCKS; r++) begin
+      if (write && (expected_r[BLK_W-1:0] == BLK_W'(r))) begin
+        block_nxt[r].start = write_start;
+        block_nxt[r].bad   = write_uop[0].pc_bad;
+        if (write_taken) block_nxt[r].target = write_target;
       end
     end
   end
@@ -185,8 +309,11 @@ module knp_uq
   // hold lanes of a block that is fetched again. They are hidden here and dropped by the flush.
   // The back-end redirect (all set) is left out, because its cycle may still show lanes.
   always_comb begin
+    out_kept = '0;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      out_show[j] = out_valid_r[j] && !(!i_flush.all && flush_hits(i_flush, out_ptr_r[j]));
+      out_hit[j]  = flush_hits(i_flush, out_entry_r[j].ptr);
+      out_show[j] = out_valid_r[j] && !(!i_flush.all && out_hit[j]);
+      out_kept    = out_kept + cnt_t'(out_valid_r[j] && !out_hit[j]);
     end
   end
 
@@ -195,53 +322,111 @@ module knp_uq
   assign pop = o_valid && i_ready;
   assign hold = o_valid && !i_ready;
 
-  // out_count_r is zero whenever the output is empty, so one form serves pop and idle
-  assign survivors_left = (survivors > out_count_r) ? survivors - out_count_r : '0;
-  assign fresh_avail = survivors_left + write_size;
+  // A group with hidden lanes is never held, yet its data need not load either: the flush that
+  // hides lane 0 removes the whole ring and stops both streams.
+  assign out_load = !(out_valid_r[0] && !i_ready);
+
+  // kept output lanes lead the survivors, so they are taken off at a pop
+  assign survivors_left = pop ? survivors - out_kept : survivors;
+
+  // ring read as it stood at the start of the cycle, one row per bank, rotated by the head
+  assign avail = count_r - out_count_r;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [ROW_W-1:0] row;
+      row = head_out_r[IDX_W-1:BANK_W] +
+          ROW_W'(BANK_W'(b) < head_out_r[BANK_W-1:0]);
+      bank_read[b] = entry_r[{row, BANK_W'(b)}];
+    end
+    ring_lane = bank_read;
+    for (int unsigned s = 0; s < BANK_W; s++) begin
+      if (head_out_r[s]) begin
+        knp_uq_entry_t [OUT_LANES-1:0] shifted;
+        for (int unsigned j = 0; j < OUT_LANES; j++) shifted[j] = ring_lane[(j+(1<<s))%BANKS];
+        ring_lane = shifted;
+      end
+    end
+  end
+
+  // The lanes read from the ring cover consecutive blocks from that of lane 0, so the block
+  // records are banked by FTQ index mod BANKS in the same way.
+  always_comb begin
+    knp_ftq_ptr_t base;
+    base = ring_lane[0].ptr;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [BLK_ROW_W-1:0] row;
+      row = base[BLK_W-1:BANK_W] + BLK_ROW_W'(BANK_W'(b) < base[BANK_W-1:0]);
+      block_read[b] = block_r[{row, BANK_W'(b)}];
+    end
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      lane_block[j] = block_read[ring_lane[j].ptr[BANK_W-1:0]];
+    end
+  end
+
+  // bypass of the incoming group behind the ring lanes
+  always_comb begin
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      bypass_uop[j]   = write_uop[j];
+      bypass_valid[j] = write_lane[j];
+    end
+    for (int unsigned s = 0; s < BANK_W; s++) begin
+      if (avail[s]) begin
+        knp_uop_t [OUT_LANES-1:0] shifted;
+        logic [OUT_LANES-1:0] shifted_valid;
+        for (int unsigned j = 0; j < OUT_LANES; j++) begin
+          shifted[j] = (j >= (1 << s)) ? bypass_uop[j-(1<<s)] : '0;
+          shifted_valid[j] = (j >= (1 << s)) ? bypass_valid[j-(1<<s)] : 1'b0;
+        end
+        bypass_uop   = shifted;
+        bypass_valid = shifted_valid;
+      end
+    end
+  end
+
   assign paged = (i_csr.satp_mode != SATP_BARE) && (i_csr.priv != PRIV_M);
 
-  // refill from the ring after this cycle's write
+  // rebuild pc and target of the ring lanes from their block records
+  always_comb begin
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      from_ring[j] = cnt_t'(j) < avail;
+      if (from_ring[j]) begin
+        out_entry_nxt[j] = ring_lane[j];
+        out_pc_nxt[j] = lane_block[j].start + first_bytes(ring_lane[j].ofs, ring_lane[j].op);
+        out_bad_nxt[j] = lane_block[j].bad;
+        out_target_nxt[j] = ring_lane[j].pred_taken ? lane_block[j].target : '0;
+        lane_ptr[j] = ring_lane[j].ptr;
+      end else begin
+        out_entry_nxt[j] = to_entry(bypass_uop[j]);
+        out_pc_nxt[j] = bypass_uop[j].pc;
+        out_bad_nxt[j] = bypass_uop[j].pc_bad;
+        out_target_nxt[j] = bypass_uop[j].pred_taken ? bypass_uop[j].pred_target : '0;
+        lane_ptr[j] = expected_r;
+      end
+    end
+  end
+
+  // refill: lanes of final blocks that the flush leaves, up to the first gap
   always_comb begin
     logic run;
     run = 1'b1;
-    fresh_count = '0;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      run = run && (cnt_t'(j) < fresh_avail) && ptr_younger(i_final_ptr, out_ptr_nxt[j]);
+      run = run && (from_ring[j] || (write && bypass_valid[j])) &&
+          ptr_younger(i_final_ptr, lane_ptr[j]) && !flush_hits(i_flush, lane_ptr[j]);
       fresh_valid[j] = run;
-      fresh_count = fresh_count + cnt_t'(run);
     end
   end
 
   // a held group only loses flushed lanes
-  always_comb begin
-    held_count = '0;
-    for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      held_valid[j] = out_valid_r[j] && (cnt_t'(j) < survivors);
-      held_count = held_count + cnt_t'(held_valid[j]);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      knp_uop_t uop;
-      uop = entry_nxt[head_out_r+idx_t'(j)];
-      out_uop_nxt[j].op = uop.op;
-      out_uop_nxt[j].pc = extend(uop.pc, uop.pc_bad, paged, i_pc_hi);
-      out_uop_nxt[j].ftq_idx = uop.ptr[FTQ_IDX_W-1:0];
-      out_uop_nxt[j].ofs = uop.ofs;
-      out_uop_nxt[j].src_uc = uop.src_uc;
-      out_uop_nxt[j].pred_taken = uop.pred_taken;
-      out_uop_nxt[j].pred_target = extend(uop.pred_target, 1'b0, paged, i_pc_hi);
-      out_ptr_nxt[j] = uop.ptr;
-    end
-  end
+  assign held_valid = out_valid_r & ~out_hit;
 
   // next state
   always_comb begin
     head_nxt = pop ? head_out_r : head_r;
-    count_nxt = (pop ? survivors_left : survivors) + write_size;
+    count_nxt = survivors_left + write_size;
     out_valid_nxt = hold ? held_valid : fresh_valid;
-    out_count_nxt = hold ? held_count : fresh_count;
+    out_count_nxt = '0;
+    for (int unsigned j = 0; j < OUT_LANES; j++) out_count_nxt = out_count_nxt + cnt_t'(out_valid_nxt[j]);
     head_out_nxt = head_nxt + idx_t'(out_count_nxt);
   end
 
@@ -280,19 +465,38 @@ module knp_uq
 
   // payload, qualified by the control state above
   always_ff @(posedge i_clk) begin
-    for (int unsigned e = 0; e < DEPTH; e++) entry_r[e] <= entry_nxt[e];
-    if (!hold) begin
-      out_uop_r <= out_uop_nxt;
-      out_ptr_r <= out_ptr_nxt;
+    entry_r <= entry_nxt;
+    block_r <= block_nxt;
+    if (out_load) begin
+      out_entry_r <= out_entry_nxt;
+      out_pc_r <= out_pc_nxt;
+      out_bad_r <= out_bad_nxt;
+      out_target_r <= out_target_nxt;
+      out_paged_r <= paged;
+      out_hi_r <= i_pc_hi;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      o_uop[j].op = out_entry_r[j].op;
+      o_uop[j].pc = extend(out_pc_r[j], out_bad_r[j], out_paged_r, out_hi_r);
+      o_uop[j].ftq_idx = out_entry_r[j].ptr[FTQ_IDX_W-1:0];
+      o_uop[j].ofs = out_entry_r[j].ofs;
+      o_uop[j].src_uc = out_entry_r[j].src_uc;
+      o_uop[j].pred_taken = out_entry_r[j].pred_taken;
+      o_uop[j].pred_target = extend(out_target_r[j], 1'b0, out_paged_r, out_hi_r);
     end
   end
 
   assign o_lane_valid = out_show & {OUT_LANES{i_rst_n}};
-  assign o_uop = out_uop_r;
   assign o_count = count_r;
 
 `ifndef FORMAL
   logic [DEPTH-1:0] flushed_by_position;
+  knp_uq_entry_t    head_entry;
+  knp_uq_entry_t    last_entry;
+  logic             continuing;
 
   function automatic logic [DEPTH-1:0] low_mask(cnt_t n);
     return (DEPTH'(1) << n) - 1'b1;
@@ -303,6 +507,10 @@ module knp_uq
       flushed_by_position[i] = flushed[head_r+idx_t'(i)] && (cnt_t'(i) < count_r);
     end
   end
+
+  assign head_entry = entry_r[head_r];
+  assign last_entry = entry_r[tail-1'b1];
+  assign continuing = (count_r != '0) && (last_entry.ptr == expected_r);
 
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
@@ -349,6 +557,40 @@ module knp_uq
   a_one_stream_per_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_uc_valid && uc_turn && i_dec_valid && dec_turn));
 
+  // a block record stays put while any micro-op of its block is in the ring
+  a_blocks_fit_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_r != '0) |-> 32'(knp_ftq_ptr_t'(last_entry.ptr - head_entry.ptr)) < BLOCKS);
+
+  // pc and target of every micro-op follow from its block's record
+  a_group_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_uc_valid || i_uc_lane_valid[0]) && (!i_dec_valid || i_dec_lane_valid[0]));
+
+  a_block_start_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (write && continuing) |-> (write_start == block_r[expected_r[BLK_W-1:0]].start) &&
+                                (write_uop[0].pc_bad == block_r[expected_r[BLK_W-1:0]].bad));
+
+  for (genvar k = 0; k < WR_LANES; k++) begin : g_rebuild
+    a_pc_from_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_lane[k] |-> (write_uop[k].ofs >= knp_ofs_t'(write_uop[k].op.npar)) &&
+                          (write_uop[k].pc == write_start + first_bytes(
+        write_uop[k].ofs, write_uop[k].op
+    )) && (write_uop[k].pc_bad == write_uop[0].pc_bad));
+
+    a_target_on_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (write_lane[k] && !write_uop[k].pred_taken) |-> (write_uop[k].pred_target == '0));
+
+    if (k + 1 < WR_LANES) begin : g_taken_last
+      a_taken_last :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (write_lane[k] && write_uop[k].pred_taken) |-> !write_lane[k+1]);
+    end
+  end
+
   // last micro-op taken by the back end, forgotten at a flush
   knp_ftq_ptr_t last_ptr_r;
   knp_ofs_t     last_ofs_r;
@@ -356,8 +598,8 @@ module knp_uq
   knp_ftq_ptr_t first_ptr;
   knp_ofs_t     first_ofs;
 
-  assign first_ptr = out_ptr_r[0];
-  assign first_ofs = out_uop_r[0].ofs;
+  assign first_ptr = out_entry_r[0].ptr;
+  assign first_ofs = out_entry_r[0].ofs;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush.valid) begin
@@ -366,8 +608,8 @@ module knp_uq
       last_valid_r <= 1'b1;
       for (int unsigned j = 0; j < OUT_LANES; j++) begin
         if (out_valid_r[j]) begin
-          last_ptr_r <= out_ptr_r[j];
-          last_ofs_r <= out_uop_r[j].ofs;
+          last_ptr_r <= out_entry_r[j].ptr;
+          last_ofs_r <= out_entry_r[j].ofs;
         end
       end
     end
@@ -383,9 +625,9 @@ module knp_uq
   for (genvar j = 1; j < OUT_LANES; j++) begin : g_order
     a_program_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_lane_valid[j] |-> ((out_ptr_r[j] == out_ptr_r[j-1]) && (o_uop[j].ofs > o_uop[j-1].ofs)) ||
-                            ptr_younger(
-        out_ptr_r[j], out_ptr_r[j-1]
+        o_lane_valid[j] |-> ((out_entry_r[j].ptr == out_entry_r[j-1].ptr) &&
+                             (o_uop[j].ofs > o_uop[j-1].ofs)) || ptr_younger(
+        out_entry_r[j].ptr, out_entry_r[j-1].ptr
     ));
   end
 

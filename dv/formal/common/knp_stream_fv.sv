@@ -132,6 +132,7 @@ module knp_stream_fv
       o_dec_lane_valid[k] = k < 32'(stream_size[DEC]);
       o_dec_uop[k].ptr = block_r[DEC];
       o_dec_uop[k].ofs = knp_ofs_t'(seq);
+      o_dec_uop[k].pc = knp_vaddr_t'({seq, 1'b0});
       o_dec_uop[k].op.word = (seq == length_r[DEC] - 1'b1);
     end
     o_uc_lane_valid = '0;
@@ -142,6 +143,7 @@ module knp_stream_fv
       o_uc_lane_valid[k] = k < 32'(stream_size[UC]);
       o_uc_uop[k].ptr = block_r[UC];
       o_uc_uop[k].ofs = knp_ofs_t'(seq);
+      o_uc_uop[k].pc = knp_vaddr_t'({seq, 1'b0});
       o_uc_uop[k].op.word = (seq == length_r[UC] - 1'b1);
       o_uc_uop[k].src_uc = 1'b1;
     end

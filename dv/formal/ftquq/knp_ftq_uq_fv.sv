@@ -432,7 +432,7 @@ module knp_ftq_uq_fv
   // the queue holds nothing back: a group of the expected block that fits is taken, and a
   // final micro-op at the head is offered unless the squash in flight removes it
   always_comb begin
-    knp_uop_t head;
+    knp_uq_entry_t head;
     logic     head_due;
     head = u_uq.entry_r[u_uq.head_r];
     progress_ok = 1'b1;
@@ -518,8 +518,8 @@ module knp_ftq_uq_fv
 
   // the queue holds exactly the micro-ops from the delivery cursor to the write cursor
   always_comb begin
-    knp_uop_t item;
-    knp_uop_t next;
+    knp_uq_entry_t item;
+    knp_uq_entry_t next;
     queue_ok = (32'(u_uq.count_r) <= DEPTH) && (u_uq.out_count_r <= u_uq.count_r) &&
         (32'(u_uq.out_count_r) <= OUT_LANES) && (count == u_uq.count_r) &&
         (u_uq.head_out_r == u_uq.head_r + IDX_W'(u_uq.out_count_r));
@@ -551,7 +551,7 @@ module knp_ftq_uq_fv
       if (out_lane_valid[j] != (u_uq.out_valid_r[j] && !flush_hits(hide, item.ptr)))
         queue_ok = 1'b0;
       if (u_uq.out_valid_r[j]) begin
-        if (u_uq.out_ptr_r[j] != item.ptr || out_uop[j].ofs != item.ofs ||
+        if (u_uq.out_entry_r[j].ptr != item.ptr || out_uop[j].ofs != item.ofs ||
             out_uop[j].op.word != item.op.word ||
             out_uop[j].ftq_idx != item.ptr[FTQ_IDX_W-1:0])
           queue_ok = 1'b0;

@@ -206,8 +206,8 @@ module knp_uq_fv
 
   // the queue holds exactly the micro-ops from the delivery cursor to the write cursor
   always_comb begin
-    knp_uop_t entry;
-    knp_uop_t next;
+    knp_uq_entry_t entry;
+    knp_uq_entry_t next;
     queue_ok = (u_dut.expected_r == write_block) && (32'(u_dut.count_r) <= DEPTH) &&
                (u_dut.out_count_r <= u_dut.count_r) && (32'(u_dut.out_count_r) <= OUT_LANES) &&
                (count == u_dut.count_r) &&
@@ -238,7 +238,7 @@ module knp_uq_fv
       entry = u_dut.entry_r[u_dut.head_r+IDX_W'(j)];
       if (u_dut.out_valid_r[j] != (j < 32'(u_dut.out_count_r))) queue_ok = 1'b0;
       if (u_dut.out_valid_r[j]) begin
-        if (u_dut.out_ptr_r[j] != entry.ptr || out_uop[j].ofs != entry.ofs ||
+        if (u_dut.out_entry_r[j].ptr != entry.ptr || out_uop[j].ofs != entry.ofs ||
             out_uop[j].op.word != entry.op.word || out_uop[j].ftq_idx != entry.ptr[FTQ_IDX_W-1:0])
           queue_ok = 1'b0;
         if (!ptr_younger(final_ptr_r, entry.ptr)) queue_ok = 1'b0;

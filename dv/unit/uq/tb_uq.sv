@@ -143,6 +143,7 @@ module tb_uq;
   int           cnt_switch;
   int           cnt_reset;
   int           cnt_bad_pc;
+  int           cnt_fused;
   int           cnt_paged;
   int           cnt_backpressure;
   int           cnt_fv_deliver;
@@ -184,23 +185,39 @@ module tb_uq;
   task automatic create_block(int length, int stream);
     block_t b;
     item_t it;
-    knp_vaddr_t pc;
-    pc = {$urandom, $urandom};
-    pc[0] = 1'b0;
+    knp_vaddr_t start;
+    knp_vaddr_t target;
+    logic bad;
+    int first;
+    start = {$urandom, $urandom};
+    start[0] = 1'b0;
+    target = {$urandom, $urandom};
+    target[0] = 1'b0;
+    bad = chance(3);
     b.ptr = write_ptr;
     b.length = length;
     b.written = 0;
     b.delivered = 0;
+
+    // as the streams do: offsets name the last parcel, the pc the first, and only a
+    // predicted-taken last micro-op carries the target
+    first = pick(0, 3);
     for (int k = 0; k < MAX_BLOCK; k++) begin
+      int parcels;
+      parcels = pick(0, 3);
+      if (first + parcels + (MAX_BLOCK - 1 - k) > 31) parcels = 31 - first - (MAX_BLOCK - 1 - k);
       b.uop[k] = random_uop();
+      b.uop[k].op.npar = 2'(parcels);
       b.uop[k].ptr = write_ptr;
-      b.uop[k].ofs = knp_ofs_t'(k);
-      b.uop[k].pc = pc + knp_vaddr_t'(2 * k);
-      b.uop[k].pc_bad = (k == 0) && chance(3);
+      b.uop[k].ofs = knp_ofs_t'(first + parcels);
+      b.uop[k].pc = start + knp_vaddr_t'(2 * first);
+      b.uop[k].pc_bad = bad;
       b.uop[k].src_uc = (stream == UC);
       b.uop[k].pred_taken = (k == length - 1) && chance(50);
+      b.uop[k].pred_target = b.uop[k].pred_taken ? target : '0;
       b.write_cycle[k] = 0;
       b.seen[k] = 1'b0;
+      first = first + parcels + 1;
     end
     it.ptr = write_ptr;
     it.length = length;
@@ -427,6 +444,7 @@ module tb_uq;
       if (ready) begin
         live[b].delivered++;
         if (u.pc_bad) cnt_bad_pc++;
+        if (u.op.npar > 2'd1) cnt_fused++;
       end
       k++;
     end
@@ -596,6 +614,7 @@ module tb_uq;
     csr.priv = PRIV_M;
     pc_hi = 16'hffff;
     cycle = 0;
+    cnt_fused = 0;
     last_progress = 0;
     errors = 0;
     reset_left = 0;
@@ -696,10 +715,11 @@ module tb_uq;
     $display("coverage: groups taken in the first cycle after reset %0d", cnt_after_reset);
     $display("coverage: bad pc %0d, paged csr %0d, backpressure %0d, harness deliveries %0d",
              cnt_bad_pc, cnt_paged, cnt_backpressure, cnt_fv_deliver);
+    $display("coverage: micro-ops of three or four parcels %0d", cnt_fused);
     if (no_harness) $display("the formal harness was held in reset");
     if (cnt_flush_all == 0 || cnt_flush_override == 0 || cnt_flush_inclusive == 0 ||
         cnt_wait_younger == 0 || cnt_stale_drop == 0 || cnt_switch == 0 || cnt_reset == 0 || cnt_after_reset == 0 ||
-        cnt_bad_pc == 0 || cnt_paged == 0 || cnt_backpressure == 0 || (cnt_fv_deliver == 0 && !no_harness)) begin
+        cnt_bad_pc == 0 || cnt_fused == 0 || cnt_paged == 0 || cnt_backpressure == 0 || (cnt_fv_deliver == 0 && !no_harness)) begin
       fail("a stimulus class was never exercised");
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
