@@ -5,12 +5,70 @@ The micro-op queue takes micro-ops from the two fetch streams, the decoder
 and the micro-op cache, and hands them to the back end in program order, up
 to eight per cycle. It is a 64-entry circular buffer in flops with a head
 index and an occupancy count, followed by an output register of eight lanes.
-A write group is rotated onto the ring at the tail, and the output register
-reloads from the ring as it will be after the write of the same cycle, so a
-micro-op written in cycle *t* can be at ``o_uop`` in cycle *t* + 1.
+The ring is built as eight banks of eight entries, where the bank of an entry
+is its ring position mod 8. Eight consecutive positions fall in eight
+different banks, so each output lane reads one bank through an 8-to-1 mux and
+the eight bank outputs are rotated by the head. A write group of up to 16
+lanes is rotated by the tail in two runs of eight lanes, so each bank takes at
+most two lanes of a group, one from each run.
 
-The output register is a copy of the first entries of the ring. Entries stay
-in the ring, and count toward ``o_count``, until the back end takes them.
+The output register reloads from the ring as it stood at the start of the
+cycle, and the lanes past the last ring entry come from a bypass of the
+incoming group. A micro-op written in cycle *t* can therefore be at
+``o_uop`` in cycle *t* + 1. The output register is a copy of the first entries
+of the ring. Entries stay in the ring, and count toward ``o_count``, until the
+back end takes them.
+
+Storage
+-------
+
+An entry holds only the part of a micro-op that differs within its fetch
+block. The PC and the predicted target are kept once per block, in one block
+record per FTQ index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Fields
+     - Bits
+   * - Ring, 64 entries (``knp_uq_entry_t``)
+     - ``op``, ``ptr``, ``ofs``, ``src_uc``, ``pred_taken``
+     - 95 each
+   * - Block records, 32 (``knp_uq_block_t``)
+     - ``start``, ``bad`` (the block's ``pc_bad``), ``target``
+     - 97 each
+
+A write stores the record of its block at index ``expected[4:0]``, with the
+start taken from lane 0 as ``pc - 2 * (ofs - op.npar)`` and the target from
+the predicted-taken lane, if the group has one. Every group of a block stores
+the same start. The queue holds micro-ops of at most 32 blocks, because the
+FTQ has 32 entries and a block keeps its entry until it commits, so a record
+is never overwritten while micro-ops of its block are queued. With a smaller
+``DEPTH`` the queue keeps ``min(DEPTH, 32)`` records.
+
+An output lane read from the ring gets its record through a second banked
+read. The lanes of one output group hold consecutive blocks, at most eight,
+so the records are banked by FTQ index mod 8 and read at the window that
+starts with the block of lane 0. The lane then rebuilds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``pc`` (48 bits)
+     - ``start + 2 * (ofs - op.npar)``
+   * - ``pc_bad``
+     - ``bad``
+   * - ``pred_target`` (48 bits)
+     - ``target`` when ``pred_taken`` is set, otherwise 0
+
+``ofs`` names the last parcel of a micro-op and ``op.npar`` the number of
+parcels after its first, so ``ofs - op.npar`` is the offset of the first
+parcel. For a fused pair this gives the PC of its first instruction. A lane
+taken from the bypass uses the ``pc``, ``pc_bad`` and ``pred_target`` of the
+incoming micro-op as they are.
 
 Parameters
 ----------
@@ -23,7 +81,7 @@ Parameters
      - Meaning
    * - ``DEPTH``
      - ``UQ_DEPTH`` (64)
-     - Ring entries, a power of two
+     - Ring entries, a power of two, at least ``2 * OUT_LANES``
    * - ``DEC_LANES``
      - ``DEC_WIDTH`` (6)
      - Lanes of the decoder stream
@@ -33,7 +91,8 @@ Parameters
        ``DEPTH``
    * - ``OUT_LANES``
      - ``OUT_WIDTH`` (8)
-     - Output lanes, at most ``DEPTH``
+     - Output lanes and banks, a power of two. ``min(DEPTH, 32)`` must be
+       at least ``2 * OUT_LANES``
 
 The shipped build uses the defaults. The formal proof instantiates the same
 module at smaller sizes.
@@ -85,9 +144,12 @@ Ports
      - out
      - Occupied entries, including the group on the output
 
-The FTQ pointer of a group is read from lane 0 (``uop.ptr``), which must
-carry it even when ``lane_valid`` is zero. Every valid lane of a group must
-carry the same pointer.
+The FTQ pointer of a group is read from lane 0 (``uop.ptr``). Lane 0 of a
+valid group is always valid, and every valid lane of a group carries the same
+pointer. Within a block, every micro-op must satisfy ``pc = start + 2 * (ofs -
+op.npar)`` for one ``start`` and one ``pc_bad``, and only a predicted-taken
+micro-op, which ends its block, carries a nonzero ``pred_target``. Both
+streams build their micro-ops this way, and the module asserts it.
 
 Stream selection
 ----------------
@@ -114,7 +176,9 @@ rule that applies:
 
 Both streams must never present the expected block in the same cycle. If
 they do, the micro-op cache group is written and the decoder group is held.
-An empty group with ``last`` set is legal and only advances ``expected``.
+A group is never empty, so every block written to the queue has at least one
+entry and the blocks in the ring have consecutive pointers, which the banked
+record read relies on.
 The free-entry check uses the occupancy at the start of the cycle, not the
 entries freed by the output handshake of the same cycle, to keep the back
 end's ``i_ready`` out of the ready path.
@@ -142,8 +206,8 @@ While ``o_valid`` is asserted and ``i_ready`` is low the group is held
 unchanged: lanes are never added. A flush in that cycle removes the flushed
 lanes, which always form a suffix of the group.
 
-Each output micro-op is the queued ``knp_uop_t`` with ``ftq_idx`` set to
-``ptr[4:0]`` and the PC and predicted target extended to 64 bits:
+Each output micro-op is the micro-op as it was written, with ``ftq_idx`` set
+to ``ptr[4:0]`` and the PC and predicted target extended to 64 bits:
 
 .. list-table::
    :header-rows: 1
@@ -157,9 +221,10 @@ Each output micro-op is the queued ``knp_uop_t`` with ``ftq_idx`` set to
    * - Otherwise
      - ``pc`` zero-extended
 
-The extension is applied when the output register loads, with ``i_csr`` and
-``i_pc_hi`` of that cycle. Both change only with a back-end redirect, which
-empties the output register.
+The extension uses ``i_csr`` and ``i_pc_hi`` of the cycle in which the output
+register loads. The register keeps one copy of the translation flag and of
+``i_pc_hi`` for the group, and extends each lane at the port. Both inputs
+change only with a back-end redirect, which empties the output register.
 
 Flush
 -----
@@ -201,12 +266,16 @@ pointer 0 is written.
 Timing
 ------
 
-The longest path starts at the stream group pointers, compares them with
-``expected`` and the flush, selects the stream, rotates the group onto the
-ring, reads the eight output lanes from the updated ring and compares their
-pointers with ``i_final_ptr``. The flush survivor count (a pointer compare
-and a 64-bit population count) joins it before the output lane limit.
-``i_ready`` only selects between holding and reloading the output register.
+The output register loads its data from the ring at the start of the cycle,
+so the bank read, the record read and the PC adder start at flops. The bypass
+lanes are selected by the number of ring entries past the output group, which
+is also a register value, and the stream select of the bypass data compares
+the group pointer with ``expected`` only. The flush reaches the output lane
+valids through one pointer compare per lane and the occupancy through a
+pointer compare per entry and a 64-bit population count. The ready of a
+stream compares its lane valids with a mask of the free entries instead of
+counting them. The data of the output register loads unless lane 0 is valid
+and ``i_ready`` is low, which keeps the flush off its load enable.
 
 Assertions
 ----------
@@ -217,8 +286,11 @@ with an empty output group, contiguous output lanes, a held
 group stable unless flushed and never growing, flushed entries forming a
 suffix, a write never meeting a flush, one stream per expected block, and
 program order along the output (pointers never older than the lane before,
-``ofs`` increasing within a block). They are left out under ``FORMAL``,
-where the proof harness states its own properties.
+``ofs`` increasing within a block). On the inputs they check that groups are
+never empty and that PC, ``pc_bad`` and target follow the block rule above,
+also against the record of a block that continues. A further assertion checks
+that the queued blocks fit in the records. They are left out under
+``FORMAL``, where the proof harness states its own properties.
 
 Verification
 ------------
@@ -229,8 +301,11 @@ block, groups of up to 6 or 16 lanes, blocks presented out of turn, random
 progress of the final pointer, flushes of all three kinds, stale groups after
 a redirect, random back-end backpressure and resets in mid-traffic. A
 reference model keeps the surviving blocks in program order and checks every
-delivered lane, the PC extension, ``o_count``, each stream's ``ready`` and
-that nothing is left after a drain. It also runs the formal harness with
+delivered lane, the PC and target rebuilt from the block and their
+extension, ``o_count``, each stream's ``ready`` and that nothing is left
+after a drain. Blocks start at random addresses, and micro-ops of one to
+four parcels (``op.npar`` 0 to 3) are mixed, so the offset of the first
+parcel differs from ``ofs``. It also runs the formal harness with
 random choices, so the proof properties run as concurrent assertions.
 
 .. list-table::
@@ -277,7 +352,7 @@ block and a sequence number, and checks these immediate assertions:
 
 The last three are the strengthening that makes the property inductive. The
 proof is complete: the base case and 1-step induction both pass with
-``smtbmc`` and Bitwuzla, in about 5 minutes. The unit testbench runs the same
+``smtbmc`` and Bitwuzla, in about 8 minutes. The unit testbench runs the same
 harness with random choices, where the four checks are concurrent
 assertions.
 
@@ -291,6 +366,7 @@ bound when every stall of the back end, the streams and fetch is bounded
 queue that stops taking groups or stops delivering is caught by the
 testbench, which checks each stream's ``ready`` against the model and has a
 cycle watchdog. Groups that arrive for a block after it was flushed (stale
-groups) and the PC extension are covered by simulation only. The harness
+groups), the PC and target rebuilt from the block records and the PC
+extension are covered by simulation only. The harness
 never flushes a final block, so the hidden output lanes of a late S3 flush
 are outside the proof as well.

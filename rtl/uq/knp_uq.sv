@@ -63,92 +63,92 @@ module knp_uq
   typedef logic [CNT_W-1:0] cnt_t;
 
   // ring, banked by position mod BANKS
-  knp_uq_entry_t [    DEPTH-1:0]                 entry_r;
-  knp_uq_entry_t [    DEPTH-1:0]                 entry_nxt;
-  knp_uq_block_t [   BLOCKS-1:0]                 block_r;
-  knp_uq_block_t [   BLOCKS-1:0]                 block_nxt;
-  idx_t                                          head_r;
-  idx_t                                          head_nxt;
-  idx_t                                          head_out_r;
-  idx_t                                          head_out_nxt;
-  cnt_t                                          count_r;
-  cnt_t                                          count_nxt;
-  cnt_t                                          out_count_r;
-  cnt_t                                          out_count_nxt;
-  knp_ftq_ptr_t                                  expected_r;
-  knp_ftq_ptr_t                                  expected_nxt;
+  knp_uq_entry_t [    DEPTH-1:0]            entry_r;
+  knp_uq_entry_t [    DEPTH-1:0]            entry_nxt;
+  knp_uq_block_t [   BLOCKS-1:0]            block_r;
+  knp_uq_block_t [   BLOCKS-1:0]            block_nxt;
+  idx_t                                     head_r;
+  idx_t                                     head_nxt;
+  idx_t                                     head_out_r;
+  idx_t                                     head_out_nxt;
+  cnt_t                                     count_r;
+  cnt_t                                     count_nxt;
+  cnt_t                                     out_count_r;
+  cnt_t                                     out_count_nxt;
+  knp_ftq_ptr_t                             expected_r;
+  knp_ftq_ptr_t                             expected_nxt;
 
   // output register
-  logic          [OUT_LANES-1:0]                 out_valid_r;
-  logic          [OUT_LANES-1:0]                 out_valid_nxt;
-  logic          [OUT_LANES-1:0]                 out_show;
-  knp_uq_entry_t [OUT_LANES-1:0]                 out_entry_r;
-  knp_uq_entry_t [OUT_LANES-1:0]                 out_entry_nxt;
-  knp_vaddr_t    [OUT_LANES-1:0]                 out_pc_r;
-  knp_vaddr_t    [OUT_LANES-1:0]                 out_pc_nxt;
-  logic          [OUT_LANES-1:0]                 out_bad_r;
-  logic          [OUT_LANES-1:0]                 out_bad_nxt;
-  knp_vaddr_t    [OUT_LANES-1:0]                 out_target_r;
-  knp_vaddr_t    [OUT_LANES-1:0]                 out_target_nxt;
-  logic                                          out_paged_r;
-  logic          [     HI_W-1:0]                 out_hi_r;
-  logic                                          out_load;
+  logic          [OUT_LANES-1:0]            out_valid_r;
+  logic          [OUT_LANES-1:0]            out_valid_nxt;
+  logic          [OUT_LANES-1:0]            out_show;
+  knp_uq_entry_t [OUT_LANES-1:0]            out_entry_r;
+  knp_uq_entry_t [OUT_LANES-1:0]            out_entry_nxt;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_pc_r;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_pc_nxt;
+  logic          [OUT_LANES-1:0]            out_bad_r;
+  logic          [OUT_LANES-1:0]            out_bad_nxt;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_target_r;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_target_nxt;
+  logic                                     out_paged_r;
+  logic          [     HI_W-1:0]            out_hi_r;
+  logic                                     out_load;
 
   // stream selection
-  knp_ftq_ptr_t                                  dec_ptr;
-  knp_ftq_ptr_t                                  uc_ptr;
-  cnt_t                                          space;
-  logic          [ WR_LANES-1:0]                 room;
-  logic                                          dec_fits;
-  logic                                          uc_fits;
-  logic                                          dec_drop;
-  logic                                          uc_drop;
-  logic                                          dec_turn;
-  logic                                          uc_turn;
-  logic                                          dec_take;
-  logic                                          uc_take;
-  logic                                          uc_selected;
-  logic                                          write;
-  logic                                          write_last;
-  cnt_t                                          write_size;
-  logic          [ WR_LANES-1:0]                 write_lane;
-  knp_uop_t      [ WR_LANES-1:0]                 write_uop;
-  idx_t                                          tail;
+  knp_ftq_ptr_t                             dec_ptr;
+  knp_ftq_ptr_t                             uc_ptr;
+  cnt_t                                     space;
+  logic          [ WR_LANES-1:0]            room;
+  logic                                     dec_fits;
+  logic                                     uc_fits;
+  logic                                     dec_drop;
+  logic                                     uc_drop;
+  logic                                     dec_turn;
+  logic                                     uc_turn;
+  logic                                     dec_take;
+  logic                                     uc_take;
+  logic                                     uc_selected;
+  logic                                     write;
+  logic                                     write_last;
+  cnt_t                                     write_size;
+  logic          [ WR_LANES-1:0]            write_lane;
+  knp_uop_t      [ WR_LANES-1:0]            write_uop;
+  idx_t                                     tail;
 
   // ring write
-  knp_uq_entry_t [    CANDS-1:0][BANKS-1:0]      cand;
-  logic          [    CANDS-1:0][BANKS-1:0]      cand_valid;
+  knp_uq_entry_t [    CANDS-1:0][BANKS-1:0] cand;
+  logic          [    CANDS-1:0][BANKS-1:0] cand_valid;
 
   // block record write
-  knp_vaddr_t                                    write_start;
-  knp_vaddr_t                                    write_target;
-  logic                                          write_taken;
+  knp_vaddr_t                               write_start;
+  knp_vaddr_t                               write_target;
+  logic                                     write_taken;
 
   // ring read and bypass
-  cnt_t                                          avail;
-  knp_uq_entry_t [    BANKS-1:0]                 bank_read;
-  knp_uq_entry_t [OUT_LANES-1:0]                 ring_lane;
-  knp_uq_block_t [    BANKS-1:0]                 block_read;
-  knp_uq_block_t [OUT_LANES-1:0]                 lane_block;
-  knp_uop_t      [OUT_LANES-1:0]                 bypass_uop;
-  logic          [OUT_LANES-1:0]                 bypass_valid;
-  logic          [OUT_LANES-1:0]                 from_ring;
-  knp_ftq_ptr_t  [OUT_LANES-1:0]                 lane_ptr;
-  logic                                          paged;
+  cnt_t                                     avail;
+  knp_uq_entry_t [    BANKS-1:0]            bank_read;
+  knp_uq_entry_t [OUT_LANES-1:0]            ring_lane;
+  knp_uq_block_t [    BANKS-1:0]            block_read;
+  knp_uq_block_t [OUT_LANES-1:0]            lane_block;
+  knp_uop_t      [OUT_LANES-1:0]            bypass_uop;
+  logic          [OUT_LANES-1:0]            bypass_valid;
+  logic          [OUT_LANES-1:0]            from_ring;
+  knp_ftq_ptr_t  [OUT_LANES-1:0]            lane_ptr;
+  logic                                     paged;
 
   // flush and pop
-  logic          [    DEPTH-1:0]                 occupied;
-  logic          [    DEPTH-1:0]                 flushed;
-  cnt_t                                          survivors;
-  cnt_t                                          survivors_left;
-  logic          [OUT_LANES-1:0]                 out_hit;
-  cnt_t                                          out_kept;
-  logic                                          pop;
-  logic                                          hold;
+  logic          [    DEPTH-1:0]            occupied;
+  logic          [    DEPTH-1:0]            flushed;
+  cnt_t                                     survivors;
+  cnt_t                                     survivors_left;
+  logic          [OUT_LANES-1:0]            out_hit;
+  cnt_t                                     out_kept;
+  logic                                     pop;
+  logic                                     hold;
 
   // output refill
-  logic          [OUT_LANES-1:0]                 fresh_valid;
-  logic          [OUT_LANES-1:0]                 held_valid;
+  logic          [OUT_LANES-1:0]            fresh_valid;
+  logic          [OUT_LANES-1:0]            held_valid;
 
   function automatic cnt_t ones(logic [WR_LANES-1:0] lanes);
     cnt_t n;
@@ -164,6 +164,8 @@ module knp_uq
     return {{HI_W{1'b0}}, addr};
   endfunction
 
+  // pc and target stay with the block record
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic knp_uq_entry_t to_entry(knp_uop_t u);
     knp_uq_entry_t e;
     e.op = u.op;
@@ -173,16 +175,17 @@ module knp_uq
     e.pred_taken = u.pred_taken;
     return e;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // offset of the first parcel of a micro-op, in bytes from its block start
-  function automatic knp_vaddr_t first_bytes(knp_ofs_t ofs, knp_op_t op);
-    return knp_vaddr_t'({ofs - knp_ofs_t'(op.npar), 1'b0});
+  function automatic knp_vaddr_t first_bytes(knp_ofs_t ofs, logic [1:0] npar);
+    return knp_vaddr_t'({ofs - knp_ofs_t'(npar), 1'b0});
   endfunction
 
   // stream selection
   assign dec_ptr = i_dec_uop[0].ptr;
-  assign uc_ptr = i_uc_uop[0].ptr;
-  assign space = cnt_t'(DEPTH) - count_r;
+  assign uc_ptr  = i_uc_uop[0].ptr;
+  assign space   = cnt_t'(DEPTH) - count_r;
 
   // lanes are contiguous, so a group fits when no lane at or past the free space is valid
   always_comb begin
@@ -227,6 +230,8 @@ module knp_uq
 
   // rotate each run of BANKS write lanes by the tail, so that bank b sees one lane per run
   always_comb begin
+    knp_uq_entry_t [CANDS-1:0][BANKS-1:0] shifted;
+    logic [CANDS-1:0][BANKS-1:0] shifted_valid;
     for (int unsigned c = 0; c < CANDS; c++) begin
       for (int unsigned b = 0; b < BANKS; b++) begin
         if (c * BANKS + b < WR_LANES) begin
@@ -239,15 +244,13 @@ module knp_uq
       end
     end
     for (int unsigned s = 0; s < BANK_W; s++) begin
-      if (tail[s]) begin
-        knp_uq_entry_t [CANDS-1:0][BANKS-1:0] shifted;
-        logic [CANDS-1:0][BANKS-1:0] shifted_valid;
-        for (int unsigned c = 0; c < CANDS; c++) begin
-          for (int unsigned b = 0; b < BANKS; b++) begin
-            shifted[c][b] = cand[c][(b+BANKS-(1<<s))%BANKS];
-            shifted_valid[c][b] = cand_valid[c][(b+BANKS-(1<<s))%BANKS];
-          end
+      for (int unsigned c = 0; c < CANDS; c++) begin
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          shifted[c][b] = cand[c][(b+BANKS-(1<<s))%BANKS];
+          shifted_valid[c][b] = cand_valid[c][(b+BANKS-(1<<s))%BANKS];
         end
+      end
+      if (tail[s]) begin
         cand = shifted;
         cand_valid = shifted_valid;
       end
@@ -269,7 +272,7 @@ module knp_uq
   end
 
   // block record: start and bad flag from lane 0, target from the predicted-taken lane
-  assign write_start = write_uop[0].pc - first_bytes(write_uop[0].ofs, write_uop[0].op);
+  assign write_start = write_uop[0].pc - first_bytes(write_uop[0].ofs, write_uop[0].op.npar);
 
   always_comb begin
     write_taken  = 1'b0;
@@ -333,27 +336,24 @@ module knp_uq
   assign avail = count_r - out_count_r;
 
   always_comb begin
+    knp_uq_entry_t [OUT_LANES-1:0] shifted;
     for (int unsigned b = 0; b < BANKS; b++) begin
       logic [ROW_W-1:0] row;
-      row = head_out_r[IDX_W-1:BANK_W] +
-          ROW_W'(BANK_W'(b) < head_out_r[BANK_W-1:0]);
+      row = head_out_r[IDX_W-1:BANK_W] + ROW_W'(BANK_W'(b) < head_out_r[BANK_W-1:0]);
       bank_read[b] = entry_r[{row, BANK_W'(b)}];
     end
     ring_lane = bank_read;
     for (int unsigned s = 0; s < BANK_W; s++) begin
-      if (head_out_r[s]) begin
-        knp_uq_entry_t [OUT_LANES-1:0] shifted;
-        for (int unsigned j = 0; j < OUT_LANES; j++) shifted[j] = ring_lane[(j+(1<<s))%BANKS];
-        ring_lane = shifted;
-      end
+      for (int unsigned j = 0; j < OUT_LANES; j++) shifted[j] = ring_lane[(j+(1<<s))%BANKS];
+      if (head_out_r[s]) ring_lane = shifted;
     end
   end
 
   // The lanes read from the ring cover consecutive blocks from that of lane 0, so the block
   // records are banked by FTQ index mod BANKS in the same way.
   always_comb begin
-    knp_ftq_ptr_t base;
-    base = ring_lane[0].ptr;
+    logic [BLK_W-1:0] base;
+    base = ring_lane[0].ptr[BLK_W-1:0];
     for (int unsigned b = 0; b < BANKS; b++) begin
       logic [BLK_ROW_W-1:0] row;
       row = base[BLK_W-1:BANK_W] + BLK_ROW_W'(BANK_W'(b) < base[BANK_W-1:0]);
@@ -366,18 +366,18 @@ module knp_uq
 
   // bypass of the incoming group behind the ring lanes
   always_comb begin
+    knp_uop_t [OUT_LANES-1:0] shifted;
+    logic [OUT_LANES-1:0] shifted_valid;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
       bypass_uop[j]   = write_uop[j];
       bypass_valid[j] = write_lane[j];
     end
     for (int unsigned s = 0; s < BANK_W; s++) begin
+      for (int unsigned j = 0; j < OUT_LANES; j++) begin
+        shifted[j] = (j >= (1 << s)) ? bypass_uop[j-(1<<s)] : '0;
+        shifted_valid[j] = (j >= (1 << s)) ? bypass_valid[j-(1<<s)] : 1'b0;
+      end
       if (avail[s]) begin
-        knp_uop_t [OUT_LANES-1:0] shifted;
-        logic [OUT_LANES-1:0] shifted_valid;
-        for (int unsigned j = 0; j < OUT_LANES; j++) begin
-          shifted[j] = (j >= (1 << s)) ? bypass_uop[j-(1<<s)] : '0;
-          shifted_valid[j] = (j >= (1 << s)) ? bypass_valid[j-(1<<s)] : 1'b0;
-        end
         bypass_uop   = shifted;
         bypass_valid = shifted_valid;
       end
@@ -392,7 +392,7 @@ module knp_uq
       from_ring[j] = cnt_t'(j) < avail;
       if (from_ring[j]) begin
         out_entry_nxt[j] = ring_lane[j];
-        out_pc_nxt[j] = lane_block[j].start + first_bytes(ring_lane[j].ofs, ring_lane[j].op);
+        out_pc_nxt[j] = lane_block[j].start + first_bytes(ring_lane[j].ofs, ring_lane[j].op.npar);
         out_bad_nxt[j] = lane_block[j].bad;
         out_target_nxt[j] = ring_lane[j].pred_taken ? lane_block[j].target : '0;
         lane_ptr[j] = ring_lane[j].ptr;
@@ -426,7 +426,8 @@ module knp_uq
     count_nxt = survivors_left + write_size;
     out_valid_nxt = hold ? held_valid : fresh_valid;
     out_count_nxt = '0;
-    for (int unsigned j = 0; j < OUT_LANES; j++) out_count_nxt = out_count_nxt + cnt_t'(out_valid_nxt[j]);
+    for (int unsigned j = 0; j < OUT_LANES; j++)
+    out_count_nxt = out_count_nxt + cnt_t'(out_valid_nxt[j]);
     head_out_nxt = head_nxt + idx_t'(out_count_nxt);
   end
 
@@ -493,10 +494,10 @@ module knp_uq
   assign o_count = count_r;
 
 `ifndef FORMAL
-  logic [DEPTH-1:0] flushed_by_position;
-  knp_uq_entry_t    head_entry;
-  knp_uq_entry_t    last_entry;
-  logic             continuing;
+  logic         [DEPTH-1:0] flushed_by_position;
+  knp_ftq_ptr_t             head_ptr;
+  knp_ftq_ptr_t             last_ptr;
+  logic                     continuing;
 
   function automatic logic [DEPTH-1:0] low_mask(cnt_t n);
     return (DEPTH'(1) << n) - 1'b1;
@@ -508,9 +509,9 @@ module knp_uq
     end
   end
 
-  assign head_entry = entry_r[head_r];
-  assign last_entry = entry_r[tail-1'b1];
-  assign continuing = (count_r != '0) && (last_entry.ptr == expected_r);
+  assign head_ptr   = entry_r[head_r].ptr;
+  assign last_ptr   = entry_r[tail-1'b1].ptr;
+  assign continuing = (count_r != '0) && (last_ptr == expected_r);
 
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
@@ -560,7 +561,7 @@ module knp_uq
   // a block record stays put while any micro-op of its block is in the ring
   a_blocks_fit_records :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (count_r != '0) |-> 32'(knp_ftq_ptr_t'(last_entry.ptr - head_entry.ptr)) < BLOCKS);
+      (count_r != '0) |-> 32'(knp_ftq_ptr_t'(last_ptr - head_ptr)) < BLOCKS);
 
   // pc and target of every micro-op follow from its block's record
   a_group_not_empty :
@@ -577,7 +578,7 @@ module knp_uq
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         write_lane[k] |-> (write_uop[k].ofs >= knp_ofs_t'(write_uop[k].op.npar)) &&
                           (write_uop[k].pc == write_start + first_bytes(
-        write_uop[k].ofs, write_uop[k].op
+        write_uop[k].ofs, write_uop[k].op.npar
     )) && (write_uop[k].pc_bad == write_uop[0].pc_bad));
 
     a_target_on_taken :
