@@ -84,8 +84,8 @@ module knp_uq
   logic          [OUT_LANES-1:0]            out_show;
   knp_uq_entry_t [OUT_LANES-1:0]            out_entry_r;
   knp_uq_entry_t [OUT_LANES-1:0]            out_entry_nxt;
-  knp_vaddr_t    [OUT_LANES-1:0]            out_pc_r;
-  knp_vaddr_t    [OUT_LANES-1:0]            out_pc_nxt;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_start_r;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_start_nxt;
   logic          [OUT_LANES-1:0]            out_bad_r;
   logic          [OUT_LANES-1:0]            out_bad_nxt;
   knp_vaddr_t    [OUT_LANES-1:0]            out_target_r;
@@ -112,33 +112,46 @@ module knp_uq
   logic                                     write_last;
   cnt_t                                     write_size;
   logic          [ WR_LANES-1:0]            write_lane;
-  knp_uop_t      [ WR_LANES-1:0]            write_uop;
+  knp_uq_entry_t [ WR_LANES-1:0]            write_entry;
   idx_t                                     tail;
 
   // ring write
   knp_uq_entry_t [    CANDS-1:0][BANKS-1:0] cand;
   logic          [    CANDS-1:0][BANKS-1:0] cand_valid;
+  knp_uq_entry_t [          1:0][BANKS-1:0] row_cand;
+  logic          [          1:0][BANKS-1:0] row_cand_valid;
 
   // block record write
+  knp_vaddr_t                               dec_start;
+  knp_vaddr_t                               uc_start;
   knp_vaddr_t                               write_start;
+  logic                                     write_bad;
+  knp_vaddr_t                               dec_target;
+  knp_vaddr_t                               uc_target;
   knp_vaddr_t                               write_target;
+  logic                                     dec_taken;
+  logic                                     uc_taken;
   logic                                     write_taken;
+  logic          [   BLOCKS-1:0][IDX_W-1:0] end_r;
+  logic          [   BLOCKS-1:0][IDX_W-1:0] end_nxt;
 
   // ring read and bypass
   cnt_t                                     avail;
   knp_uq_entry_t [    BANKS-1:0]            bank_read;
+  logic          [    BANKS-1:0]            bank_valid;
+  logic          [    BLK_W-1:0]            ring_ptr;
   knp_uq_entry_t [OUT_LANES-1:0]            ring_lane;
+  logic          [OUT_LANES-1:0]            ring_lane_valid;
   knp_uq_block_t [    BANKS-1:0]            block_read;
   knp_uq_block_t [OUT_LANES-1:0]            lane_block;
-  knp_uop_t      [OUT_LANES-1:0]            bypass_uop;
-  logic          [OUT_LANES-1:0]            bypass_valid;
   logic          [OUT_LANES-1:0]            from_ring;
-  knp_ftq_ptr_t  [OUT_LANES-1:0]            lane_ptr;
   logic                                     paged;
 
   // flush and pop
-  logic          [    DEPTH-1:0]            occupied;
-  logic          [    DEPTH-1:0]            flushed;
+  knp_ftq_ptr_t                             head_ptr;
+  knp_ftq_ptr_t                             last_ptr;
+  logic          [    BLK_W-1:0]            keep_idx;
+  idx_t                                     keep_end;
   cnt_t                                     survivors;
   cnt_t                                     survivors_left;
   logic          [OUT_LANES-1:0]            out_hit;
@@ -202,18 +215,18 @@ module knp_uq
   assign uc_turn = (uc_ptr == expected_r) && !flush_hits(i_flush, uc_ptr);
 
   assign uc_take = i_uc_valid && uc_turn && uc_fits;
-  assign dec_take = i_dec_valid && dec_turn && dec_fits && !(i_uc_valid && uc_turn);
+  // A flush that hits the expected block stops both streams, so the decoder waits on the pointer
+  // compare alone and the data select leaves the flush out.
+  assign uc_selected = i_uc_valid && (uc_ptr == expected_r);
+  assign dec_take = i_dec_valid && dec_turn && dec_fits && !uc_selected;
 
   assign o_uc_ready = i_rst_n && (uc_drop || (uc_turn && uc_fits));
-  assign o_dec_ready = i_rst_n && (dec_drop || (dec_turn && dec_fits && !(i_uc_valid && uc_turn)));
-
-  // The data select leaves out the flush, which stops both streams when it hits their block.
-  assign uc_selected = i_uc_valid && (uc_ptr == expected_r);
+  assign o_dec_ready = i_rst_n && (dec_drop || (dec_turn && dec_fits && !uc_selected));
 
   always_comb begin
-    write_uop = i_uc_uop;
+    for (int unsigned k = 0; k < WR_LANES; k++) write_entry[k] = to_entry(i_uc_uop[k]);
     if (!uc_selected) begin
-      for (int unsigned k = 0; k < DEC_LANES; k++) write_uop[k] = i_dec_uop[k];
+      for (int unsigned k = 0; k < DEC_LANES; k++) write_entry[k] = to_entry(i_dec_uop[k]);
     end
   end
 
@@ -235,7 +248,7 @@ module knp_uq
     for (int unsigned c = 0; c < CANDS; c++) begin
       for (int unsigned b = 0; b < BANKS; b++) begin
         if (c * BANKS + b < WR_LANES) begin
-          cand[c][b] = to_entry(write_uop[c*BANKS+b]);
+          cand[c][b] = write_entry[c*BANKS+b];
           cand_valid[c][b] = write_lane[c*BANKS+b];
         end else begin
           cand[c][b] = '0;
@@ -257,55 +270,92 @@ module knp_uq
     end
   end
 
-  // an entry takes the run that its distance from the tail falls in
+  // The two runs land on adjacent rows of a bank, so sorting them by row parity leaves each
+  // entry a single candidate.
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [BANK_W-1:0] lane;
+      idx_t first;
+      logic odd;
+      lane = BANK_W'(b) - tail[BANK_W-1:0];
+      first = tail + idx_t'(lane);
+      odd = first[BANK_W] && (CANDS > 1);
+      row_cand[0][b] = cand[odd][b];
+      row_cand_valid[0][b] = cand_valid[odd][b];
+      row_cand[1][b] = cand[(CANDS>1)&&!odd][b];
+      row_cand_valid[1][b] = cand_valid[(CANDS>1)&&!odd][b];
+    end
+  end
+
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
       idx_t rel;
+      logic parity;
       rel = idx_t'(e) - tail;
+      parity = 1'((e / BANKS) % 2);
       entry_nxt[e] = entry_r[e];
-      for (int unsigned c = 0; c < CANDS; c++) begin
-        if (write && (32'(rel >> BANK_W) == c) && cand_valid[c][e%BANKS]) begin
-          entry_nxt[e] = cand[c][e%BANKS];
-        end
+      if (write && (32'(rel >> BANK_W) < CANDS) && row_cand_valid[parity][e%BANKS]) begin
+        entry_nxt[e] = row_cand[parity][e%BANKS];
       end
     end
   end
 
   // block record: start and bad flag from lane 0, target from the predicted-taken lane
-  assign write_start = write_uop[0].pc - first_bytes(write_uop[0].ofs, write_uop[0].op.npar);
+  assign dec_start = i_dec_uop[0].pc - first_bytes(i_dec_uop[0].ofs, i_dec_uop[0].op.npar);
+  assign uc_start  = i_uc_uop[0].pc - first_bytes(i_uc_uop[0].ofs, i_uc_uop[0].op.npar);
 
   always_comb begin
-    write_taken  = 1'b0;
-    write_target = '0;
-    for (int unsigned k = 0; k < WR_LANES; k++) begin
-      if (write_lane[k] && write_uop[k].pred_taken) begin
-        write_taken  = 1'b1;
-        write_target = write_target | write_uop[k].pred_target;
+    dec_taken  = 1'b0;
+    dec_target = '0;
+    uc_taken   = 1'b0;
+    uc_target  = '0;
+    for (int unsigned k = 0; k < DEC_LANES; k++) begin
+      if (i_dec_lane_valid[k] && i_dec_uop[k].pred_taken) begin
+        dec_taken  = 1'b1;
+        dec_target = dec_target | i_dec_uop[k].pred_target;
+      end
+    end
+    for (int unsigned k = 0; k < UC_LANES; k++) begin
+      if (i_uc_lane_valid[k] && i_uc_uop[k].pred_taken) begin
+        uc_taken  = 1'b1;
+        uc_target = uc_target | i_uc_uop[k].pred_target;
       end
     end
   end
 
+  assign write_start = uc_selected ? uc_start : dec_start;
+  assign write_bad = uc_selected ? i_uc_uop[0].pc_bad : i_dec_uop[0].pc_bad;
+  assign write_target = uc_selected ? uc_target : dec_target;
+  assign write_taken = uc_selected ? uc_taken : dec_taken;
+
+  // the end position of a block, where a flush that keeps it cuts the ring
   always_comb begin
     block_nxt = block_r;
+    end_nxt   = end_r;
     for (int unsigned r = 0; r < BLOCKS; r++) begin
       if (write && (expected_r[BLK_W-1:0] == BLK_W'(r))) begin
         block_nxt[r].start = write_start;
-        block_nxt[r].bad   = write_uop[0].pc_bad;
+        block_nxt[r].bad   = write_bad;
         if (write_taken) block_nxt[r].target = write_target;
+        end_nxt[r] = tail + idx_t'(write_size);
       end
     end
   end
 
-  // flush survivors, counted from the head
+  // Flush survivors. The ring is in block order and its blocks are consecutive, so a flush that
+  // spares the oldest block and hits the youngest cuts the ring at the end of the last block it
+  // keeps.
+  assign head_ptr = entry_r[head_r].ptr;
+  assign last_ptr = entry_r[tail-1'b1].ptr;
+  assign keep_idx = i_flush.inclusive ? i_flush.ptr[BLK_W-1:0] - 1'b1 : i_flush.ptr[BLK_W-1:0];
+  assign keep_end = end_r[keep_idx];
+
   always_comb begin
-    survivors = '0;
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      idx_t rel;
-      rel = idx_t'(e) - head_r;
-      occupied[e] = cnt_t'(rel) < count_r;
-      flushed[e] = flush_hits(i_flush, entry_r[e].ptr);
-      survivors = survivors + cnt_t'(occupied[e] && !flushed[e]);
-    end
+    idx_t kept;
+    kept = keep_end - head_r;
+    if (count_r == '0 || flush_hits(i_flush, head_ptr)) survivors = '0;
+    else if (!flush_hits(i_flush, last_ptr)) survivors = count_r;
+    else survivors = (kept == '0) ? cnt_t'(DEPTH) : cnt_t'(kept);
   end
 
   // An override squash arrives a cycle after the block became final, so the output register can
@@ -332,28 +382,49 @@ module knp_uq
   // kept output lanes lead the survivors, so they are taken off at a pop
   assign survivors_left = pop ? survivors - out_kept : survivors;
 
-  // ring read as it stood at the start of the cycle, one row per bank, rotated by the head
+  // Ring read as it stood at the start of the cycle, one row per bank. A bank whose position is
+  // at or past the tail takes the first run of the incoming group instead, which the tail
+  // rotation has already placed on it. The banks are then rotated by the head.
   assign avail = count_r - out_count_r;
 
   always_comb begin
     knp_uq_entry_t [OUT_LANES-1:0] shifted;
+    logic [OUT_LANES-1:0] shifted_valid;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      logic [ROW_W-1:0] row;
-      row = head_out_r[IDX_W-1:BANK_W] + ROW_W'(BANK_W'(b) < head_out_r[BANK_W-1:0]);
-      bank_read[b] = entry_r[{row, BANK_W'(b)}];
+      logic [ ROW_W-1:0] row;
+      logic [BANK_W-1:0] lane;
+      row  = head_out_r[IDX_W-1:BANK_W] + ROW_W'(BANK_W'(b) < head_out_r[BANK_W-1:0]);
+      lane = BANK_W'(b) - head_out_r[BANK_W-1:0];
+      if (cnt_t'(lane) < avail) begin
+        bank_read[b]  = entry_r[{row, BANK_W'(b)}];
+        bank_valid[b] = 1'b1;
+      end else begin
+        bank_read[b]  = cand[0][b];
+        bank_valid[b] = write && cand_valid[0][b];
+      end
     end
     ring_lane = bank_read;
+    ring_lane_valid = bank_valid;
     for (int unsigned s = 0; s < BANK_W; s++) begin
-      for (int unsigned j = 0; j < OUT_LANES; j++) shifted[j] = ring_lane[(j+(1<<s))%BANKS];
-      if (head_out_r[s]) ring_lane = shifted;
+      for (int unsigned j = 0; j < OUT_LANES; j++) begin
+        shifted[j] = ring_lane[(j+(1<<s))%BANKS];
+        shifted_valid[j] = ring_lane_valid[(j+(1<<s))%BANKS];
+      end
+      if (head_out_r[s]) begin
+        ring_lane = shifted;
+        ring_lane_valid = shifted_valid;
+      end
     end
   end
 
   // The lanes read from the ring cover consecutive blocks from that of lane 0, so the block
-  // records are banked by FTQ index mod BANKS in the same way.
+  // records are banked by FTQ index mod BANKS in the same way. The window starts at the ring
+  // entry under the head, never at a bypassed lane.
+  assign ring_ptr = entry_r[head_out_r].ptr[BLK_W-1:0];
+
   always_comb begin
     logic [BLK_W-1:0] base;
-    base = ring_lane[0].ptr[BLK_W-1:0];
+    base = ring_ptr;
     for (int unsigned b = 0; b < BANKS; b++) begin
       logic [BLK_ROW_W-1:0] row;
       row = base[BLK_W-1:BANK_W] + BLK_ROW_W'(BANK_W'(b) < base[BANK_W-1:0]);
@@ -364,44 +435,22 @@ module knp_uq
     end
   end
 
-  // bypass of the incoming group behind the ring lanes
-  always_comb begin
-    knp_uop_t [OUT_LANES-1:0] shifted;
-    logic [OUT_LANES-1:0] shifted_valid;
-    for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      bypass_uop[j]   = write_uop[j];
-      bypass_valid[j] = write_lane[j];
-    end
-    for (int unsigned s = 0; s < BANK_W; s++) begin
-      for (int unsigned j = 0; j < OUT_LANES; j++) begin
-        shifted[j] = (j >= (1 << s)) ? bypass_uop[j-(1<<s)] : '0;
-        shifted_valid[j] = (j >= (1 << s)) ? bypass_valid[j-(1<<s)] : 1'b0;
-      end
-      if (avail[s]) begin
-        bypass_uop   = shifted;
-        bypass_valid = shifted_valid;
-      end
-    end
-  end
-
   assign paged = (i_csr.satp_mode != SATP_BARE) && (i_csr.priv != PRIV_M);
 
-  // rebuild pc and target of the ring lanes from their block records
+  // Block start and target of each lane: from the record for a ring lane, from the incoming
+  // group for a bypassed one. The pc itself is added at the port.
   always_comb begin
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
       from_ring[j] = cnt_t'(j) < avail;
+      out_entry_nxt[j] = ring_lane[j];
       if (from_ring[j]) begin
-        out_entry_nxt[j] = ring_lane[j];
-        out_pc_nxt[j] = lane_block[j].start + first_bytes(ring_lane[j].ofs, ring_lane[j].op.npar);
-        out_bad_nxt[j] = lane_block[j].bad;
+        out_start_nxt[j]  = lane_block[j].start;
+        out_bad_nxt[j]    = lane_block[j].bad;
         out_target_nxt[j] = ring_lane[j].pred_taken ? lane_block[j].target : '0;
-        lane_ptr[j] = ring_lane[j].ptr;
       end else begin
-        out_entry_nxt[j] = to_entry(bypass_uop[j]);
-        out_pc_nxt[j] = bypass_uop[j].pc;
-        out_bad_nxt[j] = bypass_uop[j].pc_bad;
-        out_target_nxt[j] = bypass_uop[j].pred_taken ? bypass_uop[j].pred_target : '0;
-        lane_ptr[j] = expected_r;
+        out_start_nxt[j]  = write_start;
+        out_bad_nxt[j]    = write_bad;
+        out_target_nxt[j] = ring_lane[j].pred_taken ? write_target : '0;
       end
     end
   end
@@ -411,8 +460,8 @@ module knp_uq
     logic run;
     run = 1'b1;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      run = run && (from_ring[j] || (write && bypass_valid[j])) &&
-          ptr_younger(i_final_ptr, lane_ptr[j]) && !flush_hits(i_flush, lane_ptr[j]);
+      run = run && ring_lane_valid[j] && ptr_younger(i_final_ptr, ring_lane[j].ptr) &&
+          !flush_hits(i_flush, ring_lane[j].ptr);
       fresh_valid[j] = run;
     end
   end
@@ -468,9 +517,10 @@ module knp_uq
   always_ff @(posedge i_clk) begin
     entry_r <= entry_nxt;
     block_r <= block_nxt;
+    end_r   <= end_nxt;
     if (out_load) begin
       out_entry_r <= out_entry_nxt;
-      out_pc_r <= out_pc_nxt;
+      out_start_r <= out_start_nxt;
       out_bad_r <= out_bad_nxt;
       out_target_r <= out_target_nxt;
       out_paged_r <= paged;
@@ -481,7 +531,14 @@ module knp_uq
   always_comb begin
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
       o_uop[j].op = out_entry_r[j].op;
-      o_uop[j].pc = extend(out_pc_r[j], out_bad_r[j], out_paged_r, out_hi_r);
+      o_uop[j].pc = extend(
+        out_start_r[j] + first_bytes(
+          out_entry_r[j].ofs, out_entry_r[j].op.npar
+        ),
+        out_bad_r[j],
+        out_paged_r,
+        out_hi_r
+      );
       o_uop[j].ftq_idx = out_entry_r[j].ptr[FTQ_IDX_W-1:0];
       o_uop[j].ofs = out_entry_r[j].ofs;
       o_uop[j].src_uc = out_entry_r[j].src_uc;
@@ -494,23 +551,29 @@ module knp_uq
   assign o_count = count_r;
 
 `ifndef FORMAL
-  logic         [DEPTH-1:0] flushed_by_position;
-  knp_ftq_ptr_t             head_ptr;
-  knp_ftq_ptr_t             last_ptr;
-  logic                     continuing;
+  logic     [   DEPTH-1:0] flushed;
+  logic     [   DEPTH-1:0] flushed_by_position;
+  knp_uop_t [WR_LANES-1:0] write_uop;
+  logic                    continuing;
 
   function automatic logic [DEPTH-1:0] low_mask(cnt_t n);
     return (DEPTH'(1) << n) - 1'b1;
   endfunction
 
   always_comb begin
+    for (int unsigned e = 0; e < DEPTH; e++) flushed[e] = flush_hits(i_flush, entry_r[e].ptr);
     for (int unsigned i = 0; i < DEPTH; i++) begin
       flushed_by_position[i] = flushed[head_r+idx_t'(i)] && (cnt_t'(i) < count_r);
     end
   end
 
-  assign head_ptr   = entry_r[head_r].ptr;
-  assign last_ptr   = entry_r[tail-1'b1].ptr;
+  always_comb begin
+    write_uop = i_uc_uop;
+    if (!uc_selected) begin
+      for (int unsigned k = 0; k < DEC_LANES; k++) write_uop[k] = i_dec_uop[k];
+    end
+  end
+
   assign continuing = (count_r != '0) && (last_ptr == expected_r);
 
   a_occupancy :
