@@ -10,11 +10,15 @@ is its ring position mod 8. Eight consecutive positions fall in eight
 different banks, so each output lane reads one bank through an 8-to-1 mux and
 the eight bank outputs are rotated by the head. A write group of up to 16
 lanes is rotated by the tail in two runs of eight lanes, so each bank takes at
-most two lanes of a group, one from each run.
+most two lanes of a group, one from each run. The two lanes of a bank land on
+adjacent rows, so they are sorted by row parity, and each entry has a single
+write candidate.
 
 The output register reloads from the ring as it stood at the start of the
-cycle, and the lanes past the last ring entry come from a bypass of the
-incoming group. A micro-op written in cycle *t* can therefore be at
+cycle. Where a bank's position is at or past the tail, the bank takes the
+first run of the incoming group instead, which the tail rotation has already
+placed on that bank, and the same head rotation then brings the ring entries
+and the bypassed lanes to their output lanes. A micro-op written in cycle *t* can therefore be at
 ``o_uop`` in cycle *t* + 1. The output register is a copy of the first entries
 of the ring. Entries stay in the ring, and count toward ``o_count``, until the
 back end takes them.
@@ -50,7 +54,9 @@ is never overwritten while micro-ops of its block are queued. With a smaller
 An output lane read from the ring gets its record through a second banked
 read. The lanes of one output group hold consecutive blocks, at most eight,
 so the records are banked by FTQ index mod 8 and read at the window that
-starts with the block of lane 0. The lane then rebuilds:
+starts with the block of the ring entry under the head. The output register
+keeps the block start, ``bad`` and the target of each lane, and the port
+rebuilds:
 
 .. list-table::
    :header-rows: 1
@@ -67,8 +73,8 @@ starts with the block of lane 0. The lane then rebuilds:
 ``ofs`` names the last parcel of a micro-op and ``op.npar`` the number of
 parcels after its first, so ``ofs - op.npar`` is the offset of the first
 parcel. For a fused pair this gives the PC of its first instruction. A lane
-taken from the bypass uses the ``pc``, ``pc_bad`` and ``pred_target`` of the
-incoming micro-op as they are.
+taken from the bypass gets the start, ``pc_bad`` and target of the incoming
+group, which are computed once from the group by the same rule.
 
 Parameters
 ----------
@@ -223,7 +229,7 @@ to ``ptr[4:0]`` and the PC and predicted target extended to 64 bits:
 
 The extension uses ``i_csr`` and ``i_pc_hi`` of the cycle in which the output
 register loads. The register keeps one copy of the translation flag and of
-``i_pc_hi`` for the group, and extends each lane at the port. Both inputs
+``i_pc_hi`` for the group, and adds and extends each lane at the port. Both inputs
 change only with a back-end redirect, which empties the output register.
 
 Flush
@@ -231,7 +237,13 @@ Flush
 
 A flush removes every queued micro-op whose pointer ``flush_hits``. Because
 the ring is in program order, the removed entries are a suffix of the ring,
-and the occupancy becomes the number of surviving entries. The output
+and the occupancy becomes the number of surviving entries. Every write also
+records the ring position after the last entry of its block, next to the
+block record. A flush that spares the block at the head and hits the block of
+the youngest entry cuts the ring at the recorded end of the last block it
+keeps (``ptr``, or ``ptr - 1`` for ``inclusive``). A flush that hits the head
+block empties the ring, and one that spares the youngest entry removes
+nothing. The output
 register is refilled from the survivors in the same cycle, so it never shows
 a flushed micro-op in the cycle after the flush. A group taken by the back
 end in the flush cycle itself is delivered.
@@ -267,12 +279,14 @@ Timing
 ------
 
 The output register loads its data from the ring at the start of the cycle,
-so the bank read, the record read and the PC adder start at flops. The bypass
-lanes are selected by the number of ring entries past the output group, which
-is also a register value, and the stream select of the bypass data compares
-the group pointer with ``expected`` only. The flush reaches the output lane
-valids through one pointer compare per lane and the occupancy through a
-pointer compare per entry and a 64-bit population count. The ready of a
+so the bank read and the record read start at flops, and the PC adder sits
+between the register and ``o_uop``. The bypass banks are selected by the
+number of ring entries past the output group, which is also a register
+value, and the stream select of the incoming data compares the group pointer
+with ``expected`` only. Each stream's block start is computed from its own
+lane 0 before that select. The flush reaches the output lane valids through
+one pointer compare per lane, and the occupancy through three pointer
+compares and a read of the recorded block ends. The ready of a
 stream compares its lane valids with a mask of the free entries instead of
 counting them. The data of the output register loads unless lane 0 is valid
 and ``i_ready`` is low, which keeps the flush off its load enable.
@@ -289,7 +303,8 @@ program order along the output (pointers never older than the lane before,
 ``ofs`` increasing within a block). On the inputs they check that groups are
 never empty and that PC, ``pc_bad`` and target follow the block rule above,
 also against the record of a block that continues. A further assertion checks
-that the queued blocks fit in the records. They are left out under
+that the queued blocks fit in the records, and one compares the survivor
+count with a pointer compare on every entry. They are left out under
 ``FORMAL``, where the proof harness states its own properties.
 
 Verification

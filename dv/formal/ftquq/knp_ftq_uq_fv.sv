@@ -54,6 +54,8 @@ module knp_ftq_uq_fv
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned BLOCKS = (DEPTH < FTQ_DEPTH) ? DEPTH : FTQ_DEPTH;
+  localparam int unsigned BLK_W = $clog2(BLOCKS);
   localparam int unsigned ENTRY_W = $clog2(FTQ_ENTRIES);
   localparam int unsigned STREAMS = 2;
   localparam int unsigned DEC = 0;
@@ -539,6 +541,14 @@ module knp_ftq_uq_fv
       if (i + 1 < 32'(u_uq.count_r) && (item.op.word ?
           (next.ptr != item.ptr + 1'b1 || next.ofs != '0) :
           (next.ptr != item.ptr || next.ofs != item.ofs + 1'b1)))
+        queue_ok = 1'b0;
+    end
+    // the recorded end of every block in the ring is the position after its last entry
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      item = u_uq.entry_r[u_uq.head_r+IDX_W'(i)];
+      next = u_uq.entry_r[u_uq.head_r+IDX_W'(i+1)];
+      if (i < 32'(u_uq.count_r) && (i + 1 == 32'(u_uq.count_r) || next.ptr != item.ptr) &&
+          u_uq.end_r[item.ptr[BLK_W-1:0]] != u_uq.head_r + IDX_W'(i + 1))
         queue_ok = 1'b0;
     end
     for (int unsigned i = 0; i < DEPTH; i++) begin

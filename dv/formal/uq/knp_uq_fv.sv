@@ -28,6 +28,8 @@ module knp_uq_fv
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned BLOCKS = (DEPTH < FTQ_DEPTH) ? DEPTH : FTQ_DEPTH;
+  localparam int unsigned BLK_W = $clog2(BLOCKS);
   localparam int unsigned STREAMS = 2;
   localparam int unsigned DEC = 0;
   localparam int unsigned UC = 1;
@@ -228,6 +230,14 @@ module knp_uq_fv
       if (i + 1 < 32'(u_dut.count_r) && (entry.op.word ?
           (next.ptr != entry.ptr + 1'b1 || next.ofs != '0) :
           (next.ptr != entry.ptr || next.ofs != entry.ofs + 1'b1)))
+        queue_ok = 1'b0;
+    end
+    // the recorded end of every block in the ring is the position after its last entry
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      entry = u_dut.entry_r[u_dut.head_r+IDX_W'(i)];
+      next  = u_dut.entry_r[u_dut.head_r+IDX_W'(i+1)];
+      if (i < 32'(u_dut.count_r) && (i + 1 == 32'(u_dut.count_r) || next.ptr != entry.ptr) &&
+          u_dut.end_r[entry.ptr[BLK_W-1:0]] != u_dut.head_r + IDX_W'(i + 1))
         queue_ok = 1'b0;
     end
     for (int unsigned i = 0; i < DEPTH; i++) begin
