@@ -91,9 +91,10 @@ maps it alone with the speed script, mapped every module but ``knp_uq`` in
 about 50 minutes, and ``knp_uq``, whose 64 flop entries take 16 writes and
 8 reads a cycle, was still being mapped 80 minutes later, when the run was
 stopped. The queue then wrote its ring lane by lane, which gave each entry a
-chain of 16 write muxes. Its write now gives each entry one lane mux,
+chain of 16 write muxes. A later write gave each entry one lane mux,
 selected by the entry's distance from the tail, and the queue alone then
-synthesizes in about 13 minutes (Units alone, below). The whole design has
+synthesized in about 13 minutes. The queue has since been banked (Units
+alone, below). The whole design has
 not been synthesized since.
 
 .. list-table::
@@ -291,32 +292,50 @@ at the AXI read channel (``i_axi_rid`` to ``u_mshr.marked_r``). The run of
 ``knp_uc`` was started and did not finish mapping, so the micro-op cache has
 no figure.
 
-The queue was synthesized alone after the change of its write, with the
-unit budgets of the place-and-route section in the SDC (40% of the period on
-each port that faces another unit). ``make synth SYN_TOP=knp_uq`` took about
-13 minutes and printed the figures below. Every one of
-the 200 worst endpoints fails, and every path among the 20 worst starts at
-``i_flush``. The worst end at ``o_lane_valid`` and ``o_valid``, through the
-hiding of squashed lanes in the output register, and at ``head_out_r``
-(depth 39). The next is ``i_uc_lane_valid`` to ``o_uc_ready``. Each of these
-paths crosses units, so the budgets on both of its ends decide it, and its
-slack in the joined design is not known.
+The queue was synthesized alone with the unit budgets of the
+place-and-route section in the SDC (40% of the period on each port that
+faces another unit). The first revision in the table below gave each entry
+one lane mux behind the write and read the output from the ring after that
+write. Its 20 worst paths all started at ``i_flush``, through the hiding of
+squashed lanes in the output register, ``head_out_r`` and ``i_uc_lane_valid``
+to ``o_uc_ready``. The banked queue (Micro-op queue, Storage) reads the ring
+as it stood at the start of the cycle with a separate bypass, keeps PC and
+target once per block, and counts the flush survivors from the recorded
+block ends. The last row is the current RTL.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Measured
-     - Target
-   * - Worst setup slack, slow corner
-     - -363.6 ps
-     - ``make synth SYN_TOP=knp_uq``
-   * - Total negative slack, slow corner
-     - -105,727.9 ps
-     - ``make synth SYN_TOP=knp_uq``
-   * - Standard cells
+   * - Revision
+     - Standard cells
+     - Flops
+     - Worst setup slack, slow corner
+     - Total negative slack
+   * - Ring with one lane mux per entry, 64-to-1 read after the write
      - 191,189
-     - ``make synth SYN_TOP=knp_uq``
+     - not recorded
+     - -363.6 ps
+     - -105,727.9 ps
+   * - Banked ring with two write candidates per entry and a bypass of whole
+       micro-ops per lane
+     - 106,941
+     - 10,775
+     - -405.6 ps
+     - -3,744.6 ps
+   * - One write candidate per entry, bypass per bank, PC added at the port,
+       survivors from the block ends
+     - 94,063
+     - 10,967
+     - 4.7 ps
+     - 0 ps
+
+Each row was measured with ``make synth SYN_TOP=knp_uq SYN_CORES=2``, which
+took 35 to 40 minutes for the banked revisions on a shared machine. The
+current worst path runs from ``i_flush`` to ``o_lane_valid``. The cell count
+is above the 60,000 that the queue was given. Of the 94,063 cells, 10,967 are
+flops and 10,877 are buffers that the speed script of ABC inserts, and ABC
+maps most 2-to-1 selects onto two cells. The ring write and read, the block
+record read and the output register make up most of the rest.
 
 A path that crosses units is estimated from two runs. The arrival at the
 output of the first unit is taken from its run and set as the input delay of
