@@ -333,9 +333,11 @@ Each row was measured with ``make synth SYN_TOP=knp_uq SYN_CORES=2``, which
 took 35 to 40 minutes for the banked revisions on a shared machine. The
 current worst path runs from ``i_flush`` to ``o_lane_valid``. The cell count
 is above the 60,000 that the queue was given. Of the 94,063 cells, 10,967 are
-flops and 10,877 are buffers that the speed script of ABC inserts, and ABC
-maps most 2-to-1 selects onto two cells. The ring write and read, the block
-record read and the output register make up most of the rest.
+flops and 10,877 are buffers that the speed script of ABC inserts. The
+netlist has no multiplexer cell, and AND2, AO21 and OA211 cells make up most
+of the logic. The report does not split the cells by function. Counted from
+the select widths of the RTL, the ring write and read, the block record read
+and the output register hold most of the selects.
 
 A path that crosses units is estimated from two runs. The arrival at the
 output of the first unit is taken from its run and set as the input delay of
