@@ -360,14 +360,15 @@ block and a sequence number, and checks these immediate assertions:
 * A stream handshake for a block that is not flushed in that cycle is for
   the block at the write cursor.
 * The ring holds exactly the micro-ops from the delivery cursor up to the
-  write cursor, ``expected`` equals the write cursor's block, and the output
-  register is a copy of the first ring entries, all final.
+  write cursor, ``expected`` equals the write cursor's block, the recorded
+  end of each block in the ring is the position after its last entry, and
+  the output register is a copy of the first ring entries, all final.
 * The harness state is consistent (pointer window, one block per stream,
   stream progress equal to the write cursor).
 
 The last three are the strengthening that makes the property inductive. The
 proof is complete: the base case and 1-step induction both pass with
-``smtbmc`` and Bitwuzla, in about 8 minutes. The unit testbench runs the same
+``smtbmc`` and Bitwuzla, in about 4 minutes of solver time. The unit testbench runs the same
 harness with random choices, where the four checks are concurrent
 assertions.
 
