@@ -42,6 +42,9 @@ record per FTQ index.
    * - Block records, 32 (``knp_uq_block_t``)
      - ``start``, ``bad`` (the block's ``pc_bad``), ``target``
      - 97 each
+   * - Block ends, 32
+     - ring position after the block's last entry
+     - 6 each
 
 A write stores the record of its block at index ``expected[4:0]``, with the
 start taken from lane 0 as ``pc - 2 * (ofs - op.npar)`` and the target from
