@@ -48,69 +48,122 @@ module knp_uq
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned WR_LANES = UC_LANES;
-  localparam int unsigned WR_IDX_W = (WR_LANES > 1) ? $clog2(WR_LANES) : 1;
+  localparam int unsigned BANKS = OUT_LANES;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned ROW_W = IDX_W - BANK_W;
+  localparam int unsigned CANDS = (WR_LANES + BANKS - 1) / BANKS;
+
+  // The queue never holds more blocks than the FTQ has entries, nor more than it has entries
+  // itself, so a record per FTQ index is enough.
+  localparam int unsigned BLOCKS = (DEPTH < FTQ_DEPTH) ? DEPTH : FTQ_DEPTH;
+  localparam int unsigned BLK_W = $clog2(BLOCKS);
+  localparam int unsigned BLK_ROW_W = BLK_W - BANK_W;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
-  // queue state
-  knp_uop_t                     entry_r        [DEPTH];
-  knp_uop_t                     entry_nxt      [DEPTH];
-  idx_t                         head_r;
-  idx_t                         head_nxt;
-  idx_t                         head_out_r;
-  idx_t                         head_out_nxt;
-  cnt_t                         count_r;
-  cnt_t                         count_nxt;
-  cnt_t                         out_count_r;
-  cnt_t                         out_count_nxt;
-  knp_ftq_ptr_t                 expected_r;
-  knp_ftq_ptr_t                 expected_nxt;
+  // ring, banked by position mod BANKS
+  knp_uq_entry_t [    DEPTH-1:0]            entry_r;
+  knp_uq_entry_t [    DEPTH-1:0]            entry_nxt;
+  knp_uq_block_t [   BLOCKS-1:0]            block_r;
+  knp_uq_block_t [   BLOCKS-1:0]            block_nxt;
+  idx_t                                     head_r;
+  idx_t                                     head_nxt;
+  idx_t                                     head_out_r;
+  idx_t                                     head_out_nxt;
+  cnt_t                                     count_r;
+  cnt_t                                     count_nxt;
+  cnt_t                                     out_count_r;
+  cnt_t                                     out_count_nxt;
+  knp_ftq_ptr_t                             expected_r;
+  knp_ftq_ptr_t                             expected_nxt;
 
   // output register
-  logic         [OUT_LANES-1:0] out_valid_r;
-  logic         [OUT_LANES-1:0] out_valid_nxt;
-  logic         [OUT_LANES-1:0] out_show;
-  knp_uop_out_t [OUT_LANES-1:0] out_uop_r;
-  knp_uop_out_t [OUT_LANES-1:0] out_uop_nxt;
-  knp_ftq_ptr_t [OUT_LANES-1:0] out_ptr_r;
-  knp_ftq_ptr_t [OUT_LANES-1:0] out_ptr_nxt;
+  logic          [OUT_LANES-1:0]            out_valid_r;
+  logic          [OUT_LANES-1:0]            out_valid_nxt;
+  logic          [OUT_LANES-1:0]            out_show;
+  knp_uq_entry_t [OUT_LANES-1:0]            out_entry_r;
+  knp_uq_entry_t [OUT_LANES-1:0]            out_entry_nxt;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_start_r;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_start_nxt;
+  logic          [OUT_LANES-1:0]            out_bad_r;
+  logic          [OUT_LANES-1:0]            out_bad_nxt;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_target_r;
+  knp_vaddr_t    [OUT_LANES-1:0]            out_target_nxt;
+  logic                                     out_paged_r;
+  logic          [     HI_W-1:0]            out_hi_r;
+  logic                                     out_load;
 
   // stream selection
-  knp_ftq_ptr_t                 dec_ptr;
-  knp_ftq_ptr_t                 uc_ptr;
-  cnt_t                         dec_size;
-  cnt_t                         uc_size;
-  cnt_t                         space;
-  logic                         dec_drop;
-  logic                         uc_drop;
-  logic                         dec_turn;
-  logic                         uc_turn;
-  logic                         dec_take;
-  logic                         uc_take;
-  logic                         write;
-  logic                         write_last;
-  cnt_t                         write_size;
-  knp_uop_t     [ WR_LANES-1:0] write_uop;
-  idx_t                         tail;
+  knp_ftq_ptr_t                             dec_ptr;
+  knp_ftq_ptr_t                             uc_ptr;
+  cnt_t                                     space;
+  logic          [ WR_LANES-1:0]            room;
+  logic                                     dec_fits;
+  logic                                     uc_fits;
+  logic                                     dec_drop;
+  logic                                     uc_drop;
+  logic                                     dec_turn;
+  logic                                     uc_turn;
+  logic                                     dec_take;
+  logic                                     uc_take;
+  logic                                     uc_selected;
+  logic                                     write;
+  logic                                     write_last;
+  cnt_t                                     write_size;
+  logic          [ WR_LANES-1:0]            write_lane;
+  knp_uq_entry_t [ WR_LANES-1:0]            write_entry;
+  idx_t                                     tail;
+
+  // ring write
+  knp_uq_entry_t [    CANDS-1:0][BANKS-1:0] cand;
+  logic          [    CANDS-1:0][BANKS-1:0] cand_valid;
+  knp_uq_entry_t [          1:0][BANKS-1:0] row_cand;
+  logic          [          1:0][BANKS-1:0] row_cand_valid;
+
+  // block record write
+  knp_vaddr_t                               dec_start;
+  knp_vaddr_t                               uc_start;
+  knp_vaddr_t                               write_start;
+  logic                                     write_bad;
+  knp_vaddr_t                               dec_target;
+  knp_vaddr_t                               uc_target;
+  knp_vaddr_t                               write_target;
+  logic                                     dec_taken;
+  logic                                     uc_taken;
+  logic                                     write_taken;
+  logic          [   BLOCKS-1:0][IDX_W-1:0] end_r;
+  logic          [   BLOCKS-1:0][IDX_W-1:0] end_nxt;
+
+  // ring read and bypass
+  cnt_t                                     avail;
+  knp_uq_entry_t [    BANKS-1:0]            bank_read;
+  logic          [    BANKS-1:0]            bank_valid;
+  logic          [    BLK_W-1:0]            ring_ptr;
+  knp_uq_entry_t [OUT_LANES-1:0]            ring_lane;
+  logic          [OUT_LANES-1:0]            ring_lane_valid;
+  knp_uq_block_t [    BANKS-1:0]            block_read;
+  knp_uq_block_t [OUT_LANES-1:0]            lane_block;
+  logic          [OUT_LANES-1:0]            from_ring;
+  logic                                     paged;
 
   // flush and pop
-  logic         [    DEPTH-1:0] occupied;
-  logic         [    DEPTH-1:0] flushed;
-  cnt_t                         survivors;
-  cnt_t                         survivors_left;
-  logic                         pop;
-  logic                         hold;
-  logic                         paged;
+  knp_ftq_ptr_t                             head_ptr;
+  knp_ftq_ptr_t                             last_ptr;
+  logic          [    BLK_W-1:0]            keep_idx;
+  idx_t                                     keep_end;
+  cnt_t                                     survivors;
+  cnt_t                                     survivors_left;
+  logic          [OUT_LANES-1:0]            out_hit;
+  cnt_t                                     out_kept;
+  logic                                     pop;
+  logic                                     hold;
 
   // output refill
-  logic         [OUT_LANES-1:0] fresh_valid;
-  cnt_t                         fresh_count;
-  cnt_t                         fresh_avail;
-  logic         [OUT_LANES-1:0] held_valid;
-  cnt_t                         held_count;
+  logic          [OUT_LANES-1:0]            fresh_valid;
+  logic          [OUT_LANES-1:0]            held_valid;
 
-  function automatic cnt_t lane_count(logic [WR_LANES-1:0] lanes);
+  function automatic cnt_t ones(logic [WR_LANES-1:0] lanes);
     cnt_t n;
     n = '0;
     for (int unsigned k = 0; k < WR_LANES; k++) n = n + cnt_t'(lanes[k]);
@@ -124,12 +177,36 @@ module knp_uq
     return {{HI_W{1'b0}}, addr};
   endfunction
 
+  // pc and target stay with the block record
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic knp_uq_entry_t to_entry(knp_uop_t u);
+    knp_uq_entry_t e;
+    e.op = u.op;
+    e.ptr = u.ptr;
+    e.ofs = u.ofs;
+    e.src_uc = u.src_uc;
+    e.pred_taken = u.pred_taken;
+    return e;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // offset of the first parcel of a micro-op, in bytes from its block start
+  function automatic knp_vaddr_t first_bytes(knp_ofs_t ofs, logic [1:0] npar);
+    return knp_vaddr_t'({ofs - knp_ofs_t'(npar), 1'b0});
+  endfunction
+
   // stream selection
   assign dec_ptr = i_dec_uop[0].ptr;
-  assign uc_ptr = i_uc_uop[0].ptr;
-  assign dec_size = lane_count(WR_LANES'(i_dec_lane_valid));
-  assign uc_size = lane_count(i_uc_lane_valid);
-  assign space = cnt_t'(DEPTH) - count_r;
+  assign uc_ptr  = i_uc_uop[0].ptr;
+  assign space   = cnt_t'(DEPTH) - count_r;
+
+  // lanes are contiguous, so a group fits when no lane at or past the free space is valid
+  always_comb begin
+    for (int unsigned k = 0; k < WR_LANES; k++) room[k] = cnt_t'(k) < space;
+  end
+
+  assign uc_fits = (i_uc_lane_valid & ~room) == '0;
+  assign dec_fits = (i_dec_lane_valid & ~room[DEC_LANES-1:0]) == '0;
 
   // groups of completed or flushed blocks are accepted and discarded
   assign dec_drop = ptr_younger(expected_r, dec_ptr) || flush_hits(i_flush, dec_ptr);
@@ -137,56 +214,159 @@ module knp_uq
   assign dec_turn = (dec_ptr == expected_r) && !flush_hits(i_flush, dec_ptr);
   assign uc_turn = (uc_ptr == expected_r) && !flush_hits(i_flush, uc_ptr);
 
-  assign uc_take = i_uc_valid && uc_turn && (uc_size <= space);
-  assign dec_take = i_dec_valid && dec_turn && (dec_size <= space) && !(i_uc_valid && uc_turn);
+  assign uc_take = i_uc_valid && uc_turn && uc_fits;
+  // A flush that hits the expected block stops both streams, so the decoder waits on the pointer
+  // compare alone and the data select leaves the flush out.
+  assign uc_selected = i_uc_valid && (uc_ptr == expected_r);
+  assign dec_take = i_dec_valid && dec_turn && dec_fits && !uc_selected;
 
-  assign o_uc_ready = i_rst_n && (uc_drop || (uc_turn && (uc_size <= space)));
-  assign o_dec_ready = i_rst_n && (dec_drop ||
-                                   (dec_turn && (dec_size <= space) && !(i_uc_valid && uc_turn)));
+  assign o_uc_ready = i_rst_n && (uc_drop || (uc_turn && uc_fits));
+  assign o_dec_ready = i_rst_n && (dec_drop || (dec_turn && dec_fits && !uc_selected));
 
-  // write group
   always_comb begin
-    write_uop = '0;
-    for (int unsigned k = 0; k < DEC_LANES; k++) write_uop[k] = i_dec_uop[k];
-    if (uc_take) write_uop = i_uc_uop;
+    for (int unsigned k = 0; k < WR_LANES; k++) write_entry[k] = to_entry(i_uc_uop[k]);
+    if (!uc_selected) begin
+      for (int unsigned k = 0; k < DEC_LANES; k++) write_entry[k] = to_entry(i_dec_uop[k]);
+    end
+  end
+
+  always_comb begin
+    write_lane = '0;
+    if (uc_take) write_lane = i_uc_lane_valid;
+    if (dec_take) write_lane = WR_LANES'(i_dec_lane_valid);
   end
 
   assign write = uc_take || dec_take;
-  assign write_size = uc_take ? uc_size : (dec_take ? dec_size : '0);
+  assign write_size = ones(write_lane);
   assign write_last = (uc_take && i_uc_last) || (dec_take && i_dec_last);
   assign tail = head_r + idx_t'(count_r);
 
-  // rotate the write group onto the ring. Each entry picks its own lane, so an entry sees one
-  // lane mux and not a chain of one mux per lane.
+  // rotate each run of BANKS write lanes by the tail, so that bank b sees one lane per run
   always_comb begin
-    for (int unsigned e = 0; e < DEPTH; e++) entry_nxt[e] = entry_r[e];
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      idx_t lane;
-      lane = idx_t'(e) - tail;
-      if (write && (32'(lane) < WR_LANES) && (cnt_t'(lane) < write_size)) begin
-        entry_nxt[e] = write_uop[WR_IDX_W'(lane)];
+    knp_uq_entry_t [CANDS-1:0][BANKS-1:0] shifted;
+    logic [CANDS-1:0][BANKS-1:0] shifted_valid;
+    for (int unsigned c = 0; c < CANDS; c++) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (c * BANKS + b < WR_LANES) begin
+          cand[c][b] = write_entry[c*BANKS+b];
+          cand_valid[c][b] = write_lane[c*BANKS+b];
+        end else begin
+          cand[c][b] = '0;
+          cand_valid[c][b] = 1'b0;
+        end
+      end
+    end
+    for (int unsigned s = 0; s < BANK_W; s++) begin
+      for (int unsigned c = 0; c < CANDS; c++) begin
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          shifted[c][b] = cand[c][(b+BANKS-(1<<s))%BANKS];
+          shifted_valid[c][b] = cand_valid[c][(b+BANKS-(1<<s))%BANKS];
+        end
+      end
+      if (tail[s]) begin
+        cand = shifted;
+        cand_valid = shifted_valid;
       end
     end
   end
 
-  // flush survivors, counted from the head
+  // The two runs land on adjacent rows of a bank, so sorting them by row parity leaves each
+  // entry a single candidate.
   always_comb begin
-    survivors = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [BANK_W-1:0] lane;
+      idx_t first;
+      logic odd;
+      lane = BANK_W'(b) - tail[BANK_W-1:0];
+      first = tail + idx_t'(lane);
+      odd = first[BANK_W] && (CANDS > 1);
+      row_cand[0][b] = cand[odd][b];
+      row_cand_valid[0][b] = cand_valid[odd][b];
+      row_cand[1][b] = cand[(CANDS>1)&&!odd][b];
+      row_cand_valid[1][b] = cand_valid[(CANDS>1)&&!odd][b];
+    end
+  end
+
+  always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
       idx_t rel;
-      rel = idx_t'(e) - head_r;
-      occupied[e] = cnt_t'(rel) < count_r;
-      flushed[e] = flush_hits(i_flush, entry_r[e].ptr);
-      survivors = survivors + cnt_t'(occupied[e] && !flushed[e]);
+      logic parity;
+      rel = idx_t'(e) - tail;
+      parity = 1'((e / BANKS) % 2);
+      entry_nxt[e] = entry_r[e];
+      if (write && (32'(rel >> BANK_W) < CANDS) && row_cand_valid[parity][e%BANKS]) begin
+        entry_nxt[e] = row_cand[parity][e%BANKS];
+      end
     end
+  end
+
+  // block record: start and bad flag from lane 0, target from the predicted-taken lane
+  assign dec_start = i_dec_uop[0].pc - first_bytes(i_dec_uop[0].ofs, i_dec_uop[0].op.npar);
+  assign uc_start  = i_uc_uop[0].pc - first_bytes(i_uc_uop[0].ofs, i_uc_uop[0].op.npar);
+
+  always_comb begin
+    dec_taken  = 1'b0;
+    dec_target = '0;
+    uc_taken   = 1'b0;
+    uc_target  = '0;
+    for (int unsigned k = 0; k < DEC_LANES; k++) begin
+      if (i_dec_lane_valid[k] && i_dec_uop[k].pred_taken) begin
+        dec_taken  = 1'b1;
+        dec_target = dec_target | i_dec_uop[k].pred_target;
+      end
+    end
+    for (int unsigned k = 0; k < UC_LANES; k++) begin
+      if (i_uc_lane_valid[k] && i_uc_uop[k].pred_taken) begin
+        uc_taken  = 1'b1;
+        uc_target = uc_target | i_uc_uop[k].pred_target;
+      end
+    end
+  end
+
+  assign write_start = uc_selected ? uc_start : dec_start;
+  assign write_bad = uc_selected ? i_uc_uop[0].pc_bad : i_dec_uop[0].pc_bad;
+  assign write_target = uc_selected ? uc_target : dec_target;
+  assign write_taken = uc_selected ? uc_taken : dec_taken;
+
+  // the end position of a block, where a flush that keeps it cuts the ring
+  always_comb begin
+    block_nxt = block_r;
+    end_nxt   = end_r;
+    for (int unsigned r = 0; r < BLOCKS; r++) begin
+      if (write && (expected_r[BLK_W-1:0] == BLK_W'(r))) begin
+        block_nxt[r].start = write_start;
+        block_nxt[r].bad   = write_bad;
+        if (write_taken) block_nxt[r].target = write_target;
+        end_nxt[r] = tail + idx_t'(write_size);
+      end
+    end
+  end
+
+  // Flush survivors. The ring is in block order and its blocks are consecutive, so a flush that
+  // spares the oldest block and hits the youngest cuts the ring at the end of the last block it
+  // keeps.
+  assign head_ptr = entry_r[head_r].ptr;
+  assign last_ptr = entry_r[tail-1'b1].ptr;
+  assign keep_idx = i_flush.inclusive ? i_flush.ptr[BLK_W-1:0] - 1'b1 : i_flush.ptr[BLK_W-1:0];
+  assign keep_end = end_r[keep_idx];
+
+  always_comb begin
+    idx_t kept;
+    kept = keep_end - head_r;
+    if (count_r == '0 || flush_hits(i_flush, head_ptr)) survivors = '0;
+    else if (!flush_hits(i_flush, last_ptr)) survivors = count_r;
+    else survivors = (kept == '0) ? cnt_t'(DEPTH) : cnt_t'(kept);
   end
 
   // An override squash arrives a cycle after the block became final, so the output register can
   // hold lanes of a block that is fetched again. They are hidden here and dropped by the flush.
   // The back-end redirect (all set) is left out, because its cycle may still show lanes.
   always_comb begin
+    out_kept = '0;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      out_show[j] = out_valid_r[j] && !(!i_flush.all && flush_hits(i_flush, out_ptr_r[j]));
+      out_hit[j]  = flush_hits(i_flush, out_entry_r[j].ptr);
+      out_show[j] = out_valid_r[j] && !(!i_flush.all && out_hit[j]);
+      out_kept    = out_kept + cnt_t'(out_valid_r[j] && !out_hit[j]);
     end
   end
 
@@ -195,53 +375,108 @@ module knp_uq
   assign pop = o_valid && i_ready;
   assign hold = o_valid && !i_ready;
 
-  // out_count_r is zero whenever the output is empty, so one form serves pop and idle
-  assign survivors_left = (survivors > out_count_r) ? survivors - out_count_r : '0;
-  assign fresh_avail = survivors_left + write_size;
+  // A group with hidden lanes is never held, yet its data need not load either: the flush that
+  // hides lane 0 removes the whole ring and stops both streams.
+  assign out_load = !(out_valid_r[0] && !i_ready);
+
+  // kept output lanes lead the survivors, so they are taken off at a pop
+  assign survivors_left = pop ? survivors - out_kept : survivors;
+
+  // Ring read as it stood at the start of the cycle, one row per bank. A bank whose position is
+  // at or past the tail takes the first run of the incoming group instead, which the tail
+  // rotation has already placed on it. The banks are then rotated by the head.
+  assign avail = count_r - out_count_r;
+
+  always_comb begin
+    knp_uq_entry_t [OUT_LANES-1:0] shifted;
+    logic [OUT_LANES-1:0] shifted_valid;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [ ROW_W-1:0] row;
+      logic [BANK_W-1:0] lane;
+      row  = head_out_r[IDX_W-1:BANK_W] + ROW_W'(BANK_W'(b) < head_out_r[BANK_W-1:0]);
+      lane = BANK_W'(b) - head_out_r[BANK_W-1:0];
+      if (cnt_t'(lane) < avail) begin
+        bank_read[b]  = entry_r[{row, BANK_W'(b)}];
+        bank_valid[b] = 1'b1;
+      end else begin
+        bank_read[b]  = cand[0][b];
+        bank_valid[b] = write && cand_valid[0][b];
+      end
+    end
+    ring_lane = bank_read;
+    ring_lane_valid = bank_valid;
+    for (int unsigned s = 0; s < BANK_W; s++) begin
+      for (int unsigned j = 0; j < OUT_LANES; j++) begin
+        shifted[j] = ring_lane[(j+(1<<s))%BANKS];
+        shifted_valid[j] = ring_lane_valid[(j+(1<<s))%BANKS];
+      end
+      if (head_out_r[s]) begin
+        ring_lane = shifted;
+        ring_lane_valid = shifted_valid;
+      end
+    end
+  end
+
+  // The lanes read from the ring cover consecutive blocks from that of lane 0, so the block
+  // records are banked by FTQ index mod BANKS in the same way. The window starts at the ring
+  // entry under the head, never at a bypassed lane.
+  assign ring_ptr = entry_r[head_out_r].ptr[BLK_W-1:0];
+
+  always_comb begin
+    logic [BLK_W-1:0] base;
+    base = ring_ptr;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [BLK_ROW_W-1:0] row;
+      row = base[BLK_W-1:BANK_W] + BLK_ROW_W'(BANK_W'(b) < base[BANK_W-1:0]);
+      block_read[b] = block_r[{row, BANK_W'(b)}];
+    end
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      lane_block[j] = block_read[ring_lane[j].ptr[BANK_W-1:0]];
+    end
+  end
+
   assign paged = (i_csr.satp_mode != SATP_BARE) && (i_csr.priv != PRIV_M);
 
-  // refill from the ring after this cycle's write
+  // Block start and target of each lane: from the record for a ring lane, from the incoming
+  // group for a bypassed one. The pc itself is added at the port.
+  always_comb begin
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      from_ring[j] = cnt_t'(j) < avail;
+      out_entry_nxt[j] = ring_lane[j];
+      if (from_ring[j]) begin
+        out_start_nxt[j]  = lane_block[j].start;
+        out_bad_nxt[j]    = lane_block[j].bad;
+        out_target_nxt[j] = ring_lane[j].pred_taken ? lane_block[j].target : '0;
+      end else begin
+        out_start_nxt[j]  = write_start;
+        out_bad_nxt[j]    = write_bad;
+        out_target_nxt[j] = ring_lane[j].pred_taken ? write_target : '0;
+      end
+    end
+  end
+
+  // refill: lanes of final blocks that the flush leaves, up to the first gap
   always_comb begin
     logic run;
     run = 1'b1;
-    fresh_count = '0;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      run = run && (cnt_t'(j) < fresh_avail) && ptr_younger(i_final_ptr, out_ptr_nxt[j]);
+      run = run && ring_lane_valid[j] && ptr_younger(i_final_ptr, ring_lane[j].ptr) &&
+          !flush_hits(i_flush, ring_lane[j].ptr);
       fresh_valid[j] = run;
-      fresh_count = fresh_count + cnt_t'(run);
     end
   end
 
   // a held group only loses flushed lanes
-  always_comb begin
-    held_count = '0;
-    for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      held_valid[j] = out_valid_r[j] && (cnt_t'(j) < survivors);
-      held_count = held_count + cnt_t'(held_valid[j]);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      knp_uop_t uop;
-      uop = entry_nxt[head_out_r+idx_t'(j)];
-      out_uop_nxt[j].op = uop.op;
-      out_uop_nxt[j].pc = extend(uop.pc, uop.pc_bad, paged, i_pc_hi);
-      out_uop_nxt[j].ftq_idx = uop.ptr[FTQ_IDX_W-1:0];
-      out_uop_nxt[j].ofs = uop.ofs;
-      out_uop_nxt[j].src_uc = uop.src_uc;
-      out_uop_nxt[j].pred_taken = uop.pred_taken;
-      out_uop_nxt[j].pred_target = extend(uop.pred_target, 1'b0, paged, i_pc_hi);
-      out_ptr_nxt[j] = uop.ptr;
-    end
-  end
+  assign held_valid = out_valid_r & ~out_hit;
 
   // next state
   always_comb begin
     head_nxt = pop ? head_out_r : head_r;
-    count_nxt = (pop ? survivors_left : survivors) + write_size;
+    count_nxt = survivors_left + write_size;
     out_valid_nxt = hold ? held_valid : fresh_valid;
-    out_count_nxt = hold ? held_count : fresh_count;
+    out_count_nxt = '0;
+    for (int unsigned j = 0; j < OUT_LANES; j++)
+    out_count_nxt = out_count_nxt + cnt_t'(out_valid_nxt[j]);
     head_out_nxt = head_nxt + idx_t'(out_count_nxt);
   end
 
@@ -280,29 +515,66 @@ module knp_uq
 
   // payload, qualified by the control state above
   always_ff @(posedge i_clk) begin
-    for (int unsigned e = 0; e < DEPTH; e++) entry_r[e] <= entry_nxt[e];
-    if (!hold) begin
-      out_uop_r <= out_uop_nxt;
-      out_ptr_r <= out_ptr_nxt;
+    entry_r <= entry_nxt;
+    block_r <= block_nxt;
+    end_r   <= end_nxt;
+    if (out_load) begin
+      out_entry_r <= out_entry_nxt;
+      out_start_r <= out_start_nxt;
+      out_bad_r <= out_bad_nxt;
+      out_target_r <= out_target_nxt;
+      out_paged_r <= paged;
+      out_hi_r <= i_pc_hi;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      o_uop[j].op = out_entry_r[j].op;
+      o_uop[j].pc = extend(
+        out_start_r[j] + first_bytes(
+          out_entry_r[j].ofs, out_entry_r[j].op.npar
+        ),
+        out_bad_r[j],
+        out_paged_r,
+        out_hi_r
+      );
+      o_uop[j].ftq_idx = out_entry_r[j].ptr[FTQ_IDX_W-1:0];
+      o_uop[j].ofs = out_entry_r[j].ofs;
+      o_uop[j].src_uc = out_entry_r[j].src_uc;
+      o_uop[j].pred_taken = out_entry_r[j].pred_taken;
+      o_uop[j].pred_target = extend(out_target_r[j], 1'b0, out_paged_r, out_hi_r);
     end
   end
 
   assign o_lane_valid = out_show & {OUT_LANES{i_rst_n}};
-  assign o_uop = out_uop_r;
   assign o_count = count_r;
 
 `ifndef FORMAL
-  logic [DEPTH-1:0] flushed_by_position;
+  logic     [   DEPTH-1:0] flushed;
+  logic     [   DEPTH-1:0] flushed_by_position;
+  knp_uop_t [WR_LANES-1:0] write_uop;
+  logic                    continuing;
 
   function automatic logic [DEPTH-1:0] low_mask(cnt_t n);
     return (DEPTH'(1) << n) - 1'b1;
   endfunction
 
   always_comb begin
+    for (int unsigned e = 0; e < DEPTH; e++) flushed[e] = flush_hits(i_flush, entry_r[e].ptr);
     for (int unsigned i = 0; i < DEPTH; i++) begin
       flushed_by_position[i] = flushed[head_r+idx_t'(i)] && (cnt_t'(i) < count_r);
     end
   end
+
+  always_comb begin
+    write_uop = i_uc_uop;
+    if (!uc_selected) begin
+      for (int unsigned k = 0; k < DEC_LANES; k++) write_uop[k] = i_dec_uop[k];
+    end
+  end
+
+  assign continuing = (count_r != '0) && (last_ptr == expected_r);
 
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
@@ -349,6 +621,40 @@ module knp_uq
   a_one_stream_per_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_uc_valid && uc_turn && i_dec_valid && dec_turn));
 
+  // a block record stays put while any micro-op of its block is in the ring
+  a_blocks_fit_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_r != '0) |-> 32'(knp_ftq_ptr_t'(last_ptr - head_ptr)) < BLOCKS);
+
+  // pc and target of every micro-op follow from its block's record
+  a_group_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_uc_valid || i_uc_lane_valid[0]) && (!i_dec_valid || i_dec_lane_valid[0]));
+
+  a_block_start_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (write && continuing) |-> (write_start == block_r[expected_r[BLK_W-1:0]].start) &&
+                                (write_uop[0].pc_bad == block_r[expected_r[BLK_W-1:0]].bad));
+
+  for (genvar k = 0; k < WR_LANES; k++) begin : g_rebuild
+    a_pc_from_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_lane[k] |-> (write_uop[k].ofs >= knp_ofs_t'(write_uop[k].op.npar)) &&
+                          (write_uop[k].pc == write_start + first_bytes(
+        write_uop[k].ofs, write_uop[k].op.npar
+    )) && (write_uop[k].pc_bad == write_uop[0].pc_bad));
+
+    a_target_on_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (write_lane[k] && !write_uop[k].pred_taken) |-> (write_uop[k].pred_target == '0));
+
+    if (k + 1 < WR_LANES) begin : g_taken_last
+      a_taken_last :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (write_lane[k] && write_uop[k].pred_taken) |-> !write_lane[k+1]);
+    end
+  end
+
   // last micro-op taken by the back end, forgotten at a flush
   knp_ftq_ptr_t last_ptr_r;
   knp_ofs_t     last_ofs_r;
@@ -356,8 +662,8 @@ module knp_uq
   knp_ftq_ptr_t first_ptr;
   knp_ofs_t     first_ofs;
 
-  assign first_ptr = out_ptr_r[0];
-  assign first_ofs = out_uop_r[0].ofs;
+  assign first_ptr = out_entry_r[0].ptr;
+  assign first_ofs = out_entry_r[0].ofs;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush.valid) begin
@@ -366,8 +672,8 @@ module knp_uq
       last_valid_r <= 1'b1;
       for (int unsigned j = 0; j < OUT_LANES; j++) begin
         if (out_valid_r[j]) begin
-          last_ptr_r <= out_ptr_r[j];
-          last_ofs_r <= out_uop_r[j].ofs;
+          last_ptr_r <= out_entry_r[j].ptr;
+          last_ofs_r <= out_entry_r[j].ofs;
         end
       end
     end
@@ -383,9 +689,9 @@ module knp_uq
   for (genvar j = 1; j < OUT_LANES; j++) begin : g_order
     a_program_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_lane_valid[j] |-> ((out_ptr_r[j] == out_ptr_r[j-1]) && (o_uop[j].ofs > o_uop[j-1].ofs)) ||
-                            ptr_younger(
-        out_ptr_r[j], out_ptr_r[j-1]
+        o_lane_valid[j] |-> ((out_entry_r[j].ptr == out_entry_r[j-1].ptr) &&
+                             (o_uop[j].ofs > o_uop[j-1].ofs)) || ptr_younger(
+        out_entry_r[j].ptr, out_entry_r[j-1].ptr
     ));
   end
 

@@ -28,6 +28,8 @@ module knp_uq_fv
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned BLOCKS = (DEPTH < FTQ_DEPTH) ? DEPTH : FTQ_DEPTH;
+  localparam int unsigned BLK_W = $clog2(BLOCKS);
   localparam int unsigned STREAMS = 2;
   localparam int unsigned DEC = 0;
   localparam int unsigned UC = 1;
@@ -206,8 +208,8 @@ module knp_uq_fv
 
   // the queue holds exactly the micro-ops from the delivery cursor to the write cursor
   always_comb begin
-    knp_uop_t entry;
-    knp_uop_t next;
+    knp_uq_entry_t entry;
+    knp_uq_entry_t next;
     queue_ok = (u_dut.expected_r == write_block) && (32'(u_dut.count_r) <= DEPTH) &&
                (u_dut.out_count_r <= u_dut.count_r) && (32'(u_dut.out_count_r) <= OUT_LANES) &&
                (count == u_dut.count_r) &&
@@ -230,6 +232,14 @@ module knp_uq_fv
           (next.ptr != entry.ptr || next.ofs != entry.ofs + 1'b1)))
         queue_ok = 1'b0;
     end
+    // the recorded end of every block in the ring is the position after its last entry
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      entry = u_dut.entry_r[u_dut.head_r+IDX_W'(i)];
+      next  = u_dut.entry_r[u_dut.head_r+IDX_W'(i+1)];
+      if (i < 32'(u_dut.count_r) && (i + 1 == 32'(u_dut.count_r) || next.ptr != entry.ptr) &&
+          u_dut.end_r[entry.ptr[BLK_W-1:0]] != u_dut.head_r + IDX_W'(i + 1))
+        queue_ok = 1'b0;
+    end
     for (int unsigned i = 0; i < DEPTH; i++) begin
       entry = u_dut.entry_r[u_dut.head_r+IDX_W'(i)];
       if (i < 32'(u_dut.count_r) && entry.ofs >= knp_ofs_t'(MAX_LENGTH)) queue_ok = 1'b0;
@@ -238,7 +248,7 @@ module knp_uq_fv
       entry = u_dut.entry_r[u_dut.head_r+IDX_W'(j)];
       if (u_dut.out_valid_r[j] != (j < 32'(u_dut.out_count_r))) queue_ok = 1'b0;
       if (u_dut.out_valid_r[j]) begin
-        if (u_dut.out_ptr_r[j] != entry.ptr || out_uop[j].ofs != entry.ofs ||
+        if (u_dut.out_entry_r[j].ptr != entry.ptr || out_uop[j].ofs != entry.ofs ||
             out_uop[j].op.word != entry.op.word || out_uop[j].ftq_idx != entry.ptr[FTQ_IDX_W-1:0])
           queue_ok = 1'b0;
         if (!ptr_younger(final_ptr_r, entry.ptr)) queue_ok = 1'b0;

@@ -4,7 +4,7 @@ read_slang --ignore-assertions -D SYNTHESIS -G DEPTH=8 -G DEC_LANES=2 -G UC_LANE
 prep -top knp_uq
 
 [gate]
-read_slang --ignore-assertions -D SYNTHESIS -G DEPTH=8 -G DEC_LANES=2 -G UC_LANES=4 -G OUT_LANES=2 rtl/pkg/knp_pkg.sv rtl/pkg/knp_uop_pkg.sv build/equiv/M23/gate/knp_uq.sv --top knp_uq
+read_slang --ignore-assertions -D SYNTHESIS -G DEPTH=8 -G DEC_LANES=2 -G UC_LANES=4 -G OUT_LANES=2 rtl/pkg/knp_pkg.sv rtl/pkg/knp_uop_pkg.sv build/equiv/M44/gate/knp_uq.sv --top knp_uq
 prep -top knp_uq
 
 [strategy sat]
