@@ -14,7 +14,10 @@ LIB_FILES := rtl/lib/knp_ram_sp.sv rtl/lib/knp_fifo.sv rtl/lib/knp_train_force.s
 RTL_F     := rtl/knp_ifu.f
 
 # two-state simulation from random initial state with assertions on
-VSIM := $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) \
+# A unit binary is compiled in one job, because Verilator groups its output by the job count
+# and a test that asked for another count would verilate and compile the binary again.
+SIM_JOBS ?= 1
+VSIM = $(VERILATOR) --binary --timing --assert -O2 -j $(SIM_JOBS) \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS $(SIM_OPT) -Irtl/pkg
 RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -38,26 +41,27 @@ FORMAL :=
 # the top-level binary is built again when coverage or the c++ optimization is switched
 $(shell echo $(COVERAGE) $(SIM_OPT) | cmp -s - $(BUILD)/sim.flags || echo $(COVERAGE) $(SIM_OPT) >$(BUILD)/sim.flags)
 $(TOP_BUILD)/tb_top: $(BUILD)/sim.flags
+$(TOP_BUILD)/tb_top: SIM_JOBS = $(JOBS)
 
 # checks that run longest go first, so that they start at once
 SLOW_CHECKS := mutants formal-ftquq formal-uq formal-uc formal-delivery formal-mshr
 SLOW_TESTS  :=
-CHECKS := $(filter $(SLOW_CHECKS),$(addprefix formal-,$(FORMAL)) mutants) \
+CHECKS := $(foreach c,$(SLOW_CHECKS),$(filter $(c),$(addprefix formal-,$(FORMAL)) mutants)) \
 	$(filter-out $(SLOW_CHECKS),$(addprefix formal-,$(FORMAL))) lint elab
-TEST_TARGETS := $(filter $(SLOW_TESTS),$(TESTS)) $(filter-out $(SLOW_TESTS),$(TESTS))
+TEST_TARGETS := $(foreach t,$(SLOW_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(SLOW_TESTS),$(TESTS))
 
 .PHONY: build test check coverage coverage-report formal lint elab mutants clean \
 	$(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
 
 # every test binary and program; dv/run_tests holds each test back until this has ended, so
 # that tests sharing a binary never build it twice at once
-# the top-level binary, the longest build, takes every job while the unit binaries share one
+# the top-level binary, the longest build, takes every job while the unit binaries take one each
 UNIT_TESTS := $(filter-out $(TOP_TESTS),$(TESTS))
 
 build:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory $(TOP_BUILD)/tb_top >$(BUILD)/build_top.log 2>&1 & top=$$!; \
-	$(MAKE) --no-print-directory -k -j $(JOBS) JOBS=1 $(addprefix build-,$(UNIT_TESTS)) \
+	$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix build-,$(UNIT_TESTS)) \
 		>$(BUILD)/build_units.log 2>&1; wait $$top; \
 	if $(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix build-,$(TESTS)) >$(BUILD)/build.log 2>&1; \
 	then echo "PASS build"; else tail -n 20 $(BUILD)/build.log; echo "FAIL build"; fi
@@ -87,7 +91,7 @@ lint:
 	@echo PASS lint
 
 mutants:
-	dv/mutants/run
+	JOBS=$(JOBS) dv/mutants/run
 
 elab:
 	@mkdir -p $(BUILD)/elab

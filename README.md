@@ -132,6 +132,9 @@ net), every unit and top-level test, the SymbiYosys proofs, the mutant table
 and the coverage run, and closes with a count of passed and failed checks.
 Targets listed in `dv/known_failures` are run and reported but left out of the
 count. `.ci/run` installs the packages the tests use and calls `make check`.
+`JOBS` sets the jobs of one build and `TEST_JOBS` the checks run at once; both
+default to the number of cores (`nproc`). Every test binary carries coverage,
+so `make check` builds and runs each test once.
 
 | Target | What it runs |
 |---|---|
