@@ -45,10 +45,9 @@ $(TOP_BUILD)/tb_top: SIM_JOBS = $(JOBS)
 
 # checks that run longest go first, so that they start at once
 SLOW_CHECKS := mutants formal-ftquq formal-uq formal-uc formal-delivery formal-mshr
-SLOW_TESTS  :=
 CHECKS := $(foreach c,$(SLOW_CHECKS),$(filter $(c),$(addprefix formal-,$(FORMAL)) mutants)) \
 	$(filter-out $(SLOW_CHECKS),$(addprefix formal-,$(FORMAL))) lint elab
-TEST_TARGETS := $(foreach t,$(SLOW_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(SLOW_TESTS),$(TESTS))
+TEST_TARGETS := $(TESTS)
 
 .PHONY: build test check coverage coverage-report formal lint elab mutants clean \
 	$(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL))
