@@ -206,13 +206,13 @@ module knp_uc_build
   logic [   MAX_UOPS-1:0]              member;
   logic [   MAX_UOPS-1:0]              longer;
   logic [   MAX_UOPS-1:0]              included;
-  logic [   MAX_UOPS-1:0][COUNT_W-1:0] rank;
   logic [   MAX_UOPS-1:0][  POS_W-1:0] pos;
-  logic [    COUNT_W-1:0]              first_index;
   logic [    COUNT_W-1:0]              line_count;
   logic [      POS_W-1:0]              used;
   logic [UC_WINDOW_W-1:0]              line_window;
   logic [   MAX_UOPS-1:0]              in_window1;
+  logic [    COUNT_W-1:0]              count0;
+  item_t [   MAX_UOPS-1:0]             item1;
 
   assign wb_ok_now = wb_ok_r && !i_kill && !flush_hits(
       i_flush, wb_ptr_r
@@ -221,11 +221,25 @@ module knp_uc_build
   );
 
   always_comb begin
+    count0 = '0;
     for (int j = 0; j < MAX_UOPS; j++) begin
       in_window1[j] = (j < 32'(wb_count_r)) && wb_item_r[j].in1;
+      if ((j < 32'(wb_count_r)) && !wb_item_r[j].in1) count0 = count0 + 1'b1;
     end
   end
   assign wb_last_phase = wb_phase_r || (in_window1 == '0);
+
+  // the second window's micro-ops move to the front after the first line is written
+  always_comb begin
+    item1 = wb_item_r;
+    for (int b = 0; b < COUNT_W; b++) begin
+      if (count0[b]) begin
+        for (int j = 0; j < MAX_UOPS; j++) begin
+          item1[j] = (j + (1 << b) < MAX_UOPS) ? item1[(j+(1<<b))%MAX_UOPS] : '0;
+        end
+      end
+    end
+  end
 
   assign o_pending = wb_valid_r;
   assign o_wr_req = wb_valid_r && wb_ok_now && i_enable;
@@ -249,24 +263,23 @@ module knp_uc_build
       wb_item_r <= merged;
       wb_way_r <= way_r[grp_ptr[FTQ_IDX_W-1:0]];
       wb_phase_r <= 1'b0;
-    end else if (i_wr_go) begin
+    end else if (i_wr_go && !wb_phase_r) begin
+      wb_count_r <= wb_count_r - count0;
+      wb_item_r <= item1;
       wb_phase_r <= 1'b1;
     end
   end
 
-  // slot positions: one slot per micro-op and one more for a long immediate
+  // The micro-ops of the line being written are items 0 on, in order. Each takes one slot, and
+  // one more for a long immediate.
   always_comb begin
     for (int j = 0; j < MAX_UOPS; j++) begin
       member[j] = (j < 32'(wb_count_r)) && (wb_item_r[j].in1 == wb_phase_r);
       longer[j] = member[j] && !imm_is_short(wb_item_r[j].op);
     end
     for (int j = 0; j < MAX_UOPS; j++) begin
-      rank[j] = '0;
-      pos[j]  = '0;
-      for (int i = 0; i < j; i++) begin
-        rank[j] = rank[j] + COUNT_W'(member[i]);
-        pos[j]  = pos[j] + POS_W'(member[i]) + POS_W'(longer[i]);
-      end
+      pos[j] = POS_W'(j);
+      for (int i = 0; i < j; i++) pos[j] = pos[j] + POS_W'(longer[i]);
       included[j] = member[j] && ((32'(pos[j]) + 32'(longer[j])) < LINE_SLOTS);
     end
   end
@@ -274,10 +287,6 @@ module knp_uc_build
   always_comb begin
     line_count = '0;
     used = '0;
-    first_index = '0;
-    for (int j = MAX_UOPS - 1; j >= 0; j--) begin
-      if (member[j]) first_index = COUNT_W'(j);
-    end
     for (int j = 0; j < MAX_UOPS; j++) begin
       if (included[j]) begin
         line_count = line_count + 1'b1;
@@ -292,7 +301,7 @@ module knp_uc_build
   always_comb begin
     o_wr_tag = '0;
     o_wr_tag.window = line_window;
-    o_wr_tag.entry = wb_item_r[first_index].first;
+    o_wr_tag.entry = wb_item_r[0].first;
     o_wr_tag.asid = i_key.asid;
     o_wr_tag.priv = i_key.priv;
     o_wr_tag.mode = i_key.mode;
@@ -312,18 +321,20 @@ module knp_uc_build
     o_wr_tag.len = o_wr_len;
   end
 
+  // micro-op j starts in one of slots j to 2j, and its extension follows it
   always_comb begin
     knp_uc_data_t [LINE_SLOTS-1:0] flat;
     flat = '0;
-    for (int j = 0; j < MAX_UOPS; j++) begin
-      for (int s = 0; s < LINE_SLOTS; s++) begin
+    for (int s = 0; s < LINE_SLOTS; s++) begin
+      for (int j = s / 2; (j <= s) && (j < MAX_UOPS); j++) begin
         if (included[j] && (32'(pos[j]) == s)) begin
           flat[s].head = 1'b1;
-          flat[s].idx  = UC_IDX_W'(rank[j]);
-          flat[s].slot = op_to_slot(wb_item_r[j].op, 5'(wb_item_r[j].first), wb_item_r[j].last);
+          flat[s].idx = flat[s].idx | UC_IDX_W'(j);
+          flat[s].slot = flat[s].slot |
+              op_to_slot(wb_item_r[j].op, 5'(wb_item_r[j].first), wb_item_r[j].last);
         end
         if (included[j] && longer[j] && (32'(pos[j]) + 1 == s)) begin
-          flat[s].slot = imm_to_slot(wb_item_r[j].op);
+          flat[s].slot = flat[s].slot | imm_to_slot(wb_item_r[j].op);
         end
       end
     end
@@ -354,9 +365,9 @@ module knp_uc_build
     o_line_wr.count = 5'(line_count);
     for (int j = 0; j < MAX_UOPS; j++) begin
       if (included[j]) begin
-        o_line_wr.uop[rank[j]].op = wb_item_r[j].op;
-        o_line_wr.uop[rank[j]].first = 5'(wb_item_r[j].first);
-        o_line_wr.uop[rank[j]].last = wb_item_r[j].last;
+        o_line_wr.uop[j].op = wb_item_r[j].op;
+        o_line_wr.uop[j].first = 5'(wb_item_r[j].first);
+        o_line_wr.uop[j].last = wb_item_r[j].last;
       end
     end
   end

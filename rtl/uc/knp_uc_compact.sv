@@ -18,9 +18,22 @@ module knp_uc_compact
     output knp_uop_t [UC_WIDTH-1:0] o_uop
 );
 
-  logic [4:0] total;
-  logic [UC_WINDOW_W-1:0] window0;
-  logic [UC_WINDOW_W-1:0] window1;
+  // micro-ops of a window line, at most one per parcel and one per slot
+  localparam int unsigned POSITIONS = (LINE_SLOTS < WINDOW_PARCELS) ? LINE_SLOTS : WINDOW_PARCELS;
+  localparam int unsigned SHIFT_W = $clog2(UC_WIDTH + 1);
+
+  // a micro-op of a window, in the form of its lane
+  typedef struct packed {
+    knp_op_t    op;
+    logic [3:0] first;
+    logic [4:0] ofs;
+  } position_t;
+
+  logic      [           4:0]               total;
+  logic      [UC_WINDOW_W-1:0]              window0;
+  logic      [UC_WINDOW_W-1:0]              window1;
+  position_t [           1:0][UC_WIDTH-1:0] position;
+  position_t [    SHIFT_W:0][UC_WIDTH-1:0] shifted;
 
   assign total = i_count0 + i_count1;
 
@@ -29,40 +42,64 @@ module knp_uc_compact
   assign window0 = i_start[VA_W-1:5];
   assign window1 = window0 + 1'b1;
 
-  for (genvar lane = 0; lane < UC_WIDTH; lane++) begin : g_lane
-    logic         [1:0][LINE_SLOTS-1:0] sel;
-    logic                               in1;
-    logic         [4:0]                 idx;
-    knp_uc_slot_t                       slot;
-    knp_uc_slot_t                       ext;
-    logic         [4:0]                 last_abs;
+  // Slots are filled in order, one or two per micro-op, so micro-op r of a window starts in one
+  // of slots r to 2r. Only those are compared.
+  for (genvar x = 0; x < 2; x++) begin : g_window
+    for (genvar r = 0; r < UC_WIDTH; r++) begin : g_position
+      if (r < POSITIONS) begin : g_used
+        localparam int unsigned LAST_SLOT = (2 * r < LINE_SLOTS) ? 2 * r : LINE_SLOTS - 1;
+        knp_uc_slot_t slot;
+        knp_uc_slot_t ext;
 
-    assign in1 = (5'(lane) >= i_count0);
-    assign idx = in1 ? (5'(lane) - i_count0) : 5'(lane);
-
-    // the slot that starts micro-op idx of its window, and the slot after it
-    always_comb begin
-      slot = '0;
-      ext  = '0;
-      for (int x = 0; x < 2; x++) begin
-        for (int s = 0; s < LINE_SLOTS; s++) begin
-          sel[x][s] = (in1 == 1'(x)) && i_data[x][s].head && (5'(i_data[x][s].idx) == idx);
-          if (sel[x][s]) slot = slot | i_data[x][s].slot;
-          if (sel[x][s] && (s + 1 < LINE_SLOTS)) ext = ext | i_data[x][(s+1)%LINE_SLOTS].slot;
+        always_comb begin
+          slot = '0;
+          ext  = '0;
+          for (int s = r; s <= LAST_SLOT; s++) begin
+            if (i_data[x][s].head && (32'(i_data[x][s].idx) == r)) begin
+              slot = slot | i_data[x][s].slot;
+              if (s + 1 < LINE_SLOTS) ext = ext | i_data[x][(s+1)%LINE_SLOTS].slot;
+            end
+          end
         end
+
+        always_comb begin
+          position[x][r].op = slot_to_op(slot, ext);
+          position[x][r].first = slot.first_ofs[3:0];
+          position[x][r].ofs = 5'(5'(16 * x) + slot.last_ofs) - 5'(i_start[4:1]);
+        end
+      end else begin : g_unused
+        assign position[x][r] = '0;
       end
     end
+  end
 
-    assign last_abs = in1 ? (5'd16 + slot.last_ofs) : slot.last_ofs;
+  // the second window's micro-ops follow the first window's count0
+  assign shifted[0] = position[1];
+  for (genvar b = 0; b < SHIFT_W; b++) begin : g_shift
+    for (genvar lane = 0; lane < UC_WIDTH; lane++) begin : g_lane
+      if (lane >= (1 << b)) begin : g_move
+        assign shifted[b+1][lane] = i_count0[b] ? shifted[b][lane-(1<<b)] : shifted[b][lane];
+      end else begin : g_fill
+        assign shifted[b+1][lane] = i_count0[b] ? '0 : shifted[b][lane];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < UC_WIDTH; lane++) begin : g_lane
+    logic      in1;
+    position_t pick;
+
+    assign in1 = (5'(lane) >= i_count0);
+    assign pick = in1 ? shifted[SHIFT_W][lane] : position[0][lane];
     assign o_lane_valid[lane] = (5'(lane) < total);
 
     always_comb begin
       o_uop[lane] = '0;
-      o_uop[lane].op = slot_to_op(slot, ext);
-      o_uop[lane].pc = {in1 ? window1 : window0, slot.first_ofs[3:0], 1'b0};
+      o_uop[lane].op = pick.op;
+      o_uop[lane].pc = {in1 ? window1 : window0, pick.first, 1'b0};
       o_uop[lane].pc_bad = 1'b0;
       o_uop[lane].ptr = i_ptr;
-      o_uop[lane].ofs = last_abs - 5'(i_start[4:1]);
+      o_uop[lane].ofs = pick.ofs;
       o_uop[lane].src_uc = 1'b1;
       o_uop[lane].pred_taken = i_taken && (5'(lane) + 1'b1 == total);
       o_uop[lane].pred_target = o_uop[lane].pred_taken ? i_target : '0;
