@@ -122,6 +122,7 @@ module knp_uc
   knp_uc_tag_t  [          1:0][      WAYS-1:0]            c2_tag;
   logic         [          1:0][      WAYS-1:0]            c2_valid_ways;
   knp_uc_data_t [          1:0][LINE_SLOTS-1:0]            c2_data;
+  knp_uc_data_t [          1:0][      WAYS-1:0][SLOTS-1:0] c2_way_data;
 
   // c3
   logic                                                    c3_valid_r;
@@ -259,15 +260,17 @@ module knp_uc
   assign c2_stall = c2_live && c2_result.hit && !c3_accept;
 
   // chain data of both windows
+  assign c2_way_data[0] = data[c2_parity];
+  assign c2_way_data[1] = data[!c2_parity];
+
   always_comb begin
     c2_data = '0;
     for (int x = 0; x < 2; x++) begin
       for (int k = 0; k < UC_CHAIN; k++) begin
         for (int w = 0; w < WAYS; w++) begin
-          if (c2_result.sel[x][k][w]) begin
-            for (int s = 0; s < SLOTS; s++) begin
-              c2_data[x][k*SLOTS+s] = c2_data[x][k*SLOTS+s] | data[x == 0 ? c2_parity : !c2_parity][w][s];
-            end
+          for (int s = 0; s < SLOTS; s++) begin
+            c2_data[x][k*SLOTS+s] = c2_data[x][k*SLOTS+s] |
+                (c2_way_data[x][w][s] & {$bits(knp_uc_data_t) {c2_result.sel[x][k][w]}});
           end
         end
       end

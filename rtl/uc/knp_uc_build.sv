@@ -67,43 +67,45 @@ module knp_uc_build
   } item_t;
 
   // blocks in flight, by ftq index
-  logic         [  FTQ_DEPTH-1:0]           ok_r;
-  logic         [  FTQ_DEPTH-1:0][8:0]      win_r;
-  logic         [  FTQ_DEPTH-1:0]           known_r;
-  logic         [  FTQ_DEPTH-1:0][1:0][1:0] way_r;
-  logic         [  FTQ_DEPTH-1:0]           evicted;
+  logic         [  FTQ_DEPTH-1:0]                 ok_r;
+  logic         [  FTQ_DEPTH-1:0][      8:0]      win_r;
+  logic         [  FTQ_DEPTH-1:0]                 known_r;
+  logic         [  FTQ_DEPTH-1:0][      1:0][1:0] way_r;
+  logic         [  FTQ_DEPTH-1:0]                 evicted;
 
   // collection
-  logic                                     col_valid_r;
-  knp_ftq_ptr_t                             col_ptr_r;
-  logic                                     col_bad_r;
-  logic         [    COUNT_W-1:0]           col_count_r;
-  logic         [UC_WINDOW_W-1:0]           col_window_r;
-  logic         [            3:0]           col_entry_r;
-  item_t        [   MAX_UOPS-1:0]           col_item_r;
+  logic                                           col_valid_r;
+  knp_ftq_ptr_t                                   col_ptr_r;
+  logic                                           col_bad_r;
+  logic         [    COUNT_W-1:0]                 col_count_r;
+  logic         [UC_WINDOW_W-1:0]                 col_window_r;
+  logic         [            3:0]                 col_entry_r;
+  item_t        [   MAX_UOPS-1:0]                 col_item_r;
 
   // write buffer
-  logic                                     wb_valid_r;
-  logic                                     wb_ok_r;
-  knp_ftq_ptr_t                             wb_ptr_r;
-  logic         [    COUNT_W-1:0]           wb_count_r;
-  logic         [UC_WINDOW_W-1:0]           wb_window_r;
-  item_t        [   MAX_UOPS-1:0]           wb_item_r;
-  logic         [            1:0][1:0]      wb_way_r;
-  logic                                     wb_phase_r;
+  logic                                           wb_valid_r;
+  logic                                           wb_ok_r;
+  knp_ftq_ptr_t                                   wb_ptr_r;
+  logic         [    COUNT_W-1:0]                 wb_count_r;
+  logic         [UC_WINDOW_W-1:0]                 wb_window_r;
+  item_t        [   MAX_UOPS-1:0]                 wb_item_r;
+  logic         [            1:0][      1:0]      wb_way_r;
+  logic                                           wb_phase_r;
 
   // group
-  logic                                     take;
-  knp_ftq_ptr_t                             grp_ptr;
-  logic                                     grp_flushed;
-  logic                                     starting;
-  logic         [    COUNT_W-1:0]           base;
-  logic         [      COUNT_W:0]           grp_count;
-  logic         [UC_WINDOW_W-1:0]           grp_window;
-  logic         [            3:0]           grp_entry;
-  logic                                     grp_bad;
-  item_t        [   MAX_UOPS-1:0]           merged;
-  logic                                     complete;
+  logic                                           take;
+  knp_ftq_ptr_t                                   grp_ptr;
+  logic                                           grp_flushed;
+  logic                                           starting;
+  logic         [    COUNT_W-1:0]                 base;
+  logic         [      COUNT_W:0]                 grp_count;
+  logic         [UC_WINDOW_W-1:0]                 grp_window;
+  logic         [            3:0]                 grp_entry;
+  logic                                           grp_bad;
+  item_t        [   MAX_UOPS-1:0]                 merged;
+  item_t        [  DEC_WIDTH-1:0]                 lane_item;
+  logic         [  DEC_WIDTH-1:0][COUNT_W:0]      lane_dest;
+  logic                                           complete;
 
   function automatic logic evict_hits(logic [8:0] window, logic known, logic [1:0][1:0] way);
     logic [7:0] line1;
@@ -151,25 +153,39 @@ module knp_uc_build
 
   always_comb begin
     logic [4:0] last_abs;
-    item_t item;
     grp_count = (COUNT_W + 1)'(base);
     grp_bad   = !starting && col_bad_r;
     // a collection starts at the block's first parcel, after the block left the aligner input
     if (starting && (i_dec_uop[0].ofs != 5'(i_dec_uop[0].op.npar))) grp_bad = 1'b1;
     if (starting && !known_r[grp_ptr[FTQ_IDX_W-1:0]]) grp_bad = 1'b1;
-    merged = col_item_r;
     for (int l = 0; l < DEC_WIDTH; l++) begin
       last_abs = 5'(grp_entry) + i_dec_uop[l].ofs;
-      item.op = i_dec_uop[l].op;
-      item.in1 = (i_dec_uop[l].pc[VA_W-1:5] != grp_window);
-      item.first = i_dec_uop[l].pc[4:1];
-      item.last = item.in1 ? (last_abs - 5'd16) : last_abs;
+      lane_item[l].op = i_dec_uop[l].op;
+      lane_item[l].in1 = (i_dec_uop[l].pc[VA_W-1:5] != grp_window);
+      lane_item[l].first = i_dec_uop[l].pc[4:1];
+      lane_item[l].last = lane_item[l].in1 ? (last_abs - 5'd16) : last_abs;
+      lane_dest[l] = grp_count;
       if (i_dec_lane_valid[l]) begin
         if ((i_dec_uop[l].op.cls == CLS_FAULT) || i_dec_uop[l].pc_bad) grp_bad = 1'b1;
-        if (32'(grp_count) < MAX_UOPS) merged[grp_count[COUNT_W-1:0]] = item;
-        else grp_bad = 1'b1;
+        if (32'(grp_count) >= MAX_UOPS) grp_bad = 1'b1;
         grp_count = grp_count + 1'b1;
       end
+    end
+  end
+
+  // each lane lands on the next free item
+  always_comb begin
+    logic [MAX_UOPS-1:0] written;
+    logic lane_hit;
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      written[j] = 1'b0;
+      merged[j]  = '0;
+      for (int l = 0; l < DEC_WIDTH; l++) begin
+        lane_hit   = i_dec_lane_valid[l] && (32'(lane_dest[l]) == j);
+        written[j] = written[j] | lane_hit;
+        merged[j]  = merged[j] | (lane_item[l] & {$bits(item_t) {lane_hit}});
+      end
+      if (!written[j]) merged[j] = col_item_r[j];
     end
   end
 
@@ -201,18 +217,18 @@ module knp_uc_build
   end
 
   // write buffer: window 0, then window 1
-  logic                                wb_ok_now;
-  logic                                wb_last_phase;
-  logic [   MAX_UOPS-1:0]              member;
-  logic [   MAX_UOPS-1:0]              longer;
-  logic [   MAX_UOPS-1:0]              included;
-  logic [   MAX_UOPS-1:0][  POS_W-1:0] pos;
-  logic [    COUNT_W-1:0]              line_count;
-  logic [      POS_W-1:0]              used;
-  logic [UC_WINDOW_W-1:0]              line_window;
-  logic [   MAX_UOPS-1:0]              in_window1;
-  logic [    COUNT_W-1:0]              count0;
-  item_t [   MAX_UOPS-1:0]             item1;
+  logic                               wb_ok_now;
+  logic                               wb_last_phase;
+  logic  [   MAX_UOPS-1:0]            member;
+  logic  [   MAX_UOPS-1:0]            longer;
+  logic  [   MAX_UOPS-1:0]            included;
+  logic  [   MAX_UOPS-1:0][POS_W-1:0] pos;
+  logic  [    COUNT_W-1:0]            line_count;
+  logic  [      POS_W-1:0]            used;
+  logic  [UC_WINDOW_W-1:0]            line_window;
+  logic  [   MAX_UOPS-1:0]            in_window1;
+  logic  [    COUNT_W-1:0]            count0;
+  item_t [   MAX_UOPS-1:0]            item1;
 
   assign wb_ok_now = wb_ok_r && !i_kill && !flush_hits(
       i_flush, wb_ptr_r
@@ -242,7 +258,7 @@ module knp_uc_build
   end
 
   assign o_pending = wb_valid_r;
-  assign o_wr_req = wb_valid_r && wb_ok_now && i_enable;
+  assign o_wr_req  = wb_valid_r && wb_ok_now && i_enable;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -265,7 +281,7 @@ module knp_uc_build
       wb_phase_r <= 1'b0;
     end else if (i_wr_go && !wb_phase_r) begin
       wb_count_r <= wb_count_r - count0;
-      wb_item_r <= item1;
+      wb_item_r  <= item1;
       wb_phase_r <= 1'b1;
     end
   end
@@ -324,18 +340,19 @@ module knp_uc_build
   // micro-op j starts in one of slots j to 2j, and its extension follows it
   always_comb begin
     knp_uc_data_t [LINE_SLOTS-1:0] flat;
+    logic head_hit;
+    logic ext_hit;
     flat = '0;
     for (int s = 0; s < LINE_SLOTS; s++) begin
       for (int j = s / 2; (j <= s) && (j < MAX_UOPS); j++) begin
-        if (included[j] && (32'(pos[j]) == s)) begin
-          flat[s].head = 1'b1;
-          flat[s].idx = flat[s].idx | UC_IDX_W'(j);
-          flat[s].slot = flat[s].slot |
-              op_to_slot(wb_item_r[j].op, 5'(wb_item_r[j].first), wb_item_r[j].last);
-        end
-        if (included[j] && longer[j] && (32'(pos[j]) + 1 == s)) begin
-          flat[s].slot = flat[s].slot | imm_to_slot(wb_item_r[j].op);
-        end
+        head_hit = included[j] && (32'(pos[j]) == s);
+        ext_hit = included[j] && longer[j] && (32'(pos[j]) + 1 == s);
+        flat[s].head = flat[s].head | head_hit;
+        flat[s].idx = flat[s].idx | (UC_IDX_W'(j) & {UC_IDX_W{head_hit}});
+        flat[s].slot = flat[s].slot |
+            (op_to_slot(wb_item_r[j].op, 5'(wb_item_r[j].first), wb_item_r[j].last) &
+             {$bits(knp_uc_slot_t) {head_hit}}) |
+            (imm_to_slot(wb_item_r[j].op) & {$bits(knp_uc_slot_t) {ext_hit}});
       end
     end
     for (int k = 0; k < UC_CHAIN; k++) begin

@@ -29,11 +29,11 @@ module knp_uc_compact
     logic [4:0] ofs;
   } position_t;
 
-  logic      [           4:0]               total;
-  logic      [UC_WINDOW_W-1:0]              window0;
-  logic      [UC_WINDOW_W-1:0]              window1;
-  position_t [           1:0][UC_WIDTH-1:0] position;
-  position_t [    SHIFT_W:0][UC_WIDTH-1:0] shifted;
+  logic      [            4:0]               total;
+  logic      [UC_WINDOW_W-1:0]               window0;
+  logic      [UC_WINDOW_W-1:0]               window1;
+  position_t [            1:0][UC_WIDTH-1:0] position;
+  position_t [      SHIFT_W:0][UC_WIDTH-1:0] shifted;
 
   assign total = i_count0 + i_count1;
 
@@ -52,12 +52,14 @@ module knp_uc_compact
         knp_uc_slot_t ext;
 
         always_comb begin
+          logic hit;
           slot = '0;
           ext  = '0;
           for (int s = r; s <= LAST_SLOT; s++) begin
-            if (i_data[x][s].head && (32'(i_data[x][s].idx) == r)) begin
-              slot = slot | i_data[x][s].slot;
-              if (s + 1 < LINE_SLOTS) ext = ext | i_data[x][(s+1)%LINE_SLOTS].slot;
+            hit  = i_data[x][s].head && (32'(i_data[x][s].idx) == r);
+            slot = slot | (i_data[x][s].slot & {$bits(knp_uc_slot_t) {hit}});
+            if (s + 1 < LINE_SLOTS) begin
+              ext = ext | (i_data[x][(s+1)%LINE_SLOTS].slot & {$bits(knp_uc_slot_t) {hit}});
             end
           end
         end

@@ -7,7 +7,8 @@ module knp_uc_state
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned WAY_W = $clog2(WAYS),
     localparam int unsigned IC_HI_W = 9 - SET_W,
-    localparam int unsigned ALIAS_W = 10
+    localparam int unsigned ALIAS_W = 10,
+    localparam logic [7:0] LINE_LO_MASK = 8'((1 << (SET_W - 1)) - 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,32 +46,41 @@ module knp_uc_state
 );
 
   // per way, in flops
-  logic [  SETS-1:0][WAYS-1:0]              valid_r;
-  logic [  SETS-1:0][WAYS-1:0]              valid_nxt;
-  logic [  SETS-1:0][WAYS-1:0][  WAY_W-1:0] head_r;
-  logic [  SETS-1:0][WAYS-1:0][ALIAS_W-1:0] alias_r;
-  logic [  SETS-1:0][WAYS-1:0][IC_HI_W-1:0] ic_hi_r;
-  logic [  SETS-1:0][WAYS-1:0][        1:0] ic_way_r;
-  logic [  SETS-1:0][WAYS-1:0]              spill_r;
-  logic [  SETS-1:0][WAYS-1:0][        1:0] spill_way_r;
-  logic [  SETS-1:0][WAYS-1:0]              inv;
+  logic [   SETS-1:0][   WAYS-1:0]              valid_r;
+  logic [   SETS-1:0][   WAYS-1:0]              wr_take;
+  logic [   SETS-1:0]                           wr_set_hit;
+  logic [        7:0]                           evict_prev;
+  logic [IC_HI_W-1:0]                           evict_hi;
+  logic [IC_HI_W-1:0]                           prev_hi;
+  logic [   SETS-1:0]                           evict_lo;
+  logic [   SETS-1:0]                           prev_lo;
+  logic [   SETS-1:0][   WAYS-1:0][  WAY_W-1:0] head_r;
+  logic [   SETS-1:0][   WAYS-1:0][ALIAS_W-1:0] alias_r;
+  logic [   SETS-1:0][   WAYS-1:0][IC_HI_W-1:0] ic_hi_r;
+  logic [   SETS-1:0][   WAYS-1:0][        1:0] ic_way_r;
+  logic [   SETS-1:0][   WAYS-1:0]              spill_r;
+  logic [   SETS-1:0][   WAYS-1:0][        1:0] spill_way_r;
+  logic [   SETS-1:0][   WAYS-1:0]              inv;
 
   // sweep
-  logic                                     sweep_active_r;
-  logic [ SET_W-1:0]                        sweep_set_r;
-  logic                                     sweep_all_r;
-  logic [ASID_W-1:0]                        sweep_asid_r;
-  logic                                     cmp_valid_r;
-  logic [ SET_W-1:0]                        cmp_set_r;
-  logic [  WAYS-1:0]                        cmp_hit;
+  logic                                         sweep_active_r;
+  logic [  SET_W-1:0]                           sweep_set_r;
+  logic                                         sweep_all_r;
+  logic [ ASID_W-1:0]                           sweep_asid_r;
+  logic                                         cmp_valid_r;
+  logic [  SET_W-1:0]                           cmp_set_r;
+  logic [   WAYS-1:0]                           cmp_hit;
 
   // replacement
-  logic [ WAY_W-1:0]                        rr_r;
-  logic [ WAY_W-1:0]                        rr_nxt;
-  logic [  WAYS-1:0]                        wr_alias_hit;
-  logic [  WAYS-1:0]                        wr_free;
-  logic [  WAYS-1:0]                        wr_pick;
-  logic [  WAYS-1:0]                        wr_drop;
+  logic [  WAY_W-1:0]                           rr_r;
+  logic [  WAY_W-1:0]                           rr_nxt;
+  logic [   WAYS-1:0]                           wr_alias_hit;
+  logic [   WAYS-1:0]                           wr_free;
+  logic [   WAYS-1:0]                           wr_pick;
+  logic [   WAYS-1:0]                           wr_drop;
+  logic [   WAYS-1:0]                           wr_row_valid;
+  logic [   WAYS-1:0][  WAY_W-1:0]              wr_row_head;
+  logic [   WAYS-1:0][ALIAS_W-1:0]              wr_row_alias;
 
   function automatic logic [WAY_W-1:0] way_add(logic [WAY_W-1:0] a, int unsigned b);
     int unsigned sum;
@@ -117,11 +127,27 @@ module knp_uc_state
     end
   end
 
+  // rows of the written set
+  always_comb begin
+    for (int t = 0; t < SETS; t++) wr_set_hit[t] = (i_wr_set == SET_W'(t));
+  end
+
+  always_comb begin
+    wr_row_valid = '0;
+    wr_row_head  = '0;
+    wr_row_alias = '0;
+    for (int t = 0; t < SETS; t++) begin
+      wr_row_valid = wr_row_valid | (valid_r[t] & {WAYS{wr_set_hit[t]}});
+      wr_row_head  = wr_row_head | (head_r[t] & {(WAYS * WAY_W) {wr_set_hit[t]}});
+      wr_row_alias = wr_row_alias | (alias_r[t] & {(WAYS * ALIAS_W) {wr_set_hit[t]}});
+    end
+  end
+
   // ways freed or taken by the line write
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      wr_alias_hit[w] = valid_r[i_wr_set][w] && (alias_r[i_wr_set][w] == i_wr_alias);
-      wr_free[w] = !valid_r[i_wr_set][w] || wr_alias_hit[w];
+      wr_alias_hit[w] = wr_row_valid[w] && (wr_row_alias[w] == i_wr_alias);
+      wr_free[w] = !wr_row_valid[w] || wr_alias_hit[w];
     end
   end
 
@@ -149,8 +175,8 @@ module knp_uc_state
     for (int w = 0; w < WAYS; w++) begin
       wr_drop[w] = wr_alias_hit[w];
       for (int v = 0; v < WAYS; v++) begin
-        if (wr_pick[v] && valid_r[i_wr_set][v] && valid_r[i_wr_set][w] &&
-            (head_r[i_wr_set][w] == head_r[i_wr_set][v])) begin
+        if (wr_pick[v] && wr_row_valid[v] && wr_row_valid[w] &&
+            (wr_row_head[w] == wr_row_head[v])) begin
           wr_drop[w] = 1'b1;
         end
       end
@@ -159,35 +185,47 @@ module knp_uc_state
 
   assign rr_nxt = way_add(rr_r, 32'(i_wr_len));
 
+  // The low bits of an i-cache line number are those of the set, so they are compared once per
+  // set. A spill line is the one after the line, so it is matched against the evicted line less one.
+  assign evict_prev = i_evict_set - 1'b1;
+  assign evict_hi = IC_HI_W'(i_evict_set >> (SET_W - 1));
+  assign prev_hi = IC_HI_W'(evict_prev >> (SET_W - 1));
+  always_comb begin
+    for (int s = 0; s < SETS; s++) begin
+      evict_lo[s] = ((i_evict_set ^ 8'(SET_W'(s) >> 1)) & LINE_LO_MASK) == '0;
+      prev_lo[s]  = ((evict_prev ^ 8'(SET_W'(s) >> 1)) & LINE_LO_MASK) == '0;
+    end
+  end
+
   // invalidations of this cycle
   always_comb begin
-    logic [7:0] line;
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
-        line = 8'({ic_hi_r[s][w], SET_W'(s)} >> 1);
-        inv[s][w] = i_kill_all;
-        if (i_evict_valid && (line == i_evict_set) && (ic_way_r[s][w] == i_evict_way)) begin
-          inv[s][w] = 1'b1;
-        end
-        if (i_evict_valid && spill_r[s][w] && (line + 1'b1 == i_evict_set) &&
-            (spill_way_r[s][w] == i_evict_way)) begin
-          inv[s][w] = 1'b1;
-        end
-        if (cmp_valid_r && (cmp_set_r == SET_W'(s)) && cmp_hit[w]) inv[s][w] = 1'b1;
-        if (i_wr_valid && (i_wr_set == SET_W'(s)) && wr_drop[w]) inv[s][w] = 1'b1;
+        inv[s][w] = i_kill_all ||
+            (i_evict_valid && evict_lo[s] && (ic_hi_r[s][w] == evict_hi) &&
+             (ic_way_r[s][w] == i_evict_way)) ||
+            (i_evict_valid && prev_lo[s] && spill_r[s][w] && (ic_hi_r[s][w] == prev_hi) &&
+             (spill_way_r[s][w] == i_evict_way)) ||
+            (cmp_valid_r && (cmp_set_r == SET_W'(s)) && cmp_hit[w]) ||
+            (i_wr_valid && wr_set_hit[s] && wr_drop[w]);
       end
     end
   end
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      o_rd_valid[k] = valid_r[i_rd_set[k]] & ~inv[i_rd_set[k]];
+      o_rd_valid[k] = '0;
+      for (int t = 0; t < SETS; t++) begin
+        o_rd_valid[k] = o_rd_valid[k] | (valid_r[t] & ~inv[t] & {WAYS{i_rd_set[k] == SET_W'(t)}});
+      end
     end
   end
 
+  // the written set takes the chain ways
   always_comb begin
-    valid_nxt = valid_r & ~inv;
-    if (i_wr_valid) valid_nxt[i_wr_set] = valid_nxt[i_wr_set] | wr_pick;
+    for (int t = 0; t < SETS; t++) begin
+      wr_take[t] = wr_pick & {WAYS{i_wr_valid && wr_set_hit[t]}};
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -195,21 +233,21 @@ module knp_uc_state
       valid_r <= '0;
       rr_r <= '0;
     end else begin
-      valid_r <= valid_nxt;
+      valid_r <= (valid_r & ~inv) | wr_take;
       if (i_wr_valid) rr_r <= rr_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_wr_valid) begin
+    for (int t = 0; t < SETS; t++) begin
       for (int w = 0; w < WAYS; w++) begin
-        if (wr_pick[w]) begin
-          head_r[i_wr_set][w] <= o_wr_way[0];
-          alias_r[i_wr_set][w] <= i_wr_alias;
-          ic_hi_r[i_wr_set][w] <= i_wr_ic_hi;
-          ic_way_r[i_wr_set][w] <= i_wr_ic_way;
-          spill_r[i_wr_set][w] <= i_wr_spill;
-          spill_way_r[i_wr_set][w] <= i_wr_spill_way;
+        if (wr_take[t][w]) begin
+          head_r[t][w] <= o_wr_way[0];
+          alias_r[t][w] <= i_wr_alias;
+          ic_hi_r[t][w] <= i_wr_ic_hi;
+          ic_way_r[t][w] <= i_wr_ic_way;
+          spill_r[t][w] <= i_wr_spill;
+          spill_way_r[t][w] <= i_wr_spill_way;
         end
       end
     end
