@@ -14,7 +14,10 @@ of the window. Tags and data are held in ``knp_ram_sp`` arrays, one array per
 set parity and way for the data and one per set parity and way for the tags.
 The two windows of a block lie in consecutive sets, so they fall in different
 arrays and both are read in one cycle with every way of their chains. Valid
-bits, chain heads and inclusion data are in flops.
+bits, chain heads and inclusion data are in flops. A line write reads the
+chain heads and aliases of its set through one select by set, and an
+I-cache eviction compares the set bits of its line number once per set and
+only the upper bits per way.
 
 Parameters
 ----------
@@ -148,8 +151,10 @@ A slot (``knp_uc_data_t``) holds a ``knp_uc_slot_t`` with a ``head`` flag
 and the number of its micro-op within the line. A micro-op takes one slot,
 and one more when its immediate is long or it is fused (``imm_is_short``),
 in which case the next slot carries ``imm[31:12]``. Slots are filled in
-program order from slot 0 of the chain's first way. Parcel offsets in tags
-and slots are relative to the window.
+program order from slot 0 of the chain's first way, so micro-op *r* of a line
+starts in one of slots *r* to 2\ *r*. The line write and the compaction
+compare only those slots. Parcel offsets in tags and slots are relative to
+the window.
 
 Pipeline
 --------
@@ -281,7 +286,9 @@ built only when all of these hold:
   is set when each line is written.
 
 The write buffer writes the first window's line, then the second window's
-line when the block has micro-ops there. Each write takes the arrays for one
+line when the block has micro-ops there. After the first write it moves the
+second window's micro-ops to its front, so a line is always built from the
+buffer's first entries. Each write takes the arrays for one
 cycle: it waits until C2 is empty and no sweep is running, and
 ``o_fetch_ready`` is low while a write is due outside a sweep. A line holds the
 micro-ops of its window in order until its slots run out, so it ends at a
@@ -344,10 +351,14 @@ Timing
 The C2 path runs from the tag array outputs through the key compare, the
 chain select of the head's masks and the end checks to ``o_served`` and the
 I-cache's C2 drop. The chain data select runs in parallel from the same way
-selects. The stall that follows the hit decision also selects the array read
-rows, beside the fetch handshake that already gates the read. C3 selects each lane's slot by its micro-op number among 48 slots
-and feeds the queue's rotate. A line write takes its slot positions from two
-prefix counts over the write buffer.
+selects, as one AND-OR select per chain position. The stall that follows the
+hit decision also selects the array read rows, beside the fetch handshake
+that already gates the read. In C3 each micro-op position of a window takes
+its slot from the few that can hold it, the second window's micro-ops are
+shifted up by the first window's count in five stages, and each lane takes
+the first window's micro-op below that count and the shifted one above it.
+The result feeds the queue's rotate. A line write takes its slot positions
+from a prefix count of long immediates over the write buffer.
 
 Assertions
 ----------
