@@ -282,14 +282,58 @@ the changes described below, with the worst path before them.
      - ``i_blk`` to ``o_grp``
    * - ``make synth SYN_TOP=knp_uc``
      - not measured
-     - not measured
+     - not measured (see below)
      -
 
 After the changes the worst path of the ITLB runs from ``i_csr`` through the
 match count into ``c2_multi_r``. The worst path of the I-cache still starts
-at the AXI read channel (``i_axi_rid`` to ``u_mshr.marked_r``). The run of
-``knp_uc`` was started and did not finish mapping, so the micro-op cache has
-no figure.
+at the AXI read channel (``i_axi_rid`` to ``u_mshr.marked_r``).
+
+The micro-op cache did not map alone within 70 minutes, with about 545,000
+generic gates entering ABC. Most of them came from indexed reads and writes
+of the per-way state, which elaborated into chains of multiplexers over the
+whole arrays, and from the compaction, in which every lane scanned all 48
+slots of both windows for its micro-op and for the slot after it. After the
+restructuring described in the micro-op cache chapter, the modules hold the
+generic gates and flops below. They were counted with Yosys
+(``synth -run :fine``, ``techmap`` and ``opt -fast`` with the hierarchy
+kept), which no make target runs, so the 16 tag arrays are not included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Generic gates
+     - Flops
+   * - ``knp_uc`` (chain data select, C2 and C3 registers)
+     - 72,329
+     - 4,106
+   * - ``knp_uc_build``
+     - 66,769
+     - 3,514
+   * - ``knp_uc_compact``
+     - 53,527
+     - 0
+   * - ``knp_uc_state``
+     - 49,297
+     - 11,298
+   * - ``knp_uc_array`` (write data and address selects)
+     - 15,138
+     - 0
+   * - ``knp_uc_lookup``
+     - 5,585
+     - 0
+   * - Total
+     - 262,645
+     - 18,918
+
+Each tag array is 32 rows of 128 bits, which is exactly the 4,096 bits that
+``knp_ram_tile`` still keeps in flops, so the flow adds 16 arrays of 4,096
+flops each with their row enables and read selects. The data arrays are
+tiled on 224 ``fakeram_32x46`` macros (329,728 bits). ``make synth
+SYN_TOP=knp_uc`` of this revision reached ABC after 23 minutes of Yosys and
+was still mapping when this section was written, so the unit's cells, worst
+slack and the arrival of ``o_served`` are not known.
 
 The queue was synthesized alone after the change of its write, with the
 unit budgets of the place-and-route section in the SDC (40% of the period on
