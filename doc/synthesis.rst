@@ -22,7 +22,7 @@ full. ``syn/figures`` reads the first report and prints the figures. It
 fails when a field is missing or a line does not parse, and when the worst
 setup slack is negative.
 
-Every array of more than 4,096 bits that is read through one port sits behind
+Every array of 4,096 bits or more that is read through one port sits behind
 ``knp_ram_sp`` and is tiled onto the platform's fakeram macros (one port, no
 write mask). Smaller arrays become flops. Two flop arrays are larger than
 4,096 bits: the L0 BTB, whose 64 entries are compared at once, and the
@@ -376,9 +376,10 @@ kept), which no make target runs, so the 16 tag arrays are not included.
      - 262,645
      - 18,918
 
-Each tag array is 32 rows of 128 bits, which is exactly the 4,096 bits that
-``knp_ram_tile`` still keeps in flops, so the flow adds 16 arrays of 4,096
-flops each with their row enables and read selects. The data arrays are
+Each tag array is 32 rows of 128 bits, exactly 4,096 bits, which
+``knp_ram_tile`` kept in flops until the limit was made exclusive. In flops
+they added 16 arrays of 4,096 flops each with their row enables and read
+selects. They are now tiled on three ``fakeram_32x46`` macros each. The data arrays are
 tiled on 224 ``fakeram_32x46`` macros (329,728 bits). ``make synth
 SYN_TOP=knp_uc`` of this revision reached ABC after 23 minutes of Yosys and
 was still mapping when this section was written, so the unit's cells, worst

@@ -11,6 +11,8 @@ module knp_ram_tile #(
     output logic [WIDTH-1:0]  o_rdata
 );
 
+  // arrays below this size stay in flops. The micro-op cache tag arrays are exactly 4,096 bits,
+  // and sixteen of them in flops would outweigh the rest of the unit.
   localparam int unsigned FLOP_LIMIT = 4096;
 
   // macro geometry
@@ -26,7 +28,7 @@ module knp_ram_tile #(
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+  if (DEPTH * WIDTH < FLOP_LIMIT) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
