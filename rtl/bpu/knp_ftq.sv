@@ -109,7 +109,15 @@ module knp_ftq
     output knp_pred_t                   o_restart_pred,
     output logic          [GHIST_W-1:0] o_restart_ghist,
     output logic          [PHIST_W-1:0] o_restart_phist,
-    output knp_ras_ckpt_t               o_restart_ras_ckpt
+    output knp_ras_ckpt_t               o_restart_ras_ckpt,
+
+    // bpu restart after a predecode override, one cycle late
+    output logic                        o_pd_restart_valid,
+    output knp_vaddr_t                  o_pd_restart_start,
+    output knp_pred_t                   o_pd_restart_pred,
+    output logic          [GHIST_W-1:0] o_pd_restart_ghist,
+    output logic          [PHIST_W-1:0] o_pd_restart_phist,
+    output knp_ras_ckpt_t               o_pd_restart_ras
 );
 
   // all entries are used, as two extra pointer bits let ptr_younger read a distance of 32 correctly
@@ -159,6 +167,12 @@ module knp_ftq
   logic                           pd_valid;
   knp_ftq_ptr_t                   pd_ptr;
   idx_t                           pd_idx;
+  logic                           pd_restart_r;
+  idx_t                           pd_idx_r;
+  idx_t                           commit_last_idx;
+  logic                           room_redirect;
+  logic                           room_pd;
+  logic                           room_seq;
   logic                           restart_any;
   knp_ftq_ptr_t                   restart_ptr;
   idx_t                           restart_idx;
@@ -203,7 +217,9 @@ module knp_ftq
   // back-end redirect: full pointer of the named entry
   assign redirect_ptr = commit_ptr_r +
       FTQ_PTR_W'(FTQ_IDX_W'(i_redirect.ftq_idx - commit_ptr_r[FTQ_IDX_W-1:0]));
-  assign redirect_idx = redirect_ptr[FTQ_IDX_W-1:0];
+  // the entry is read at the port index, which equals the low bits of the full pointer, to keep
+  // the pointer adder out of the restart reads
+  assign redirect_idx = i_redirect.ftq_idx[FTQ_IDX_W-1:0];
   assign redirect_old = pred_r[redirect_idx];
 
   // cut the entry at the named instruction
@@ -277,11 +293,30 @@ module knp_ftq
   assign o_restart_valid = restart_any;
   assign o_restart_redirect = i_redirect_valid;
   assign o_restart_target = i_redirect.target;
-  assign o_restart_start = start_r[restart_idx];
-  assign o_restart_pred = i_redirect_valid ? redirect_pred : i_pd_redirect.pred;
-  assign o_restart_ghist = ghist_r[restart_idx];
-  assign o_restart_phist = phist_r[restart_idx];
-  assign o_restart_ras_ckpt = ras_ckpt_r[restart_idx];
+  assign o_restart_start = start_r[redirect_idx];
+  assign o_restart_pred = redirect_pred;
+  assign o_restart_ghist = ghist_r[redirect_idx];
+  assign o_restart_phist = phist_r[redirect_idx];
+  assign o_restart_ras_ckpt = ras_ckpt_r[redirect_idx];
+
+  // The BPU restarts after a predecode override one cycle late, from the entry as the override
+  // left it. Its next start then comes from flops and never waits for the redirect index. The
+  // override squash is one cycle late as well, so fetch gets the restarted block no later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pd_restart_r <= 1'b0;
+    else pd_restart_r <= pd_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pd_valid) pd_idx_r <= pd_idx;
+  end
+
+  assign o_pd_restart_valid = pd_restart_r;
+  assign o_pd_restart_start = start_r[pd_idx_r];
+  assign o_pd_restart_pred  = pred_r[pd_idx_r];
+  assign o_pd_restart_ghist = ghist_r[pd_idx_r];
+  assign o_pd_restart_phist = phist_r[pd_idx_r];
+  assign o_pd_restart_ras   = ras_ckpt_r[pd_idx_r];
 
   // The override squash (predecode or S3) reaches the fetch units one cycle late, from a register,
   // to keep the prediction compare out of their flush logic. The fetch request is held off in
@@ -426,8 +461,17 @@ module knp_ftq
 
   // the block in s1 counts as written even if s2 squashes it, which keeps the l1 compare out of
   // the s0 enable at the cost of one entry in that cycle
+  assign room_seq = (FTQ_PTR_W'(wr_ptr_r + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE));
+  assign room_pd = (FTQ_PTR_W'(pd_ptr + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE));
+
+  // A back-end redirect leaves no room only when it names the entry before the commit pointer.
+  // That is compared at the port index to keep the pointer adder out of the s0 enable.
+  assign commit_last_idx = commit_idx - 1'b1;
+  assign room_redirect = (redirect_idx != commit_last_idx);
+  assign o_room = i_redirect_valid ? room_redirect : (pd_valid ? room_pd : room_seq);
+
+  // checked by assertions only
   assign occupancy_nxt = (restart_any ? restart_ptr : wr_ptr_r) + 1'b1 - commit_ptr_r;
-  assign o_room = (occupancy_nxt < FTQ_PTR_W'(FTQ_USABLE));
 
   // entries younger than the restarting one
   always_comb begin
@@ -658,6 +702,18 @@ module knp_ftq
 
   a_restart_has_ckpt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_any |-> ckpt_seen_r[restart_idx]);
+
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_room == (occupancy_nxt < FTQ_PTR_W'(FTQ_USABLE)));
+
+  a_redirect_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_redirect_valid |-> (redirect_idx == redirect_ptr[FTQ_IDX_W-1:0]));
+
+  a_pd_restart_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pd_restart_valid |-> written_r[pd_idx_r]);
 
   a_ind_train_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
