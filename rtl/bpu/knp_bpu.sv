@@ -112,8 +112,7 @@ module knp_bpu
     input logic          [PHIST_W-1:0] i_restart_phist,
     input knp_ras_ckpt_t               i_restart_ras_ckpt,
 
-    // restart after a predecode override, one cycle late
-    input logic                        i_pd_restart_valid,
+    // restart after a predecode override
     input knp_vaddr_t                  i_pd_restart_start,
     input knp_pred_t                   i_pd_restart_pred,
     input logic          [GHIST_W-1:0] i_pd_restart_ghist,
@@ -504,12 +503,12 @@ module knp_bpu
 
   // ras repair from the restarting block's checkpoint, then its own push or pop
   always_comb begin
-    restore_nxt = i_restart_valid ? i_restart_redirect : (i_pd_restart_valid || s3_override);
-    if (i_restart_valid) begin
+    restore_nxt = i_restart_valid || s3_override;
+    if (i_restart_valid && i_restart_redirect) begin
       restore_ckpt_nxt = i_restart_ras_ckpt;
       restore_pred = i_restart_pred;
       restore_start = i_restart_start;
-    end else if (i_pd_restart_valid) begin
+    end else if (i_restart_valid) begin
       restore_ckpt_nxt = i_pd_restart_ras;
       restore_pred = i_pd_restart_pred;
       restore_start = i_pd_restart_start;
@@ -549,21 +548,21 @@ module knp_bpu
     s0_hi_wr = 1'b0;
     s0_hi = pc_hi_r;
     s0_seq = 1'b0;
-    // a predecode override squashes the stages here and restarts s0 in the next cycle
     if (i_restart_valid) begin
-      s0_want = i_restart_redirect;
-      s0_pc = i_restart_target[VA_W-1:0];
-      s0_bad = !restart_canonical;
-      s0_hi_wr = i_restart_redirect;
-      s0_hi = i_restart_target[XLEN-1:VA_W];
-      s0_ghist = ghist_advance(i_restart_ghist, i_restart_pred);
-      s0_phist = phist_advance(i_restart_phist, i_restart_start, i_restart_pred);
-    end else if (i_pd_restart_valid) begin
       s0_want = 1'b1;
-      {s0_bad, s0_pc} = restart_next;
-      s0_seq = 1'b1;
-      s0_ghist = ghist_advance(i_pd_restart_ghist, i_pd_restart_pred);
-      s0_phist = phist_advance(i_pd_restart_phist, i_pd_restart_start, i_pd_restart_pred);
+      if (i_restart_redirect) begin
+        s0_pc = i_restart_target[VA_W-1:0];
+        s0_bad = !restart_canonical;
+        s0_hi_wr = 1'b1;
+        s0_hi = i_restart_target[XLEN-1:VA_W];
+        s0_ghist = ghist_advance(i_restart_ghist, i_restart_pred);
+        s0_phist = phist_advance(i_restart_phist, i_restart_start, i_restart_pred);
+      end else begin
+        {s0_bad, s0_pc} = restart_next;
+        s0_seq = 1'b1;
+        s0_ghist = ghist_advance(i_pd_restart_ghist, i_pd_restart_pred);
+        s0_phist = phist_advance(i_pd_restart_phist, i_pd_restart_start, i_pd_restart_pred);
+      end
     end else if (s3_override) begin
       s0_want = 1'b1;
       {s0_bad, s0_pc} = s3_next;
@@ -739,10 +738,6 @@ module knp_bpu
       (s2_valid_r && s2_ind_r) |-> (i_ind_s2_valid && i_ind_s2_meta.idx == o_s2_ind_meta.idx &&
                                      i_ind_s2_meta.tag == o_s2_ind_meta.tag &&
                                      i_ind_s2_meta.hit == i_ind_s2_hit));
-
-  a_pd_restart_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pd_restart_valid |-> !(s1_valid_r || s2_valid_r || s3_valid_r || hold_valid_r));
 
   a_ras_one_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ras_push && o_ras_pop));

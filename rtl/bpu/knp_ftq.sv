@@ -111,8 +111,7 @@ module knp_ftq
     output logic          [PHIST_W-1:0] o_restart_phist,
     output knp_ras_ckpt_t               o_restart_ras_ckpt,
 
-    // bpu restart after a predecode override, one cycle late
-    output logic                        o_pd_restart_valid,
+    // bpu restart after a predecode override
     output knp_vaddr_t                  o_pd_restart_start,
     output knp_pred_t                   o_pd_restart_pred,
     output logic          [GHIST_W-1:0] o_pd_restart_ghist,
@@ -167,8 +166,6 @@ module knp_ftq
   logic                           pd_valid;
   knp_ftq_ptr_t                   pd_ptr;
   idx_t                           pd_idx;
-  logic                           pd_restart_r;
-  idx_t                           pd_idx_r;
   idx_t                           commit_last_idx;
   logic                           room_redirect;
   logic                           room_pd;
@@ -299,24 +296,13 @@ module knp_ftq
   assign o_restart_phist = phist_r[redirect_idx];
   assign o_restart_ras_ckpt = ras_ckpt_r[redirect_idx];
 
-  // The BPU restarts after a predecode override one cycle late, from the entry as the override
-  // left it. Its next start then comes from flops and never waits for the redirect index. The
-  // override squash is one cycle late as well, so fetch gets the restarted block no later.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pd_restart_r <= 1'b0;
-    else pd_restart_r <= pd_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pd_valid) pd_idx_r <= pd_idx;
-  end
-
-  assign o_pd_restart_valid = pd_restart_r;
-  assign o_pd_restart_start = start_r[pd_idx_r];
-  assign o_pd_restart_pred  = pred_r[pd_idx_r];
-  assign o_pd_restart_ghist = ghist_r[pd_idx_r];
-  assign o_pd_restart_phist = phist_r[pd_idx_r];
-  assign o_pd_restart_ras   = ras_ckpt_r[pd_idx_r];
+  // The predecode override has read ports of its own at its pointer, which comes from a register.
+  // The back-end redirect then reaches s0 only through its target, its valid and the selects.
+  assign o_pd_restart_start = start_r[pd_idx];
+  assign o_pd_restart_pred = i_pd_redirect.pred;
+  assign o_pd_restart_ghist = ghist_r[pd_idx];
+  assign o_pd_restart_phist = phist_r[pd_idx];
+  assign o_pd_restart_ras = ras_ckpt_r[pd_idx];
 
   // The override squash (predecode or S3) reaches the fetch units one cycle late, from a register,
   // to keep the prediction compare out of their flush logic. The fetch request is held off in
@@ -710,10 +696,6 @@ module knp_ftq
   a_redirect_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_redirect_valid |-> (redirect_idx == redirect_ptr[FTQ_IDX_W-1:0]));
-
-  a_pd_restart_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pd_restart_valid |-> written_r[pd_idx_r]);
 
   a_ind_train_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

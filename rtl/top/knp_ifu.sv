@@ -152,7 +152,6 @@ module knp_ifu
   logic                [             GHIST_W-1:0] restart_ghist;
   logic                [             PHIST_W-1:0] restart_phist;
   knp_ras_ckpt_t                                  restart_ras_ckpt;
-  logic                                           pd_restart_valid;
   knp_vaddr_t                                     pd_restart_start;
   knp_pred_t                                      pd_restart_pred;
   logic                [             GHIST_W-1:0] pd_restart_ghist;
@@ -425,7 +424,6 @@ module knp_ifu
       .i_restart_ghist   (restart_ghist),
       .i_restart_phist   (restart_phist),
       .i_restart_ras_ckpt(restart_ras_ckpt),
-      .i_pd_restart_valid(pd_restart_valid),
       .i_pd_restart_start(pd_restart_start),
       .i_pd_restart_pred (pd_restart_pred),
       .i_pd_restart_ghist(pd_restart_ghist),
@@ -500,7 +498,6 @@ module knp_ifu
       .o_restart_ghist    (restart_ghist),
       .o_restart_phist    (restart_phist),
       .o_restart_ras_ckpt (restart_ras_ckpt),
-      .o_pd_restart_valid (pd_restart_valid),
       .o_pd_restart_start (pd_restart_start),
       .o_pd_restart_pred  (pd_restart_pred),
       .o_pd_restart_ghist (pd_restart_ghist),

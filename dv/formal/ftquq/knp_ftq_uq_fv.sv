@@ -336,7 +336,6 @@ module knp_ftq_uq_fv
       .o_restart_ghist    (),
       .o_restart_phist    (),
       .o_restart_ras_ckpt (),
-      .o_pd_restart_valid (),
       .o_pd_restart_start (),
       .o_pd_restart_pred  (),
       .o_pd_restart_ghist (),
