@@ -104,7 +104,13 @@ B is fetched again with its final end.
 
 A restart from the FTQ (back-end redirect or predecode override) squashes S1,
 S2 and S3 and starts S0 in the same cycle. It wins over an S3 override, which
-wins over an S2 override.
+wins over an S2 override. A back-end redirect starts at its target with the
+checkpoints and prediction of ``i_restart_*``. A predecode override starts at
+the next start of its corrected prediction, formed from ``i_pd_restart_*``,
+which the FTQ reads at the override's own pointer. The back-end redirect
+therefore reaches S0 only through its target, its valid and the selects, and
+the fall-through adder of the override waits for no read behind the redirect
+index.
 
 Return and indirect targets
 ---------------------------
@@ -188,8 +194,8 @@ prediction with the rule above.
      - ``i_restart_pred``: the redirecting instruction with ``keep`` set,
        nothing with ``keep`` clear
    * - Predecode override
-     - FTQ entry named by the override (``i_restart_ras_ckpt``)
-     - ``i_restart_pred``
+     - FTQ entry named by the override (``i_pd_restart_ras``)
+     - ``i_pd_restart_pred``
    * - S3 override
      - B's checkpoint, kept in the S3 stage
      - the final prediction
@@ -246,7 +252,8 @@ behind it sees every branch of its predecessor. Each block's FTQ entry keeps
 the histories from before the block (its checkpoint). An S2 override restores
 B's checkpoint and applies the L1 prediction. A restart from the FTQ restores
 the named block's checkpoint and applies the block's corrected prediction
-(``i_restart_pred``), so the first block after any redirect is predicted with
+(``i_restart_pred``, or ``i_pd_restart_pred`` for a predecode override), so
+the first block after any redirect is predicted with
 the repaired history. An S3 override restores B's checkpoint and applies the
 final prediction. The perceptron reads both histories in S0.
 
@@ -388,8 +395,14 @@ Ports
        block in S2, for its FTQ entry at ``o_s2_ptr``
    * - ``i_restart_*``
      - in
-     - FTQ restart: redirect or predecode override, target, the named
-       entry's start, corrected prediction, history and RAS checkpoints
+     - FTQ restart: back-end redirect (``i_restart_redirect``) or predecode
+       override, and for a back-end redirect its target and the named
+       entry's start, cut prediction, history and RAS checkpoints
+   * - ``i_pd_restart_*``
+     - in
+     - For a predecode override, the entry's start, the corrected
+       prediction, the history checkpoints and the RAS checkpoint
+       (``i_pd_restart_ras``)
 
 Assertions
 ----------

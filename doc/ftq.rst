@@ -111,7 +111,10 @@ and the pointer advances. ``o_room`` tells the BPU whether a block leaving S0
 in this cycle will find a free entry at its S1. It counts the block in S1 as
 written even when S2 squashes it, to keep the L1 compare out of the S0
 enable, and it uses the write pointer after a restart of this cycle, so a
-redirect never waits for room that the redirect itself frees.
+redirect never waits for room that the redirect itself frees. A back-end
+redirect finds no room only when it names the entry before the commit
+pointer, and the FTQ compares the port index with that entry's index rather
+than counting from the rebuilt pointer.
 
 Fetch takes the block at the fetch pointer with valid/ready
 (``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``). When the fetch pointer
@@ -199,10 +202,16 @@ is ``ofs``:
   instruction is not part of the block. Whether the block is empty is known
   from the commit record.
 
-Both restart the BPU in the same cycle (``o_restart_*``): the BPU restores the
-histories and the RAS from the entry's checkpoints, applies the new prediction
-and starts at the redirect target or at the next start the corrected
-prediction gives. A back-end redirect with ``keep`` set, cause mispredict and
+Both restart the BPU in the same cycle (``o_restart_valid``): the BPU restores
+the histories and the RAS from the entry's checkpoints, applies the new
+prediction and starts at the redirect target or at the next start the
+corrected prediction gives. Each has read ports of its own. A back-end
+redirect reads its entry at the port index ``ftq_idx``, which equals the low
+bits of the rebuilt pointer, and gives the cut prediction with the
+checkpoints (``o_restart_*``). A predecode override reads the start and the
+checkpoints at its own pointer and passes its prediction on
+(``o_pd_restart_*``), so no read behind the redirect index reaches the
+override's next start. A back-end redirect with ``keep`` set, cause mispredict and
 ``cfi`` ``CFI_JUMP_IND`` or ``CFI_CALL_IND`` sets the entry's indirect
 mispredict bit.
 
@@ -317,8 +326,13 @@ Ports
        and indirect metadata, final block, its S3 override and sums from S3
    * - ``o_restart_*``
      - out
-     - BPU restart after a redirect or predecode override, with the named
-       entry's RAS checkpoint (``o_restart_ras_ckpt``)
+     - BPU restart after a redirect or predecode override, with the target,
+       the named entry's start, cut prediction, history checkpoints and RAS
+       checkpoint (``o_restart_ras_ckpt``) of a back-end redirect
+   * - ``o_pd_restart_*``
+     - out
+     - Start, corrected prediction, history checkpoints and RAS checkpoint
+       (``o_pd_restart_ras``) of the entry named by a predecode override
 
 Assertions
 ----------
@@ -337,7 +351,8 @@ written only for the youngest entry and never in a restart or S3 override
 cycle, that every S2 rewrite is of a live block, that every restart names an
 entry whose RAS checkpoint has been written, that a refused indirect request
 is held stable, and that an indirect request is loaded only into a free
-register.
+register. The room offered to the BPU is checked against the occupancy after
+the restart, and the port index of a redirect against its rebuilt pointer.
 
 Verification
 ------------
