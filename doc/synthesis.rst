@@ -267,12 +267,11 @@ table.
      - Worst slack
      - Worst path
    * - ``make synth SYN_TOP=knp_bpu``
-     - 9,382
+     - 10,483 (9,382 before)
      - 1,274
      - 0
-     - -516.9 ps (-684.4 ps before)
-     - ``i_l1_hit`` to ``o_perc_s0_phist`` (``i_l1_hit`` to ``o_s0_pc``
-       before)
+     - -483.4 ps (-516.9 ps before)
+     - ``i_l1_hit`` to ``o_perc_s0_phist``
    * - ``make synth SYN_TOP=knp_btb``
      - 49,906
      - 8,749
@@ -280,10 +279,10 @@ table.
      - -200.4 ps
      - ``i_s1_pc`` to ``o_l0_pred``
    * - ``make synth SYN_TOP=knp_ftq``
-     - 124,235
+     - 136,797 (124,235 before)
      - 17,811
      - 0
-     - -61.5 ps
+     - -42.4 ps (-61.5 ps before)
      - ``i_pd_redirect`` to ``o_room``
    * - ``make synth SYN_TOP=knp_icache``
      - 109,118 (108,892 before)
@@ -324,7 +323,7 @@ table.
      - ``i_flush_pred_busy`` to ``o_prdata``
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
-13.7, the I-cache 9.7, the BPU 7.4, the FTQ 7.0, the register block 5.8,
+13.7, the I-cache 9.7, the BPU 8.2, the FTQ 7.7, the register block 5.8,
 the BTB 5.7, the ITLB 4.8 and the indirect predictor 7.5. Every unit mapped
 well within an hour. The Yosys step took from 38 seconds (``knp_ind``) to
 4 minutes 50 seconds (``knp_itlb``), 18 minutes 40 seconds for the I-cache and
@@ -337,7 +336,7 @@ has 520.8 ps. These paths are timed across units below. In the BTB it is the L0 
 ``o_l0_pred``), and in the BPU the S2 and S1 next-PC select, from the L1
 answer or the L0 answer to the S0 outputs (1,025 ps from ``i_l1_hit`` and
 804 ps from ``i_l0_hit`` to ``o_s0_pc``). In the FTQ it is the predecode
-override to the room flag of the BPU (582 ps from ``i_pd_redirect`` to
+override to the room flag of the BPU (563 ps from ``i_pd_redirect`` to
 ``o_room``).
 
 The queue was synthesized alone after the change of its write, with the
@@ -401,32 +400,65 @@ include no wire between units.
      - 227.0 ps (address), 65.5 ps (enable)
    * - Back-end redirect through the FTQ into the I-cache flush
      - ``i_redirect`` 781.2 ps (the back-end budget), ``o_flush``
-       1,244.5 ps
-     - 138.9 ps
+       1,276.5 ps
+     - 106.9 ps
    * - Back-end redirect through the FTQ and the next-PC select to the L1
-       BTB macro address
-     - ``o_restart_target`` 802.6 ps, ``o_restart_valid`` 1,034.6 ps,
-       ``o_restart_start`` 1,475.4 ps, ``o_s0_pc`` 2,278.2 ps,
-       ``o_s0_valid`` 2,248.0 ps
-     - -332.9 ps (address), -460.8 ps (enable)
+       BTB macro address and enable
+     - ``o_restart_target`` 802.6 ps, ``o_restart_valid`` 922.1 ps,
+       ``o_room`` 1,433.8 ps, ``o_s0_pc`` 1,697.0 ps, ``o_s0_valid`` 1,617.9 ps
+     - 248.3 ps (address), 169.3 ps (enable). Before the change
+       -332.9 ps and -460.8 ps, through ``o_restart_start`` at 1,475.4 ps
+   * - Back-end redirect through the FTQ checkpoint read to the S0 histories
+       of the perceptron
+     - ``o_restart_ghist`` 1,464.8 ps, ``o_restart_pred`` 1,360.9 ps,
+       ``o_perc_s0_ghist`` 1,683.5 ps (1,475.4 ps at ``o_restart_ghist``
+       before)
+     - not estimated, the perceptron was not part of these runs
    * - ITLB response through the I-cache tag compare into the MSHRs
      - ``o_resp`` 1,006.7 ps (every field taken at the latest one)
      - 167.8 ps
 
-The back-end redirect fails in this estimate. Its worst path runs from the
-redirect index through the FTQ read of the redirected block's start
-(``o_restart_start``) and the fall-through adder of the BPU to the S0 PC.
-The BPU takes that sum only for a predecode override, because a back-end
-redirect restarts at its own target, which reaches the BPU at 802.6 ps. The
-netlist still times the read, and the path must be removed in the RTL, for
-example by giving the predecode override its own start and prediction,
-read at the predecode pointer, so that the back-end redirect reaches S0
-only through its target and the selects. This change was not made. With
-the start and prediction at the unit budget of 1,041.6 ps instead, the S0
-PC is at 1,893.4 ps (51.9 ps of slack at the macro address) and the S0 valid
-at 1,863.2 ps (-76.4 ps at the macro enable). The histories of the
-redirected block (``o_restart_ghist``, 1,475.4 ps) are read the same way and
-feed the perceptron indexes.
+The back-end redirect used to fail in this estimate. Its worst path ran from
+the redirect index through the FTQ read of the redirected block's start and
+the fall-through adder of the BPU to the S0 PC, although the BPU takes that
+sum only for a predecode override. The predecode override now has read ports
+of its own at its pointer (``o_pd_restart_*``), so the back-end redirect
+reaches S0 only through its target, its valid and the selects, and the start
+of a back-end redirect reaches only the path history and the RAS repair
+register. The FTQ reads the redirected entry at the port index, which equals
+the low bits of the pointer that it rebuilds from the commit pointer, so no
+adder sits before the 32-entry reads of the prediction and the histories.
+The reads are still late (``o_restart_ghist`` at 1,464.8 ps), because the
+index drives every read and the room compare through a wide buffer tree.
+The room flag compares the port index with the entry before the commit
+pointer. The S0 valid was late for the same reason as the PC, through the
+flag of an unrepresentable next start, which needs the carry of the 48-bit
+fall-through sum, and through the room flag counted from the rebuilt
+pointer. It now follows the restart valid (922.1 ps at the FTQ output,
+695.8 ps more to ``o_s0_valid``), the representability check of the target
+and the room flag. In the BTB, ``i_s0_valid`` also chooses between the
+training address and the lookup address in front of the macro address pins,
+which is why it needs 816.8 ps there against 658.7 ps from ``i_s0_pc``.
+
+The predecode override reaches S0 through its own read. From
+``i_pd_redirect`` the FTQ needs 483.2 ps to ``o_pd_restart_start`` and
+388.3 ps to ``o_restart_valid``, and the BPU needs 698.6 ps from
+``i_pd_restart_start`` and 754.1 ps from ``i_pd_restart_pred`` to
+``o_s0_pc``. The path meets the macro address and enable if
+``i_pd_redirect`` arrives at the FTQ by 703.1 ps. It comes from registers in
+``knp_align`` and ``knp_uc`` through the choice of the older override in
+``knp_ifu``, whose delay is not estimated here.
+
+These figures were read from ``make synth SYN_TOP=knp_ftq`` and ``make synth
+SYN_TOP=knp_bpu`` runs on the revision with this change, with
+``i_redirect`` at the back-end budget in the FTQ and the FTQ output arrivals
+added to the delays of the BPU from its inputs. The BTB figures are from the
+earlier ``make synth SYN_TOP=knp_btb`` run, and the BTB was not changed
+since. The S1 loop, L0 and S2 override rows were not estimated again on the
+changed BPU. ``make test-top_uc_redirect``, ``make test-top_uc_redirect_l0off``,
+``make test-top_uc_b2b`` and ``make test-top_perf_nouc`` give the redirect
+latencies of the README, and ``make test-top_perf`` 1.000 blocks per cycle on
+L0 taken branches.
 
 The S2 override also sets the S0 histories (``o_perc_s0_ghist``,
 ``o_perc_s0_phist``, 1,731.4 ps at the BPU output) from which the perceptron
