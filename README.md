@@ -96,15 +96,16 @@ its row, with seed 1. Limits are the specification's.
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 469,885 and 40 | | `make synth` |
+| Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,063 and 4.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
 | `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 57.1 ps and 50.6 ps | 0 ps | `make pnr-knp_dec` |
 | `knp_dec` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_dec` |
 
-The synthesis figures were measured on the revision before the aligner's
-ready change and the registered override squash, and have not been measured
-again since. `doc/synthesis.rst`
-lists the failing paths.
+The whole-design synthesis figures were measured on the revision before the
+aligner's ready change and the registered override squash. No whole-design
+run of a later revision has finished. `doc/synthesis.rst` gives the figures
+of each unit synthesized alone and the paths estimated across units.
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
 alone at its full size, from the configuration and SDC of `make synth`. Only
@@ -120,7 +121,7 @@ alone at its full size, from the configuration and SDC of `make synth`. Only
 | The micro-op cache never serves a block from a line after its invalidation, in the first window of a block or the second, including the eviction of a straddler's spill line (4 sets, 3 ways, 2 slots) | proved, k-induction, unbounded | `make formal-uc` |
 
 `make coverage` and `make mutants` report line and branch coverage and the
-40-row mutant table; `doc/verification.rst` gives their results and what they
+41-row mutant table; `doc/verification.rst` gives their results and what they
 leave out.
 
 ## Building and testing
@@ -185,8 +186,13 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.888 after two layouts of the history segments. Noise from the 15 uncorrelated tables and aliasing between the block contexts of one branch keep it below the limit |
-| Timing at 384 MHz not met or not known | `make synth` gave -962.6 ps worst setup slack before the override squash was registered. Every worst path started at the L1 BTB's registered PC and ran through the S2 override into the squash of the I-cache and the micro-op queue. No later revision has been synthesized to the end. The flat run was stopped by the memory limit after 2 hours 49 minutes in ABC, and a hierarchical run with the speed script was stopped after 80 minutes of mapping `knp_uq`, having mapped every other module. Both runs were made before the queue's write was changed from a chain of 16 write muxes per entry to one lane mux per entry. The queue's output register still reads the ring after the write, so that lane mux stands in front of a 64-to-1 read mux. After the change, `make synth SYN_TOP=knp_uq` finished in 13 minutes with -363.6 ps against the unit port budgets, every failing path starting at `i_flush` |
+| Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.888 after two layouts of the history segments. Its per-table counts show that after warm-up the copy branch finds its entry last written by another branch in 66% to 92% of lookups in tables 3 to 9 and 98% in tables 13 to 15, so aliasing under the linear index, not the segment layout, holds it below the limit. `top_copy40_fixed`, where no other branch shares the entries, reaches 0.956 |
+| Training queues can hold commits long enough to fill the FTQ | While the perceptron's training queue is full, commit ready is low for every block, including blocks that need no update, and the BTB's training queue does the same. The FTQ can then fill, and the first block after a back-end redirect waits for room. `top_uc_redirect` measures 4 cycles at seed 1, but a perceptron that trains more often gave 6 cycles on one redirect in 578 in the same test |
+| Timing at 384 MHz not known for the whole design | `make synth` gave -962.6 ps worst setup slack on an old revision. It now keeps the module hierarchy and maps one module at a time with the speed script, because the flat mapping ran out of memory. No whole-design run of the current revision has finished. Every unit but the micro-op cache has been synthesized alone (`make synth SYN_TOP=...`, figures in `doc/synthesis.rst`). The paths estimated across units from those runs all have positive slack, from 138.9 ps (back-end redirect into the I-cache flush) up, but they include no wire between units and the perceptron index path is not estimated |
+| Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
+| Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,063 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 4.7 ps of slack. ABC's speed script adds 10,877 buffers |
+| Micro-op cache not synthesized to the end | `make synth SYN_TOP=knp_uc` did not finish mapping within 85 minutes before the compaction and the state selects were restructured, and a run after the restructuring was stopped after about 35 minutes in ABC. Its cells, flops and worst slack, and the arrival of its served flags at the I-cache, are not known. The tag arrays have since been moved from flops onto macros, which no synthesis run has measured |
+| Mutant M45 survives | It holds the SFENCE.VMA sweep of the micro-op cache in more cycles, which only turns hits into misses. No test checks when the sweep ends. It is listed in `dv/known_failures` |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
@@ -195,7 +201,6 @@ checks are listed in `dv/known_failures`.
 | `make pnr` not passed | Only `knp_regs` and `knp_dec` have been laid out to the end, and both pass. `knp_align` was started but had not finished routing, `knp_uq` was stopped in synthesis after 18 minutes, and `knp_ftq`, `knp_bpu` and every unit with RAM macros have not been laid out |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Top-level netlist test not yet run | `make gate-top` runs the `knp_ifu` netlist of `make synth` from unknown state through reset in Icarus and then `top_smoke` in Verilator, but no netlist of the current revision existed to run it on. On unit netlists, `make gate` passes on `knp_regs` in Icarus and the aligner unit test passes on `knp_align` in Verilator (`make gate-align`), with the cell models that `make gate-top` uses |
-| Design relies on RAM read data holding while idle | Logic reads a RAM's output in cycles after the read cycle, and `knp_ram_sp` and the gate-level macro models hold the data while the RAM is idle. The platform's own fakeram Verilog drives X when `ce_in` is low, and the liberty says nothing about it. With `knp_ram_sp` changed in a scratch copy to return random data in every cycle not right after a read, `top_random`, `top_uc_collide` and `top_copy40` failed |
 | Back-to-back redirect test repeats one redirect | `top_uc_b2b` sends copies of the same mispredict redirect 0 to 2 cycles apart. A redirect for an older instruction in the next cycle, which takes another FTQ index, is not sent by that test |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models |
