@@ -13,8 +13,11 @@ Flow
 
 Yosys reads the design with the slang front end and ``SYNTHESIS`` defined,
 which selects the macro tiling of ``knp_ram_sp`` (``knp_ram_tile`` and
-``knp_ram_macro``). The design is flattened and mapped to the RVT cells at the
-slow corner (WC, 0.63 V, 100 C) by ABC. ``syn/timing.tcl`` then loads the
+``knp_ram_macro``). The whole design keeps its module hierarchy
+(``SYNTH_HIERARCHICAL``), and ABC maps one module at a time to the RVT cells
+at the slow corner (WC, 0.63 V, 100 C) with the flow's speed script, because
+the flattened design ran out of memory in ABC. The netlist is still timed as
+a whole. A unit synthesized alone with ``SYN_TOP`` is flattened. ``syn/timing.tcl`` then loads the
 netlist into OpenROAD, reads the SDC and writes
 ``knp_synth_timing.rpt`` with the totals, the worst path to each of the
 200 worst endpoints and the worst endpoint of each unit, and ``knp_synth_paths.rpt`` with the ten worst paths in
@@ -94,8 +97,15 @@ stopped. The queue then wrote its ring lane by lane, which gave each entry a
 chain of 16 write muxes. A later write gave each entry one lane mux,
 selected by the entry's distance from the tail, and the queue alone then
 synthesized in about 13 minutes. The queue has since been banked (Units
-alone, below). The whole design has
-not been synthesized since.
+alone, below). Two hierarchical runs of later revisions were stopped before
+they finished. The first, on a revision with the banked queue and an earlier
+form of the micro-op cache restructuring, spent about 28 minutes in the
+Yosys passes and 22 minutes in ABC, in which it mapped three modules and was
+still mapping the L0 BTB. The second, on the revision with the micro-op cache
+tags on macros, spent 24 minutes in the Yosys passes and was again mapping
+the L0 BTB after 20 minutes of ABC. Both shared the machine with several
+test builds, and the ABC process got about half of one core. The whole
+design has therefore not been synthesized to the end since the old run.
 
 .. list-table::
    :header-rows: 1
@@ -681,8 +691,11 @@ the port budgets leave to a path crossing a unit, and it meets them by
 57.1 ps. Its worst hold path at the slow corner starts at the ``i_grp``
 input.
 
-``knp_align`` was started earlier beside ``knp_regs`` and had not finished
-detailed routing when its results were collected. ``knp_uq`` was started
+``knp_align`` has been started twice and stopped in detailed routing both
+times. In the second run (``make pnr-knp_align PNR_CORES=2``, on the
+revision with the banked queue) the first pass of the router had reached
+90% after 42 minutes with 5,955 violations, on a machine shared with a
+synthesis run and several test builds. ``knp_uq`` was started
 after ``knp_dec`` and was stopped when the results were collected, 18 minutes
 in, while ABC was still mapping it. ``knp_ftq`` and ``knp_bpu`` have not
 been started, because the units are laid out one at a time to leave memory

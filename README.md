@@ -198,7 +198,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | Only `knp_regs` and `knp_dec` have been laid out to the end, and both pass. `knp_align` was started but had not finished routing, `knp_uq` was stopped in synthesis after 18 minutes, and `knp_ftq`, `knp_bpu` and every unit with RAM macros have not been laid out |
+| `make pnr` not passed | Only `knp_regs` and `knp_dec` have been laid out to the end, and both pass. `knp_align` was started twice and stopped in detailed routing (5,955 violations at 90% of the first pass after 42 minutes), `knp_uq` was stopped in synthesis after 18 minutes, and `knp_ftq`, `knp_bpu` and every unit with RAM macros have not been laid out |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Top-level netlist test not yet run | `make gate-top` runs the `knp_ifu` netlist of `make synth` from unknown state through reset in Icarus and then `top_smoke` in Verilator, but no netlist of the current revision existed to run it on. On unit netlists, `make gate` passes on `knp_regs` in Icarus and the aligner unit test passes on `knp_align` in Verilator (`make gate-align`), with the cell models that `make gate-top` uses |
 | Back-to-back redirect test repeats one redirect | `top_uc_b2b` sends copies of the same mispredict redirect 0 to 2 cycles apart. A redirect for an older instruction in the next cycle, which takes another FTQ index, is not sent by that test |
