@@ -22,18 +22,49 @@ The Backpropagation Algorithm), with a learning step of one.
 Indexes
 -------
 
-Block B's indexes are formed in S0 from B's start PC and from the global and
-path histories that already hold every branch of block B-1 as S1 predicted
-it. Bit 0 of each history is the newest. ``perc_index`` in ``knp_perc_pkg``
-is the normative definition:
+Each table is read with one 8-bit row index per block, formed in S0 from
+block B's start PC and from the global and path histories that already hold
+every branch of block B-1 as S1 predicted it. Bit 0 of each history is the
+newest. A row holds four columns of both banks, and the column of each slot
+is chosen later from the position of the slot's branch. ``perc_rows`` and
+``perc_col`` in ``knp_perc_pkg`` are the normative definitions.
 
-1. ``fold`` = ``pc[10:1] ^ pc[20:11] ^ pc[30:21] ^ pc[40:31] ^ pc[47:41]``
-   (the last term zero-extended).
-2. Table *t* starts from ``fold`` rotated left by *t* bits within 10 bits.
-3. Bit *b* of the global-history segment of table *t* is XORed into index bit
-   *b* mod 10, so segments longer than 10 bits are folded.
-4. Tables 1 and 2 also take path history bits 3:0 and 7:4, XORed into index
-   bits 9:6.
+The branch addresses of a block are not known in S0, because the L1 BTB
+entry arrives in S2. The row is therefore formed from the 32-byte window
+that holds the start (``start[47:5]``), and the column is the 16-byte step
+of the branch counted from that window, so every block that starts in the
+same window as a branch reaches its weights at the same entry. A branch that
+a block starting in the previous window reaches is seen in a second row. A
+row index made from the exact start PC gave each branch of the copy-40
+program up to four unrelated entries, one per block start that reaches it.
+
+Row index of table *t*:
+
+1. ``high`` is the XOR of the 4-bit groups of ``start[47:9]``:
+   ``start[12:9] ^ start[16:13] ^ ... ^ start[44:41] ^ {1'b0, start[47:45]}``.
+2. The address nibble, index bits 3:0, is ``start[8:5] ^ SBOX[high]``.
+3. The history nibble, index bits 7:4, is
+
+   * ``start[12:9]`` for table 0 (bias),
+   * the table's 4-bit segment for tables 1 to 12,
+   * for tables 13 to 15, the segment folded to 4 bits: segment bit *b*
+     is XORed into nibble bit *b* mod 4,
+
+   and tables 1 and 2 also XOR path history bits 3:0 and 7:4 into it.
+
+``SBOX`` maps 0 to 15 onto 0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE,
+0xF, 0x8, 0x4, 0x7, 0x1, 0x2. Consecutive windows differ in ``start[8:5]``,
+so the branches of up to 512 bytes of straight code never share a row of a
+given history pattern. The S-box turns the carry from one 512-byte region to
+the next into an unrelated offset of the address nibble. A linear fold of
+the upper bits would make whole regions collide with the history nibble,
+and a mixing hash of all bits spread the copy-40 branches over the rows at
+random, so that they shared entries with the random branches.
+
+Column of slot *s*, with ``ofs[s]`` the slot's offset in the L1 entry (the
+last parcel of its CFI): bits 4:3 of the 5-bit sum ``start[4:1] + ofs[s]``.
+The weight of slot *s* in table *t* is the bank-*s* weight of column
+``col[s]`` of row ``idx[t]``.
 
 .. list-table::
    :header-rows: 1
@@ -64,25 +95,25 @@ is the normative definition:
      - none
 
 The segments are disjoint and cover the 128 newest branches. A branch among
-the newest 48 reaches exactly one table in which it shares the index with 15
-other history patterns, so a single correlated branch is learned in a few
-visits of each pattern. The three oldest segments are folded into the index
-and see up to 1,024 patterns each. Path history only enters the tables of the
-newest 8 branches, so a distant correlated branch is not hidden by path bits.
-A layout of 8-bit and 9-bit segments over all 15 tables was tried first and
-learned the copy-40 branch too slowly (see Results).
+the newest 48 reaches exactly one table in which its entry is chosen by a
+pattern of 4 bits, so a single correlated branch is learned in a few visits
+of each pattern. Path history only enters the tables of the newest 8
+branches, so a distant correlated branch is not hidden by path bits. Bank
+*s* serves slot *s*, and the history of a slot-1 branch always lacks the
+outcome of the slot-0 branch before it (which was not taken), so each bank
+sees its branch at a fixed history position.
 
 The history candidates for the block behind an L0 hit differ only in how many
-branches (0, 1 or 2) S1 pushes, so the segments are a three-way select of the
-registered history taken after the L0 lookup, and the hash behind it is one
-XOR level. The PC fold follows the next-PC mux.
+branches (0, 1 or 2) S1 pushes, so the history nibbles are a three-way select
+of the registered history taken after the L0 lookup. The address nibble
+follows the next-PC mux through the fold and the S-box.
 
 Storage
 -------
 
-Each table is one ``knp_ram_sp`` of 256 rows by 48 bits. Index bits 9:2 select
-the row and bits 1:0 the entry in it. An entry holds the weights of bank 0
-and bank 1 (``knp_perc_row_t`` is ``[entry][bank]``, each a 6-bit two's
+Each table is one ``knp_ram_sp`` of 256 rows by 48 bits, addressed by the row
+index. A row holds the weights of columns 0 to 3, each with bank 0 and
+bank 1 (``knp_perc_row_t`` is ``[column][bank]``, each a 6-bit two's
 complement weight). Every lookup and every training access uses all 16
 tables in the same cycle, so a cycle is either a lookup, a training read, a
 training write or a sweep write.
@@ -96,17 +127,22 @@ Prediction
    * - Stage
      - Work
    * - S0
-     - Indexes formed, rows read (``i_s0_valid``)
+     - Row indexes formed, rows read (``i_s0_valid``)
    * - S1
-     - Entries selected from the rows and registered, indexes written to the
-       FTQ with the block
+     - Whole rows registered, indexes written to the FTQ with the block
    * - S2
-     - Per bank, two sums of 8 weights (9 bits)
+     - Per bank and column, two sums of 8 weights (9 bits). The column of
+       each slot is formed from the slot offsets of the L1 entry
+       (``i_s2_ofs``) and registered
    * - S3
-     - Per bank, the 10-bit sum ``y`` (``o_s3_sum``). The slot's branch is
-       predicted taken when ``y >= 0``
-   
-The sum lies in [-512, +496] and needs no saturation. ``knp_bpu`` uses the
+     - Per bank, the two sums of the slot's column are added to the 10-bit
+       sum ``y`` (``o_s3_sum``). The slot's branch is predicted taken when
+       ``y >= 0``
+
+The sums of all four columns are formed in S2 so that the L1 offsets, which
+arrive late in S2, only set a registered select, and S3 adds a 4-to-1
+multiplexer in front of the last adder. The sum lies in [-512, +496] and
+needs no saturation. ``knp_bpu`` uses the
 sums only for slots that hold a conditional branch that the block reaches,
 and only when ``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal
 hint stands and the perceptron is still read and trained.
@@ -118,7 +154,9 @@ At commit the FTQ sends one request per block whose perceptron was read at
 prediction (``meta.valid``). For each slot *s*, ``exec[s]`` is set when the
 L1 entry seen at prediction had a conditional branch in slot *s* at an offset
 no later than the last committed offset, and ``taken[s]`` when that branch was
-the committed taken CFI. The request is accepted when the training queue has
+the committed taken CFI. ``col[s]`` is ``perc_col`` of the block start and
+the slot's offset in that L1 entry, so it equals the column used at
+prediction. The request is accepted when the training queue has
 room (``o_train_ready``), and with ``t`` = +1 for taken and -1 for not taken,
 slot *s* is updated when
 
@@ -127,11 +165,16 @@ slot *s* is updated when
   ``sign(y)`` is +1 for ``y >= 0``, and ``THETA`` is the register value at
   the cycle the request is accepted.
 
+``THETA`` resets to 16. With 16 the copy-40 branch stops training once its
+correlated weight outweighs the other fifteen, and the weights of random
+branches that share its entries move less often than with 40.
+
 A request with no slot to update is dropped at the queue input and costs no
 RAM cycle. Otherwise the queue holds it until its read-modify-write: all 16
 rows at the stored indexes are read in one cycle, and in a later cycle all 16
 rows are written back with, for every updated slot *s*, the weight of bank
-*s* at each table's entry replaced by ``weight_step(w, taken[s])``: ``w + t``
+*s* in column ``col[s]`` of each table's row replaced by
+``weight_step(w, taken[s])``: ``w + t``
 unless that changes the sign bit in the direction of ``t``, in which case
 ``w`` is kept, so weights stay in [-32, +31]. Requests are processed one at a
 time in queue order, and the write of one request comes before the read of
@@ -177,6 +220,10 @@ Ports
      - in
      - Lookup of the block leaving S0. Must be low while ``o_ready`` is low
        or ``o_s0_block`` is high
+   * - ``i_s2_ofs``
+     - in
+     - Slot offsets of the L1 entry of the block in S2 (``slot_ofs`` of the
+       L1 meta)
    * - ``o_s0_block``
      - out
      - A forced training access takes the tables this cycle
@@ -217,19 +264,20 @@ design.
      - The tables are read for a lookup (S0)
    * - ``o_mon_pred_valid``, ``o_mon_pred``
      - ``knp_perc_mon_pred_t``
-     - A looked-up block is in S3 (pointer, indexes, sums)
+     - A looked-up block is in S3 (pointer, indexes, columns, sums)
    * - ``o_mon_train_valid``, ``o_mon_train``
      - ``knp_perc_mon_train_t``
-     - A request is accepted (indexes, stored sums, ``exec``, ``taken``, and
-       the ``update`` decision)
+     - A request is accepted (indexes, columns, stored sums, ``exec``,
+       ``taken``, and the ``update`` decision)
    * - ``o_mon_write_valid``, ``o_mon_write``
      - ``knp_perc_mon_write_t``
      - A training write updates one row in each table (row numbers and full
        row data)
 
 Each pred report comes exactly three cycles after the read report with the
-same indexes, and its sums are those of the weights as they stood in the read
-cycle, that is after every write reported in an earlier cycle. A read whose
+same indexes. Its columns are ``perc_col`` of the block start and the
+``i_s2_ofs`` of the block's S2 cycle, and its sums are those of the weights
+of those columns as they stood in the read cycle, that is after every write reported in an earlier cycle. A read whose
 block is squashed in S1 or S2 has no pred report. A block squashed by a
 restart in its S3 cycle is still reported. Write reports come in the order of
 the requests that caused them, after the request's own train report.
