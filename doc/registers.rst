@@ -35,7 +35,7 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
    * - 0x00C
      - ``THETA``
      - RW
-     - 0x00000028
+     - 0x00000010
      - Bits 7:0: perceptron training threshold (unsigned). Bits 31:8 read 0
    * - 0x010
      - ``EVCTL``

@@ -356,6 +356,7 @@ module knp_ftq
       o_perc_train.exec[s] = commit_meta.hit && commit_meta.slot_valid[s] &&
           (commit_meta.slot_cfi[s] == CFI_BRANCH) && (commit_meta.slot_ofs[s] <= i_commit.last_ofs);
       o_perc_train.taken[s] = i_commit.taken && (i_commit.taken_ofs == commit_meta.slot_ofs[s]);
+      o_perc_train.col[s] = perc_col(start_r[commit_idx][4:1], commit_meta.slot_ofs[s]);
     end
   end
 

@@ -10,15 +10,16 @@ module knp_perc
     input  logic               i_s0_redirect,
 
     // lookup in s0, sums in s3
-    input  logic                            i_s0_valid,
-    input  knp_vaddr_t                      i_s0_pc,
-    input  logic           [   GHIST_W-1:0] i_s0_ghist,
-    input  logic           [   PHIST_W-1:0] i_s0_phist,
-    output logic                            o_s0_block,
-    output knp_perc_idxs_t                  o_s1_idx,
-    output knp_perc_sum_t  [PERC_BANKS-1:0] o_s3_sum,
-    input  logic                            i_s3_valid,
-    input  knp_ftq_ptr_t                    i_s3_ptr,
+    input  logic                                       i_s0_valid,
+    input  knp_vaddr_t                                 i_s0_pc,
+    input  logic           [   GHIST_W-1:0]            i_s0_ghist,
+    input  logic           [   PHIST_W-1:0]            i_s0_phist,
+    output logic                                       o_s0_block,
+    output knp_perc_idxs_t                             o_s1_idx,
+    input  logic           [PERC_BANKS-1:0][OFS_W-1:0] i_s2_ofs,
+    output knp_perc_sum_t  [PERC_BANKS-1:0]            o_s3_sum,
+    input  logic                                       i_s3_valid,
+    input  knp_ftq_ptr_t                               i_s3_ptr,
 
     // training from commit
     input  logic            i_train_valid,
@@ -46,52 +47,56 @@ module knp_perc
   localparam int unsigned WORK_W = $bits(knp_perc_work_t);
   localparam int unsigned COUNT_W = $clog2(PERC_QUEUE_DEPTH + 1);
   localparam int unsigned HALF_TABLES = PERC_TABLES / 2;
+  localparam int unsigned START_PARCEL_W = WINDOW_LO - 1;
 
   // sweep
-  logic                                                 sweep_r;
-  logic              [PERC_SWEEP_W-1:0]                 sweep_count_r;
+  logic                                sweep_r;
+  logic           [  PERC_SWEEP_W-1:0] sweep_count_r;
 
   // ram port
-  logic                                                 ram_req;
-  logic                                                 ram_we;
-  knp_perc_row_idx_t [ PERC_TABLES-1:0]                 ram_addr;
-  knp_perc_row_t     [ PERC_TABLES-1:0]                 ram_wdata;
-  knp_perc_row_t     [ PERC_TABLES-1:0]                 ram_rdata;
-  knp_perc_idxs_t                                       s0_idx;
+  logic                                ram_req;
+  logic                                ram_we;
+  knp_perc_idxs_t                      ram_addr;
+  knp_perc_row_t  [   PERC_TABLES-1:0] ram_wdata;
+  knp_perc_row_t  [   PERC_TABLES-1:0] ram_rdata;
+  knp_perc_idxs_t                      s0_idx;
 
   // lookup pipeline
-  logic                                                 s1_lookup_r;
-  knp_perc_idxs_t                                       s1_idx_r;
-  knp_perc_weight_t  [ PERC_TABLES-1:0][PERC_BANKS-1:0] s2_weight_r;
-  knp_perc_idxs_t                                       s2_idx_r;
-  logic              [  HALF_SUM_W-1:0]                 s3_half_r     [PERC_BANKS][2];
-  knp_perc_idxs_t                                       s3_idx_r;
-  logic              [  HALF_SUM_W-1:0]                 s2_half       [PERC_BANKS][2];
+  logic                                s1_lookup_r;
+  knp_perc_idxs_t                      s1_idx_r;
+  logic           [START_PARCEL_W-1:0] s1_parcel_r;
+  knp_perc_row_t  [   PERC_TABLES-1:0] s2_row_r;
+  knp_perc_idxs_t                      s2_idx_r;
+  logic           [START_PARCEL_W-1:0] s2_parcel_r;
+  logic           [    HALF_SUM_W-1:0] s3_half_r     [PERC_BANKS][PERC_ROW_ENTRIES][2];
+  knp_perc_idxs_t                      s3_idx_r;
+  knp_perc_col_t  [    PERC_BANKS-1:0] s3_col_r;
+  logic           [    HALF_SUM_W-1:0] s2_half       [PERC_BANKS][PERC_ROW_ENTRIES][2];
 
   // queue input
-  logic              [  PERC_BANKS-1:0]                 in_update;
-  knp_perc_work_t                                       in_work;
-  logic                                                 queue_push;
-  logic                                                 queue_valid;
-  logic                                                 queue_pop;
-  logic              [      WORK_W-1:0]                 queue_data;
-  knp_perc_work_t                                       work;
+  logic           [    PERC_BANKS-1:0] in_update;
+  knp_perc_work_t                      in_work;
+  logic                                queue_push;
+  logic                                queue_valid;
+  logic                                queue_pop;
+  logic           [        WORK_W-1:0] queue_data;
+  knp_perc_work_t                      work;
   // occupancy is not needed, only full and empty
   /* verilator lint_off UNUSEDSIGNAL */
-  logic              [     COUNT_W-1:0]                 queue_count;
+  logic           [       COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // engine
-  state_e                                               state_r;
-  state_e                                               state_nxt;
-  logic                                                 train_req;
-  logic                                                 train_force;
-  logic                                                 train_grant;
-  knp_perc_row_t     [ PERC_TABLES-1:0]                 new_row;
-  knp_perc_row_t     [ PERC_TABLES-1:0]                 wr_row_r;
+  state_e                              state_r;
+  state_e                              state_nxt;
+  logic                                train_req;
+  logic                                train_force;
+  logic                                train_grant;
+  knp_perc_row_t  [   PERC_TABLES-1:0] new_row;
+  knp_perc_row_t  [   PERC_TABLES-1:0] wr_row_r;
 
   // index hash
-  assign s0_idx = perc_indexes(i_s0_pc, i_s0_ghist, i_s0_phist);
+  assign s0_idx = perc_rows(i_s0_pc, i_s0_ghist, i_s0_phist);
 
   // post-reset and flush sweep
   always_ff @(posedge i_clk) begin
@@ -126,16 +131,16 @@ module knp_perc
     ram_req   = 1'b0;
     ram_we    = 1'b0;
     ram_wdata = '0;
-    for (int t = 0; t < PERC_TABLES; t++) ram_addr[t] = s0_idx[t][PERC_IDX_W-1:PERC_COL_W];
+    ram_addr  = s0_idx;
     if (sweep_r) begin
       ram_req = 1'b1;
       ram_we  = 1'b1;
-      for (int t = 0; t < PERC_TABLES; t++) ram_addr[t] = sweep_count_r[PERC_ROW_IDX_W-1:0];
+      for (int t = 0; t < PERC_TABLES; t++) ram_addr[t] = sweep_count_r[PERC_IDX_W-1:0];
     end else if (train_grant) begin
       ram_req = 1'b1;
       ram_we = (state_r == ST_WRITE);
       ram_wdata = wr_row_r;
-      for (int t = 0; t < PERC_TABLES; t++) ram_addr[t] = work.idx[t][PERC_IDX_W-1:PERC_COL_W];
+      ram_addr = work.idx;
     end else if (i_s0_valid) begin
       ram_req = 1'b1;
     end
@@ -155,7 +160,7 @@ module knp_perc
     );
   end
 
-  // s1: entry select
+  // s1: whole rows, because the columns are known only in s2
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_lookup_r <= 1'b0;
@@ -166,24 +171,26 @@ module knp_perc
 
   always_ff @(posedge i_clk) begin
     s1_idx_r <= s0_idx;
-    if (s1_lookup_r) begin
-      for (int t = 0; t < PERC_TABLES; t++) begin
-        s2_weight_r[t] <= ram_rdata[t][s1_idx_r[t][PERC_COL_W-1:0]];
-      end
-    end
+    s1_parcel_r <= i_s0_pc[START_PARCEL_W:1];
+    if (s1_lookup_r) s2_row_r <= ram_rdata;
     s2_idx_r <= s1_idx_r;
+    s2_parcel_r <= s1_parcel_r;
     s3_idx_r <= s2_idx_r;
+    for (int b = 0; b < PERC_BANKS; b++) s3_col_r[b] <= perc_col(s2_parcel_r, i_s2_ofs[b]);
   end
 
   assign o_s1_idx = s1_idx_r;
 
-  // s2: first level of the adder tree, two sums of eight per bank
+  // s2: first level of the adder tree, two sums of eight per bank and column
   always_comb begin
     for (int b = 0; b < PERC_BANKS; b++) begin
-      for (int h = 0; h < 2; h++) begin
-        s2_half[b][h] = '0;
-        for (int t = 0; t < HALF_TABLES; t++) begin
-          s2_half[b][h] = s2_half[b][h] + HALF_SUM_W'($signed(s2_weight_r[h*HALF_TABLES+t][b]));
+      for (int c = 0; c < PERC_ROW_ENTRIES; c++) begin
+        for (int h = 0; h < 2; h++) begin
+          s2_half[b][c][h] = '0;
+          for (int t = 0; t < HALF_TABLES; t++) begin
+            s2_half[b][c][h] = s2_half[b][c][h] +
+                HALF_SUM_W'($signed(s2_row_r[h*HALF_TABLES+t][c][b]));
+          end
         end
       end
     end
@@ -191,10 +198,11 @@ module knp_perc
 
   always_ff @(posedge i_clk) s3_half_r <= s2_half;
 
-  // s3: second level
+  // s3: column of each slot, then the second level
   always_comb begin
     for (int b = 0; b < PERC_BANKS; b++) begin
-      o_s3_sum[b] = SUM_W'($signed(s3_half_r[b][0])) + SUM_W'($signed(s3_half_r[b][1]));
+      o_s3_sum[b] = SUM_W'($signed(s3_half_r[b][s3_col_r[b]][0])) +
+          SUM_W'($signed(s3_half_r[b][s3_col_r[b]][1]));
     end
   end
 
@@ -206,6 +214,7 @@ module knp_perc
            low_confidence(i_train.meta.sums[s], i_theta));
     end
     in_work.idx = i_train.meta.idx;
+    in_work.col = i_train.col;
     in_work.update = in_update;
     in_work.taken = i_train.taken;
   end
@@ -231,14 +240,13 @@ module knp_perc
 
   assign work = knp_perc_work_t'(queue_data);
 
-  // modify: every updated bank moves by one at each table's entry
+  // modify: every updated bank moves by one in its slot's column of each table's row
   always_comb begin
     for (int t = 0; t < PERC_TABLES; t++) begin
       new_row[t] = ram_rdata[t];
       for (int b = 0; b < PERC_BANKS; b++) begin
         if (work.update[b]) begin
-          new_row[t][work.idx[t][PERC_COL_W-1:0]][b] =
-              weight_step(ram_rdata[t][work.idx[t][PERC_COL_W-1:0]][b], work.taken[b]);
+          new_row[t][work.col[b]][b] = weight_step(ram_rdata[t][work.col[b]][b], work.taken[b]);
         end
       end
     end
@@ -284,22 +292,20 @@ module knp_perc
   assign o_mon_pred_valid = i_s3_valid;
   assign o_mon_pred.ptr = i_s3_ptr;
   assign o_mon_pred.idx = s3_idx_r;
+  assign o_mon_pred.col = s3_col_r;
   assign o_mon_pred.sums = o_s3_sum;
 
   assign o_mon_train_valid = i_train_valid && o_train_ready && i_train.meta.valid;
   assign o_mon_train.idx = i_train.meta.idx;
+  assign o_mon_train.col = i_train.col;
   assign o_mon_train.sums = i_train.meta.sums;
   assign o_mon_train.exec = i_train.exec;
   assign o_mon_train.taken = i_train.taken;
   assign o_mon_train.update = in_update;
 
   assign o_mon_write_valid = train_grant && (state_r == ST_WRITE);
-  always_comb begin
-    for (int t = 0; t < PERC_TABLES; t++) begin
-      o_mon_write.row[t]  = work.idx[t][PERC_IDX_W-1:PERC_COL_W];
-      o_mon_write.data[t] = wr_row_r[t];
-    end
-  end
+  assign o_mon_write.row = work.idx;
+  assign o_mon_write.data = wr_row_r;
 
   a_no_lookup_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !i_s0_valid);

@@ -6,11 +6,11 @@ package knp_perc_pkg;
   localparam int unsigned PERC_TABLES = 16;
   localparam int unsigned PERC_BANKS = 2;
   localparam int unsigned PERC_ENTRIES = 1024;
-  localparam int unsigned PERC_IDX_W = 10;
   localparam int unsigned PERC_ROW_ENTRIES = 4;
   localparam int unsigned PERC_COL_W = 2;
   localparam int unsigned PERC_ROWS = PERC_ENTRIES / PERC_ROW_ENTRIES;
-  localparam int unsigned PERC_ROW_IDX_W = PERC_IDX_W - PERC_COL_W;
+  localparam int unsigned PERC_IDX_W = $clog2(PERC_ROWS);
+  localparam int unsigned PERC_NIBBLE_W = PERC_IDX_W / 2;
 
   // arithmetic
   localparam int unsigned WEIGHT_W = 6;
@@ -48,18 +48,40 @@ package knp_perc_pkg;
   };
   localparam int unsigned SEG_W[PERC_TABLES] = '{0, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 27, 27, 26};
 
-  // path history enters tables 1 and 2 only, the two newest taken cfis each, at index bits 9:6
+  // path history enters the history nibble of tables 1 and 2, the two newest taken cfis each
   localparam int unsigned PATH_TABLES = 2;
   localparam int unsigned PATH_BITS = 4;
-  localparam int unsigned PATH_SHIFT = 6;
+
+  // window and upper-address fields of the block start
+  localparam int unsigned WINDOW_LO = 5;
+  localparam int unsigned HIGH_LO = WINDOW_LO + PERC_NIBBLE_W;
+  localparam logic [PERC_NIBBLE_W-1:0] SBOX[16] = '{
+      4'hc,
+      4'h5,
+      4'h6,
+      4'hb,
+      4'h9,
+      4'h0,
+      4'ha,
+      4'hd,
+      4'h3,
+      4'he,
+      4'hf,
+      4'h8,
+      4'h4,
+      4'h7,
+      4'h1,
+      4'h2
+  };
 
   typedef logic [PERC_IDX_W-1:0] knp_perc_idx_t;
-  typedef logic [PERC_ROW_IDX_W-1:0] knp_perc_row_idx_t;
+  typedef logic [PERC_COL_W-1:0] knp_perc_col_t;
+  typedef logic [PERC_NIBBLE_W-1:0] knp_perc_nibble_t;
   typedef logic [WEIGHT_W-1:0] knp_perc_weight_t;
   typedef logic [SUM_W-1:0] knp_perc_sum_t;
   typedef knp_perc_idx_t [PERC_TABLES-1:0] knp_perc_idxs_t;
 
-  // one ram row: entry (index bits 1:0) outside, bank (slot) inside
+  // one ram row: column outside, bank (slot) inside
   typedef knp_perc_weight_t [PERC_ROW_ENTRIES-1:0][PERC_BANKS-1:0] knp_perc_row_t;
 
   // what the ftq keeps per block
@@ -71,28 +93,32 @@ package knp_perc_pkg;
 
   // commit-time request for one block
   typedef struct packed {
-    knp_perc_meta_t        meta;
-    logic [PERC_BANKS-1:0] exec;
-    logic [PERC_BANKS-1:0] taken;
+    knp_perc_meta_t                 meta;
+    knp_perc_col_t [PERC_BANKS-1:0] col;
+    logic [PERC_BANKS-1:0]          exec;
+    logic [PERC_BANKS-1:0]          taken;
   } knp_perc_train_t;
 
   // queued read-modify-write
   typedef struct packed {
-    knp_perc_idxs_t        idx;
-    logic [PERC_BANKS-1:0] update;
-    logic [PERC_BANKS-1:0] taken;
+    knp_perc_idxs_t                 idx;
+    knp_perc_col_t [PERC_BANKS-1:0] col;
+    logic [PERC_BANKS-1:0]          update;
+    logic [PERC_BANKS-1:0]          taken;
   } knp_perc_work_t;
 
   // monitor: sums in s3
   typedef struct packed {
     knp_ftq_ptr_t                   ptr;
     knp_perc_idxs_t                 idx;
+    knp_perc_col_t [PERC_BANKS-1:0] col;
     knp_perc_sum_t [PERC_BANKS-1:0] sums;
   } knp_perc_mon_pred_t;
 
   // monitor: request accepted at commit
   typedef struct packed {
     knp_perc_idxs_t                 idx;
+    knp_perc_col_t [PERC_BANKS-1:0] col;
     knp_perc_sum_t [PERC_BANKS-1:0] sums;
     logic [PERC_BANKS-1:0]          exec;
     logic [PERC_BANKS-1:0]          taken;
@@ -101,43 +127,53 @@ package knp_perc_pkg;
 
   // monitor: one training write, a row in every table
   typedef struct packed {
-    knp_perc_row_idx_t [PERC_TABLES-1:0] row;
-    knp_perc_row_t [PERC_TABLES-1:0]     data;
+    knp_perc_idxs_t                  row;
+    knp_perc_row_t [PERC_TABLES-1:0] data;
   } knp_perc_mon_write_t;
 
   // the hash helpers read only some bits of the address and histories
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // start pc folded to ten bits
-  function automatic knp_perc_idx_t pc_fold(knp_vaddr_t pc);
-    return pc[10:1] ^ pc[20:11] ^ pc[30:21] ^ pc[40:31] ^ knp_perc_idx_t'(pc[VA_W-1:41]);
+  // upper start bits folded to a nibble for the s-box
+  function automatic knp_perc_nibble_t high_fold(knp_vaddr_t pc);
+    knp_perc_nibble_t fold;
+    fold = '0;
+    for (int unsigned b = HIGH_LO; b < VA_W; b++) fold[(b-HIGH_LO)%PERC_NIBBLE_W] ^= pc[b];
+    return fold;
   endfunction
 
-  // each table turns the fold by its own number so that aliasing differs between tables
-  function automatic knp_perc_idx_t pc_turn(knp_perc_idx_t fold, int unsigned t);
-    logic [2*PERC_IDX_W-1:0] twice;
-    twice = {fold, fold} << (t % PERC_IDX_W);
-    return twice[2*PERC_IDX_W-1:PERC_IDX_W];
+  // index bits 3:0, shared by every table
+  function automatic knp_perc_nibble_t address_nibble(knp_vaddr_t pc);
+    return pc[HIGH_LO-1:WINDOW_LO] ^ SBOX[high_fold(pc)];
   endfunction
 
-  function automatic knp_perc_idx_t perc_index(
+  // index bits 7:4
+  function automatic knp_perc_nibble_t history_nibble(
       int unsigned t, knp_vaddr_t pc, logic [GHIST_W-1:0] ghist, logic [PHIST_W-1:0] phist);
-    knp_perc_idx_t idx;
-    idx = pc_turn(pc_fold(pc), t);
-    for (int unsigned b = 0; b < SEG_W[t]; b++) idx[b%PERC_IDX_W] ^= ghist[SEG_LO[t]+b];
-    if (t >= 1 && t <= PATH_TABLES) begin
-      for (int unsigned b = 0; b < PATH_BITS; b++) begin
-        idx[PATH_SHIFT+b] ^= phist[(t-1)*PATH_BITS+b];
-      end
-    end
-    return idx;
+    knp_perc_nibble_t nibble;
+    if (t == 0) return pc[HIGH_LO+PERC_NIBBLE_W-1:HIGH_LO];
+    nibble = '0;
+    for (int unsigned b = 0; b < SEG_W[t]; b++) nibble[b%PERC_NIBBLE_W] ^= ghist[SEG_LO[t]+b];
+    if (t <= PATH_TABLES) nibble ^= phist[(t-1)*PATH_BITS+:PATH_BITS];
+    return nibble;
   endfunction
 
-  function automatic knp_perc_idxs_t perc_indexes(knp_vaddr_t pc, logic [GHIST_W-1:0] ghist,
-                                                  logic [PHIST_W-1:0] phist);
-    knp_perc_idxs_t idxs;
-    for (int unsigned t = 0; t < PERC_TABLES; t++) idxs[t] = perc_index(t, pc, ghist, phist);
+  function automatic knp_perc_idxs_t perc_rows(knp_vaddr_t pc, logic [GHIST_W-1:0] ghist,
+                                               logic [PHIST_W-1:0] phist);
+    knp_perc_idxs_t   idxs;
+    knp_perc_nibble_t address;
+    address = address_nibble(pc);
+    for (int unsigned t = 0; t < PERC_TABLES; t++) begin
+      idxs[t] = {history_nibble(t, pc, ghist, phist), address};
+    end
     return idxs;
+  endfunction
+
+  // 16-byte step of a slot's branch from the start window, from start bits 4:1
+  function automatic knp_perc_col_t perc_col(logic [3:0] start_parcel, knp_ofs_t ofs);
+    knp_ofs_t parcel;
+    parcel = knp_ofs_t'(start_parcel) + ofs;
+    return parcel[OFS_W-1:OFS_W-PERC_COL_W];
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

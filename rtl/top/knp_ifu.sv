@@ -290,6 +290,7 @@ module knp_ifu
       .i_s0_phist       (perc_s0_phist),
       .o_s0_block       (perc_block),
       .o_s1_idx         (perc_s1_idx),
+      .i_s2_ofs         (btb_l1_meta.slot_ofs),
       .o_s3_sum         (perc_s3_sum),
       .i_s3_valid       (perc_s3_valid),
       .i_s3_ptr         (s3_ptr),
