@@ -54,21 +54,43 @@ module knp_tb_perc_model
   localparam int THETA_RESET = 'h28;
 
   typedef int sums_t[BANKS];
+  typedef knp_vaddr_t branches_t[BANKS];
+
+  // last writer of an entry as a lookup found it
+  typedef struct {
+    bit other;
+    int since;
+  } seen_t;
 
   typedef struct {
-    bit             valid;
-    knp_perc_idxs_t idx;
-    sums_t          sums;
+    bit                 valid;
+    knp_perc_idxs_t     idx;
+    sums_t              sums;
+    knp_vaddr_t         pc;
+    logic [GHIST_W-1:0] ghist;
+    logic [PHIST_W-1:0] phist;
+    seen_t              seen[TABLES][BANKS];
   } read_t;
 
+  // branch of each slot (address of its last parcel) and histories of a predicted block
   typedef struct {
-    knp_perc_idxs_t idx;
-    bit [1:0]       update;
-    bit [1:0]       taken;
+    branches_t          branch;
+    logic [GHIST_W-1:0] ghist;
+    logic [PHIST_W-1:0] phist;
+    seen_t              seen[TABLES];
+  } block_t;
+
+  typedef struct {
+    knp_perc_idxs_t     idx;
+    bit [1:0]           update;
+    bit [1:0]           taken;
+    branches_t          branch;
+    logic [GHIST_W-1:0] ghist;
+    logic [PHIST_W-1:0] phist;
   } work_t;
 
   // own copy of every weight
-  int            weight       [      TABLES] [ENTRIES][BANKS];
+  int            weight       [      TABLES] [ENTRIES] [BANKS];
 
   // register state seen on apb
   int            theta;
@@ -96,6 +118,20 @@ module knp_tb_perc_model
   int            n_sweeps;
   int            n_saturated;
 
+  // aliasing of the branch named by +copy_pc, per table
+  bit            copy_on;
+  knp_vaddr_t    copy_pc;
+  int            copy_warm;
+  int            copy_unknown;
+  block_t        blocks       [string];
+  knp_vaddr_t    owner        [      TABLES] [ENTRIES] [BANKS];
+  int            foreign      [      TABLES] [ENTRIES] [BANKS];
+  bit            contexts     [int]          [string];
+  bit            copy_entries [      TABLES] [int];
+  int            copy_lookups [           2];
+  int            copy_other   [      TABLES] [      2];
+  longint        copy_since   [      TABLES] [      2];
+
   function automatic void fail(string message);
     errors++;
     $display("FAIL cycle %0d: perceptron model: %s", cycle, message);
@@ -106,15 +142,8 @@ module knp_tb_perc_model
     foreach (weight[t, e, b]) weight[t][e][b] = 0;
   endfunction
 
-  // index of table t, built step by step from the manual
-  function automatic int index_of(int t, knp_vaddr_t pc, logic [GHIST_W-1:0] g,
-                                  logic [PHIST_W-1:0] p);
-    bit [9:0] fold;
-    bit [9:0] idx;
-    int       seg_lo;
-    int       seg_w;
-    fold = pc[10:1] ^ pc[20:11] ^ pc[30:21] ^ pc[40:31] ^ {3'b000, pc[47:41]};
-    for (int b = 0; b < 10; b++) idx[(b+t)%10] = fold[b];
+  // global-history segment of table t
+  function automatic void segment_of(int t, output int seg_lo, output int seg_w);
     seg_w  = 0;
     seg_lo = 0;
     if (t >= 1 && t <= 12) begin
@@ -130,11 +159,50 @@ module knp_tb_perc_model
       seg_w  = 26;
       seg_lo = 102;
     end
+  endfunction
+
+  // index of table t, built step by step from the manual
+  function automatic int index_of(int t, knp_vaddr_t pc, logic [GHIST_W-1:0] g,
+                                  logic [PHIST_W-1:0] p);
+    bit [9:0] fold;
+    bit [9:0] idx;
+    int       seg_lo;
+    int       seg_w;
+    fold = pc[10:1] ^ pc[20:11] ^ pc[30:21] ^ pc[40:31] ^ {3'b000, pc[47:41]};
+    for (int b = 0; b < 10; b++) idx[(b+t)%10] = fold[b];
+    segment_of(t, seg_lo, seg_w);
     for (int b = 0; b < seg_w; b++) idx[b%10] ^= g[seg_lo+b];
     if (t == 1 || t == 2) begin
       for (int b = 0; b < 4; b++) idx[6+b] ^= p[4*(t-1)+b];
     end
     return int'(idx);
+  endfunction
+
+  // the history bits that enter the index of table t, unfolded
+  function automatic string pattern_of(int t, logic [GHIST_W-1:0] g, logic [PHIST_W-1:0] p);
+    bit [GHIST_W-1:0] seg;
+    bit [PHIST_W-1:0] path;
+    int               seg_lo;
+    int               seg_w;
+    segment_of(t, seg_lo, seg_w);
+    seg  = '0;
+    path = '0;
+    for (int b = 0; b < seg_w; b++) seg[b] = g[seg_lo+b];
+    if (t == 1 || t == 2) begin
+      for (int b = 0; b < 4; b++) path[b] = p[4*(t-1)+b];
+    end
+    return $sformatf("%h_%h", seg, path);
+  endfunction
+
+  function automatic bit is_copy(knp_vaddr_t branch);
+    return copy_on && (branch == copy_pc || branch == copy_pc + 2);
+  endfunction
+
+  function automatic void clear_owners();
+    foreach (owner[t, e, b]) begin
+      owner[t][e][b]   = '0;
+      foreign[t][e][b] = 0;
+    end
   endfunction
 
   function automatic int sum_of(knp_perc_idxs_t idx, int bank);
@@ -200,9 +268,56 @@ module knp_tb_perc_model
       end
       r.idx = i_mon_read_idx;
       for (int b = 0; b < BANKS; b++) r.sums[b] = sum_of(i_mon_read_idx, b);
+      r.pc    = i_s0_pc;
+      r.ghist = i_s0_ghist;
+      r.phist = i_s0_phist;
+      if (copy_on) begin
+        for (int t = 0; t < TABLES; t++) begin
+          for (int b = 0; b < BANKS; b++) begin
+            knp_vaddr_t last;
+            last = owner[t][i_mon_read_idx[t]][b];
+            r.seen[t][b].other = last != '0 && !is_copy(last);
+            r.seen[t][b].since = foreign[t][i_mon_read_idx[t]][b];
+          end
+        end
+      end
     end
     for (int d = READ_DELAY; d > 0; d--) reads[d] = reads[d-1];
     reads[0] = r;
+  endtask
+
+  // slots of the block in s3, and the last writers that a copy branch slot saw at the read
+  task automatic copy_lookup(read_t r);
+    block_t blk;
+    if (!(s2_seen && s2_seen_ptr == i_mon_pred.ptr)) return;
+    blk.ghist = r.ghist;
+    blk.phist = r.phist;
+    for (int s = 0; s < BANKS; s++) begin
+      blk.branch[s] = '0;
+      if (s2_seen_meta.slot_valid[s] && s2_seen_meta.slot_cfi[s] == CFI_BRANCH)
+        blk.branch[s] = r.pc + knp_vaddr_t'(2 * int'(s2_seen_meta.slot_ofs[s]));
+      if (is_copy(blk.branch[s])) begin
+        for (int t = 0; t < TABLES; t++) blk.seen[t] = r.seen[t][s];
+      end
+    end
+    blocks[key_of(r.idx, r.sums)] = blk;
+  endtask
+
+  // a committed execution of the copy branch, counted with what its lookup saw
+  task automatic copy_commit(block_t blk, int s);
+    bit late;
+    copy_lookups[0]++;
+    late = copy_lookups[0] > copy_warm;
+    if (late) copy_lookups[1]++;
+    for (int t = 0; t < TABLES; t++) begin
+      copy_entries[t][int'(i_mon_train.idx[t])*BANKS+s] = 1;
+      if (blk.seen[t].other) begin
+        copy_other[t][0]++;
+        if (late) copy_other[t][1]++;
+      end
+      copy_since[t][0] += blk.seen[t].since;
+      if (late) copy_since[t][1] += blk.seen[t].since;
+    end
   endtask
 
   // sums and directions of a block in s3
@@ -222,6 +337,7 @@ module knp_tb_perc_model
       n_sums++;
     end
     predicted[key_of(r.idx, r.sums)] = 1;
+    if (copy_on) copy_lookup(r);
 
     // each branch in the final list takes the sign of its slot's sum, or the hint when disabled
     if (i_s3_valid && i_s3_ptr == i_mon_pred.ptr && s2_seen && s2_seen_ptr == i_s3_ptr &&
@@ -280,7 +396,23 @@ module knp_tb_perc_model
       w.idx = i_mon_train.idx;
       w.update = update;
       w.taken = i_mon_train.taken;
+      w.branch = '{default: '0};
+      w.ghist = '0;
+      w.phist = '0;
+      if (copy_on && blocks.exists(key_of(i_mon_train.idx, sums))) begin
+        w.branch = blocks[key_of(i_mon_train.idx, sums)].branch;
+        w.ghist  = blocks[key_of(i_mon_train.idx, sums)].ghist;
+        w.phist  = blocks[key_of(i_mon_train.idx, sums)].phist;
+      end
       work_q.push_back(w);
+    end
+    if (copy_on && !blocks.exists(key_of(i_mon_train.idx, sums))) copy_unknown++;
+    if (copy_on && blocks.exists(key_of(i_mon_train.idx, sums))) begin
+      block_t blk;
+      blk = blocks[key_of(i_mon_train.idx, sums)];
+      for (int s = 0; s < BANKS; s++) begin
+        if (i_mon_train.exec[s] && is_copy(blk.branch[s])) copy_commit(blk, s);
+      end
     end
   endtask
 
@@ -322,6 +454,20 @@ module knp_tb_perc_model
         end
       end
       n_rows++;
+      if (copy_on) copy_write(t, int'(w.idx[t]), w);
+    end
+  endtask
+
+  // last writer and contexts of the entries a training write updates
+  task automatic copy_write(int t, int e, work_t w);
+    for (int b = 0; b < BANKS; b++) begin
+      if (!w.update[b]) continue;
+      if (is_copy(w.branch[b])) foreign[t][e][b] = 0;
+      else foreign[t][e][b]++;
+      // an unknown block is counted as another branch
+      owner[t][e][b] = w.branch[b] != '0 ? w.branch[b] : '1;
+      contexts[(t*ENTRIES+e)*BANKS+b][$sformatf("%h_%s", owner[t][e][b], pattern_of(
+                                                t, w.ghist, w.phist))] = is_copy(w.branch[b]);
     end
   endtask
 
@@ -336,12 +482,23 @@ module knp_tb_perc_model
     n_rows = 0;
     n_sweeps = 0;
     n_saturated = 0;
+    copy_pc = '0;
+    copy_on = $value$plusargs("copy_pc=%h", copy_pc) && copy_pc != '0;
+    if (!$value$plusargs("copy_warm=%d", copy_warm)) copy_warm = 0;
+    copy_unknown = 0;
+    copy_lookups = '{default: 0};
+    foreach (copy_other[t, k]) begin
+      copy_other[t][k] = 0;
+      copy_since[t][k] = 0;
+    end
+    clear_owners();
   end
 
   always @(posedge i_clk) begin
     cycle++;
     if (!i_rst_n) begin
       clear_weights();
+      clear_owners();
       theta = THETA_RESET;
       perc_en = 1;
       ctrl_age = CTRL_SETTLE;
@@ -355,6 +512,7 @@ module knp_tb_perc_model
       // a flush or reset must start a sweep, which empties the tables
       if (i_mon_sweep && !sweep_seen) begin
         clear_weights();
+        clear_owners();
         n_sweeps++;
         flush_wait = -1;
       end
@@ -380,6 +538,47 @@ module knp_tb_perc_model
     end
   end
 
+  // per table: lookups of the copy branch whose entry another branch wrote last, writes of other
+  // branches since the copy branch last wrote it, and the contexts written into its entries
+  function automatic void copy_report();
+    if (copy_lookups[0] == 0) begin
+      $display("perceptron aliasing: no committed execution of the branch at %h had a lookup",
+               copy_pc);
+      return;
+    end
+    $display(
+        "perceptron aliasing of the branch at %h: %0d committed executions with a lookup, %0d after the first %0d, %0d requests of unknown blocks",
+        copy_pc, copy_lookups[0], copy_lookups[1], copy_warm, copy_unknown);
+    for (int t = 0; t < TABLES; t++) begin
+      int n_copy;
+      int n_other;
+      n_copy  = 0;
+      n_other = 0;
+      foreach (copy_entries[t][entry]) begin
+        int key;
+        key = t * ENTRIES * BANKS + entry;
+        if (!contexts.exists(key)) continue;
+        foreach (contexts[key][c]) begin
+          if (contexts[key][c]) n_copy++;
+          else n_other++;
+        end
+      end
+      $display(
+          "perceptron aliasing table %2d: other writer last %5.1f%% (%5.1f%% after warm-up), %6.2f other writes since its own (%6.2f), %4d entries, %5d contexts (%0d own, %0d other)",
+          t, percent(copy_other[t][0], copy_lookups[0]), percent(copy_other[t][1], copy_lookups[1]
+          ), ratio(copy_since[t][0], copy_lookups[0]), ratio(copy_since[t][1], copy_lookups[1]),
+          copy_entries[t].size(), n_copy + n_other, n_copy, n_other);
+    end
+  endfunction
+
+  function automatic real percent(longint part, longint whole);
+    return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
+  endfunction
+
+  function automatic real ratio(longint part, longint whole);
+    return whole == 0 ? 0.0 : real'(part) / real'(whole);
+  endfunction
+
   final begin
     int min_saturated;
     $display(
@@ -390,6 +589,7 @@ module knp_tb_perc_model
     if (!$value$plusargs("min_perc_saturated=%d", min_saturated)) min_saturated = 0;
     if (n_saturated < min_saturated)
       $display("FAIL cover point saturated weight steps: %0d", n_saturated);
+    if (copy_on) copy_report();
   end
 
 endmodule
