@@ -13,9 +13,10 @@ module knp_tb_perc_model
     input logic [APB_DATA_W-1:0] i_pwdata,
 
     // lookup inputs of the perceptron
-    input knp_vaddr_t               i_s0_pc,
-    input logic       [GHIST_W-1:0] i_s0_ghist,
-    input logic       [PHIST_W-1:0] i_s0_phist,
+    input knp_vaddr_t                             i_s0_pc,
+    input logic       [   GHIST_W-1:0]            i_s0_ghist,
+    input logic       [   PHIST_W-1:0]            i_s0_phist,
+    input logic       [PERC_BANKS-1:0][OFS_W-1:0] i_s2_ofs,
 
     // l1 view of the block in s2 and the final prediction in s3
     input logic          i_s2_valid,
@@ -38,7 +39,9 @@ module knp_tb_perc_model
 );
 
   localparam int TABLES = 16;
-  localparam int ENTRIES = 1024;
+  localparam int ROWS = 256;
+  localparam int COLUMNS = 4;
+  localparam int ENTRIES = ROWS * COLUMNS;
   localparam int BANKS = 2;
   localparam int WEIGHT_MIN = -32;
   localparam int WEIGHT_MAX = 31;
@@ -51,10 +54,30 @@ module knp_tb_perc_model
   localparam logic [APB_ADDR_W-1:0] ADDR_THETA = 12'h00C;
   localparam int CTRL_PERC_EN = 2;
   localparam int FLUSH_PRED = 2;
-  localparam int THETA_RESET = 'h28;
+  localparam int THETA_RESET = 16;
+  localparam logic [3:0] SBOX[16] = '{
+      4'hC,
+      4'h5,
+      4'h6,
+      4'hB,
+      4'h9,
+      4'h0,
+      4'hA,
+      4'hD,
+      4'h3,
+      4'hE,
+      4'hF,
+      4'h8,
+      4'h4,
+      4'h7,
+      4'h1,
+      4'h2
+  };
 
   typedef int sums_t[BANKS];
+  typedef int cols_t[BANKS];
   typedef knp_vaddr_t branches_t[BANKS];
+  typedef logic [BANKS-1:0][OFS_W-1:0] offsets_t;
 
   // last writer of an entry as a lookup found it
   typedef struct {
@@ -62,14 +85,15 @@ module knp_tb_perc_model
     int since;
   } seen_t;
 
+  // a lookup with the sums of every column, since the columns are chosen in s2
   typedef struct {
     bit                 valid;
     knp_perc_idxs_t     idx;
-    sums_t              sums;
+    int                 sums[COLUMNS][BANKS];
     knp_vaddr_t         pc;
     logic [GHIST_W-1:0] ghist;
     logic [PHIST_W-1:0] phist;
-    seen_t              seen[TABLES][BANKS];
+    seen_t              seen[TABLES][COLUMNS][BANKS];
   } read_t;
 
   // branch of each slot (address of its last parcel) and histories of a predicted block
@@ -82,6 +106,7 @@ module knp_tb_perc_model
 
   typedef struct {
     knp_perc_idxs_t     idx;
+    cols_t              col;
     bit [1:0]           update;
     bit [1:0]           taken;
     branches_t          branch;
@@ -105,6 +130,7 @@ module knp_tb_perc_model
   bit            s2_seen;
   knp_ftq_ptr_t  s2_seen_ptr;
   knp_btb_meta_t s2_seen_meta;
+  offsets_t      s2_seen_ofs;
   longint        cycle;
   int            errors;
 
@@ -161,21 +187,32 @@ module knp_tb_perc_model
     end
   endfunction
 
-  // index of table t, built step by step from the manual
-  function automatic int index_of(int t, knp_vaddr_t pc, logic [GHIST_W-1:0] g,
-                                  logic [PHIST_W-1:0] p);
-    bit [9:0] fold;
-    bit [9:0] idx;
+  // row index of table t, built step by step from the manual
+  function automatic int row_of(int t, knp_vaddr_t pc, logic [GHIST_W-1:0] g,
+                                logic [PHIST_W-1:0] p);
+    bit [3:0] high;
+    bit [3:0] address;
+    bit [3:0] history;
     int       seg_lo;
     int       seg_w;
-    fold = pc[10:1] ^ pc[20:11] ^ pc[30:21] ^ pc[40:31] ^ {3'b000, pc[47:41]};
-    for (int b = 0; b < 10; b++) idx[(b+t)%10] = fold[b];
+    high = {1'b0, pc[47:45]};
+    for (int lo = 9; lo <= 41; lo += 4) high ^= pc[lo+:4];
+    address = pc[8:5] ^ SBOX[high];
+    history = '0;
+    if (t == 0) history = pc[12:9];
     segment_of(t, seg_lo, seg_w);
-    for (int b = 0; b < seg_w; b++) idx[b%10] ^= g[seg_lo+b];
+    for (int b = 0; b < seg_w; b++) history[b%4] ^= g[seg_lo+b];
     if (t == 1 || t == 2) begin
-      for (int b = 0; b < 4; b++) idx[6+b] ^= p[4*(t-1)+b];
+      for (int b = 0; b < 4; b++) history[b] ^= p[4*(t-1)+b];
     end
-    return int'(idx);
+    return int'({history, address});
+  endfunction
+
+  // column of a slot: the 16-byte step of its last parcel from the start's window
+  function automatic int col_of(knp_vaddr_t pc, logic [OFS_W-1:0] ofs);
+    bit [4:0] position;
+    position = 5'(pc[4:1]) + 5'(ofs);
+    return int'(position[4:3]);
   endfunction
 
   // the history bits that enter the index of table t, unfolded
@@ -205,10 +242,10 @@ module knp_tb_perc_model
     end
   endfunction
 
-  function automatic int sum_of(knp_perc_idxs_t idx, int bank);
+  function automatic int sum_of(knp_perc_idxs_t idx, int col, int bank);
     int s;
     s = 0;
-    for (int t = 0; t < TABLES; t++) s += weight[t][idx[t]][bank];
+    for (int t = 0; t < TABLES; t++) s += weight[t][int'(idx[t])*COLUMNS+col][bank];
     return s;
   endfunction
 
@@ -228,8 +265,8 @@ module knp_tb_perc_model
     return n;
   endfunction
 
-  function automatic string key_of(knp_perc_idxs_t idx, sums_t sums);
-    return $sformatf("%h_%0d_%0d", idx, sums[0], sums[1]);
+  function automatic string key_of(knp_perc_idxs_t idx, cols_t col, sums_t sums);
+    return $sformatf("%h_%0d_%0d_%0d_%0d", idx, col[0], col[1], sums[0], sums[1]);
   endfunction
 
   // registers as written on apb, applied after this cycle's checks
@@ -254,12 +291,12 @@ module knp_tb_perc_model
       n_reads++;
       if (i_mon_sweep) fail("lookup during a sweep");
       for (int t = 0; t < TABLES; t++) begin
-        if (int'(i_mon_read_idx[t]) != index_of(t, i_s0_pc, i_s0_ghist, i_s0_phist)) begin
+        if (int'(i_mon_read_idx[t]) != row_of(t, i_s0_pc, i_s0_ghist, i_s0_phist)) begin
           fail($sformatf(
                "table %0d index %0d, expected %0d for pc %h",
                t,
                i_mon_read_idx[t],
-               index_of(
+               row_of(
                    t, i_s0_pc, i_s0_ghist, i_s0_phist
                ),
                i_s0_pc
@@ -267,18 +304,18 @@ module knp_tb_perc_model
         end
       end
       r.idx = i_mon_read_idx;
-      for (int b = 0; b < BANKS; b++) r.sums[b] = sum_of(i_mon_read_idx, b);
+      for (int c = 0; c < COLUMNS; c++) begin
+        for (int b = 0; b < BANKS; b++) r.sums[c][b] = sum_of(i_mon_read_idx, c, b);
+      end
       r.pc    = i_s0_pc;
       r.ghist = i_s0_ghist;
       r.phist = i_s0_phist;
       if (copy_on) begin
-        for (int t = 0; t < TABLES; t++) begin
-          for (int b = 0; b < BANKS; b++) begin
-            knp_vaddr_t last;
-            last = owner[t][i_mon_read_idx[t]][b];
-            r.seen[t][b].other = last != '0 && !is_copy(last);
-            r.seen[t][b].since = foreign[t][i_mon_read_idx[t]][b];
-          end
+        foreach (r.seen[t, c, b]) begin
+          knp_vaddr_t last;
+          last = owner[t][int'(i_mon_read_idx[t])*COLUMNS+c][b];
+          r.seen[t][c][b].other = last != '0 && !is_copy(last);
+          r.seen[t][c][b].since = foreign[t][int'(i_mon_read_idx[t])*COLUMNS+c][b];
         end
       end
     end
@@ -287,7 +324,7 @@ module knp_tb_perc_model
   endtask
 
   // slots of the block in s3, and the last writers that a copy branch slot saw at the read
-  task automatic copy_lookup(read_t r);
+  task automatic copy_lookup(read_t r, cols_t col);
     block_t blk;
     if (!(s2_seen && s2_seen_ptr == i_mon_pred.ptr)) return;
     blk.ghist = r.ghist;
@@ -297,20 +334,20 @@ module knp_tb_perc_model
       if (s2_seen_meta.slot_valid[s] && s2_seen_meta.slot_cfi[s] == CFI_BRANCH)
         blk.branch[s] = r.pc + knp_vaddr_t'(2 * int'(s2_seen_meta.slot_ofs[s]));
       if (is_copy(blk.branch[s])) begin
-        for (int t = 0; t < TABLES; t++) blk.seen[t] = r.seen[t][s];
+        for (int t = 0; t < TABLES; t++) blk.seen[t] = r.seen[t][col[s]][s];
       end
     end
-    blocks[key_of(r.idx, r.sums)] = blk;
+    blocks[key_of(r.idx, col, sums_at(r, col))] = blk;
   endtask
 
   // a committed execution of the copy branch, counted with what its lookup saw
-  task automatic copy_commit(block_t blk, int s);
+  task automatic copy_commit(block_t blk, int s, int col);
     bit late;
     copy_lookups[0]++;
     late = copy_lookups[0] > copy_warm;
     if (late) copy_lookups[1]++;
     for (int t = 0; t < TABLES; t++) begin
-      copy_entries[t][int'(i_mon_train.idx[t])*BANKS+s] = 1;
+      copy_entries[t][(int'(i_mon_train.idx[t])*COLUMNS+col)*BANKS+s] = 1;
       if (blk.seen[t].other) begin
         copy_other[t][0]++;
         if (late) copy_other[t][1]++;
@@ -320,9 +357,17 @@ module knp_tb_perc_model
     end
   endtask
 
-  // sums and directions of a block in s3
+  function automatic sums_t sums_at(read_t r, cols_t col);
+    sums_t sums;
+    for (int b = 0; b < BANKS; b++) sums[b] = r.sums[col[b]][b];
+    return sums;
+  endfunction
+
+  // columns, sums and directions of a block in s3
   task automatic pred_check();
     read_t r;
+    cols_t col;
+    sums_t expect_sums;
     sums_t seen;
     if (!i_mon_pred_valid) return;
     r = reads[READ_DELAY];
@@ -330,14 +375,28 @@ module knp_tb_perc_model
       fail("prediction report without a read three cycles earlier");
       return;
     end
+
+    // the columns come from the offsets of the block's s2 cycle, which are the l1 meta's
+    if (s2_seen && s2_seen_ptr == i_mon_pred.ptr && s2_seen_meta.slot_ofs != s2_seen_ofs)
+      fail($sformatf(
+           "s2 offsets %h of the perceptron differ from the l1 meta's %h",
+           s2_seen_ofs,
+           s2_seen_meta.slot_ofs
+           ));
+    for (int b = 0; b < BANKS; b++) begin
+      col[b] = col_of(r.pc, s2_seen_ofs[b]);
+      if (int'(i_mon_pred.col[b]) != col[b])
+        fail($sformatf("bank %0d column %0d, expected %0d", b, i_mon_pred.col[b], col[b]));
+    end
+    expect_sums = sums_at(r, col);
     for (int b = 0; b < BANKS; b++) begin
       seen[b] = as_signed(i_mon_pred.sums[b]);
-      if (seen[b] != r.sums[b])
-        fail($sformatf("bank %0d sum %0d, expected %0d", b, seen[b], r.sums[b]));
+      if (seen[b] != expect_sums[b])
+        fail($sformatf("bank %0d sum %0d, expected %0d", b, seen[b], expect_sums[b]));
       n_sums++;
     end
-    predicted[key_of(r.idx, r.sums)] = 1;
-    if (copy_on) copy_lookup(r);
+    predicted[key_of(r.idx, col, expect_sums)] = 1;
+    if (copy_on) copy_lookup(r, col);
 
     // each branch in the final list takes the sign of its slot's sum, or the hint when disabled
     if (i_s3_valid && i_s3_ptr == i_mon_pred.ptr && s2_seen && s2_seen_ptr == i_s3_ptr &&
@@ -348,13 +407,13 @@ module knp_tb_perc_model
           if (s2_seen_meta.slot_valid[s] && s2_seen_meta.slot_cfi[s] == CFI_BRANCH &&
               s2_seen_meta.slot_ofs[s] == i_s3_pred.br_ofs[i]) begin
             bit expect_taken;
-            expect_taken = perc_en ? (r.sums[s] >= 0) : s2_seen_meta.slot_ctr[s][1];
+            expect_taken = perc_en ? (expect_sums[s] >= 0) : s2_seen_meta.slot_ctr[s][1];
             if (i_s3_pred.br_taken[i] != expect_taken)
               fail($sformatf(
                    "slot %0d branch predicted %0d with sum %0d, perceptron %s",
                    s,
                    i_s3_pred.br_taken[i],
-                   r.sums[s],
+                   expect_sums[s],
                    perc_en ? "on" : "off"
                    ));
             n_directions++;
@@ -367,13 +426,19 @@ module knp_tb_perc_model
   // the update decision of an accepted request
   task automatic train_check();
     sums_t sums;
+    cols_t col;
+    string key;
     work_t w;
     bit [1:0] update;
     if (!i_mon_train_valid) return;
     n_requests++;
-    for (int b = 0; b < BANKS; b++) sums[b] = as_signed(i_mon_train.sums[b]);
-    if (!predicted.exists(key_of(i_mon_train.idx, sums)))
-      fail("training request with indexes and sums that no prediction reported");
+    for (int b = 0; b < BANKS; b++) begin
+      sums[b] = as_signed(i_mon_train.sums[b]);
+      col[b]  = int'(i_mon_train.col[b]);
+    end
+    key = key_of(i_mon_train.idx, col, sums);
+    if (!predicted.exists(key))
+      fail("training request with indexes, columns and sums that no prediction reported");
     for (int s = 0; s < BANKS; s++) begin
       bit wrong;
       bit unsure;
@@ -394,24 +459,25 @@ module knp_tb_perc_model
            ));
     if (update != 0) begin
       w.idx = i_mon_train.idx;
+      w.col = col;
       w.update = update;
       w.taken = i_mon_train.taken;
       w.branch = '{default: '0};
       w.ghist = '0;
       w.phist = '0;
-      if (copy_on && blocks.exists(key_of(i_mon_train.idx, sums))) begin
-        w.branch = blocks[key_of(i_mon_train.idx, sums)].branch;
-        w.ghist  = blocks[key_of(i_mon_train.idx, sums)].ghist;
-        w.phist  = blocks[key_of(i_mon_train.idx, sums)].phist;
+      if (copy_on && blocks.exists(key)) begin
+        w.branch = blocks[key].branch;
+        w.ghist  = blocks[key].ghist;
+        w.phist  = blocks[key].phist;
       end
       work_q.push_back(w);
     end
-    if (copy_on && !blocks.exists(key_of(i_mon_train.idx, sums))) copy_unknown++;
-    if (copy_on && blocks.exists(key_of(i_mon_train.idx, sums))) begin
+    if (copy_on && !blocks.exists(key)) copy_unknown++;
+    if (copy_on && blocks.exists(key)) begin
       block_t blk;
-      blk = blocks[key_of(i_mon_train.idx, sums)];
+      blk = blocks[key];
       for (int s = 0; s < BANKS; s++) begin
-        if (i_mon_train.exec[s] && is_copy(blk.branch[s])) copy_commit(blk, s);
+        if (i_mon_train.exec[s] && is_copy(blk.branch[s])) copy_commit(blk, s, col[s]);
       end
     end
   endtask
@@ -428,40 +494,43 @@ module knp_tb_perc_model
     n_updates++;
     for (int t = 0; t < TABLES; t++) begin
       int row;
-      row = int'(w.idx[t]) / 4;
+      row = int'(w.idx[t]);
       if (int'(i_mon_write.row[t]) != row)
         fail($sformatf("table %0d wrote row %0d, expected %0d", t, i_mon_write.row[t], row));
-      for (int e = 0; e < 4; e++) begin
+      for (int e = 0; e < COLUMNS; e++) begin
         for (int b = 0; b < BANKS; b++) begin
           int expect_w;
-          expect_w = weight[t][row*4+e][b];
-          if (e == int'(w.idx[t]) % 4 && w.update[b]) begin
+          expect_w = weight[t][row*COLUMNS+e][b];
+          if (e == w.col[b] && w.update[b]) begin
             if (sat_step(expect_w, w.taken[b]) == expect_w) n_saturated++;
             expect_w = sat_step(expect_w, w.taken[b]);
           end
           if (as_weight(i_mon_write.data[t][e][b]) != expect_w)
             fail($sformatf(
-                 "table %0d entry %0d bank %0d wrote %0d, expected %0d",
+                 "table %0d row %0d column %0d bank %0d wrote %0d, expected %0d",
                  t,
-                 row * 4 + e,
+                 row,
+                 e,
                  b,
                  as_weight(
                      i_mon_write.data[t][e][b]
                  ),
                  expect_w
                  ));
-          weight[t][row*4+e][b] = expect_w;
+          weight[t][row*COLUMNS+e][b] = expect_w;
         end
       end
       n_rows++;
-      if (copy_on) copy_write(t, int'(w.idx[t]), w);
+      if (copy_on) copy_write(t, row, w);
     end
   endtask
 
   // last writer and contexts of the entries a training write updates
-  task automatic copy_write(int t, int e, work_t w);
+  task automatic copy_write(int t, int row, work_t w);
     for (int b = 0; b < BANKS; b++) begin
+      int e;
       if (!w.update[b]) continue;
+      e = row * COLUMNS + w.col[b];
       if (is_copy(w.branch[b])) foreign[t][e][b] = 0;
       else foreign[t][e][b]++;
       // an unknown block is counted as another branch
@@ -535,6 +604,7 @@ module knp_tb_perc_model
       s2_seen = i_s2_valid;
       s2_seen_ptr = i_s2_ptr;
       s2_seen_meta = i_s2_meta;
+      s2_seen_ofs = i_s2_ofs;
     end
   end
 
