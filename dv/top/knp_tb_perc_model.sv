@@ -13,9 +13,10 @@ module knp_tb_perc_model
     input logic [APB_DATA_W-1:0] i_pwdata,
 
     // lookup inputs of the perceptron
-    input knp_vaddr_t               i_s0_pc,
-    input logic       [GHIST_W-1:0] i_s0_ghist,
-    input logic       [PHIST_W-1:0] i_s0_phist,
+    input knp_vaddr_t                             i_s0_pc,
+    input logic       [   GHIST_W-1:0]            i_s0_ghist,
+    input logic       [   PHIST_W-1:0]            i_s0_phist,
+    input logic       [PERC_BANKS-1:0][OFS_W-1:0] i_s2_ofs,
 
     // l1 view of the block in s2 and the final prediction in s3
     input logic          i_s2_valid,
@@ -38,7 +39,9 @@ module knp_tb_perc_model
 );
 
   localparam int TABLES = 16;
-  localparam int ENTRIES = 1024;
+  localparam int ROWS = 256;
+  localparam int COLUMNS = 4;
+  localparam int ENTRIES = ROWS * COLUMNS;
   localparam int BANKS = 2;
   localparam int WEIGHT_MIN = -32;
   localparam int WEIGHT_MAX = 31;
@@ -51,24 +54,68 @@ module knp_tb_perc_model
   localparam logic [APB_ADDR_W-1:0] ADDR_THETA = 12'h00C;
   localparam int CTRL_PERC_EN = 2;
   localparam int FLUSH_PRED = 2;
-  localparam int THETA_RESET = 'h28;
+  localparam int THETA_RESET = 16;
+  localparam logic [3:0] SBOX[16] = '{
+      4'hC,
+      4'h5,
+      4'h6,
+      4'hB,
+      4'h9,
+      4'h0,
+      4'hA,
+      4'hD,
+      4'h3,
+      4'hE,
+      4'hF,
+      4'h8,
+      4'h4,
+      4'h7,
+      4'h1,
+      4'h2
+  };
 
   typedef int sums_t[BANKS];
+  typedef int cols_t[BANKS];
+  typedef knp_vaddr_t branches_t[BANKS];
+  typedef logic [BANKS-1:0][OFS_W-1:0] offsets_t;
 
+  // last writer of an entry as a lookup found it
   typedef struct {
-    bit             valid;
-    knp_perc_idxs_t idx;
-    sums_t          sums;
+    bit other;
+    int since;
+  } seen_t;
+
+  // a lookup with the sums of every column, since the columns are chosen in s2
+  typedef struct {
+    bit                 valid;
+    knp_perc_idxs_t     idx;
+    int                 sums[COLUMNS][BANKS];
+    knp_vaddr_t         pc;
+    logic [GHIST_W-1:0] ghist;
+    logic [PHIST_W-1:0] phist;
+    seen_t              seen[TABLES][COLUMNS][BANKS];
   } read_t;
 
+  // branch of each slot (address of its last parcel) and histories of a predicted block
   typedef struct {
-    knp_perc_idxs_t idx;
-    bit [1:0]       update;
-    bit [1:0]       taken;
+    branches_t          branch;
+    logic [GHIST_W-1:0] ghist;
+    logic [PHIST_W-1:0] phist;
+    seen_t              seen[TABLES];
+  } block_t;
+
+  typedef struct {
+    knp_perc_idxs_t     idx;
+    cols_t              col;
+    bit [1:0]           update;
+    bit [1:0]           taken;
+    branches_t          branch;
+    logic [GHIST_W-1:0] ghist;
+    logic [PHIST_W-1:0] phist;
   } work_t;
 
   // own copy of every weight
-  int            weight       [      TABLES] [ENTRIES][BANKS];
+  int            weight       [      TABLES] [ENTRIES] [BANKS];
 
   // register state seen on apb
   int            theta;
@@ -83,6 +130,7 @@ module knp_tb_perc_model
   bit            s2_seen;
   knp_ftq_ptr_t  s2_seen_ptr;
   knp_btb_meta_t s2_seen_meta;
+  offsets_t      s2_seen_ofs;
   longint        cycle;
   int            errors;
 
@@ -96,6 +144,20 @@ module knp_tb_perc_model
   int            n_sweeps;
   int            n_saturated;
 
+  // aliasing of the branch named by +copy_pc, per table
+  bit            copy_on;
+  knp_vaddr_t    copy_pc;
+  int            copy_warm;
+  int            copy_unknown;
+  block_t        blocks       [string];
+  knp_vaddr_t    owner        [      TABLES] [ENTRIES] [BANKS];
+  int            foreign      [      TABLES] [ENTRIES] [BANKS];
+  bit            contexts     [int]          [string];
+  bit            copy_entries [      TABLES] [int];
+  int            copy_lookups [           2];
+  int            copy_other   [      TABLES] [      2];
+  longint        copy_since   [      TABLES] [      2];
+
   function automatic void fail(string message);
     errors++;
     $display("FAIL cycle %0d: perceptron model: %s", cycle, message);
@@ -106,15 +168,8 @@ module knp_tb_perc_model
     foreach (weight[t, e, b]) weight[t][e][b] = 0;
   endfunction
 
-  // index of table t, built step by step from the manual
-  function automatic int index_of(int t, knp_vaddr_t pc, logic [GHIST_W-1:0] g,
-                                  logic [PHIST_W-1:0] p);
-    bit [9:0] fold;
-    bit [9:0] idx;
-    int       seg_lo;
-    int       seg_w;
-    fold = pc[10:1] ^ pc[20:11] ^ pc[30:21] ^ pc[40:31] ^ {3'b000, pc[47:41]};
-    for (int b = 0; b < 10; b++) idx[(b+t)%10] = fold[b];
+  // global-history segment of table t
+  function automatic void segment_of(int t, output int seg_lo, output int seg_w);
     seg_w  = 0;
     seg_lo = 0;
     if (t >= 1 && t <= 12) begin
@@ -130,17 +185,67 @@ module knp_tb_perc_model
       seg_w  = 26;
       seg_lo = 102;
     end
-    for (int b = 0; b < seg_w; b++) idx[b%10] ^= g[seg_lo+b];
-    if (t == 1 || t == 2) begin
-      for (int b = 0; b < 4; b++) idx[6+b] ^= p[4*(t-1)+b];
-    end
-    return int'(idx);
   endfunction
 
-  function automatic int sum_of(knp_perc_idxs_t idx, int bank);
+  // row index of table t, built step by step from the manual
+  function automatic int row_of(int t, knp_vaddr_t pc, logic [GHIST_W-1:0] g,
+                                logic [PHIST_W-1:0] p);
+    bit [3:0] high;
+    bit [3:0] address;
+    bit [3:0] history;
+    int       seg_lo;
+    int       seg_w;
+    high = {1'b0, pc[47:45]};
+    for (int lo = 9; lo <= 41; lo += 4) high ^= pc[lo+:4];
+    address = pc[8:5] ^ SBOX[high];
+    history = '0;
+    if (t == 0) history = pc[12:9];
+    segment_of(t, seg_lo, seg_w);
+    for (int b = 0; b < seg_w; b++) history[b%4] ^= g[seg_lo+b];
+    if (t == 1 || t == 2) begin
+      for (int b = 0; b < 4; b++) history[b] ^= p[4*(t-1)+b];
+    end
+    return int'({history, address});
+  endfunction
+
+  // column of a slot: the 16-byte step of its last parcel from the start's window
+  function automatic int col_of(knp_vaddr_t pc, logic [OFS_W-1:0] ofs);
+    bit [4:0] position;
+    position = 5'(pc[4:1]) + 5'(ofs);
+    return int'(position[4:3]);
+  endfunction
+
+  // the history bits that enter the index of table t, unfolded
+  function automatic string pattern_of(int t, logic [GHIST_W-1:0] g, logic [PHIST_W-1:0] p);
+    bit [GHIST_W-1:0] seg;
+    bit [PHIST_W-1:0] path;
+    int               seg_lo;
+    int               seg_w;
+    segment_of(t, seg_lo, seg_w);
+    seg  = '0;
+    path = '0;
+    for (int b = 0; b < seg_w; b++) seg[b] = g[seg_lo+b];
+    if (t == 1 || t == 2) begin
+      for (int b = 0; b < 4; b++) path[b] = p[4*(t-1)+b];
+    end
+    return $sformatf("%h_%h", seg, path);
+  endfunction
+
+  function automatic bit is_copy(knp_vaddr_t branch);
+    return copy_on && (branch == copy_pc || branch == copy_pc + 2);
+  endfunction
+
+  function automatic void clear_owners();
+    foreach (owner[t, e, b]) begin
+      owner[t][e][b]   = '0;
+      foreign[t][e][b] = 0;
+    end
+  endfunction
+
+  function automatic int sum_of(knp_perc_idxs_t idx, int col, int bank);
     int s;
     s = 0;
-    for (int t = 0; t < TABLES; t++) s += weight[t][idx[t]][bank];
+    for (int t = 0; t < TABLES; t++) s += weight[t][int'(idx[t])*COLUMNS+col][bank];
     return s;
   endfunction
 
@@ -160,8 +265,8 @@ module knp_tb_perc_model
     return n;
   endfunction
 
-  function automatic string key_of(knp_perc_idxs_t idx, sums_t sums);
-    return $sformatf("%h_%0d_%0d", idx, sums[0], sums[1]);
+  function automatic string key_of(knp_perc_idxs_t idx, cols_t col, sums_t sums);
+    return $sformatf("%h_%0d_%0d_%0d_%0d", idx, col[0], col[1], sums[0], sums[1]);
   endfunction
 
   // registers as written on apb, applied after this cycle's checks
@@ -186,12 +291,12 @@ module knp_tb_perc_model
       n_reads++;
       if (i_mon_sweep) fail("lookup during a sweep");
       for (int t = 0; t < TABLES; t++) begin
-        if (int'(i_mon_read_idx[t]) != index_of(t, i_s0_pc, i_s0_ghist, i_s0_phist)) begin
+        if (int'(i_mon_read_idx[t]) != row_of(t, i_s0_pc, i_s0_ghist, i_s0_phist)) begin
           fail($sformatf(
                "table %0d index %0d, expected %0d for pc %h",
                t,
                i_mon_read_idx[t],
-               index_of(
+               row_of(
                    t, i_s0_pc, i_s0_ghist, i_s0_phist
                ),
                i_s0_pc
@@ -199,15 +304,70 @@ module knp_tb_perc_model
         end
       end
       r.idx = i_mon_read_idx;
-      for (int b = 0; b < BANKS; b++) r.sums[b] = sum_of(i_mon_read_idx, b);
+      for (int c = 0; c < COLUMNS; c++) begin
+        for (int b = 0; b < BANKS; b++) r.sums[c][b] = sum_of(i_mon_read_idx, c, b);
+      end
+      r.pc    = i_s0_pc;
+      r.ghist = i_s0_ghist;
+      r.phist = i_s0_phist;
+      if (copy_on) begin
+        foreach (r.seen[t, c, b]) begin
+          knp_vaddr_t last;
+          last = owner[t][int'(i_mon_read_idx[t])*COLUMNS+c][b];
+          r.seen[t][c][b].other = last != '0 && !is_copy(last);
+          r.seen[t][c][b].since = foreign[t][int'(i_mon_read_idx[t])*COLUMNS+c][b];
+        end
+      end
     end
     for (int d = READ_DELAY; d > 0; d--) reads[d] = reads[d-1];
     reads[0] = r;
   endtask
 
-  // sums and directions of a block in s3
+  // slots of the block in s3, and the last writers that a copy branch slot saw at the read
+  task automatic copy_lookup(read_t r, cols_t col);
+    block_t blk;
+    if (!(s2_seen && s2_seen_ptr == i_mon_pred.ptr)) return;
+    blk.ghist = r.ghist;
+    blk.phist = r.phist;
+    for (int s = 0; s < BANKS; s++) begin
+      blk.branch[s] = '0;
+      if (s2_seen_meta.slot_valid[s] && s2_seen_meta.slot_cfi[s] == CFI_BRANCH)
+        blk.branch[s] = r.pc + knp_vaddr_t'(2 * int'(s2_seen_meta.slot_ofs[s]));
+      if (is_copy(blk.branch[s])) begin
+        for (int t = 0; t < TABLES; t++) blk.seen[t] = r.seen[t][col[s]][s];
+      end
+    end
+    blocks[key_of(r.idx, col, sums_at(r, col))] = blk;
+  endtask
+
+  // a committed execution of the copy branch, counted with what its lookup saw
+  task automatic copy_commit(block_t blk, int s, int col);
+    bit late;
+    copy_lookups[0]++;
+    late = copy_lookups[0] > copy_warm;
+    if (late) copy_lookups[1]++;
+    for (int t = 0; t < TABLES; t++) begin
+      copy_entries[t][(int'(i_mon_train.idx[t])*COLUMNS+col)*BANKS+s] = 1;
+      if (blk.seen[t].other) begin
+        copy_other[t][0]++;
+        if (late) copy_other[t][1]++;
+      end
+      copy_since[t][0] += blk.seen[t].since;
+      if (late) copy_since[t][1] += blk.seen[t].since;
+    end
+  endtask
+
+  function automatic sums_t sums_at(read_t r, cols_t col);
+    sums_t sums;
+    for (int b = 0; b < BANKS; b++) sums[b] = r.sums[col[b]][b];
+    return sums;
+  endfunction
+
+  // columns, sums and directions of a block in s3
   task automatic pred_check();
     read_t r;
+    cols_t col;
+    sums_t expect_sums;
     sums_t seen;
     if (!i_mon_pred_valid) return;
     r = reads[READ_DELAY];
@@ -215,13 +375,28 @@ module knp_tb_perc_model
       fail("prediction report without a read three cycles earlier");
       return;
     end
+
+    // the columns come from the offsets of the block's s2 cycle, which are the l1 meta's
+    if (s2_seen && s2_seen_ptr == i_mon_pred.ptr && s2_seen_meta.slot_ofs != s2_seen_ofs)
+      fail($sformatf(
+           "s2 offsets %h of the perceptron differ from the l1 meta's %h",
+           s2_seen_ofs,
+           s2_seen_meta.slot_ofs
+           ));
+    for (int b = 0; b < BANKS; b++) begin
+      col[b] = col_of(r.pc, s2_seen_ofs[b]);
+      if (int'(i_mon_pred.col[b]) != col[b])
+        fail($sformatf("bank %0d column %0d, expected %0d", b, i_mon_pred.col[b], col[b]));
+    end
+    expect_sums = sums_at(r, col);
     for (int b = 0; b < BANKS; b++) begin
       seen[b] = as_signed(i_mon_pred.sums[b]);
-      if (seen[b] != r.sums[b])
-        fail($sformatf("bank %0d sum %0d, expected %0d", b, seen[b], r.sums[b]));
+      if (seen[b] != expect_sums[b])
+        fail($sformatf("bank %0d sum %0d, expected %0d", b, seen[b], expect_sums[b]));
       n_sums++;
     end
-    predicted[key_of(r.idx, r.sums)] = 1;
+    predicted[key_of(r.idx, col, expect_sums)] = 1;
+    if (copy_on) copy_lookup(r, col);
 
     // each branch in the final list takes the sign of its slot's sum, or the hint when disabled
     if (i_s3_valid && i_s3_ptr == i_mon_pred.ptr && s2_seen && s2_seen_ptr == i_s3_ptr &&
@@ -232,13 +407,13 @@ module knp_tb_perc_model
           if (s2_seen_meta.slot_valid[s] && s2_seen_meta.slot_cfi[s] == CFI_BRANCH &&
               s2_seen_meta.slot_ofs[s] == i_s3_pred.br_ofs[i]) begin
             bit expect_taken;
-            expect_taken = perc_en ? (r.sums[s] >= 0) : s2_seen_meta.slot_ctr[s][1];
+            expect_taken = perc_en ? (expect_sums[s] >= 0) : s2_seen_meta.slot_ctr[s][1];
             if (i_s3_pred.br_taken[i] != expect_taken)
               fail($sformatf(
                    "slot %0d branch predicted %0d with sum %0d, perceptron %s",
                    s,
                    i_s3_pred.br_taken[i],
-                   r.sums[s],
+                   expect_sums[s],
                    perc_en ? "on" : "off"
                    ));
             n_directions++;
@@ -251,13 +426,19 @@ module knp_tb_perc_model
   // the update decision of an accepted request
   task automatic train_check();
     sums_t sums;
+    cols_t col;
+    string key;
     work_t w;
     bit [1:0] update;
     if (!i_mon_train_valid) return;
     n_requests++;
-    for (int b = 0; b < BANKS; b++) sums[b] = as_signed(i_mon_train.sums[b]);
-    if (!predicted.exists(key_of(i_mon_train.idx, sums)))
-      fail("training request with indexes and sums that no prediction reported");
+    for (int b = 0; b < BANKS; b++) begin
+      sums[b] = as_signed(i_mon_train.sums[b]);
+      col[b]  = int'(i_mon_train.col[b]);
+    end
+    key = key_of(i_mon_train.idx, col, sums);
+    if (!predicted.exists(key))
+      fail("training request with indexes, columns and sums that no prediction reported");
     for (int s = 0; s < BANKS; s++) begin
       bit wrong;
       bit unsure;
@@ -278,9 +459,26 @@ module knp_tb_perc_model
            ));
     if (update != 0) begin
       w.idx = i_mon_train.idx;
+      w.col = col;
       w.update = update;
       w.taken = i_mon_train.taken;
+      w.branch = '{default: '0};
+      w.ghist = '0;
+      w.phist = '0;
+      if (copy_on && blocks.exists(key)) begin
+        w.branch = blocks[key].branch;
+        w.ghist  = blocks[key].ghist;
+        w.phist  = blocks[key].phist;
+      end
       work_q.push_back(w);
+    end
+    if (copy_on && !blocks.exists(key)) copy_unknown++;
+    if (copy_on && blocks.exists(key)) begin
+      block_t blk;
+      blk = blocks[key];
+      for (int s = 0; s < BANKS; s++) begin
+        if (i_mon_train.exec[s] && is_copy(blk.branch[s])) copy_commit(blk, s, col[s]);
+      end
     end
   endtask
 
@@ -296,32 +494,49 @@ module knp_tb_perc_model
     n_updates++;
     for (int t = 0; t < TABLES; t++) begin
       int row;
-      row = int'(w.idx[t]) / 4;
+      row = int'(w.idx[t]);
       if (int'(i_mon_write.row[t]) != row)
         fail($sformatf("table %0d wrote row %0d, expected %0d", t, i_mon_write.row[t], row));
-      for (int e = 0; e < 4; e++) begin
+      for (int e = 0; e < COLUMNS; e++) begin
         for (int b = 0; b < BANKS; b++) begin
           int expect_w;
-          expect_w = weight[t][row*4+e][b];
-          if (e == int'(w.idx[t]) % 4 && w.update[b]) begin
+          expect_w = weight[t][row*COLUMNS+e][b];
+          if (e == w.col[b] && w.update[b]) begin
             if (sat_step(expect_w, w.taken[b]) == expect_w) n_saturated++;
             expect_w = sat_step(expect_w, w.taken[b]);
           end
           if (as_weight(i_mon_write.data[t][e][b]) != expect_w)
             fail($sformatf(
-                 "table %0d entry %0d bank %0d wrote %0d, expected %0d",
+                 "table %0d row %0d column %0d bank %0d wrote %0d, expected %0d",
                  t,
-                 row * 4 + e,
+                 row,
+                 e,
                  b,
                  as_weight(
                      i_mon_write.data[t][e][b]
                  ),
                  expect_w
                  ));
-          weight[t][row*4+e][b] = expect_w;
+          weight[t][row*COLUMNS+e][b] = expect_w;
         end
       end
       n_rows++;
+      if (copy_on) copy_write(t, row, w);
+    end
+  endtask
+
+  // last writer and contexts of the entries a training write updates
+  task automatic copy_write(int t, int row, work_t w);
+    for (int b = 0; b < BANKS; b++) begin
+      int e;
+      if (!w.update[b]) continue;
+      e = row * COLUMNS + w.col[b];
+      if (is_copy(w.branch[b])) foreign[t][e][b] = 0;
+      else foreign[t][e][b]++;
+      // an unknown block is counted as another branch
+      owner[t][e][b] = w.branch[b] != '0 ? w.branch[b] : '1;
+      contexts[(t*ENTRIES+e)*BANKS+b][$sformatf("%h_%s", owner[t][e][b], pattern_of(
+                                                t, w.ghist, w.phist))] = is_copy(w.branch[b]);
     end
   endtask
 
@@ -336,12 +551,23 @@ module knp_tb_perc_model
     n_rows = 0;
     n_sweeps = 0;
     n_saturated = 0;
+    copy_pc = '0;
+    copy_on = $value$plusargs("copy_pc=%h", copy_pc) && copy_pc != '0;
+    if (!$value$plusargs("copy_warm=%d", copy_warm)) copy_warm = 0;
+    copy_unknown = 0;
+    copy_lookups = '{default: 0};
+    foreach (copy_other[t, k]) begin
+      copy_other[t][k] = 0;
+      copy_since[t][k] = 0;
+    end
+    clear_owners();
   end
 
   always @(posedge i_clk) begin
     cycle++;
     if (!i_rst_n) begin
       clear_weights();
+      clear_owners();
       theta = THETA_RESET;
       perc_en = 1;
       ctrl_age = CTRL_SETTLE;
@@ -355,6 +581,7 @@ module knp_tb_perc_model
       // a flush or reset must start a sweep, which empties the tables
       if (i_mon_sweep && !sweep_seen) begin
         clear_weights();
+        clear_owners();
         n_sweeps++;
         flush_wait = -1;
       end
@@ -377,8 +604,50 @@ module knp_tb_perc_model
       s2_seen = i_s2_valid;
       s2_seen_ptr = i_s2_ptr;
       s2_seen_meta = i_s2_meta;
+      s2_seen_ofs = i_s2_ofs;
     end
   end
+
+  // per table: lookups of the copy branch whose entry another branch wrote last, writes of other
+  // branches since the copy branch last wrote it, and the contexts written into its entries
+  function automatic void copy_report();
+    if (copy_lookups[0] == 0) begin
+      $display("perceptron aliasing: no committed execution of the branch at %h had a lookup",
+               copy_pc);
+      return;
+    end
+    $display(
+        "perceptron aliasing of the branch at %h: %0d committed executions with a lookup, %0d after the first %0d, %0d requests of unknown blocks",
+        copy_pc, copy_lookups[0], copy_lookups[1], copy_warm, copy_unknown);
+    for (int t = 0; t < TABLES; t++) begin
+      int n_copy;
+      int n_other;
+      n_copy  = 0;
+      n_other = 0;
+      foreach (copy_entries[t][entry]) begin
+        int key;
+        key = t * ENTRIES * BANKS + entry;
+        if (!contexts.exists(key)) continue;
+        foreach (contexts[key][c]) begin
+          if (contexts[key][c]) n_copy++;
+          else n_other++;
+        end
+      end
+      $display(
+          "perceptron aliasing table %2d: other writer last %5.1f%% (%5.1f%% after warm-up), %6.2f other writes since its own (%6.2f), %4d entries, %5d contexts (%0d own, %0d other)",
+          t, percent(copy_other[t][0], copy_lookups[0]), percent(copy_other[t][1], copy_lookups[1]
+          ), ratio(copy_since[t][0], copy_lookups[0]), ratio(copy_since[t][1], copy_lookups[1]),
+          copy_entries[t].size(), n_copy + n_other, n_copy, n_other);
+    end
+  endfunction
+
+  function automatic real percent(longint part, longint whole);
+    return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
+  endfunction
+
+  function automatic real ratio(longint part, longint whole);
+    return whole == 0 ? 0.0 : real'(part) / real'(whole);
+  endfunction
 
   final begin
     int min_saturated;
@@ -390,6 +659,7 @@ module knp_tb_perc_model
     if (!$value$plusargs("min_perc_saturated=%d", min_saturated)) min_saturated = 0;
     if (n_saturated < min_saturated)
       $display("FAIL cover point saturated weight steps: %0d", n_saturated);
+    if (copy_on) copy_report();
   end
 
 endmodule
