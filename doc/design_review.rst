@@ -75,10 +75,11 @@ covers a case yet, the row says so.
    * - DR-7
      - Copy-40 branch: long folded segments hid the source branch
      - Target missed
-     - Short disjoint history segments, path history only in the newest ones
-     - ``top_copy40`` (random intervening branches, 0.888, below the 0.99
-       target and listed as a known failure) and ``top_copy40_fixed``
-       (0.956)
+     - Short disjoint history segments, path history only in the newest
+       ones, rows indexed by the start window and columns by the branch
+       position
+     - ``top_copy40`` (random intervening branches, 0.992 to 0.998 over
+       simulation seeds 1 to 5) and ``top_copy40_fixed`` (1.000)
    * - DR-8
      - Prefetch kept two MSHRs for demand, so only six fills streamed
      - Minor

@@ -3,9 +3,11 @@ Hashed perceptron
 
 ``knp_perc`` predicts the direction of the conditional branches in the two
 L1 BTB slots of a fetch block. It holds 16 tables of 1,024 signed 6-bit
-weights, each table with two banks (bank *s* serves L1 slot *s*) read with
-the same index. The sum of the 16 weights of a bank decides the direction of
-that slot's branch in S3, where ``knp_bpu`` overrides the bimodal hint.
+weights, each table with two banks (bank *s* serves L1 slot *s*). A lookup
+reads one row of every table, and each slot takes from it the bank-*s*
+weight in the column of its own branch. The sum of the 16 weights of a slot
+decides the direction of that slot's branch in S3, where ``knp_bpu``
+overrides the bimodal hint.
 Training happens at commit and touches the tables only when a sum was wrong
 or not confident. Types and the index hash are in ``knp_perc_pkg``.
 
@@ -50,7 +52,8 @@ Row index of table *t*:
    * for tables 13 to 15, the segment folded to 4 bits: segment bit *b*
      is XORed into nibble bit *b* mod 4,
 
-   and tables 1 and 2 also XOR path history bits 3:0 and 7:4 into it.
+   and tables 1 and 2 also XOR path history bits 3:0 and 7:4 into it
+   (path bit ``4 * (t - 1) + b`` into nibble bit *b*).
 
 ``SBOX`` maps 0 to 15 onto 0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE,
 0xF, 0x8, 0x4, 0x7, 0x1, 0x2. Consecutive windows differ in ``start[8:5]``,
@@ -165,9 +168,8 @@ slot *s* is updated when
   ``sign(y)`` is +1 for ``y >= 0``, and ``THETA`` is the register value at
   the cycle the request is accepted.
 
-``THETA`` resets to 16. With 16 the copy-40 branch stops training once its
-correlated weight outweighs the other fifteen, and the weights of random
-branches that share its entries move less often than with 40.
+``THETA`` resets to 16, the value at which the copy-40 branch meets its
+limit at every seed measured (see Results).
 
 A request with no slot to update is dropped at the queue input and costs no
 RAM cycle. Otherwise the queue holds it until its read-modify-write: all 16
@@ -293,22 +295,230 @@ Results
      - Limit
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
-       after 1,000 warm-up executions of 1,500
-     - 0.888
+       after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
+     - 0.998, 0.992, 0.992, 0.998, 0.994
      - 0.99
-     - ``make test-top_copy40``
+     - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
-     - 0.956
+     - 1.000
      - none
      - ``make test-top_copy40_fixed``
 
 Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
-value of ``THETA`` (40). The random variant misses the specification's limit
-and is listed as a known failure. With 8-bit and 9-bit segments on every
-table it reached 0.528. Accuracy falls to 0.822 when the run is extended to
-4,000 iterations (the last 1,000 counted), so the limit is set by noise from
-the uncorrelated tables and by aliasing between the two or three block starts
-in which each branch of the program is predicted, and not by warm-up time.
+value of ``THETA`` (16). The copy branch finds no entry of any table last
+written by another branch, as counted by the perceptron model. With the
+earlier index (exact start PC, rotated linear fold, entry from the index)
+the random variant reached 0.888 with ``THETA`` at 40. In 13 of the 16
+tables the copy branch then found its entry last written by another branch
+in 34% to 98% of its executions, and each branch was learned separately for
+each of the block starts that reach it. With the new index and ``THETA``
+written over APB at the start of the run (``+theta``) to 20 the random variant reached 0.996, 0.996, 0.992, 0.986 and 0.992 at
+seeds 1 to 5, with 24 it reached 0.994 at seed 1 and 0.988 at seed 2, and
+with 32 it reached 0.974 at seed 1.
+
+Conditional mispredict redirects per 1,000 conditional branches of each
+top-level test at seed 1, with the earlier index and ``THETA`` of 40
+(before) and with the index above and ``THETA`` of 16 (after). The branch
+count is that of Spike's committed trace of the test's program, and the
+mispredicts are those that the back-end model reports, so tests that send
+a redirect more than once or stop a program early can pass 1,000.
+``top_regs`` is missing because its run stops at the APB testbench's check
+of the ``THETA`` reset value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test-...``)
+     - Branches
+     - Before
+     - After
+   * - ``top_copy40``
+     - 63000
+     - 484.2
+     - 479.8
+   * - ``top_copy40_fixed``
+     - 63000
+     - 13.6
+     - 12.8
+   * - ``top_smoke``
+     - 120
+     - 383.3
+     - 366.7
+   * - ``top_alu_fp``
+     - 40
+     - 200.0
+     - 200.0
+   * - ``top_rvc``
+     - 98
+     - 459.2
+     - 551.0
+   * - ``top_fusion``
+     - 40
+     - 75.0
+     - 75.0
+   * - ``top_straddle``
+     - 6
+     - 166.7
+     - 166.7
+   * - ``top_calls``
+     - 265
+     - 86.8
+     - 86.8
+   * - ``top_indirect``
+     - 200
+     - 30.0
+     - 30.0
+   * - ``top_illegal``
+     - 92
+     - 206.5
+     - 217.4
+   * - ``top_fencei``
+     - 6
+     - 333.3
+     - 333.3
+   * - ``top_axi_error``
+     - 15
+     - 733.3
+     - 733.3
+   * - ``top_traps``
+     - 132
+     - 98.5
+     - 90.9
+   * - ``top_sv39``
+     - 4
+     - 750.0
+     - 750.0
+   * - ``top_stream``
+     - 943
+     - 12.7
+     - 13.8
+   * - ``top_branches``
+     - 3120
+     - 264.7
+     - 258.3
+   * - ``top_interrupts``
+     - 3120
+     - 248.4
+     - 252.2
+   * - ``top_reset``
+     - 265
+     - 98.1
+     - 98.1
+   * - ``top_perf``
+     - 1600
+     - 168.8
+     - 168.1
+   * - ``top_noncanon``
+     - 42
+     - 333.3
+     - 333.3
+   * - ``top_perc_theta``
+     - 3120
+     - 261.9
+     - 259.0
+   * - ``top_perc_toggle``
+     - 63000
+     - 482.8
+     - 482.5
+   * - ``top_perc_flush``
+     - 3120
+     - 409.0
+     - 402.9
+   * - ``top_pred_off``
+     - 200
+     - 30.0
+     - 30.0
+   * - ``top_ras_nested``
+     - 9
+     - 444.4
+     - 444.4
+   * - ``top_ras_overflow``
+     - 864
+     - 48.6
+     - 47.5
+   * - ``top_ras_backend``
+     - 960
+     - 329.2
+     - 333.3
+   * - ``top_ras_overrides``
+     - 11
+     - 363.6
+     - 363.6
+   * - ``top_ras_predecode``
+     - 3
+     - 333.3
+     - 333.3
+   * - ``top_ind_pattern``
+     - 3000
+     - 0.3
+     - 0.3
+   * - ``top_far_targets``
+     - 4080
+     - 4.2
+     - 3.9
+   * - ``top_vm_perm``
+     - 47
+     - 404.3
+     - 468.1
+   * - ``top_sv48``
+     - 144
+     - 166.7
+     - 159.7
+   * - ``top_vm_switch``
+     - 875
+     - 113.1
+     - 141.7
+   * - ``top_vm_fault``
+     - 35
+     - 428.6
+     - 428.6
+   * - ``top_vm_walk``
+     - 16
+     - 62.5
+     - 62.5
+   * - ``top_pmp_tor``
+     - 19
+     - 526.3
+     - 526.3
+   * - ``top_uc_perf``
+     - 1200
+     - 19.2
+     - 19.2
+   * - ``top_uc_b2b``
+     - 4500
+     - 1020.7
+     - 983.6
+   * - ``top_uc_smc``
+     - 408
+     - 51.5
+     - 51.5
+   * - ``top_uc_sfence``
+     - 784
+     - 38.3
+     - 38.3
+   * - ``top_uc_fuse_split``
+     - 200
+     - 35.0
+     - 35.0
+   * - ``top_random``
+     - 6196
+     - 170.3
+     - 160.6
+
+The rises above 5% are ``top_rvc`` (45 to 54 mispredicts), ``top_illegal``
+(19 to 20), ``top_stream`` (12 to 13), ``top_vm_perm`` (19 to 22) and
+``top_vm_switch`` (99 to 124). A row holds four columns, one per 16 bytes,
+so two branches less than 16 bytes apart that are both the first branch of
+blocks starting in the same window share their weights, which dense
+compressed code makes common.
+
+The redirect latency of ``top_perf`` (8 cycles on a micro-op cache hit,
+10 on an I-cache hit) and ``top_perf_nouc`` (10 cycles) and the return
+check of ``top_ras_overflow`` fail with ``THETA`` at 16 (see the known
+issues). With ``THETA`` set to 16, the earlier index also fails
+``top_perf`` (6 cycles on a micro-op cache hit) and ``top_ras_overflow``,
+and passes ``top_perf_nouc`` (7 cycles). The new index passes ``top_perf``
+with ``THETA`` at 24, 32 or 255 and fails it at 20 and 40.
 
 Assertions
 ----------
