@@ -154,8 +154,8 @@ Prediction
        slot's branch is predicted taken when ``y >= 0``
 
 The sums of all four columns are formed in S2 so that the L1 offsets, which
-arrive late in S2, only set a registered select, and S3 adds a 4-to-1
-multiplexer in front of the last adder. The sum lies in [-512, +496] and
+arrive late in S2, only set registered selects, and S3 adds 4-to-1
+multiplexers and the third operand in front of the last adder. The sum lies in [-512, +496] and
 needs no saturation. ``knp_bpu`` uses the
 sums only for slots that hold a conditional branch that the block reaches,
 and only when ``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal
