@@ -56,9 +56,9 @@ Row index of table *t*:
    (path bit ``4 * (t - 1) + b`` into nibble bit *b*).
 
 ``SBOX`` maps 0 to 15 onto 0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE,
-0xF, 0x8, 0x4, 0x7, 0x1, 0x2. Consecutive windows differ in ``start[8:5]``,
-so the branches of up to 512 bytes of straight code never share a row of a
-given history pattern. The S-box turns the carry from one 512-byte region to
+0xF, 0x8, 0x4, 0x7, 0x1, 0x2. The 16 windows of an aligned 512-byte region
+differ in ``start[8:5]``, so its branches never share a row of a given
+history pattern. The S-box turns the carry from one 512-byte region to
 the next into an unrelated offset of the address nibble. A linear fold of
 the upper bits would make whole regions collide with the history nibble,
 and a mixing hash of all bits spread the copy-40 branches over the rows at
