@@ -28,8 +28,9 @@ Each table is read with one 8-bit row index per block, formed in S0 from
 block B's start PC and from the global and path histories that already hold
 every branch of block B-1 as S1 predicted it. Bit 0 of each history is the
 newest. A row holds four columns of both banks, and the column of each slot
-is chosen later from the position of the slot's branch. ``perc_rows`` and
-``perc_col`` in ``knp_perc_pkg`` are the normative definitions.
+is chosen later from the position of the slot's branch. ``perc_rows``,
+``perc_col`` and ``perc_bias_col`` in ``knp_perc_pkg`` are the normative
+definitions.
 
 The branch addresses of a block are not known in S0, because the L1 BTB
 entry arrives in S2. The row is therefore formed from the 32-byte window
@@ -64,10 +65,19 @@ the upper bits would make whole regions collide with the history nibble,
 and a mixing hash of all bits spread the copy-40 branches over the rows at
 random, so that they shared entries with the random branches.
 
-Column of slot *s*, with ``ofs[s]`` the slot's offset in the L1 entry (the
-last parcel of its CFI): bits 4:3 of the 5-bit sum ``start[4:1] + ofs[s]``.
+Columns of slot *s*, with ``ofs[s]`` the slot's offset in the L1 entry (the
+last parcel of its CFI) and ``p`` the 5-bit sum ``start[4:1] + ofs[s]``:
+
+* ``col[s]`` is ``p[4:3]``, for tables 1 to 15,
+* ``bias_col[s]`` is ``p[4:3] ^ p[2:1]``, for table 0.
+
 The weight of slot *s* in table *t* is the bank-*s* weight of column
-``col[s]`` of row ``idx[t]``.
+``col[s]`` (``bias_col[s]`` in table 0) of row ``idx[t]``. The bias table
+has no history to tell apart two branches less than 16 bytes apart that
+are both the first branch of blocks starting in the same window, so its
+column also takes the 4-byte step within the 16 bytes. The other tables
+keep the 16-byte column, because the finer step made the copy-40 branch
+share the correlated table with the branch 16 bytes before it.
 
 .. list-table::
    :header-rows: 1
@@ -134,17 +144,18 @@ Prediction
    * - S1
      - Whole rows registered, indexes written to the FTQ with the block
    * - S2
-     - Per bank and column, two sums of 8 weights (9 bits). The column of
-       each slot is formed from the slot offsets of the L1 entry
-       (``i_s2_ofs``) and registered
+     - Per bank and column, the sums of tables 1 to 7 and of tables 8 to 15
+       (9 bits). The row of table 0 is registered. The columns of each slot
+       are formed from the slot offsets of the L1 entry (``i_s2_ofs``) and
+       registered
    * - S3
-     - Per bank, the two sums of the slot's column are added to the 10-bit
-       sum ``y`` (``o_s3_sum``). The slot's branch is predicted taken when
-       ``y >= 0``
+     - Per bank, the two sums of the slot's column and the table-0 weight of
+       its bias column are added to the 10-bit sum ``y`` (``o_s3_sum``). The
+       slot's branch is predicted taken when ``y >= 0``
 
 The sums of all four columns are formed in S2 so that the L1 offsets, which
-arrive late in S2, only set a registered select, and S3 adds a 4-to-1
-multiplexer in front of the last adder. The sum lies in [-512, +496] and
+arrive late in S2, only set registered selects, and S3 adds 4-to-1
+multiplexers and the third operand in front of the last adder. The sum lies in [-512, +496] and
 needs no saturation. ``knp_bpu`` uses the
 sums only for slots that hold a conditional branch that the block reaches,
 and only when ``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal
@@ -157,9 +168,9 @@ At commit the FTQ sends one request per block whose perceptron was read at
 prediction (``meta.valid``). For each slot *s*, ``exec[s]`` is set when the
 L1 entry seen at prediction had a conditional branch in slot *s* at an offset
 no later than the last committed offset, and ``taken[s]`` when that branch was
-the committed taken CFI. ``col[s]`` is ``perc_col`` of the block start and
-the slot's offset in that L1 entry, so it equals the column used at
-prediction. The request is accepted when the training queue has
+the committed taken CFI. ``col[s]`` and ``bias_col[s]`` are ``perc_col`` and
+``perc_bias_col`` of the block start and the slot's offset in that L1 entry,
+so they equal the columns used at prediction. The request is accepted when the training queue has
 room (``o_train_ready``), and with ``t`` = +1 for taken and -1 for not taken,
 slot *s* is updated when
 
@@ -175,7 +186,8 @@ A request with no slot to update is dropped at the queue input and costs no
 RAM cycle. Otherwise the queue holds it until its read-modify-write: all 16
 rows at the stored indexes are read in one cycle, and in a later cycle all 16
 rows are written back with, for every updated slot *s*, the weight of bank
-*s* in column ``col[s]`` of each table's row replaced by
+*s* in column ``col[s]`` of each table's row (``bias_col[s]`` in table 0)
+replaced by
 ``weight_step(w, taken[s])``: ``w + t``
 unless that changes the sign bit in the direction of ``t``, in which case
 ``w`` is kept, so weights stay in [-32, +31]. Requests are processed one at a
@@ -266,10 +278,12 @@ design.
      - The tables are read for a lookup (S0)
    * - ``o_mon_pred_valid``, ``o_mon_pred``
      - ``knp_perc_mon_pred_t``
-     - A looked-up block is in S3 (pointer, indexes, columns, sums)
+     - A looked-up block is in S3 (pointer, indexes, columns ``col`` and
+       ``bias_col``, sums)
    * - ``o_mon_train_valid``, ``o_mon_train``
      - ``knp_perc_mon_train_t``
-     - A request is accepted (indexes, columns, stored sums, ``exec``,
+     - A request is accepted (indexes, columns ``col`` and ``bias_col``,
+       stored sums, ``exec``,
        ``taken``, and the ``update`` decision)
    * - ``o_mon_write_valid``, ``o_mon_write``
      - ``knp_perc_mon_write_t``
@@ -277,8 +291,8 @@ design.
        row data)
 
 Each pred report comes exactly three cycles after the read report with the
-same indexes. Its columns are ``perc_col`` of the block start and the
-``i_s2_ofs`` of the block's S2 cycle, and its sums are those of the weights
+same indexes. Its columns are ``perc_col`` and ``perc_bias_col`` of the
+block start and the ``i_s2_ofs`` of the block's S2 cycle, and its sums are those of the weights
 of those columns as they stood in the read cycle, that is after every write reported in an earlier cycle. A read whose
 block is squashed in S1 or S2 has no pred report. A block squashed by a
 restart in its S3 cycle is still reported. Write reports come in the order of
