@@ -357,6 +357,7 @@ module knp_ftq
           (commit_meta.slot_cfi[s] == CFI_BRANCH) && (commit_meta.slot_ofs[s] <= i_commit.last_ofs);
       o_perc_train.taken[s] = i_commit.taken && (i_commit.taken_ofs == commit_meta.slot_ofs[s]);
       o_perc_train.col[s] = perc_col(start_r[commit_idx][4:1], commit_meta.slot_ofs[s]);
+      o_perc_train.bias_col[s] = perc_bias_col(start_r[commit_idx][4:1], commit_meta.slot_ofs[s]);
     end
   end
 

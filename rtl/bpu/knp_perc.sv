@@ -71,6 +71,8 @@ module knp_perc
   logic           [    HALF_SUM_W-1:0] s3_half_r     [PERC_BANKS][PERC_ROW_ENTRIES][2];
   knp_perc_idxs_t                      s3_idx_r;
   knp_perc_col_t  [    PERC_BANKS-1:0] s3_col_r;
+  knp_perc_col_t  [    PERC_BANKS-1:0] s3_bias_col_r;
+  knp_perc_row_t                       s3_bias_r;
   logic           [    HALF_SUM_W-1:0] s2_half       [PERC_BANKS][PERC_ROW_ENTRIES][2];
 
   // queue input
@@ -181,13 +183,14 @@ module knp_perc
 
   assign o_s1_idx = s1_idx_r;
 
-  // s2: first level of the adder tree, two sums of eight per bank and column
+  // s2: first level of the adder tree per bank and column, table 0 left to s3
   always_comb begin
     for (int b = 0; b < PERC_BANKS; b++) begin
       for (int c = 0; c < PERC_ROW_ENTRIES; c++) begin
         for (int h = 0; h < 2; h++) begin
           s2_half[b][c][h] = '0;
           for (int t = 0; t < HALF_TABLES; t++) begin
+            if (h == 0 && t == 0) continue;
             s2_half[b][c][h] = s2_half[b][c][h] +
                 HALF_SUM_W'($signed(s2_row_r[h*HALF_TABLES+t][c][b]));
           end
@@ -196,13 +199,19 @@ module knp_perc
     end
   end
 
-  always_ff @(posedge i_clk) s3_half_r <= s2_half;
+  always_ff @(posedge i_clk) begin
+    s3_half_r <= s2_half;
+    s3_bias_r <= s2_row_r[0];
+    for (int b = 0; b < PERC_BANKS; b++) begin
+      s3_bias_col_r[b] <= perc_bias_col(s2_parcel_r, i_s2_ofs[b]);
+    end
+  end
 
-  // s3: column of each slot, then the second level
+  // s3: columns of each slot, then the second level
   always_comb begin
     for (int b = 0; b < PERC_BANKS; b++) begin
-      o_s3_sum[b] = SUM_W'($signed(s3_half_r[b][s3_col_r[b]][0])) +
-          SUM_W'($signed(s3_half_r[b][s3_col_r[b]][1]));
+      o_s3_sum[b] = SUM_W'($signed(s3_half_r[b][s3_col_r[b]][0])) + SUM_W'(
+          $signed(s3_half_r[b][s3_col_r[b]][1])) + SUM_W'($signed(s3_bias_r[s3_bias_col_r[b]][b]));
     end
   end
 
@@ -215,6 +224,7 @@ module knp_perc
     end
     in_work.idx = i_train.meta.idx;
     in_work.col = i_train.col;
+    in_work.bias_col = i_train.bias_col;
     in_work.update = in_update;
     in_work.taken = i_train.taken;
   end
@@ -246,7 +256,12 @@ module knp_perc
       new_row[t] = ram_rdata[t];
       for (int b = 0; b < PERC_BANKS; b++) begin
         if (work.update[b]) begin
-          new_row[t][work.col[b]][b] = weight_step(ram_rdata[t][work.col[b]][b], work.taken[b]);
+          if (t == 0) begin
+            new_row[t][work.bias_col[b]][b] =
+                weight_step(ram_rdata[t][work.bias_col[b]][b], work.taken[b]);
+          end else begin
+            new_row[t][work.col[b]][b] = weight_step(ram_rdata[t][work.col[b]][b], work.taken[b]);
+          end
         end
       end
     end
@@ -293,11 +308,13 @@ module knp_perc
   assign o_mon_pred.ptr = i_s3_ptr;
   assign o_mon_pred.idx = s3_idx_r;
   assign o_mon_pred.col = s3_col_r;
+  assign o_mon_pred.bias_col = s3_bias_col_r;
   assign o_mon_pred.sums = o_s3_sum;
 
   assign o_mon_train_valid = i_train_valid && o_train_ready && i_train.meta.valid;
   assign o_mon_train.idx = i_train.meta.idx;
   assign o_mon_train.col = i_train.col;
+  assign o_mon_train.bias_col = i_train.bias_col;
   assign o_mon_train.sums = i_train.meta.sums;
   assign o_mon_train.exec = i_train.exec;
   assign o_mon_train.taken = i_train.taken;

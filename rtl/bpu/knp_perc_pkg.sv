@@ -95,6 +95,7 @@ package knp_perc_pkg;
   typedef struct packed {
     knp_perc_meta_t                 meta;
     knp_perc_col_t [PERC_BANKS-1:0] col;
+    knp_perc_col_t [PERC_BANKS-1:0] bias_col;
     logic [PERC_BANKS-1:0]          exec;
     logic [PERC_BANKS-1:0]          taken;
   } knp_perc_train_t;
@@ -103,6 +104,7 @@ package knp_perc_pkg;
   typedef struct packed {
     knp_perc_idxs_t                 idx;
     knp_perc_col_t [PERC_BANKS-1:0] col;
+    knp_perc_col_t [PERC_BANKS-1:0] bias_col;
     logic [PERC_BANKS-1:0]          update;
     logic [PERC_BANKS-1:0]          taken;
   } knp_perc_work_t;
@@ -112,6 +114,7 @@ package knp_perc_pkg;
     knp_ftq_ptr_t                   ptr;
     knp_perc_idxs_t                 idx;
     knp_perc_col_t [PERC_BANKS-1:0] col;
+    knp_perc_col_t [PERC_BANKS-1:0] bias_col;
     knp_perc_sum_t [PERC_BANKS-1:0] sums;
   } knp_perc_mon_pred_t;
 
@@ -119,6 +122,7 @@ package knp_perc_pkg;
   typedef struct packed {
     knp_perc_idxs_t                 idx;
     knp_perc_col_t [PERC_BANKS-1:0] col;
+    knp_perc_col_t [PERC_BANKS-1:0] bias_col;
     knp_perc_sum_t [PERC_BANKS-1:0] sums;
     logic [PERC_BANKS-1:0]          exec;
     logic [PERC_BANKS-1:0]          taken;
@@ -174,6 +178,13 @@ package knp_perc_pkg;
     knp_ofs_t parcel;
     parcel = knp_ofs_t'(start_parcel) + ofs;
     return parcel[OFS_W-1:OFS_W-PERC_COL_W];
+  endfunction
+
+  // the bias table also takes the 4-byte step, having no history to part close branches
+  function automatic knp_perc_col_t perc_bias_col(logic [3:0] start_parcel, knp_ofs_t ofs);
+    knp_ofs_t parcel;
+    parcel = knp_ofs_t'(start_parcel) + ofs;
+    return parcel[OFS_W-1:OFS_W-PERC_COL_W] ^ parcel[PERC_COL_W:1];
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
