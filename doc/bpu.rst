@@ -203,6 +203,12 @@ cycle, so no push or pop meets it, and the first block after the restart
 reaches S2 one cycle later and sees the repaired stack. The register keeps
 the redirect input and the S3 adder tree off the RAS flops.
 
+An S3 override of a block that pushed in S2 also sets ``o_ras_restore_undo``,
+which puts back the entry that the push overwrote. B's push is the last
+push before the repair, and on a full stack it overwrote the oldest entry,
+which the two-field checkpoint cannot restore. A back-end redirect or
+predecode override never sets it.
+
 L0 writes
 ---------
 
@@ -379,7 +385,7 @@ Ports
      - out
      - Speculative RAS operation of the block in S2
    * - ``o_ras_restore``, ``o_ras_restore_ckpt``, ``o_ras_restore_push``,
-       ``o_ras_restore_pop``, ``o_ras_restore_addr``
+       ``o_ras_restore_pop``, ``o_ras_restore_addr``, ``o_ras_restore_undo``
      - out
      - RAS repair, one cycle after the restart
    * - ``o_s2_live``, ``o_s2_ras_ckpt``, ``o_s2_ind_meta``

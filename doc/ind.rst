@@ -70,6 +70,9 @@ Ports
    * - ``i_ras_restore_push``, ``i_ras_restore_pop``, ``i_ras_restore_addr``
      - in
      - The named block's own push or pop, applied in the restore cycle
+   * - ``i_ras_restore_undo``
+     - in
+     - The named block was the last to push, in S2. Its push is undone
 
 Indirect table
 --------------
@@ -228,6 +231,12 @@ the restart squashes. After a restore from the checkpoint C of a block:
      - C ``tos`` - 1
      - The entry below C's top, as it was when C was taken, unless a
        wrong-path push has written it since
+
+A push of the S2 block also keeps the address and valid bit that it
+overwrote. A restore with ``i_ras_restore_undo`` writes them back into entry
+``tos + 1`` of the checkpoint unless the block's own operation is a push, so
+an S3 override on a full stack keeps the oldest entry. The BPU requests it
+only for an S3 override of a block whose own push was the last one.
 
 The last row is the limit of a two-field checkpoint. A wrong path that pops
 twice and then pushes overwrites the entry below C's top, and the next

@@ -60,6 +60,7 @@ module knp_bpu
     output logic          o_ras_restore_push,
     output logic          o_ras_restore_pop,
     output knp_vaddr_t    o_ras_restore_addr,
+    output logic          o_ras_restore_undo,
 
     // l0 write
     output logic       o_l0_wr_valid,
@@ -254,6 +255,8 @@ module knp_bpu
   logic                            restore_push_r;
   logic                            restore_pop_r;
   knp_vaddr_t                      restore_addr_r;
+  logic                            restore_undo_r;
+  logic                            s3_push_r;
   logic                            restore_nxt;
   knp_ras_ckpt_t                   restore_ckpt_nxt;
   knp_pred_t                       restore_pred;
@@ -445,6 +448,7 @@ module knp_bpu
   assign o_ras_restore_push = restore_push_r;
   assign o_ras_restore_pop = restore_pop_r;
   assign o_ras_restore_addr = restore_addr_r;
+  assign o_ras_restore_undo = restore_undo_r;
 
   // restart target
   always_comb begin
@@ -587,10 +591,12 @@ module knp_bpu
     s3_ghist_r <= s2_ghist_r;
     s3_phist_r <= s2_phist_r;
     s3_ras_ckpt_r <= i_ras_ckpt;
+    s3_push_r <= o_ras_push;
     restore_ckpt_r <= restore_ckpt_nxt;
     restore_push_r <= is_call(restore_pred);
     restore_pop_r <= is_return(restore_pred);
     restore_addr_r <= return_addr(restore_start, restore_pred);
+    restore_undo_r <= !i_restart_valid && s3_push_r;
   end
 
   a_no_lookup_when_blocked :

@@ -35,7 +35,8 @@ module knp_ind
     input knp_ras_ckpt_t i_ras_restore_ckpt,
     input logic          i_ras_restore_push,
     input logic          i_ras_restore_pop,
-    input knp_vaddr_t    i_ras_restore_addr
+    input knp_vaddr_t    i_ras_restore_addr,
+    input logic          i_ras_restore_undo
 );
 
   knp_ind_table u_table (
@@ -76,7 +77,8 @@ module knp_ind
       .i_restore_top  (i_ras_restore_ckpt.top),
       .i_restore_push (i_ras_restore_push),
       .i_restore_pop  (i_ras_restore_pop),
-      .i_restore_addr (i_ras_restore_addr)
+      .i_restore_addr (i_ras_restore_addr),
+      .i_restore_undo (i_ras_restore_undo)
   );
 
 endmodule

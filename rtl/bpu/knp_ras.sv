@@ -23,7 +23,8 @@ module knp_ras #(
     input logic [ADDR_W-1:0] i_restore_top,
     input logic              i_restore_push,
     input logic              i_restore_pop,
-    input logic [ADDR_W-1:0] i_restore_addr
+    input logic [ADDR_W-1:0] i_restore_addr,
+    input logic              i_restore_undo
 );
 
   logic [ DEPTH-1:0][ADDR_W-1:0] entry_r;
@@ -38,12 +39,19 @@ module knp_ras #(
   logic                          pop;
   logic [ADDR_W-1:0]             push_addr;
 
+  // entry that the last push of an s2 block overwrote
+  logic                          undo_valid_r;
+  logic [ADDR_W-1:0]             undo_addr_r;
+  logic [ PTR_W-1:0]             undo_slot_r;
+  logic [ PTR_W-1:0]             undo_slot;
+
   // a restore squashes the block in s2, so its own push or pop is dropped
   assign base = i_restore ? i_restore_tos : tos_r;
   assign push = i_restore ? i_restore_push : i_push;
   assign pop = i_restore ? i_restore_pop : i_pop;
   assign push_addr = i_restore ? i_restore_addr : i_push_addr;
   assign push_slot = base + 1'b1;
+  assign undo_slot = i_restore_tos + 1'b1;
 
   always_comb begin
     tos_nxt = base;
@@ -83,6 +91,16 @@ module knp_ras #(
       end else if (restore_here) begin
         entry_r[i] <= i_restore_top;
       end
+    end
+  end
+
+  // a push onto a full stack overwrites the oldest entry, which a repair of the same block can
+  // put back
+  always_ff @(posedge i_clk) begin
+    if (!i_restore && i_push) begin
+      undo_valid_r <= valid_r[push_slot];
+      undo_addr_r  <= entry_r[push_slot];
+      undo_slot_r  <= push_slot;
     end
   end
 

@@ -174,6 +174,7 @@ module knp_ifu
   logic                                           ras_restore_push;
   logic                                           ras_restore_pop;
   knp_vaddr_t                                     ras_restore_addr;
+  logic                                           ras_restore_undo;
   logic                                           s2_live;
   knp_ras_ckpt_t                                  s2_ras_ckpt;
   knp_ind_meta_t                                  s2_ind_meta;
@@ -334,7 +335,8 @@ module knp_ifu
       .i_ras_restore_ckpt(ras_restore_ckpt),
       .i_ras_restore_push(ras_restore_push),
       .i_ras_restore_pop (ras_restore_pop),
-      .i_ras_restore_addr(ras_restore_addr)
+      .i_ras_restore_addr(ras_restore_addr),
+      .i_ras_restore_undo(ras_restore_undo)
   );
 
   knp_bpu u_bpu (
@@ -381,6 +383,7 @@ module knp_ifu
       .o_ras_restore_push(ras_restore_push),
       .o_ras_restore_pop (ras_restore_pop),
       .o_ras_restore_addr(ras_restore_addr),
+      .o_ras_restore_undo(ras_restore_undo),
       .i_s0_block        (btb_s0_block),
       .i_btb_ready       (btb_ready),
       .o_l0_wr_valid     (l0_wr_valid),

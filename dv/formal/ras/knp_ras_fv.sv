@@ -43,7 +43,8 @@ module knp_ras_fv #(
       .i_restore_top  (i_restore_top),
       .i_restore_push (i_restore_push),
       .i_restore_pop  (i_restore_pop),
-      .i_restore_addr (i_restore_addr)
+      .i_restore_addr (i_restore_addr),
+      .i_restore_undo (1'b0)
   );
 
   // stack model written from the manual

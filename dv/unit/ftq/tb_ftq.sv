@@ -120,6 +120,7 @@ module tb_ftq;
   logic ras_restore_push;
   logic ras_restore_pop;
   knp_vaddr_t ras_restore_addr;
+  logic ras_restore_undo;
 
   logic redirect_valid;
   knp_redirect_t redirect;
@@ -183,6 +184,7 @@ module tb_ftq;
       .o_ras_restore_push(ras_restore_push),
       .o_ras_restore_pop (ras_restore_pop),
       .o_ras_restore_addr(ras_restore_addr),
+      .o_ras_restore_undo(ras_restore_undo),
       .i_s0_block        (s0_block),
       .i_btb_ready       (btb_ready),
       .o_l0_wr_valid     (l0_wr_valid),
@@ -318,7 +320,8 @@ module tb_ftq;
       .i_ras_restore_ckpt(ras_restore_ckpt),
       .i_ras_restore_push(ras_restore_push),
       .i_ras_restore_pop (ras_restore_pop),
-      .i_ras_restore_addr(ras_restore_addr)
+      .i_ras_restore_addr(ras_restore_addr),
+      .i_ras_restore_undo(ras_restore_undo)
   );
 
   knp_btb u_btb (

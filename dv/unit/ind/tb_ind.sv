@@ -60,7 +60,8 @@ module tb_ind;
       .i_ras_restore_ckpt(ras_restore_ckpt),
       .i_ras_restore_push(ras_restore_push),
       .i_ras_restore_pop (ras_restore_pop),
-      .i_ras_restore_addr(ras_restore_addr)
+      .i_ras_restore_addr(ras_restore_addr),
+      .i_ras_restore_undo(1'b0)
   );
 
   initial clk = 1'b0;
