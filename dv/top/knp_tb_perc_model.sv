@@ -75,7 +75,13 @@ module knp_tb_perc_model
   };
 
   typedef int sums_t[BANKS];
-  typedef int cols_t[BANKS];
+
+  // columns of both slots, the bias column for table 0 and the branch column for the others
+  typedef struct {
+    int branch[BANKS];
+    int bias[BANKS];
+  } cols_t;
+
   typedef knp_vaddr_t branches_t[BANKS];
   typedef logic [BANKS-1:0][OFS_W-1:0] offsets_t;
 
@@ -85,11 +91,13 @@ module knp_tb_perc_model
     int since;
   } seen_t;
 
-  // a lookup with the sums of every column, since the columns are chosen in s2
+  // a lookup with the sum of tables 1 to 15 and the table-0 weight of every column, since the
+  // columns are chosen in s2
   typedef struct {
     bit                 valid;
     knp_perc_idxs_t     idx;
     int                 sums[COLUMNS][BANKS];
+    int                 bias[COLUMNS][BANKS];
     knp_vaddr_t         pc;
     logic [GHIST_W-1:0] ghist;
     logic [PHIST_W-1:0] phist;
@@ -208,11 +216,18 @@ module knp_tb_perc_model
     return int'({history, address});
   endfunction
 
-  // column of a slot: the 16-byte step of its last parcel from the start's window
-  function automatic int col_of(knp_vaddr_t pc, logic [OFS_W-1:0] ofs);
+  // columns of a slot: the 16-byte step of its last parcel from the start's window, and for the
+  // bias table that step XORed with the 4-byte step within it
+  function automatic void columns_of(knp_vaddr_t pc, logic [OFS_W-1:0] ofs, output int branch,
+                                     output int bias);
     bit [4:0] position;
     position = 5'(pc[4:1]) + 5'(ofs);
-    return int'(position[4:3]);
+    branch = int'(position[4:3]);
+    bias = int'(position[4:3] ^ position[2:1]);
+  endfunction
+
+  function automatic int column_in(int t, cols_t col, int bank);
+    return t == 0 ? col.bias[bank] : col.branch[bank];
   endfunction
 
   // the history bits that enter the index of table t, unfolded
@@ -242,10 +257,11 @@ module knp_tb_perc_model
     end
   endfunction
 
+  // sum of tables 1 to 15 in one column
   function automatic int sum_of(knp_perc_idxs_t idx, int col, int bank);
     int s;
     s = 0;
-    for (int t = 0; t < TABLES; t++) s += weight[t][int'(idx[t])*COLUMNS+col][bank];
+    for (int t = 1; t < TABLES; t++) s += weight[t][int'(idx[t])*COLUMNS+col][bank];
     return s;
   endfunction
 
@@ -266,7 +282,16 @@ module knp_tb_perc_model
   endfunction
 
   function automatic string key_of(knp_perc_idxs_t idx, cols_t col, sums_t sums);
-    return $sformatf("%h_%0d_%0d_%0d_%0d", idx, col[0], col[1], sums[0], sums[1]);
+    return $sformatf(
+        "%h_%0d_%0d_%0d_%0d_%0d_%0d",
+        idx,
+        col.branch[0],
+        col.branch[1],
+        col.bias[0],
+        col.bias[1],
+        sums[0],
+        sums[1]
+    );
   endfunction
 
   // registers as written on apb, applied after this cycle's checks
@@ -305,7 +330,10 @@ module knp_tb_perc_model
       end
       r.idx = i_mon_read_idx;
       for (int c = 0; c < COLUMNS; c++) begin
-        for (int b = 0; b < BANKS; b++) r.sums[c][b] = sum_of(i_mon_read_idx, c, b);
+        for (int b = 0; b < BANKS; b++) begin
+          r.sums[c][b] = sum_of(i_mon_read_idx, c, b);
+          r.bias[c][b] = weight[0][int'(i_mon_read_idx[0])*COLUMNS+c][b];
+        end
       end
       r.pc    = i_s0_pc;
       r.ghist = i_s0_ghist;
@@ -334,20 +362,20 @@ module knp_tb_perc_model
       if (s2_seen_meta.slot_valid[s] && s2_seen_meta.slot_cfi[s] == CFI_BRANCH)
         blk.branch[s] = r.pc + knp_vaddr_t'(2 * int'(s2_seen_meta.slot_ofs[s]));
       if (is_copy(blk.branch[s])) begin
-        for (int t = 0; t < TABLES; t++) blk.seen[t] = r.seen[t][col[s]][s];
+        for (int t = 0; t < TABLES; t++) blk.seen[t] = r.seen[t][column_in(t, col, s)][s];
       end
     end
     blocks[key_of(r.idx, col, sums_at(r, col))] = blk;
   endtask
 
   // a committed execution of the copy branch, counted with what its lookup saw
-  task automatic copy_commit(block_t blk, int s, int col);
+  task automatic copy_commit(block_t blk, int s, cols_t col);
     bit late;
     copy_lookups[0]++;
     late = copy_lookups[0] > copy_warm;
     if (late) copy_lookups[1]++;
     for (int t = 0; t < TABLES; t++) begin
-      copy_entries[t][(int'(i_mon_train.idx[t])*COLUMNS+col)*BANKS+s] = 1;
+      copy_entries[t][(int'(i_mon_train.idx[t])*COLUMNS+column_in(t, col, s))*BANKS+s] = 1;
       if (blk.seen[t].other) begin
         copy_other[t][0]++;
         if (late) copy_other[t][1]++;
@@ -359,7 +387,7 @@ module knp_tb_perc_model
 
   function automatic sums_t sums_at(read_t r, cols_t col);
     sums_t sums;
-    for (int b = 0; b < BANKS; b++) sums[b] = r.sums[col[b]][b];
+    for (int b = 0; b < BANKS; b++) sums[b] = r.sums[col.branch[b]][b] + r.bias[col.bias[b]][b];
     return sums;
   endfunction
 
@@ -384,9 +412,12 @@ module knp_tb_perc_model
            s2_seen_meta.slot_ofs
            ));
     for (int b = 0; b < BANKS; b++) begin
-      col[b] = col_of(r.pc, s2_seen_ofs[b]);
-      if (int'(i_mon_pred.col[b]) != col[b])
-        fail($sformatf("bank %0d column %0d, expected %0d", b, i_mon_pred.col[b], col[b]));
+      columns_of(r.pc, s2_seen_ofs[b], col.branch[b], col.bias[b]);
+      if (int'(i_mon_pred.col[b]) != col.branch[b])
+        fail($sformatf("bank %0d column %0d, expected %0d", b, i_mon_pred.col[b], col.branch[b]));
+      if (int'(i_mon_pred.bias_col[b]) != col.bias[b])
+        fail($sformatf(
+             "bank %0d bias column %0d, expected %0d", b, i_mon_pred.bias_col[b], col.bias[b]));
     end
     expect_sums = sums_at(r, col);
     for (int b = 0; b < BANKS; b++) begin
@@ -434,7 +465,8 @@ module knp_tb_perc_model
     n_requests++;
     for (int b = 0; b < BANKS; b++) begin
       sums[b] = as_signed(i_mon_train.sums[b]);
-      col[b]  = int'(i_mon_train.col[b]);
+      col.branch[b] = int'(i_mon_train.col[b]);
+      col.bias[b] = int'(i_mon_train.bias_col[b]);
     end
     key = key_of(i_mon_train.idx, col, sums);
     if (!predicted.exists(key))
@@ -477,7 +509,7 @@ module knp_tb_perc_model
       block_t blk;
       blk = blocks[key];
       for (int s = 0; s < BANKS; s++) begin
-        if (i_mon_train.exec[s] && is_copy(blk.branch[s])) copy_commit(blk, s, col[s]);
+        if (i_mon_train.exec[s] && is_copy(blk.branch[s])) copy_commit(blk, s, col);
       end
     end
   endtask
@@ -501,7 +533,7 @@ module knp_tb_perc_model
         for (int b = 0; b < BANKS; b++) begin
           int expect_w;
           expect_w = weight[t][row*COLUMNS+e][b];
-          if (e == w.col[b] && w.update[b]) begin
+          if (e == column_in(t, w.col, b) && w.update[b]) begin
             if (sat_step(expect_w, w.taken[b]) == expect_w) n_saturated++;
             expect_w = sat_step(expect_w, w.taken[b]);
           end
@@ -530,7 +562,7 @@ module knp_tb_perc_model
     for (int b = 0; b < BANKS; b++) begin
       int e;
       if (!w.update[b]) continue;
-      e = row * COLUMNS + w.col[b];
+      e = row * COLUMNS + column_in(t, w.col, b);
       if (is_copy(w.branch[b])) foreign[t][e][b] = 0;
       else foreign[t][e][b]++;
       // an unknown block is counted as another branch
