@@ -71,9 +71,11 @@ module knp_ras #(
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
     logic push_here;
     logic restore_here;
+    logic undo_here;
 
     assign push_here = push && (push_slot == PTR_W'(i));
     assign restore_here = i_restore && (i_restore_tos == PTR_W'(i));
+    assign undo_here = i_restore && i_restore_undo && (undo_slot == PTR_W'(i));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -82,6 +84,8 @@ module knp_ras #(
         valid_r[i] <= 1'b1;
       end else if (restore_here) begin
         valid_r[i] <= i_restore_valid;
+      end else if (undo_here) begin
+        valid_r[i] <= undo_valid_r;
       end
     end
 
@@ -90,6 +94,8 @@ module knp_ras #(
         entry_r[i] <= push_addr;
       end else if (restore_here) begin
         entry_r[i] <= i_restore_top;
+      end else if (undo_here) begin
+        entry_r[i] <= undo_addr_r;
       end
     end
   end
@@ -149,6 +155,10 @@ module knp_ras #(
   ) + 1'b1) && o_top_valid && o_top == $past(
       i_push_addr
   )));
+
+  a_undo_own_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_restore && i_restore_undo) |-> (undo_slot_r == undo_slot));
 `endif
 
 endmodule
