@@ -77,8 +77,8 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
 | The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
-| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 8 cycles | 4 | `make test-top_perf` |
-| Back-end redirect to first micro-op, I-cache hit, worst case | 10 cycles | 8 | `make test-top_perf_nouc` |
+| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
+| Back-end redirect to first micro-op, I-cache hit, worst case | 7 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.992 to 0.998 | at least 0.99 | `make test-top_copy40 SEED=n` |
@@ -183,9 +183,6 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Timing at 384 MHz not met or not known | `make synth` gave -962.6 ps worst setup slack before the override squash was registered. Every worst path started at the L1 BTB's registered PC and ran through the S2 override into the squash of the I-cache and the micro-op queue. No later revision has been synthesized to the end. The flat run was stopped by the memory limit after 2 hours 49 minutes in ABC, and a hierarchical run with the speed script was stopped after 80 minutes of mapping `knp_uq`, having mapped every other module. Both runs were made before the queue's write was changed from a chain of 16 write muxes per entry to one lane mux per entry. The queue's output register still reads the ring after the write, so that lane mux stands in front of a 64-to-1 read mux. After the change, `make synth SYN_TOP=knp_uq` finished in 13 minutes with -363.6 ps against the unit port budgets, every failing path starting at `i_flush` |
-| Redirect latency above its limit in the miss loop | With `THETA` at its reset value of 16, the first micro-op after two redirects into the miss loop of `top_perf` comes after 8 cycles on a micro-op cache hit (`top_perf`) and 10 on an I-cache hit (`top_perf_nouc`). The test passes with `THETA` at 24, 32 or 255, so the delay is taken to be a perceptron override in S3 of the block at the redirect target. No waveform was examined. A lower threshold is what brings the copy-40 branch to its limit |
-| Return check of `top_ras_overflow` fails with `THETA` at 16 | One return is predicted wrong while the stack model holds its target. The earlier perceptron index fails the same way with `THETA` at 16 and passes at 40. The cause was not found |
-| Register tests expect the earlier `THETA` reset value | `top_regs` and `top_regs_nouc` read `THETA` after reset and expect 0x28, while the registers now reset it to 0x10 |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
