@@ -179,8 +179,8 @@ slot *s* is updated when
   ``sign(y)`` is +1 for ``y >= 0``, and ``THETA`` is the register value at
   the cycle the request is accepted.
 
-``THETA`` resets to 16, the value at which the copy-40 branch meets its
-limit at every seed measured (see Results).
+``THETA`` resets to 16, the threshold at which the copy-40 branch did best
+among those measured (see Results).
 
 A request with no slot to update is dropped at the queue input and costs no
 RAM cycle. Otherwise the queue holds it until its read-modify-write: all 16
@@ -310,7 +310,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.998, 0.992, 0.992, 0.998, 0.994
+     - 0.996, 0.996, 0.986, 0.996, 0.996
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -319,25 +319,28 @@ Results
      - ``make test-top_copy40_fixed``
 
 Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
-value of ``THETA`` (16). The copy branch finds no entry of any table last
-written by another branch, as counted by the perceptron model. With the
+value of ``THETA`` (16). Seed 3 misses the limit with 7 wrong predictions
+of 500, against 2 at each other seed. The copy branch finds its entry last
+written by another branch only in table 0, in under 2% of its executions
+at every seed, as counted by the perceptron model, and the cause of the
+miss at seed 3 has not been found. Without the bias column the same runs
+reached 0.998, 0.992, 0.992, 0.998 and 0.994. With the
 earlier index (exact start PC, rotated linear fold, entry from the index)
 the random variant reached 0.888 with ``THETA`` at 40. In 13 of the 16
 tables the copy branch then found its entry last written by another branch
 in 34% to 98% of its executions, and each branch was learned separately for
-each of the block starts that reach it. With the new index and ``THETA``
+each of the block starts that reach it. Without the bias column and with ``THETA``
 written over APB at the start of the run (``+theta``) to 20 the random variant reached 0.996, 0.996, 0.992, 0.986 and 0.992 at
 seeds 1 to 5, with 24 it reached 0.994 at seed 1 and 0.988 at seed 2, and
 with 32 it reached 0.974 at seed 1.
 
 Conditional mispredict redirects per 1,000 conditional branches of each
 top-level test at seed 1, with the earlier index and ``THETA`` of 40
-(before) and with the index above and ``THETA`` of 16 (after). The branch
+(before) and with the index and columns above and ``THETA`` of 16 (after). The branch
 count is that of Spike's committed trace of the test's program, and the
 mispredicts are those that the back-end model reports, so tests that send
 a redirect more than once or stop a program early can pass 1,000.
-``top_regs`` is missing because its run stops at the APB testbench's check
-of the ``THETA`` reset value.
+``top_regs`` is missing because it has no figure with the earlier index.
 
 .. list-table::
    :header-rows: 1
@@ -349,15 +352,15 @@ of the ``THETA`` reset value.
    * - ``top_copy40``
      - 63000
      - 484.2
-     - 479.8
+     - 480.2
    * - ``top_copy40_fixed``
      - 63000
      - 13.6
-     - 12.8
+     - 13.3
    * - ``top_smoke``
      - 120
      - 383.3
-     - 366.7
+     - 408.3
    * - ``top_alu_fp``
      - 40
      - 200.0
@@ -365,7 +368,7 @@ of the ``THETA`` reset value.
    * - ``top_rvc``
      - 98
      - 459.2
-     - 551.0
+     - 510.2
    * - ``top_fusion``
      - 40
      - 75.0
@@ -421,7 +424,7 @@ of the ``THETA`` reset value.
    * - ``top_perf``
      - 1600
      - 168.8
-     - 168.1
+     - 156.9
    * - ``top_noncanon``
      - 42
      - 333.3
@@ -433,7 +436,7 @@ of the ``THETA`` reset value.
    * - ``top_perc_toggle``
      - 63000
      - 482.8
-     - 482.5
+     - 482.9
    * - ``top_perc_flush``
      - 3120
      - 409.0
@@ -477,7 +480,7 @@ of the ``THETA`` reset value.
    * - ``top_sv48``
      - 144
      - 166.7
-     - 159.7
+     - 166.7
    * - ``top_vm_switch``
      - 875
      - 113.1
@@ -519,20 +522,22 @@ of the ``THETA`` reset value.
      - 170.3
      - 160.6
 
-The rises above 5% are ``top_rvc`` (45 to 54 mispredicts), ``top_illegal``
-(19 to 20), ``top_stream`` (12 to 13), ``top_vm_perm`` (19 to 22) and
-``top_vm_switch`` (99 to 124). A row holds four columns, one per 16 bytes,
-so two branches less than 16 bytes apart that are both the first branch of
-blocks starting in the same window share their weights, which dense
-compressed code makes common.
+The rises above 5% are ``top_smoke`` (46 to 49 mispredicts), ``top_rvc``
+(45 to 50), ``top_illegal`` (19 to 20), ``top_stream`` (12 to 13),
+``top_vm_perm`` (19 to 22) and ``top_vm_switch`` (99 to 124). A row holds
+four columns, one per 16 bytes, so in tables 1 to 15 two branches less than
+16 bytes apart that are both the first branch of blocks starting in the
+same window share their weights, which dense compressed code makes common.
 
-The redirect latency of ``top_perf`` (8 cycles on a micro-op cache hit,
-10 on an I-cache hit) and ``top_perf_nouc`` (10 cycles) and the return
-check of ``top_ras_overflow`` fail with ``THETA`` at 16 (see the known
-issues). With ``THETA`` set to 16, the earlier index also fails
-``top_perf`` (6 cycles on a micro-op cache hit) and ``top_ras_overflow``,
-and passes ``top_perf_nouc`` (7 cycles). The new index passes ``top_perf``
-with ``THETA`` at 24, 32 or 255 and fails it at 20 and 40.
+Before the bias column, the loop branch of the miss loop of ``top_perf``
+shared its table-0 weight with the random branch 10 bytes before it. The
+loop branch is the first branch of the block that starts after the taken
+random branch, and in the same window. Its sum stayed near zero, and the
+perceptron overrode in S3 the direction of the first block after a
+back-end redirect into the loop, which took the first micro-op to 8 cycles
+on a micro-op cache hit and 10 on an I-cache hit. With the bias column the
+two branches have their own table-0 weights and ``top_perf`` measures 4 and
+6 cycles.
 
 Assertions
 ----------

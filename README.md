@@ -81,7 +81,7 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, I-cache hit, worst case | 7 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.992 to 0.998 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.996, 0.996, 0.986, 0.996, 0.996 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
