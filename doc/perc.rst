@@ -200,7 +200,10 @@ holds its block for that cycle. A forced access gives way to every back-end
 redirect (``i_s0_redirect``) and is forced in the first cycle without one,
 because the redirect target must leave S0 in the redirect cycle to reach the
 queue output within the specification's 4 cycles. When the queue (4 entries) is full,
-``o_train_ready`` is low and the FTQ holds its commit.
+``o_train_ready`` is low and the FTQ holds its commit. The accesses of a full
+queue are then forced at once, without the 8-cycle wait, and still give way to
+redirects. A commit held for the whole wait lets the FTQ fill with older blocks,
+so that S0 finds no room for the target of the next redirect.
 
 Sweep
 -----

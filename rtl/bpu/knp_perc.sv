@@ -93,6 +93,8 @@ module knp_perc
   state_e                              state_nxt;
   logic                                train_req;
   logic                                train_force;
+  logic                                force_waited;
+  logic                                force_full;
   logic                                train_grant;
   knp_perc_row_t  [   PERC_TABLES-1:0] new_row;
   knp_perc_row_t  [   PERC_TABLES-1:0] wr_row_r;
@@ -123,9 +125,13 @@ module knp_perc
       .i_req     (train_req),
       .i_grant   (train_grant),
       .i_redirect(i_s0_redirect),
-      .o_force   (train_force)
+      .o_force   (force_waited)
   );
 
+  // A full queue holds the FTQ commit, so its accesses are forced without the wait. Waiting
+  // there lets the FTQ fill behind the held commit, and a redirect then finds no room for S0.
+  assign force_full  = train_req && !o_train_ready && !i_s0_redirect;
+  assign train_force = force_waited || force_full;
   assign train_grant = train_req && !sweep_r && (!i_s0_valid || train_force);
   assign o_s0_block  = train_force;
 
