@@ -179,6 +179,7 @@ module knp_ifu
   logic                                           ras_restore_push;
   logic                                           ras_restore_pop;
   knp_vaddr_t                                     ras_restore_addr;
+  logic                                           ras_restore_undo;
   logic                                           s2_live;
   knp_ras_ckpt_t                                  s2_ras_ckpt;
   knp_ind_meta_t                                  s2_ind_meta;
@@ -295,6 +296,7 @@ module knp_ifu
       .i_s0_phist       (perc_s0_phist),
       .o_s0_block       (perc_block),
       .o_s1_idx         (perc_s1_idx),
+      .i_s2_ofs         (btb_l1_meta.slot_ofs),
       .o_s3_sum         (perc_s3_sum),
       .i_s3_valid       (perc_s3_valid),
       .i_s3_ptr         (s3_ptr),
@@ -338,7 +340,8 @@ module knp_ifu
       .i_ras_restore_ckpt(ras_restore_ckpt),
       .i_ras_restore_push(ras_restore_push),
       .i_ras_restore_pop (ras_restore_pop),
-      .i_ras_restore_addr(ras_restore_addr)
+      .i_ras_restore_addr(ras_restore_addr),
+      .i_ras_restore_undo(ras_restore_undo)
   );
 
   knp_bpu u_bpu (
@@ -385,6 +388,7 @@ module knp_ifu
       .o_ras_restore_push(ras_restore_push),
       .o_ras_restore_pop (ras_restore_pop),
       .o_ras_restore_addr(ras_restore_addr),
+      .o_ras_restore_undo(ras_restore_undo),
       .i_s0_block        (btb_s0_block),
       .i_btb_ready       (btb_ready),
       .o_l0_wr_valid     (l0_wr_valid),

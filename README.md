@@ -51,7 +51,7 @@ the back end in program order.
 |---|---|---|
 | `knp_bpu` | Next-PC select, S0 to S3, speculative 128-bit global and path history with per-block checkpoints, S2, S3 and predecode overrides | flops |
 | `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block with targets in the block's own 2 MiB region or either neighbour, bimodal counters, trained by read-modify-write only when something changes | L0 flops, L1 `knp_ram_sp` |
-| `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, two-cycle adder tree, S3 override, commit-time training under `THETA`, clear sweep | `knp_ram_sp` |
+| `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, rows by start window and columns by branch position, two-cycle adder tree, S3 override, commit-time training under `THETA`, clear sweep | `knp_ram_sp` |
 | `knp_ind` | Indirect target table, 1,024 entries indexed by PC and path history, trained at commit on a miss or mispredict. Return address stack, 32 entries, pushed and popped in S2, repaired from a per-block checkpoint | table `knp_ram_sp`, stack flops |
 | `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops |
 | `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits, 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, execute permission checks, 16-entry PMP with a 64-byte granule | flops |
@@ -78,11 +78,11 @@ its row, with seed 1. Limits are the specification's.
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
 | The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
-| Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
+| Back-end redirect to first micro-op, I-cache hit, worst case | 7 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between | 0.888 | at least 0.99 | `make test-top_copy40` |
-| Copy-40 branch accuracy after warm-up, 39 fixed branches between | 0.956 | | `make test-top_copy40_fixed` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.996, 0.996, 0.986, 0.996, 0.996 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Return mispredicts after warm-up, calls and returns between code 4 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
