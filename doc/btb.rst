@@ -242,8 +242,10 @@ any of these holds:
   as a difference.
 
 Other requests are accepted and dropped without a RAM cycle.
-``o_train_ready`` is high whenever the 4-entry queue has room, and a request
-must be held stable while it waits.
+``o_train_ready`` is high whenever the 4-entry queue has room or the request
+changes nothing, so a full queue holds only a request that it must queue. It
+therefore depends on ``i_train`` in the same cycle. A request must be held
+stable while it waits.
 
 The engine takes one queued request at a time. It reads the set, waits for
 the row in S2, computes the new entry from the row as read (the entry may

@@ -10,7 +10,8 @@ each committed block to the BTB, the perceptron and the indirect table.
 Storage
 -------
 
-The queue has 32 entries in flops, and all 32 can be live. Pointers carry two
+The queue has 32 entries in flops, and all 32 can be live, the last one only
+after a back-end redirect (see below). Pointers carry two
 bits above the index, so ``ptr_younger`` of ``knp_pkg`` compares ages exactly
 up to a distance of 63, which covers a pointer one past a full queue.
 
@@ -111,10 +112,15 @@ and the pointer advances. ``o_room`` tells the BPU whether a block leaving S0
 in this cycle will find a free entry at its S1. It counts the block in S1 as
 written even when S2 squashes it, to keep the L1 compare out of the S0
 enable, and it uses the write pointer after a restart of this cycle, so a
-redirect never waits for room that the redirect itself frees. A back-end
-redirect finds no room only when it names the entry before the commit
-pointer, and the FTQ compares the port index with that entry's index rather
-than counting from the rebuilt pointer.
+redirect never waits for room that the redirect itself frees. A sequential
+block and the restart of a predecode override find room only when at most
+31 entries will be live with it, so they leave the last entry free. A back-end
+redirect may take that entry, and it finds no room only when it names the
+entry before the commit pointer. The FTQ compares the port index with that
+entry's index rather than counting from the rebuilt pointer. The free entry
+is kept because a commit held by a training queue can let the queue fill with
+blocks that have all executed. A mispredict on the youngest of them would
+otherwise wait in S0 for a commit.
 
 Fetch takes the block at the fetch pointer with valid/ready
 (``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``). When the fetch pointer
@@ -222,9 +228,15 @@ The back end commits one block per cycle, in order, at the commit pointer
 (``i_commit_valid``, ``o_commit_ready``). The entry is freed and, unless the
 record is ``empty``, a training request goes to the BTB and, when the
 entry's perceptron valid bit is set, one to the perceptron in the same cycle.
-``o_commit_ready`` is ``i_btb_train_ready`` and ``i_perc_train_ready`` and a
-free indirect register, and each request is offered only while the others
-are ready, so every trainer takes the block in the same cycle or none does.
+``o_commit_ready`` is high when the indirect register is free or taken this
+cycle and the record is ``empty`` or both ``i_btb_train_ready`` and
+``i_perc_train_ready`` are high. Each request is offered only while the other
+trainers are ready, so every trainer takes the block in the same cycle or
+none does. Both trainers are ready for a request that they would drop, even
+with a full queue, so a full training queue holds only a commit that needs
+it (a BTB change or a perceptron update). Their readies depend on the
+commit record, so ``o_commit_ready`` depends on ``i_commit`` in the same
+cycle.
 
 An indirect training request is formed for a non-empty record whose taken
 instruction is ``CFI_JUMP_IND`` or ``CFI_CALL_IND`` when the entry's indirect

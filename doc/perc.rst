@@ -170,9 +170,8 @@ L1 entry seen at prediction had a conditional branch in slot *s* at an offset
 no later than the last committed offset, and ``taken[s]`` when that branch was
 the committed taken CFI. ``col[s]`` and ``bias_col[s]`` are ``perc_col`` and
 ``perc_bias_col`` of the block start and the slot's offset in that L1 entry,
-so they equal the columns used at prediction. The request is accepted when the training queue has
-room (``o_train_ready``), and with ``t`` = +1 for taken and -1 for not taken,
-slot *s* is updated when
+so they equal the columns used at prediction. With ``t`` = +1 for taken and
+-1 for not taken, slot *s* is updated when
 
 * ``exec[s]`` is set, and
 * ``sign(y) != t`` or ``|y| <= THETA``, where ``y`` is the stored sum,
@@ -182,8 +181,12 @@ slot *s* is updated when
 ``THETA`` resets to 16, the threshold at which the copy-40 branch did best
 among those measured (see Results).
 
-A request with no slot to update is dropped at the queue input and costs no
-RAM cycle. Otherwise the queue holds it until its read-modify-write: all 16
+``o_train_ready`` is high when the 4-entry training queue has room or the
+request updates no slot, so a full queue holds only a request that it must
+queue, and it depends on ``i_train`` and ``i_theta`` in the same cycle. A
+request with no slot to update is accepted and dropped at the queue input
+and costs no RAM cycle. Otherwise the queue holds it until its
+read-modify-write: all 16
 rows at the stored indexes are read in one cycle, and in a later cycle all 16
 rows are written back with, for every updated slot *s*, the weight of bank
 *s* in column ``col[s]`` of each table's row (``bias_col[s]`` in table 0)
@@ -199,11 +202,10 @@ After 8 cycles of waiting for one, the access is forced (``o_s0_block``): S0
 holds its block for that cycle. A forced access gives way to every back-end
 redirect (``i_s0_redirect``) and is forced in the first cycle without one,
 because the redirect target must leave S0 in the redirect cycle to reach the
-queue output within the specification's 4 cycles. When the queue (4 entries) is full,
-``o_train_ready`` is low and the FTQ holds its commit. The accesses of a full
-queue are then forced at once, without the 8-cycle wait, and still give way to
-redirects. A commit held for the whole wait lets the FTQ fill with older blocks,
-so that S0 finds no room for the target of the next redirect.
+queue output within the specification's 4 cycles. While the queue is full,
+the FTQ holds every commit whose request updates a slot, so the accesses of a
+full queue are forced at once, without the 8-cycle wait, and still give way
+to redirects.
 
 Sweep
 -----

@@ -26,6 +26,11 @@ module knp_tb_perc_model
     input knp_ftq_ptr_t  i_s3_ptr,
     input knp_pred_t     i_s3_pred,
 
+    // training request port of the perceptron
+    input logic            i_train_valid,
+    input logic            i_train_ready,
+    input knp_perc_train_t i_train,
+
     // perceptron monitor
     input logic                i_mon_sweep,
     input logic                i_mon_read_valid,
@@ -46,6 +51,7 @@ module knp_tb_perc_model
   localparam int WEIGHT_MIN = -32;
   localparam int WEIGHT_MAX = 31;
   localparam int READ_DELAY = 3;
+  localparam int QUEUE_DEPTH = 4;
   localparam int FLUSH_BOUND = 4;
   localparam int CTRL_SETTLE = 8;
   localparam int MAX_ERRORS = 20;
@@ -147,6 +153,7 @@ module knp_tb_perc_model
   int            n_sums;
   int            n_directions;
   int            n_requests;
+  int            n_held;
   int            n_updates;
   int            n_rows;
   int            n_sweeps;
@@ -454,6 +461,30 @@ module knp_tb_perc_model
     end
   endtask
 
+  // a request may wait only while it updates a slot and the queue is full
+  task automatic hold_check();
+    bit update;
+    bit expect_ready;
+    if (!i_train_valid) return;
+    update = 0;
+    for (int s = 0; s < BANKS; s++) begin
+      int sum;
+      sum = as_signed(i_train.meta.sums[s]);
+      update |= i_train.meta.valid && i_train.exec[s] &&
+          (((sum >= 0) != i_train.taken[s]) || (((sum < 0) ? -sum : sum) <= theta));
+    end
+    expect_ready = !update || (work_q.size() < QUEUE_DEPTH);
+    if (i_train_ready != expect_ready)
+      fail($sformatf(
+           "training ready %b, expected %b (update %b, %0d queued)",
+           i_train_ready,
+           expect_ready,
+           update,
+           work_q.size()
+           ));
+    if (!i_train_ready) n_held++;
+  endtask
+
   // the update decision of an accepted request
   task automatic train_check();
     sums_t sums;
@@ -579,6 +610,7 @@ module knp_tb_perc_model
     n_sums = 0;
     n_directions = 0;
     n_requests = 0;
+    n_held = 0;
     n_updates = 0;
     n_rows = 0;
     n_sweeps = 0;
@@ -628,6 +660,7 @@ module knp_tb_perc_model
 
       read_check();
       pred_check();
+      hold_check();
       train_check();
       write_check();
 
@@ -684,8 +717,9 @@ module knp_tb_perc_model
   final begin
     int min_saturated;
     $display(
-        "perceptron model: %0d reads, %0d sums, %0d directions, %0d requests, %0d updates, %0d rows, %0d sweeps, %0d saturated steps checked",
-        n_reads, n_sums, n_directions, n_requests, n_updates, n_rows, n_sweeps, n_saturated);
+        "perceptron model: %0d reads, %0d sums, %0d directions, %0d requests, %0d held cycles, %0d updates, %0d rows, %0d sweeps, %0d saturated steps checked",
+        n_reads, n_sums, n_directions, n_requests, n_held, n_updates, n_rows, n_sweeps,
+        n_saturated);
     if (work_q.size() != 0)
       $display("perceptron model: %0d updates still queued at the end", work_q.size());
     if (!$value$plusargs("min_perc_saturated=%d", min_saturated)) min_saturated = 0;

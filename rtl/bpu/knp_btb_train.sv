@@ -49,6 +49,7 @@ module knp_btb_train
   knp_btb_work_t                  in_work;
 
   // queue
+  logic                           queue_ready;
   logic                           queue_push;
   logic                           queue_valid;
   logic                           queue_pop;
@@ -140,8 +141,10 @@ module knp_btb_train
       (i_train.meta.hit ? (i_train.meta.straddle != in_work.straddle) : in_work.straddle);
   assign in_change = (|in_ctr_moves) || in_slot_change || in_straddle_change;
 
-  // requests that change nothing are taken and dropped here
-  assign queue_push = i_train_valid && o_train_ready && in_change;
+  // Requests that change nothing are taken and dropped here, also while the queue is full, so a
+  // full queue holds only the commits that need it.
+  assign o_train_ready = i_rst_n && (queue_ready || !in_change);
+  assign queue_push = i_train_valid && queue_ready && in_change;
 
   knp_fifo #(
       .DEPTH(TRAIN_QUEUE_DEPTH),
@@ -151,7 +154,7 @@ module knp_btb_train
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
       .i_push_valid(queue_push),
-      .o_push_ready(o_train_ready),
+      .o_push_ready(queue_ready),
       .i_push_data (in_work),
       .o_pop_valid (queue_valid),
       .i_pop_ready (queue_pop),
@@ -333,6 +336,9 @@ module knp_btb_train
 
   a_push_only_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> in_change);
+
+  a_full_holds_only_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_train_ready |-> in_change);
 
   a_force_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_force |-> i_grant);

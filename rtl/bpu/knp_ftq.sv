@@ -122,6 +122,11 @@ module knp_ftq
   // all entries are used, as two extra pointer bits let ptr_younger read a distance of 32 correctly
   localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
 
+  // Prediction and predecode overrides leave the last entry free. A commit held by a training
+  // queue can let the FTQ fill with blocks that have executed, and the target of a back-end
+  // redirect on the youngest of them must still find room in S0.
+  localparam int unsigned FTQ_PREDICT_LIMIT = FTQ_DEPTH - 1;
+
   typedef logic [FTQ_IDX_W-1:0] idx_t;
 
   // a smaller queue keeps the package pointer, which must hold the index and two wrap bits
@@ -181,7 +186,9 @@ module knp_ftq
   knp_flush_t                     squash_r;
   knp_ftq_ptr_t                   cut_ptr;
   idx_t                           cut_idx;
-  logic                           train_ready;
+  logic                           btb_train_ok;
+  logic                           perc_train_ok;
+  logic                           ind_train_ok;
   logic                           target_ok;
   logic                           ind_need;
   logic                           ind_pend_r;
@@ -358,16 +365,18 @@ module knp_ftq
   assign o_final_ptr_nxt = final_ptr_nxt;
   assign o_wr_ptr = wr_ptr_r;
 
-  // commit and training, offered to both trainers and taken by both in one cycle; an indirect
-  // request waits in its own register, and commit stalls only while that is occupied
-  assign train_ready = i_btb_train_ready && i_perc_train_ready &&
-      (!ind_pend_r || i_ind_train_ready);
-  assign o_commit_ready = i_rst_n && train_ready;
+  // Commit and training, offered to both trainers and taken by both in one cycle. An indirect
+  // request waits in its own register. A trainer is ready for every request that it would drop,
+  // so a full queue holds only the commits that need it, and an empty record needs neither.
+  assign btb_train_ok = i_commit.empty || i_btb_train_ready;
+  assign perc_train_ok = i_commit.empty || i_perc_train_ready;
+  assign ind_train_ok = !ind_pend_r || i_ind_train_ready;
+  assign o_commit_ready = i_rst_n && btb_train_ok && perc_train_ok && ind_train_ok;
   assign commit_fire = i_commit_valid && o_commit_ready;
-  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && i_perc_train_ready &&
-      (!ind_pend_r || i_ind_train_ready);
-  assign o_perc_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && i_btb_train_ready &&
-      (!ind_pend_r || i_ind_train_ready) && perc_r[commit_idx].valid;
+  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && perc_train_ok &&
+      ind_train_ok;
+  assign o_perc_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && btb_train_ok &&
+      ind_train_ok && perc_r[commit_idx].valid;
   assign commit_meta = meta_r[commit_idx];
 
   // the branches of the l1 slots that executed, as the bimodal counters see them
@@ -449,8 +458,8 @@ module knp_ftq
 
   // the block in s1 counts as written even if s2 squashes it, which keeps the l1 compare out of
   // the s0 enable at the cost of one entry in that cycle
-  assign room_seq = (FTQ_PTR_W'(wr_ptr_r + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE));
-  assign room_pd = (FTQ_PTR_W'(pd_ptr + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE));
+  assign room_seq = (FTQ_PTR_W'(wr_ptr_r + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_PREDICT_LIMIT));
+  assign room_pd = (FTQ_PTR_W'(pd_ptr + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_PREDICT_LIMIT));
 
   // A back-end redirect leaves no room only when it names the entry before the commit pointer.
   // That is compared at the port index to keep the pointer adder out of the s0 enable.
@@ -693,7 +702,7 @@ module knp_ftq
 
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_room == (occupancy_nxt < FTQ_PTR_W'(FTQ_USABLE)));
+      o_room == (occupancy_nxt < FTQ_PTR_W'(i_redirect_valid ? FTQ_USABLE : FTQ_PREDICT_LIMIT)));
 
   a_redirect_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -78,6 +78,7 @@ module knp_perc
   // queue input
   logic           [    PERC_BANKS-1:0] in_update;
   knp_perc_work_t                      in_work;
+  logic                                queue_ready;
   logic                                queue_push;
   logic                                queue_valid;
   logic                                queue_pop;
@@ -128,9 +129,9 @@ module knp_perc
       .o_force   (force_waited)
   );
 
-  // A full queue holds the FTQ commit, so its accesses are forced without the wait. Waiting
-  // there lets the FTQ fill behind the held commit, and a redirect then finds no room for S0.
-  assign force_full  = train_req && !o_train_ready && !i_s0_redirect;
+  // A full queue holds the FTQ commits that update, so its accesses are forced without the wait.
+  // Waiting there lets the FTQ fill behind a held commit, and a redirect then finds no room for S0.
+  assign force_full  = train_req && !queue_ready && !i_s0_redirect;
   assign train_force = force_waited || force_full;
   assign train_grant = train_req && !sweep_r && (!i_s0_valid || train_force);
   assign o_s0_block  = train_force;
@@ -235,8 +236,10 @@ module knp_perc
     in_work.taken = i_train.taken;
   end
 
-  // requests that update nothing are taken and dropped here
-  assign queue_push = i_train_valid && o_train_ready && (|in_update);
+  // Requests that update nothing are taken and dropped here, also while the queue is full, so a
+  // full queue holds only the commits that need it.
+  assign o_train_ready = i_rst_n && (queue_ready || !(|in_update));
+  assign queue_push = i_train_valid && queue_ready && (|in_update);
 
   knp_fifo #(
       .DEPTH(PERC_QUEUE_DEPTH),
@@ -246,7 +249,7 @@ module knp_perc
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
       .i_push_valid(queue_push),
-      .o_push_ready(o_train_ready),
+      .o_push_ready(queue_ready),
       .i_push_data (in_work),
       .o_pop_valid (queue_valid),
       .i_pop_ready (queue_pop),
@@ -346,6 +349,9 @@ module knp_perc
   a_row_follows_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (train_grant && state_r == ST_READ) |=> (state_r == ST_ROW));
+
+  a_full_holds_only_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_train_ready |-> (|in_update));
 
   a_train_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1219,7 +1219,7 @@ module tb_ftq;
       cp = exp_commit_ptr;
       ind_free = !ind_train_valid || ind_train_ready;
       if (drive_cm.ftq_idx != cp[4:0]) fail("commit record out of order");
-      if (commit_ready != (train_ready && ind_free))
+      if (commit_ready != ((drive_cm.empty || train_ready) && ind_free))
         fail("commit ready differs from training ready");
       if (train_valid != (!drive_cm.empty && ind_free))
         fail("training request without a non-empty commit");
