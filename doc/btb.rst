@@ -316,7 +316,8 @@ Assertions
        order, ``REGION_NONE`` only in return and indirect slots, lookup
        answered two cycles later
    * - ``knp_btb_train``
-     - Request held while not ready, a RAM access only with queued work,
+     - Request held while not ready and refused only when it changes
+       something, a RAM access only with queued work,
        only changing requests queued, a return or indirect type and a zero
        target in work installed with ``REGION_NONE``, ``o_s0_block`` never in consecutive
        cycles and always granted, wait bounded, row returned two cycles

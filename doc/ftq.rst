@@ -403,8 +403,9 @@ fail on any perceptron lookup, S3 override or perceptron training request.
 They include ``knp_ind`` with the table and the RAS target disabled, so
 every L1 target stands and the prediction model is unchanged, while the
 lookups, forced training accesses, pushes, pops and repairs run with their
-assertions. The model checks that ``o_commit_ready`` and the BTB request
-follow the indirect register, and checks every indirect training request
+assertions. The model checks that ``o_commit_ready`` follows the BTB's
+ready (ignored for an ``empty`` record) and the indirect register, that the
+BTB request follows the indirect register, and checks every indirect training request
 (index and tag from the block start and the path-history checkpoint with the
 formulas of the indirect manual, target, ``target_ok``, no hit) against the
 committed indirect jumps and calls, in order. ``ftq_random`` fails without an

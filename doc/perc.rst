@@ -315,7 +315,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.996, 0.996, 0.986, 0.996, 0.996
+     - 0.990, 1.000, 0.996, 0.992, 0.990
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -324,28 +324,33 @@ Results
      - ``make test-top_copy40_fixed``
 
 Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
-value of ``THETA`` (16). Seed 3 misses the limit with 7 wrong predictions
-of 500, against 2 at each other seed. The copy branch finds its entry last
-written by another branch only in table 0, in under 2% of its executions
-at every seed, as counted by the perceptron model, and the cause of the
-miss at seed 3 has not been found. Without the bias column the same runs
-reached 0.998, 0.992, 0.992, 0.998 and 0.994. With the
-earlier index (exact start PC, rotated linear fold, entry from the index)
-the random variant reached 0.888 with ``THETA`` at 40. In 13 of the 16
-tables the copy branch then found its entry last written by another branch
-in 34% to 98% of its executions, and each branch was learned separately for
-each of the block starts that reach it. Without the bias column and with ``THETA``
-written over APB at the start of the run (``+theta``) to 20 the random variant reached 0.996, 0.996, 0.992, 0.986 and 0.992 at
-seeds 1 to 5, with 24 it reached 0.994 at seed 1 and 0.988 at seed 2, and
-with 32 it reached 0.974 at seed 1.
+value of ``THETA`` (16). Seeds 1 and 5 meet the limit with 5 wrong
+predictions of 500, the most that it allows, so the margin is one
+prediction. At seed 1 the perceptron model counts the copy branch's entry as
+last written by another branch only in table 0, in 1.7% of its executions
+and in none after warm-up. With the earlier index (exact start PC, rotated
+linear fold, entry from the index) the random variant reached 0.888 with
+``THETA`` at 40. In 13 of the 16 tables the copy branch then found its entry
+last written by another branch in 34% to 98% of its executions, and each
+branch was learned separately for each of the block starts that reach it.
+Without the bias column the same index reached 0.998, 0.992, 0.992, 0.998
+and 0.994, at a revision where a full training queue still held every
+commit. Without the bias column and with
+``THETA`` written over APB at the start of the run (``+theta``) to 20 the
+random variant reached 0.996, 0.996, 0.992, 0.986 and 0.992 at seeds 1 to 5,
+with 24 it reached 0.994 at seed 1 and 0.988 at seed 2, and with 32 it
+reached 0.974 at seed 1.
 
-Conditional mispredict redirects per 1,000 conditional branches of each
-top-level test at seed 1, with the earlier index and ``THETA`` of 40
-(before) and with the index and columns above and ``THETA`` of 16 (after). The branch
-count is that of Spike's committed trace of the test's program, and the
-mispredicts are those that the back-end model reports, so tests that send
-a redirect more than once or stop a program early can pass 1,000.
-``top_regs`` is missing because it has no figure with the earlier index.
+Conditional mispredict redirects per 1,000 conditional branches of every
+top-level test at seed 1, on the revision before the index above (earlier
+index, ``THETA`` of 40, a full training queue holding every commit) and
+with the index and columns above, ``THETA`` of 16 and the training queues
+of this manual and the BTB manual. The branch count is that of Spike's
+committed trace of the test's program (B-type and compressed conditional
+branches), and the mispredicts are those that the back-end model reports, so
+tests that send a redirect more than once or stop a program early can pass
+1,000. ``top_stream_pf_fast`` stops at its prefetch comparison before the
+report and has no figure after the change.
 
 .. list-table::
    :header-rows: 1
@@ -354,26 +359,18 @@ a redirect more than once or stop a program early can pass 1,000.
      - Branches
      - Before
      - After
-   * - ``top_copy40``
-     - 63000
-     - 484.2
-     - 480.2
-   * - ``top_copy40_fixed``
-     - 63000
-     - 13.6
-     - 13.3
    * - ``top_smoke``
      - 120
      - 383.3
-     - 408.3
+     - 400.0
    * - ``top_alu_fp``
      - 40
      - 200.0
-     - 200.0
+     - 225.0
    * - ``top_rvc``
      - 98
      - 459.2
-     - 510.2
+     - 459.2
    * - ``top_fusion``
      - 40
      - 75.0
@@ -385,7 +382,7 @@ a redirect more than once or stop a program early can pass 1,000.
    * - ``top_calls``
      - 265
      - 86.8
-     - 86.8
+     - 83.0
    * - ``top_indirect``
      - 200
      - 30.0
@@ -393,7 +390,7 @@ a redirect more than once or stop a program early can pass 1,000.
    * - ``top_illegal``
      - 92
      - 206.5
-     - 217.4
+     - 228.3
    * - ``top_fencei``
      - 6
      - 333.3
@@ -405,7 +402,7 @@ a redirect more than once or stop a program early can pass 1,000.
    * - ``top_traps``
      - 132
      - 98.5
-     - 90.9
+     - 98.5
    * - ``top_sv39``
      - 4
      - 750.0
@@ -415,37 +412,57 @@ a redirect more than once or stop a program early can pass 1,000.
      - 12.7
      - 13.8
    * - ``top_branches``
-     - 3120
+     - 3,120
      - 264.7
-     - 258.3
+     - 262.2
    * - ``top_interrupts``
-     - 3120
+     - 3,120
      - 248.4
-     - 252.2
+     - 244.2
    * - ``top_reset``
      - 265
      - 98.1
-     - 98.1
+     - 101.9
    * - ``top_perf``
-     - 1600
+     - 1,600
      - 168.8
-     - 156.9
+     - 158.8
    * - ``top_noncanon``
      - 42
      - 333.3
-     - 333.3
+     - 357.1
+   * - ``top_regs``
+     - 3,000
+     - 146.3
+     - 140.0
+   * - ``top_stream_pf``
+     - 943
+     - 21.2
+     - 18.0
+   * - ``top_stream_pf_fast``
+     - 943
+     - 12.7
+     - not reported
+   * - ``top_copy40``
+     - 63,000
+     - 484.2
+     - 480.3
+   * - ``top_copy40_fixed``
+     - 63,000
+     - 13.6
+     - 13.0
    * - ``top_perc_theta``
-     - 3120
+     - 3,120
      - 261.9
-     - 259.0
+     - 258.3
    * - ``top_perc_toggle``
-     - 63000
+     - 63,000
      - 482.8
-     - 482.9
+     - 483.2
    * - ``top_perc_flush``
-     - 3120
+     - 3,120
      - 409.0
-     - 402.9
+     - 424.4
    * - ``top_pred_off``
      - 200
      - 30.0
@@ -457,11 +474,11 @@ a redirect more than once or stop a program early can pass 1,000.
    * - ``top_ras_overflow``
      - 864
      - 48.6
-     - 47.5
+     - 46.3
    * - ``top_ras_backend``
      - 960
      - 329.2
-     - 333.3
+     - 330.2
    * - ``top_ras_overrides``
      - 11
      - 363.6
@@ -471,11 +488,11 @@ a redirect more than once or stop a program early can pass 1,000.
      - 333.3
      - 333.3
    * - ``top_ind_pattern``
-     - 3000
+     - 3,000
      - 0.3
      - 0.3
    * - ``top_far_targets``
-     - 4080
+     - 4,080
      - 4.2
      - 3.9
    * - ``top_vm_perm``
@@ -489,7 +506,7 @@ a redirect more than once or stop a program early can pass 1,000.
    * - ``top_vm_switch``
      - 875
      - 113.1
-     - 141.7
+     - 121.1
    * - ``top_vm_fault``
      - 35
      - 428.6
@@ -503,36 +520,157 @@ a redirect more than once or stop a program early can pass 1,000.
      - 526.3
      - 526.3
    * - ``top_uc_perf``
-     - 1200
+     - 1,200
      - 19.2
-     - 19.2
+     - 18.3
+   * - ``top_uc_redirect``
+     - 2,400
+     - 260.8
+     - 258.3
+   * - ``top_uc_redirect_l0off``
+     - 2,400
+     - 256.2
+     - 254.6
    * - ``top_uc_b2b``
-     - 4500
+     - 4,500
      - 1020.7
-     - 983.6
+     - 1021.8
    * - ``top_uc_smc``
      - 408
      - 51.5
-     - 51.5
+     - 53.9
    * - ``top_uc_sfence``
      - 784
      - 38.3
-     - 38.3
+     - 37.0
+   * - ``top_uc_flush``
+     - 265
+     - 83.0
+     - 83.0
+   * - ``top_uc_straddle``
+     - 6
+     - 166.7
+     - 166.7
+   * - ``top_uc_collide``
+     - 3,120
+     - 264.7
+     - 261.2
    * - ``top_uc_fuse_split``
      - 200
      - 35.0
      - 35.0
+   * - ``top_smoke_nouc``
+     - 120
+     - 375.0
+     - 366.7
+   * - ``top_alu_fp_nouc``
+     - 40
+     - 175.0
+     - 200.0
+   * - ``top_rvc_nouc``
+     - 98
+     - 428.6
+     - 449.0
+   * - ``top_fusion_nouc``
+     - 40
+     - 75.0
+     - 75.0
+   * - ``top_straddle_nouc``
+     - 6
+     - 166.7
+     - 166.7
+   * - ``top_calls_nouc``
+     - 265
+     - 86.8
+     - 83.0
+   * - ``top_indirect_nouc``
+     - 200
+     - 30.0
+     - 25.0
+   * - ``top_illegal_nouc``
+     - 92
+     - 250.0
+     - 250.0
+   * - ``top_fencei_nouc``
+     - 6
+     - 333.3
+     - 333.3
+   * - ``top_axi_error_nouc``
+     - 15
+     - 733.3
+     - 733.3
+   * - ``top_traps_nouc``
+     - 132
+     - 98.5
+     - 83.3
+   * - ``top_sv39_nouc``
+     - 4
+     - 750.0
+     - 750.0
+   * - ``top_stream_nouc``
+     - 943
+     - 13.8
+     - 13.8
+   * - ``top_branches_nouc``
+     - 3,120
+     - 259.6
+     - 259.9
+   * - ``top_interrupts_nouc``
+     - 3,120
+     - 249.0
+     - 242.3
+   * - ``top_reset_nouc``
+     - 265
+     - 94.3
+     - 94.3
+   * - ``top_perf_nouc``
+     - 1,600
+     - 168.1
+     - 155.0
+   * - ``top_noncanon_nouc``
+     - 42
+     - 333.3
+     - 333.3
+   * - ``top_regs_nouc``
+     - 3,000
+     - 140.0
+     - 133.7
    * - ``top_random``
-     - 6196
+     - 6,196
      - 170.3
-     - 160.6
+     - 165.6
+   * - ``top_random_nouc``
+     - 6,196
+     - 164.3
+     - 161.2
+   * - ``top_random_s4``
+     - 4,280
+     - 90.9
+     - 69.2
+   * - ``top_random_evict``
+     - 1,382
+     - 142.5
+     - 136.0
+   * - ``top_random_stress_s2``
+     - 9,529
+     - 158.3
+     - 145.3
+   * - ``top_random_vm``
+     - 4,491
+     - 145.6
+     - 144.5
+   * - ``top_random_vm48``
+     - 4,336
+     - 176.4
+     - 182.7
 
-The rises above 5% are ``top_smoke`` (46 to 49 mispredicts), ``top_rvc``
-(45 to 50), ``top_illegal`` (19 to 20), ``top_stream`` (12 to 13),
-``top_vm_perm`` (19 to 22) and ``top_vm_switch`` (99 to 124). A row holds
-four columns, one per 16 bytes, so in tables 1 to 15 two branches less than
-16 bytes apart that are both the first branch of blocks starting in the
-same window share their weights, which dense compressed code makes common.
+The rises above 5% are ``top_alu_fp`` (8 to 9 mispredicts),
+``top_alu_fp_nouc`` (7 to 8), ``top_illegal`` (19 to 21), ``top_stream``
+(12 to 13), ``top_noncanon`` (14 to 15), ``top_vm_perm`` (19 to 22) and
+``top_vm_switch`` (99 to 106). A row holds four columns, one per 16 bytes,
+so in tables 1 to 15 two branches less than 16 bytes apart that are both
+the first branch of blocks starting in the same window share their weights,
+which dense compressed code makes common.
 
 Before the bias column, the loop branch of the miss loop of ``top_perf``
 shared its table-0 weight with the random branch 10 bytes before it. The
@@ -550,5 +688,6 @@ Assertions
 The module asserts that a lookup is never made during a sweep or a forced
 access, that a training access and a lookup never meet in one cycle, that a
 forced access is granted, that the wait never passes its bound, that the read
-data of a training read returns in the next cycle, and that the queue input is
-held while it is not ready.
+data of a training read returns in the next cycle, that the queue input is
+held while it is not ready, and that only a request that updates a slot is
+refused.

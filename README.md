@@ -78,10 +78,10 @@ its row, with seed 1. Limits are the specification's.
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
 | The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
-| Back-end redirect to first micro-op, I-cache hit, worst case | 7 cycles | 8 | `make test-top_perf_nouc` |
+| Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.996, 0.996, 0.986, 0.996, 0.996 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 1.000, 0.996, 0.992, 0.990 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
@@ -89,10 +89,10 @@ its row, with seed 1. Limits are the specification's.
 | Indirect jumps to code 4 MiB away, wrong targets after warm-up (the target model expects 0) | 0 | | `make test-top_far_targets` |
 | Jumps, calls and branches across a 2 MiB boundary, overrides at predecode and mispredicts after warm-up | 0 and 0 | | `make test-top_far_targets` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
-| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.835 and 3.028 | on not below off | `make test-top_stream_pf` |
-| Demand misses of those passes, prefetch off and on | 2,687 and 2,721 | | `make test-top_stream_pf` |
-| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.262 and 4.282 | on not below off | `make test-top_stream_pf_fast` |
-| Demand misses of those passes, prefetch off and on | 2,514 and 2,530 | | `make test-top_stream_pf_fast` |
+| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.727 and 2.977 | on not below off | `make test-top_stream_pf` |
+| Demand misses of those passes, prefetch off and on | 2,755 and 2,743 | | `make test-top_stream_pf` |
+| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.282 and 4.259 | on not below off | `make test-top_stream_pf_fast` |
+| Demand misses of those passes, prefetch off and on | 2,502 and 2,519 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 469,885 and 40 | | `make synth` |
@@ -186,8 +186,8 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Copy-40 accuracy below 0.99 | `top_copy40` reaches 0.888 after two layouts of the history segments. Its per-table counts show that after warm-up the copy branch finds its entry last written by another branch in 66% to 92% of lookups in tables 3 to 9 and 98% in tables 13 to 15, so aliasing under the linear index, not the segment layout, holds it below the limit. `top_copy40_fixed`, where no other branch shares the entries, reaches 0.956 |
-| Training queues can hold commits long enough to fill the FTQ | While the perceptron's training queue is full, commit ready is low for every block, including blocks that need no update, and the BTB's training queue does the same. The FTQ can then fill, and the first block after a back-end redirect waits for room. `top_uc_redirect` measures 4 cycles at seed 1, but a perceptron that trains more often gave 6 cycles on one redirect in 578 in the same test |
+| Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Prediction therefore leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. That entry is lost to run-ahead in every other case, and `top_stream_pf`, whose back end commits 40 to 80 cycles late, fell from 2.835 and 3.028 micro-ops per cycle (prefetch off and on) to 2.727 and 2.977 |
+| Prefetch slower than no prefetch on the fast stream | `top_stream_pf_fast` measures 4.259 micro-ops per cycle with prefetch on against 4.282 with it off at seed 1, and fails its check. The prefetch pass also has more demand misses (2,519 against 2,502). The difference is within the spread across seeds: the revision before the perceptron index change passes at seed 1 (4.282 against 4.262) but fails at seed 2 (4.265 against 4.299), and this revision passes at seed 2. It is listed in `dv/known_failures` |
 | Timing at 384 MHz not known for the whole design | `make synth` gave -962.6 ps worst setup slack on an old revision. It now keeps the module hierarchy and maps one module at a time with the speed script, because the flat mapping ran out of memory. No whole-design run of the current revision has finished. Every unit but the micro-op cache has been synthesized alone (`make synth SYN_TOP=...`, figures in `doc/synthesis.rst`). The paths estimated across units from those runs all have positive slack, from 138.9 ps (back-end redirect into the I-cache flush) up, but they include no wire between units and the perceptron index path is not estimated |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
 | Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,063 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 4.7 ps of slack. ABC's speed script adds 10,877 buffers |
