@@ -10,8 +10,7 @@ each committed block to the BTB, the perceptron and the indirect table.
 Storage
 -------
 
-The queue has 32 entries in flops, and all 32 can be live, the last one only
-after a back-end redirect (see below). Pointers carry two
+The queue has 32 entries in flops, and all 32 can be live. Pointers carry two
 bits above the index, so ``ptr_younger`` of ``knp_pkg`` compares ages exactly
 up to a distance of 63, which covers a pointer one past a full queue.
 
@@ -112,15 +111,22 @@ and the pointer advances. ``o_room`` tells the BPU whether a block leaving S0
 in this cycle will find a free entry at its S1. It counts the block in S1 as
 written even when S2 squashes it, to keep the L1 compare out of the S0
 enable, and it uses the write pointer after a restart of this cycle, so a
-redirect never waits for room that the redirect itself frees. A sequential
-block and the restart of a predecode override find room only when at most
-31 entries will be live with it, so they leave the last entry free. A back-end
-redirect may take that entry, and it finds no room only when it names the
-entry before the commit pointer. The FTQ compares the port index with that
-entry's index rather than counting from the rebuilt pointer. The free entry
-is kept because a commit held by a training queue can let the queue fill with
-blocks that have all executed. A mispredict on the youngest of them would
-otherwise wait in S0 for a commit.
+redirect never waits for room that the redirect itself frees. A back-end
+redirect finds no room only when it names the entry before the commit
+pointer, and the FTQ compares the port index with that entry's index rather
+than counting from the rebuilt pointer.
+
+A commit held by a training queue can let the queue fill with blocks that
+have all executed, and a mispredict on the youngest of them would then wait
+in S0 for a commit. The FTQ therefore keeps the last entry for a back-end
+redirect while commits are being held. A 5-bit counter is set to 31 in every
+cycle in which ``i_commit_valid`` is high and ``o_commit_ready`` low, counts
+down by one in every other cycle until it reaches 0, and is cleared by reset.
+While it is not 0, a sequential block and the restart of a predecode
+override find room only when at most 31 entries will be live with them. A
+back-end redirect may still take the last entry. Entries that are already
+live stay, so the limit takes effect once commits have brought the queue
+below 32.
 
 Fetch takes the block at the fetch pointer with valid/ready
 (``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``). When the fetch pointer

@@ -122,10 +122,12 @@ module knp_ftq
   // all entries are used, as two extra pointer bits let ptr_younger read a distance of 32 correctly
   localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
 
-  // Prediction and predecode overrides leave the last entry free. A commit held by a training
-  // queue can let the FTQ fill with blocks that have executed, and the target of a back-end
-  // redirect on the youngest of them must still find room in S0.
-  localparam int unsigned FTQ_PREDICT_LIMIT = FTQ_DEPTH - 1;
+  // Within HOLD_KEEP cycles of a held commit, prediction and predecode overrides leave the last
+  // entry free. A commit held by a training queue can let the FTQ fill with blocks that have
+  // executed, and the target of a back-end redirect on the youngest of them must still find room
+  // in S0.
+  localparam int unsigned HOLD_KEEP = 31;
+  localparam int unsigned HOLD_W = $clog2(HOLD_KEEP + 1);
 
   typedef logic [FTQ_IDX_W-1:0] idx_t;
 
@@ -187,6 +189,8 @@ module knp_ftq
   knp_ftq_ptr_t                   cut_ptr;
   idx_t                           cut_idx;
   logic                           btb_train_ok;
+  logic           [   HOLD_W-1:0] hold_age_r;
+  knp_ftq_ptr_t                   predict_limit;
   logic                           perc_train_ok;
   logic                           ind_train_ok;
   logic                           target_ok;
@@ -416,6 +420,17 @@ module knp_ftq
                                                            i_commit.cfi == CFI_CALL_IND) &&
       (!commit_ind_meta.hit || ind_wrong_r[commit_idx]);
 
+  // cycles since a training queue last held a commit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_age_r <= '0;
+    end else if (i_commit_valid && !o_commit_ready) begin
+      hold_age_r <= HOLD_W'(HOLD_KEEP);
+    end else if (hold_age_r != '0) begin
+      hold_age_r <= hold_age_r - 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ind_pend_r <= 1'b0;
@@ -458,8 +473,9 @@ module knp_ftq
 
   // the block in s1 counts as written even if s2 squashes it, which keeps the l1 compare out of
   // the s0 enable at the cost of one entry in that cycle
-  assign room_seq = (FTQ_PTR_W'(wr_ptr_r + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_PREDICT_LIMIT));
-  assign room_pd = (FTQ_PTR_W'(pd_ptr + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_PREDICT_LIMIT));
+  assign predict_limit = FTQ_PTR_W'(FTQ_USABLE) - FTQ_PTR_W'(hold_age_r != '0);
+  assign room_seq = (FTQ_PTR_W'(wr_ptr_r + 1'b1 - commit_ptr_r) < predict_limit);
+  assign room_pd = (FTQ_PTR_W'(pd_ptr + 1'b1 - commit_ptr_r) < predict_limit);
 
   // A back-end redirect leaves no room only when it names the entry before the commit pointer.
   // That is compared at the port index to keep the pointer adder out of the s0 enable.
@@ -702,7 +718,7 @@ module knp_ftq
 
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_room == (occupancy_nxt < FTQ_PTR_W'(i_redirect_valid ? FTQ_USABLE : FTQ_PREDICT_LIMIT)));
+      o_room == (occupancy_nxt < (i_redirect_valid ? FTQ_PTR_W'(FTQ_USABLE) : predict_limit)));
 
   a_redirect_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -186,7 +186,7 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Prediction therefore leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. That entry is lost to run-ahead in every other case, and `top_stream_pf`, whose back end commits 40 to 80 cycles late, fell from 2.835 and 3.028 micro-ops per cycle (prefetch off and on) to 2.727 and 2.977 |
+| Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
 | Prefetch slower than no prefetch on the fast stream | `top_stream_pf_fast` measures 4.259 micro-ops per cycle with prefetch on against 4.282 with it off at seed 1, and fails its check. The prefetch pass also has more demand misses (2,519 against 2,502). The difference is within the spread across seeds: the revision before the perceptron index change passes at seed 1 (4.282 against 4.262) but fails at seed 2 (4.265 against 4.299), and this revision passes at seed 2. It is listed in `dv/known_failures` |
 | Timing at 384 MHz not known for the whole design | `make synth` gave -962.6 ps worst setup slack on an old revision. It now keeps the module hierarchy and maps one module at a time with the speed script, because the flat mapping ran out of memory. No whole-design run of the current revision has finished. Every unit but the micro-op cache has been synthesized alone (`make synth SYN_TOP=...`, figures in `doc/synthesis.rst`). The paths estimated across units from those runs all have positive slack, from 138.9 ps (back-end redirect into the I-cache flush) up, but they include no wire between units and the perceptron index path is not estimated |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
