@@ -491,24 +491,27 @@ the pass with prefetch must not be slower.
      - Prefetch on
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
-     - 2.835
-     - 3.028
+     - 2.808
+     - 3.037
    * - Demand misses, same run
-     - 2,687
-     - 2,721
+     - 2,710
+     - 2,719
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 989 and 993
+     - 953 and 954
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
-     - 4.262
-     - 4.282
+     - 4.261
+     - 4.246
    * - Demand misses, same run
-     - 2,514
-     - 2,530
+     - 2,504
+     - 2,540
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 9 and 13
+     - 8 and 13
+
+The pass with prefetch misses the limit on the default back end, at seeds 1
+and 2, by less than the spread across seeds. It is a known issue.
 
 A use may belong to a prefetch issued just before the pass began, so uses can
 exceed bursts.

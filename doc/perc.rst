@@ -315,7 +315,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.990, 1.000, 0.996, 0.992, 0.990
+     - 0.990, 1.000, 0.996, 0.992, 0.996
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -324,9 +324,8 @@ Results
      - ``make test-top_copy40_fixed``
 
 Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
-value of ``THETA`` (16). Seeds 1 and 5 meet the limit with 5 wrong
-predictions of 500, the most that it allows, so the margin is one
-prediction. At seed 1 the perceptron model counts the copy branch's entry as
+value of ``THETA`` (16). Seed 1 meets the limit with 5 wrong predictions
+of 500, the most that it allows, so the margin is one prediction. At seed 1 the perceptron model counts the copy branch's entry as
 last written by another branch only in table 0, in 1.7% of its executions
 and in none after warm-up. With the earlier index (exact start PC, rotated
 linear fold, entry from the index) the random variant reached 0.888 with
@@ -410,7 +409,7 @@ report and has no figure after the change.
    * - ``top_stream``
      - 943
      - 12.7
-     - 13.8
+     - 12.7
    * - ``top_branches``
      - 3,120
      - 264.7
@@ -422,7 +421,7 @@ report and has no figure after the change.
    * - ``top_reset``
      - 265
      - 98.1
-     - 101.9
+     - 98.1
    * - ``top_perf``
      - 1,600
      - 168.8
@@ -438,7 +437,7 @@ report and has no figure after the change.
    * - ``top_stream_pf``
      - 943
      - 21.2
-     - 18.0
+     - 21.2
    * - ``top_stream_pf_fast``
      - 943
      - 12.7
@@ -506,7 +505,7 @@ report and has no figure after the change.
    * - ``top_vm_switch``
      - 875
      - 113.1
-     - 121.1
+     - 138.3
    * - ``top_vm_fault``
      - 35
      - 428.6
@@ -542,7 +541,7 @@ report and has no figure after the change.
    * - ``top_uc_sfence``
      - 784
      - 38.3
-     - 37.0
+     - 38.3
    * - ``top_uc_flush``
      - 265
      - 83.0
@@ -634,27 +633,27 @@ report and has no figure after the change.
    * - ``top_regs_nouc``
      - 3,000
      - 140.0
-     - 133.7
+     - 132.7
    * - ``top_random``
      - 6,196
      - 170.3
-     - 165.6
+     - 165.9
    * - ``top_random_nouc``
      - 6,196
      - 164.3
-     - 161.2
+     - 165.1
    * - ``top_random_s4``
      - 4,280
      - 90.9
-     - 69.2
+     - 65.0
    * - ``top_random_evict``
      - 1,382
      - 142.5
-     - 136.0
+     - 138.2
    * - ``top_random_stress_s2``
      - 9,529
      - 158.3
-     - 145.3
+     - 144.0
    * - ``top_random_vm``
      - 4,491
      - 145.6
@@ -662,15 +661,15 @@ report and has no figure after the change.
    * - ``top_random_vm48``
      - 4,336
      - 176.4
-     - 182.7
+     - 181.7
 
 The rises above 5% are ``top_alu_fp`` (8 to 9 mispredicts),
-``top_alu_fp_nouc`` (7 to 8), ``top_illegal`` (19 to 21), ``top_stream``
-(12 to 13), ``top_noncanon`` (14 to 15), ``top_vm_perm`` (19 to 22) and
-``top_vm_switch`` (99 to 106). A row holds four columns, one per 16 bytes,
-so in tables 1 to 15 two branches less than 16 bytes apart that are both
-the first branch of blocks starting in the same window share their weights,
-which dense compressed code makes common.
+``top_alu_fp_nouc`` (7 to 8), ``top_illegal`` (19 to 21), ``top_noncanon``
+(14 to 15), ``top_vm_perm`` (19 to 22) and ``top_vm_switch`` (99 to 121).
+A row holds four columns, one per 16 bytes, so in tables 1 to 15 two
+branches less than 16 bytes apart that are both the first branch of blocks
+starting in the same window share their weights, which dense compressed code
+makes common.
 
 Before the bias column, the loop branch of the miss loop of ``top_perf``
 shared its table-0 weight with the random branch 10 bytes before it. The

@@ -81,7 +81,7 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 1.000, 0.996, 0.992, 0.990 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 1.000, 0.996, 0.992, 0.996 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
@@ -89,10 +89,10 @@ its row, with seed 1. Limits are the specification's.
 | Indirect jumps to code 4 MiB away, wrong targets after warm-up (the target model expects 0) | 0 | | `make test-top_far_targets` |
 | Jumps, calls and branches across a 2 MiB boundary, overrides at predecode and mispredicts after warm-up | 0 and 0 | | `make test-top_far_targets` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
-| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.727 and 2.977 | on not below off | `make test-top_stream_pf` |
-| Demand misses of those passes, prefetch off and on | 2,755 and 2,743 | | `make test-top_stream_pf` |
-| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.282 and 4.259 | on not below off | `make test-top_stream_pf_fast` |
-| Demand misses of those passes, prefetch off and on | 2,502 and 2,519 | | `make test-top_stream_pf_fast` |
+| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.808 and 3.037 | on not below off | `make test-top_stream_pf` |
+| Demand misses of those passes, prefetch off and on | 2,710 and 2,719 | | `make test-top_stream_pf` |
+| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.261 and 4.246 | on not below off | `make test-top_stream_pf_fast` |
+| Demand misses of those passes, prefetch off and on | 2,504 and 2,540 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -962.6 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 469,885 and 40 | | `make synth` |
@@ -187,14 +187,14 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
-| Prefetch slower than no prefetch on the fast stream | `top_stream_pf_fast` measures 4.259 micro-ops per cycle with prefetch on against 4.282 with it off at seed 1, and fails its check. The prefetch pass also has more demand misses (2,519 against 2,502). The difference is within the spread across seeds: the revision before the perceptron index change passes at seed 1 (4.282 against 4.262) but fails at seed 2 (4.265 against 4.299), and this revision passes at seed 2. It is listed in `dv/known_failures` |
+| Prefetch slower than no prefetch on the fast stream | `top_stream_pf_fast` measures 4.246 micro-ops per cycle with prefetch on against 4.261 with it off at seed 1, and fails its check. The prefetch pass also has more demand misses (2,540 against 2,504). It fails at seed 2 as well (4.260 against 4.271) and passes at seed 3 (4.255 against 4.236). The revision before the perceptron index change passes at seeds 1 and 3 and fails at seed 2 (4.265 against 4.299), so the gap lies within the spread across seeds. It is listed in `dv/known_failures` |
 | Timing at 384 MHz not known for the whole design | `make synth` gave -962.6 ps worst setup slack on an old revision. It now keeps the module hierarchy and maps one module at a time with the speed script, because the flat mapping ran out of memory. No whole-design run of the current revision has finished. Every unit but the micro-op cache has been synthesized alone (`make synth SYN_TOP=...`, figures in `doc/synthesis.rst`). The paths estimated across units from those runs all have positive slack, from 138.9 ps (back-end redirect into the I-cache flush) up, but they include no wire between units and the perceptron index path is not estimated |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
 | Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,063 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 4.7 ps of slack. ABC's speed script adds 10,877 buffers |
 | Micro-op cache not synthesized to the end | `make synth SYN_TOP=knp_uc` did not finish mapping within 85 minutes before the compaction and the state selects were restructured, and a run after the restructuring was stopped after about 35 minutes in ABC. Its cells, flops and worst slack, and the arrival of its served flags at the I-cache, are not known. The tag arrays have since been moved from flops onto macros, which no synthesis run has measured |
 | Mutant M45 survives | It holds the SFENCE.VMA sweep of the micro-op cache in more cycles, which only turns hits into misses. No test checks when the sweep ends. It is listed in `dv/known_failures` |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
-| Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
+| Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.2% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
