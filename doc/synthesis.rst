@@ -623,7 +623,7 @@ runs one of them. Every unit is read from the same file list, configuration
 and SDC as ``make synth``, with ``KNP_UNIT`` naming the top module. A table
 in ``syn/config.mk`` gives each unit its core utilization and placement
 density. Work, results, reports and one log per unit are placed under
-``$(BUILD)/pnr``, and ``PNR_CORES`` (2 by default) sets the threads of each
+``$(BUILD)/pnr``, and ``PNR_CORES`` (``JOBS`` by default) sets the threads of each
 run.
 
 Each unit goes through every step of the stock flow: synthesis, floorplan,

@@ -1,5 +1,5 @@
 SYN_WORK  := $(abspath $(BUILD))/syn
-SYN_CORES ?= 4
+SYN_CORES ?= $(JOBS)
 SYN_TOP   ?= knp_ifu
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
@@ -21,7 +21,7 @@ synth: synth-flow-home
 
 # place and route, one unit at a time
 PNR_WORK  := $(abspath $(BUILD))/pnr
-PNR_CORES ?= 2
+PNR_CORES ?= $(JOBS)
 PNR_UNITS ?= knp_regs knp_align knp_dec knp_uq knp_ftq knp_bpu knp_itlb \
 	knp_icache knp_btb knp_perc knp_ind knp_uc
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
