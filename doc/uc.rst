@@ -383,7 +383,8 @@ micro-ops come from this cache. The unit testbench and the proof that no
 line hits after its invalidation are written from this document. ``make
 test-uc`` runs the unit testbench, including decoder streams of blocks that
 never reached the aligner input, fills that replace the source line of a new
-line, and resets in mid-traffic. ``make formal-uc`` proves by k-induction, at
+line, resets in mid-traffic, and the end of an SFENCE.VMA sweep for another
+ASID under back-to-back fetch. ``make formal-uc`` proves by k-induction, at
 4 sets, 3 ways and 2 slots, that no hit reads a line of either window after
 its invalidation, including an eviction of a straddler's spill line. The
 figures of this cache are printed by the top-level tests ``top_uc_perf``,

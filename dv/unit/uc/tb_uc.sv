@@ -14,6 +14,14 @@ module tb_uc;
   localparam int CYCLE_LIMIT = 200000;
   localparam int STALL_LIMIT = 3000;
   localparam int SWEEP_MARGIN = 60;
+  // fetch offsets from an SFENCE.VMA pulse: the set reads may start in the pulse cycle or the
+  // next, a lookup in the last compare cycle may still miss, and the sweep may be judged at the
+  // fetch or at the decision, so offsets 63 to 65 are left open
+  localparam int SWEEP_MISS_LAST = SETS - 2;
+  localparam int SWEEP_HIT_FIRST = SETS + 2;
+  localparam int SWEEP_BUSY = SETS + 6;
+  localparam int SWEEP_KEPT_MIN = 50;
+  localparam logic [ASID_W-1:0] SWEEP_ASID = 16'd1;
   localparam int CAND_LIFE = 300;
   localparam int OVERRIDE_WAIT = 8;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
@@ -298,6 +306,14 @@ module tb_uc;
     string              why;
   endclass
 
+  // directed back-end flushes
+  typedef enum int {
+    DIRECTED_NONE,
+    DIRECTED_SPACE,
+    DIRECTED_SFENCE
+  } directed_e;
+  typedef logic [ASID_W-1:0] asid_t;
+
   // model state
   knp_ftq_ptr_t        write_ptr;
   knp_ftq_ptr_t        fetch_ptr;
@@ -329,6 +345,17 @@ module tb_uc;
   knp_vaddr_t          hot                [        $];
   knp_vaddr_t          loop_starts        [        $];
 
+  // directed back-end flushes of the sweep timing check
+  directed_e           directed;
+  asid_t               directed_asid;
+  bit                  directed_flush;
+  longint              sweep_pulse;
+  longint              last_disturb;
+  longint              sweep_last         [longint];
+  int                  sweep_busy;
+  int                  sweep_kept;
+  longint              sweep_first_hit;
+
   // knobs
   int                  p_fetch;
   int                  p_create;
@@ -349,6 +376,9 @@ module tb_uc;
   int                  p_evict_written;
   int                  p_skip_blk;
   int                  p_csr;
+  int                  p_s2;
+  int                  p_commit;
+  bit                  fault_first;
 
   // bookkeeping
   longint              cycle;
@@ -679,6 +709,40 @@ module tb_uc;
     end
   endtask
 
+  // the start hit in its last lookup, and nothing was written or invalidated since
+  function automatic bit kept_hit(knp_vaddr_t start);
+    return sweep_last.exists(longint'(start)) && sweep_last[longint'(start)] > last_disturb;
+  endfunction
+
+  // lookups around a directed SFENCE.VMA for another ASID
+  task automatic sweep_decide(block_c b, logic hit);
+    longint k;
+    k = (sweep_pulse < 0) ? 0 : b.fetch_cycle - sweep_pulse;
+    if (k >= 1 && k <= SWEEP_MISS_LAST && hit)
+      fail($sformatf(
+           "block %0d at %h fetched %0d cycles after an SFENCE.VMA served inside the sweep",
+           b.ptr,
+           b.start,
+           k
+           ));
+
+    // once a lookup has hit the sweep is over for every later one
+    if (k >= 1 && (k >= SWEEP_HIT_FIRST || k > sweep_first_hit) && kept_hit(b.start)) begin
+      if (hit) sweep_kept++;
+      else
+        fail($sformatf(
+             "block %0d at %h fetched %0d cycles after an SFENCE.VMA for ASID %0d missed, but hit in cycle %0d with nothing invalidated or written since",
+             b.ptr,
+             b.start,
+             k,
+             directed_asid,
+             sweep_last[longint'(b.start)]
+             ));
+    end
+    if (hit && k >= 1 && sweep_first_hit == NEVER) sweep_first_hit = k;
+    if (k < 1 || k >= SWEEP_HIT_FIRST) sweep_last[longint'(b.start)] = hit ? b.fetch_cycle : -1;
+  endtask
+
   // the decision for a block fetched in the previous cycle
   task automatic decide(block_c b);
     logic hit;
@@ -691,6 +755,7 @@ module tb_uc;
     b.out = align_block(b.space, b.start, b.ptr, b.pred);
     b.alt = (b.out.override == OVR_JAL) ? align_block(b.space, b.start, b.ptr, b.pred, 1'b0) : null;
     if (b.out.split_pair) cnt_split_pair++;
+    sweep_decide(b, hit);
     foreach (b.out.uop[k]) if (b.out.uop[k].op.fuse != FUSE_NONE) cnt_fused++;
     if (hit) begin
       cnt_hit++;
@@ -706,7 +771,7 @@ module tb_uc;
       if (b.fetch_cycle > last_sfence && b.fetch_cycle <= last_sfence + SWEEP_MARGIN)
         cnt_sweep_miss++;
       b.ready_cycle = cycle + pick(1, 4);
-      b.fault_at = chance(p_fault) ? pick(0, b.out.uop.size() - 1) : -1;
+      b.fault_at = chance(p_fault) ? (fault_first ? 0 : pick(0, b.out.uop.size() - 1)) : -1;
       b.stream = b.out.uop;
       if (b.fault_at >= 0) begin
         knp_uop_t f;
@@ -1104,6 +1169,8 @@ module tb_uc;
     created = null;
     pd_override = null;
     last_sfence = -1000;
+    last_disturb = cycle;
+    sweep_pulse = -1;
   endtask
 
   // one clock: drive at the falling edge, settle, react, check before the rising edge
@@ -1229,12 +1296,37 @@ module tb_uc;
     end
     pd_override = null;
 
+    // directed flush of every block, with a new address space or an SFENCE.VMA
+    if (directed != DIRECTED_NONE) begin
+      backend = 1'b1;
+      flush = '0;
+      flush.valid = 1'b1;
+      flush.all = 1'b1;
+      flush.ptr = fetch_ptr - 1'b1;
+      if (directed == DIRECTED_SPACE) begin
+        flush_all = 1'b1;
+        csr.priv = PRIV_S;
+        csr.satp_mode = SATP_SV39;
+        csr.asid = SWEEP_ASID;
+      end else begin
+        sfence_valid = 1'b1;
+        sfence_asid_valid = 1'b1;
+        sfence_asid = directed_asid;
+        generation[directed_asid[1:0]]++;
+        cnt_sfence_asid++;
+        last_sfence = cycle;
+        sweep_pulse = cycle;
+      end
+      directed = DIRECTED_NONE;
+      directed_flush = 1'b1;
+    end
+
     // s2 rewrite of the block written last cycle, sometimes an override
     s2_flush = 1'b0;
     if (created != null && created_cycle == cycle - 1 && !flush_hits(
             flush, created.ptr
         ) && chance(
-            30
+            p_s2
         )) begin
       s2_valid = 1'b1;
       s2_ptr = created.ptr;
@@ -1418,6 +1510,8 @@ module tb_uc;
       decided_q.push_back(fetched);
       fetch_ptr = fetch_ptr + 1'b1;
       cnt_blocks++;
+      if (sweep_pulse >= 0 && cycle > sweep_pulse && cycle <= sweep_pulse + SWEEP_BUSY)
+        sweep_busy++;
       if (first_after_reset) cnt_after_reset++;
     end
     first_after_reset = 1'b0;
@@ -1483,6 +1577,14 @@ module tb_uc;
     // model updates at the end of the cycle
     apply_flush();
     apply_invalidation();
+    // every block is gone after a directed flush, so the back end has nothing left to commit
+    if (directed_flush) begin
+      commit_ptr = fetch_ptr;
+      directed_flush = 1'b0;
+    end
+    if (line_wr_valid || evict_valid || fence_i || flush_all || csr_change || !enable ||
+        (sfence_valid && cycle != sweep_pulse))
+      last_disturb = cycle;
     foreach (served_q[i]) begin
       if (served_q[i].closed && served_q[i].out.override == OVR_FALL &&
           !served_q[i].override_seen && cycle == served_q[i].close_cycle + OVERRIDE_WAIT)
@@ -1499,7 +1601,7 @@ module tb_uc;
       void'(served_q.pop_front());
     while (cands.size() != 0 && cycle > cands[0].done_cycle + CAND_LIFE) void'(cands.pop_front());
     while (lines.size() != 0 && lines[0].kill_cycle < cycle - 100) void'(lines.pop_front());
-    if (commit_ptr != fetch_ptr && done[commit_ptr[FTQ_IDX_W-1:0]] && chance(60))
+    if (commit_ptr != fetch_ptr && done[commit_ptr[FTQ_IDX_W-1:0]] && chance(p_commit))
       commit_ptr = commit_ptr + 1'b1;
     enable_prev = enable;
   endtask
@@ -1533,12 +1635,108 @@ module tb_uc;
     p_skip_blk = 0;
     enable = 1'b1;
     p_csr = 30;
+    p_s2 = 30;
+    p_commit = 60;
+    fault_first = 1'b0;
     p_fetch = 80;
     p_create = 80;
     p_ready = 85;
     p_dec_ready = 85;
     p_blk_ready = 85;
   endfunction
+
+  // back-to-back fetch of the windows that hit, with no stimulus that writes or invalidates
+  function automatic void sweep_knobs();
+    quiet();
+    p_redirect = 0;
+    p_csr = 0;
+    p_mutate = 0;
+    p_fault = 0;
+    p_cold = 0;
+    p_loop = 100;
+    p_s2 = 0;
+    p_commit = 100;
+    p_fetch = 100;
+    p_create = 100;
+    p_ready = 100;
+    p_dec_ready = 100;
+    p_blk_ready = 100;
+  endfunction
+
+  // one SFENCE.VMA for another ASID while C2 holds a block in every cycle
+  task automatic sweep_round(asid_t asid, bit c2_empty);
+    longint pulse;
+    string  c2;
+    c2 = "busy";
+    if (c2_empty) c2 = "empty";
+    foreach (loop_starts[i]) begin
+      if (!kept_hit(loop_starts[i]))
+        fail($sformatf(
+             "sweep timing: window %h has no hit since the last write before the fence",
+             loop_starts[i]
+             ));
+    end
+    if (c2_empty) begin
+      p_fetch = 0;
+      repeat (3) next_cycle();
+      p_fetch = 100;
+    end
+    sweep_busy = 0;
+    sweep_kept = 0;
+    sweep_first_hit = NEVER;
+    directed_asid = asid;
+    directed = DIRECTED_SFENCE;
+    repeat (SWEEP_HIT_FIRST + 2 * SWEEP_KEPT_MIN) next_cycle();
+    pulse = sweep_pulse;
+    $display(
+        "sweep: SFENCE.VMA for ASID %0d in cycle %0d (C2 %s), %0d fetches in the next %0d cycles, first hit fetched %0d cycles after it, %0d hits checked",
+        asid, pulse, c2, sweep_busy, SWEEP_BUSY, sweep_first_hit, sweep_kept);
+    if (sweep_busy != SWEEP_BUSY)
+      fail($sformatf(
+           "sweep timing: %0d fetches taken in the %0d cycles after the fence",
+           sweep_busy,
+           SWEEP_BUSY
+           ));
+    if (sweep_kept < SWEEP_KEPT_MIN)
+      fail($sformatf(
+           "sweep timing: %0d blocks of kept lines checked after the sweep, %0d needed",
+           sweep_kept,
+           SWEEP_KEPT_MIN
+           ));
+  endtask
+
+  // lines of one ASID are built, confirmed by hits, and then must survive sweeps for two others
+  task automatic sweep_timing();
+    knp_vaddr_t saved[$];
+    knp_vaddr_t kept [$];
+    saved = loop_starts;
+    loop_starts.delete();
+    for (int k = 0; k < 12; k++) loop_starts.push_back(48'h0000_8004_0000 + 48'(k) * 48'h440);
+    sweep_knobs();
+    directed = DIRECTED_SPACE;
+    run_mix("sweep windows", 1000);
+
+    // windows whose last lookup hit
+    foreach (loop_starts[i]) begin
+      longint key;
+      key = longint'(loop_starts[i]);
+      if (sweep_last.exists(key) && sweep_last[key] >= 0) kept.push_back(loop_starts[i]);
+    end
+    if (kept.size() < 4)
+      fail($sformatf("sweep timing: %0d of %0d windows hit", kept.size(), loop_starts.size()));
+    loop_starts = kept;
+    run_mix("sweep hits", 200);
+
+    // misses inside the sweep end in a fault, so that no line is built from them
+    p_fault = 100;
+    fault_first = 1'b1;
+    sweep_round(16'd2, 1'b0);
+    sweep_round(16'd3, 1'b0);
+    sweep_round(16'd2, 1'b1);
+
+    sweep_pulse = -1;
+    loop_starts = saved;
+  endtask
 
   initial forever step();
 
@@ -1578,6 +1776,12 @@ module tb_uc;
     check_capture = 1'b0;
     check_way = '0;
     check_spill_way = '0;
+    directed = DIRECTED_NONE;
+    directed_asid = '0;
+    directed_flush = 1'b0;
+    sweep_busy = 0;
+    sweep_kept = 0;
+    sweep_first_hit = NEVER;
     epoch = '0;
     bare_generation = '0;
     foreach (generation[k]) generation[k] = '0;
@@ -1661,6 +1865,8 @@ module tb_uc;
     p_evict = 10;
     p_evict_written = 500;
     run_mix("aligner skipped", MIX_CYCLES / 2);
+
+    sweep_timing();
 
     // drain
     quiet();
