@@ -335,6 +335,13 @@ after the cycle of its invalidation. The APB I-cache flush also flushes this
 cache, which stays inclusive of the I-cache. The sweep pauses in a cycle in
 which C2 holds a lookup, because the arrays may read that block's rows again.
 
+With the SFENCE.VMA pulse in cycle *P* and no pause, set *s* is read in cycle
+*P* + 1 + *s* and compared in the next cycle, so the last set is compared in
+cycle *P* + 65. The sweep runs from cycle *P* + 1 to that compare, and a
+block is looked up in its fetch cycle, so a block fetched in cycle *P* + 65
+misses and one fetched in cycle *P* + 66 can hit. Each pause moves the
+remaining reads and the end of the sweep one cycle later.
+
 Reset
 -----
 
