@@ -13,12 +13,8 @@ module tb_uc;
   localparam int MIX_CYCLES = 14000;
   localparam int CYCLE_LIMIT = 200000;
   localparam int STALL_LIMIT = 3000;
-  localparam int SWEEP_MARGIN = 60;
-  // fetch offsets from an SFENCE.VMA pulse: the set reads may start in the pulse cycle or the
-  // next, a lookup in the last compare cycle may still miss, and the sweep may be judged at the
-  // fetch or at the decision, so offsets 63 to 65 are left open
-  localparam int SWEEP_MISS_LAST = SETS - 2;
-  localparam int SWEEP_HIT_FIRST = SETS + 2;
+  // last compare of a sweep without a pause, in cycles after the pulse
+  localparam int SWEEP_LAST = SETS + 1;
   localparam int SWEEP_BUSY = SETS + 6;
   localparam int SWEEP_KEPT_MIN = 50;
   localparam logic [ASID_W-1:0] SWEEP_ASID = 16'd1;
@@ -354,6 +350,8 @@ module tb_uc;
   longint              sweep_last         [longint];
   int                  sweep_busy;
   int                  sweep_kept;
+  bit                  sweep_edge;
+  int                  sweep_held;
   longint              sweep_first_hit;
 
   // knobs
@@ -717,30 +715,38 @@ module tb_uc;
   // lookups around a directed SFENCE.VMA for another ASID
   task automatic sweep_decide(block_c b, logic hit);
     longint k;
-    k = (sweep_pulse < 0) ? 0 : b.fetch_cycle - sweep_pulse;
-    if (k >= 1 && k <= SWEEP_MISS_LAST && hit)
-      fail($sformatf(
-           "block %0d at %h fetched %0d cycles after an SFENCE.VMA served inside the sweep",
-           b.ptr,
-           b.start,
-           k
-           ));
-
-    // once a lookup has hit the sweep is over for every later one
-    if (k >= 1 && (k >= SWEEP_HIT_FIRST || k > sweep_first_hit) && kept_hit(b.start)) begin
-      if (hit) sweep_kept++;
-      else
+    k = b.fetch_cycle - sweep_pulse;
+    if (sweep_pulse >= 0 && k >= 0 && k <= SWEEP_LAST) begin
+      if (hit)
         fail($sformatf(
-             "block %0d at %h fetched %0d cycles after an SFENCE.VMA for ASID %0d missed, but hit in cycle %0d with nothing invalidated or written since",
+             "block %0d at %h fetched %0d cycles after an SFENCE.VMA served inside the sweep",
              b.ptr,
              b.start,
-             k,
-             directed_asid,
-             sweep_last[longint'(b.start)]
+             k
              ));
+      return;
     end
-    if (hit && k >= 1 && sweep_first_hit == NEVER) sweep_first_hit = k;
-    if (k < 1 || k >= SWEEP_HIT_FIRST) sweep_last[longint'(b.start)] = hit ? b.fetch_cycle : -1;
+
+    // a block removed in its decision cycle is not served, whatever the lines hold
+    if (flush_hits(flush, b.ptr)) return;
+
+    if (sweep_pulse >= 0 && k > SWEEP_LAST) begin
+      if (kept_hit(b.start)) begin
+        if (hit) sweep_kept++;
+        else
+          fail($sformatf(
+               "block %0d at %h fetched %0d cycles after an SFENCE.VMA for ASID %0d missed, but hit in cycle %0d with nothing invalidated or written since",
+               b.ptr,
+               b.start,
+               k,
+               directed_asid,
+               sweep_last[longint'(b.start)]
+               ));
+        if (k == SWEEP_LAST + 1) sweep_edge = 1'b1;
+      end
+      if (hit && sweep_first_hit == NEVER) sweep_first_hit = k;
+    end
+    sweep_last[longint'(b.start)] = hit ? b.fetch_cycle : -1;
   endtask
 
   // the decision for a block fetched in the previous cycle
@@ -761,14 +767,14 @@ module tb_uc;
       cnt_hit++;
       if (!b.enable_fetch && !enable)
         fail($sformatf("block %0d served while the cache is disabled", b.ptr));
-      if (b.fetch_cycle > last_sfence && b.fetch_cycle <= last_sfence + SWEEP_MARGIN)
+      if (b.fetch_cycle >= last_sfence && b.fetch_cycle <= last_sfence + SWEEP_LAST)
         fail($sformatf(
              "block %0d served %0d cycles into a sweep", b.ptr, b.fetch_cycle - last_sfence));
       served_q.push_back(b);
     end else begin
       unserved++;
       if (!enable && !b.enable_fetch) cnt_disabled++;
-      if (b.fetch_cycle > last_sfence && b.fetch_cycle <= last_sfence + SWEEP_MARGIN)
+      if (b.fetch_cycle >= last_sfence && b.fetch_cycle <= last_sfence + SWEEP_LAST)
         cnt_sweep_miss++;
       b.ready_cycle = cycle + pick(1, 4);
       b.fault_at = chance(p_fault) ? (fault_first ? 0 : pick(0, b.out.uop.size() - 1)) : -1;
@@ -1514,6 +1520,8 @@ module tb_uc;
         sweep_busy++;
       if (first_after_reset) cnt_after_reset++;
     end
+    if (sweep_pulse >= 0 && cycle >= sweep_pulse && cycle <= sweep_pulse + SWEEP_BUSY && !out_ready)
+      sweep_held++;
     first_after_reset = 1'b0;
     if (blk_valid && blk_ready) begin
       block_c b;
@@ -1663,7 +1671,7 @@ module tb_uc;
     p_blk_ready = 100;
   endfunction
 
-  // one SFENCE.VMA for another ASID while C2 holds a block in every cycle
+  // one SFENCE.VMA for another ASID under back-to-back fetch
   task automatic sweep_round(asid_t asid, bit c2_empty);
     longint pulse;
     string  c2;
@@ -1683,14 +1691,26 @@ module tb_uc;
     end
     sweep_busy = 0;
     sweep_kept = 0;
+    sweep_edge = 1'b0;
+    sweep_held = 0;
     sweep_first_hit = NEVER;
     directed_asid = asid;
     directed = DIRECTED_SFENCE;
-    repeat (SWEEP_HIT_FIRST + 2 * SWEEP_KEPT_MIN) next_cycle();
+    repeat (SWEEP_LAST + 1 + 2 * SWEEP_KEPT_MIN) next_cycle();
     pulse = sweep_pulse;
     $display(
         "sweep: SFENCE.VMA for ASID %0d in cycle %0d (C2 %s), %0d fetches in the next %0d cycles, first hit fetched %0d cycles after it, %0d hits checked",
         asid, pulse, c2, sweep_busy, SWEEP_BUSY, sweep_first_hit, sweep_kept);
+
+    // The sweep end is exact only without pauses. With the queue ready from the pulse on no hit
+    // waits in C2, and a fetch in every cycle keeps in C2 only blocks fetched during the sweep,
+    // which are never looked up.
+    if (sweep_held != 0)
+      fail($sformatf(
+           "sweep timing: queue not ready in %0d of the %0d cycles from the fence",
+           sweep_held,
+           SWEEP_BUSY + 1
+           ));
     if (sweep_busy != SWEEP_BUSY)
       fail($sformatf(
            "sweep timing: %0d fetches taken in the %0d cycles after the fence",
@@ -1703,6 +1723,11 @@ module tb_uc;
            sweep_kept,
            SWEEP_KEPT_MIN
            ));
+    if (!sweep_edge)
+      fail(
+          $sformatf(
+          "sweep timing: no block of a kept line fetched %0d cycles after the fence", SWEEP_LAST + 1
+          ));
   endtask
 
   // lines of one ASID are built, confirmed by hits, and then must survive sweeps for two others
@@ -1781,6 +1806,8 @@ module tb_uc;
     directed_flush = 1'b0;
     sweep_busy = 0;
     sweep_kept = 0;
+    sweep_edge = 1'b0;
+    sweep_held = 0;
     sweep_first_hit = NEVER;
     epoch = '0;
     bare_generation = '0;

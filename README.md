@@ -192,7 +192,6 @@ checks are listed in `dv/known_failures`.
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
 | Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,063 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 4.7 ps of slack. ABC's speed script adds 10,877 buffers |
 | Micro-op cache not synthesized to the end | `make synth SYN_TOP=knp_uc` did not finish mapping within 85 minutes before the compaction and the state selects were restructured, and a run after the restructuring was stopped after about 35 minutes in ABC. Its cells, flops and worst slack, and the arrival of its served flags at the I-cache, are not known. The tag arrays have since been moved from flops onto macros, which no synthesis run has measured |
-| End of the SFENCE.VMA sweep not exact in the specification | The micro-op cache specification does not say whether set 0 is read in the pulse cycle or the next, whether a lookup in the cycle of the last compare still misses, or whether a block is judged by the sweep state of its fetch or of its decision. `make test-uc` therefore requires a miss for a block fetched up to 62 cycles after the pulse and a hit from 66 cycles on, and leaves 63 to 65 open |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 7.4% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
