@@ -17,8 +17,10 @@ export SYNTH_ARGS = -noabc
 
 # The flattened design did not map within the memory of the machine, so the
 # whole design keeps its module hierarchy and ABC maps one module at a time
-# with the speed script. The netlist is still timed as a whole.
-ifeq ($(KNP_UNIT),knp_ifu)
+# with the speed script. The netlist is still timed as a whole. The micro-op
+# cache alone did not map flat within 85 minutes, and maps hierarchically in
+# about an hour.
+ifneq ($(filter $(KNP_UNIT),knp_ifu knp_uc),)
 export SYNTH_HIERARCHICAL = 1
 endif
 
