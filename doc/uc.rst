@@ -147,14 +147,18 @@ A way holds one tag and ``SLOTS`` data slots.
      - Bit *p*: a branch or jump micro-op (``CLS_BRANCH``, ``CLS_JUMP``) ends
        at parcel *p*
 
-A slot (``knp_uc_data_t``) holds a ``knp_uc_slot_t`` with a ``head`` flag
-and the number of its micro-op within the line. A micro-op takes one slot,
-and one more when its immediate is long or it is fused (``imm_is_short``),
-in which case the next slot carries ``imm[31:12]``. Slots are filled in
-program order from slot 0 of the chain's first way, so micro-op *r* of a line
-starts in one of slots *r* to 2\ *r*. The line write and the compaction
-compare only those slots. Parcel offsets in tags and slots are relative to
-the window.
+A slot (``knp_uc_data_t``) holds one micro-op: the op as the decoder
+delivered it and its first parcel. Its last parcel is the first plus
+``npar``. Micro-op *r* of a line is held in slot *r* mod ``SLOTS`` of chain
+position *r* / ``SLOTS``. A window has at most 16 micro-ops, so at the default
+size only the first two positions hold micro-ops. Parcel offsets in tags and
+slots are relative to the window.
+
+The length of a chain is set by a count of slots in which a micro-op counts
+one, and two when its immediate is long or it is fused (``imm_is_short``). A
+line holds the micro-ops of its window in order while the count is at most
+3 × ``SLOTS``, and takes one way for every ``SLOTS`` of the count, rounded
+up. A way added by long immediates alone carries its tag and no micro-op.
 
 Pipeline
 --------
@@ -172,7 +176,7 @@ Pipeline
        ``o_served`` and ``o_miss`` are driven. The chain ways of both windows
        are selected into the C3 register
    * - C3
-     - Slot compaction into up to 16 micro-ops, written into the queue.
+     - Merge of both windows into up to 16 micro-ops, written into the queue.
        ``o_redirect`` is driven in the first C3 cycle of the block
 
 A block taken at the fetch handshake in cycle *t* is decided in cycle *t* + 1.
@@ -351,14 +355,16 @@ Timing
 The C2 path runs from the tag array outputs through the key compare, the
 chain select of the head's masks and the end checks to ``o_served`` and the
 I-cache's C2 drop. The chain data select runs in parallel from the same way
-selects, as one AND-OR select per chain position. The stall that follows the
-hit decision also selects the array read rows, beside the fetch handshake
-that already gates the read. In C3 each micro-op position of a window takes
-its slot from the few that can hold it, the second window's micro-ops are
-shifted up by the first window's count in five stages, and each lane takes
-the first window's micro-op below that count and the shifted one above it.
-The result feeds the queue's rotate. A line write takes its slot positions
-from a prefix count of long immediates over the write buffer.
+selects. Each array parity selects by way number the ways of the chain
+positions that hold micro-ops in its window, and a swap then puts the two
+results in window order. The stall that follows the hit decision also selects
+the array read rows, beside the fetch handshake that already gates the read.
+In C3 the second window's micro-ops are shifted up by the first window's count
+in four stages, and each lane takes the first window's micro-op below that
+count and the shifted one above it. The result feeds the queue's rotate. The
+builder places each decoder group at its collected count through a four-stage
+shift, and a line write takes its chain length from a prefix count of long
+immediates over the write buffer.
 
 Assertions
 ----------

@@ -232,7 +232,7 @@ form ``knp_uop_out_t`` is described in the interface specification.
 Micro-op cache slots
 --------------------
 
-A micro-op cache slot (``knp_uc_slot_t``) holds the op with the low 12 bits
-of its immediate (``imm_lo``) and its first and last parcel offsets. When the
-immediate is not the sign extension of its low 12 bits, or the op is fused,
-``imm_long`` is set and the next slot holds ``imm[31:12]`` in its low 20 bits.
+A micro-op cache slot (``knp_uc_data_t``) holds one op with its first parcel
+offset. For the length of a line, a micro-op counts one slot, and two when
+its immediate is not the sign extension of its low 12 bits or the op is fused
+(``imm_is_short``).

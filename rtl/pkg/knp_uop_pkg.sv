@@ -128,31 +128,6 @@ package knp_uop_pkg;
     knp_inst_t [ALIGN_LANES-1:0] lane;
   } knp_align_grp_t;
 
-  // micro-op cache slot: the op with a short immediate, and its extension slot
-  typedef struct packed {
-    knp_cls_e               cls;
-    logic [4:0]             op;
-    logic                   word;
-    logic                   use_pc;
-    logic                   use_imm;
-    knp_rf_e                rd_rf;
-    logic [4:0]             rd;
-    knp_rf_e                rs1_rf;
-    logic [4:0]             rs1;
-    knp_rf_e                rs2_rf;
-    logic [4:0]             rs2;
-    knp_rf_e                rs3_rf;
-    logic [4:0]             rs3;
-    logic [2:0]             rm;
-    logic [1:0]             fmt;
-    logic [SHORT_IMM_W-1:0] imm_lo;
-    logic                   imm_long;
-    knp_fuse_e              fuse;
-    logic [1:0]             npar;
-    knp_ofs_t               first_ofs;
-    knp_ofs_t               last_ofs;
-  } knp_uc_slot_t;
-
   // one micro-op of a micro-op cache line, parcel offsets relative to the window
   typedef struct packed {
     knp_op_t    op;

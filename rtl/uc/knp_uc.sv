@@ -70,7 +70,9 @@ module knp_uc
   localparam int unsigned ROWS = SETS / 2;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned WAY_W = $clog2(WAYS);
-  localparam int unsigned LINE_SLOTS = UC_CHAIN * SLOTS;
+  localparam int unsigned LINE_UOPS = (UC_CHAIN * SLOTS < WINDOW_PARCELS) ? UC_CHAIN * SLOTS :
+                                      WINDOW_PARCELS;
+  localparam int unsigned DATA_WAYS = (LINE_UOPS + SLOTS - 1) / SLOTS;
   localparam int unsigned IC_HI_W = 9 - SET_W;
   localparam int unsigned ALIAS_W = 10;
 
@@ -87,80 +89,81 @@ module knp_uc
   } result_t;
 
   // invalidation
-  logic                                                    kill_all;
-  logic                                                    kill;
+  logic                                                   kill_all;
+  logic                                                   kill;
 
   // c1
-  logic                                                    fetch_fire;
-  logic                                                    lookup_on;
-  logic                                                    rd_valid;
-  logic         [          1:0][     SET_W-1:0]            fetch_set;
-  logic         [          1:0][     ROW_W-1:0]            rd_row;
-  logic                                                    array_rd;
-  logic         [          1:0][     ROW_W-1:0]            array_row;
+  logic                                                   fetch_fire;
+  logic                                                   lookup_on;
+  logic                                                   rd_valid;
+  logic         [          1:0][    SET_W-1:0]            fetch_set;
+  logic         [          1:0][    ROW_W-1:0]            rd_row;
+  logic                                                   array_rd;
+  logic         [          1:0][    ROW_W-1:0]            array_row;
 
   // c2
-  logic                                                    c2_valid_r;
-  logic                                                    c2_first_r;
-  logic                                                    c2_lookup_r;
-  logic                                                    c2_enable_r;
-  knp_ftq_ptr_t                                            c2_ptr_r;
-  knp_vaddr_t                                              c2_start_r;
-  result_t                                                 c2_result_r;
-  logic         [          1:0][     SET_W-1:0]            c2_set;
-  logic         [          1:0][     ROW_W-1:0]            c2_row;
-  logic                                                    c2_parity;
-  logic                                                    c2_flushed;
-  logic                                                    c2_live;
-  logic                                                    c2_stall;
-  logic                                                    c2_move;
-  logic                                                    c2_hit_new;
-  knp_pred_t                                               c2_pred;
-  knp_uc_key_t                                             c2_key;
-  result_t                                                 lookup;
-  result_t                                                 c2_result;
-  knp_uc_tag_t  [          1:0][      WAYS-1:0]            c2_tag;
-  logic         [          1:0][      WAYS-1:0]            c2_valid_ways;
-  knp_uc_data_t [          1:0][LINE_SLOTS-1:0]            c2_data;
-  knp_uc_data_t [          1:0][      WAYS-1:0][SLOTS-1:0] c2_way_data;
+  logic                                                   c2_valid_r;
+  logic                                                   c2_first_r;
+  logic                                                   c2_lookup_r;
+  logic                                                   c2_enable_r;
+  knp_ftq_ptr_t                                           c2_ptr_r;
+  knp_vaddr_t                                             c2_start_r;
+  result_t                                                c2_result_r;
+  logic         [          1:0][    SET_W-1:0]            c2_set;
+  logic         [          1:0][    ROW_W-1:0]            c2_row;
+  logic                                                   c2_parity;
+  logic                                                   c2_flushed;
+  logic                                                   c2_live;
+  logic                                                   c2_stall;
+  logic                                                   c2_move;
+  logic                                                   c2_hit_new;
+  knp_pred_t                                              c2_pred;
+  knp_uc_key_t                                            c2_key;
+  result_t                                                lookup;
+  result_t                                                c2_result;
+  knp_uc_tag_t  [          1:0][     WAYS-1:0]            c2_tag;
+  logic         [          1:0][     WAYS-1:0]            c2_valid_ways;
+  logic         [          1:0][DATA_WAYS-1:0][WAY_W-1:0] c2_way;
+  knp_uc_data_t [          1:0][DATA_WAYS-1:0][SLOTS-1:0] c2_chain;
+  knp_uc_data_t [          1:0][DATA_WAYS-1:0][SLOTS-1:0] c2_data;
 
   // c3
-  logic                                                    c3_valid_r;
-  logic                                                    c3_fix_r;
-  knp_ftq_ptr_t                                            c3_ptr_r;
-  knp_vaddr_t                                              c3_start_r;
-  logic         [          4:0]                            c3_count0_r;
-  logic         [          4:0]                            c3_count1_r;
-  logic                                                    c3_taken_r;
-  knp_vaddr_t                                              c3_target_r;
-  knp_pred_t                                               c3_fix_pred_r;
-  knp_uc_data_t [          1:0][LINE_SLOTS-1:0]            c3_data_r;
-  logic                                                    c3_accept;
+  logic                                                   c3_valid_r;
+  logic                                                   c3_fix_r;
+  knp_ftq_ptr_t                                           c3_ptr_r;
+  knp_vaddr_t                                             c3_start_r;
+  logic         [          4:0]                           c3_count0_r;
+  logic         [          4:0]                           c3_count1_r;
+  logic                                                   c3_taken_r;
+  knp_vaddr_t                                             c3_target_r;
+  knp_pred_t                                              c3_fix_pred_r;
+  knp_uc_data_t [          1:0][DATA_WAYS-1:0][SLOTS-1:0] c3_data_r;
+  logic                                                   c3_accept;
 
-  logic         [FTQ_DEPTH-1:0]                            served_r;
+  logic         [FTQ_DEPTH-1:0]                           served_r;
 
   // arrays and state
-  knp_uc_tag_t  [          1:0][      WAYS-1:0]            tag;
-  knp_uc_data_t [          1:0][      WAYS-1:0][SLOTS-1:0] data;
-  logic                                                    sweep_busy;
-  logic                                                    sweep_rd_valid;
-  logic         [    SET_W-1:0]                            sweep_rd_set;
-  logic         [          1:0][      WAYS-1:0]            rd_valid_ways;
+  knp_uc_tag_t  [          1:0][     WAYS-1:0]            tag;
+  knp_uc_data_t [          1:0][     WAYS-1:0][SLOTS-1:0] data;
+  logic                                                   sweep_busy;
+  logic                                                   sweep_rd_valid;
+  logic         [    SET_W-1:0]                           sweep_rd_set;
+  logic         [          1:0][     WAYS-1:0]            rd_valid_ways;
 
   // builder
-  logic                                                    wb_pending;
-  logic                                                    wr_req;
-  logic                                                    wr_go;
-  logic         [    SET_W-1:0]                            wr_set;
-  logic         [          1:0]                            wr_len;
-  knp_uc_tag_t                                             wr_tag;
-  knp_uc_data_t [ UC_CHAIN-1:0][     SLOTS-1:0]            wr_data;
-  logic         [  ALIAS_W-1:0]                            wr_alias;
-  logic         [  IC_HI_W-1:0]                            wr_ic_hi;
-  logic         [          1:0]                            wr_ic_way;
-  logic                                                    wr_spill;
-  logic         [          1:0]                            wr_spill_way;
-  logic         [ UC_CHAIN-1:0][     WAY_W-1:0]            wr_way;
+  logic                                                   wb_pending;
+  logic                                                   wr_req;
+  logic                                                   wr_go;
+  logic         [    SET_W-1:0]                           wr_set;
+  logic         [          1:0]                           wr_len;
+  knp_uc_tag_t                                            wr_tag;
+  knp_uc_data_t [DATA_WAYS-1:0][    SLOTS-1:0]            wr_data;
+  logic         [  ALIAS_W-1:0]                           wr_alias;
+  logic         [  IC_HI_W-1:0]                           wr_ic_hi;
+  logic         [          1:0]                           wr_ic_way;
+  logic                                                   wr_spill;
+  logic         [          1:0]                           wr_spill_way;
+  logic         [ UC_CHAIN-1:0][    WAY_W-1:0]            wr_way;
 
   assign kill_all = i_fence_i || i_flush_all;
   assign kill = kill_all || i_sfence_valid;
@@ -260,22 +263,27 @@ module knp_uc
   assign c2_stall = c2_live && c2_result.hit && !c3_accept;
 
   // chain data of both windows
-  assign c2_way_data[0] = data[c2_parity];
-  assign c2_way_data[1] = data[!c2_parity];
-
+  // Each array parity is selected by way number, and the two results are then put in window
+  // order. A position that matched no way reads way 0, which only lanes past the block use.
   always_comb begin
-    c2_data = '0;
-    for (int x = 0; x < 2; x++) begin
-      for (int k = 0; k < UC_CHAIN; k++) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < DATA_WAYS; k++) begin
+        c2_way[p][k] = '0;
         for (int w = 0; w < WAYS; w++) begin
-          for (int s = 0; s < SLOTS; s++) begin
-            c2_data[x][k*SLOTS+s] = c2_data[x][k*SLOTS+s] |
-                (c2_way_data[x][w][s] & {$bits(knp_uc_data_t) {c2_result.sel[x][k][w]}});
-          end
+          if (c2_result.sel[c2_parity^1'(p)][k][w]) c2_way[p][k] = c2_way[p][k] | WAY_W'(w);
         end
       end
     end
   end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < DATA_WAYS; k++) c2_chain[p][k] = data[p][c2_way[p][k]];
+    end
+  end
+
+  assign c2_data[0] = c2_chain[c2_parity];
+  assign c2_data[1] = c2_chain[!c2_parity];
 
   // served blocks
   always_ff @(posedge i_clk) begin

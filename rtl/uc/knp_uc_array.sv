@@ -2,12 +2,15 @@ module knp_uc_array
   import knp_pkg::*;
   import knp_uc_pkg::*;
 #(
-    parameter  int unsigned SETS  = 64,
-    parameter  int unsigned WAYS  = 8,
-    parameter  int unsigned SLOTS = 8,
-    localparam int unsigned ROWS  = SETS / 2,
+    parameter int unsigned SETS = 64,
+    parameter int unsigned WAYS = 8,
+    parameter int unsigned SLOTS = 8,
+    localparam int unsigned ROWS = SETS / 2,
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1,
-    localparam int unsigned WAY_W = $clog2(WAYS)
+    localparam int unsigned WAY_W = $clog2(WAYS),
+    localparam int unsigned LINE_UOPS = (UC_CHAIN * SLOTS < WINDOW_PARCELS) ? UC_CHAIN * SLOTS :
+                                        WINDOW_PARCELS,
+    localparam int unsigned DATA_WAYS = (LINE_UOPS + SLOTS - 1) / SLOTS
 ) (
     input logic i_clk,
 
@@ -20,14 +23,15 @@ module knp_uc_array
     input logic             i_sweep_parity,
     input logic [ROW_W-1:0] i_sweep_row,
 
-    // line write: chain position k goes to way i_wr_way[k]
-    input logic                                   i_wr_valid,
-    input logic                                   i_wr_parity,
-    input logic         [   ROW_W-1:0]            i_wr_row,
-    input logic         [         1:0]            i_wr_len,
-    input logic         [UC_CHAIN-1:0][WAY_W-1:0] i_wr_way,
-    input knp_uc_tag_t                            i_wr_tag,
-    input knp_uc_data_t [UC_CHAIN-1:0][SLOTS-1:0] i_wr_data,
+    // line write: chain position k goes to way i_wr_way[k], and only the first DATA_WAYS
+    // positions hold micro-ops
+    input logic                                    i_wr_valid,
+    input logic                                    i_wr_parity,
+    input logic         [    ROW_W-1:0]            i_wr_row,
+    input logic         [          1:0]            i_wr_len,
+    input logic         [ UC_CHAIN-1:0][WAY_W-1:0] i_wr_way,
+    input knp_uc_tag_t                             i_wr_tag,
+    input knp_uc_data_t [DATA_WAYS-1:0][SLOTS-1:0] i_wr_data,
 
     output knp_uc_tag_t  [1:0][WAYS-1:0]            o_tag,
     output knp_uc_data_t [1:0][WAYS-1:0][SLOTS-1:0] o_data
@@ -35,19 +39,21 @@ module knp_uc_array
 
   localparam int unsigned TAG_BITS = $bits(knp_uc_tag_t);
   localparam int unsigned DATA_BITS = SLOTS * $bits(knp_uc_data_t);
+  localparam int unsigned DATA_POS_W = (DATA_WAYS > 1) ? $clog2(DATA_WAYS) : 1;
 
   for (genvar p = 0; p < 2; p++) begin : g_parity
     for (genvar w = 0; w < WAYS; w++) begin : g_way
-      logic                        wr_way;
-      logic        [          1:0] wr_pos;
-      logic                        tag_req;
-      logic                        tag_we;
-      logic        [    ROW_W-1:0] tag_addr;
-      knp_uc_tag_t                 tag_wdata;
-      logic                        data_req;
-      logic        [    ROW_W-1:0] data_addr;
-      logic        [ TAG_BITS-1:0] tag_rdata;
-      logic        [DATA_BITS-1:0] data_rdata;
+      logic                         wr_way;
+      logic        [           1:0] wr_pos;
+      logic                         tag_req;
+      logic                         tag_we;
+      logic        [     ROW_W-1:0] tag_addr;
+      knp_uc_tag_t                  tag_wdata;
+      logic                         data_req;
+      logic        [     ROW_W-1:0] data_addr;
+      logic        [DATA_POS_W-1:0] data_pos;
+      logic        [  TAG_BITS-1:0] tag_rdata;
+      logic        [ DATA_BITS-1:0] data_rdata;
 
       // chain position written to this way
       always_comb begin
@@ -75,6 +81,9 @@ module knp_uc_array
         else tag_addr = i_rd_row[p];
       end
 
+      // a position past the micro-ops is written with any position's data
+      assign data_pos  = (32'(wr_pos) < DATA_WAYS) ? DATA_POS_W'(wr_pos) : '0;
+
       assign data_req  = i_rd_valid || wr_way;
       assign data_addr = wr_way ? i_wr_row : i_rd_row[p];
 
@@ -98,7 +107,7 @@ module knp_uc_array
           .i_req  (data_req),
           .i_we   (wr_way),
           .i_addr (data_addr),
-          .i_wdata(i_wr_data[wr_pos]),
+          .i_wdata(i_wr_data[data_pos]),
           .o_rdata(data_rdata)
       );
 

@@ -7,6 +7,8 @@ module knp_uc_build
     parameter int unsigned SLOTS = 8,
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned LINE_SLOTS = UC_CHAIN * SLOTS,
+    localparam int unsigned LINE_UOPS = (LINE_SLOTS < WINDOW_PARCELS) ? LINE_SLOTS : WINDOW_PARCELS,
+    localparam int unsigned DATA_WAYS = (LINE_UOPS + SLOTS - 1) / SLOTS,
     localparam int unsigned IC_HI_W = 9 - SET_W,
     localparam int unsigned ALIAS_W = 10
 ) (
@@ -37,18 +39,18 @@ module knp_uc_build
     input logic                     i_dec_ready,
 
     // line write
-    output logic                                   o_pending,
-    output logic                                   o_wr_req,
-    input  logic                                   i_wr_go,
-    output logic         [   SET_W-1:0]            o_wr_set,
-    output logic         [         1:0]            o_wr_len,
-    output knp_uc_tag_t                            o_wr_tag,
-    output knp_uc_data_t [UC_CHAIN-1:0][SLOTS-1:0] o_wr_data,
-    output logic         [ ALIAS_W-1:0]            o_wr_alias,
-    output logic         [ IC_HI_W-1:0]            o_wr_ic_hi,
-    output logic         [         1:0]            o_wr_ic_way,
-    output logic                                   o_wr_spill,
-    output logic         [         1:0]            o_wr_spill_way,
+    output logic                                    o_pending,
+    output logic                                    o_wr_req,
+    input  logic                                    i_wr_go,
+    output logic         [    SET_W-1:0]            o_wr_set,
+    output logic         [          1:0]            o_wr_len,
+    output knp_uc_tag_t                             o_wr_tag,
+    output knp_uc_data_t [DATA_WAYS-1:0][SLOTS-1:0] o_wr_data,
+    output logic         [  ALIAS_W-1:0]            o_wr_alias,
+    output logic         [  IC_HI_W-1:0]            o_wr_ic_hi,
+    output logic         [          1:0]            o_wr_ic_way,
+    output logic                                    o_wr_spill,
+    output logic         [          1:0]            o_wr_spill_way,
 
     output logic         o_line_wr_valid,
     output knp_uc_line_t o_line_wr
@@ -57,6 +59,7 @@ module knp_uc_build
   localparam int unsigned MAX_UOPS = WINDOW_PARCELS;
   localparam int unsigned COUNT_W = $clog2(MAX_UOPS + 1);
   localparam int unsigned POS_W = $clog2(2 * MAX_UOPS + 1);
+  localparam int unsigned SHIFT_W = $clog2(MAX_UOPS);
 
   // a collected micro-op, parcels relative to its window
   typedef struct packed {
@@ -67,45 +70,47 @@ module knp_uc_build
   } item_t;
 
   // blocks in flight, by ftq index
-  logic         [  FTQ_DEPTH-1:0]                 ok_r;
-  logic         [  FTQ_DEPTH-1:0][      8:0]      win_r;
-  logic         [  FTQ_DEPTH-1:0]                 known_r;
-  logic         [  FTQ_DEPTH-1:0][      1:0][1:0] way_r;
-  logic         [  FTQ_DEPTH-1:0]                 evicted;
+  logic         [  FTQ_DEPTH-1:0]                    ok_r;
+  logic         [  FTQ_DEPTH-1:0][         8:0]      win_r;
+  logic         [  FTQ_DEPTH-1:0]                    known_r;
+  logic         [  FTQ_DEPTH-1:0][         1:0][1:0] way_r;
+  logic         [  FTQ_DEPTH-1:0]                    evicted;
 
   // collection
-  logic                                           col_valid_r;
-  knp_ftq_ptr_t                                   col_ptr_r;
-  logic                                           col_bad_r;
-  logic         [    COUNT_W-1:0]                 col_count_r;
-  logic         [UC_WINDOW_W-1:0]                 col_window_r;
-  logic         [            3:0]                 col_entry_r;
-  item_t        [   MAX_UOPS-1:0]                 col_item_r;
+  logic                                              col_valid_r;
+  knp_ftq_ptr_t                                      col_ptr_r;
+  logic                                              col_bad_r;
+  logic         [    COUNT_W-1:0]                    col_count_r;
+  logic         [UC_WINDOW_W-1:0]                    col_window_r;
+  logic         [            3:0]                    col_entry_r;
+  item_t        [   MAX_UOPS-1:0]                    col_item_r;
 
   // write buffer
-  logic                                           wb_valid_r;
-  logic                                           wb_ok_r;
-  knp_ftq_ptr_t                                   wb_ptr_r;
-  logic         [    COUNT_W-1:0]                 wb_count_r;
-  logic         [UC_WINDOW_W-1:0]                 wb_window_r;
-  item_t        [   MAX_UOPS-1:0]                 wb_item_r;
-  logic         [            1:0][      1:0]      wb_way_r;
-  logic                                           wb_phase_r;
+  logic                                              wb_valid_r;
+  logic                                              wb_ok_r;
+  knp_ftq_ptr_t                                      wb_ptr_r;
+  logic         [    COUNT_W-1:0]                    wb_count_r;
+  logic         [UC_WINDOW_W-1:0]                    wb_window_r;
+  item_t        [   MAX_UOPS-1:0]                    wb_item_r;
+  logic         [            1:0][         1:0]      wb_way_r;
+  logic                                              wb_phase_r;
 
   // group
-  logic                                           take;
-  knp_ftq_ptr_t                                   grp_ptr;
-  logic                                           grp_flushed;
-  logic                                           starting;
-  logic         [    COUNT_W-1:0]                 base;
-  logic         [      COUNT_W:0]                 grp_count;
-  logic         [UC_WINDOW_W-1:0]                 grp_window;
-  logic         [            3:0]                 grp_entry;
-  logic                                           grp_bad;
-  item_t        [   MAX_UOPS-1:0]                 merged;
-  item_t        [  DEC_WIDTH-1:0]                 lane_item;
-  logic         [  DEC_WIDTH-1:0][COUNT_W:0]      lane_dest;
-  logic                                           complete;
+  logic                                              take;
+  knp_ftq_ptr_t                                      grp_ptr;
+  logic                                              grp_flushed;
+  logic                                              starting;
+  logic         [    COUNT_W-1:0]                    base;
+  logic         [      COUNT_W:0]                    grp_count;
+  logic         [UC_WINDOW_W-1:0]                    grp_window;
+  logic         [            3:0]                    grp_entry;
+  logic                                              grp_bad;
+  item_t        [   MAX_UOPS-1:0]                    merged;
+  item_t        [  DEC_WIDTH-1:0]                    lane_item;
+  item_t        [      SHIFT_W:0][MAX_UOPS-1:0]      placed;
+  logic         [      SHIFT_W:0][MAX_UOPS-1:0]      placed_valid;
+  logic         [   MAX_UOPS-1:0]                    written;
+  logic                                              complete;
 
   function automatic logic evict_hits(logic [8:0] window, logic known, logic [1:0][1:0] way);
     logic [7:0] line1;
@@ -158,13 +163,14 @@ module knp_uc_build
     // a collection starts at the block's first parcel, after the block left the aligner input
     if (starting && (i_dec_uop[0].ofs != 5'(i_dec_uop[0].op.npar))) grp_bad = 1'b1;
     if (starting && !known_r[grp_ptr[FTQ_IDX_W-1:0]]) grp_bad = 1'b1;
+    // lanes are placed by number, so a group with a gap is not built
+    if ((i_dec_lane_valid & (i_dec_lane_valid + 1'b1)) != '0) grp_bad = 1'b1;
     for (int l = 0; l < DEC_WIDTH; l++) begin
       last_abs = 5'(grp_entry) + i_dec_uop[l].ofs;
       lane_item[l].op = i_dec_uop[l].op;
       lane_item[l].in1 = (i_dec_uop[l].pc[VA_W-1:5] != grp_window);
       lane_item[l].first = i_dec_uop[l].pc[4:1];
       lane_item[l].last = lane_item[l].in1 ? (last_abs - 5'd16) : last_abs;
-      lane_dest[l] = grp_count;
       if (i_dec_lane_valid[l]) begin
         if ((i_dec_uop[l].op.cls == CLS_FAULT) || i_dec_uop[l].pc_bad) grp_bad = 1'b1;
         if (32'(grp_count) >= MAX_UOPS) grp_bad = 1'b1;
@@ -173,19 +179,33 @@ module knp_uc_build
     end
   end
 
-  // each lane lands on the next free item
+  // Lanes are contiguous, so lane l lands on item base + l. A base of 16 or more places
+  // nothing, and such a group is bad.
   always_comb begin
-    logic [MAX_UOPS-1:0] written;
-    logic lane_hit;
-    for (int j = 0; j < MAX_UOPS; j++) begin
-      written[j] = 1'b0;
-      merged[j]  = '0;
-      for (int l = 0; l < DEC_WIDTH; l++) begin
-        lane_hit   = i_dec_lane_valid[l] && (32'(lane_dest[l]) == j);
-        written[j] = written[j] | lane_hit;
-        merged[j]  = merged[j] | (lane_item[l] & {$bits(item_t) {lane_hit}});
+    placed[0] = '0;
+    placed_valid[0] = '0;
+    for (int l = 0; l < DEC_WIDTH; l++) begin
+      placed[0][l] = lane_item[l];
+      placed_valid[0][l] = i_dec_lane_valid[l];
+    end
+  end
+
+  for (genvar b = 0; b < SHIFT_W; b++) begin : g_place
+    for (genvar j = 0; j < MAX_UOPS; j++) begin : g_item
+      if (j >= (1 << b)) begin : g_move
+        assign placed[b+1][j] = base[b] ? placed[b][j-(1<<b)] : placed[b][j];
+        assign placed_valid[b+1][j] = base[b] ? placed_valid[b][j-(1<<b)] : placed_valid[b][j];
+      end else begin : g_fill
+        assign placed[b+1][j] = base[b] ? '0 : placed[b][j];
+        assign placed_valid[b+1][j] = !base[b] && placed_valid[b][j];
       end
-      if (!written[j]) merged[j] = col_item_r[j];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      written[j] = placed_valid[SHIFT_W][j] && !base[COUNT_W-1];
+      merged[j]  = written[j] ? placed[SHIFT_W][j] : col_item_r[j];
     end
   end
 
@@ -212,7 +232,9 @@ module knp_uc_build
       col_count_r <= grp_count[COUNT_W-1:0];
       col_window_r <= grp_window;
       col_entry_r <= grp_entry;
-      col_item_r <= merged;
+    end
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      if (take && written[j]) col_item_r[j] <= placed[SHIFT_W][j];
     end
   end
 
@@ -245,10 +267,11 @@ module knp_uc_build
   end
   assign wb_last_phase = wb_phase_r || (in_window1 == '0);
 
-  // the second window's micro-ops move to the front after the first line is written
+  // The second window's micro-ops move to the front after the first line is written. A count0
+  // of 16 leaves no second line, so its top bit is not used.
   always_comb begin
     item1 = wb_item_r;
-    for (int b = 0; b < COUNT_W; b++) begin
+    for (int b = 0; b < SHIFT_W; b++) begin
       if (count0[b]) begin
         for (int j = 0; j < MAX_UOPS; j++) begin
           item1[j] = (j + (1 << b) < MAX_UOPS) ? item1[(j+(1<<b))%MAX_UOPS] : '0;
@@ -337,26 +360,16 @@ module knp_uc_build
     o_wr_tag.len = o_wr_len;
   end
 
-  // micro-op j starts in one of slots j to 2j, and its extension follows it
+  // micro-op j of the line goes to slot j
   always_comb begin
-    knp_uc_data_t [LINE_SLOTS-1:0] flat;
-    logic head_hit;
-    logic ext_hit;
-    flat = '0;
-    for (int s = 0; s < LINE_SLOTS; s++) begin
-      for (int j = s / 2; (j <= s) && (j < MAX_UOPS); j++) begin
-        head_hit = included[j] && (32'(pos[j]) == s);
-        ext_hit = included[j] && longer[j] && (32'(pos[j]) + 1 == s);
-        flat[s].head = flat[s].head | head_hit;
-        flat[s].idx = flat[s].idx | (UC_IDX_W'(j) & {UC_IDX_W{head_hit}});
-        flat[s].slot = flat[s].slot |
-            (op_to_slot(wb_item_r[j].op, 5'(wb_item_r[j].first), wb_item_r[j].last) &
-             {$bits(knp_uc_slot_t) {head_hit}}) |
-            (imm_to_slot(wb_item_r[j].op) & {$bits(knp_uc_slot_t) {ext_hit}});
+    for (int k = 0; k < DATA_WAYS; k++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        o_wr_data[k][s] = '0;
+        if (k * SLOTS + s < MAX_UOPS) begin
+          o_wr_data[k][s].op = wb_item_r[(k*SLOTS+s)%MAX_UOPS].op;
+          o_wr_data[k][s].first = wb_item_r[(k*SLOTS+s)%MAX_UOPS].first;
+        end
       end
-    end
-    for (int k = 0; k < UC_CHAIN; k++) begin
-      for (int s = 0; s < SLOTS; s++) o_wr_data[k][s] = flat[k*SLOTS+s];
     end
   end
 
@@ -393,6 +406,10 @@ module knp_uc_build
   assign unused = ^i_key.window;
 
 `ifndef FORMAL
+  a_dec_lanes_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_valid |-> ((i_dec_lane_valid & (i_dec_lane_valid + 1'b1)) == '0));
+
   a_write_when_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> o_wr_req);
 

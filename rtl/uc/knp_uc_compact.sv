@@ -4,29 +4,30 @@ module knp_uc_compact
   import knp_uc_pkg::*;
 #(
     parameter int unsigned SLOTS = 8,
-    localparam int unsigned LINE_SLOTS = UC_CHAIN * SLOTS
+    localparam int unsigned LINE_UOPS = (UC_CHAIN * SLOTS < WINDOW_PARCELS) ? UC_CHAIN * SLOTS :
+                                        WINDOW_PARCELS,
+    localparam int unsigned DATA_WAYS = (LINE_UOPS + SLOTS - 1) / SLOTS
 ) (
-    input knp_ftq_ptr_t                       i_ptr,
-    input knp_vaddr_t                         i_start,
-    input logic         [4:0]                 i_count0,
-    input logic         [4:0]                 i_count1,
-    input logic                               i_taken,
-    input knp_vaddr_t                         i_target,
-    input knp_uc_data_t [1:0][LINE_SLOTS-1:0] i_data,
+    input knp_ftq_ptr_t                                 i_ptr,
+    input knp_vaddr_t                                   i_start,
+    input logic         [4:0]                           i_count0,
+    input logic         [4:0]                           i_count1,
+    input logic                                         i_taken,
+    input knp_vaddr_t                                   i_target,
+    input knp_uc_data_t [1:0][DATA_WAYS-1:0][SLOTS-1:0] i_data,
 
     output logic     [UC_WIDTH-1:0] o_lane_valid,
     output knp_uop_t [UC_WIDTH-1:0] o_uop
 );
 
-  // micro-ops of a window line, at most one per parcel and one per slot
-  localparam int unsigned POSITIONS = (LINE_SLOTS < WINDOW_PARCELS) ? LINE_SLOTS : WINDOW_PARCELS;
-  localparam int unsigned SHIFT_W = $clog2(UC_WIDTH + 1);
+  // A lane past count0 is taken from the second window, so count0 of 16 or more never uses the
+  // shifted micro-ops and the shifter stops at a shift of 15.
+  localparam int unsigned SHIFT_W = $clog2(UC_WIDTH);
 
   // a micro-op of a window, in the form of its lane
   typedef struct packed {
-    knp_op_t    op;
-    logic [3:0] first;
-    logic [4:0] ofs;
+    knp_uc_data_t data;
+    logic [4:0]   ofs;
   } position_t;
 
   logic      [            4:0]               total;
@@ -42,33 +43,14 @@ module knp_uc_compact
   assign window0 = i_start[VA_W-1:5];
   assign window1 = window0 + 1'b1;
 
-  // Slots are filled in order, one or two per micro-op, so micro-op r of a window starts in one
-  // of slots r to 2r. Only those are compared.
+  // micro-op r of a window line sits in slot r of the chain's ways
   for (genvar x = 0; x < 2; x++) begin : g_window
     for (genvar r = 0; r < UC_WIDTH; r++) begin : g_position
-      if (r < POSITIONS) begin : g_used
-        localparam int unsigned LAST_SLOT = (2 * r < LINE_SLOTS) ? 2 * r : LINE_SLOTS - 1;
-        knp_uc_slot_t slot;
-        knp_uc_slot_t ext;
-
-        always_comb begin
-          logic hit;
-          slot = '0;
-          ext  = '0;
-          for (int s = r; s <= LAST_SLOT; s++) begin
-            hit  = i_data[x][s].head && (32'(i_data[x][s].idx) == r);
-            slot = slot | (i_data[x][s].slot & {$bits(knp_uc_slot_t) {hit}});
-            if (s + 1 < LINE_SLOTS) begin
-              ext = ext | (i_data[x][(s+1)%LINE_SLOTS].slot & {$bits(knp_uc_slot_t) {hit}});
-            end
-          end
-        end
-
-        always_comb begin
-          position[x][r].op = slot_to_op(slot, ext);
-          position[x][r].first = slot.first_ofs[3:0];
-          position[x][r].ofs = 5'(5'(16 * x) + slot.last_ofs) - 5'(i_start[4:1]);
-        end
+      if (r < LINE_UOPS) begin : g_used
+        knp_uc_data_t data;
+        assign data = i_data[x][r/SLOTS][r%SLOTS];
+        assign position[x][r].data = data;
+        assign position[x][r].ofs = {1'(x), data.first} + 5'(data.op.npar) - 5'(i_start[4:1]);
       end else begin : g_unused
         assign position[x][r] = '0;
       end
@@ -97,8 +79,8 @@ module knp_uc_compact
 
     always_comb begin
       o_uop[lane] = '0;
-      o_uop[lane].op = pick.op;
-      o_uop[lane].pc = {in1 ? window1 : window0, pick.first, 1'b0};
+      o_uop[lane].op = pick.data.op;
+      o_uop[lane].pc = {in1 ? window1 : window0, pick.data.first, 1'b0};
       o_uop[lane].pc_bad = 1'b0;
       o_uop[lane].ptr = i_ptr;
       o_uop[lane].ofs = pick.ofs;

@@ -61,6 +61,7 @@ module knp_uc_state
   logic [   SETS-1:0][   WAYS-1:0]              spill_r;
   logic [   SETS-1:0][   WAYS-1:0][        1:0] spill_way_r;
   logic [   SETS-1:0][   WAYS-1:0]              inv;
+  logic [   SETS-1:0][   WAYS-1:0]              live;
 
   // sweep
   logic                                         sweep_active_r;
@@ -132,16 +133,9 @@ module knp_uc_state
     for (int t = 0; t < SETS; t++) wr_set_hit[t] = (i_wr_set == SET_W'(t));
   end
 
-  always_comb begin
-    wr_row_valid = '0;
-    wr_row_head  = '0;
-    wr_row_alias = '0;
-    for (int t = 0; t < SETS; t++) begin
-      wr_row_valid = wr_row_valid | (valid_r[t] & {WAYS{wr_set_hit[t]}});
-      wr_row_head  = wr_row_head | (head_r[t] & {(WAYS * WAY_W) {wr_set_hit[t]}});
-      wr_row_alias = wr_row_alias | (alias_r[t] & {(WAYS * ALIAS_W) {wr_set_hit[t]}});
-    end
-  end
+  assign wr_row_valid = valid_r[i_wr_set];
+  assign wr_row_head  = head_r[i_wr_set];
+  assign wr_row_alias = alias_r[i_wr_set];
 
   // ways freed or taken by the line write
   always_comb begin
@@ -212,13 +206,9 @@ module knp_uc_state
     end
   end
 
+  assign live = valid_r & ~inv;
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      o_rd_valid[k] = '0;
-      for (int t = 0; t < SETS; t++) begin
-        o_rd_valid[k] = o_rd_valid[k] | (valid_r[t] & ~inv[t] & {WAYS{i_rd_set[k] == SET_W'(t)}});
-      end
-    end
+    for (int k = 0; k < 2; k++) o_rd_valid[k] = live[i_rd_set[k]];
   end
 
   // the written set takes the chain ways
