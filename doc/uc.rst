@@ -281,6 +281,8 @@ built only when all of these hold:
   not is never built, because its inclusion data would be unknown),
 * its first micro-op starts at the block's start and none is a fault or has
   ``pc_bad``,
+* each of its groups has its lanes contiguous from lane 0, as the
+  decoder delivers them,
 * no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse came after its fetch
   handshake,
 * no I-cache eviction hit its source lines after its fetch handshake (before
@@ -374,10 +376,9 @@ distinct chain ways in a write, at most one way per chain position in a
 lookup, no hit during a sweep or an invalidation pulse, whole chains (every
 valid way names a valid head), no write during a sweep, a waiting C2 block
 that is served and holds fetch, a C2 hit whose rows were read in the cycle
-before, a stable stream group under backpressure,
-contiguous lanes, and no ready, valid, served, miss or line write output in
-reset. Those of ``knp_uc``
-itself are left out under ``FORMAL``.
+before, a stable stream group under backpressure, contiguous decoder and
+output lanes, and no ready, valid, served, miss or line write output in
+reset. Those of ``knp_uc`` itself are left out under ``FORMAL``.
 
 Verification
 ------------
