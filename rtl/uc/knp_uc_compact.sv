@@ -20,8 +20,8 @@ module knp_uc_compact
     output knp_uop_t [UC_WIDTH-1:0] o_uop
 );
 
-  // A lane past count0 is taken from the second window, so count0 of 16 or more never uses the
-  // shifted micro-ops and the shifter stops at a shift of 15.
+  // Only lanes at or past count0 take the shifted micro-ops, so a count0 of 16 never uses them
+  // and the shifter stops at a shift of 15.
   localparam int unsigned SHIFT_W = $clog2(UC_WIDTH);
 
   // a micro-op of a window, in the form of its lane
