@@ -224,11 +224,11 @@ received micro-ops, in FTQ order, after the block's last surviving instruction
 has committed and after every redirect that names the block. A block that is
 cut to empty gets a record with ``empty`` set. ``i_commit_valid`` and
 ``i_commit`` are held until ``o_commit_ready``. The front end frees the entry
-and trains the predictors from the record. It lowers ``o_commit_ready`` only
-while a training queue that the record needs is full: the BTB's for a record
-that changes the L1 BTB, the perceptron's for one that updates a weight, and
-the one-entry indirect register while it holds an earlier request. Because
-that need is computed from the record, ``o_commit_ready`` depends on
+and trains the predictors from the record. It lowers ``o_commit_ready`` while
+the one-entry indirect training register holds an earlier request, and while
+a training queue that the record needs is full: the BTB's for a record that
+changes the L1 BTB and the perceptron's for one that updates a weight.
+Because that need is computed from the record, ``o_commit_ready`` depends on
 ``i_commit`` in the same cycle, and a back end must not wait for it before
 driving the record. Predictor training takes cycles in which no
 redirect arrives, so redirects in *n* consecutive cycles can delay training
