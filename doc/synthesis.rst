@@ -17,11 +17,13 @@ which selects the macro tiling of ``knp_ram_sp`` (``knp_ram_tile`` and
 (``SYNTH_HIERARCHICAL``), and ABC maps one module at a time to the RVT cells
 at the slow corner (WC, 0.63 V, 100 C) with the flow's speed script, because
 the flattened design ran out of memory in ABC. The netlist is still timed as
-a whole. A unit synthesized alone with ``SYN_TOP`` is flattened. ``syn/timing.tcl`` then loads the
-netlist into OpenROAD, reads the SDC and writes
-``knp_synth_timing.rpt`` with the totals, the worst path to each of the
-200 worst endpoints and the worst endpoint of each unit, and ``knp_synth_paths.rpt`` with the ten worst paths in
-full. ``syn/figures`` reads the first report and prints the figures. It
+a whole. A unit synthesized alone with ``SYN_TOP`` is flattened, except the
+micro-op cache, which keeps its hierarchy as the whole design does because
+it did not map flat within 85 minutes. ``syn/timing.tcl`` then loads the
+netlist into OpenROAD, reads the SDC and writes ``knp_synth_timing.rpt``
+with the totals, the worst path to each of the 200 worst endpoints and the
+worst endpoint of each unit, and ``knp_synth_paths.rpt`` with the ten worst
+paths in full. ``syn/figures`` reads the first report and prints the figures. It
 fails when a field is missing or a line does not parse, and when the worst
 setup slack is negative.
 
@@ -81,31 +83,11 @@ Results
 ``make synth`` prints each figure as a ``FIGURE synth`` line, then the worst
 endpoint of each unit and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-measured with the settings of ``syn/config.mk`` on the revision before the
-two aligner changes and the registered override squash described under worst
-paths. No run of ``make synth`` on a later revision has finished, so the
-figures of the registered squash and of the later changes are not known.
-The last two runs were made side by side on the same revision. The flat
-run of ``syn/config.mk`` spent about 25 minutes in the Yosys passes before
-ABC. After 2 hours 49 minutes of ABC area mapping, ABC had grown to 14 GB
-and was stopped by the machine's memory limit. A run with
-``SYNTH_HIERARCHICAL=1 ABC_AREA=0``, which keeps each unit as a module and
-maps it alone with the speed script, mapped every module but ``knp_uq`` in
-about 50 minutes, and ``knp_uq``, whose 64 flop entries take 16 writes and
-8 reads a cycle, was still being mapped 80 minutes later, when the run was
-stopped. The queue then wrote its ring lane by lane, which gave each entry a
-chain of 16 write muxes. A later write gave each entry one lane mux,
-selected by the entry's distance from the tail, and the queue alone then
-synthesized in about 13 minutes. The queue has since been banked (Units
-alone, below). Two hierarchical runs of later revisions were stopped before
-they finished. The first, on a revision with the banked queue and an earlier
-form of the micro-op cache restructuring, spent about 28 minutes in the
-Yosys passes and 22 minutes in ABC, in which it mapped three modules and was
-still mapping the L0 BTB. The second, on the revision with the micro-op cache
-tags on macros, spent 24 minutes in the Yosys passes and was again mapping
-the L0 BTB after 20 minutes of ABC. Both shared the machine with several
-test builds, and the ABC process got about half of one core. The whole
-design has therefore not been synthesized to the end since the old run.
+printed by ``make synth`` on the revision that this text describes, with the
+settings of ``syn/config.mk``. The run took 59 minutes 33 seconds of wall
+time and at most 3.3 GB of memory, beside other jobs on an 8-core machine.
+Yosys spent about 15 minutes before ABC, and ABC then mapped each module in
+turn, the L0 BTB and the micro-op cache state taking longest.
 
 .. list-table::
    :header-rows: 1
@@ -115,74 +97,47 @@ design has therefore not been synthesized to the end since the old run.
      - Limit
      - Target
    * - Worst setup slack, slow corner
-     - -962.6 ps
+     - -2,123.8 ps
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
-     - -7,199,551.5 ps
+     - -18,682,480.0 ps
      - 0 ps
      - ``make synth``
    * - Standard cells
-     - 469,885
+     - 695,660
+     -
+     - ``make synth``
+   * - Flops
+     - 81,521
      -
      - ``make synth``
    * - Macros
-     - 40
+     - 345
+     -
+     - ``make synth``
+   * - Macro bits
+     - 1,996,800
      -
      - ``make synth``
    * - Area, cells and macros
-     - 107,333.2 um2
+     - 174,752.7 um2
      -
      - ``make synth``
 
-ABC maps the flattened design with the flow's area script. The speed script
-had not finished after more than 60 CPU minutes and was stopped, so its
-results are not known.
+An older revision, before the registered override squash, the banked queue,
+the micro-op cache restructuring and the macro tags, gave -962.6 ps and
+469,885 cells in a flat run with the area script.
 
 Worst paths
 -----------
 
 Every one of the 200 worst endpoints fails, and each of their worst paths
-starts at the registered PC of the L1 BTB (``u_btb.u_l1.o_l1_pc``). The
-cell and net names of the flattened netlist do not show the logic between,
-so the following reading comes from the RTL. That register feeds the S2
-override, whose squash reaches every unit as the flush, and the flush then
-gates counters, pointers and wide load enables in the I-cache and the
-micro-op queue.
-
-.. list-table::
-   :header-rows: 1
-
-   * - End point
-     - Slack
-     - Logic depth
-   * - ``u_icache.count_r``
-     - -962.6 ps
-     - 103
-   * - ``u_uq.head_out_r``
-     - -939.4 ps
-     - 105
-   * - ``u_icache.u_mshr.marked_r``
-     - -872.0 ps
-     - 85
-   * - ``u_uq.o_uop``
-     - -863.1 ps
-     - 93
-   * - ``u_icache.u_mshr.o_ar_addr``
-     - -846.6 ps
-     - 85
-   * - ``u_icache.u_mshr.state_r``
-     - -830.0 ps
-     - 84
-   * - ``u_uq.out_count_r``
-     - -822.6 ps
-     - 102
-   * - ``u_icache.queue_r``
-     - -821.2 ps
-     - 86
-
-The worst endpoint of each unit is listed below. Every failing one is reached
-from the same start point.
+starts in the line write buffer of the micro-op cache builder
+(``u_uc.u_build.wb_item_r``). The path runs through the valid bits and the
+lookup of the micro-op cache to ``o_fetch_ready``, then through the fetch
+handshake of the FTQ into the I-cache and the ITLB C2 registers. The worst
+endpoint of each unit is listed below as ``make synth`` prints it.
 
 .. list-table::
    :header-rows: 1
@@ -191,40 +146,92 @@ from the same start point.
      - Slack
      - Start point
      - End point
+   * - ``knp_itlb``
+     - -2,123.8 ps
+     - ``u_uc.u_build.wb_item_r``
+     - ``u_itlb.c2_multi_r``
    * - ``knp_icache``
-     - -962.6 ps
-     - ``u_btb.u_l1.o_l1_pc``
-     - ``u_icache.count_r``
+     - -2,070.2 ps
+     - ``u_uc.u_build.wb_item_r``
+     - ``u_icache.queue_r``
+   * - ``knp_uc``
+     - -1,729.6 ps
+     - ``u_uc.u_build.wb_item_r``
+     - ``u_uc.o_redirect``
+   * - ``knp_regs``
+     - -1,567.5 ps
+     - ``u_uc.u_build.wb_item_r``
+     - ``u_regs.inc_r`` (event counter increments)
+   * - ``knp_ftq``
+     - -1,478.2 ps
+     - ``u_uc.u_build.wb_item_r``
+     - ``u_ftq.pf_ptr_r``
    * - ``knp_uq``
-     - -939.4 ps
-     - ``u_btb.u_l1.o_l1_pc``
+     - -302.6 ps
+     - ``i_redirect``
      - ``u_uq.head_out_r``
    * - ``knp_align``
-     - -261.4 ps
-     - ``u_btb.u_l1.o_l1_pc``
+     - 148.8 ps
+     - ``i_redirect``
      - ``u_align.o_grp`` (group register)
    * - ``knp_dec``
-     - -40.2 ps
-     - ``u_btb.u_l1.o_l1_pc``
+     - 302.4 ps
+     - ``i_redirect``
      - ``u_dec.o_uop``
-   * - ``knp_btb``
-     - 256.9 ps
-     - ``i_redirect_valid``
-     - L1 BTB macro row select
+   * - ``knp_perc``
+     - 345.7 ps
+     - ``u_perc.o_mon_pred``
+     - ``u_perc.o_s1_idx``
    * - ``knp_bpu``
-     - 368.3 ps
-     - ``i_redirect_valid``
-     - ``u_bpu.o_pc_hi``
-   * - ``knp_ftq``
-     - 503.3 ps
-     - ``u_btb.u_l1.o_l1_pc``
-     - ``u_ftq.o_wr_ptr``
-   * - ``knp_regs``
-     - 1,714.5 ps
-     - ``i_apb_paddr``
-     - ``u_regs.o_theta``
+     - 346.2 ps
+     - ``i_redirect``
+     - ``u_bpu.o_ras_restore_addr``
+   * - ``knp_btb``
+     - 402.5 ps
+     - ``u_perc.o_mon_pred``
+     - L1 BTB macro row select
+   * - ``knp_ind``
+     - 526.8 ps
+     - ``u_perc.o_mon_pred``
+     - ``u_ind.u_ras.valid_r``
 
-Two changes in the aligner followed from these paths and from reading the
+The micro-op cache paths are those of the unit alone (Units alone, below).
+To see what fails elsewhere, the same netlist was timed again with OpenSTA
+with every path that starts or ends in a flop or macro of ``knp_uc``, or
+passes through one of its outputs, set false. No make target runs this
+analysis. The worst slack is then -302.6 ps and the total negative slack
+-21,255.8 ps, over 191 endpoints in two groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start point
+     - End points
+     - Failing endpoints
+     - Worst slack
+   * - ``i_redirect``
+     - ``u_uq.head_out_r``, ``u_uq.out_count_r``, ``u_uq.end_r``,
+       ``u_uq.o_count``
+     - 110
+     - -302.6 ps
+   * - ``u_perc.o_mon_pred`` (S3 direction register)
+     - ``u_itlb.c2_multi_r``, ``c2_leaf_r``, ``c2_any_r``, ``c2_match_r``,
+       ``c2_fault_hit_r``, ``u_icache.u_pf.reach_r``,
+       ``u_icache.u_data.o_valid_a`` and ``o_valid_b``
+     - 81
+     - -258.5 ps
+
+The back-end redirect enters at 781.2 ps (the back-end budget), spends about
+600 ps in the FTQ forming the flush and 230 ps in the decoder, whose held
+group is masked by the flush, and 1,230 ps in the queue to the output head
+and the block ends. The S3 path leaves the perceptron's direction register,
+spends 960 ps in the BPU deciding the override and 750 ps in the FTQ, which
+offers no fetch request in an override cycle, and reaches the ITLB C2
+registers through the fetch handshake.
+
+In the older run every failing path started at the registered PC of the L1
+BTB, through the S2 override and its squash into the I-cache and the queue.
+Two changes in the aligner followed from those paths and from reading the
 design, and neither adds a cycle. The aligner asserts ``o_blk_ready`` from
 its own held slot alone, so the ready of the micro-op queue no longer runs
 through the decoder and the aligner into the I-cache output stage. The group
