@@ -135,11 +135,17 @@ gate-top-reset: gate-top-netlist
 	vvp -n $(GATE_TOP_WORK)/tb_ifu_gate | tee $(GATE_TOP_WORK)/ifu_gate.log
 	@grep -q '^PASS' $(GATE_TOP_WORK)/ifu_gate.log && ! grep -q '^FAIL' $(GATE_TOP_WORK)/ifu_gate.log
 
+# Verilator's preprocessor takes at most 40,000 tokens a line, and the
+# netlist connects wide ports in one concatenation a line, so long lines are
+# broken after each comma between escaped names.
+GATE_TOP_SPLIT = $(GATE_TOP_WORK)/knp_ifu_netlist.v
+
 gate-top-smoke: gate-top-netlist $(GATE_CELL_MODELS) $(GATE_TOP_PROG)/image.hex \
 		$(GATE_TOP_PROG)/trace.txt $(GATE_TOP_PROG)/symbols.args
 	mkdir -p $(GATE_TOP_WORK)
+	sed -e '/^.\{10000\}/s/ , / ,\n/g' $(GATE_TOP_NETLIST) >$(GATE_TOP_SPLIT)
 	$(GATE_VSIM) --top-module tb_top -Mdir $(GATE_TOP_WORK) -o tb_top $(GATE_PKG_FILES) \
-	  $(GATE_TOP_NETLIST) $(GATE_CELL_MODELS) $(FAKERAM_MODELS) $(TOP_TB_FILES) \
+	  $(GATE_TOP_SPLIT) $(GATE_CELL_MODELS) $(FAKERAM_MODELS) $(TOP_TB_FILES) \
 	  >$(GATE_TOP_WORK)/build.log 2>&1 || \
 	  { echo "FAIL $(GATE_TOP_TEST) on the netlist: does not build, see $(GATE_TOP_WORK)/build.log"; exit 1; }
 	$(GATE_TOP_WORK)/tb_top $(RUN_ARGS) +image=$(GATE_TOP_PROG)/image.hex +trace=$(GATE_TOP_PROG)/trace.txt \

@@ -66,6 +66,10 @@ module tb_top;
   knp_ftq_idx_t pd_idx;
   knp_vaddr_t pd_start;
   logic pd_taken;
+  knp_ofs_t pd_end_ofs;
+  logic ftq_wr_valid;
+  knp_ftq_idx_t ftq_wr_idx;
+  knp_vaddr_t ftq_wr_start;
   logic [XLEN-1:0] pd_parcel;
   logic pd_commit_valid;
   logic [XLEN-1:0] pd_commit_parcel;
@@ -173,25 +177,39 @@ module tb_top;
 
   // Taken overrides at predecode are kept by FTQ entry and passed on a cycle after the entry
   // commits up to the jump they end at, so that overrides of wrong-path blocks are left out.
+  // A netlist keeps neither the override nor the FTQ write, so its run gives
+  // the stack model no predecode override.
+`ifdef KNP_NETLIST
+  assign pd_taken = 1'b0;
+  assign pd_idx = '0;
+  assign pd_end_ofs = '0;
+  assign ftq_wr_valid = 1'b0;
+  assign ftq_wr_idx = '0;
+  assign ftq_wr_start = '0;
+`else
   assign pd_taken = dut.pd_redirect_valid && dut.pd_redirect.pred.taken;
   assign pd_idx = dut.pd_redirect.ptr[FTQ_IDX_W-1:0];
-  assign pd_start = ftq_start[pd_idx];
-  assign pd_parcel = {{(XLEN - VA_W) {pd_start[VA_W-1]}}, pd_start} +
-      XLEN'(2 * int'(dut.pd_redirect.pred.end_ofs));
+  assign pd_end_ofs = dut.pd_redirect.pred.end_ofs;
+  assign ftq_wr_valid = dut.wr_valid;
+  assign ftq_wr_idx = dut.wr_ptr[FTQ_IDX_W-1:0];
+  assign ftq_wr_start = dut.wr_start;
+`endif
+  assign pd_start  = ftq_start[pd_idx];
+  assign pd_parcel = {{(XLEN - VA_W) {pd_start[VA_W-1]}}, pd_start} + XLEN'(2 * int'(pd_end_ofs));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pd_seen <= '0;
       pd_commit_valid <= 1'b0;
     end else begin
-      if (dut.wr_valid) pd_seen[dut.wr_ptr[FTQ_IDX_W-1:0]] <= 1'b0;
+      if (ftq_wr_valid) pd_seen[ftq_wr_idx] <= 1'b0;
       if (pd_taken) pd_seen[pd_idx] <= 1'b1;
       pd_commit_valid <= commit_valid && commit_ready && !commit.empty &&
           pd_seen[commit.ftq_idx] && (commit.last_ofs >= pd_end[commit.ftq_idx]);
     end
-    if (dut.wr_valid) ftq_start[dut.wr_ptr[FTQ_IDX_W-1:0]] <= dut.wr_start;
+    if (ftq_wr_valid) ftq_start[ftq_wr_idx] <= ftq_wr_start;
     if (pd_taken) begin
-      pd_end[pd_idx] <= dut.pd_redirect.pred.end_ofs;
+      pd_end[pd_idx] <= pd_end_ofs;
       pd_end_parcel[pd_idx] <= pd_parcel;
     end
     pd_commit_parcel <= pd_end_parcel[commit.ftq_idx];
@@ -427,11 +445,15 @@ module tb_top;
     forced_b2b2b_redirects = 0;
     foreach (forced_b2b_by_unit[k]) forced_b2b_by_unit[k] = 0;
   end
+`ifdef KNP_NETLIST
+  assign force_due = '0;
+`else
   assign force_due = {
     dut.u_btb.u_train.u_force.force_due,
     dut.u_perc.u_force.force_due,
     dut.u_ind.u_table.u_force.force_due
   };
+`endif
   always @(posedge clk) begin
     if (!rst_n) begin
       force_met_r <= '0;
