@@ -341,6 +341,13 @@ after the cycle of its invalidation. The APB I-cache flush also flushes this
 cache, which stays inclusive of the I-cache. The sweep pauses in a cycle in
 which C2 holds a lookup, because the arrays may read that block's rows again.
 
+With the SFENCE.VMA pulse in cycle *P* and no pause, set *s* is read in cycle
+*P* + 1 + *s* and compared in the next cycle, so the last set is compared in
+cycle *P* + 65. The sweep runs from cycle *P* + 1 to that compare, and a
+block is looked up in its fetch cycle, so a block fetched in cycle *P* + 65
+misses and one fetched in cycle *P* + 66 can hit. Each pause moves the
+remaining reads and the end of the sweep one cycle later.
+
 Reset
 -----
 
@@ -390,7 +397,8 @@ micro-ops come from this cache. The unit testbench and the proof that no
 line hits after its invalidation are written from this document. ``make
 test-uc`` runs the unit testbench, including decoder streams of blocks that
 never reached the aligner input, fills that replace the source line of a new
-line, and resets in mid-traffic. ``make formal-uc`` proves by k-induction, at
+line, resets in mid-traffic, and the end of an SFENCE.VMA sweep for another
+ASID under back-to-back fetch. ``make formal-uc`` proves by k-induction, at
 4 sets, 3 ways and 2 slots, that no hit reads a line of either window after
 its invalidation, including an eviction of a straddler's spill line. The
 figures of this cache are printed by the top-level tests ``top_uc_perf``,
