@@ -108,6 +108,9 @@ module knp_uc
   logic                                                   c2_enable_r;
   knp_ftq_ptr_t                                           c2_ptr_r;
   knp_vaddr_t                                             c2_start_r;
+  logic         [       ASID_W-1:0]                       c2_asid_r;
+  logic         [          1:0]                           c2_priv_r;
+  logic         [          3:0]                           c2_mode_r;
   result_t                                                c2_result_r;
   logic         [          1:0][    SET_W-1:0]            c2_set;
   logic         [          1:0][    ROW_W-1:0]            c2_row;
@@ -119,6 +122,7 @@ module knp_uc
   logic                                                   c2_hit_new;
   knp_pred_t                                              c2_pred;
   knp_uc_key_t                                            c2_key;
+  knp_uc_key_t                                            build_key;
   result_t                                                lookup;
   result_t                                                c2_result;
   knp_uc_tag_t  [          1:0][     WAYS-1:0]            c2_tag;
@@ -203,6 +207,9 @@ module knp_uc
       c2_enable_r <= i_enable;
       c2_ptr_r <= i_fetch.ptr;
       c2_start_r <= i_fetch.start;
+      c2_asid_r <= i_csr.asid;
+      c2_priv_r <= i_csr.priv;
+      c2_mode_r <= i_csr.satp_mode;
     end
     if (c2_valid_r && c2_first_r) c2_result_r <= c2_result;
   end
@@ -222,11 +229,20 @@ module knp_uc
   assign c2_tag[1] = tag[!c2_parity];
   assign c2_valid_ways = rd_valid_ways;
 
+  // The key is taken at the fetch handshake, which keeps i_csr out of the compare. A csr change
+  // comes with a flush of every block, which also drops the block fetched in that cycle.
   always_comb begin
     c2_key.window = c2_start_r[VA_W-1:5];
-    c2_key.asid   = i_csr.asid;
-    c2_key.priv   = i_csr.priv;
-    c2_key.mode   = i_csr.satp_mode;
+    c2_key.asid   = c2_asid_r;
+    c2_key.priv   = c2_priv_r;
+    c2_key.mode   = c2_mode_r;
+  end
+
+  always_comb begin
+    build_key.window = '0;
+    build_key.asid   = i_csr.asid;
+    build_key.priv   = i_csr.priv;
+    build_key.mode   = i_csr.satp_mode;
   end
 
   knp_uc_lookup #(
@@ -247,8 +263,7 @@ module knp_uc
       .o_fix_pred(lookup.fix_pred)
   );
 
-  // the decision of the first c2 cycle stands while c2 waits. A block flushed in that cycle is not
-  // served, because the key is taken from i_csr in c2 and a csr change always comes with a flush
+  // the decision of the first c2 cycle stands while c2 waits
   assign c2_hit_new = c2_valid_r && c2_first_r && c2_lookup_r && lookup.hit && !kill &&
       !sweep_busy && !c2_flushed;
   always_comb begin
@@ -355,7 +370,8 @@ module knp_uc
   assign array_rd = rd_valid || c2_stall;
   assign array_row = c2_stall ? c2_row : rd_row;
 
-  assign wr_go = i_rst_n && wr_req && !sweep_busy && !c2_valid_r;
+  // no line write in the cycle of an eviction, because the builder sees it one cycle later
+  assign wr_go = i_rst_n && wr_req && !sweep_busy && !c2_valid_r && !i_evict_valid;
 
   knp_uc_array #(
       .SETS (SETS),
@@ -417,7 +433,7 @@ module knp_uc
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_enable        (i_enable),
-      .i_key           (c2_key),
+      .i_key           (build_key),
       .i_fetch_fire    (fetch_fire),
       .i_fetch         (i_fetch),
       .i_served_valid  (c2_hit_new),

@@ -112,13 +112,32 @@ module knp_uc_build
   logic         [   MAX_UOPS-1:0]                    written;
   logic                                              complete;
 
+  // eviction of the previous cycle
+  logic                                              evict_valid_r;
+  logic         [            7:0]                    evict_set_r;
+  logic         [            1:0]                    evict_way_r;
+
   function automatic logic evict_hits(logic [8:0] window, logic known, logic [1:0][1:0] way);
     logic [7:0] line1;
     line1 = window[8:1] + 8'(window[0]);
-    return i_evict_valid &&
-        (((window[8:1] == i_evict_set) && (!known || (way[0] == i_evict_way))) ||
-         ((line1 == i_evict_set) && (!known || (way[1] == i_evict_way))));
+    return evict_valid_r &&
+        (((window[8:1] == evict_set_r) && (!known || (way[0] == evict_way_r))) ||
+         ((line1 == evict_set_r) && (!known || (way[1] == evict_way_r))));
   endfunction
+
+  // The builder checks an eviction one cycle late, to keep the compares off the write enable.
+  // The unit holds line writes in the cycle of an eviction, so none slips through the gap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) evict_valid_r <= 1'b0;
+    else evict_valid_r <= i_evict_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_evict_valid) begin
+      evict_set_r <= i_evict_set;
+      evict_way_r <= i_evict_way;
+    end
+  end
 
   // blocks in flight
   always_comb begin

@@ -22,6 +22,7 @@ module knp_uc_lookup
 );
 
   localparam int unsigned SPAN = 2 * WINDOW_PARCELS + 1;
+  localparam int unsigned END_OFS = 1 << OFS_W;
 
   logic        [     1:0][WAYS-1:0] match;
   logic        [WAYS-1:0]           match1_at0;
@@ -39,6 +40,8 @@ module knp_uc_lookup
   logic        [     5:0]           fall;
   logic                             fall_ok;
   logic        [     5:0]           pred_end;
+  logic        [SPAN-1:0]           end_ok;
+  logic        [ END_OFS-1:0]       ofs_ok;
   logic                             taken_ok;
   logic        [     5:0]           block_end;
   knp_uc_key_t                      key1;
@@ -118,10 +121,23 @@ module knp_uc_lookup
     end
   end
 
-  // a predicted-taken end must be the last parcel of a control transfer, within the fall-through
+  // A predicted-taken end must be the last parcel of a control transfer, within the fall-through.
+  // The check is made for every end offset from the tags, so the prediction only selects one.
+  always_comb begin
+    for (int p = 0; p < SPAN; p++) begin
+      end_ok[p] = (6'(p) <= 6'(cover_end)) && cfi[p] &&
+          ((6'(p) <= 6'(nominal)) || (fall_ok && (6'(p) == fall)));
+    end
+    for (int o = 0; o < END_OFS; o++) begin
+      ofs_ok[o] = 1'b0;
+      for (int e = 0; e < WINDOW_PARCELS; e++) begin
+        if ((entry == 4'(e)) && (e + o < SPAN)) ofs_ok[o] = end_ok[(e+o)%SPAN];
+      end
+    end
+  end
+
   assign pred_end = 6'(entry) + 6'(i_pred.end_ofs);
-  assign taken_ok = i_pred.taken && (pred_end <= 6'(cover_end)) && cfi[pred_end] &&
-      ((pred_end <= 6'(nominal)) || (fall_ok && (pred_end == fall)));
+  assign taken_ok = i_pred.taken && ofs_ok[i_pred.end_ofs];
 
   assign block_end = taken_ok ? pred_end : fall;
   assign o_hit = chain_ok[0] && (taken_ok || fall_ok);

@@ -13,7 +13,7 @@ module knp_uc_state
     input logic i_clk,
     input logic i_rst_n,
 
-    // valid ways of the two sets of a lookup, without those invalidated this cycle
+    // valid ways of the two sets of a lookup, as they stood at the start of the cycle
     input  logic [1:0][SET_W-1:0] i_rd_set,
     output logic [1:0][ WAYS-1:0] o_rd_valid,
 
@@ -61,7 +61,6 @@ module knp_uc_state
   logic [   SETS-1:0][   WAYS-1:0]              spill_r;
   logic [   SETS-1:0][   WAYS-1:0][        1:0] spill_way_r;
   logic [   SETS-1:0][   WAYS-1:0]              inv;
-  logic [   SETS-1:0][   WAYS-1:0]              live;
 
   // sweep
   logic                                         sweep_active_r;
@@ -206,9 +205,12 @@ module knp_uc_state
     end
   end
 
-  assign live = valid_r & ~inv;
+  // A lookup reads the valid bits from before this cycle's invalidations, to keep the eviction
+  // and line write compares out of the hit decision. The kill pulses and the sweep block the hit
+  // themselves, and a line write never meets a lookup, so only an eviction takes effect a cycle
+  // later.
   always_comb begin
-    for (int k = 0; k < 2; k++) o_rd_valid[k] = live[i_rd_set[k]];
+    for (int k = 0; k < 2; k++) o_rd_valid[k] = valid_r[i_rd_set[k]];
   end
 
   // the written set takes the chain ways
