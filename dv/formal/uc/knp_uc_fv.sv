@@ -382,7 +382,8 @@ module knp_uc_fv
   end
 
   // the property is reached: the followed line is hit in either window, each kind of
-  // invalidation reaches it, and a block of a dead key is looked up
+  // invalidation reaches it, a hit meets the eviction of its line, and a block of a dead key is
+  // looked up
   logic hit_second;
   logic live;
 
@@ -410,6 +411,8 @@ module knp_uc_fv
              (i_evict_way == check_way));
       cover (live && i_evict_valid && check_straddle && check_window[0] &&
              (i_evict_set == check_window[8:1] + 8'd1) && (i_evict_way == check_spill_way));
+      cover (check_look && served[check_look_idx] && i_evict_valid &&
+             (i_evict_set == check_window[8:1]) && (i_evict_way == check_way));
       cover (check_pending);
     end
   end

@@ -73,21 +73,28 @@ module knp_uc_inval_check
   logic                           rewrite;
   logic                           follow;
   logic                           kill;
+  logic                           kill_now;
   logic                           kill_new;
   logic                           key_fetch;
   logic                           first_bad;
   logic                           read_bad;
 
+  // a pulse that reaches a line with this key
+  function automatic logic pulse_kills(logic [ASID_W-1:0] asid, logic [1:0] priv,
+                                       logic [3:0] mode);
+    logic translated;
+    translated = (mode != SATP_BARE) && (priv != PRIV_M);
+    return i_fence_i || i_flush_all ||
+        (i_sfence_valid && (!i_sfence_asid_valid || (translated && (i_sfence_asid == asid))));
+  endfunction
+
   // an invalidation that reaches a line with this key and these source lines
   function automatic logic kills(logic [UC_WINDOW_W-1:0] window, logic [ASID_W-1:0] asid,
                                  logic [1:0] priv, logic [3:0] mode, logic straddle,
                                  logic [1:0] way, logic [1:0] spill_way);
-    logic translated;
     logic [7:0] line;
-    translated = (mode != SATP_BARE) && (priv != PRIV_M);
     line = window[8:1];
-    return i_fence_i || i_flush_all ||
-        (i_sfence_valid && (!i_sfence_asid_valid || (translated && (i_sfence_asid == asid)))) ||
+    return pulse_kills(asid, priv, mode) ||
         (i_evict_valid && (i_evict_set == line) && (i_evict_way == way)) ||
         (i_evict_valid && straddle && window[0] && (i_evict_set == line + 8'd1) &&
          (i_evict_way == spill_way));
@@ -104,6 +111,10 @@ module knp_uc_inval_check
   assign follow = i_line_wr_valid && (i_capture || rewrite);
 
   assign kill = kills(window_r, asid_r, priv_r, mode_r, straddle_r, way_r, spill_way_r);
+
+  // An eviction takes effect for lookups from the next cycle, because it does not change memory.
+  // The pulses of FENCE.I, FLUSH.UC and SFENCE.VMA already stop a lookup in their own cycle.
+  assign kill_now = pulse_kills(asid_r, priv_r, mode_r);
 
   // a line written in the cycle of an invalidation that reaches it is dead from the start
   assign kill_new = kills(
@@ -158,14 +169,14 @@ module knp_uc_inval_check
   end
 
   // a block fetched with the followed key is not served once the line is invalidated
-  assign first_bad = look_r && (look_dead_r || kill) && i_served[look_idx_r];
+  assign first_bad = look_r && (look_dead_r || kill_now) && i_served[look_idx_r];
 
   // no hit reads a way of the followed key, in either window, once the line is invalidated
   always_comb begin
     read_bad = 1'b0;
     for (int x = 0; x < 2; x++) begin
       for (int w = 0; w < WAYS; w++) begin
-        if (i_hit_valid && i_hit_sel[x][w] && have_r && (dead_r || kill) && key_is(
+        if (i_hit_valid && i_hit_sel[x][w] && have_r && (dead_r || kill_now) && key_is(
                 i_hit_tag[x][w]
             )) begin
           read_bad = 1'b1;
