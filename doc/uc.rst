@@ -55,8 +55,8 @@ Ports
      - Clock and synchronous active-low reset
    * - ``i_csr``
      - in
-     - Privilege, ``satp`` mode and ASID, the tag of new lines and the key of
-       lookups
+     - Privilege, ``satp`` mode and ASID, the tag of new lines when they are
+       written and the key of lookups at the fetch handshake
    * - ``i_enable``
      - in
      - ``CTRL.UC_EN``. While low every lookup misses and no line is written
@@ -182,12 +182,9 @@ Pipeline
 A block taken at the fetch handshake in cycle *t* is decided in cycle *t* + 1.
 Its ``o_served`` bit is final from *t* + 1 until its FTQ index is taken again,
 and a served block is delivered unless a flush removes it. A block that a
-flush removes in cycle *t* + 1 is not served. The key of its lookup is taken
-from ``i_csr`` in that cycle, and a change of ``i_csr`` always comes with a
-flush of every block, so a served block was fetched and decided under the
-same ``i_csr``. A hit that cannot
-enter C3 waits in C2 with its decision, and ``o_fetch_ready`` stays low until
-it moves. Array read data is valid only in the cycle after a read, so in each
+flush removes in cycle *t* + 1 is not served. A hit that cannot enter C3
+waits in C2 with its decision, and ``o_fetch_ready`` stays low until it
+moves. Array read data is valid only in the cycle after a read, so in each
 cycle of the wait the arrays read the block's two rows again, and the chain
 data select in the next cycle uses that read.
 
@@ -204,7 +201,10 @@ Lookup
 A lookup takes place when ``i_enable`` is set, the block is not ``bad``, no
 sweep is running and no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse is present.
 The key is the block's window, the ASID, privilege and translation mode of
-``i_csr`` in C2, and the entry. In the first window the entry is the block's
+``i_csr`` in the cycle of the fetch handshake, and the entry. A change of
+``i_csr`` must come with a flush of every block (``i_flush`` with ``all``
+set), which also removes the block taken in that cycle, so a served block was
+fetched and decided under one ``i_csr``. In the first window the entry is the block's
 start parcel. In the second window it is 1 when the first window's line ends
 with a straddler (``last`` 16), and 0 otherwise.
 
@@ -285,18 +285,27 @@ built only when all of these hold:
   decoder delivers them,
 * no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse came after its fetch
   handshake,
-* no I-cache eviction hit its source lines after its fetch handshake (before
-  the block reaches the aligner, any eviction of an I-cache set that holds one
-  of its windows counts, whatever the way),
+* no I-cache eviction hit its source lines in the cycle of its fetch
+  handshake or later (see below),
 * the write buffer was free when its last group was taken, and ``i_enable``
   is set when each line is written.
+
+The builder judges an eviction in the cycle after it. An eviction in cycle
+*t* of I-cache set *e*, way *w* hits a block fetched in cycle *t* or before
+when one of the block's windows lies in set *e* and, if the block was taken
+at the aligner input in cycle *t* or before, the way that came with it for
+that window is *w*. Before the block reaches the aligner any way of set *e*
+counts. A block that is hit builds no line, including its second window's
+line when the first is already written. No line is written in a cycle in
+which ``i_evict_valid`` is set, so a line written in cycle *t* + 1 or later
+has already been checked against the eviction of cycle *t*.
 
 The write buffer writes the first window's line, then the second window's
 line when the block has micro-ops there. After the first write it moves the
 second window's micro-ops to its front, so a line is always built from the
 buffer's first entries. Each write takes the arrays for one
-cycle: it waits until C2 is empty and no sweep is running, and
-``o_fetch_ready`` is low while a write is due outside a sweep. A line holds the
+cycle: it waits until C2 is empty, no sweep is running and no eviction is
+present, and ``o_fetch_ready`` is low while a write is due outside a sweep. A line holds the
 micro-ops of its window in order until its slots run out, so it ends at a
 predicted-taken control transfer, the window end, the block end or the last
 micro-op that fits. ``o_line_wr`` shows the line as written, with the ops as
@@ -324,9 +333,9 @@ Invalidation
      - Every valid bit is cleared in the cycle of the pulse. Builds of blocks
        fetched before it are cancelled
    * - I-cache eviction of set *e*, way *w*
-     - In the same cycle every line whose window lies in I-cache line (*e*,
-       *w*), and every line of an upper-half window whose last instruction
-       straddles into that line, is invalidated
+     - Every line whose window lies in I-cache line (*e*, *w*), and every
+       line of an upper-half window whose last instruction straddles into
+       that line, is invalidated at the end of the cycle
    * - SFENCE.VMA
      - The tags are swept one set per cycle for 64 cycles, set 0 first, and
        each set's lines of the named ASID, or every line when no ASID is
@@ -336,9 +345,23 @@ Invalidation
        sweep restarts it at set 0, with scope "every line" unless both name
        the same ASID. Builds of blocks fetched before it are cancelled
 
-A lookup in the cycle of an invalidation already sees it, so no line hits
-after the cycle of its invalidation. The APB I-cache flush also flushes this
-cache, which stays inclusive of the I-cache. The sweep pauses in a cycle in
+A block decided in cycle *t* compares the valid bits as they stood at the
+start of cycle *t*. FENCE.I, ``FLUSH.UC`` and SFENCE.VMA pulses make a block
+miss when they arrive in the cycle of its fetch handshake or of its decision,
+a running sweep does the same, and a line write never shares a cycle with a
+decision. Only an I-cache eviction therefore takes effect one cycle later
+than the valid bits change. A block decided in the cycle of an eviction can
+still hit a line that the eviction invalidates, and a block decided in a later
+cycle cannot. No line hits after the cycle of its eviction, and none hits in
+or after the cycle of any other invalidation.
+
+The late eviction delivers the right micro-ops because a replacement does not
+change memory. The line was built from the I-cache line that is replaced,
+which holds the same bytes until the end of the cycle, and stores reach fetch
+only through FENCE.I, which stops the lookup in its own cycle. Inclusion holds
+at every cycle boundary, because the valid bits are cleared at the end of the
+eviction cycle and no line is written in that cycle. The APB I-cache flush
+also flushes this cache, which stays inclusive of the I-cache. The sweep pauses in a cycle in
 which C2 holds a lookup, because the arrays may read that block's rows again.
 
 With the SFENCE.VMA pulse in cycle *P* and no pause, set *s* is read in cycle
@@ -363,7 +386,10 @@ Timing
 
 The C2 path runs from the tag array outputs through the key compare, the
 chain select of the head's masks and the end checks to ``o_served`` and the
-I-cache's C2 drop. The chain data select runs in parallel from the same way
+I-cache's C2 drop. Its other operands come from flops: the key, taken from
+``i_csr`` at the fetch handshake, and the valid bits as they stood at the
+start of the cycle. The end checks are made from the tags for every end
+offset, and the prediction selects one result at the end of the path. The chain data select runs in parallel from the same way
 selects. Each array parity selects by way number the ways of the chain
 positions that hold micro-ops in its window, and a swap then puts the two
 results in window order. The stall that follows the hit decision also selects
@@ -374,6 +400,36 @@ count and the shifted one above it. The result feeds the queue's rotate. The
 builder places each decoder group at its collected count through a four-stage
 shift, and a line write takes its chain length from a prefix count of long
 immediates over the write buffer.
+
+An eviction is compared against the inclusion data of every way into the
+valid bit flops, and the builder compares its registered copy. Only the
+inputs below reach an output or an array write in their own cycle. Every
+other input reaches only flops and the array reads.
+
+.. list-table:: Inputs that reach outputs in their cycle
+   :header-rows: 1
+
+   * - Input
+     - Reaches
+     - Through
+   * - ``i_fence_i``, ``i_flush_all``, ``i_sfence_valid``
+     - ``o_served``, ``o_miss``, ``o_fetch_ready``, ``o_line_wr_valid``
+     - The gate of the hit and of the line write
+   * - ``i_flush``
+     - ``o_served``, ``o_miss``, ``o_fetch_ready``, ``o_line_wr_valid``
+     - A pointer age compare, then the same gates
+   * - ``i_pred_rd``, ``i_s2_valid``, ``i_s2_ptr``, ``i_s2_pred``
+     - ``o_served``, ``o_miss``, ``o_fetch_ready``
+     - The bypass compare and the select of the end check
+   * - ``i_ready``
+     - ``o_fetch_ready``, array read rows
+     - The stall
+   * - ``i_evict_valid``, ``i_enable``
+     - ``o_line_wr_valid``, array write
+     - The gate of the line write
+   * - ``i_csr``
+     - ``o_line_wr``, array write data
+     - Wires to the tag of the written line
 
 Assertions
 ----------
@@ -400,6 +456,8 @@ never reached the aligner input, fills that replace the source line of a new
 line, resets in mid-traffic, and the end of an SFENCE.VMA sweep for another
 ASID under back-to-back fetch. ``make formal-uc`` proves by k-induction, at
 4 sets, 3 ways and 2 slots, that no hit reads a line of either window after
-its invalidation, including an eviction of a straddler's spill line. The
+the cycle of its eviction, or in or after the cycle of any other
+invalidation, including an eviction of a straddler's spill line. Its cover
+run reaches a hit in the cycle of its line's eviction. The
 figures of this cache are printed by the top-level tests ``top_uc_perf``,
 ``top_uc_redirect`` and ``top_uc_redirect_l0off``.
