@@ -204,9 +204,9 @@ The key is the block's window, the ASID, privilege and translation mode of
 ``i_csr`` in the cycle of the fetch handshake, and the entry. A change of
 ``i_csr`` must come with a flush of every block (``i_flush`` with ``all``
 set), which also removes the block taken in that cycle, so a served block was
-fetched and decided under one ``i_csr``. In the first window the entry is the block's
-start parcel. In the second window it is 1 when the first window's line ends
-with a straddler (``last`` 16), and 0 otherwise.
+fetched and decided under one ``i_csr``. In the first window the entry is the
+block's start parcel. In the second window it is 1 when the first window's
+line ends with a straddler (``last`` 16), and 0 otherwise.
 
 In each window the ways whose key matches and whose valid bit is set form the
 chain. Its head has ``pos`` 0, and the chain is whole when ways with every
@@ -294,19 +294,19 @@ The builder judges an eviction in the cycle after it. An eviction in cycle
 *t* of I-cache set *e*, way *w* hits a block fetched in cycle *t* or before
 when one of the block's windows lies in set *e* and, if the block was taken
 at the aligner input in cycle *t* or before, the way that came with it for
-that window is *w*. Before the block reaches the aligner any way of set *e*
-counts. A block that is hit builds no line, including its second window's
-line when the first is already written. No line is written in a cycle in
-which ``i_evict_valid`` is set, so a line written in cycle *t* + 1 or later
-has already been checked against the eviction of cycle *t*.
+that window is *w*. Before the block is taken at the aligner input any way
+of set *e* counts. A block that is hit builds no line, including its second
+window's line when the first is already written. No line is written in a
+cycle in which ``i_evict_valid`` is set, so a line written in cycle *t* + 1
+or later has already been checked against the eviction of cycle *t*.
 
 The write buffer writes the first window's line, then the second window's
 line when the block has micro-ops there. After the first write it moves the
 second window's micro-ops to its front, so a line is always built from the
-buffer's first entries. Each write takes the arrays for one
-cycle: it waits until C2 is empty, no sweep is running and no eviction is
-present, and ``o_fetch_ready`` is low while a write is due outside a sweep. A line holds the
-micro-ops of its window in order until its slots run out, so it ends at a
+buffer's first entries. Each write takes the arrays for one cycle: it waits
+until C2 is empty, no sweep is running and no eviction is present, and
+``o_fetch_ready`` is low while a write is due outside a sweep. A line holds
+the micro-ops of its window in order until its slots run out, so it ends at a
 predicted-taken control transfer, the window end, the block end or the last
 micro-op that fits. ``o_line_wr`` shows the line as written, with the ops as
 the decoder delivered them.
@@ -361,8 +361,9 @@ which holds the same bytes until the end of the cycle, and stores reach fetch
 only through FENCE.I, which stops the lookup in its own cycle. Inclusion holds
 at every cycle boundary, because the valid bits are cleared at the end of the
 eviction cycle and no line is written in that cycle. The APB I-cache flush
-also flushes this cache, which stays inclusive of the I-cache. The sweep pauses in a cycle in
-which C2 holds a lookup, because the arrays may read that block's rows again.
+also flushes this cache, which stays inclusive of the I-cache. The sweep
+pauses in a cycle in which C2 holds a lookup, because the arrays may read that
+block's rows again.
 
 With the SFENCE.VMA pulse in cycle *P* and no pause, set *s* is read in cycle
 *P* + 1 + *s* and compared in the next cycle, so the last set is compared in
@@ -389,11 +390,12 @@ chain select of the head's masks and the end checks to ``o_served`` and the
 I-cache's C2 drop. Its other operands come from flops: the key, taken from
 ``i_csr`` at the fetch handshake, and the valid bits as they stood at the
 start of the cycle. The end checks are made from the tags for every end
-offset, and the prediction selects one result at the end of the path. The chain data select runs in parallel from the same way
-selects. Each array parity selects by way number the ways of the chain
-positions that hold micro-ops in its window, and a swap then puts the two
-results in window order. The stall that follows the hit decision also selects
-the array read rows, beside the fetch handshake that already gates the read.
+offset, and the prediction selects one result at the end of the path. The
+chain data select runs in parallel from the same way selects. Each array
+parity selects by way number the ways of the chain positions that hold
+micro-ops in its window, and a swap then puts the two results in window
+order. The stall that follows the hit decision also selects the array read
+rows, beside the fetch handshake that already gates the read.
 In C3 the second window's micro-ops are shifted up by the first window's count
 in four stages, and each lane takes the first window's micro-op below that
 count and the shifted one above it. The result feeds the queue's rotate. The
@@ -403,8 +405,9 @@ immediates over the write buffer.
 
 An eviction is compared against the inclusion data of every way into the
 valid bit flops, and the builder compares its registered copy. Only the
-inputs below reach an output or an array write in their own cycle. Every
-other input reaches only flops and the array reads.
+inputs below reach an output or an array write in their own cycle, and those
+that reach ``o_fetch_ready`` also reach the array read enable and rows through
+the stall. Every other input reaches only flops and the array reads.
 
 .. list-table:: Inputs that reach outputs in their cycle
    :header-rows: 1
@@ -422,7 +425,7 @@ other input reaches only flops and the array reads.
      - ``o_served``, ``o_miss``, ``o_fetch_ready``
      - The bypass compare and the select of the end check
    * - ``i_ready``
-     - ``o_fetch_ready``, array read rows
+     - ``o_fetch_ready``
      - The stall
    * - ``i_evict_valid``, ``i_enable``
      - ``o_line_wr_valid``, array write
@@ -458,6 +461,6 @@ ASID under back-to-back fetch. ``make formal-uc`` proves by k-induction, at
 4 sets, 3 ways and 2 slots, that no hit reads a line of either window after
 the cycle of its eviction, or in or after the cycle of any other
 invalidation, including an eviction of a straddler's spill line. Its cover
-run reaches a hit in the cycle of its line's eviction. The
-figures of this cache are printed by the top-level tests ``top_uc_perf``,
-``top_uc_redirect`` and ``top_uc_redirect_l0off``.
+run reaches a hit in the cycle of its line's eviction. The figures of this
+cache are printed by the top-level tests ``top_uc_perf``, ``top_uc_redirect``
+and ``top_uc_redirect_l0off``.
