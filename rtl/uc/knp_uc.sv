@@ -108,7 +108,7 @@ module knp_uc
   logic                                                   c2_enable_r;
   knp_ftq_ptr_t                                           c2_ptr_r;
   knp_vaddr_t                                             c2_start_r;
-  logic         [       ASID_W-1:0]                       c2_asid_r;
+  logic         [   ASID_W-1:0]                           c2_asid_r;
   logic         [          1:0]                           c2_priv_r;
   logic         [          3:0]                           c2_mode_r;
   result_t                                                c2_result_r;

@@ -24,27 +24,27 @@ module knp_uc_lookup
   localparam int unsigned SPAN = 2 * WINDOW_PARCELS + 1;
   localparam int unsigned END_OFS = 1 << OFS_W;
 
-  logic        [     1:0][WAYS-1:0] match;
-  logic        [WAYS-1:0]           match1_at0;
-  logic        [WAYS-1:0]           match1_at1;
-  logic        [     1:0]           chain_ok;
-  knp_uc_tag_t [     1:0]           head;
-  logic        [     3:0]           entry;
-  logic                             full0;
-  logic                             use1;
-  logic        [     4:0]           cover_end;
-  logic        [SPAN-1:0]           ends;
-  logic        [SPAN-1:0]           wide;
-  logic        [SPAN-1:0]           cfi;
-  logic        [     4:0]           nominal;
-  logic        [     5:0]           fall;
-  logic                             fall_ok;
-  logic        [     5:0]           pred_end;
-  logic        [SPAN-1:0]           end_ok;
-  logic        [ END_OFS-1:0]       ofs_ok;
-  logic                             taken_ok;
-  logic        [     5:0]           block_end;
-  knp_uc_key_t                      key1;
+  logic        [        1:0][WAYS-1:0] match;
+  logic        [   WAYS-1:0]           match1_at0;
+  logic        [   WAYS-1:0]           match1_at1;
+  logic        [        1:0]           chain_ok;
+  knp_uc_tag_t [        1:0]           head;
+  logic        [        3:0]           entry;
+  logic                                full0;
+  logic                                use1;
+  logic        [        4:0]           cover_end;
+  logic        [   SPAN-1:0]           ends;
+  logic        [   SPAN-1:0]           wide;
+  logic        [   SPAN-1:0]           cfi;
+  logic        [        4:0]           nominal;
+  logic        [        5:0]           fall;
+  logic                                fall_ok;
+  logic        [        5:0]           pred_end;
+  logic        [   SPAN-1:0]           end_ok;
+  logic        [END_OFS-1:0]           ofs_ok;
+  logic                                taken_ok;
+  logic        [        5:0]           block_end;
+  knp_uc_key_t                         key1;
 
   assign entry = i_start[4:1];
   always_comb begin

@@ -80,8 +80,7 @@ module knp_uc_inval_check
   logic                           read_bad;
 
   // a pulse that reaches a line with this key
-  function automatic logic pulse_kills(logic [ASID_W-1:0] asid, logic [1:0] priv,
-                                       logic [3:0] mode);
+  function automatic logic pulse_kills(logic [ASID_W-1:0] asid, logic [1:0] priv, logic [3:0] mode);
     logic translated;
     translated = (mode != SATP_BARE) && (priv != PRIV_M);
     return i_fence_i || i_flush_all ||
@@ -93,9 +92,10 @@ module knp_uc_inval_check
                                  logic [1:0] priv, logic [3:0] mode, logic straddle,
                                  logic [1:0] way, logic [1:0] spill_way);
     logic [7:0] line;
-    line = window[8:1];
-    return pulse_kills(asid, priv, mode) ||
-        (i_evict_valid && (i_evict_set == line) && (i_evict_way == way)) ||
+    logic       pulse;
+    line  = window[8:1];
+    pulse = pulse_kills(asid, priv, mode);
+    return pulse || (i_evict_valid && (i_evict_set == line) && (i_evict_way == way)) ||
         (i_evict_valid && straddle && window[0] && (i_evict_set == line + 8'd1) &&
          (i_evict_way == spill_way));
   endfunction
