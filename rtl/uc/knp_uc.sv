@@ -120,7 +120,8 @@ module knp_uc
   logic                                                   c2_stall;
   logic                                                   c2_move;
   logic                                                   c2_hit_new;
-  knp_pred_t                                              c2_pred;
+  logic                                                   c2_use_s2;
+  knp_vaddr_t                                             c2_target;
   knp_uc_key_t                                            c2_key;
   knp_uc_key_t                                            build_key;
   result_t                                                lookup;
@@ -216,7 +217,8 @@ module knp_uc
 
   // c2: tag compare, chain and reach check against the newest prediction
   assign o_pred_rd_ptr = c2_ptr_r;
-  assign c2_pred = (i_s2_valid && (i_s2_ptr == c2_ptr_r)) ? i_s2_pred : i_pred_rd;
+  assign c2_use_s2 = i_s2_valid && (i_s2_ptr == c2_ptr_r);
+  assign c2_target = c2_use_s2 ? i_s2_pred.target : i_pred_rd.target;
   assign c2_set[0] = c2_start_r[5+:SET_W];
   assign c2_set[1] = c2_set[0] + 1'b1;
   assign c2_parity = c2_set[0][0];
@@ -250,7 +252,9 @@ module knp_uc
   ) u_lookup (
       .i_start   (c2_start_r),
       .i_key     (c2_key),
-      .i_pred    (c2_pred),
+      .i_pred_rd (i_pred_rd),
+      .i_pred_s2 (i_s2_pred),
+      .i_use_s2  (c2_use_s2),
       .i_tag     (c2_tag),
       .i_valid   (c2_valid_ways),
       .o_hit     (lookup.hit),
@@ -338,7 +342,7 @@ module knp_uc
       c3_count0_r <= c2_result.count0;
       c3_count1_r <= c2_result.count1;
       c3_taken_r <= c2_result.taken;
-      c3_target_r <= c2_pred.target;
+      c3_target_r <= c2_target;
       c3_fix_pred_r <= c2_result.fix_pred;
       c3_data_r <= c2_data;
     end

@@ -6,7 +6,10 @@ module knp_uc_lookup
 ) (
     input knp_vaddr_t                  i_start,
     input knp_uc_key_t                 i_key,
-    input knp_pred_t                   i_pred,
+    // prediction from the ftq entry, or the s2 rewrite of this cycle when i_use_s2 is set
+    input knp_pred_t                   i_pred_rd,
+    input knp_pred_t                   i_pred_s2,
+    input logic                        i_use_s2,
     // tags and valid bits of the block's first and second window
     input knp_uc_tag_t [1:0][WAYS-1:0] i_tag,
     input logic        [1:0][WAYS-1:0] i_valid,
@@ -39,6 +42,7 @@ module knp_uc_lookup
   logic        [        4:0]           nominal;
   logic        [        5:0]           fall;
   logic                                fall_ok;
+  knp_pred_t                           pred;
   logic        [        5:0]           pred_end;
   logic        [   SPAN-1:0]           end_ok;
   logic        [END_OFS-1:0]           ofs_ok;
@@ -136,14 +140,17 @@ module knp_uc_lookup
     end
   end
 
-  assign pred_end = 6'(entry) + 6'(i_pred.end_ofs);
-  assign taken_ok = i_pred.taken && ofs_ok[i_pred.end_ofs];
+  // both predictions select their result, so the bypass compare drives one bit
+  assign pred = i_use_s2 ? i_pred_s2 : i_pred_rd;
+  assign pred_end = 6'(entry) + 6'(pred.end_ofs);
+  assign taken_ok = i_use_s2 ? (i_pred_s2.taken && ofs_ok[i_pred_s2.end_ofs]) :
+      (i_pred_rd.taken && ofs_ok[i_pred_rd.end_ofs]);
 
   assign block_end = taken_ok ? pred_end : fall;
   assign o_hit = chain_ok[0] && (taken_ok || fall_ok);
   assign o_end = block_end[4:0];
   assign o_taken = taken_ok;
-  assign o_fix = !taken_ok && (i_pred.taken || (pred_end != fall));
+  assign o_fix = !taken_ok && (pred.taken || (pred_end != fall));
 
   // micro-ops up to the end in each window
   always_comb begin
@@ -169,16 +176,16 @@ module knp_uc_lookup
     o_fix_pred.cfi = CFI_NONE;
     o_fix_pred.target = i_start + VA_W'({new_end + 1'b1, 1'b0});
     for (int j = 0; j < 2; j++) begin
-      if (i_pred.br_valid[j] && (i_pred.br_ofs[j] <= new_end)) begin
+      if (pred.br_valid[j] && (pred.br_ofs[j] <= new_end)) begin
         o_fix_pred.br_valid[j] = 1'b1;
-        o_fix_pred.br_ofs[j]   = i_pred.br_ofs[j];
-        o_fix_pred.br_taken[j] = i_pred.br_taken[j];
+        o_fix_pred.br_ofs[j]   = pred.br_ofs[j];
+        o_fix_pred.br_taken[j] = pred.br_taken[j];
       end
     end
   end
 
   // the target is taken from the prediction by the unit
   logic unused;
-  assign unused = ^{i_pred.target, i_pred.cfi, i_start[0], head[0].pos, head[1].pos, head[1].entry};
+  assign unused = ^{pred.target, pred.cfi, i_start[0], head[0].pos, head[1].pos, head[1].entry};
 
 endmodule
