@@ -3,9 +3,11 @@ Hashed perceptron
 
 ``knp_perc`` predicts the direction of the conditional branches in the two
 L1 BTB slots of a fetch block. It holds 16 tables of 1,024 signed 6-bit
-weights, each table with two banks (bank *s* serves L1 slot *s*) read with
-the same index. The sum of the 16 weights of a bank decides the direction of
-that slot's branch in S3, where ``knp_bpu`` overrides the bimodal hint.
+weights, each table with two banks (bank *s* serves L1 slot *s*). A lookup
+reads one row of every table, and each slot takes from it the bank-*s*
+weight in the column of its own branch. The sum of the 16 weights of a slot
+decides the direction of that slot's branch in S3, where ``knp_bpu``
+overrides the bimodal hint.
 Training happens at commit and touches the tables only when a sum was wrong
 or not confident. Types and the index hash are in ``knp_perc_pkg``.
 
@@ -22,18 +24,60 @@ The Backpropagation Algorithm), with a learning step of one.
 Indexes
 -------
 
-Block B's indexes are formed in S0 from B's start PC and from the global and
-path histories that already hold every branch of block B-1 as S1 predicted
-it. Bit 0 of each history is the newest. ``perc_index`` in ``knp_perc_pkg``
-is the normative definition:
+Each table is read with one 8-bit row index per block, formed in S0 from
+block B's start PC and from the global and path histories that already hold
+every branch of block B-1 as S1 predicted it. Bit 0 of each history is the
+newest. A row holds four columns of both banks, and the column of each slot
+is chosen later from the position of the slot's branch. ``perc_rows``,
+``perc_col`` and ``perc_bias_col`` in ``knp_perc_pkg`` are the normative
+definitions.
 
-1. ``fold`` = ``pc[10:1] ^ pc[20:11] ^ pc[30:21] ^ pc[40:31] ^ pc[47:41]``
-   (the last term zero-extended).
-2. Table *t* starts from ``fold`` rotated left by *t* bits within 10 bits.
-3. Bit *b* of the global-history segment of table *t* is XORed into index bit
-   *b* mod 10, so segments longer than 10 bits are folded.
-4. Tables 1 and 2 also take path history bits 3:0 and 7:4, XORed into index
-   bits 9:6.
+The branch addresses of a block are not known in S0, because the L1 BTB
+entry arrives in S2. The row is therefore formed from the 32-byte window
+that holds the start (``start[47:5]``), and the column is the 16-byte step
+of the branch counted from that window, so every block that starts in the
+same window as a branch reaches its weights at the same entry. A branch that
+a block starting in the previous window reaches is seen in a second row. A
+row index made from the exact start PC gave each branch of the copy-40
+program up to four unrelated entries, one per block start that reaches it.
+
+Row index of table *t*:
+
+1. ``high`` is the XOR of the 4-bit groups of ``start[47:9]``:
+   ``start[12:9] ^ start[16:13] ^ ... ^ start[44:41] ^ {1'b0, start[47:45]}``.
+2. The address nibble, index bits 3:0, is ``start[8:5] ^ SBOX[high]``.
+3. The history nibble, index bits 7:4, is
+
+   * ``start[12:9]`` for table 0 (bias),
+   * the table's 4-bit segment for tables 1 to 12,
+   * for tables 13 to 15, the segment folded to 4 bits: segment bit *b*
+     is XORed into nibble bit *b* mod 4,
+
+   and tables 1 and 2 also XOR path history bits 3:0 and 7:4 into it
+   (path bit ``4 * (t - 1) + b`` into nibble bit *b*).
+
+``SBOX`` maps 0 to 15 onto 0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE,
+0xF, 0x8, 0x4, 0x7, 0x1, 0x2. The 16 windows of an aligned 512-byte region
+differ in ``start[8:5]``, so its branches never share a row of a given
+history pattern. The S-box turns the carry from one 512-byte region to
+the next into an unrelated offset of the address nibble. A linear fold of
+the upper bits would make whole regions collide with the history nibble,
+and a mixing hash of all bits spread the copy-40 branches over the rows at
+random, so that they shared entries with the random branches.
+
+Columns of slot *s*, with ``ofs[s]`` the slot's offset in the L1 entry (the
+last parcel of its CFI) and ``p`` the 5-bit sum ``start[4:1] + ofs[s]``:
+
+* ``col[s]`` is ``p[4:3]``, for tables 1 to 15,
+* ``bias_col[s]`` is ``p[4:3] ^ p[2:1]``, for table 0.
+
+The weight of slot *s* in table *t* is the bank-*s* weight of column
+``col[s]`` (``bias_col[s]`` in table 0) of row ``idx[t]``. The bias table
+has no history to tell apart two branches less than 16 bytes apart that
+are both the first branch of blocks starting in the same window, so its
+column also takes the 4-byte step within the 16 bytes. The other tables
+keep the 16-byte column, because the finer step made the copy-40 branch
+share the correlated table with the branch 16 bytes before it.
 
 .. list-table::
    :header-rows: 1
@@ -64,25 +108,25 @@ is the normative definition:
      - none
 
 The segments are disjoint and cover the 128 newest branches. A branch among
-the newest 48 reaches exactly one table in which it shares the index with 15
-other history patterns, so a single correlated branch is learned in a few
-visits of each pattern. The three oldest segments are folded into the index
-and see up to 1,024 patterns each. Path history only enters the tables of the
-newest 8 branches, so a distant correlated branch is not hidden by path bits.
-A layout of 8-bit and 9-bit segments over all 15 tables was tried first and
-learned the copy-40 branch too slowly (see Results).
+the newest 48 reaches exactly one table in which its entry is chosen by a
+pattern of 4 bits, so a single correlated branch is learned in a few visits
+of each pattern. Path history only enters the tables of the newest 8
+branches, so a distant correlated branch is not hidden by path bits. Bank
+*s* serves slot *s*, and the history of a slot-1 branch always lacks the
+outcome of the slot-0 branch before it (which was not taken), so each bank
+sees its branch at a fixed history position.
 
 The history candidates for the block behind an L0 hit differ only in how many
-branches (0, 1 or 2) S1 pushes, so the segments are a three-way select of the
-registered history taken after the L0 lookup, and the hash behind it is one
-XOR level. The PC fold follows the next-PC mux.
+branches (0, 1 or 2) S1 pushes, so the history nibbles are a three-way select
+of the registered history taken after the L0 lookup. The address nibble
+follows the next-PC mux through the fold and the S-box.
 
 Storage
 -------
 
-Each table is one ``knp_ram_sp`` of 256 rows by 48 bits. Index bits 9:2 select
-the row and bits 1:0 the entry in it. An entry holds the weights of bank 0
-and bank 1 (``knp_perc_row_t`` is ``[entry][bank]``, each a 6-bit two's
+Each table is one ``knp_ram_sp`` of 256 rows by 48 bits, addressed by the row
+index. A row holds the weights of columns 0 to 3, each with bank 0 and
+bank 1 (``knp_perc_row_t`` is ``[column][bank]``, each a 6-bit two's
 complement weight). Every lookup and every training access uses all 16
 tables in the same cycle, so a cycle is either a lookup, a training read, a
 training write or a sweep write.
@@ -96,17 +140,23 @@ Prediction
    * - Stage
      - Work
    * - S0
-     - Indexes formed, rows read (``i_s0_valid``)
+     - Row indexes formed, rows read (``i_s0_valid``)
    * - S1
-     - Entries selected from the rows and registered, indexes written to the
-       FTQ with the block
+     - Whole rows registered, indexes written to the FTQ with the block
    * - S2
-     - Per bank, two sums of 8 weights (9 bits)
+     - Per bank and column, the sums of tables 1 to 7 and of tables 8 to 15
+       (9 bits). The row of table 0 is registered. The columns of each slot
+       are formed from the slot offsets of the L1 entry (``i_s2_ofs``) and
+       registered
    * - S3
-     - Per bank, the 10-bit sum ``y`` (``o_s3_sum``). The slot's branch is
-       predicted taken when ``y >= 0``
-   
-The sum lies in [-512, +496] and needs no saturation. ``knp_bpu`` uses the
+     - Per bank, the two sums of the slot's column and the table-0 weight of
+       its bias column are added to the 10-bit sum ``y`` (``o_s3_sum``). The
+       slot's branch is predicted taken when ``y >= 0``
+
+The sums of all four columns are formed in S2 so that the L1 offsets, which
+arrive late in S2, only set registered selects, and S3 adds 4-to-1
+multiplexers and the third operand in front of the last adder. The sum lies in [-512, +496] and
+needs no saturation. ``knp_bpu`` uses the
 sums only for slots that hold a conditional branch that the block reaches,
 and only when ``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal
 hint stands and the perceptron is still read and trained.
@@ -118,20 +168,30 @@ At commit the FTQ sends one request per block whose perceptron was read at
 prediction (``meta.valid``). For each slot *s*, ``exec[s]`` is set when the
 L1 entry seen at prediction had a conditional branch in slot *s* at an offset
 no later than the last committed offset, and ``taken[s]`` when that branch was
-the committed taken CFI. The request is accepted when the training queue has
-room (``o_train_ready``), and with ``t`` = +1 for taken and -1 for not taken,
-slot *s* is updated when
+the committed taken CFI. ``col[s]`` and ``bias_col[s]`` are ``perc_col`` and
+``perc_bias_col`` of the block start and the slot's offset in that L1 entry,
+so they equal the columns used at prediction. With ``t`` = +1 for taken and
+-1 for not taken, slot *s* is updated when
 
 * ``exec[s]`` is set, and
 * ``sign(y) != t`` or ``|y| <= THETA``, where ``y`` is the stored sum,
   ``sign(y)`` is +1 for ``y >= 0``, and ``THETA`` is the register value at
   the cycle the request is accepted.
 
-A request with no slot to update is dropped at the queue input and costs no
-RAM cycle. Otherwise the queue holds it until its read-modify-write: all 16
+``THETA`` resets to 16, the threshold at which the copy-40 branch did best
+among those measured (see Results).
+
+``o_train_ready`` is high when the 4-entry training queue has room or the
+request updates no slot, so a full queue holds only a request that it must
+queue, and it depends on ``i_train`` and ``i_theta`` in the same cycle. A
+request with no slot to update is accepted and dropped at the queue input
+and costs no RAM cycle. Otherwise the queue holds it until its
+read-modify-write: all 16
 rows at the stored indexes are read in one cycle, and in a later cycle all 16
 rows are written back with, for every updated slot *s*, the weight of bank
-*s* at each table's entry replaced by ``weight_step(w, taken[s])``: ``w + t``
+*s* in column ``col[s]`` of each table's row (``bias_col[s]`` in table 0)
+replaced by
+``weight_step(w, taken[s])``: ``w + t``
 unless that changes the sign bit in the direction of ``t``, in which case
 ``w`` is kept, so weights stay in [-32, +31]. Requests are processed one at a
 time in queue order, and the write of one request comes before the read of
@@ -142,8 +202,10 @@ After 8 cycles of waiting for one, the access is forced (``o_s0_block``): S0
 holds its block for that cycle. A forced access gives way to every back-end
 redirect (``i_s0_redirect``) and is forced in the first cycle without one,
 because the redirect target must leave S0 in the redirect cycle to reach the
-queue output within the specification's 4 cycles. When the queue (4 entries) is full,
-``o_train_ready`` is low and the FTQ holds its commit.
+queue output within the specification's 4 cycles. While the queue is full,
+the FTQ holds every commit whose request updates a slot, so the accesses of a
+full queue are forced at once, without the 8-cycle wait, and still give way
+to redirects.
 
 Sweep
 -----
@@ -177,6 +239,10 @@ Ports
      - in
      - Lookup of the block leaving S0. Must be low while ``o_ready`` is low
        or ``o_s0_block`` is high
+   * - ``i_s2_ofs``
+     - in
+     - Slot offsets of the L1 entry of the block in S2 (``slot_ofs`` of the
+       L1 meta)
    * - ``o_s0_block``
      - out
      - A forced training access takes the tables this cycle
@@ -217,19 +283,22 @@ design.
      - The tables are read for a lookup (S0)
    * - ``o_mon_pred_valid``, ``o_mon_pred``
      - ``knp_perc_mon_pred_t``
-     - A looked-up block is in S3 (pointer, indexes, sums)
+     - A looked-up block is in S3 (pointer, indexes, columns ``col`` and
+       ``bias_col``, sums)
    * - ``o_mon_train_valid``, ``o_mon_train``
      - ``knp_perc_mon_train_t``
-     - A request is accepted (indexes, stored sums, ``exec``, ``taken``, and
-       the ``update`` decision)
+     - A request is accepted (indexes, columns ``col`` and ``bias_col``,
+       stored sums, ``exec``,
+       ``taken``, and the ``update`` decision)
    * - ``o_mon_write_valid``, ``o_mon_write``
      - ``knp_perc_mon_write_t``
      - A training write updates one row in each table (row numbers and full
        row data)
 
 Each pred report comes exactly three cycles after the read report with the
-same indexes, and its sums are those of the weights as they stood in the read
-cycle, that is after every write reported in an earlier cycle. A read whose
+same indexes. Its columns are ``perc_col`` and ``perc_bias_col`` of the
+block start and the ``i_s2_ofs`` of the block's S2 cycle, and its sums are those of the weights
+of those columns as they stood in the read cycle, that is after every write reported in an earlier cycle. A read whose
 block is squashed in S1 or S2 has no pred report. A block squashed by a
 restart in its S3 cycle is still reported. Write reports come in the order of
 the requests that caused them, after the request's own train report.
@@ -245,22 +314,372 @@ Results
      - Limit
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
-       after 1,000 warm-up executions of 1,500
-     - 0.888
+       after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
+     - 0.990, 1.000, 0.996, 0.992, 0.996
      - 0.99
-     - ``make test-top_copy40``
+     - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
-     - 0.956
+     - 1.000
      - none
      - ``make test-top_copy40_fixed``
 
 Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
-value of ``THETA`` (40). The random variant misses the specification's limit
-and is listed as a known failure. With 8-bit and 9-bit segments on every
-table it reached 0.528. Accuracy falls to 0.822 when the run is extended to
-4,000 iterations (the last 1,000 counted), so the limit is set by noise from
-the uncorrelated tables and by aliasing between the two or three block starts
-in which each branch of the program is predicted, and not by warm-up time.
+value of ``THETA`` (16). Seed 1 meets the limit with 5 wrong predictions
+of 500, the most that it allows, so the margin is one prediction. At seed 1 the perceptron model counts the copy branch's entry as
+last written by another branch only in table 0, in 1.7% of its executions
+and in none after warm-up. With the earlier index (exact start PC, rotated
+linear fold, entry from the index) the random variant reached 0.888 with
+``THETA`` at 40. In 13 of the 16 tables the copy branch then found its entry
+last written by another branch in 34% to 98% of its executions, and each
+branch was learned separately for each of the block starts that reach it.
+Without the bias column the same index reached 0.998, 0.992, 0.992, 0.998
+and 0.994, at a revision where a full training queue still held every
+commit. Without the bias column and with
+``THETA`` written over APB at the start of the run (``+theta``) to 20 the
+random variant reached 0.996, 0.996, 0.992, 0.986 and 0.992 at seeds 1 to 5,
+with 24 it reached 0.994 at seed 1 and 0.988 at seed 2, and with 32 it
+reached 0.974 at seed 1.
+
+Conditional mispredict redirects per 1,000 conditional branches of every
+top-level test at seed 1, on the revision before the index above (earlier
+index, ``THETA`` of 40, a full training queue holding every commit) and
+with the index and columns above, ``THETA`` of 16 and the training queues
+of this manual and the BTB manual. The branch count is that of Spike's
+committed trace of the test's program (B-type and compressed conditional
+branches), and the mispredicts are those that the back-end model reports, so
+tests that send a redirect more than once or stop a program early can pass
+1,000. ``top_stream_pf_fast`` stops at its prefetch comparison before the
+report and has no figure after the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test-...``)
+     - Branches
+     - Before
+     - After
+   * - ``top_smoke``
+     - 120
+     - 383.3
+     - 400.0
+   * - ``top_alu_fp``
+     - 40
+     - 200.0
+     - 225.0
+   * - ``top_rvc``
+     - 98
+     - 459.2
+     - 459.2
+   * - ``top_fusion``
+     - 40
+     - 75.0
+     - 75.0
+   * - ``top_straddle``
+     - 6
+     - 166.7
+     - 166.7
+   * - ``top_calls``
+     - 265
+     - 86.8
+     - 83.0
+   * - ``top_indirect``
+     - 200
+     - 30.0
+     - 30.0
+   * - ``top_illegal``
+     - 92
+     - 206.5
+     - 228.3
+   * - ``top_fencei``
+     - 6
+     - 333.3
+     - 333.3
+   * - ``top_axi_error``
+     - 15
+     - 733.3
+     - 733.3
+   * - ``top_traps``
+     - 132
+     - 98.5
+     - 98.5
+   * - ``top_sv39``
+     - 4
+     - 750.0
+     - 750.0
+   * - ``top_stream``
+     - 943
+     - 12.7
+     - 12.7
+   * - ``top_branches``
+     - 3,120
+     - 264.7
+     - 262.2
+   * - ``top_interrupts``
+     - 3,120
+     - 248.4
+     - 244.2
+   * - ``top_reset``
+     - 265
+     - 98.1
+     - 98.1
+   * - ``top_perf``
+     - 1,600
+     - 168.8
+     - 158.8
+   * - ``top_noncanon``
+     - 42
+     - 333.3
+     - 357.1
+   * - ``top_regs``
+     - 3,000
+     - 146.3
+     - 140.0
+   * - ``top_stream_pf``
+     - 943
+     - 21.2
+     - 21.2
+   * - ``top_stream_pf_fast``
+     - 943
+     - 12.7
+     - not reported
+   * - ``top_copy40``
+     - 63,000
+     - 484.2
+     - 480.3
+   * - ``top_copy40_fixed``
+     - 63,000
+     - 13.6
+     - 13.0
+   * - ``top_perc_theta``
+     - 3,120
+     - 261.9
+     - 258.3
+   * - ``top_perc_toggle``
+     - 63,000
+     - 482.8
+     - 483.2
+   * - ``top_perc_flush``
+     - 3,120
+     - 409.0
+     - 424.4
+   * - ``top_pred_off``
+     - 200
+     - 30.0
+     - 30.0
+   * - ``top_ras_nested``
+     - 9
+     - 444.4
+     - 444.4
+   * - ``top_ras_overflow``
+     - 864
+     - 48.6
+     - 46.3
+   * - ``top_ras_backend``
+     - 960
+     - 329.2
+     - 330.2
+   * - ``top_ras_overrides``
+     - 11
+     - 363.6
+     - 363.6
+   * - ``top_ras_predecode``
+     - 3
+     - 333.3
+     - 333.3
+   * - ``top_ind_pattern``
+     - 3,000
+     - 0.3
+     - 0.3
+   * - ``top_far_targets``
+     - 4,080
+     - 4.2
+     - 3.9
+   * - ``top_vm_perm``
+     - 47
+     - 404.3
+     - 468.1
+   * - ``top_sv48``
+     - 144
+     - 166.7
+     - 166.7
+   * - ``top_vm_switch``
+     - 875
+     - 113.1
+     - 138.3
+   * - ``top_vm_fault``
+     - 35
+     - 428.6
+     - 428.6
+   * - ``top_vm_walk``
+     - 16
+     - 62.5
+     - 62.5
+   * - ``top_pmp_tor``
+     - 19
+     - 526.3
+     - 526.3
+   * - ``top_uc_perf``
+     - 1,200
+     - 19.2
+     - 18.3
+   * - ``top_uc_redirect``
+     - 2,400
+     - 260.8
+     - 258.3
+   * - ``top_uc_redirect_l0off``
+     - 2,400
+     - 256.2
+     - 254.6
+   * - ``top_uc_b2b``
+     - 4,500
+     - 1020.7
+     - 1021.8
+   * - ``top_uc_smc``
+     - 408
+     - 51.5
+     - 53.9
+   * - ``top_uc_sfence``
+     - 784
+     - 38.3
+     - 38.3
+   * - ``top_uc_flush``
+     - 265
+     - 83.0
+     - 83.0
+   * - ``top_uc_straddle``
+     - 6
+     - 166.7
+     - 166.7
+   * - ``top_uc_collide``
+     - 3,120
+     - 264.7
+     - 261.2
+   * - ``top_uc_fuse_split``
+     - 200
+     - 35.0
+     - 35.0
+   * - ``top_smoke_nouc``
+     - 120
+     - 375.0
+     - 366.7
+   * - ``top_alu_fp_nouc``
+     - 40
+     - 175.0
+     - 200.0
+   * - ``top_rvc_nouc``
+     - 98
+     - 428.6
+     - 449.0
+   * - ``top_fusion_nouc``
+     - 40
+     - 75.0
+     - 75.0
+   * - ``top_straddle_nouc``
+     - 6
+     - 166.7
+     - 166.7
+   * - ``top_calls_nouc``
+     - 265
+     - 86.8
+     - 83.0
+   * - ``top_indirect_nouc``
+     - 200
+     - 30.0
+     - 25.0
+   * - ``top_illegal_nouc``
+     - 92
+     - 250.0
+     - 250.0
+   * - ``top_fencei_nouc``
+     - 6
+     - 333.3
+     - 333.3
+   * - ``top_axi_error_nouc``
+     - 15
+     - 733.3
+     - 733.3
+   * - ``top_traps_nouc``
+     - 132
+     - 98.5
+     - 83.3
+   * - ``top_sv39_nouc``
+     - 4
+     - 750.0
+     - 750.0
+   * - ``top_stream_nouc``
+     - 943
+     - 13.8
+     - 13.8
+   * - ``top_branches_nouc``
+     - 3,120
+     - 259.6
+     - 259.9
+   * - ``top_interrupts_nouc``
+     - 3,120
+     - 249.0
+     - 242.3
+   * - ``top_reset_nouc``
+     - 265
+     - 94.3
+     - 94.3
+   * - ``top_perf_nouc``
+     - 1,600
+     - 168.1
+     - 155.0
+   * - ``top_noncanon_nouc``
+     - 42
+     - 333.3
+     - 333.3
+   * - ``top_regs_nouc``
+     - 3,000
+     - 140.0
+     - 132.7
+   * - ``top_random``
+     - 6,196
+     - 170.3
+     - 165.9
+   * - ``top_random_nouc``
+     - 6,196
+     - 164.3
+     - 165.1
+   * - ``top_random_s4``
+     - 4,280
+     - 90.9
+     - 65.0
+   * - ``top_random_evict``
+     - 1,382
+     - 142.5
+     - 138.2
+   * - ``top_random_stress_s2``
+     - 9,529
+     - 158.3
+     - 144.0
+   * - ``top_random_vm``
+     - 4,491
+     - 145.6
+     - 144.5
+   * - ``top_random_vm48``
+     - 4,336
+     - 176.4
+     - 181.7
+
+The rises above 5% are ``top_alu_fp`` (8 to 9 mispredicts),
+``top_alu_fp_nouc`` (7 to 8), ``top_illegal`` (19 to 21), ``top_noncanon``
+(14 to 15), ``top_vm_perm`` (19 to 22) and ``top_vm_switch`` (99 to 121).
+A row holds four columns, one per 16 bytes, so in tables 1 to 15 two
+branches less than 16 bytes apart that are both the first branch of blocks
+starting in the same window share their weights, which dense compressed code
+makes common.
+
+Before the bias column, the loop branch of the miss loop of ``top_perf``
+shared its table-0 weight with the random branch 10 bytes before it. The
+loop branch is the first branch of the block that starts after the taken
+random branch, and in the same window. Its sum stayed near zero, and the
+perceptron overrode in S3 the direction of the first block after a
+back-end redirect into the loop, which took the first micro-op to 8 cycles
+on a micro-op cache hit and 10 on an I-cache hit. With the bias column the
+two branches have their own table-0 weights and ``top_perf`` measures 4 and
+6 cycles.
 
 Assertions
 ----------
@@ -268,5 +687,6 @@ Assertions
 The module asserts that a lookup is never made during a sweep or a forced
 access, that a training access and a lookup never meet in one cycle, that a
 forced access is granted, that the wait never passes its bound, that the read
-data of a training read returns in the next cycle, and that the queue input is
-held while it is not ready.
+data of a training read returns in the next cycle, that the queue input is
+held while it is not ready, and that only a request that updates a slot is
+refused.

@@ -23,7 +23,8 @@ module knp_ras #(
     input logic [ADDR_W-1:0] i_restore_top,
     input logic              i_restore_push,
     input logic              i_restore_pop,
-    input logic [ADDR_W-1:0] i_restore_addr
+    input logic [ADDR_W-1:0] i_restore_addr,
+    input logic              i_restore_undo
 );
 
   logic [ DEPTH-1:0][ADDR_W-1:0] entry_r;
@@ -38,12 +39,19 @@ module knp_ras #(
   logic                          pop;
   logic [ADDR_W-1:0]             push_addr;
 
+  // entry that the last push of an s2 block overwrote
+  logic                          undo_valid_r;
+  logic [ADDR_W-1:0]             undo_addr_r;
+  logic [ PTR_W-1:0]             undo_slot_r;
+  logic [ PTR_W-1:0]             undo_slot;
+
   // a restore squashes the block in s2, so its own push or pop is dropped
   assign base = i_restore ? i_restore_tos : tos_r;
   assign push = i_restore ? i_restore_push : i_push;
   assign pop = i_restore ? i_restore_pop : i_pop;
   assign push_addr = i_restore ? i_restore_addr : i_push_addr;
   assign push_slot = base + 1'b1;
+  assign undo_slot = i_restore_tos + 1'b1;
 
   always_comb begin
     tos_nxt = base;
@@ -63,9 +71,11 @@ module knp_ras #(
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
     logic push_here;
     logic restore_here;
+    logic undo_here;
 
     assign push_here = push && (push_slot == PTR_W'(i));
     assign restore_here = i_restore && (i_restore_tos == PTR_W'(i));
+    assign undo_here = i_restore && i_restore_undo && (undo_slot == PTR_W'(i));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -74,6 +84,8 @@ module knp_ras #(
         valid_r[i] <= 1'b1;
       end else if (restore_here) begin
         valid_r[i] <= i_restore_valid;
+      end else if (undo_here) begin
+        valid_r[i] <= undo_valid_r;
       end
     end
 
@@ -82,7 +94,19 @@ module knp_ras #(
         entry_r[i] <= push_addr;
       end else if (restore_here) begin
         entry_r[i] <= i_restore_top;
+      end else if (undo_here) begin
+        entry_r[i] <= undo_addr_r;
       end
+    end
+  end
+
+  // a push onto a full stack overwrites the oldest entry, which a repair of the same block can
+  // put back
+  always_ff @(posedge i_clk) begin
+    if (!i_restore && i_push) begin
+      undo_valid_r <= valid_r[push_slot];
+      undo_addr_r  <= entry_r[push_slot];
+      undo_slot_r  <= push_slot;
     end
   end
 
@@ -131,6 +155,10 @@ module knp_ras #(
   ) + 1'b1) && o_top_valid && o_top == $past(
       i_push_addr
   )));
+
+  a_undo_own_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_restore && i_restore_undo) |-> (undo_slot_r == undo_slot));
 `endif
 
 endmodule
