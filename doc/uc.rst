@@ -89,7 +89,9 @@ Ports
        ``i_dec_ready``
      - in
      - Decoder stream at the queue's input. A group is taken when valid and
-       ready
+       ready. Its lanes must be contiguous from lane 0, as the decoder
+       delivers them, and a group with a gap is a protocol violation caught
+       by an assertion
    * - ``i_blk_valid``, ``i_blk``, ``i_blk_ready``
      - in
      - Blocks at the aligner's input. Only the pointer and the source I-cache
@@ -281,10 +283,10 @@ built only when all of these hold:
   not is never built, because its inclusion data would be unknown),
 * its first micro-op starts at the block's start and none is a fault or has
   ``pc_bad``,
-* each of its groups has its lanes contiguous from lane 0, as the
-  decoder delivers them,
-* no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse came after its fetch
-  handshake,
+* each of its groups has its lanes contiguous from lane 0 (with
+  assertions off, a group with a gap stops the build of its block),
+* no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse came in the cycle of its
+  fetch handshake or later,
 * no I-cache eviction hit its source lines in the cycle of its fetch
   handshake or later (see below),
 * the write buffer was free when its last group was taken, and ``i_enable``
@@ -292,10 +294,11 @@ built only when all of these hold:
 
 The builder judges an eviction in the cycle after it. An eviction in cycle
 *t* of I-cache set *e*, way *w* hits a block fetched in cycle *t* or before
-when one of the block's windows lies in set *e* and, if the block was taken
-at the aligner input in cycle *t* or before, the way that came with it for
-that window is *w*. Before the block is taken at the aligner input any way
-of set *e* counts. A block that is hit builds no line, including its second
+when one of the two windows that its fetch reads (the start window and the
+next one, whether or not the block has micro-ops there) lies in set *e* and,
+if the block was taken at the aligner input in cycle *t* or before, the way
+that came with it for that window is *w*. Before the block is taken at the
+aligner input any way of set *e* counts. A block that is hit builds no line, including its second
 window's line when the first is already written. No line is written in a
 cycle in which ``i_evict_valid`` is set, so a line written in cycle *t* + 1
 or later has already been checked against the eviction of cycle *t*.
@@ -331,7 +334,7 @@ Invalidation
      - Effect
    * - FENCE.I, ``FLUSH.UC``
      - Every valid bit is cleared in the cycle of the pulse. Builds of blocks
-       fetched before it are cancelled
+       fetched before it or in its cycle are cancelled
    * - I-cache eviction of set *e*, way *w*
      - Every line whose window lies in I-cache line (*e*, *w*), and every
        line of an upper-half window whose last instruction straddles into
@@ -343,7 +346,8 @@ Invalidation
        does not narrow the sweep. Lookups miss and no line is written from
        the pulse until the last set is compared. A second SFENCE.VMA during a
        sweep restarts it at set 0, with scope "every line" unless both name
-       the same ASID. Builds of blocks fetched before it are cancelled
+       the same ASID. Builds of blocks fetched before it or in its cycle
+       are cancelled
 
 A block decided in cycle *t* compares the valid bits as they stood at the
 start of cycle *t*. FENCE.I, ``FLUSH.UC`` and SFENCE.VMA pulses make a block
@@ -378,9 +382,9 @@ Reset
 Reset clears every valid bit, the sweep, the builder and both pipeline
 stages. During reset ``o_fetch_ready``, ``o_valid``, ``o_redirect_valid``,
 ``o_miss`` and ``o_line_wr_valid`` are low and ``o_served`` is zero, from the
-first reset cycle on, whatever the state before it. No line is written in a
-reset cycle. The arrays are not cleared, and nothing reads a way whose valid bit
-is clear.
+first reset cycle on, whatever the state before it. The arrays are neither
+read nor written in a reset cycle. They are not cleared, and nothing reads a
+way whose valid bit is clear.
 
 Timing
 ------

@@ -371,7 +371,7 @@ module knp_uc
   // arrays
   // Read data is valid for one cycle only, so a stalled c2 reads its rows again
   // for the next cycle. Fetch, sweep and line writes wait while c2 holds.
-  assign array_rd = rd_valid || c2_stall;
+  assign array_rd = i_rst_n && (rd_valid || c2_stall);
   assign array_row = c2_stall ? c2_row : rd_row;
 
   // no line write in the cycle of an eviction, because the builder sees it one cycle later

@@ -91,7 +91,7 @@ module knp_uc_state
 
   // sweep control
   assign o_sweep_busy = sweep_active_r || cmp_valid_r;
-  assign o_sweep_rd_valid = sweep_active_r && !i_sweep_hold && !i_sfence_valid;
+  assign o_sweep_rd_valid = i_rst_n && sweep_active_r && !i_sweep_hold && !i_sfence_valid;
   assign o_sweep_rd_set = sweep_set_r;
 
   always_ff @(posedge i_clk) begin
