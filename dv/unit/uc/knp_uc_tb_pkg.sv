@@ -50,6 +50,13 @@ package knp_uc_tb_pkg;
     bit        split_pair;
   endclass
 
+  // one i-cache replacement at the cache port
+  typedef struct {
+    longint cycle;
+    int     set;
+    int     way;
+  } evict_t;
+
   // content of an address space: the tag and a generation bumped by fences
   typedef struct packed {
     logic [15:0] epoch;
@@ -339,6 +346,24 @@ package knp_uc_tb_pkg;
 
   function automatic int slots_of(knp_op_t o);
     return imm_is_short(o) ? 1 : 2;
+  endfunction
+
+  // micro-ops of a window line: the longest prefix whose slot count fits the chain
+  function automatic int fit_count(knp_uc_line_t l, int chain_slots);
+    int used;
+    used = 0;
+    for (int k = 0; k < int'(l.count); k++) begin
+      if (used + slots_of(l.uop[k].op) > chain_slots) return k;
+      used += slots_of(l.uop[k].op);
+    end
+    return int'(l.count);
+  endfunction
+
+  function automatic int slot_count(knp_uc_line_t l);
+    int used;
+    used = 0;
+    for (int k = 0; k < int'(l.count); k++) used += slots_of(l.uop[k].op);
+    return used;
   endfunction
 
   function automatic string uop_text(knp_uop_t u);

@@ -20,6 +20,11 @@ module tb_uc;
   localparam logic [ASID_W-1:0] SWEEP_ASID = 16'd1;
   localparam int CAND_LIFE = 300;
   localparam int OVERRIDE_WAIT = 8;
+  // a line of a block that meets every build condition with the write buffer free is written
+  // within this many cycles of its last group, or of the end of a sweep
+  localparam int MUST_SLACK = 100;
+  localparam int FREE_MARGIN = 3;
+  localparam int AIM_LIFE = 50;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
 
   logic clk = 1'b0;
@@ -134,6 +139,7 @@ module tb_uc;
   knp_ftq_idx_t                                         check_look_idx;
   logic         [            1:0][WAYS-1:0]             hit_sel;
   knp_uc_tag_t  [            1:0][WAYS-1:0][SETS/2-1:0] tag_mem;
+  logic         [       SETS-1:0][WAYS-1:0]             valid_now;
 
   // ways that the hit of this cycle reads, any chain position
   always_comb begin
@@ -197,6 +203,8 @@ module tb_uc;
       end
     end
   end
+
+  assign valid_now = u_dut.u_state.valid_r;
 
   knp_uc_inval_inv #(
       .SETS(SETS),
@@ -267,11 +275,20 @@ module tb_uc;
     knp_uop_t           stream        [$];
     int                 sent;
     int                 group;
+    int                 shift;
     int                 fault_at;
     bit                 squashed;
     bit                 skipped;
+    bit                 at_aligner;
+    bit                 gap;
+    bit                 pulse_fetch;
     longint             inval_cycle;
-    longint             evicted       [2];
+    // the write buffer
+    longint             done_cycle;
+    int                 lines_due;
+    int                 lines_written;
+    bit                 must;
+    longint             free_cycle;
   endclass
 
   // a line the builder may write: one window of a block whose decoder stream ended
@@ -285,8 +302,15 @@ module tb_uc;
     logic         [1:0] spill_way;
     block_c             owner;
     longint             done_cycle;
-    longint             evict_cycle;
+    longint             due_evict;
     bit                 used;
+  endclass
+
+  // a written line whose chain is read back from the tags in the next cycle
+  class chain_c;
+    knp_uc_line_t line;
+    int           slots;
+    longint       wr_cycle;
   endclass
 
   // a line the cache holds, as written
@@ -306,8 +330,16 @@ module tb_uc;
   typedef enum int {
     DIRECTED_NONE,
     DIRECTED_SPACE,
-    DIRECTED_SFENCE
+    DIRECTED_SFENCE,
+    DIRECTED_CSR
   } directed_e;
+
+  // where a directed eviction meets a block of a kept line
+  typedef enum int {
+    AIM_NONE,
+    AIM_DECISION,
+    AIM_FETCH
+  } aim_e;
   typedef logic [ASID_W-1:0] asid_t;
 
   // model state
@@ -340,6 +372,25 @@ module tb_uc;
   block_c              pd_override;
   knp_vaddr_t          hot                [        $];
   knp_vaddr_t          loop_starts        [        $];
+  evict_t              evict_log          [        $];
+  block_c              builds             [        $];
+  chain_c              chain_q            [        $];
+  longint              last_disabled;
+  bit                  deciding;
+
+  // directed evictions against kept lines and due writes
+  aim_e                aim;
+  block_c              aim_block;
+  bit                  aim_expect;
+  longint              aim_cycle;
+  bit                  strict_hits;
+  block_c              due_block;
+  longint              due_cycle;
+  bit                  due_own;
+  knp_csr_t            directed_csr;
+  bit                  directed_pulse;
+  bit                  fetch_in_flush;
+  longint              csr_switch_cycle;
 
   // directed back-end flushes of the sweep timing check
   directed_e           directed;
@@ -376,7 +427,12 @@ module tb_uc;
   int                  p_csr;
   int                  p_s2;
   int                  p_commit;
+  int                  p_fetch_flush;
+  int                  p_blk_evict;
+  int                  p_evict_due;
+  int                  p_gap;
   bit                  fault_first;
+  bit                  enable_on;
 
   // bookkeeping
   longint              cycle;
@@ -418,6 +474,21 @@ module tb_uc;
   int                  cnt_other_asid_hit;
   int                  cnt_capture_kill;
   int                  cnt_backpressure;
+  int                  cnt_evict_decide;
+  int                  cnt_evict_fetch;
+  int                  cnt_due_own;
+  int                  cnt_due_other;
+  int                  cnt_due_defer;
+  int                  cnt_must;
+  int                  cnt_must_written;
+  int                  cnt_chain;
+  int                  cnt_alias;
+  int                  cnt_fetch_flush;
+  int                  cnt_blk_evict;
+  int                  cnt_csr_directed;
+  int                  cnt_csr_kept;
+  int                  cnt_strict;
+  int                  cnt_gap;
   int                  seed;
 
   function automatic int pick(int lo, int hi);
@@ -585,6 +656,7 @@ module tb_uc;
     knp_uc_line_t p;
     int used;
     if (c.slots <= CHAIN_SLOTS || seen.count == 0 || seen.count >= c.line.count) return 1'b0;
+    if (int'(seen.count) != fit_count(c.line, CHAIN_SLOTS)) return 1'b0;
     p = c.line;
     p.count = seen.count;
     p.last = c.line.uop[seen.count-1].last;
@@ -651,9 +723,49 @@ module tb_uc;
     return 1'b0;
   endfunction
 
-  // lines the model holds that a served block may read
+  // lines whose valid bits were set at the start of the decision cycle, the one after the fetch
   function automatic bit usable(line_c l, block_c b);
-    return l.wr_cycle <= b.fetch_cycle + 2 && l.kill_cycle >= b.fetch_cycle;
+    return l.wr_cycle < b.fetch_cycle && l.kill_cycle > b.fetch_cycle;
+  endfunction
+
+  // windows of a block's stream, and whether an eviction hits the block for its build
+  function automatic int block_windows(block_c b);
+    int last_abs;
+    if (b.stream.size() == 0) return 1;
+    last_abs = int'(b.start[4:1]) + int'(b.stream[b.stream.size()-1].ofs);
+    return (last_abs >= 16) ? 2 : 1;
+  endfunction
+
+  function automatic int window_set(block_c b, int k);
+    return int'((((b.start >> 5) + knp_vaddr_t'(k)) >> 1) % IC_SETS);
+  endfunction
+
+  // Only the windows that hold the block's micro-ops surely count. Both windows of the fetch
+  // (broad) may count, so they release a build from having to be written.
+  function automatic bit evict_hits(block_c b, evict_t e, bit broad);
+    if (e.cycle < b.fetch_cycle) return 1'b0;
+    for (int k = 0; k < (broad ? 2 : block_windows(b)); k++) begin
+      if (window_set(b, k) != e.set) continue;
+      if (!b.at_aligner || b.blk_cycle > e.cycle) return 1'b1;
+      if (int'(b.way[k]) == e.way) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // first eviction before cycle upto that hits the block, judged in the cycle after it
+  function automatic longint evict_hit_cycle(block_c b, longint upto, bit broad);
+    longint hit_at;
+    hit_at = NEVER;
+    for (int i = evict_log.size() - 1; i >= 0; i--) begin
+      if (evict_log[i].cycle < b.fetch_cycle) break;
+      if (evict_log[i].cycle < upto && evict_hits(b, evict_log[i], broad))
+        hit_at = evict_log[i].cycle;
+    end
+    return hit_at;
+  endfunction
+
+  function automatic bit pulse_now();
+    return fence_i || flush_all || sfence_valid;
   endfunction
 
   task automatic check_lines(block_c b);
@@ -707,9 +819,13 @@ module tb_uc;
     end
   endtask
 
-  // the start hit in its last lookup, and nothing was written or invalidated since
-  function automatic bit kept_hit(knp_vaddr_t start);
-    return sweep_last.exists(longint'(start)) && sweep_last[longint'(start)] > last_disturb;
+  function automatic longint kept_key(space_t s, knp_vaddr_t start);
+    return longint'(mix(space_key(s) ^ 64'(start)));
+  endfunction
+
+  // the start hit in its last lookup under this key, and nothing was written or invalidated since
+  function automatic bit kept_hit(space_t s, knp_vaddr_t start);
+    return sweep_last.exists(kept_key(s, start)) && sweep_last[kept_key(s, start)] > last_disturb;
   endfunction
 
   // lookups around a directed SFENCE.VMA for another ASID
@@ -731,7 +847,7 @@ module tb_uc;
     if (flush_hits(flush, b.ptr)) return;
 
     if (sweep_pulse >= 0 && k > SWEEP_LAST) begin
-      if (kept_hit(b.start)) begin
+      if (kept_hit(b.space, b.start)) begin
         if (hit) sweep_kept++;
         else
           fail($sformatf(
@@ -740,13 +856,15 @@ module tb_uc;
                b.start,
                k,
                directed_asid,
-               sweep_last[longint'(b.start)]
+               sweep_last[kept_key(
+                   b.space, b.start
+               )]
                ));
         if (k == SWEEP_LAST + 1) sweep_edge = 1'b1;
       end
       if (hit && sweep_first_hit == NEVER) sweep_first_hit = k;
     end
-    sweep_last[longint'(b.start)] = hit ? b.fetch_cycle : -1;
+    sweep_last[kept_key(b.space, b.start)] = hit ? b.fetch_cycle : -1;
   endtask
 
   // the decision for a block fetched in the previous cycle
@@ -761,6 +879,48 @@ module tb_uc;
     b.out = align_block(b.space, b.start, b.ptr, b.pred);
     b.alt = (b.out.override == OVR_JAL) ? align_block(b.space, b.start, b.ptr, b.pred, 1'b0) : null;
     if (b.out.split_pair) cnt_split_pair++;
+
+    // a pulse in the fetch or decision cycle stops the lookup
+    if (hit && (b.pulse_fetch || pulse_now()))
+      fail($sformatf(
+           "block %0d at %h served with an invalidation pulse in its %s cycle",
+           b.ptr,
+           b.start,
+           b.pulse_fetch ? "fetch" : "decision"
+           ));
+
+    // a kept line hits when nothing was written or invalidated since its last hit
+    if (!flush_hits(
+            flush, b.ptr
+        ) && !b.pulse_fetch && !pulse_now() && enable && b.enable_fetch &&
+            !(b.fetch_cycle >= last_sfence && b.fetch_cycle <= last_sfence + SWEEP_LAST)) begin
+      if (b == aim_block) begin
+        if (hit != aim_expect)
+          fail($sformatf(
+               "block %0d at %h with an eviction of its line in its %s cycle: %s expected",
+               b.ptr,
+               b.start,
+               aim_expect ? "decision" : "fetch",
+               aim_expect ? "hit" : "miss"
+               ));
+        else if (aim_expect) cnt_evict_decide++;
+        else cnt_evict_fetch++;
+      end else if (strict_hits && kept_hit(b.space, b.start)) begin
+        cnt_strict++;
+        if (!hit)
+          fail($sformatf(
+               "block %0d at %h fetched in cycle %0d missed, but hit in cycle %0d with nothing invalidated or written since",
+               b.ptr,
+               b.start,
+               b.fetch_cycle,
+               sweep_last[kept_key(
+                   b.space, b.start
+               )]
+               ));
+        else if (directed_csr_seen(b)) cnt_csr_kept++;
+      end
+    end
+    if (b == aim_block) aim_block = null;
     sweep_decide(b, hit);
     foreach (b.out.uop[k]) if (b.out.uop[k].op.fuse != FUSE_NONE) cnt_fused++;
     if (hit) begin
@@ -943,11 +1103,125 @@ module tb_uc;
     end
   endtask
 
+  // tags of the chain written in the last cycle: every way of the line, its length and masks
+  task automatic check_chain(chain_c c);
+    knp_uc_line_t l;
+    int set;
+    int want_len;
+    int found;
+    bit [UC_CHAIN-1:0] pos_seen;
+    logic [WINDOW_PARCELS:0] ends;
+    logic [WINDOW_PARCELS-1:0] wide;
+    logic [WINDOW_PARCELS:0] cfi;
+    l = c.line;
+    set = int'(l.window % SETS);
+    want_len = (c.slots + int'(SLOTS) - 1) / int'(SLOTS);
+    ends = '0;
+    wide = '0;
+    cfi = '0;
+    for (int k = 0; k < int'(l.count); k++) begin
+      ends[l.uop[k].last] = 1'b1;
+      if (l.uop[k].op.fuse == FUSE_NONE && l.uop[k].op.npar == 2'd1) wide[l.uop[k].first] = 1'b1;
+      if (is_cfi(l.uop[k].op)) cfi[l.uop[k].last] = 1'b1;
+    end
+    found = 0;
+    pos_seen = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      knp_uc_tag_t t;
+      t = tag_mem[set%2][w][set/2];
+      if (!valid_now[set][w] || t.window != l.window || t.entry != l.entry[3:0] ||
+          t.asid != l.asid || t.priv != l.priv || t.mode != l.mode)
+        continue;
+      found++;
+      if (int'(t.len) != want_len || int'(t.pos) >= want_len || pos_seen[t.pos])
+        fail($sformatf(
+             "line written in cycle %0d with %0d slots: way %0d has pos %0d len %0d, chain of %0d expected: %s",
+             c.wr_cycle,
+             c.slots,
+             w,
+             t.pos,
+             t.len,
+             want_len,
+             line_text(
+                 l
+             )
+             ));
+      if (int'(t.pos) < UC_CHAIN) pos_seen[t.pos] = 1'b1;
+      if (t.pos == 2'd0 && (t.last != l.last || t.ends != ends || t.wide != wide || t.cfi != cfi))
+        fail($sformatf(
+             "line written in cycle %0d: head tag last %0d ends %h wide %h cfi %h, expected last %0d ends %h wide %h cfi %h",
+             c.wr_cycle,
+             t.last,
+             t.ends,
+             t.wide,
+             t.cfi,
+             l.last,
+             ends,
+             wide,
+             cfi
+             ));
+    end
+    if (found != want_len)
+      fail($sformatf(
+           "line written in cycle %0d with %0d slots holds %0d valid ways, %0d expected: %s",
+           c.wr_cycle,
+           c.slots,
+           found,
+           want_len,
+           line_text(
+               l
+           )
+           ));
+    cnt_chain++;
+  endtask
+
+  // a cancelled build no longer holds the write buffer a few cycles later
+  function automatic void cancel_build(block_c b);
+    b.must = 1'b0;
+    if (b.free_cycle > cycle + FREE_MARGIN) b.free_cycle = cycle + FREE_MARGIN;
+  endfunction
+
+  // a build that may or may not go on is no longer required, and may hold the buffer a while
+  function automatic void release_build(block_c b);
+    b.must = 1'b0;
+    if (b.free_cycle > cycle + MUST_SLACK) b.free_cycle = cycle + MUST_SLACK;
+  endfunction
+
+  // why a candidate may not be written in this cycle, empty when it may
+  function automatic string cand_bar(cand_c c);
+    longint hit_at;
+    if (c.owner.fault_at >= 0) return "a faulted block";
+    if (!c.owner.enabled) return "a block fetched while the cache was disabled";
+    if (c.owner.squashed || flush_hits(flush, c.owner.ptr)) return "a squashed block";
+    if (c.owner.skipped) return "a block that never reached the aligner input";
+    if (c.owner.gap) return "a block with a decoder group whose lanes are not contiguous";
+    if (c.owner.inval_cycle != NEVER) return "a block fetched before an invalidation";
+    hit_at = evict_hit_cycle(c.owner, cycle, 1'b0);
+    if (hit_at != NEVER)
+      return $sformatf("a block whose source line was evicted in cycle %0d", hit_at);
+    return "";
+  endfunction
+
   task automatic check_line_write();
-    string bad;
-    cand_c hit;
+    string  bad;
+    cand_c  hit;
+    chain_c chain;
     if (!line_wr_valid) return;
     cnt_line_wr++;
+
+    // cycles that never carry a write
+    if (evict_valid) fail($sformatf("line written in an eviction cycle: %s", line_text(line_wr)));
+    if (pulse_now())
+      fail($sformatf("line written in the cycle of an invalidation pulse: %s", line_text(line_wr)));
+    if (fetch_valid && fetch_ready)
+      fail($sformatf("line written in a fetch handshake cycle: %s", line_text(line_wr)));
+    if (deciding) fail($sformatf("line written in a decision cycle: %s", line_text(line_wr)));
+    if (cycle >= last_sfence && cycle <= last_sfence + SWEEP_LAST)
+      fail($sformatf(
+           "line written %0d cycles into a sweep: %s", cycle - last_sfence, line_text(line_wr)));
+    if (!enable) fail($sformatf("line written while disabled: %s", line_text(line_wr)));
+
+    // the written line, owned by a block that may write it, one that must first
     bad = "";
     hit = null;
     foreach (cands[i]) begin
@@ -955,18 +1229,12 @@ module tb_uc;
       string why;
       c = cands[i];
       if (c.used || !(same_line(line_wr, c.line) || prefix_line(line_wr, c))) continue;
-      why = "";
-      if (c.owner.fault_at >= 0) why = "a faulted block";
-      else if (!c.owner.enabled) why = "a block fetched while the cache was disabled";
-      else if (c.owner.squashed) why = "a squashed block";
-      else if (c.owner.skipped) why = "a block that never reached the aligner input";
-      else if (c.owner.inval_cycle != NEVER) why = "a block fetched before an invalidation";
-      else if (c.evict_cycle != NEVER) why = "a block whose source line was evicted";
+      why = cand_bar(c);
       if (why == "") begin
-        hit = c;
-        break;
+        if (hit == null || (c.owner.must && !hit.owner.must)) hit = c;
+      end else begin
+        bad = why;
       end
-      bad = why;
     end
     if (hit == null) begin
       if (bad != "") fail($sformatf("line written from %s: %s", bad, line_text(line_wr)));
@@ -975,8 +1243,29 @@ module tb_uc;
       return;
     end
     hit.used = 1'b1;
+    hit.owner.lines_written++;
+    if ($test$plusargs("debug"))
+      $display(
+          "debug: cycle %0d line of block %0d written: %s", cycle, hit.owner.ptr, line_text(line_wr)
+      );
+    if (hit.owner.lines_written == hit.owner.lines_due) begin
+      if (hit.owner.must) cnt_must_written++;
+      hit.owner.must = 1'b0;
+      hit.owner.free_cycle = cycle + FREE_MARGIN;
+    end
+    if (hit.due_evict != NEVER && cycle > hit.due_evict) cnt_due_defer++;
     if (hit.slots > 2 * SLOTS) cnt_chain3++;
     if (line_wr.straddle) cnt_straddle++;
+
+    // the write frees every way of the set with the same entry and window bits
+    foreach (lines[i]) begin
+      if (lines[i].kill_cycle == NEVER && lines[i].line.window[11:0] == line_wr.window[11:0] &&
+          lines[i].line.entry == line_wr.entry) begin
+        lines[i].kill_cycle = cycle;
+        lines[i].why = "a write of the same entry and window bits";
+        cnt_alias++;
+      end
+    end
     begin
       line_c l;
       l = new();
@@ -985,11 +1274,17 @@ module tb_uc;
       l.kill_cycle = NEVER;
       l.set = hit.set;
       l.way = hit.way;
-      l.spill = hit.spill;
+      // a line cut to fit its chain may end before the straddler of its window
+      l.spill = hit.spill && line_wr.straddle;
       l.spill_set = hit.spill_set;
       l.spill_way = hit.spill_way;
       lines.push_back(l);
     end
+    chain = new();
+    chain.line = line_wr;
+    chain.slots = slot_count(line_wr);
+    chain.wr_cycle = cycle;
+    chain_q.push_back(chain);
     check_way = hit.way;
     check_spill_way = hit.spill_way;
 
@@ -1010,6 +1305,8 @@ module tb_uc;
     knp_uc_line_t want[$];
     int slots[$];
     longint line0;
+    bit buildable;
+    bit free;
     line0 = longint'(b.start >> 6);
     void'(window_lines(b, b.stream, want, slots));
     foreach (want[w]) begin
@@ -1028,12 +1325,57 @@ module tb_uc;
       c.spill_way = c.spill ? b.way[int'(spill-line0)] : 2'd0;
       c.owner = b;
       c.done_cycle = cycle;
-      c.evict_cycle = b.evicted[int'(own-line0)];
-      if (c.spill && b.evicted[int'(spill-line0)] < c.evict_cycle)
-        c.evict_cycle = b.evicted[int'(spill-line0)];
+      c.due_evict = NEVER;
       c.used = 1'b0;
       cands.push_back(c);
     end
+
+    // the write buffer takes the block when it is free
+    b.done_cycle = cycle;
+    b.lines_due = want.size();
+    b.lines_written = 0;
+    buildable = b.fault_at < 0 && b.enabled && !b.squashed && !b.skipped && !b.gap &&
+        b.inval_cycle == NEVER && evict_hit_cycle(b, cycle + 1, 1'b0) == NEVER && b.lines_due > 0;
+    free = 1'b1;
+    foreach (builds[i]) if (builds[i].free_cycle >= cycle) free = 1'b0;
+    // a pulse in the fetch cycle itself leaves the build optional
+    b.must = buildable && free && enable && last_disabled < b.fetch_cycle - 1 &&
+        !b.pulse_fetch && evict_hit_cycle(b, cycle + 1, 1'b1) == NEVER;
+    if (b.must) begin
+      b.free_cycle = NEVER;
+      cnt_must++;
+    end else begin
+      b.free_cycle = cycle + (buildable ? MUST_SLACK : FREE_MARGIN);
+    end
+    builds.push_back(b);
+    if ($test$plusargs("debug"))
+      $display(
+          "debug: cycle %0d block %0d at %h fetched %0d at aligner %0d ways %0d %0d sets %0d %0d windows %0d lines %0d buildable %0b must %0b (fault %0d enabled %0b squashed %0b skipped %0b inval %0d)",
+          cycle,
+          b.ptr,
+          b.start,
+          b.fetch_cycle,
+          b.blk_cycle,
+          b.way[0],
+          b.way[1],
+          window_set(
+              b, 0
+          ),
+          window_set(
+              b, 1
+          ),
+          block_windows(
+              b
+          ),
+          b.lines_due,
+          buildable,
+          b.must,
+          b.fault_at,
+          b.enabled,
+          b.squashed,
+          b.skipped,
+          b.inval_cycle
+      );
   endtask
 
   // invalidations of this cycle: the model's lines and the builds in flight
@@ -1068,7 +1410,17 @@ module tb_uc;
         ) : "flush";
       end
     end
-    if (fence_i || flush_all || sfence_valid) begin
+    if (pulse_now() && $test$plusargs("debug"))
+      $display(
+          "debug: cycle %0d pulse fence.i %0b flush %0b sfence %0b asid %0b %0d",
+          cycle,
+          fence_i,
+          flush_all,
+          sfence_valid,
+          sfence_asid_valid,
+          sfence_asid
+      );
+    if (pulse_now()) begin
       foreach (blk_q[i]) if (blk_q[i].inval_cycle == NEVER) blk_q[i].inval_cycle = cycle;
       foreach (dec_q[i]) if (dec_q[i].inval_cycle == NEVER) dec_q[i].inval_cycle = cycle;
       foreach (cands[i]) begin
@@ -1077,28 +1429,24 @@ module tb_uc;
           cnt_cancel++;
         end
       end
+      foreach (builds[i]) cancel_build(builds[i]);
     end
+
+    // the builder judges the eviction in the next cycle against every block fetched by now
     if (evict_valid) begin
-      foreach (cands[i]) begin
-        cand_c c;
-        c = cands[i];
-        if ((c.set == evict_set && c.way == evict_way) ||
-            (c.spill && c.spill_set == evict_set && c.spill_way == evict_way)) begin
-          if (c.evict_cycle == NEVER && !c.used) cnt_cancel++;
-          if (c.evict_cycle == NEVER) c.evict_cycle = cycle;
-        end
-      end
-      // builds in flight whose block was read from the evicted line
-      foreach (dec_q[i]) begin
-        block_c b;
-        b = dec_q[i];
-        for (int k = 0; k < 2; k++) begin
-          if (b.blk_cycle < cycle && b.way[k] == evict_way &&
-              8'(((b.start >> 5) + knp_vaddr_t'(k)) >> 1) == evict_set &&
-              b.evicted[k] == NEVER) begin
-            b.evicted[k] = cycle;
-            cnt_cancel++;
-          end
+      evict_t e;
+      e.cycle = cycle;
+      e.set   = int'(evict_set);
+      e.way   = int'(evict_way);
+      evict_log.push_back(e);
+      if ($test$plusargs("debug"))
+        $display("debug: cycle %0d eviction set %0d way %0d", cycle, evict_set, evict_way);
+      foreach (builds[i]) begin
+        if (builds[i].lines_written < builds[i].lines_due) begin
+          if (evict_hits(builds[i], e, 1'b0)) begin
+            if (builds[i].free_cycle > cycle + FREE_MARGIN) cnt_cancel++;
+            cancel_build(builds[i]);
+          end else if (evict_hits(builds[i], e, 1'b1)) release_build(builds[i]);
         end
       end
     end
@@ -1141,6 +1489,12 @@ module tb_uc;
       else i++;
     end
     foreach (cands[k]) if (flush_hits(flush, cands[k].owner.ptr)) cands[k].owner.squashed = 1'b1;
+    foreach (builds[k]) begin
+      if (flush_hits(flush, builds[k].ptr)) begin
+        builds[k].squashed = 1'b1;
+        cancel_build(builds[k]);
+      end
+    end
     foreach (track[k]) begin
       if (track[k] && entry[k] != null && flush_hits(flush, entry[k].ptr)) track[k] = 1'b0;
     end
@@ -1161,6 +1515,10 @@ module tb_uc;
     dec_q.delete();
     decided_q.delete();
     cands.delete();
+    builds.delete();
+    chain_q.delete();
+    aim_block = null;
+    due_block = null;
     foreach (lines[i]) if (lines[i].kill_cycle == NEVER) lines[i].kill_cycle = cycle;
     evict_q.delete();
     foreach (track[k]) begin
@@ -1179,6 +1537,44 @@ module tb_uc;
     sweep_pulse = -1;
   endtask
 
+  // the eviction is the fill of a line that this block was placed in
+  function automatic bit own_fill(block_c b);
+    for (int k = 0; k < 2; k++)
+    if (window_set(b, k) == int'(evict_set) && b.way[k] == evict_way) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a kept hit whose last lookup came before a directed change of i_csr
+  function automatic bit directed_csr_seen(block_c b);
+    return csr_switch_cycle >= 0 && b.fetch_cycle > csr_switch_cycle &&
+        sweep_last[kept_key(b.space, b.start)] < csr_switch_cycle;
+  endfunction
+
+  // evict the source line of the first window of a block's live line, in this cycle
+  task automatic aim_evict(block_c b, bit expect_hit);
+    int set;
+    int way;
+    set = -1;
+    for (int i = lines.size() - 1; i >= 0; i--) begin
+      if (lines[i].kill_cycle == NEVER && lines[i].line.window == b.start[VA_W-1:5] &&
+          lines[i].line.entry == b.start[4:1] && lines[i].line.asid == b.space.asid &&
+          lines[i].line.priv == b.space.priv && lines[i].line.mode == b.space.mode) begin
+        set = int'(lines[i].set);
+        way = int'(lines[i].way);
+        break;
+      end
+    end
+    if (set < 0 || !ic_valid[set][way] || placed_source(set, way)) return;
+    ic_valid[set][way] = 1'b0;
+    evict_valid = 1'b1;
+    evict_set = 8'(set);
+    evict_way = 2'(way);
+    aim = AIM_NONE;
+    aim_block = b;
+    aim_expect = expect_hit;
+    aim_cycle = cycle;
+  endtask
+
   // one clock: drive at the falling edge, settle, react, check before the rising edge
   task automatic step();
     bit want_fetch;
@@ -1192,6 +1588,10 @@ module tb_uc;
     @(negedge clk);
     cycle++;
     if (cycle > CYCLE_LIMIT) $fatal(1, "FAIL watchdog: cycle limit");
+    foreach (chain_q[i]) check_chain(chain_q[i]);
+    chain_q.delete();
+    if (aim_block != null && cycle > aim_cycle + AIM_LIFE) aim_block = null;
+    fetch_in_flush = 1'b0;
     foreach (pred_write[k]) begin
       if (pred_write[k]) ftq_pred[k] = pred_next[k];
       pred_write[k] = 1'b0;
@@ -1270,8 +1670,9 @@ module tb_uc;
     end
     if (backend) begin
       flush.valid = 1'b1;
-      flush.all   = 1'b1;
-      flush.ptr   = e;
+      flush.all = 1'b1;
+      flush.ptr = e;
+      fetch_in_flush = chance(p_fetch_flush);
       if (chance(p_fence)) begin
         fence_i = 1'b1;
         epoch++;
@@ -1314,6 +1715,13 @@ module tb_uc;
         csr.priv = PRIV_S;
         csr.satp_mode = SATP_SV39;
         csr.asid = SWEEP_ASID;
+      end else if (directed == DIRECTED_CSR) begin
+        // the block taken in this cycle is removed, so it may be fetched
+        csr = directed_csr;
+        flush_all = directed_pulse;
+        fetch_in_flush = 1'b1;
+        csr_switch_cycle = cycle;
+        cnt_csr_directed++;
       end else begin
         sfence_valid = 1'b1;
         sfence_asid_valid = 1'b1;
@@ -1364,6 +1772,51 @@ module tb_uc;
         evict_q.push_back((set % IC_SETS) * IC_WAYS + way);
       end
     end
+    // an eviction of a kept line in the decision cycle of a block that reads it
+    if (aim == AIM_DECISION && evict_q.size() == 0 && decided_q.size() != 0 && !pulse_now() &&
+        kept_hit(
+            decided_q[0].space, decided_q[0].start
+        ) && !flush_hits(
+            flush, decided_q[0].ptr
+        ))
+      aim_evict(decided_q[0], 1'b1);
+
+    // an eviction in the cycle that a line write of a finished block would be due
+    if (due_block != null && due_cycle < cycle) due_block = null;
+    if (due_block != null && due_cycle == cycle && evict_q.size() == 0) begin
+      if (due_own) begin
+        int set;
+        set = window_set(due_block, 0);
+        if (ic_valid[set][due_block.way[0]] && !placed_source(set, int'(due_block.way[0]))) begin
+          ic_valid[set][due_block.way[0]] = 1'b0;
+          evict_q.push_back(set * IC_WAYS + int'(due_block.way[0]));
+          cnt_due_own++;
+        end
+      end else begin
+        for (int k = 0; k < 8; k++) begin
+          int set;
+          int way;
+          set = int'(hot[pick(0, hot.size()-1)][13:6]) + pick(0, 3);
+          set = set % IC_SETS;
+          way = pick(0, IC_WAYS - 1);
+          if (set != window_set(
+                  due_block, 0
+              ) && set != window_set(
+                  due_block, 1
+              ) && ic_valid[set][way] && !placed_source(
+                  set, way
+              )) begin
+            ic_valid[set][way] = 1'b0;
+            evict_q.push_back(set * IC_WAYS + way);
+            foreach (cands[i]) if (cands[i].owner == due_block) cands[i].due_evict = cycle;
+            cnt_due_other++;
+            break;
+          end
+        end
+      end
+      due_block = null;
+    end
+
     if (evict_q.size() != 0) begin
       int v;
       v = evict_q.pop_front();
@@ -1372,6 +1825,8 @@ module tb_uc;
       evict_way = 2'(v % IC_WAYS);
     end
     if (chance_permille(p_enable)) enable = !enable;
+    if (enable_on) enable = 1'b1;
+    enable_on = 1'b0;
 
     if (csr_change) begin
       csr.priv = chance(30) ? PRIV_M : (chance(50) ? PRIV_S : PRIV_U);
@@ -1400,8 +1855,13 @@ module tb_uc;
         b.ready_cycle = cycle + pick(2, 4);
         dec_q.push_back(b);
         cnt_skip_blk++;
-      end else if (evict_q.size() == 0 && !evict_valid) begin
+      end else if (evict_q.size() == 0 && (!evict_valid || (!own_fill(
+              b
+          ) && chance(
+              p_blk_evict
+          )))) begin
         blk_valid = 1'b1;
+        if (evict_valid) cnt_blk_evict++;
         blk = '0;
         blk.ptr = b.ptr;
         blk.start = b.start;
@@ -1426,11 +1886,16 @@ module tb_uc;
       if (b.group == 0) begin
         b.group = chance(40) ? DEC_WIDTH : pick(1, DEC_WIDTH);
         if (b.group > b.stream.size() - b.sent) b.group = b.stream.size() - b.sent;
+        b.shift = (b.group < DEC_WIDTH && chance_permille(p_gap)) ? 1 : 0;
+        if (b.shift != 0 && !b.gap) begin
+          b.gap = 1'b1;
+          cnt_gap++;
+        end
       end
       dec_valid = 1'b1;
       for (int k = 0; k < b.group; k++) begin
-        dec_lane_valid[k] = 1'b1;
-        dec_uop[k] = b.stream[b.sent+k];
+        dec_lane_valid[k+b.shift] = 1'b1;
+        dec_uop[k+b.shift] = b.stream[b.sent+k];
       end
       dec_last = b.sent + b.group == b.stream.size();
     end
@@ -1467,7 +1932,8 @@ module tb_uc;
       created_cycle = cycle;
       write_ptr = write_ptr + 1'b1;
     end
-    want_fetch = !flush.valid && fetch_ptr != write_ptr && (chance(p_fetch) || first_after_reset);
+    want_fetch = (!flush.valid || (flush.all && fetch_in_flush)) && fetch_ptr != write_ptr &&
+        (chance(p_fetch) || first_after_reset);
     if (fetch_ptr != write_ptr) begin
       fetch.ptr   = fetch_ptr;
       fetch.start = entry[fetch_ptr[FTQ_IDX_W-1:0]].start;
@@ -1477,6 +1943,13 @@ module tb_uc;
     end
     fetch.bad   = 1'b0;
     fetch_valid = 1'b0;
+
+    // an eviction of a kept line in the cycle that a block reading it is offered
+    if (aim == AIM_FETCH && want_fetch && !flush.valid && !evict_valid && evict_q.size() == 0 &&
+        !pulse_now() && kept_hit(
+            entry[fetch_ptr[FTQ_IDX_W-1:0]].space, fetch.start
+        ))
+      aim_evict(entry[fetch_ptr[FTQ_IDX_W-1:0]], 1'b0);
     #1;
     ready0 = fetch_ready;
     fetch_valid = want_fetch;
@@ -1488,6 +1961,8 @@ module tb_uc;
       $fatal(1, "FAIL seed %0d: fetch held off for %0d cycles", seed, STALL_LIMIT);
 
     // served bits: decisions for last cycle's fetches, then stickiness
+    deciding = 1'b0;
+    foreach (decided_q[i]) if (!flush_hits(flush, decided_q[i].ptr)) deciding = 1'b1;
     if (fetch_valid && fetch_ready) track[fetch_ptr[FTQ_IDX_W-1:0]] = 1'b0;
     foreach (decided_q[i]) decide(decided_q[i]);
     decided_q.delete();
@@ -1511,8 +1986,14 @@ module tb_uc;
       fetched.enabled = enable || enable_prev;
       fetched.enable_fetch = enable;
       fetched.inval_cycle = NEVER;
-      fetched.evicted[0] = NEVER;
-      fetched.evicted[1] = NEVER;
+      fetched.pulse_fetch = pulse_now();
+      fetched.at_aligner = 1'b0;
+      fetched.done_cycle = NEVER;
+      fetched.free_cycle = NEVER;
+      if (flush_hits(flush, fetched.ptr)) cnt_fetch_flush++;
+      else if (fetched.space.asid != csr.asid || fetched.space.priv != csr.priv ||
+               fetched.space.mode != csr.satp_mode)
+        fail($sformatf("testbench: block %0d fetched under another i_csr", fetched.ptr));
       decided_q.push_back(fetched);
       fetch_ptr = fetch_ptr + 1'b1;
       cnt_blocks++;
@@ -1520,6 +2001,9 @@ module tb_uc;
         sweep_busy++;
       if (first_after_reset) cnt_after_reset++;
     end
+    if (aim_block != null && aim_cycle == cycle && !aim_expect &&
+        !(fetch_valid && fetch_ready && fetched == aim_block))
+      aim_block = null;
     if (sweep_pulse >= 0 && cycle >= sweep_pulse && cycle <= sweep_pulse + SWEEP_BUSY && !out_ready)
       sweep_held++;
     first_after_reset = 1'b0;
@@ -1527,6 +2011,7 @@ module tb_uc;
       block_c b;
       b = blk_q.pop_front();
       b.blk_cycle = cycle;
+      b.at_aligner = 1'b1;
       b.ready_cycle = cycle + pick(2, 4);
       if (b.out.override != OVR_NONE && !flush_hits(flush, b.ptr)) pd_override = b;
       dec_q.push_back(b);
@@ -1539,7 +2024,14 @@ module tb_uc;
       if (dec_last) begin
         void'(dec_q.pop_front());
         done[b.ptr[FTQ_IDX_W-1:0]] = 1'b1;
-        if (!flush_hits(flush, b.ptr)) add_candidates(b);
+        if (!flush_hits(flush, b.ptr)) begin
+          add_candidates(b);
+          if (due_block == null && chance_permille(p_evict_due)) begin
+            due_block = b;
+            due_cycle = cycle + (chance(70) ? 1 : 2);
+            due_own   = chance(50);
+          end
+        end
       end
     end
 
@@ -1608,6 +2100,33 @@ module tb_uc;
            cycle > served_q[0].close_cycle + OVERRIDE_WAIT)
       void'(served_q.pop_front());
     while (cands.size() != 0 && cycle > cands[0].done_cycle + CAND_LIFE) void'(cands.pop_front());
+
+    // builds that meet every condition with the write buffer free are written in time
+    if (!enable) begin
+      last_disabled = cycle;
+      foreach (builds[i])
+      if (builds[i].lines_written < builds[i].lines_due) release_build(builds[i]);
+    end
+    foreach (builds[i]) begin
+      block_c b;
+      longint from;
+      b = builds[i];
+      from = (last_sfence + SWEEP_LAST > b.done_cycle) ? last_sfence + SWEEP_LAST : b.done_cycle;
+      if (b.must && cycle > from + MUST_SLACK) begin
+        fail($sformatf(
+             "block %0d at %h: %0d of %0d lines written %0d cycles after its last group, with every build condition met",
+             b.ptr,
+             b.start,
+             b.lines_written,
+             b.lines_due,
+             cycle - b.done_cycle
+             ));
+        b.must = 1'b0;
+        b.free_cycle = cycle;
+      end
+    end
+    while (builds.size() != 0 && !builds[0].must && builds[0].free_cycle < cycle)
+      void'(builds.pop_front());
     while (lines.size() != 0 && lines[0].kill_cycle < cycle - 100) void'(lines.pop_front());
     if (commit_ptr != fetch_ptr && done[commit_ptr[FTQ_IDX_W-1:0]] && chance(p_commit))
       commit_ptr = commit_ptr + 1'b1;
@@ -1641,10 +2160,17 @@ module tb_uc;
     p_loop = 80;
     p_evict_written = 0;
     p_skip_blk = 0;
-    enable = 1'b1;
+    // i_enable changes at the falling edge like every other input
+    enable_on = 1'b1;
     p_csr = 30;
     p_s2 = 30;
     p_commit = 60;
+    p_fetch_flush = 30;
+    p_blk_evict = 50;
+    p_evict_due = 0;
+    p_gap = 0;
+    strict_hits = 1'b0;
+    aim = AIM_NONE;
     fault_first = 1'b0;
     p_fetch = 80;
     p_create = 80;
@@ -1678,7 +2204,7 @@ module tb_uc;
     c2 = "busy";
     if (c2_empty) c2 = "empty";
     foreach (loop_starts[i]) begin
-      if (!kept_hit(loop_starts[i]))
+      if (!kept_hit(space_now(), loop_starts[i]))
         fail($sformatf(
              "sweep timing: window %h has no hit since the last write before the fence",
              loop_starts[i]
@@ -1744,7 +2270,7 @@ module tb_uc;
     // windows whose last lookup hit
     foreach (loop_starts[i]) begin
       longint key;
-      key = longint'(loop_starts[i]);
+      key = kept_key(space_now(), loop_starts[i]);
       if (sweep_last.exists(key) && sweep_last[key] >= 0) kept.push_back(loop_starts[i]);
     end
     if (kept.size() < 4)
@@ -1763,7 +2289,122 @@ module tb_uc;
     loop_starts = saved;
   endtask
 
+  // hot windows of one key whose lines are confirmed by hits
+  task automatic warm_kept(knp_vaddr_t base, string name);
+    knp_vaddr_t kept[$];
+    loop_starts.delete();
+    for (int k = 0; k < 12; k++) loop_starts.push_back(base + 48'(k) * 48'h440);
+    sweep_knobs();
+    directed = DIRECTED_SPACE;
+    run_mix({name, " windows"}, 1000);
+    foreach (loop_starts[i]) begin
+      longint key;
+      key = kept_key(space_now(), loop_starts[i]);
+      if (sweep_last.exists(key) && sweep_last[key] >= 0) kept.push_back(loop_starts[i]);
+    end
+    if (kept.size() < 4)
+      fail($sformatf("%s: %0d of %0d windows hit", name, kept.size(), loop_starts.size()));
+    loop_starts = kept;
+    run_mix({name, " hits"}, 200);
+  endtask
+
+  // evictions of a kept line in the decision and fetch cycles of a block that reads it, then
+  // evictions in the cycle after a block's last group, when its write is due
+  task automatic evict_timing();
+    knp_vaddr_t saved[$];
+    int decide_seen;
+    int fetch_seen;
+    saved = loop_starts;
+    warm_kept(48'h0000_8006_0000, "eviction timing");
+    strict_hits = 1'b1;
+    decide_seen = cnt_evict_decide;
+    fetch_seen  = cnt_evict_fetch;
+    for (int r = 0; r < 24; r++) begin
+      aim = (r % 2 == 0) ? AIM_DECISION : AIM_FETCH;
+      for (int k = 0; k < 200 && aim != AIM_NONE; k++) next_cycle();
+      aim = AIM_NONE;
+      repeat (80) next_cycle();
+    end
+    $display(
+        "eviction timing: %0d hits with the eviction in the decision cycle, %0d misses with it in the fetch cycle",
+        cnt_evict_decide - decide_seen, cnt_evict_fetch - fetch_seen);
+    strict_hits = 1'b0;
+
+    // misses that rebuild, each last group followed by an eviction
+    p_evict = 10;
+    p_loop = 70;
+    p_cold = 20;
+    p_evict_due = 1000;
+    run_mix("eviction at a due write", 3000);
+    p_evict_due = 0;
+    loop_starts = saved;
+  endtask
+
+  // a new i_csr with a flush of every block, and the old key's lines found again on return
+  task automatic csr_round(knp_csr_t to, bit pulse, int cycles);
+    string name;
+    directed_csr = to;
+    directed_pulse = pulse;
+    directed = DIRECTED_CSR;
+    name = $sformatf("csr asid %0d priv %0d mode %0d", to.asid, to.priv, to.satp_mode);
+    if (pulse) name = {name, " with FLUSH.UC"};
+    run_mix(name, cycles);
+  endtask
+
+  task automatic csr_timing();
+    knp_vaddr_t saved[$];
+    knp_csr_t home;
+    knp_csr_t other;
+    int kept_seen;
+    int hits;
+    saved = loop_starts;
+    warm_kept(48'h0000_800a_0000, "csr");
+    home = csr;
+    other = csr;
+    other.asid = 16'd3;
+    kept_seen = cnt_csr_kept;
+
+    // no line is built under the other key, so the home lines stay kept
+    p_fault = 100;
+    fault_first = 1'b1;
+    strict_hits = 1'b1;
+    for (int r = 0; r < 3; r++) begin
+      other.priv = (r == 2) ? PRIV_U : PRIV_S;
+      other.satp_mode = (r == 1) ? SATP_BARE : SATP_SV39;
+      hits = cnt_hit;
+      csr_round(other, 1'b0, 150);
+      if (cnt_hit != hits)
+        fail($sformatf("csr: %0d hits under a key with no lines", cnt_hit - hits));
+      csr_round(home, 1'b0, 150);
+    end
+    if (cnt_csr_kept == kept_seen) fail("csr: no kept line hit after a return to its key");
+
+    // with FLUSH.UC in the cycle of the change nothing hits on return
+    csr_round(other, 1'b1, 100);
+    hits = cnt_hit;
+    csr_round(home, 1'b0, 150);
+    if (cnt_hit != hits)
+      fail($sformatf("csr: %0d hits after FLUSH.UC with no line built since", cnt_hit - hits));
+    strict_hits = 1'b0;
+    loop_starts = saved;
+  endtask
+
   initial forever step();
+
+  // outputs are quiet in the first reset cycle too, whatever the state before it
+  initial begin
+    #4;
+    if (fetch_ready || out_valid || redirect_valid || line_wr_valid || miss || served != '0)
+      fail($sformatf(
+           "offered in the first reset cycle: fetch ready %0b, valid %0b, line write %0b, override %0b, miss %0b, served %h",
+           fetch_ready,
+           out_valid,
+           line_wr_valid,
+           redirect_valid,
+           miss,
+           served
+           ));
+  end
 
   initial begin
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1801,6 +2442,16 @@ module tb_uc;
     check_capture = 1'b0;
     check_way = '0;
     check_spill_way = '0;
+    aim = AIM_NONE;
+    aim_block = null;
+    strict_hits = 1'b0;
+    due_block = null;
+    directed_csr = '0;
+    directed_pulse = 1'b0;
+    fetch_in_flush = 1'b0;
+    csr_switch_cycle = -1;
+    last_disabled = -10;
+    deciding = 1'b0;
     directed = DIRECTED_NONE;
     directed_asid = '0;
     directed_flush = 1'b0;
@@ -1894,6 +2545,16 @@ module tb_uc;
     run_mix("aligner skipped", MIX_CYCLES / 2);
 
     sweep_timing();
+    evict_timing();
+    csr_timing();
+
+    // probe only: decoder groups with a hole below their lanes, which the design's own input
+    // assertion on contiguous lanes rejects
+    if ($test$plusargs("gap_probe")) begin
+      quiet();
+      p_gap = 300;
+      run_mix("lane gaps", 2000);
+    end
 
     // drain
     quiet();
@@ -1924,6 +2585,15 @@ module tb_uc;
     $display(
         "coverage: misses in a sweep %0d, other-asid hits after a sweep %0d, backpressure %0d, rewrites of a dead followed line %0d",
         cnt_sweep_miss, cnt_other_asid_hit, cnt_backpressure, cnt_capture_kill);
+    $display(
+        "coverage: evictions in a decision cycle %0d, in a fetch cycle %0d, at a due write own %0d other %0d (writes after it %0d)",
+        cnt_evict_decide, cnt_evict_fetch, cnt_due_own, cnt_due_other, cnt_due_defer);
+    $display(
+        "coverage: builds due %0d written %0d, chains read back %0d, lines freed by a write %0d, fetches in a flush cycle %0d, aligner in an eviction cycle %0d",
+        cnt_must, cnt_must_written, cnt_chain, cnt_alias, cnt_fetch_flush, cnt_blk_evict);
+    $display(
+        "coverage: directed csr changes %0d, kept hits across them %0d, strict hits %0d, lane gaps %0d",
+        cnt_csr_directed, cnt_csr_kept, cnt_strict, cnt_gap);
     if (misses_seen > unserved)
       fail($sformatf("%0d miss pulses for %0d missed blocks", misses_seen, unserved));
     if (cnt_hit == 0 || cnt_hit_two == 0 || cnt_line_wr == 0 || cnt_chain3 == 0 ||
@@ -1931,7 +2601,10 @@ module tb_uc;
         cnt_sfence_all == 0 || cnt_sfence_restart == 0 || cnt_evict_kill == 0 ||
         cnt_cancel == 0 || cnt_evict_written == 0 || cnt_skip_blk == 0 || cnt_csr == 0 || cnt_reset == 0 || cnt_after_reset == 0 ||
         cnt_s2 == 0 || cnt_fault == 0 || cnt_disabled == 0 || cnt_sweep_miss == 0 ||
-        cnt_override_fall == 0 || cnt_split_pair == 0 || misses_seen == 0) begin
+        cnt_override_fall == 0 || cnt_split_pair == 0 || misses_seen == 0 ||
+        cnt_evict_decide == 0 || cnt_evict_fetch == 0 || cnt_due_own == 0 || cnt_due_other == 0 ||
+        cnt_due_defer == 0 || cnt_must_written == 0 || cnt_chain == 0 || cnt_fetch_flush == 0 ||
+        cnt_blk_evict == 0 || cnt_csr_kept == 0) begin
       fail("a stimulus class was never exercised");
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
