@@ -59,7 +59,8 @@ Ports
        written and the key of lookups at the fetch handshake
    * - ``i_enable``
      - in
-     - ``CTRL.UC_EN``. While low every lookup misses and no line is written
+     - ``CTRL.UC_EN``. A block fetched while it is low is neither served nor
+       counted in ``o_miss``, and no line is written while it is low
    * - ``i_fetch_valid``, ``i_fetch``, ``o_fetch_ready``
      - in, in, out
      - Fetch request (``knp_fetch_req_t``). ``o_fetch_ready`` does not depend
@@ -200,8 +201,12 @@ access gives way to the redirect (see the BPU's S0 rules).
 Lookup
 ------
 
-A lookup takes place when ``i_enable`` is set, the block is not ``bad``, no
-sweep is running and no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse is present.
+A lookup takes place when, in the cycle of the fetch handshake, ``i_enable``
+is set, the block is not ``bad``, no sweep is running and no FENCE.I,
+``FLUSH.UC`` or SFENCE.VMA pulse is present. A change of ``i_enable`` after
+that cycle does not change the block's lookup, its ``o_miss`` pulse or
+whether it may be built, and a line is written only while ``i_enable`` is
+set.
 The key is the block's window, the ASID, privilege and translation mode of
 ``i_csr`` in the cycle of the fetch handshake, and the entry. A change of
 ``i_csr`` must come with a flush of every block (``i_flush`` with ``all``
@@ -468,3 +473,7 @@ invalidation, including an eviction of a straddler's spill line. Its cover
 run reaches a hit in the cycle of its line's eviction. The figures of this
 cache are printed by the top-level tests ``top_uc_perf``, ``top_uc_redirect``
 and ``top_uc_redirect_l0off``.
+
+The rule that a block with a gap in a decoder group is not built is not
+tested, because the assertion on the decoder lanes stops any run that drives
+such a group.
