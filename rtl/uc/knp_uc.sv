@@ -108,6 +108,9 @@ module knp_uc
   logic                                                   c2_enable_r;
   knp_ftq_ptr_t                                           c2_ptr_r;
   knp_vaddr_t                                             c2_start_r;
+  logic         [   ASID_W-1:0]                           c2_asid_r;
+  logic         [          1:0]                           c2_priv_r;
+  logic         [          3:0]                           c2_mode_r;
   result_t                                                c2_result_r;
   logic         [          1:0][    SET_W-1:0]            c2_set;
   logic         [          1:0][    ROW_W-1:0]            c2_row;
@@ -117,8 +120,10 @@ module knp_uc
   logic                                                   c2_stall;
   logic                                                   c2_move;
   logic                                                   c2_hit_new;
-  knp_pred_t                                              c2_pred;
+  logic                                                   c2_use_s2;
+  knp_vaddr_t                                             c2_target;
   knp_uc_key_t                                            c2_key;
+  knp_uc_key_t                                            build_key;
   result_t                                                lookup;
   result_t                                                c2_result;
   knp_uc_tag_t  [          1:0][     WAYS-1:0]            c2_tag;
@@ -203,13 +208,17 @@ module knp_uc
       c2_enable_r <= i_enable;
       c2_ptr_r <= i_fetch.ptr;
       c2_start_r <= i_fetch.start;
+      c2_asid_r <= i_csr.asid;
+      c2_priv_r <= i_csr.priv;
+      c2_mode_r <= i_csr.satp_mode;
     end
     if (c2_valid_r && c2_first_r) c2_result_r <= c2_result;
   end
 
   // c2: tag compare, chain and reach check against the newest prediction
   assign o_pred_rd_ptr = c2_ptr_r;
-  assign c2_pred = (i_s2_valid && (i_s2_ptr == c2_ptr_r)) ? i_s2_pred : i_pred_rd;
+  assign c2_use_s2 = i_s2_valid && (i_s2_ptr == c2_ptr_r);
+  assign c2_target = c2_use_s2 ? i_s2_pred.target : i_pred_rd.target;
   assign c2_set[0] = c2_start_r[5+:SET_W];
   assign c2_set[1] = c2_set[0] + 1'b1;
   assign c2_parity = c2_set[0][0];
@@ -222,11 +231,20 @@ module knp_uc
   assign c2_tag[1] = tag[!c2_parity];
   assign c2_valid_ways = rd_valid_ways;
 
+  // The key is taken at the fetch handshake, which keeps i_csr out of the compare. A csr change
+  // comes with a flush of every block, which also drops the block fetched in that cycle.
   always_comb begin
     c2_key.window = c2_start_r[VA_W-1:5];
-    c2_key.asid   = i_csr.asid;
-    c2_key.priv   = i_csr.priv;
-    c2_key.mode   = i_csr.satp_mode;
+    c2_key.asid   = c2_asid_r;
+    c2_key.priv   = c2_priv_r;
+    c2_key.mode   = c2_mode_r;
+  end
+
+  always_comb begin
+    build_key.window = '0;
+    build_key.asid   = i_csr.asid;
+    build_key.priv   = i_csr.priv;
+    build_key.mode   = i_csr.satp_mode;
   end
 
   knp_uc_lookup #(
@@ -234,7 +252,9 @@ module knp_uc
   ) u_lookup (
       .i_start   (c2_start_r),
       .i_key     (c2_key),
-      .i_pred    (c2_pred),
+      .i_pred_rd (i_pred_rd),
+      .i_pred_s2 (i_s2_pred),
+      .i_use_s2  (c2_use_s2),
       .i_tag     (c2_tag),
       .i_valid   (c2_valid_ways),
       .o_hit     (lookup.hit),
@@ -247,8 +267,7 @@ module knp_uc
       .o_fix_pred(lookup.fix_pred)
   );
 
-  // the decision of the first c2 cycle stands while c2 waits. A block flushed in that cycle is not
-  // served, because the key is taken from i_csr in c2 and a csr change always comes with a flush
+  // the decision of the first c2 cycle stands while c2 waits
   assign c2_hit_new = c2_valid_r && c2_first_r && c2_lookup_r && lookup.hit && !kill &&
       !sweep_busy && !c2_flushed;
   always_comb begin
@@ -323,7 +342,7 @@ module knp_uc
       c3_count0_r <= c2_result.count0;
       c3_count1_r <= c2_result.count1;
       c3_taken_r <= c2_result.taken;
-      c3_target_r <= c2_pred.target;
+      c3_target_r <= c2_target;
       c3_fix_pred_r <= c2_result.fix_pred;
       c3_data_r <= c2_data;
     end
@@ -352,10 +371,11 @@ module knp_uc
   // arrays
   // Read data is valid for one cycle only, so a stalled c2 reads its rows again
   // for the next cycle. Fetch, sweep and line writes wait while c2 holds.
-  assign array_rd = rd_valid || c2_stall;
+  assign array_rd = i_rst_n && (rd_valid || c2_stall);
   assign array_row = c2_stall ? c2_row : rd_row;
 
-  assign wr_go = i_rst_n && wr_req && !sweep_busy && !c2_valid_r;
+  // no line write in the cycle of an eviction, because the builder sees it one cycle later
+  assign wr_go = i_rst_n && wr_req && !sweep_busy && !c2_valid_r && !i_evict_valid;
 
   knp_uc_array #(
       .SETS (SETS),
@@ -417,7 +437,7 @@ module knp_uc
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_enable        (i_enable),
-      .i_key           (c2_key),
+      .i_key           (build_key),
       .i_fetch_fire    (fetch_fire),
       .i_fetch         (i_fetch),
       .i_served_valid  (c2_hit_new),
