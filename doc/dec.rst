@@ -28,6 +28,13 @@ incoming group that the flush hits is accepted and discarded. A held group
 that the flush hits is removed, and ``o_valid`` is already low in the flush
 cycle, so a flushed group is never handed on.
 
+``o_unmasked_valid`` and ``o_unmasked_lane_valid`` show the output register
+without the flush mask. They differ from ``o_valid`` and ``o_lane_valid`` only
+in a cycle in which the flush hits the held group, whose pointer is then on
+``o_uop[0].ptr``. The micro-op queue takes them, because it discards a group
+that the flush hits, and so the decoder's flush compare stays off the queue's
+write path.
+
 .. list-table::
    :header-rows: 1
 
@@ -55,6 +62,9 @@ cycle, so a flushed group is never handed on.
    * - ``i_ready``
      - in
      - The micro-op queue takes the group
+   * - ``o_unmasked_valid``, ``o_unmasked_lane_valid``
+     - out
+     - ``o_valid`` and ``o_lane_valid`` before the flush mask
 
 Micro-op fields
 ---------------
@@ -177,4 +187,6 @@ flushed, that input and output lanes are contiguous, that a fault lane does
 not start a pair, that no pair starts in the last lane, and that every marked
 pair is a fusable, adjacent, non-faulting pair in one window whose first
 instruction is not predicted taken and whose second does not start another
-pair.
+pair. Two assertions check the unmasked outputs: they equal the masked ones
+whenever ``o_valid`` is high, and a group that the mask removes has lane 0
+valid and a pointer that the flush hits.

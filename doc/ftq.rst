@@ -185,8 +185,12 @@ flush logic of the fetch units. The pointers and the BPU restart change in the
 cycle of the override. Fetch offers no block in the override cycle nor in the
 flush cycle, so every block in the fetch units that the flush hits was
 fetched before the override. A back-end redirect in the flush cycle replaces
-the pending flush. A predecode override that the pending flush hits comes
-from a squashed block and is ignored. An S2 override drives no flush, because
+the pending flush on ``o_flush``, while ``o_squash`` keeps showing the
+register. The micro-op queue tests its pointers against ``o_squash`` and
+takes the redirect from ``o_flush.all``, so the redirect pointer, which the
+FTQ forms from ``i_redirect``, stays off its flush compares. A predecode
+override that the pending flush hits comes from a squashed block and is
+ignored. An S2 override drives no flush, because
 B is the youngest entry (S1 is not written in that cycle) and no fetch unit
 holds a younger block.
 
@@ -321,11 +325,18 @@ Ports
      - out
      - Final pointer as it will be in the next cycle. The micro-op queue
        compares against it, so a block can load into the queue's output
-       register in the cycle in which its S3 makes it final
+       register in the cycle in which its S3 makes it final. While a
+       back-end redirect is valid it is formed as if there were none,
+       because the queue drops every block in that cycle and the redirect
+       pointer would otherwise reach the queue's refill
    * - ``o_flush``
      - out
      - Flush of the fetch pipeline, the back-end redirect in its own cycle
        and the override squash one cycle late
+   * - ``o_squash``
+     - out
+     - The registered override squash alone, never with ``all``. It equals
+       ``o_flush`` whenever no back-end redirect is valid
    * - ``o_btb_train_valid``, ``o_btb_train``, ``i_btb_train_ready``
      - out, out, in
      - Training request
@@ -363,8 +374,9 @@ one cycle, that S2 names the youngest entry and S3 the oldest non-final one,
 that branch lists are packed from slot 0, that fetch offers only written
 entries and keeps its request stable until accepted, restarted or flushed,
 that no block is offered during a flush, that an S2 override comes with no
-block write and names the youngest entry, and that the registered squash never
-has ``all`` set. It also asserts that the RAS checkpoint is
+block write and names the youngest entry, that the registered squash never
+has ``all`` set, and that ``o_final_ptr_nxt`` equals the final pointer's next
+value whenever no back-end redirect is valid. It also asserts that the RAS checkpoint is
 written only for the youngest entry and never in a restart or S3 override
 cycle, that every S2 rewrite is of a live block, that every restart names an
 entry whose RAS checkpoint has been written, that a refused indirect request

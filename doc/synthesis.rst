@@ -439,12 +439,20 @@ block ends. The last row is the current RTL.
      - 10,967
      - 4.7 ps
      - 0 ps
+   * - Flush compares on the FTQ's registered squash (``i_squash``)
+     - 92,727
+     - 10,967
+     - 2.8 ps
+     - 0 ps
 
 Each row was measured with ``make synth SYN_TOP=knp_uq SYN_CORES=2``, which
-took 35 to 40 minutes for the banked revisions on a shared machine. The
-current worst path runs from ``i_flush`` to ``o_lane_valid``. The cell count
-is above the 60,000 that the queue was given. Of the 94,063 cells, 10,967 are
-flops and 10,877 are buffers that the speed script of ABC inserts. The
+took 35 to 40 minutes for the banked revisions on a shared machine, except
+the last, which ran with ``SYN_CORES=1`` in about 20 minutes. The current
+worst path runs from ``i_dec_uop`` through the block start of the bypass to
+``out_start_r``, and the worst path from ``i_squash`` reaches
+``o_lane_valid`` with 4.2 ps. The cell count is above the 60,000 that the
+queue was given. Of the 92,727 cells, 10,967 are flops and 10,837 are
+buffers that the speed script of ABC inserts. The
 netlist has no multiplexer cell, and AND2, AO21 and OA211 cells make up most
 of the logic. The report does not split the cells by function. Counted from
 the select widths of the RTL, the ring write and read, the block record read
@@ -486,6 +494,13 @@ include no wire between units.
      - ``i_redirect`` 781.2 ps (the back-end budget), ``o_flush``
        1,276.5 ps
      - 106.9 ps
+   * - Back-end redirect through the FTQ into the micro-op queue state
+     - ``o_flush.valid`` 802.6 ps, ``o_flush.all`` 1,056.4 ps,
+       ``o_flush.ptr`` 1,287.7 ps. The queue needs its flush valid and
+       ``all`` by 1,303.4 ps and the pointer by 2,328.7 ps
+     - 247.0 ps (``head_out_r``). Before the change ``make synth`` of the
+       whole design gave -302.6 ps at ``head_out_r``, through the redirect
+       pointer and the decoder's flush mask
    * - Back-end redirect through the FTQ and the next-PC select to the L1
        BTB macro address and enable
      - ``o_restart_target`` 802.6 ps, ``o_restart_valid`` 922.1 ps,
@@ -523,6 +538,21 @@ pointer. It now follows the restart valid (922.1 ps at the FTQ output,
 and the room flag. In the BTB, ``i_s0_valid`` also chooses between the
 training address and the lookup address in front of the macro address pins,
 which is why it needs 816.8 ps there against 658.7 ps from ``i_s0_pc``.
+
+The queue used to test its flush against ``o_flush``, whose pointer the FTQ
+rebuilds from the redirect index, and it took the decoder stream after the
+decoder's own flush compare. It now takes the redirect from the valid and
+``all`` bits alone and compares its pointers with ``o_squash``, which comes
+from a flop, and it takes the decoder valids before the mask (Micro-op queue,
+Timing). The FTQ figures of that row were read from a ``knp_ftq`` netlist
+of the flow of ``make pnr-knp_ftq`` on the revision before the change,
+whose flush outputs the change leaves as they were. The queue figures were
+read with OpenSTA from the netlist of the ``make synth SYN_TOP=knp_uq`` run
+in the table above, as the latest arrival on each input group for which
+every path into a flop still meets setup. ``o_final_ptr_nxt`` no longer
+carries the redirect pointer, and its new arrival was not measured. The
+queue needs it by 1,639.4 ps, and the FTQ of the earlier revision gave
+1,281.3 ps from ``i_redirect_valid``.
 
 The predecode override reaches S0 through its own read. From
 ``i_pd_redirect`` the FTQ needs 483.2 ps to ``o_pd_restart_start`` and

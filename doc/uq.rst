@@ -133,10 +133,18 @@ Ports
      - The micro-op cache group is taken this cycle
    * - ``i_flush``
      - in
-     - Squash from the FTQ (``knp_flush_t``)
+     - Squash from the FTQ (``knp_flush_t``), a back-end redirect or an
+       override squash
+   * - ``i_squash``
+     - in
+     - The FTQ's registered override squash (``knp_flush_t``). It must equal
+       ``i_flush`` whenever ``i_flush`` is valid without ``all``, and it must
+       not be valid while ``i_flush`` is not. Its value is free during a
+       back-end redirect
    * - ``i_final_ptr``
      - in
-     - Oldest FTQ entry that is not final
+     - Oldest FTQ entry that is not final. Its value is free during a
+       back-end redirect
    * - ``i_csr``
      - in
      - Privilege and translation mode for the PC extension
@@ -238,7 +246,13 @@ change only with a back-end redirect, which empties the output register.
 Flush
 -----
 
-A flush removes every queued micro-op whose pointer ``flush_hits``. Because
+A flush removes every queued micro-op whose pointer ``flush_hits``. The queue
+evaluates the hit as ``(i_flush.valid && i_flush.all) || flush_hits(i_squash,
+ptr)``, which gives the same result under the port rule for ``i_squash``. A
+back-end redirect therefore reaches the pointer compares only through its
+valid and ``all`` bits, and ``i_flush.ptr`` is used for the new ``expected``
+alone. The recorded block end that a cut needs is read at the pointer of
+``i_squash``. Because
 the ring is in program order, the removed entries are a suffix of the ring,
 and the occupancy becomes the number of surviving entries. Every write also
 records the ring position after the last entry of its block, next to the
@@ -259,11 +273,11 @@ end in the flush cycle itself is delivered.
    * - Flush
      - New ``expected``
    * - ``all``
-     - ``ptr + 1``
+     - ``i_flush.ptr + 1``
    * - ``inclusive``
-     - the older of ``expected`` and ``ptr``
+     - the older of ``expected`` and ``i_squash.ptr``
    * - neither
-     - the older of ``expected`` and ``ptr + 1``
+     - the older of ``expected`` and ``i_squash.ptr + 1``
 
 A write and a flush in one cycle never meet on an entry: a group that
 survives the flush is the expected block, and no queued entry is younger than
@@ -289,10 +303,23 @@ value, and the stream select of the incoming data compares the group pointer
 with ``expected`` only. Each stream's block start is computed from its own
 lane 0 before that select. The flush reaches the output lane valids through
 one pointer compare per lane, and the occupancy through three pointer
-compares and a read of the recorded block ends. The ready of a
+compares and a read of the recorded block ends. These compares take their
+pointer from ``i_squash``, which comes from a flop in the FTQ, so the
+back-end redirect enters them only as one OR term. The FTQ forms
+``i_final_ptr`` without the redirect pointer for the same reason (the refill
+ignores it in a redirect cycle), and the redirect pointer that the FTQ forms
+from ``i_redirect`` reaches only the ``expected`` register. The ready of a
 stream compares its lane valids with a mask of the free entries instead of
 counting them. The data of the output register loads unless lane 0 is valid
 and ``i_ready`` is low, which keeps the flush off its load enable.
+
+In ``knp_ifu`` the decoder stream is connected to the decoder's
+``o_unmasked_valid`` and ``o_unmasked_lane_valid``, which are its output
+register without the flush mask. A group that the mask would remove belongs
+to a block that the same flush hits, so the queue discards it by the first
+rule of the stream selection and the handshake is unchanged. This keeps the
+decoder's own flush compare off the path from ``i_redirect`` to the queue's
+state. The micro-op cache builder still takes the masked outputs.
 
 Assertions
 ----------
@@ -307,7 +334,8 @@ program order along the output (pointers never older than the lane before,
 never empty and that PC, ``pc_bad`` and target follow the block rule above,
 also against the record of a block that continues. A further assertion checks
 that the queued blocks fit in the records, and one compares the survivor
-count with a pointer compare on every entry. They are left out under
+count with a pointer compare on every entry. Two assertions check the port
+rule of ``i_squash`` against ``i_flush``. They are left out under
 ``FORMAL``, where the proof harness states its own properties.
 
 Verification
@@ -316,8 +344,10 @@ Verification
 The unit testbench (``make test-uq``) drives both streams from a model of the
 FTQ with random block sizes of 1 to 16 micro-ops, random stream choice per
 block, groups of up to 6 or 16 lanes, blocks presented out of turn, random
-progress of the final pointer, flushes of all three kinds, stale groups after
-a redirect, random back-end backpressure and resets in mid-traffic. A
+progress of the final pointer, flushes of all three kinds with random
+``i_squash`` and ``i_final_ptr`` values during each back-end redirect, stale
+groups after a redirect, random back-end backpressure and resets in
+mid-traffic. A
 reference model keeps the surviving blocks in program order and checks every
 delivered lane, the PC and target rebuilt from the block and their
 extension, ``o_count``, each stream's ``ready`` and that nothing is left
@@ -348,7 +378,10 @@ lanes, 4 micro-op cache lanes and 2 output lanes. The harness
 model ``dv/formal/common/knp_stream_fv.sv`` (each stream holds one block at a
 time, so a stream can hold a block younger than the expected one), advances the final pointer, and issues flushes of all three kinds: a
 back-end redirect naming any block from the one before the delivery cursor
-to the newest, and overrides of any block that is not final. Live pointers
+to the newest, and overrides of any block that is not final. During a
+back-end redirect ``i_squash`` takes a free value without ``all``, as the
+FTQ's squash register can hold a pending override then, and
+``i_final_ptr`` takes a free value. Live pointers
 stay within 12 blocks. Stream group sizes, valid, back-end ready and reset
 are free inputs at every cycle.
 

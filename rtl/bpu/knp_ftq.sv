@@ -53,6 +53,7 @@ module knp_ftq
     output knp_ftq_ptr_t o_final_ptr,
     output knp_ftq_ptr_t o_final_ptr_nxt,
     output knp_flush_t   o_flush,
+    output knp_flush_t   o_squash,
 
     // btb training
     output logic           o_btb_train_valid,
@@ -163,6 +164,7 @@ module knp_ftq
   knp_ftq_ptr_t                   fetch_ptr_nxt;
   knp_ftq_ptr_t                   commit_ptr_nxt;
   knp_ftq_ptr_t                   final_ptr_nxt;
+  knp_ftq_ptr_t                   queue_final_nxt;
 
   knp_ftq_ptr_t                   redirect_ptr;
   idx_t                           redirect_idx;
@@ -336,6 +338,10 @@ module knp_ftq
     else squash_r <= squash_nxt;
   end
 
+  // The registered squash goes out on its own as well. A unit that tests its pointers against it and
+  // takes the redirect from o_flush.all keeps the redirect pointer compare off its flush path.
+  assign o_squash = squash_r;
+
   // the back-end redirect stays in the same cycle
   always_comb begin
     o_flush = squash_r;
@@ -366,7 +372,7 @@ module knp_ftq
   assign o_pred_rd = pred_r[i_pred_rd_ptr[FTQ_IDX_W-1:0]];
   assign o_uc_pred_rd = pred_r[i_uc_pred_rd_ptr[FTQ_IDX_W-1:0]];
   assign o_final_ptr = final_ptr_r;
-  assign o_final_ptr_nxt = final_ptr_nxt;
+  assign o_final_ptr_nxt = queue_final_nxt;
   assign o_wr_ptr = wr_ptr_r;
 
   // Commit and training, offered to both trainers and taken by both in one cycle. An indirect
@@ -469,6 +475,14 @@ module knp_ftq
       final_ptr_nxt = i_s3_valid ? i_s3_ptr + 1'b1 : final_ptr_r;
     end
     commit_ptr_nxt = commit_ptr_r + FTQ_PTR_W'(commit_fire);
+  end
+
+  // The queue drops everything under a back-end redirect and ignores the final pointer then, so
+  // its copy leaves the redirect pointer out.
+  always_comb begin
+    if (pd_valid) queue_final_nxt = pd_ptr + 1'b1;
+    else if (i_s3_valid) queue_final_nxt = i_s3_ptr + 1'b1;
+    else queue_final_nxt = final_ptr_r;
   end
 
   // the block in s1 counts as written even if s2 squashes it, which keeps the l1 compare out of
@@ -687,6 +701,10 @@ module knp_ftq
       (o_fetch_valid && !i_fetch_ready) |=> (cut_any || o_flush.valid || (o_fetch_valid && $stable(
       o_fetch
   ))));
+
+  a_queue_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_redirect_valid |-> (o_final_ptr_nxt == final_ptr_nxt));
 
   a_no_fetch_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush.valid |-> !o_fetch_valid);

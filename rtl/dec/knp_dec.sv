@@ -12,7 +12,11 @@ module knp_dec
     output logic           [DEC_WIDTH-1:0] o_lane_valid,
     output knp_uop_t       [DEC_WIDTH-1:0] o_uop,
     output logic                           o_last,
-    input  logic                           i_ready
+    input  logic                           i_ready,
+
+    // output group before the flush mask
+    output logic                 o_unmasked_valid,
+    output logic [DEC_WIDTH-1:0] o_unmasked_lane_valid
 );
 
   localparam int unsigned LANE_W = $clog2(DEC_WIDTH);
@@ -189,6 +193,11 @@ module knp_dec
   assign o_uop = uop_r;
   assign o_last = last_r;
 
+  // The queue drops a group whose block the flush hits, so it can take the valids without the
+  // mask and keep the flush compare of this unit off its write path.
+  assign o_unmasked_valid = valid_r;
+  assign o_unmasked_lane_valid = valid_r ? lane_valid_r : '0;
+
   // handshake
   assign out_state = {uop_r, lane_valid_r, last_r};
 
@@ -200,6 +209,17 @@ module knp_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready) |=> $stable(
       out_state
   ));
+
+  // a masked group carries its block pointer on lane 0, where the queue tests it
+  a_unmasked_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_unmasked_valid && !o_valid) |-> (o_unmasked_lane_valid[0] && flush_hits(
+      i_flush, o_uop[0].ptr
+  )));
+
+  a_unmasked_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> (o_unmasked_valid && (o_unmasked_lane_valid == o_lane_valid)));
 
   // contiguous lanes from lane 0
   a_out_contiguous :

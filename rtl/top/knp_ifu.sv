@@ -195,6 +195,7 @@ module knp_ifu
   knp_pred_t                                      pred_rd;
   knp_ftq_ptr_t                                   final_ptr;
   knp_flush_t                                     flush;
+  knp_flush_t                                     squash;
   logic                                           pd_redirect_valid;
   knp_pd_redirect_t                               pd_redirect;
   logic                                           tlb_req_valid;
@@ -227,6 +228,8 @@ module knp_ifu
   knp_uop_t            [           DEC_WIDTH-1:0] dec_uop;
   logic                                           dec_last;
   logic                                           dec_ready;
+  logic                                           dec_unmasked_valid;
+  logic                [           DEC_WIDTH-1:0] dec_unmasked_lane_valid;
   logic                                           uc_ready;
   logic                                           uq_valid;
   logic                [           OUT_WIDTH-1:0] uq_lane_valid;
@@ -459,6 +462,7 @@ module knp_ifu
       .o_final_ptr        (final_ptr),
       .o_final_ptr_nxt    (final_ptr_nxt),
       .o_flush            (flush),
+      .o_squash           (squash),
       .o_btb_train_valid  (train_valid),
       .o_btb_train        (train),
       .i_btb_train_ready  (train_ready),
@@ -591,17 +595,19 @@ module knp_ifu
   );
 
   knp_dec u_dec (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_grp_valid (grp_valid),
-      .i_grp       (grp),
-      .o_grp_ready (grp_ready),
-      .i_flush     (flush),
-      .o_valid     (dec_valid),
-      .o_lane_valid(dec_lane_valid),
-      .o_uop       (dec_uop),
-      .o_last      (dec_last),
-      .i_ready     (dec_ready)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_grp_valid          (grp_valid),
+      .i_grp                (grp),
+      .o_grp_ready          (grp_ready),
+      .i_flush              (flush),
+      .o_valid              (dec_valid),
+      .o_lane_valid         (dec_lane_valid),
+      .o_uop                (dec_uop),
+      .o_last               (dec_last),
+      .i_ready              (dec_ready),
+      .o_unmasked_valid     (dec_unmasked_valid),
+      .o_unmasked_lane_valid(dec_unmasked_lane_valid)
   );
 
   // the fetch handshake is joint: each stream sees the request only when the other is ready
@@ -660,11 +666,13 @@ module knp_ifu
     end
   end
 
+  // The queue takes the decoder group before its flush mask and drops it on the same flush, which
+  // keeps the decoder out of the redirect path into the queue.
   knp_uq u_uq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_dec_valid     (dec_valid),
-      .i_dec_lane_valid(dec_lane_valid),
+      .i_dec_valid     (dec_unmasked_valid),
+      .i_dec_lane_valid(dec_unmasked_lane_valid),
       .i_dec_uop       (dec_uop),
       .i_dec_last      (dec_last),
       .o_dec_ready     (dec_ready),
@@ -674,6 +682,7 @@ module knp_ifu
       .i_uc_last       (uc_last),
       .o_uc_ready      (uc_ready),
       .i_flush         (flush),
+      .i_squash        (squash),
       .i_final_ptr     (final_ptr_nxt),
       .i_csr           (i_csr),
       .i_pc_hi         (pc_hi),

@@ -28,6 +28,7 @@ module knp_uq
 
     // ftq state
     input knp_flush_t   i_flush,
+    input knp_flush_t   i_squash,
     input knp_ftq_ptr_t i_final_ptr,
 
     // pc extension
@@ -148,6 +149,7 @@ module knp_uq
   logic                                     paged;
 
   // flush and pop
+  logic                                     redirect;
   knp_ftq_ptr_t                             head_ptr;
   knp_ftq_ptr_t                             last_ptr;
   logic          [    BLK_W-1:0]            keep_idx;
@@ -175,6 +177,12 @@ module knp_uq
     if (bad) return {hi, addr};
     if (sign) return {{HI_W{addr[VA_W-1]}}, addr};
     return {{HI_W{1'b0}}, addr};
+  endfunction
+
+  // A back-end redirect removes every block, so only its valid and all bits are needed here. The
+  // override squash comes from a register, which keeps the redirect pointer off the flush compare.
+  function automatic logic squashed(logic all, knp_flush_t squash, knp_ftq_ptr_t p);
+    return all || flush_hits(squash, p);
   endfunction
 
   // pc and target stay with the block record
@@ -208,11 +216,13 @@ module knp_uq
   assign uc_fits = (i_uc_lane_valid & ~room) == '0;
   assign dec_fits = (i_dec_lane_valid & ~room[DEC_LANES-1:0]) == '0;
 
+  assign redirect = i_flush.valid && i_flush.all;
+
   // groups of completed or flushed blocks are accepted and discarded
-  assign dec_drop = ptr_younger(expected_r, dec_ptr) || flush_hits(i_flush, dec_ptr);
-  assign uc_drop = ptr_younger(expected_r, uc_ptr) || flush_hits(i_flush, uc_ptr);
-  assign dec_turn = (dec_ptr == expected_r) && !flush_hits(i_flush, dec_ptr);
-  assign uc_turn = (uc_ptr == expected_r) && !flush_hits(i_flush, uc_ptr);
+  assign dec_drop = ptr_younger(expected_r, dec_ptr) || squashed(redirect, i_squash, dec_ptr);
+  assign uc_drop = ptr_younger(expected_r, uc_ptr) || squashed(redirect, i_squash, uc_ptr);
+  assign dec_turn = (dec_ptr == expected_r) && !squashed(redirect, i_squash, dec_ptr);
+  assign uc_turn = (uc_ptr == expected_r) && !squashed(redirect, i_squash, uc_ptr);
 
   assign uc_take = i_uc_valid && uc_turn && uc_fits;
   // A flush that hits the expected block stops both streams, so the decoder waits on the pointer
@@ -347,14 +357,14 @@ module knp_uq
   // keeps.
   assign head_ptr = entry_r[head_r].ptr;
   assign last_ptr = entry_r[tail-1'b1].ptr;
-  assign keep_idx = i_flush.inclusive ? i_flush.ptr[BLK_W-1:0] - 1'b1 : i_flush.ptr[BLK_W-1:0];
+  assign keep_idx = i_squash.inclusive ? i_squash.ptr[BLK_W-1:0] - 1'b1 : i_squash.ptr[BLK_W-1:0];
   assign keep_end = end_r[keep_idx];
 
   always_comb begin
     idx_t kept;
     kept = keep_end - head_r;
-    if (count_r == '0 || flush_hits(i_flush, head_ptr)) survivors = '0;
-    else if (!flush_hits(i_flush, last_ptr)) survivors = count_r;
+    if (count_r == '0 || squashed(redirect, i_squash, head_ptr)) survivors = '0;
+    else if (!squashed(redirect, i_squash, last_ptr)) survivors = count_r;
     else survivors = (kept == '0) ? cnt_t'(DEPTH) : cnt_t'(kept);
   end
 
@@ -364,8 +374,8 @@ module knp_uq
   always_comb begin
     out_kept = '0;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      out_hit[j]  = flush_hits(i_flush, out_entry_r[j].ptr);
-      out_show[j] = out_valid_r[j] && !(!i_flush.all && out_hit[j]);
+      out_hit[j]  = squashed(redirect, i_squash, out_entry_r[j].ptr);
+      out_show[j] = out_valid_r[j] && !(!i_flush.all && flush_hits(i_squash, out_entry_r[j].ptr));
       out_kept    = out_kept + cnt_t'(out_valid_r[j] && !out_hit[j]);
     end
   end
@@ -461,7 +471,7 @@ module knp_uq
     run = 1'b1;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
       run = run && ring_lane_valid[j] && ptr_younger(i_final_ptr, ring_lane[j].ptr) &&
-          !flush_hits(i_flush, ring_lane[j].ptr);
+          !squashed(redirect, i_squash, ring_lane[j].ptr);
       fresh_valid[j] = run;
     end
   end
@@ -484,13 +494,13 @@ module knp_uq
     knp_ftq_ptr_t after_write;
     after_write  = (write && write_last) ? expected_r + 1'b1 : expected_r;
     expected_nxt = after_write;
-    if (i_flush.valid) begin
-      if (i_flush.all) begin
-        expected_nxt = i_flush.ptr + 1'b1;
-      end else if (i_flush.inclusive) begin
-        if (ptr_younger(after_write, i_flush.ptr)) expected_nxt = i_flush.ptr;
+    if (redirect) begin
+      expected_nxt = i_flush.ptr + 1'b1;
+    end else if (i_squash.valid) begin
+      if (i_squash.inclusive) begin
+        if (ptr_younger(after_write, i_squash.ptr)) expected_nxt = i_squash.ptr;
       end else begin
-        if (ptr_younger(after_write, i_flush.ptr + 1'b1)) expected_nxt = i_flush.ptr + 1'b1;
+        if (ptr_younger(after_write, i_squash.ptr + 1'b1)) expected_nxt = i_squash.ptr + 1'b1;
       end
     end
   end
@@ -575,6 +585,14 @@ module knp_uq
   end
 
   assign continuing = (count_r != '0) && (last_ptr == expected_r);
+
+  // the squash equals the flush outside a back-end redirect, so both give the same hits
+  a_squash_is_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_flush.valid && !i_flush.all) |-> (i_squash == i_flush));
+
+  a_squash_within_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flush.valid |-> !i_squash.valid);
 
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);

@@ -106,6 +106,7 @@ module knp_ftq_uq_fv
   knp_ftq_ptr_t                     final_ptr_nxt;
   knp_ftq_ptr_t                     wr_ptr;
   knp_flush_t                       flush;
+  knp_flush_t                       ftq_squash;
   knp_flush_t                       squash_nxt;
   knp_flush_t                       squash_r;
   knp_flush_t                       hide;
@@ -298,6 +299,7 @@ module knp_ftq_uq_fv
       .o_final_ptr        (final_ptr),
       .o_final_ptr_nxt    (final_ptr_nxt),
       .o_flush            (flush),
+      .o_squash           (ftq_squash),
       .o_btb_train_valid  (),
       .o_btb_train        (),
       .i_btb_train_ready  (i_train_ready[0]),
@@ -413,6 +415,7 @@ module knp_ftq_uq_fv
       .i_uc_last       (stream_last[UC]),
       .o_uc_ready      (stream_ready[UC]),
       .i_flush         (flush),
+      .i_squash        (ftq_squash),
       .i_final_ptr     (final_ptr_nxt),
       .i_csr           ('0),
       .i_pc_hi         ('0),
@@ -440,7 +443,7 @@ module knp_ftq_uq_fv
   // final micro-op at the head is offered unless the squash in flight removes it
   always_comb begin
     knp_uq_entry_t head;
-    logic     head_due;
+    logic          head_due;
     head = u_uq.entry_r[u_uq.head_r];
     progress_ok = 1'b1;
     for (int unsigned s = 0; s < STREAMS; s++) begin

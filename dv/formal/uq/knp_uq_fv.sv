@@ -23,6 +23,8 @@ module knp_uq_fv
     input logic               i_flush,
     input logic         [1:0] i_flush_kind,
     input knp_ftq_ptr_t       i_flush_dist,
+    input knp_flush_t         i_redirect_squash,
+    input knp_ftq_ptr_t       i_redirect_final,
     input logic               i_ready
 );
 
@@ -58,6 +60,8 @@ module knp_uq_fv
   logic         [ UC_LANES-1:0] uc_lane_valid;
   knp_uop_t     [ UC_LANES-1:0] uc_uop;
   knp_flush_t                   flush;
+  knp_flush_t                   squash;
+  knp_ftq_ptr_t                 final_ptr;
   logic                         out_valid;
   logic         [OUT_LANES-1:0] out_lane_valid;
   knp_uop_out_t [OUT_LANES-1:0] out_uop;
@@ -105,6 +109,17 @@ module knp_uq_fv
       end
     end
     flush.valid = do_flush;
+  end
+
+  // squash and final pointer are free beside a back-end redirect
+  always_comb begin
+    squash = flush;
+    final_ptr = final_ptr_r;
+    if (flush.valid && flush.all) begin
+      squash = i_redirect_squash;
+      squash.all = 1'b0;
+      final_ptr = i_redirect_final;
+    end
   end
 
   knp_stream_fv #(
@@ -175,7 +190,8 @@ module knp_uq_fv
       .i_uc_last       (stream_last[UC]),
       .o_uc_ready      (stream_ready[UC]),
       .i_flush         (flush),
-      .i_final_ptr     (final_ptr_r),
+      .i_squash        (squash),
+      .i_final_ptr     (final_ptr),
       .i_csr           ('0),
       .i_pc_hi         ('0),
       .o_valid         (out_valid),

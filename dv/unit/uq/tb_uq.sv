@@ -29,7 +29,10 @@ module tb_uq;
   logic                         uc_last;
   logic                         uc_ready;
   knp_flush_t                   flush;
+  knp_flush_t                   squash;
+  knp_flush_t                   redirect_squash;
   knp_ftq_ptr_t                 final_ptr;
+  knp_ftq_ptr_t                 dut_final_ptr;
   knp_csr_t                     csr;
   logic         [     HI_W-1:0] pc_hi;
   logic                         out_valid;
@@ -52,7 +55,8 @@ module tb_uq;
       .i_uc_last       (uc_last),
       .o_uc_ready      (uc_ready),
       .i_flush         (flush),
-      .i_final_ptr     (final_ptr),
+      .i_squash        (squash),
+      .i_final_ptr     (dut_final_ptr),
       .i_csr           (csr),
       .i_pc_hi         (pc_hi),
       .o_valid         (out_valid),
@@ -67,22 +71,26 @@ module tb_uq;
   logic         [9:0] fv_choice;
   logic         [8:0] fv_size;
   knp_ftq_ptr_t       fv_dist;
+  knp_flush_t         fv_squash;
+  knp_ftq_ptr_t       fv_final;
 
   knp_uq_fv u_fv (
-      .i_clk       (clk),
-      .i_rst_n     (fv_rst_n),
-      .i_create    (fv_choice[0]),
-      .i_create_uc (fv_choice[1]),
-      .i_create_len(fv_size[2:0]),
-      .i_dec_valid (fv_choice[2]),
-      .i_dec_size  (fv_size[5:3]),
-      .i_uc_valid  (fv_choice[3]),
-      .i_uc_size   (fv_size[8:6]),
-      .i_final_step(fv_choice[4]),
-      .i_flush     (fv_choice[5]),
-      .i_flush_kind(fv_choice[7:6]),
-      .i_flush_dist(fv_dist),
-      .i_ready     (fv_choice[8])
+      .i_clk            (clk),
+      .i_rst_n          (fv_rst_n),
+      .i_create         (fv_choice[0]),
+      .i_create_uc      (fv_choice[1]),
+      .i_create_len     (fv_size[2:0]),
+      .i_dec_valid      (fv_choice[2]),
+      .i_dec_size       (fv_size[5:3]),
+      .i_uc_valid       (fv_choice[3]),
+      .i_uc_size        (fv_size[8:6]),
+      .i_final_step     (fv_choice[4]),
+      .i_flush          (fv_choice[5]),
+      .i_flush_kind     (fv_choice[7:6]),
+      .i_flush_dist     (fv_dist),
+      .i_redirect_squash(fv_squash),
+      .i_redirect_final (fv_final),
+      .i_ready          (fv_choice[8])
   );
 
   // reference model: live blocks in program order, and the blocks each stream still holds
@@ -367,9 +375,15 @@ module tb_uq;
     model_count = 0;
   endtask
 
+  // A register in the ftq still holds the last override squash during a back-end redirect, so
+  // the squash takes a random value then, which the queue must ignore.
+  assign squash = (flush.valid && flush.all) ? redirect_squash : flush;
+
   // choose this cycle's flush
   task automatic choose_flush();
     flush = '0;
+    redirect_squash = knp_flush_t'($bits(knp_flush_t)'($urandom));
+    redirect_squash.all = 1'b0;
     if (!allow_flush || !chance(p_flush)) return;
     if (chance(40)) begin
       knp_ftq_ptr_t base;
@@ -483,6 +497,8 @@ module tb_uq;
     fv_choice = 10'($urandom);
     fv_size   = 9'($urandom);
     fv_dist   = knp_ftq_ptr_t'($urandom % 8);
+    fv_squash = knp_flush_t'($bits(knp_flush_t)'($urandom));
+    fv_final  = knp_ftq_ptr_t'($urandom);
 
     // reset in mid-traffic
     if (reset_left == 0 && allow_reset && chance(p_reset)) begin
@@ -512,6 +528,7 @@ module tb_uq;
 
     choose_flush();
     final_ptr = final_r;
+    dut_final_ptr = (flush.valid && flush.all) ? knp_ftq_ptr_t'($urandom) : final_r;
     ready = chance(p_ready);
     csr_now = csr;
     hi_now = pc_hi;
@@ -609,6 +626,7 @@ module tb_uq;
     uc_last = 1'b0;
     flush = '0;
     final_ptr = '0;
+    dut_final_ptr = '0;
     ready = 1'b0;
     csr = '0;
     csr.priv = PRIV_M;
