@@ -97,7 +97,7 @@ its row, with seed 1. Limits are the specification's.
 | Worst setup slack after synthesis, slow corner, 384 MHz | -2,123.8 ps | 0 ps | `make synth` |
 | Total negative slack after synthesis, slow corner | -18,682,480.0 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 695,660 and 345 | | `make synth` |
-| Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,063 and 4.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
+| Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 92,727 and 2.8 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
 | `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 57.1 ps and 50.6 ps | 0 ps | `make pnr-knp_dec` |
@@ -191,7 +191,7 @@ checks are listed in `dv/known_failures`.
 | Prefetch slower than no prefetch on the fast stream | `top_stream_pf_fast` measures 4.246 micro-ops per cycle with prefetch on against 4.261 with it off at seed 1, and fails its check. The prefetch pass also has more demand misses (2,540 against 2,504). It fails at seed 2 as well (4.260 against 4.271) and passes at seed 3 (4.255 against 4.236). The revision before the perceptron index change passes at seeds 1 and 3 and fails at seed 2 (4.265 against 4.299), so the gap lies within the spread across seeds. It is listed in `dv/known_failures` |
 | Whole design misses 384 MHz after synthesis | `make synth` gives -2,123.8 ps. Every one of the 200 worst paths starts in the micro-op cache's line write buffer and runs through its lookup and `o_fetch_ready` into the fetch handshake, the I-cache and the ITLB. With every path through the micro-op cache left out (an OpenSTA run on the same netlist, not a make target), two groups fail: the back-end redirect through the FTQ flush and the decoder into the queue's head and block ends (-302.6 ps, 110 endpoints), and the S3 override from the perceptron's direction register through the BPU and the FTQ fetch offer into the ITLB C2 registers and the I-cache (-258.5 ps, 81 endpoints) |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
-| Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,063 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 4.7 ps of slack. ABC's speed script adds 10,877 buffers |
+| Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 92,727 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 2.8 ps of slack. ABC's speed script adds 10,837 buffers |
 | Micro-op cache not synthesized alone on this revision | The whole-design run maps it, and its paths are the worst of the design. `make synth SYN_TOP=knp_uc` of the revision before the whole-micro-op slots gave -2,145.9 ps and 225,103 cells, every worst path starting at `i_evict_way` and running through the builder's eviction compare and the valid bits into the lookup and `o_fetch_ready` |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.2% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
