@@ -272,8 +272,8 @@ macro bits are read from the fakeram names (words by bits). The table gives
 the figures of each unit as printed by its ``make synth SYN_TOP=`` run, on
 the revision with the changes described under paths across units. Where a
 unit was changed, the figures before the change are given as well. The
-micro-op queue, the micro-op cache and the perceptron are not part of this
-table.
+micro-op queue is given in its own table below. The perceptron and the
+micro-op cache rows are of the revision that this text describes.
 
 .. list-table::
    :header-rows: 1
@@ -339,12 +339,18 @@ table.
      - 0
      - 886.8 ps
      - ``i_flush_pred_busy`` to ``o_prdata``
-   * - ``make synth SYN_TOP=knp_uc``
-     - not measured
-     - not measured
-     - 329,728
-     - not measured
+   * - ``make synth SYN_TOP=knp_perc``
+     - 18,756
+     - 2,536
+     - 262,144
+     - 43.3 ps
      -
+   * - ``make synth SYN_TOP=knp_uc``
+     - 184,948
+     - 17,955
+     - 423,936
+     - -885.3 ps
+     - ``c2_start_r`` to ``o_served``
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
 13.7, the I-cache 9.7, the BPU 8.2, the FTQ 7.7, the register block 5.8,
@@ -354,52 +360,80 @@ well within an hour. The Yosys step took from 38 seconds (``knp_ind``) to
 42 minutes for the BTB, whose run shared the machine with several other
 syntheses and used the processor for 23 of those minutes.
 
-The micro-op cache did not map alone within 70 minutes, with about 545,000
-generic gates entering ABC. Most of them came from indexed reads and writes
-of the per-way state, which elaborated into chains of multiplexers over the
-whole arrays, and from the compaction, in which every lane scanned all 48
-slots of both windows for its micro-op and for the slot after it. After the
-restructuring described in the micro-op cache chapter, the modules hold the
-generic gates and flops below. They were counted with Yosys
-(``synth -run :fine``, ``techmap`` and ``opt -fast`` with the hierarchy
-kept), which no make target runs, so the 16 tag arrays are not included.
+The micro-op cache did not map alone within 70 minutes before its
+restructuring, with about 545,000 generic gates entering ABC. Most of them
+came from indexed reads and writes of the per-way state, which elaborated
+into chains of multiplexers over the whole arrays, and from the compaction,
+in which every lane scanned every slot of both windows. The runs below
+follow the restructuring described in the micro-op cache chapter. Each tag
+array (32 rows of 128 bits) is tiled on three ``fakeram_32x46`` macros and
+the data arrays on 240 of them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Module
-     - Generic gates
+   * - Revision
+     - Cells
      - Flops
-   * - ``knp_uc`` (chain data select, C2 and C3 registers)
-     - 72,329
-     - 4,106
-   * - ``knp_uc_build``
-     - 66,769
-     - 3,514
-   * - ``knp_uc_compact``
-     - 53,527
-     - 0
-   * - ``knp_uc_state``
-     - 49,297
-     - 11,298
-   * - ``knp_uc_array`` (write data and address selects)
-     - 15,138
-     - 0
-   * - ``knp_uc_lookup``
-     - 5,585
-     - 0
-   * - Total
-     - 262,645
+     - Macros
+     - Worst slack
+     - Total negative slack
+     - Run time
+   * - Tags on macros, two slots for a long micro-op
+     - 225,103
      - 18,918
+     - 272
+     - -2,145.9 ps
+     - -8,198,749 ps
+     - 60 min
+   * - One micro-op per slot, eviction judged a cycle late
+     - 185,642
+     - 17,955
+     - 288
+     - -969.8 ps
+     - -1,368,984.1 ps
+     - 23 min
+   * - The same with no array access in a reset cycle (this revision)
+     - 184,948
+     - 17,955
+     - 288
+     - -885.3 ps
+     - -915,194.9 ps
+     - 29 min
 
-Each tag array is 32 rows of 128 bits, exactly 4,096 bits, which
-``knp_ram_tile`` kept in flops until the limit was made exclusive. In flops
-they added 16 arrays of 4,096 flops each with their row enables and read
-selects. They are now tiled on three ``fakeram_32x46`` macros each. The data arrays are
-tiled on 224 ``fakeram_32x46`` macros (329,728 bits). ``make synth
-SYN_TOP=knp_uc`` of this revision reached ABC after 23 minutes of Yosys and
-was still mapping when this section was written, so the unit's cells, worst
-slack and the arrival of ``o_served`` are not known.
+In the first run every one of the 200 worst paths started at
+``i_evict_way`` and ran through the builder's eviction compare, the
+invalidation and the read valid into the lookup and out to
+``o_fetch_ready``, ``o_served``, ``o_miss`` and the data macro addresses,
+about 2,670 ps of logic. The lookup now compares the valid bits as they
+stood at the start of the cycle, and the builder judges an eviction a cycle
+later, so no worst path starts at an input. Two groups still fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start point
+     - End points
+     - Endpoints among the 200 worst
+     - Worst slack
+   * - ``c2_start_r`` (set index of the block in C2)
+     - ``o_served``, ``o_fetch_ready``
+     - 33
+     - -885.3 ps
+   * - ``u_build.wb_count_r`` (write buffer count)
+     - data macro addresses
+     - 167
+     - -798.1 ps
+
+On the first group the set index drives a buffer tree of about 430 ps into
+the select of the valid bits of both sets, and the chain match, the chain
+check, the end checks and the served decision of ``knp_uc_lookup`` take
+about 1,500 ps more. The outputs carry the 1,041.6 ps output budget of a
+port facing another unit. On the second group, in the run before the reset
+change, the path spends about 1,250 ps in the builder and 740 ps in the way
+choice of ``knp_uc_state``, and its last two nets drive 23 and 15 macro pins
+without buffers (607 ps and 510 ps), which placement would buffer. The unit
+has 10.3 cells per flop.
 
 In the failing runs every endpoint among the 200 worst is an output reached
 from an input, a path that enters and leaves the unit without a flop and

@@ -192,7 +192,7 @@ checks are listed in `dv/known_failures`.
 | Whole design misses 384 MHz after synthesis | `make synth` gives -2,123.8 ps. Every one of the 200 worst paths starts in the micro-op cache's line write buffer and runs through its lookup and `o_fetch_ready` into the fetch handshake, the I-cache and the ITLB. With every path through the micro-op cache left out (an OpenSTA run on the same netlist, not a make target), two groups fail: the back-end redirect through the FTQ flush and the decoder into the queue's head and block ends (-302.6 ps, 110 endpoints), and the S3 override from the perceptron's direction register through the BPU and the FTQ fetch offer into the ITLB C2 registers and the I-cache (-258.5 ps, 81 endpoints) |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
 | Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 92,727 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 2.8 ps of slack. ABC's speed script adds 10,837 buffers |
-| Micro-op cache not synthesized alone on this revision | The whole-design run maps it, and its paths are the worst of the design. `make synth SYN_TOP=knp_uc` of the revision before the whole-micro-op slots gave -2,145.9 ps and 225,103 cells, every worst path starting at `i_evict_way` and running through the builder's eviction compare and the valid bits into the lookup and `o_fetch_ready` |
+| Micro-op cache misses 384 MHz | `make synth SYN_TOP=knp_uc` gives -885.3 ps, 184,948 cells and 17,955 flops, after the eviction, the line write and the csr were taken off the hit decision (-2,145.9 ps before). The set index of the block in C2 reaches `o_served` and `o_fetch_ready` through the valid-bit select and the lookup (-885.3 ps against the port budget), and the write buffer count reaches the data macro addresses through the way choice (-798.1 ps) |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.2% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | Conditional mispredicts up on six programs | With the window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3, 99 to 121 mispredicts), `top_vm_perm` (19 to 22), `top_illegal` (19 to 21), `top_noncanon` (14 to 15), `top_alu_fp` (8 to 9) and `top_alu_fp_nouc` (7 to 8). Two branches less than 16 bytes apart that both start blocks in the same window share their weights in tables 1 to 15. The table of every program is in `doc/perc.rst` |
