@@ -170,7 +170,8 @@ Pipeline
      - Work
    * - C1
      - Fetch handshake. Tags and data of both windows (sets *s* and *s* + 1)
-       are read, every way
+       are read, every way. The key of each array parity, the valid bits of
+       both sets and the reach of the block start are registered
    * - C2
      - Key compare, chain check, the aligner's checks and the hit decision.
        ``o_served`` and ``o_miss`` are driven. The chain ways of both windows
@@ -300,12 +301,19 @@ window's line when the first is already written. No line is written in a
 cycle in which ``i_evict_valid`` is set, so a line written in cycle *t* + 1
 or later has already been checked against the eviction of cycle *t*.
 
-The write buffer writes the first window's line, then the second window's
-line when the block has micro-ops there. After the first write it moves the
-second window's micro-ops to its front, so a line is always built from the
-buffer's first entries. Each write takes the arrays for one cycle: it waits
-until C2 is empty, no sweep is running and no eviction is present, and
-``o_fetch_ready`` is low while a write is due outside a sweep. A line holds
+The write buffer hands the first window's line to a line register, then the
+second window's line when the block has micro-ops there. After the first line
+leaves, the buffer moves the second window's micro-ops to its front, so a line
+is always built from the buffer's first entries. The line register holds the
+tag, chain length and micro-ops of one line, and the array write is made from
+it. A line enters the register when the register is empty or is written in
+the same cycle, so the line of a block's first window is written one cycle
+after it could have left the buffer at the earliest. In every cycle that a line
+waits in the buffer or the register it is checked against the flush, kill,
+eviction and ``i_enable`` conditions above, and it is dropped when one fails.
+Each write takes the arrays for one cycle: it waits until C2 is empty, no
+sweep is running and no eviction is present, and ``o_fetch_ready`` is low
+while the buffer or the register holds a line outside a sweep. A line holds
 the micro-ops of its window in order until its slots run out, so it ends at a
 predicted-taken control transfer, the window end, the block end or the last
 micro-op that fits. ``o_line_wr`` shows the line as written, with the ops as
@@ -386,22 +394,46 @@ Timing
 ------
 
 The C2 path runs from the tag array outputs through the key compare, the
-chain select of the head's masks and the end checks to ``o_served`` and the
-I-cache's C2 drop. Its other operands come from flops: the key, taken from
-``i_csr`` at the fetch handshake, and the valid bits as they stood at the
-start of the cycle. The end checks are made from the tags for every end
-offset, and the prediction selects one result at the end of the path. The
-chain data select runs in parallel from the same way selects. Each array
+head select and the end checks to ``o_served`` and the I-cache's C2 drop.
+Every other operand of the hit is registered at the fetch handshake:
+
+* the key of each array parity, which is the window of the set that the
+  parity reads with the ASID, privilege and mode of ``i_csr``,
+* which parity holds the first window,
+* the valid bits of both sets as they will stand at the start of C2, selected
+  from the next state of the valid flops,
+* the reach of the block start: its entry as a one-hot, whether *N* is 15 or
+  which parcel of the second window it is, and for each end offset up to 16
+  whether the end lies at or before *N*, at *N* + 1 or at parcel 16.
+
+Each way compares its tag with the key of its own parity, so no select by
+parity sits in front of the compare. From its own tag each way derives its
+end flags (the fall-through flags at parcels 15, 16 and *N*) and its covered
+control transfers, shifted by the one-hot entry to end offsets. The head of
+each window then selects the flags of one way, which is the last step before
+the end checks combine the two windows. The lookup gives the hit for the
+fall-through end and, by end offset, for a taken end. The FTQ entry's
+prediction and the S2 rewrite each select one of these, and the bypass
+compare then picks one bit, so the ports that arrive late pass through a few
+gates only.
+
+The chain data select runs in parallel from the same way selects. Each array
 parity selects by way number the ways of the chain positions that hold
 micro-ops in its window, and a swap then puts the two results in window
 order. The stall that follows the hit decision also selects the array read
-rows, beside the fetch handshake that already gates the read.
-In C3 the second window's micro-ops are shifted up by the first window's count
-in four stages, and each lane takes the first window's micro-op below that
-count and the shifted one above it. The result feeds the queue's rotate. The
-builder places each decoder group at its collected count through a four-stage
-shift, and a line write takes its chain length from a prefix count of long
-immediates over the write buffer.
+rows, beside the fetch handshake that already gates the read. In C3 the
+second window's micro-ops are shifted up by the first window's count in four
+stages, and each lane takes the first window's micro-op below that count and
+the shifted one above it. The result feeds the queue's rotate.
+
+The builder places each decoder group at its collected count through a
+four-stage shift. A line takes its chain length from a prefix count of long
+immediates over the write buffer and is registered in the line register, so
+the array write starts from flops. The way choice reads the valid bits, chain
+heads and aliases of the set by the registered set number. Each chosen way
+takes the write row while a line is held and neither C2 nor a sweep uses the
+arrays, which depends on flops and the way choice alone. Only the request and
+write enable of each array wait for the gates of the write.
 
 An eviction is compared against the inclusion data of every way into the
 valid bit flops, and the builder compares its registered copy. Only the
@@ -442,7 +474,7 @@ distinct chain ways in a write, at most one way per chain position in a
 lookup, no hit during a sweep or an invalidation pulse, whole chains (every
 valid way names a valid head), no write during a sweep, a waiting C2 block
 that is served and holds fetch, a C2 hit whose rows were read in the cycle
-before, a stable stream group under backpressure, contiguous decoder and
+before, a write row taken only while no read or sweep uses the arrays, a stable stream group under backpressure, contiguous decoder and
 output lanes, and no ready, valid, served, miss or line write output in
 reset. Those of ``knp_uc`` itself are left out under ``FORMAL``.
 

@@ -37,6 +37,37 @@ package knp_uc_pkg;
     logic [3:0]             mode;
   } knp_uc_key_t;
 
+  // Where a block of a given start may end, as flags by end offset, registered at the fetch
+  // handshake so that the hit decision only selects among them. N is the nominal end.
+  typedef struct packed {
+    logic [3:0]                entry;
+    logic [WINDOW_PARCELS-1:0] entry_hot;
+    logic                      nominal15;
+    logic [WINDOW_PARCELS-2:0] next_hot;
+    logic [WINDOW_PARCELS:0]   upto;
+    logic [WINDOW_PARCELS:0]   past;
+    logic [WINDOW_PARCELS:0]   edge16;
+  } knp_uc_reach_t;
+
+  function automatic knp_uc_reach_t reach_of(logic [11:1] start);
+    knp_uc_reach_t r;
+    int unsigned   entry;
+    int unsigned   nominal;
+    entry = 32'(start[4:1]);
+    nominal = (start[11:5] == '1) ? 15 : entry + 15;
+    r = '0;
+    r.entry = start[4:1];
+    r.entry_hot[entry] = 1'b1;
+    r.nominal15 = (nominal == 15);
+    if (nominal > 15) r.next_hot[nominal-16] = 1'b1;
+    for (int unsigned o = 0; o <= WINDOW_PARCELS; o++) begin
+      r.upto[o]   = (entry + o <= nominal);
+      r.past[o]   = (entry + o == nominal + 1);
+      r.edge16[o] = (entry + o == WINDOW_PARCELS);
+    end
+    return r;
+  endfunction
+
   function automatic logic is_cfi(knp_op_t o);
     return (o.cls == CLS_BRANCH) || (o.cls == CLS_JUMP);
   endfunction

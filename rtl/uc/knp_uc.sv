@@ -89,86 +89,101 @@ module knp_uc
   } result_t;
 
   // invalidation
-  logic                                                   kill_all;
-  logic                                                   kill;
+  logic                                                       kill_all;
+  logic                                                       kill;
 
   // c1
-  logic                                                   fetch_fire;
-  logic                                                   lookup_on;
-  logic                                                   rd_valid;
-  logic         [          1:0][    SET_W-1:0]            fetch_set;
-  logic         [          1:0][    ROW_W-1:0]            rd_row;
-  logic                                                   array_rd;
-  logic         [          1:0][    ROW_W-1:0]            array_row;
+  logic                                                       fetch_fire;
+  logic                                                       lookup_on;
+  logic                                                       rd_valid;
+  logic          [             1:0][    SET_W-1:0]            fetch_set;
+  logic          [             1:0][    ROW_W-1:0]            rd_row;
+  logic          [             1:0][    SET_W-1:0]            rd_set;
+  knp_uc_key_t   [             1:0]                           rd_key;
+  logic                                                       array_rd;
+  logic          [             1:0][    ROW_W-1:0]            array_row;
 
   // c2
-  logic                                                   c2_valid_r;
-  logic                                                   c2_first_r;
-  logic                                                   c2_lookup_r;
-  logic                                                   c2_enable_r;
-  knp_ftq_ptr_t                                           c2_ptr_r;
-  knp_vaddr_t                                             c2_start_r;
-  logic         [   ASID_W-1:0]                           c2_asid_r;
-  logic         [          1:0]                           c2_priv_r;
-  logic         [          3:0]                           c2_mode_r;
-  result_t                                                c2_result_r;
-  logic         [          1:0][    SET_W-1:0]            c2_set;
-  logic         [          1:0][    ROW_W-1:0]            c2_row;
-  logic                                                   c2_parity;
-  logic                                                   c2_flushed;
-  logic                                                   c2_live;
-  logic                                                   c2_stall;
-  logic                                                   c2_move;
-  logic                                                   c2_hit_new;
-  logic                                                   c2_use_s2;
-  knp_vaddr_t                                             c2_target;
-  knp_uc_key_t                                            c2_key;
-  knp_uc_key_t                                            build_key;
-  result_t                                                lookup;
-  result_t                                                c2_result;
-  knp_uc_tag_t  [          1:0][     WAYS-1:0]            c2_tag;
-  logic         [          1:0][     WAYS-1:0]            c2_valid_ways;
-  logic         [          1:0][DATA_WAYS-1:0][WAY_W-1:0] c2_way;
-  knp_uc_data_t [          1:0][DATA_WAYS-1:0][SLOTS-1:0] c2_chain;
-  knp_uc_data_t [          1:0][DATA_WAYS-1:0][SLOTS-1:0] c2_data;
+  logic                                                       c2_valid_r;
+  logic                                                       c2_first_r;
+  logic                                                       c2_lookup_r;
+  logic                                                       c2_enable_r;
+  knp_ftq_ptr_t                                               c2_ptr_r;
+  knp_vaddr_t                                                 c2_start_r;
+  knp_uc_reach_t                                              c2_reach_r;
+  knp_uc_key_t   [             1:0]                           c2_key_r;
+  logic          [             1:0]                           c2_holds0_r;
+  logic          [             1:0][     WAYS-1:0]            c2_valid_ways_r;
+  result_t                                                    c2_result_r;
+  logic          [             1:0][    SET_W-1:0]            c2_set;
+  logic          [             1:0][    ROW_W-1:0]            c2_row;
+  logic                                                       c2_parity;
+  logic                                                       c2_flushed;
+  logic                                                       c2_live;
+  logic                                                       c2_stall;
+  logic                                                       c2_move;
+  logic                                                       c2_hit_new;
+  logic                                                       c2_decide;
+  logic                                                       fall_hit;
+  logic          [WINDOW_PARCELS:0]                           ofs_hit;
+  logic                                                       hit_rd;
+  logic                                                       hit_s2;
+  logic                                                       c2_use_s2;
+  knp_vaddr_t                                                 c2_target;
+  knp_uc_key_t                                                build_key;
+  result_t                                                    lookup;
+  result_t                                                    c2_result;
+  knp_uc_tag_t   [             1:0][     WAYS-1:0]            c2_tag;
+  logic          [             1:0][DATA_WAYS-1:0][WAY_W-1:0] c2_way;
+  knp_uc_data_t  [             1:0][DATA_WAYS-1:0][SLOTS-1:0] c2_chain;
+  knp_uc_data_t  [             1:0][DATA_WAYS-1:0][SLOTS-1:0] c2_data;
 
   // c3
-  logic                                                   c3_valid_r;
-  logic                                                   c3_fix_r;
-  knp_ftq_ptr_t                                           c3_ptr_r;
-  knp_vaddr_t                                             c3_start_r;
-  logic         [          4:0]                           c3_count0_r;
-  logic         [          4:0]                           c3_count1_r;
-  logic                                                   c3_taken_r;
-  knp_vaddr_t                                             c3_target_r;
-  knp_pred_t                                              c3_fix_pred_r;
-  knp_uc_data_t [          1:0][DATA_WAYS-1:0][SLOTS-1:0] c3_data_r;
-  logic                                                   c3_accept;
+  logic                                                       c3_valid_r;
+  logic                                                       c3_fix_r;
+  knp_ftq_ptr_t                                               c3_ptr_r;
+  knp_vaddr_t                                                 c3_start_r;
+  logic          [             4:0]                           c3_count0_r;
+  logic          [             4:0]                           c3_count1_r;
+  logic                                                       c3_taken_r;
+  knp_vaddr_t                                                 c3_target_r;
+  knp_pred_t                                                  c3_fix_pred_r;
+  knp_uc_data_t  [             1:0][DATA_WAYS-1:0][SLOTS-1:0] c3_data_r;
+  logic                                                       c3_accept;
 
-  logic         [FTQ_DEPTH-1:0]                           served_r;
+  logic          [   FTQ_DEPTH-1:0]                           served_r;
 
   // arrays and state
-  knp_uc_tag_t  [          1:0][     WAYS-1:0]            tag;
-  knp_uc_data_t [          1:0][     WAYS-1:0][SLOTS-1:0] data;
-  logic                                                   sweep_busy;
-  logic                                                   sweep_rd_valid;
-  logic         [    SET_W-1:0]                           sweep_rd_set;
-  logic         [          1:0][     WAYS-1:0]            rd_valid_ways;
+  knp_uc_tag_t   [             1:0][     WAYS-1:0]            tag;
+  knp_uc_data_t  [             1:0][     WAYS-1:0][SLOTS-1:0] data;
+  logic                                                       sweep_busy;
+  logic                                                       sweep_rd_valid;
+  logic          [       SET_W-1:0]                           sweep_rd_set;
+  logic          [             1:0][     WAYS-1:0]            rd_valid_ways;
 
   // builder
-  logic                                                   wb_pending;
-  logic                                                   wr_req;
-  logic                                                   wr_go;
-  logic         [    SET_W-1:0]                           wr_set;
-  logic         [          1:0]                           wr_len;
-  knp_uc_tag_t                                            wr_tag;
-  knp_uc_data_t [DATA_WAYS-1:0][    SLOTS-1:0]            wr_data;
-  logic         [  ALIAS_W-1:0]                           wr_alias;
-  logic         [  IC_HI_W-1:0]                           wr_ic_hi;
-  logic         [          1:0]                           wr_ic_way;
-  logic                                                   wr_spill;
-  logic         [          1:0]                           wr_spill_way;
-  logic         [ UC_CHAIN-1:0][    WAY_W-1:0]            wr_way;
+  logic                                                       wb_pending;
+  logic                                                       wr_held;
+  logic                                                       wr_claim;
+  logic                                                       wr_req;
+  logic                                                       wr_go;
+  logic          [       SET_W-1:0]                           wr_set;
+  logic          [             1:0]                           wr_len;
+  knp_uc_tag_t                                                wr_tag;
+  knp_uc_data_t  [   DATA_WAYS-1:0][    SLOTS-1:0]            wr_data;
+  logic          [     ALIAS_W-1:0]                           wr_alias;
+  logic          [     IC_HI_W-1:0]                           wr_ic_hi;
+  logic          [             1:0]                           wr_ic_way;
+  logic                                                       wr_spill;
+  logic          [             1:0]                           wr_spill_way;
+  logic          [    UC_CHAIN-1:0][    WAY_W-1:0]            wr_way;
+
+  function automatic logic ofs_hit_at(logic [WINDOW_PARCELS:0] hits, knp_ofs_t ofs);
+    logic [(1<<OFS_W)-1:0] every;
+    every = '0;
+    every[WINDOW_PARCELS:0] = hits;
+    return every[ofs];
+  endfunction
 
   assign kill_all = i_fence_i || i_flush_all;
   assign kill = kill_all || i_sfence_valid;
@@ -181,8 +196,21 @@ module knp_uc
   assign fetch_set[1] = fetch_set[0] + 1'b1;
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      rd_row[p] = (fetch_set[0][0] == 1'(p)) ? ROW_W'(fetch_set[0] >> 1) :
-          ROW_W'(fetch_set[1] >> 1);
+      rd_set[p] = (fetch_set[0][0] == 1'(p)) ? fetch_set[0] : fetch_set[1];
+      rd_row[p] = ROW_W'(rd_set[p] >> 1);
+    end
+  end
+
+  // The key of each array parity is the window of the set it reads, so the tags are compared
+  // where they arrive and no select by parity sits in front of the compare. The key is taken at
+  // the fetch handshake, which keeps i_csr out of the compare. A csr change comes with a flush of
+  // every block, which also drops the block fetched in that cycle.
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      rd_key[p].window = i_fetch.start[VA_W-1:5] + UC_WINDOW_W'(i_fetch.start[5] != 1'(p));
+      rd_key[p].asid   = i_csr.asid;
+      rd_key[p].priv   = i_csr.priv;
+      rd_key[p].mode   = i_csr.satp_mode;
     end
   end
 
@@ -208,9 +236,10 @@ module knp_uc
       c2_enable_r <= i_enable;
       c2_ptr_r <= i_fetch.ptr;
       c2_start_r <= i_fetch.start;
-      c2_asid_r <= i_csr.asid;
-      c2_priv_r <= i_csr.priv;
-      c2_mode_r <= i_csr.satp_mode;
+      c2_reach_r <= reach_of(i_fetch.start[11:1]);
+      c2_key_r <= rd_key;
+      c2_holds0_r <= {i_fetch.start[5], !i_fetch.start[5]};
+      c2_valid_ways_r <= rd_valid_ways;
     end
     if (c2_valid_r && c2_first_r) c2_result_r <= c2_result;
   end
@@ -227,18 +256,10 @@ module knp_uc
       c2_row[p] = (c2_parity == 1'(p)) ? ROW_W'(c2_set[0] >> 1) : ROW_W'(c2_set[1] >> 1);
     end
   end
+
+  // tags in window order, for the checkers only
   assign c2_tag[0] = tag[c2_parity];
   assign c2_tag[1] = tag[!c2_parity];
-  assign c2_valid_ways = rd_valid_ways;
-
-  // The key is taken at the fetch handshake, which keeps i_csr out of the compare. A csr change
-  // comes with a flush of every block, which also drops the block fetched in that cycle.
-  always_comb begin
-    c2_key.window = c2_start_r[VA_W-1:5];
-    c2_key.asid   = c2_asid_r;
-    c2_key.priv   = c2_priv_r;
-    c2_key.mode   = c2_mode_r;
-  end
 
   always_comb begin
     build_key.window = '0;
@@ -251,13 +272,16 @@ module knp_uc
       .WAYS(WAYS)
   ) u_lookup (
       .i_start   (c2_start_r),
-      .i_key     (c2_key),
+      .i_reach   (c2_reach_r),
+      .i_key     (c2_key_r),
+      .i_first   (c2_holds0_r),
       .i_pred_rd (i_pred_rd),
       .i_pred_s2 (i_s2_pred),
       .i_use_s2  (c2_use_s2),
-      .i_tag     (c2_tag),
-      .i_valid   (c2_valid_ways),
-      .o_hit     (lookup.hit),
+      .i_tag     (tag),
+      .i_valid   (c2_valid_ways_r),
+      .o_fall_hit(fall_hit),
+      .o_ofs_hit (ofs_hit),
       .o_sel     (lookup.sel),
       .o_end     (lookup.block_end),
       .o_count0  (lookup.count0),
@@ -267,9 +291,15 @@ module knp_uc
       .o_fix_pred(lookup.fix_pred)
   );
 
+  // Both predictions select their end check from the lookup's terms, and the bypass compare then
+  // picks one bit, so the ports that arrive late pass through a few gates only.
+  assign hit_rd = fall_hit || (i_pred_rd.taken && ofs_hit_at(ofs_hit, i_pred_rd.end_ofs));
+  assign hit_s2 = fall_hit || (i_s2_pred.taken && ofs_hit_at(ofs_hit, i_s2_pred.end_ofs));
+  assign lookup.hit = c2_use_s2 ? hit_s2 : hit_rd;
+
   // the decision of the first c2 cycle stands while c2 waits
-  assign c2_hit_new = c2_valid_r && c2_first_r && c2_lookup_r && lookup.hit && !kill &&
-      !sweep_busy && !c2_flushed;
+  assign c2_decide = c2_valid_r && c2_first_r && c2_lookup_r && !sweep_busy;
+  assign c2_hit_new = c2_decide && lookup.hit && !kill && !c2_flushed;
   always_comb begin
     c2_result = c2_first_r ? lookup : c2_result_r;
     c2_result.hit = c2_first_r ? c2_hit_new : c2_result_r.hit;
@@ -377,6 +407,10 @@ module knp_uc
   // no line write in the cycle of an eviction, because the builder sees it one cycle later
   assign wr_go = i_rst_n && wr_req && !sweep_busy && !c2_valid_r && !i_evict_valid;
 
+  // The array rows follow a held line from flops alone, and only the enables wait for the late
+  // gates. No read can use the arrays in such a cycle, because fetch and the sweep are stopped.
+  assign wr_claim = wr_held && !sweep_busy && !c2_valid_r;
+
   knp_uc_array #(
       .SETS (SETS),
       .WAYS (WAYS),
@@ -388,6 +422,7 @@ module knp_uc
       .i_sweep_valid (sweep_rd_valid),
       .i_sweep_parity(sweep_rd_set[0]),
       .i_sweep_row   (ROW_W'(sweep_rd_set >> 1)),
+      .i_wr_claim    (wr_claim),
       .i_wr_valid    (wr_go),
       .i_wr_parity   (wr_set[0]),
       .i_wr_row      (ROW_W'(wr_set >> 1)),
@@ -405,7 +440,7 @@ module knp_uc
   ) u_state (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_rd_set           (c2_set),
+      .i_rd_set           (rd_set),
       .o_rd_valid         (rd_valid_ways),
       .i_kill_all         (kill_all),
       .i_sfence_valid     (i_sfence_valid),
@@ -456,6 +491,7 @@ module knp_uc
       .i_dec_last      (i_dec_last),
       .i_dec_ready     (i_dec_ready),
       .o_pending       (wb_pending),
+      .o_wr_held       (wr_held),
       .o_wr_req        (wr_req),
       .i_wr_go         (wr_go),
       .o_wr_set        (wr_set),
@@ -473,7 +509,7 @@ module knp_uc
 
   // unused parts of the block
   logic unused;
-  assign unused = ^{i_csr.satp_ppn, i_csr.pmpcfg, i_csr.pmpaddr, i_blk.ptr[FTQ_PTR_W-1:FTQ_IDX_W], i_blk.start, i_blk.bad, i_blk.parcel, i_blk.pd, i_blk.fault, c2_result.block_end};
+  assign unused = ^{i_csr.satp_ppn, i_csr.pmpcfg, i_csr.pmpaddr, i_blk.ptr[FTQ_PTR_W-1:FTQ_IDX_W], i_blk.start, i_blk.bad, i_blk.parcel, i_blk.pd, i_blk.fault, c2_result.block_end, c2_tag};
 
 `ifndef FORMAL
   a_fetch_ready_reset :
@@ -527,6 +563,9 @@ module knp_uc
 
   a_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_go |-> (!fetch_fire && !sweep_rd_valid));
+
+  a_claim_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_claim |-> (!array_rd && !sweep_rd_valid));
 
 `endif
 

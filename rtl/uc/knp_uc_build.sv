@@ -40,6 +40,7 @@ module knp_uc_build
 
     // line write
     output logic                                    o_pending,
+    output logic                                    o_wr_held,
     output logic                                    o_wr_req,
     input  logic                                    i_wr_go,
     output logic         [    SET_W-1:0]            o_wr_set,
@@ -258,18 +259,33 @@ module knp_uc_build
   end
 
   // write buffer: window 0, then window 1
-  logic                               wb_ok_now;
-  logic                               wb_last_phase;
-  logic  [   MAX_UOPS-1:0]            member;
-  logic  [   MAX_UOPS-1:0]            longer;
-  logic  [   MAX_UOPS-1:0]            included;
-  logic  [   MAX_UOPS-1:0][POS_W-1:0] pos;
-  logic  [    COUNT_W-1:0]            line_count;
-  logic  [      POS_W-1:0]            used;
-  logic  [UC_WINDOW_W-1:0]            line_window;
-  logic  [   MAX_UOPS-1:0]            in_window1;
-  logic  [    COUNT_W-1:0]            count0;
-  item_t [   MAX_UOPS-1:0]            item1;
+  logic                                      wb_ok_now;
+  logic                                      wb_last_phase;
+  logic         [   MAX_UOPS-1:0]            member;
+  logic         [   MAX_UOPS-1:0]            longer;
+  logic         [   MAX_UOPS-1:0]            included;
+  logic         [   MAX_UOPS-1:0][POS_W-1:0] pos;
+  logic         [    COUNT_W-1:0]            line_count;
+  logic         [      POS_W-1:0]            used;
+  logic         [UC_WINDOW_W-1:0]            line_window;
+  logic         [   MAX_UOPS-1:0]            in_window1;
+  logic         [    COUNT_W-1:0]            count0;
+  item_t        [   MAX_UOPS-1:0]            item1;
+  logic         [            1:0]            line_len;
+  knp_uc_tag_t                               line_tag;
+  logic                                      wb_line_ok;
+  logic                                      ln_load;
+
+  // line register, one cycle ahead of the array write
+  logic                                      ln_valid_r;
+  knp_ftq_ptr_t                              ln_ptr_r;
+  logic                                      ln_phase_r;
+  logic         [            1:0][      1:0] ln_way_r;
+  logic         [            8:0]            ln_window_r;
+  knp_uc_tag_t                               ln_tag_r;
+  logic         [    COUNT_W-1:0]            ln_count_r;
+  item_t        [   MAX_UOPS-1:0]            ln_item_r;
+  logic                                      ln_ok_now;
 
   assign wb_ok_now = wb_ok_r && !i_kill && !flush_hits(
       i_flush, wb_ptr_r
@@ -299,15 +315,16 @@ module knp_uc_build
     end
   end
 
-  assign o_pending = wb_valid_r;
-  assign o_wr_req  = wb_valid_r && wb_ok_now && i_enable;
+  // a line moves to the line register when that is free or written in this cycle
+  assign wb_line_ok = wb_valid_r && wb_ok_now && i_enable;
+  assign ln_load = wb_line_ok && (!ln_valid_r || i_wr_go);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wb_valid_r <= 1'b0;
     end else if (complete) begin
       wb_valid_r <= 1'b1;
-    end else if (wb_valid_r && (!o_wr_req || (i_wr_go && wb_last_phase))) begin
+    end else if (wb_valid_r && (!wb_line_ok || (ln_load && wb_last_phase))) begin
       wb_valid_r <= 1'b0;
     end
   end
@@ -321,7 +338,7 @@ module knp_uc_build
       wb_item_r <= merged;
       wb_way_r <= way_r[grp_ptr[FTQ_IDX_W-1:0]];
       wb_phase_r <= 1'b0;
-    end else if (i_wr_go && !wb_phase_r) begin
+    end else if (ln_load && !wb_phase_r) begin
       wb_count_r <= wb_count_r - count0;
       wb_item_r  <= item1;
       wb_phase_r <= 1'b1;
@@ -355,29 +372,68 @@ module knp_uc_build
 
   assign line_window = wb_window_r + UC_WINDOW_W'(wb_phase_r);
 
-  // tag and slots of the line
+  // tag of the line, without the key fields that come from i_csr at the write
   always_comb begin
-    o_wr_tag = '0;
-    o_wr_tag.window = line_window;
-    o_wr_tag.entry = wb_item_r[0].first;
+    line_tag = '0;
+    line_tag.window = line_window;
+    line_tag.entry = wb_item_r[0].first;
+    for (int j = 0; j < MAX_UOPS; j++) begin
+      if (included[j]) begin
+        line_tag.last = wb_item_r[j].last;
+        line_tag.ends[wb_item_r[j].last] = 1'b1;
+        if ((wb_item_r[j].op.npar == 2'd1) && (wb_item_r[j].op.fuse == FUSE_NONE)) begin
+          line_tag.wide[wb_item_r[j].first] = 1'b1;
+        end
+        if (is_cfi(wb_item_r[j].op)) line_tag.cfi[wb_item_r[j].last] = 1'b1;
+      end
+    end
+    if (32'(used) > 2 * SLOTS) line_len = 2'd3;
+    else if (32'(used) > SLOTS) line_len = 2'd2;
+    else line_len = 2'd1;
+    line_tag.len = line_len;
+  end
+
+  // line register
+  // The line is checked again in every cycle that it waits, against the same flush, kill and
+  // eviction rules as the write buffer, so a delayed write keeps the build conditions.
+  assign ln_ok_now = !i_kill && !flush_hits(
+      i_flush, ln_ptr_r
+  ) && !evict_hits(
+      ln_window_r, 1'b1, ln_way_r
+  );
+  assign o_wr_held = ln_valid_r;
+  assign o_wr_req = ln_valid_r && ln_ok_now && i_enable;
+  assign o_pending = wb_valid_r || ln_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ln_valid_r <= 1'b0;
+    end else if (ln_load) begin
+      ln_valid_r <= 1'b1;
+    end else if (ln_valid_r && (!o_wr_req || i_wr_go)) begin
+      ln_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ln_load) begin
+      ln_ptr_r <= wb_ptr_r;
+      ln_phase_r <= wb_phase_r;
+      ln_way_r <= wb_way_r;
+      ln_window_r <= wb_window_r[8:0];
+      ln_tag_r <= line_tag;
+      ln_count_r <= line_count;
+      ln_item_r <= wb_item_r;
+    end
+  end
+
+  always_comb begin
+    o_wr_tag = ln_tag_r;
     o_wr_tag.asid = i_key.asid;
     o_wr_tag.priv = i_key.priv;
     o_wr_tag.mode = i_key.mode;
-    for (int j = 0; j < MAX_UOPS; j++) begin
-      if (included[j]) begin
-        o_wr_tag.last = wb_item_r[j].last;
-        o_wr_tag.ends[wb_item_r[j].last] = 1'b1;
-        if ((wb_item_r[j].op.npar == 2'd1) && (wb_item_r[j].op.fuse == FUSE_NONE)) begin
-          o_wr_tag.wide[wb_item_r[j].first] = 1'b1;
-        end
-        if (is_cfi(wb_item_r[j].op)) o_wr_tag.cfi[wb_item_r[j].last] = 1'b1;
-      end
-    end
-    if (32'(used) > 2 * SLOTS) o_wr_len = 2'd3;
-    else if (32'(used) > SLOTS) o_wr_len = 2'd2;
-    else o_wr_len = 2'd1;
-    o_wr_tag.len = o_wr_len;
   end
+  assign o_wr_len = ln_tag_r.len;
 
   // micro-op j of the line goes to slot j
   always_comb begin
@@ -385,38 +441,38 @@ module knp_uc_build
       for (int s = 0; s < SLOTS; s++) begin
         o_wr_data[k][s] = '0;
         if (k * SLOTS + s < MAX_UOPS) begin
-          o_wr_data[k][s].op = wb_item_r[(k*SLOTS+s)%MAX_UOPS].op;
-          o_wr_data[k][s].first = wb_item_r[(k*SLOTS+s)%MAX_UOPS].first;
+          o_wr_data[k][s].op = ln_item_r[(k*SLOTS+s)%MAX_UOPS].op;
+          o_wr_data[k][s].first = ln_item_r[(k*SLOTS+s)%MAX_UOPS].first;
         end
       end
     end
   end
 
   // inclusion: the source line of the window and, for a straddler out of an upper half, the next
-  assign o_wr_set = line_window[SET_W-1:0];
-  assign o_wr_alias = {o_wr_tag.entry, line_window[SET_W+:ALIAS_W-4]};
-  assign o_wr_ic_hi = line_window[8:SET_W];
-  assign o_wr_ic_way = wb_way_r[wb_phase_r];
-  assign o_wr_spill = !wb_phase_r && (o_wr_tag.last == 5'd16) && line_window[0];
-  assign o_wr_spill_way = wb_way_r[1];
+  assign o_wr_set = ln_tag_r.window[SET_W-1:0];
+  assign o_wr_alias = {ln_tag_r.entry, ln_tag_r.window[SET_W+:ALIAS_W-4]};
+  assign o_wr_ic_hi = ln_tag_r.window[8:SET_W];
+  assign o_wr_ic_way = ln_way_r[ln_phase_r];
+  assign o_wr_spill = !ln_phase_r && (ln_tag_r.last == 5'd16) && ln_tag_r.window[0];
+  assign o_wr_spill_way = ln_way_r[1];
 
-  // monitor
+  // monitor: the micro-ops of a line are its first count items
   assign o_line_wr_valid = i_wr_go;
   always_comb begin
     o_line_wr = '0;
-    o_line_wr.window = line_window;
-    o_line_wr.entry = o_wr_tag.entry;
-    o_line_wr.last = o_wr_tag.last;
-    o_line_wr.straddle = (o_wr_tag.last == 5'd16);
+    o_line_wr.window = ln_tag_r.window;
+    o_line_wr.entry = ln_tag_r.entry;
+    o_line_wr.last = ln_tag_r.last;
+    o_line_wr.straddle = (ln_tag_r.last == 5'd16);
     o_line_wr.asid = i_key.asid;
     o_line_wr.priv = i_key.priv;
     o_line_wr.mode = i_key.mode;
-    o_line_wr.count = 5'(line_count);
+    o_line_wr.count = 5'(ln_count_r);
     for (int j = 0; j < MAX_UOPS; j++) begin
-      if (included[j]) begin
-        o_line_wr.uop[j].op = wb_item_r[j].op;
-        o_line_wr.uop[j].first = 5'(wb_item_r[j].first);
-        o_line_wr.uop[j].last = wb_item_r[j].last;
+      if (j < 32'(ln_count_r)) begin
+        o_line_wr.uop[j].op = ln_item_r[j].op;
+        o_line_wr.uop[j].first = 5'(ln_item_r[j].first);
+        o_line_wr.uop[j].last = ln_item_r[j].last;
       end
     end
   end
@@ -433,11 +489,11 @@ module knp_uc_build
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> o_wr_req);
 
   a_line_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> (line_count != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ln_load |-> (line_count != '0));
 
   a_second_window_no_straddle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_wr_go && wb_phase_r) |-> (o_wr_tag.last < 5'd16));
+      (i_wr_go && ln_phase_r) |-> (o_wr_tag.last < 5'd16));
 `endif
 
 endmodule

@@ -4,152 +4,273 @@ module knp_uc_lookup
 #(
     parameter int unsigned WAYS = 8
 ) (
-    input knp_vaddr_t                  i_start,
-    input knp_uc_key_t                 i_key,
+    input knp_vaddr_t                    i_start,
+    input knp_uc_reach_t                 i_reach,
+    // key of each array parity, and which parity holds the first window
+    input knp_uc_key_t   [1:0]           i_key,
+    input logic          [1:0]           i_first,
     // prediction from the ftq entry, or the s2 rewrite of this cycle when i_use_s2 is set
-    input knp_pred_t                   i_pred_rd,
-    input knp_pred_t                   i_pred_s2,
-    input logic                        i_use_s2,
-    // tags and valid bits of the block's first and second window
-    input knp_uc_tag_t [1:0][WAYS-1:0] i_tag,
-    input logic        [1:0][WAYS-1:0] i_valid,
+    input knp_pred_t                     i_pred_rd,
+    input knp_pred_t                     i_pred_s2,
+    input logic                          i_use_s2,
+    // tags and valid bits by array parity
+    input knp_uc_tag_t   [1:0][WAYS-1:0] i_tag,
+    input logic          [1:0][WAYS-1:0] i_valid,
 
-    output logic                                    o_hit,
-    output logic      [1:0][UC_CHAIN-1:0][WAYS-1:0] o_sel,
-    output logic      [4:0]                         o_end,
-    output logic      [4:0]                         o_count0,
-    output logic      [4:0]                         o_count1,
-    output logic                                    o_taken,
-    output logic                                    o_fix,
-    output knp_pred_t                               o_fix_pred
+    // hit terms: the fall-through end, and a predicted-taken end by end offset
+    output logic                                                 o_fall_hit,
+    output logic      [WINDOW_PARCELS:0]                         o_ofs_hit,
+    output logic      [             1:0][UC_CHAIN-1:0][WAYS-1:0] o_sel,
+    output logic      [             4:0]                         o_end,
+    output logic      [             4:0]                         o_count0,
+    output logic      [             4:0]                         o_count1,
+    output logic                                                 o_taken,
+    output logic                                                 o_fix,
+    output knp_pred_t                                            o_fix_pred
 );
 
-  localparam int unsigned SPAN = 2 * WINDOW_PARCELS + 1;
+  localparam int unsigned REACH = WINDOW_PARCELS + 1;
   localparam int unsigned END_OFS = 1 << OFS_W;
 
-  logic        [        1:0][WAYS-1:0] match;
-  logic        [   WAYS-1:0]           match1_at0;
-  logic        [   WAYS-1:0]           match1_at1;
-  logic        [        1:0]           chain_ok;
-  knp_uc_tag_t [        1:0]           head;
-  logic        [        3:0]           entry;
-  logic                                full0;
-  logic                                use1;
-  logic        [        4:0]           cover_end;
-  logic        [   SPAN-1:0]           ends;
-  logic        [   SPAN-1:0]           wide;
-  logic        [   SPAN-1:0]           cfi;
-  logic        [        4:0]           nominal;
-  logic        [        5:0]           fall;
-  logic                                fall_ok;
-  knp_pred_t                           pred;
-  logic        [        5:0]           pred_end;
-  logic        [   SPAN-1:0]           end_ok;
-  logic        [END_OFS-1:0]           ofs_ok;
-  logic                                taken_ok;
-  logic        [        5:0]           block_end;
-  knp_uc_key_t                         key1;
+  // what one way would give as the head of the first or of the second window
+  typedef struct packed {
+    logic                    len2;
+    logic                    len3;
+    logic                    full;
+    logic                    straddle;
+    logic                    past15;
+    logic                    end15;
+    logic                    wide15;
+    logic                    end16;
+    logic                    cfi16;
+    logic                    end_next;
+    logic                    wide_next;
+    logic                    cfi0;
+    logic [WINDOW_PARCELS:0] cfi_lo;
+    logic [WINDOW_PARCELS:0] cfi_hi;
+  } way_t;
 
-  assign entry = i_start[4:1];
+  // ways by array parity
+  logic        [         1:0][    WAYS-1:0]           key_match;
+  logic        [         1:0][    WAYS-1:0]           match0;
+  logic        [         1:0][         1:0][WAYS-1:0] match1;
+  logic        [         1:0][    WAYS-1:0][     1:0] pos_at;
+  way_t        [         1:0][    WAYS-1:0]           way;
+
+  // per window, the second at entry 0 and at entry 1
+  logic        [UC_CHAIN-1:0][    WAYS-1:0]           sel0;
+  logic        [         1:0][UC_CHAIN-1:0][WAYS-1:0] sel1;
+  logic        [         1:0][UC_CHAIN-1:0]           any1;
+  logic        [UC_CHAIN-1:0]                         any0;
+  way_t                                               head0;
+  way_t        [         1:0]                         head1_at;
+  way_t                                               head1;
+  logic                                               chain0;
+  logic        [         1:0]                         chain1_at;
+  logic                                               chain1;
+  logic                                               use1;
+  knp_uc_tag_t [         1:0]                         head;
+
+  // end checks
+  logic                                               term_end;
+  logic                                               term_wide;
+  logic                                               fall_ok;
+  logic        [   REACH-1:0]                         cover_lo;
+  logic        [   REACH-1:0]                         cover_hi;
+  logic                                               cover16;
+  logic        [   REACH-1:0]                         ofs_cover;
+  logic        [ END_OFS-1:0]                         ofs_ok;
+  logic                                               taken_ok;
+
+  // slow results
+  knp_pred_t                                          pred;
+  logic        [         5:0]                         nominal;
+  logic        [         5:0]                         fall;
+  logic        [         5:0]                         pred_end;
+  logic        [         5:0]                         block_end;
+
+  // key compare of every way against the window of its own parity
   always_comb begin
-    key1 = i_key;
-    key1.window = i_key.window + 1'b1;
-  end
-
-  // key compare, the second window at either entry its first line can leave
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      match[0][w] = i_valid[0][w] && (i_tag[0][w].window == i_key.window) &&
-          (i_tag[0][w].asid == i_key.asid) && (i_tag[0][w].priv == i_key.priv) &&
-          (i_tag[0][w].mode == i_key.mode) && (i_tag[0][w].entry == entry);
-      match1_at0[w] = i_valid[1][w] && (i_tag[1][w].window == key1.window) &&
-          (i_tag[1][w].asid == key1.asid) && (i_tag[1][w].priv == key1.priv) &&
-          (i_tag[1][w].mode == key1.mode) && (i_tag[1][w].entry == 4'd0);
-      match1_at1[w] = i_valid[1][w] && (i_tag[1][w].window == key1.window) &&
-          (i_tag[1][w].asid == key1.asid) && (i_tag[1][w].priv == key1.priv) &&
-          (i_tag[1][w].mode == key1.mode) && (i_tag[1][w].entry == 4'd1);
-    end
-  end
-
-  // chain of each window
-  always_comb begin
-    o_sel = '0;
-    head  = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      for (int k = 0; k < UC_CHAIN; k++) begin
-        o_sel[0][k][w] = match[0][w] && (i_tag[0][w].pos == 2'(k));
-      end
-      if (o_sel[0][0][w]) head[0] = head[0] | i_tag[0][w];
-    end
-    match[1] = (head[0].last == 5'd16) ? match1_at1 : match1_at0;
-    for (int w = 0; w < WAYS; w++) begin
-      for (int k = 0; k < UC_CHAIN; k++) begin
-        o_sel[1][k][w] = match[1][w] && (i_tag[1][w].pos == 2'(k));
-      end
-      if (o_sel[1][0][w]) head[1] = head[1] | i_tag[1][w];
-    end
-    for (int x = 0; x < 2; x++) begin
-      chain_ok[x] = (o_sel[x][0] != '0);
-      for (int k = 1; k < UC_CHAIN; k++) begin
-        if ((k < 32'(head[x].len)) && (o_sel[x][k] == '0)) chain_ok[x] = 1'b0;
-      end
-    end
-  end
-
-  // parcels covered from the block start, in first-window parcels
-  assign full0 = chain_ok[0] && (head[0].last >= 5'd15);
-  assign use1 = full0 && chain_ok[1];
-  assign cover_end = use1 ? (5'd16 + head[1].last) : head[0].last;
-
-  always_comb begin
-    ends = SPAN'(head[0].ends);
-    wide = SPAN'(head[0].wide);
-    cfi  = SPAN'(head[0].cfi);
-    if (use1) begin
-      ends = ends | (SPAN'(head[1].ends[WINDOW_PARCELS-1:0]) << WINDOW_PARCELS);
-      wide = wide | (SPAN'(head[1].wide) << WINDOW_PARCELS);
-      cfi  = cfi | (SPAN'(head[1].cfi[WINDOW_PARCELS-1:0]) << WINDOW_PARCELS);
-    end
-  end
-
-  // fall-through end: the nominal end, or one parcel later for an unfused straddler there
-  assign nominal = (i_start[11:5] == '1) ? 5'd15 : (5'(entry) + 5'd15);
-  always_comb begin
-    fall = 6'(nominal);
-    fall_ok = 1'b0;
-    if ((nominal <= cover_end) && ends[6'(nominal)]) begin
-      fall_ok = 1'b1;
-    end else if ((nominal < cover_end) && wide[6'(nominal)]) begin
-      fall = 6'(nominal) + 6'd1;
-      fall_ok = 1'b1;
-    end
-  end
-
-  // A predicted-taken end must be the last parcel of a control transfer, within the fall-through.
-  // The check is made for every end offset from the tags, so the prediction only selects one.
-  always_comb begin
-    for (int p = 0; p < SPAN; p++) begin
-      end_ok[p] = (6'(p) <= 6'(cover_end)) && cfi[p] &&
-          ((6'(p) <= 6'(nominal)) || (fall_ok && (6'(p) == fall)));
-    end
-    for (int o = 0; o < END_OFS; o++) begin
-      ofs_ok[o] = 1'b0;
-      for (int e = 0; e < WINDOW_PARCELS; e++) begin
-        if ((entry == 4'(e)) && (e + o < SPAN)) ofs_ok[o] = end_ok[(e+o)%SPAN];
+    for (int a = 0; a < 2; a++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        key_match[a][w] = i_valid[a][w] && (i_tag[a][w].window == i_key[a].window) &&
+            (i_tag[a][w].asid == i_key[a].asid) && (i_tag[a][w].priv == i_key[a].priv) &&
+            (i_tag[a][w].mode == i_key[a].mode);
+        match0[a][w] = key_match[a][w] && i_first[a] && (i_tag[a][w].entry == i_reach.entry);
+        match1[0][a][w] = key_match[a][w] && !i_first[a] && (i_tag[a][w].entry == 4'd0);
+        match1[1][a][w] = key_match[a][w] && !i_first[a] && (i_tag[a][w].entry == 4'd1);
+        pos_at[a][w] = i_tag[a][w].pos;
       end
     end
   end
 
-  // both predictions select their result, so the bypass compare drives one bit
-  assign pred = i_use_s2 ? i_pred_s2 : i_pred_rd;
-  assign pred_end = 6'(entry) + 6'(pred.end_ofs);
+  // per way end flags, from the tag and the registered reach of the block
+  for (genvar a = 0; a < 2; a++) begin : g_parity
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      knp_uc_tag_t                      t;
+      way_t                             flags;
+      logic        [WINDOW_PARCELS-1:0] covered;
+
+      assign t = i_tag[a][w];
+
+      always_comb begin
+        flags.len2 = (t.len >= 2'd2);
+        flags.len3 = (t.len == 2'd3);
+        flags.full = (t.last >= 5'd15);
+        flags.straddle = (t.last == 5'd16);
+        flags.past15 = (t.last >= 5'd16);
+        flags.end15 = (t.last >= 5'd15) && t.ends[15];
+        flags.wide15 = t.wide[15];
+        flags.end16 = t.ends[16];
+        flags.cfi16 = t.cfi[16];
+        flags.end_next = 1'b0;
+        flags.wide_next = 1'b0;
+        for (int q = 0; q < WINDOW_PARCELS - 1; q++) begin
+          if (i_reach.next_hot[q] && (5'(q) <= t.last) && t.ends[q]) flags.end_next = 1'b1;
+          if (i_reach.next_hot[q] && (5'(q) < t.last) && t.wide[q]) flags.wide_next = 1'b1;
+        end
+        for (int p = 0; p < WINDOW_PARCELS; p++) covered[p] = (5'(p) <= t.last) && t.cfi[p];
+        flags.cfi0   = covered[0];
+
+        // covered control transfers by end offset, shifted by the one-hot entry, as the first
+        // window below parcel 16 and as the second window above it
+        flags.cfi_lo = '0;
+        flags.cfi_hi = '0;
+        for (int o = 0; o < REACH; o++) begin
+          for (int e = 0; e < WINDOW_PARCELS; e++) begin
+            if (i_reach.entry_hot[e] && (e + o < WINDOW_PARCELS)) begin
+              flags.cfi_lo[o] = flags.cfi_lo[o] | covered[(e+o)%WINDOW_PARCELS];
+            end
+            if (i_reach.entry_hot[e] && (e + o > WINDOW_PARCELS) && (e + o < 2 * WINDOW_PARCELS)) begin
+              flags.cfi_hi[o] = flags.cfi_hi[o] | covered[(e+o)%WINDOW_PARCELS];
+            end
+          end
+        end
+      end
+
+      assign way[a][w] = flags;
+
+      logic unused;
+      assign unused = ^{t.window, t.entry, t.asid, t.priv, t.mode, t.pos};
+    end
+  end
+
+  // chain of the first window
+  always_comb begin
+    sel0 = '0;
+    any0 = '0;
+    head0 = '0;
+    head[0] = '0;
+    for (int a = 0; a < 2; a++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        for (int k = 0; k < UC_CHAIN; k++) begin
+          if (match0[a][w] && (pos_at[a][w] == 2'(k))) begin
+            sel0[k][w] = 1'b1;
+            any0[k] = 1'b1;
+          end
+        end
+      end
+    end
+    chain0 = 1'b0;
+    for (int a = 0; a < 2; a++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (match0[a][w] && (pos_at[a][w] == 2'd0)) begin
+          head0   = head0 | way[a][w];
+          head[0] = head[0] | i_tag[a][w];
+          if ((!way[a][w].len2 || any0[1]) && (!way[a][w].len3 || any0[2])) chain0 = 1'b1;
+        end
+      end
+    end
+  end
+
+  // chain of the second window at either entry the first line can leave
+  always_comb begin
+    knp_uc_tag_t [1:0] head_tag;
+    sel1 = '0;
+    any1 = '0;
+    head1_at = '0;
+    head_tag = '0;
+    chain1_at = '0;
+    for (int j = 0; j < 2; j++) begin
+      for (int a = 0; a < 2; a++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          for (int k = 0; k < UC_CHAIN; k++) begin
+            if (match1[j][a][w] && (pos_at[a][w] == 2'(k))) begin
+              sel1[j][k][w] = 1'b1;
+              any1[j][k] = 1'b1;
+            end
+          end
+        end
+      end
+      for (int a = 0; a < 2; a++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (match1[j][a][w] && (pos_at[a][w] == 2'd0)) begin
+            head1_at[j] = head1_at[j] | way[a][w];
+            head_tag[j] = head_tag[j] | i_tag[a][w];
+            if ((!way[a][w].len2 || any1[j][1]) && (!way[a][w].len3 || any1[j][2])) begin
+              chain1_at[j] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    head1   = head0.straddle ? head1_at[1] : head1_at[0];
+    head[1] = head0.straddle ? head_tag[1] : head_tag[0];
+    chain1  = head0.straddle ? chain1_at[1] : chain1_at[0];
+  end
+
+  always_comb begin
+    o_sel[0] = sel0;
+    o_sel[1] = head0.straddle ? sel1[1] : sel1[0];
+  end
+
+  // the second window is used when the first chain is whole and covers its window
+  assign use1 = chain0 && head0.full && chain1;
+
+  // fall-through end: a micro-op ends at N, or an unfused 32-bit instruction starts there
+  always_comb begin
+    if (i_reach.nominal15) begin
+      term_end  = head0.end15;
+      term_wide = (use1 || head0.past15) && head0.wide15;
+    end else begin
+      term_end = use1 ? (head1.end_next || (i_reach.next_hot[0] && head0.end16)) :
+          (i_reach.next_hot[0] && head0.past15 && head0.end16);
+      term_wide = use1 && head1.wide_next;
+    end
+  end
+  assign fall_ok  = term_end || term_wide;
+
+  // covered control transfers by end offset: the first window's below parcel 16, parcel 16, and
+  // the second window's above it
+  assign cover_lo = head0.cfi_lo;
+  assign cover_hi = head1.cfi_hi;
+  assign cover16  = use1 ? (head0.cfi16 || head1.cfi0) : (head0.past15 && head0.cfi16);
+
+  // A predicted-taken end must be the last parcel of a control transfer, at or before N, or at
+  // N + 1 when that is the fall-through end. The prediction only selects one result.
+  always_comb begin
+    ofs_ok = '0;
+    for (int o = 0; o < REACH; o++) begin
+      ofs_cover[o] = cover_lo[o] || (i_reach.edge16[o] && cover16) || (use1 && cover_hi[o]);
+      ofs_ok[o] = ofs_cover[o] && (i_reach.upto[o] || (i_reach.past[o] && !term_end && term_wide));
+    end
+  end
+
+  // The registered results take the end check of the prediction here. The unit makes the same
+  // select for the hit itself, at the end of its path.
   assign taken_ok = i_use_s2 ? (i_pred_s2.taken && ofs_ok[i_pred_s2.end_ofs]) :
       (i_pred_rd.taken && ofs_ok[i_pred_rd.end_ofs]);
-
-  assign block_end = taken_ok ? pred_end : fall;
-  assign o_hit = chain_ok[0] && (taken_ok || fall_ok);
-  assign o_end = block_end[4:0];
+  assign o_fall_hit = chain0 && fall_ok;
+  assign o_ofs_hit = {REACH{chain0}} & ofs_ok[REACH-1:0];
   assign o_taken = taken_ok;
+
+  // end of a hit block, counts and override
+  assign pred = i_use_s2 ? i_pred_s2 : i_pred_rd;
+  assign nominal = (i_start[11:5] == '1) ? 6'd15 : (6'(i_reach.entry) + 6'd15);
+  assign fall = term_end ? nominal : (nominal + 6'd1);
+  assign pred_end = 6'(i_reach.entry) + 6'(pred.end_ofs);
+  assign block_end = taken_ok ? pred_end : fall;
+  assign o_end = block_end[4:0];
   assign o_fix = !taken_ok && (pred.taken || (pred_end != fall));
 
   // micro-ops up to the end in each window
@@ -169,7 +290,7 @@ module knp_uc_lookup
   // override to the fall-through, as the aligner corrects it
   always_comb begin
     knp_ofs_t new_end;
-    new_end = OFS_W'(fall - 6'(entry));
+    new_end = OFS_W'(fall - 6'(i_reach.entry));
     o_fix_pred = '0;
     o_fix_pred.end_ofs = new_end;
     o_fix_pred.taken = 1'b0;
@@ -186,6 +307,9 @@ module knp_uc_lookup
 
   // the target is taken from the prediction by the unit
   logic unused;
-  assign unused = ^{pred.target, pred.cfi, i_start[0], head[0].pos, head[1].pos, head[1].entry};
+  assign unused = ^{pred.target, pred.cfi, i_start[0], head, head1.straddle, head1.past15,
+                    head1.end15, head1.wide15, head1.end16, head1.cfi16, head1.full, head1.len2,
+                    head1.len3, head0.end_next, head0.wide_next, head0.cfi0, head0.cfi_hi, head1.cfi_lo, head1.cfi16, any0[0], any1[0][0],
+                    any1[1][0]};
 
 endmodule

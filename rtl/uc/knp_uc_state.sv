@@ -13,7 +13,7 @@ module knp_uc_state
     input logic i_clk,
     input logic i_rst_n,
 
-    // valid ways of the two sets of a lookup, as they stood at the start of the cycle
+    // valid ways of the two sets of a lookup, as they will stand at the start of the next cycle
     input  logic [1:0][SET_W-1:0] i_rd_set,
     output logic [1:0][ WAYS-1:0] o_rd_valid,
 
@@ -47,6 +47,7 @@ module knp_uc_state
 
   // per way, in flops
   logic [   SETS-1:0][   WAYS-1:0]              valid_r;
+  logic [   SETS-1:0][   WAYS-1:0]              valid_nxt;
   logic [   SETS-1:0][   WAYS-1:0]              wr_take;
   logic [   SETS-1:0]                           wr_set_hit;
   logic [        7:0]                           evict_prev;
@@ -205,12 +206,12 @@ module knp_uc_state
     end
   end
 
-  // A lookup reads the valid bits from before this cycle's invalidations, to keep the eviction
-  // and line write compares out of the hit decision. The kill pulses and the sweep block the hit
-  // themselves, and a line write never meets a lookup, so only an eviction takes effect a cycle
-  // later.
+  // A lookup compares the valid bits from before the invalidations of its decision cycle, to keep
+  // the eviction and line write compares out of the hit decision. The kill pulses and the sweep
+  // block the hit themselves, and a line write never meets a lookup, so only an eviction takes
+  // effect a cycle later. The rows are selected in the fetch cycle from the next state.
   always_comb begin
-    for (int k = 0; k < 2; k++) o_rd_valid[k] = valid_r[i_rd_set[k]];
+    for (int k = 0; k < 2; k++) o_rd_valid[k] = valid_nxt[i_rd_set[k]];
   end
 
   // the written set takes the chain ways
@@ -220,12 +221,14 @@ module knp_uc_state
     end
   end
 
+  assign valid_nxt = (valid_r & ~inv) | wr_take;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
       rr_r <= '0;
     end else begin
-      valid_r <= (valid_r & ~inv) | wr_take;
+      valid_r <= valid_nxt;
       if (i_wr_valid) rr_r <= rr_nxt;
     end
   end

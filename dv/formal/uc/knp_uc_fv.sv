@@ -336,7 +336,8 @@ module knp_uc_fv
   // invariants of the harness: blocks and lines carry the ways of their i-cache lines, the
   // collection follows the decoder stream, and collected micro-ops stay inside their window
   always_comb begin
-    logic [9:0] line;
+    logic [            9:0] line;
+    logic [UC_WINDOW_W-1:0] window;
     if (i_rst_n) begin
       for (int i = 0; i < FTQ_DEPTH; i++) begin
         line = start_r[i][15:6];
@@ -348,6 +349,17 @@ module knp_uc_fv
       if (u_dut.u_build.wb_valid_r) begin
         assert (u_dut.u_build.wb_way_r ==
                 {line_way(line + 10'(u_dut.u_build.wb_window_r[0])), line_way(line)});
+      end
+      // the line register holds one window of a block, with the ways of the block's lines
+      if (u_dut.u_build.ln_valid_r) begin
+        window = u_dut.u_build.ln_tag_r.window - UC_WINDOW_W'(u_dut.u_build.ln_phase_r);
+        assert (u_dut.u_build.ln_way_r == {line_way(
+            window[10:1] + 10'(window[0])
+        ), line_way(
+            window[10:1]
+        )});
+        assert (u_dut.u_build.ln_window_r == window[8:0]);
+        assert (u_dut.u_build.ln_tag_r.last <= (u_dut.u_build.ln_phase_r ? 5'd15 : 5'd16));
       end
       for (int s = 0; s < SETS; s++) begin
         for (int w = 0; w < WAYS; w++) begin
