@@ -333,11 +333,11 @@ table.
      - 886.8 ps
      - ``i_flush_pred_busy`` to ``o_prdata``
    * - ``make synth SYN_TOP=knp_uc``
-     - not measured
-     - not measured
-     - 329,728
-     - not measured
-     -
+     - 191,840
+     - 19,664
+     - 423,936
+     - -239.6 ps
+     - line register to the request of a way 7 data array
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
 13.7, the I-cache 9.7, the BPU 8.2, the FTQ 7.7, the register block 5.8,
@@ -389,10 +389,23 @@ Each tag array is 32 rows of 128 bits, exactly 4,096 bits, which
 ``knp_ram_tile`` kept in flops until the limit was made exclusive. In flops
 they added 16 arrays of 4,096 flops each with their row enables and read
 selects. They are now tiled on three ``fakeram_32x46`` macros each. The data arrays are
-tiled on 224 ``fakeram_32x46`` macros (329,728 bits). ``make synth
-SYN_TOP=knp_uc`` of this revision reached ABC after 23 minutes of Yosys and
-was still mapping when this section was written, so the unit's cells, worst
-slack and the arrival of ``o_served`` are not known.
+tiled on 224 ``fakeram_32x46`` macros (329,728 bits).
+
+``make synth SYN_TOP=knp_uc`` maps the unit in about 32 minutes with two
+cores. The revision that first finished gave -969.8 ps from the set index in
+``c2_start_r`` to ``o_fetch_ready`` and ``o_served``, and -880.5 ps from the
+write buffer count through the chain length and the way choice to the data
+array addresses. The lookup now compares each array parity against its own
+registered key and valid bits, and the line write passes a line register
+(Micro-op cache, Timing). After that change the run gives the figures in the
+table above, with -7,459.3 ps of total negative slack on 36 endpoints. All of
+them are request pins of way 7 (30 data, 6 tag) of either parity. Their path
+leaves the line register, reaches the end of the round-robin way choice at
+1,550 ps and ends in two nets of fanout 20 and 15 that synthesis leaves
+unbuffered (1,067 ps together). ``o_served`` meets the unit budget with
+24.4 ps of slack, so it arrives at 1,538.0 ps, and its worst path starts at
+``i_flush``. The run was made before the reset gating of the array reads was
+merged. That gate sits on the reset, which the timing script does not time.
 
 In the failing runs every endpoint among the 200 worst is an output reached
 from an input, a path that enters and leaves the unit without a flop and
@@ -553,8 +566,8 @@ path is not estimated here. The BPU output for the indirect table
 The micro-op cache served flags (``i_uc_served``) need 1,005.4 ps in the
 I-cache to the latest flop, a wait-queue entry, and 788.9 ps to the MSHRs
 (1,463.5 ps to the MSHRs before the change). The I-cache therefore meets
-timing if the flags arrive at its port by 1,579.5 ps. Their arrival from
-``knp_uc`` is not measured here.
+timing if the flags arrive at its port by 1,579.5 ps. ``make synth
+SYN_TOP=knp_uc`` gives their arrival at the ``knp_uc`` port as 1,538.0 ps.
 
 Changes
 ~~~~~~~

@@ -188,10 +188,10 @@ checks are listed in `dv/known_failures`.
 |---|---|
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
 | Prefetch slower than no prefetch on the fast stream | `top_stream_pf_fast` measures 4.246 micro-ops per cycle with prefetch on against 4.261 with it off at seed 1, and fails its check. The prefetch pass also has more demand misses (2,540 against 2,504). It fails at seed 2 as well (4.260 against 4.271) and passes at seed 3 (4.255 against 4.236). The revision before the perceptron index change passes at seeds 1 and 3 and fails at seed 2 (4.265 against 4.299), so the gap lies within the spread across seeds. It is listed in `dv/known_failures` |
-| Timing at 384 MHz not known for the whole design | `make synth` gave -962.6 ps worst setup slack on an old revision. It now keeps the module hierarchy and maps one module at a time with the speed script, because the flat mapping ran out of memory. No whole-design run of the current revision has finished. Every unit but the micro-op cache has been synthesized alone (`make synth SYN_TOP=...`, figures in `doc/synthesis.rst`). The paths estimated across units from those runs all have positive slack, from 138.9 ps (back-end redirect into the I-cache flush) up, but they include no wire between units and the perceptron index path is not estimated |
+| Timing at 384 MHz not known for the whole design | `make synth` gave -962.6 ps worst setup slack on an old revision. It now keeps the module hierarchy and maps one module at a time with the speed script, because the flat mapping ran out of memory. No whole-design run of the current revision has finished. Every unit has been synthesized alone (`make synth SYN_TOP=...`, figures in `doc/synthesis.rst`). The paths estimated across units from those runs all have positive slack, from 138.9 ps (back-end redirect into the I-cache flush) up, but they include no wire between units and the perceptron index path is not estimated |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
 | Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,063 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 4.7 ps of slack. ABC's speed script adds 10,877 buffers |
-| Micro-op cache not synthesized to the end | `make synth SYN_TOP=knp_uc` did not finish mapping within 85 minutes before the compaction and the state selects were restructured, and a run after the restructuring was stopped after about 35 minutes in ABC. Its cells, flops and worst slack, and the arrival of its served flags at the I-cache, are not known. The tag arrays have since been moved from flops onto macros, which no synthesis run has measured |
+| Micro-op cache line write misses 384 MHz | `make synth SYN_TOP=knp_uc` gives -239.6 ps worst setup slack and -7,459.3 ps in total, on 36 array request pins of way 7 (30 data, 6 tag). The path runs from the line register through the round-robin way choice, which takes until 1,550 ps, and ends in two nets of fanout 20 and 15 that synthesis leaves unbuffered (1,067 ps together). The served flags meet the unit budget with 24.4 ps to spare. The run was made before the reset gating of the array reads was merged, which the timing script does not time |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.2% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | Conditional mispredicts up on six programs | With the window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3, 99 to 121 mispredicts), `top_vm_perm` (19 to 22), `top_illegal` (19 to 21), `top_noncanon` (14 to 15), `top_alu_fp` (8 to 9) and `top_alu_fp_nouc` (7 to 8). Two branches less than 16 bytes apart that both start blocks in the same window share their weights in tables 1 to 15. The table of every program is in `doc/perc.rst` |
