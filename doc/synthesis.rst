@@ -272,8 +272,9 @@ macro bits are read from the fakeram names (words by bits). The table gives
 the figures of each unit as printed by its ``make synth SYN_TOP=`` run, on
 the revision with the changes described under paths across units. Where a
 unit was changed, the figures before the change are given as well. The
-micro-op queue is given in its own table below. The perceptron and the
-micro-op cache rows are of the revision that this text describes.
+micro-op queue is given in its own table below. The perceptron row is of
+the revision that this text describes, and the micro-op cache row of the
+revision just before the reset gating of its array reads.
 
 .. list-table::
    :header-rows: 1
@@ -346,11 +347,11 @@ micro-op cache rows are of the revision that this text describes.
      - 43.3 ps
      -
    * - ``make synth SYN_TOP=knp_uc``
-     - 184,948
-     - 17,955
+     - 191,840
+     - 19,664
      - 423,936
-     - -885.3 ps
-     - ``c2_start_r`` to ``o_served``
+     - -239.6 ps
+     - line register to the request of a way 7 data array
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
 13.7, the I-cache 9.7, the BPU 8.2, the FTQ 7.7, the register block 5.8,
@@ -393,21 +394,29 @@ the data arrays on 240 of them.
      - -969.8 ps
      - -1,368,984.1 ps
      - 23 min
-   * - The same with no array access in a reset cycle (this revision)
+   * - The same with no array access in a reset cycle
      - 184,948
      - 17,955
      - 288
      - -885.3 ps
      - -915,194.9 ps
      - 29 min
+   * - Hit operands registered per parity, line register before the arrays
+     - 191,840
+     - 19,664
+     - 288
+     - -239.6 ps
+     - -7,459.3 ps
+     - 32 min
 
 In the first run every one of the 200 worst paths started at
 ``i_evict_way`` and ran through the builder's eviction compare, the
 invalidation and the read valid into the lookup and out to
 ``o_fetch_ready``, ``o_served``, ``o_miss`` and the data macro addresses,
-about 2,670 ps of logic. The lookup now compares the valid bits as they
-stood at the start of the cycle, and the builder judges an eviction a cycle
-later, so no worst path starts at an input. Two groups still fail:
+about 2,670 ps of logic. The lookup then compared the valid bits as they
+stood at the start of the cycle, and the builder judged an eviction a cycle
+later, so in the second and third runs no worst path started at an input.
+Two groups still failed in the third run:
 
 .. list-table::
    :header-rows: 1
@@ -425,15 +434,24 @@ later, so no worst path starts at an input. Two groups still fail:
      - 167
      - -798.1 ps
 
-On the first group the set index drives a buffer tree of about 430 ps into
+On the first group the set index drove a buffer tree of about 430 ps into
 the select of the valid bits of both sets, and the chain match, the chain
-check, the end checks and the served decision of ``knp_uc_lookup`` take
-about 1,500 ps more. The outputs carry the 1,041.6 ps output budget of a
-port facing another unit. On the second group, in the run before the reset
-change, the path spends about 1,250 ps in the builder and 740 ps in the way
-choice of ``knp_uc_state``, and its last two nets drive 23 and 15 macro pins
-without buffers (607 ps and 510 ps), which placement would buffer. The unit
-has 10.3 cells per flop.
+check, the end checks and the served decision of ``knp_uc_lookup`` took
+about 1,500 ps more, against the 1,041.6 ps output budget of a port facing
+another unit. On the second group the path spent about 1,250 ps in the
+builder and 740 ps in the way choice of ``knp_uc_state``.
+
+The lookup now compares each array parity against its own registered key
+and valid bits, and the line write passes a line register (Micro-op cache,
+Timing). The fourth run, on the revision just before the reset gating of the
+array reads, gives the figures of the table of units. That gate sits on the
+reset, which the timing script does not time. The total negative slack is
+-7,459.3 ps on 36 endpoints, all request pins of way 7 (30 data, 6 tag) of
+either parity. Their path leaves the line register, reaches the end of the
+round-robin way choice at 1,550 ps and ends in two nets of fanout 20 and 15
+that synthesis leaves unbuffered (1,067 ps together). ``o_served`` meets the
+unit budget with 24.4 ps of slack, so it arrives at 1,538.0 ps, and its
+worst path starts at ``i_flush``. The unit has 9.8 cells per flop.
 
 In the failing runs every endpoint among the 200 worst is an output reached
 from an input, a path that enters and leaves the unit without a flop and
@@ -624,8 +642,8 @@ path is not estimated here. The BPU output for the indirect table
 The micro-op cache served flags (``i_uc_served``) need 1,005.4 ps in the
 I-cache to the latest flop, a wait-queue entry, and 788.9 ps to the MSHRs
 (1,463.5 ps to the MSHRs before the change). The I-cache therefore meets
-timing if the flags arrive at its port by 1,579.5 ps. Their arrival from
-``knp_uc`` is not measured here.
+timing if the flags arrive at its port by 1,579.5 ps. ``make synth
+SYN_TOP=knp_uc`` gives their arrival at the ``knp_uc`` port as 1,538.0 ps.
 
 Changes
 ~~~~~~~
