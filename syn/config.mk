@@ -43,6 +43,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # utilization and placement density per unit, as unit:utilization:density
+# The BPU has 3,727 port bits, which need a die perimeter of 358 um at the
+# pin spacing of the flow (two tracks on M4 and M5). Its utilization is set
+# by the pins instead of the cells, and the core comes out at 91 um square.
 KNP_FLOORPLANS = \
     knp_ifu:40:0.55 \
     knp_regs:40:0.60 \
@@ -50,7 +53,7 @@ KNP_FLOORPLANS = \
     knp_dec:40:0.60 \
     knp_uq:40:0.60 \
     knp_ftq:40:0.60 \
-    knp_bpu:40:0.60 \
+    knp_bpu:17:0.60 \
     knp_itlb:40:0.60 \
     knp_icache:40:0.55 \
     knp_btb:40:0.55 \
