@@ -116,6 +116,18 @@ redirect finds no room only when it names the entry before the commit
 pointer, and the FTQ compares the port index with that entry's index rather
 than counting from the rebuilt pointer.
 
+A commit held by a training queue can let the queue fill with blocks that
+have all executed, and a mispredict on the youngest of them would then wait
+in S0 for a commit. The FTQ therefore keeps the last entry for a back-end
+redirect while commits are being held. A 5-bit counter is set to 31 in every
+cycle in which ``i_commit_valid`` is high and ``o_commit_ready`` low, counts
+down by one in every other cycle until it reaches 0, and is cleared by reset.
+While it is not 0, a sequential block and the restart of a predecode
+override find room only when at most 31 entries will be live with them. A
+back-end redirect may still take the last entry. Entries that are already
+live stay, so the limit takes effect once commits have brought the queue
+below 32.
+
 Fetch takes the block at the fetch pointer with valid/ready
 (``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``). When the fetch pointer
 equals the write pointer, the block being written in S1 is offered in the
@@ -222,9 +234,15 @@ The back end commits one block per cycle, in order, at the commit pointer
 (``i_commit_valid``, ``o_commit_ready``). The entry is freed and, unless the
 record is ``empty``, a training request goes to the BTB and, when the
 entry's perceptron valid bit is set, one to the perceptron in the same cycle.
-``o_commit_ready`` is ``i_btb_train_ready`` and ``i_perc_train_ready`` and a
-free indirect register, and each request is offered only while the others
-are ready, so every trainer takes the block in the same cycle or none does.
+``o_commit_ready`` is high when the indirect register is free or taken this
+cycle and the record is ``empty`` or both ``i_btb_train_ready`` and
+``i_perc_train_ready`` are high. Each request is offered only while the other
+trainers are ready, so every trainer takes the block in the same cycle or
+none does. Both trainers are ready for a request that they would drop, even
+with a full queue, so a full training queue holds only a commit that needs
+it (a BTB change or a perceptron update). Their readies depend on the
+commit record, so ``o_commit_ready`` depends on ``i_commit`` in the same
+cycle.
 
 An indirect training request is formed for a non-empty record whose taken
 instruction is ``CFI_JUMP_IND`` or ``CFI_CALL_IND`` when the entry's indirect
@@ -391,8 +409,9 @@ fail on any perceptron lookup, S3 override or perceptron training request.
 They include ``knp_ind`` with the table and the RAS target disabled, so
 every L1 target stands and the prediction model is unchanged, while the
 lookups, forced training accesses, pushes, pops and repairs run with their
-assertions. The model checks that ``o_commit_ready`` and the BTB request
-follow the indirect register, and checks every indirect training request
+assertions. The model checks that ``o_commit_ready`` follows the BTB's
+ready (ignored for an ``empty`` record) and the indirect register, that the
+BTB request follows the indirect register, and checks every indirect training request
 (index and tag from the block start and the path-history checkpoint with the
 formulas of the indirect manual, target, ``target_ok``, no hit) against the
 committed indirect jumps and calls, in order. ``ftq_random`` fails without an
