@@ -645,6 +645,29 @@ stops fails the unit as well. ``make pnr`` then runs ``make gate`` and
 unit and both gate-level runs when one of them fails, and fails at the end
 if any did.
 
+Every unit starts from a core utilization of 40% and a placement density of
+0.60, or 0.55 for the units with macros. A unit gets other figures in
+``KNP_FLOORPLANS`` where these do not lay it out. The BPU is set to 17%
+because its 3,727 port bits need a die perimeter of 358 um at the pin
+spacing of the flow (two tracks on M4 and M5), and the I/O placer stopped
+at 40%, where the perimeter is 245 um. Its core is therefore 91 um square
+for 1,720 um2 of cells. Macros are placed by the flow's macro placer with a
+halo of 2 um on each side (``MACRO_PLACE_HALO``), and the indirect
+predictor, the first unit with a macro to be laid out, needed no floorplan
+of its own. Its one 256x256 macro was placed at the left edge of the core.
+
+Inputs are timed against the clock at the port, with the minimum input
+delay of 130.2 ps, while the clock tree of a unit reaches its flops 190 ps
+to 330 ps later at the slow corner. Every input that feeds a flop without
+logic therefore needs hold buffers. The ITLB, whose 16 PMP region registers
+load every cycle from ``i_csr``, needed 6,793 of them after clock tree
+synthesis and stopped when timing repair reached its cap of 20% new
+buffers, with hold still failing by 95.2 ps. ``syn/pnr_hold.tcl`` raises the
+cap to 100% for the repairs after clock tree synthesis and after global
+routing of every unit. The SDC is unchanged. The hold buffers are real
+cells in the unit layout, and a top-level layout, where the driving flop
+sits on the same clock tree, would need few of them.
+
 Detailed routing stops after ten iterations (``DETAILED_ROUTE_END_ITERATION``)
 instead of the flow's 64. A violation still open at that point fails the
 unit. The limit bounds the run time, because each iteration takes minutes
@@ -674,62 +697,262 @@ are joined.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each figure below is printed by ``make pnr-UNIT`` for the unit in its row.
-Cells are standard cells without tap and filler cells. ``knp_regs`` was run
-with ``PNR_CORES=1`` and ``knp_dec`` with ``PNR_CORES=2``. The same runs
-print a setup slack at the fast corner of 966.0 ps for ``knp_regs`` and
-309.4 ps for ``knp_dec``, and a hold slack at the slow corner of 30.3 ps and
-23.4 ps.
-
-``knp_regs`` and ``knp_dec`` have been laid out to the end, and both pass.
-The router left 5,788 violations on ``knp_dec`` after its first pass, 1,291
-after its third and none after its fifth, with each of the early passes
-taking about ten minutes beside other runs on the machine. The whole run took
-62 minutes. The worst setup path of ``knp_dec`` runs from ``i_flush`` to
-``o_lane_valid`` without a flop, so it is timed against the 520.8 ps that
-the port budgets leave to a path crossing a unit, and it meets them by
-57.1 ps. Its worst hold path at the slow corner starts at the ``i_grp``
-input.
-
-``knp_align`` has been started twice and stopped in detailed routing both
-times. In the second run (``make pnr-knp_align PNR_CORES=2``, on the
-revision with the banked queue) the first pass of the router had reached
-90% after 42 minutes with 5,955 violations, on a machine shared with a
-synthesis run and several test builds. ``knp_uq`` was started
-after ``knp_dec`` and was stopped when the results were collected, 18 minutes
-in, while ABC was still mapping it. ``knp_ftq`` and ``knp_bpu`` have not
-been started, because the units are laid out one at a time to leave memory
-for other runs on the machine. The
-units with RAM macros have not been started either, so macro placement has
-not been tried. ``make pnr`` as a whole has therefore not been run.
+The table gives every unit whose layout has been started on the current
+configuration. Each figure of a finished run is printed by ``make
+pnr-UNIT`` for the unit in its row, and cells are standard cells without
+tap and filler cells. A run that was stopped printed no figures. Its cells
+and slack are read from its last database by ``make pnr-stopped-UNIT
+PNR_STAGE=...`` (``syn/pnr_stopped.tcl``), which routes a database saved
+after global routing (``5_1_grt``) globally again, because the flow keeps no
+parasitics of the global routes. An earlier database is timed with wires
+estimated from placement, and with an ideal clock if no clock tree has been
+built (``3_place``). The run time is the wall-clock time of ``make pnr-UNIT``. ``knp_regs`` was
+run with ``PNR_CORES=1`` and every other unit with ``PNR_CORES=2``, on a
+machine shared with a whole-design synthesis and test builds. A run is
+stopped when the router still has more than 1,000 violations after its fifth
+iteration or when the run passes 100 minutes (75 minutes for the BPU). The
+newest run is also stopped when the available memory of the machine falls
+below 3 GB. For a run stopped in clock tree synthesis, the figures that the
+timing repair printed last are given beside those of the placed database.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Target
      - Cells
+     - Utilization
      - Setup slack, WC
      - Hold slack, BC
      - DRC violations
-     - Unrouted nets
+     - Run time
      - Result
-     - Target
    * - ``knp_regs``
+     - ``make pnr-knp_regs``
      - 5,007
+     - 40%
      - 723.0 ps
      - 42.3 ps
      - 0
-     - 0
+     - not recorded
      - Pass
-     - ``make pnr-knp_regs``
    * - ``knp_dec``
+     - ``make pnr-knp_dec``
      - 12,988
+     - 40%
      - 57.1 ps
      - 50.6 ps
      - 0
-     - 0
+     - 62 min
      - Pass
-     - ``make pnr-knp_dec``
+   * - ``knp_bpu``
+     - ``make pnr-knp_bpu``
+     - 13,255 after global routing
+     - 17%
+     - -573.9 ps after global routing
+     - 25.4 ps after global routing
+     - 2,362 at 80% of the first pass
+     - stopped at 75 min
+     - Fail, stopped in detailed routing
+   * - ``knp_ind``
+     - ``make pnr-knp_ind``
+     - 18,057
+     - 40%
+     - 414.5 ps
+     - 32.5 ps
+     - 0
+     - 83 min
+     - Pass
+   * - ``knp_itlb``
+     - ``make pnr-knp_itlb``, ``make pnr-stopped-knp_itlb``
+     - 40,612 after global routing
+     - 40%
+     - 0.1 ps after global routing
+     - 44.0 ps after global routing
+     - 5,030 at 60% of the first pass
+     - 13 min, then 55 min from clock tree synthesis, stopped
+     - Fail, stopped in detailed routing
+   * - ``knp_ftq``
+     - ``make pnr-knp_ftq``, ``make pnr-stopped-knp_ftq PNR_STAGE=3_place``
+     - 123,880 after placement
+     - 40%
+     - -209.7 ps after placement, -108.4 ps in clock tree repair
+     - 51.5 ps after placement, -292.5 ps in clock tree repair
+     - not routed
+     - stopped at 100 min
+     - Fail, stopped in clock tree synthesis
+   * - ``knp_perc``
+     - ``make pnr-knp_perc``, ``make pnr-stopped-knp_perc PNR_STAGE=4_1_error``
+     - 24,900 in clock tree synthesis
+     - 40%
+     - -142.3 ps in clock tree synthesis
+     - -1.5 ps in clock tree synthesis
+     - not routed
+     - 10 min
+     - Fail, hold buffers not placed
+
+``knp_regs`` and ``knp_dec`` pass. The same runs print a setup slack at the
+fast corner of 966.0 ps for ``knp_regs`` and 309.4 ps for ``knp_dec``, and
+a hold slack at the slow corner of 30.3 ps and 23.4 ps. The router left
+5,788 violations on ``knp_dec`` after its first pass, 1,291 after its third
+and none after its fifth, with each of the early passes taking about ten
+minutes. The worst setup path of ``knp_dec`` runs from ``i_flush`` to
+``o_lane_valid`` without a flop, so it is timed against the 520.8 ps that
+the port budgets leave to a path crossing a unit, and it meets them by
+57.1 ps. Its worst hold path at the slow corner starts at the ``i_grp``
+input.
+
+The BPU fails timing on paths that cross it without a flop, as it did after
+synthesis (-483.4 ps), and on nothing else. After global routing 378
+endpoints fail at the slow corner, every one of them an output reached from
+an input, with a total negative slack of -154,668 ps. The flop-to-flop and
+input-to-flop paths meet timing. At the fast corner the worst setup slack is
+-39.2 ps, from ``i_l1_hit`` to ``o_perc_s0_ghist`` again, and at the slow
+corner the worst hold slack is 17.9 ps. The
+worst path to each group of outputs is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start point
+     - End point
+     - Slack, WC
+   * - ``i_l1_hit``
+     - ``o_perc_s0_ghist``
+     - -573.9 ps
+   * - ``i_l1_hit``
+     - ``o_s0_pc``
+     - -570.9 ps
+   * - ``i_l1_hit``
+     - ``o_s0_valid``
+     - -568.1 ps
+   * - ``i_l1_hit``
+     - ``o_perc_s0_valid``
+     - -567.0 ps
+   * - ``i_l1_hit``
+     - ``o_ind_s0_valid``
+     - -565.8 ps
+   * - ``i_l1_hit``
+     - ``o_ind_s0_phist``
+     - -562.5 ps
+   * - ``i_l1_hit``
+     - ``o_perc_s0_phist``
+     - -561.7 ps
+   * - ``i_l1_hit``
+     - ``o_ras_push_addr``
+     - -542.1 ps
+   * - ``i_perc_en``
+     - ``o_ras_pop``
+     - -511.1 ps
+   * - ``i_perc_en``
+     - ``o_wr_valid``
+     - -507.4 ps
+   * - ``i_perc_en``
+     - ``o_ras_push``
+     - -504.2 ps
+   * - ``i_perc_en``
+     - ``o_s2_live``
+     - -480.9 ps
+   * - ``i_l1_hit``
+     - ``o_s2_override``
+     - -448.1 ps
+   * - ``i_perc_en``
+     - ``o_s3_override``
+     - -444.3 ps
+   * - ``i_perc_en``
+     - ``o_s2_valid``
+     - -374.9 ps
+   * - ``i_perc_s3_sum``
+     - ``o_l0_wr_valid``
+     - -335.8 ps
+   * - ``i_l1_hit``
+     - ``o_s2_pred``
+     - -271.0 ps
+   * - ``i_btb_ready``
+     - ``o_wr_pred``
+     - -172.0 ps
+   * - ``i_l1_hit``
+     - ``o_s2_src``
+     - -137.2 ps
+   * - ``i_perc_en``
+     - ``o_s3_pred``
+     - -60.2 ps
+   * - ``i_perc_en``
+     - ``o_l0_wr_pred``
+     - -45.4 ps
+
+The slack is about 90 ps worse than after synthesis. The worst path passes
+26 cells, five of them buffers added in placement. The flow's timing repair spent 20 minutes
+after clock tree synthesis and 22 minutes after global routing on these
+endpoints and moved the worst slack by less than 100 ps. Global routing left
+no overflow (15.5% of the routing resources used). The router's first pass
+had reached 80% with 2,362 violations when the run passed 75 minutes and was
+stopped, 16 minutes into detailed routing. The BPU RTL and the port budgets
+were left unchanged.
+
+``knp_ind`` passes. The macro placer put its 256x256 macro at the left edge
+of the core in 9 minutes, clock tree synthesis added 748 hold buffers, and
+the repair after global routing added none. The router left 5,444
+violations after its first pass, 848 after its second, 591 after its third
+and none after its eighth, and detailed routing took 59 of the 83 minutes.
+The worst setup path runs from the top-of-stack pointer of the return
+address stack (``u_ras.o_tos``) to ``o_ras_ckpt``. The worst hold path at
+the fast corner runs from the row register of the clear sweep to the
+address pins of the macro. The same run prints a setup slack at the fast
+corner of 473.3 ps and a hold slack at the slow corner of 28.1 ps.
+
+``knp_itlb`` first stopped after 13 minutes in clock tree synthesis at the
+cap on hold buffers described above. It was then run again from its placed
+database with the cap raised. Clock tree synthesis added 8,373 hold buffers
+and fixed hold, and after global routing (no overflow, 21.7% of the routing
+resources used) the unit met setup and hold at both corners. The worst setup
+path runs from the translation flag of C2 (``c2_paged_r``) to ``o_resp``, a
+port facing the I-cache, with 0.1 ps to spare. The worst hold paths start at
+``i_csr`` (44.0 ps at the fast corner) and ``i_ptw_resp`` (46.0 ps at the
+slow corner), and the setup slack at the fast corner is 346.4 ps. The
+router's first pass had reached 60% with 5,030 violations after 16 minutes,
+using about 10 GB, when the available memory of the machine fell below
+2 GB and the run was stopped to leave room for the other jobs.
+
+``knp_ftq`` was stopped at 100 minutes, 63 minutes into clock tree
+synthesis, so it has neither global routes nor a routed database. Placed
+and timed with an ideal clock, it fails setup only on paths that cross it
+without a flop. The worst runs from ``i_pd_redirect`` to
+``o_pd_restart_start`` (-209.7 ps, -49,116 ps in total), the path that
+synthesis had already found failing into ``o_room`` (-42.4 ps). Hold meets
+timing at both corners with the ideal clock. The clock tree reaches 17,594
+flops. The setup repair after it left 711 of its 939 failing endpoints, the
+worst at -108.4 ps into ``o_pd_restart_start``. Hold then failed on 16,792
+endpoints by up to 370.3 ps, the worst at the ``o_ind_train`` flops, which
+load from the inputs without logic. When the run was stopped, the hold
+repair had brought the worst to -292.5 ps and the total to -91,242 ps, and
+had grown the cell area by 5.8%.
+
+``knp_perc`` stopped after 10 minutes in clock tree synthesis, because
+detailed placement could not place 28 of the 1,830 hold buffers that the
+repair had added. The macro placer put the 16 ``fakeram_256x64`` macros in
+two groups of columns against the left and right edges of the core (187 um
+square), 4 um to 5 um apart and about 2 um from the core edge, so the
+halos of 2 um close or nearly close every channel beside a macro. The 28 buffers belong
+to input pins on the left edge beside one of these macros, and detailed
+placement found no free site within its limit of 500 sites across and 100
+rows up or down. On the database that the step wrote when it stopped, the
+worst setup path at the slow corner runs from ``i_train`` through
+``o_train_ready`` to ``o_mon_train_valid`` without a flop (-142.3 ps, and
+-126.0 ps from ``i_s0_valid``). The worst hold path at the fast corner
+(-1.5 ps) ends at the address pins of a macro, because the hold buffers that
+were not placed are not timed where they should be. A floorplan that keeps
+the macros off the edges that carry pins, or that moves those pins, has not
+been tried.
+
+``knp_align`` was started twice on an earlier configuration (40% and 0.60)
+and stopped in detailed routing both times. In the second run the first
+pass of the router had reached 90% after 42 minutes with 5,955 violations.
+Global routing of that run left no overflow. ``knp_uq`` was started once and
+stopped after 18 minutes while ABC was still mapping it. ``knp_itlb``,
+``knp_ftq``, ``knp_icache``, ``knp_btb``, ``knp_perc`` and ``knp_uc`` have
+not been started, and ``knp_align`` has not been started again. ``make pnr``
+as a whole has therefore not been run.
 
 Gate-level simulation
 ---------------------

@@ -71,6 +71,15 @@ $(error no floorplan for unit $(KNP_UNIT) in syn/config.mk)
 endif
 export MACRO_PLACE_HALO = 2 2
 
+# Inputs are timed against the clock at the port, while the clock tree of a
+# unit reaches its flops 190 ps to 330 ps later. An input that feeds a flop
+# without logic, with its minimum delay of 130.2 ps, then fails hold. The
+# ITLB stopped in clock tree synthesis at the repair's cap of 20% new
+# buffers, after 6,793 hold buffers and with hold still failing, so the cap
+# is raised for every unit. The SDC is left as it is.
+export PRE_CTS_TCL = $(KNP_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KNP_ROOT)/syn/pnr_hold.tcl
+
 # The router's last iterations rarely clear a violation left by then and take
 # minutes each, so it stops after ten. A violation left at the end fails
 # make pnr.

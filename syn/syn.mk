@@ -27,7 +27,8 @@ PNR_UNITS ?= knp_regs knp_align knp_dec knp_uq knp_ftq knp_bpu knp_itlb \
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr gate gate-fakeram gate-top gate-top-netlist gate-top-reset gate-top-smoke gate-align $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr gate gate-fakeram gate-top gate-top-netlist gate-top-reset gate-top-smoke gate-align \
+	$(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-stopped-,$(PNR_UNITS))
 
 # every unit runs, and the target fails if any one of them does
 pnr: synth-flow-home
@@ -48,6 +49,19 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: synth-flow-home
 	  RUN_LOG_NAME_STEM=knp_pnr >>$(PNR_WORK)/logs/$*.log 2>&1 || \
 	  { echo "FAIL pnr $*: report stopped, see $(PNR_WORK)/logs/$*.log"; exit 1; }
 	syn/pnr_figures $(PNR_WORK) $*
+
+# slack and cells of a layout that was stopped, read from the database of
+# PNR_STAGE (make pnr-stopped-knp_itlb PNR_STAGE=5_1_grt)
+PNR_STAGE ?= 5_1_grt
+
+$(addprefix pnr-stopped-,$(PNR_UNITS)): pnr-stopped-%: synth-flow-home
+	@test -f $(PNR_WORK)/results/asap7/$*/base/$(PNR_STAGE).odb || \
+	  { echo "FAIL pnr-stopped $*: no database $(PNR_STAGE).odb"; exit 1; }
+	TMPDIR=/tmp KNP_STAGE=$(PNR_STAGE) $(PNR_FLOW) KNP_UNIT=$* run \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_stopped.tcl RUN_LOG_NAME_STEM=knp_pnr_stopped \
+	  >$(PNR_WORK)/logs/$*_stopped.log 2>&1 || \
+	  { echo "FAIL pnr-stopped $*: report stopped, see $(PNR_WORK)/logs/$*_stopped.log"; exit 1; }
+	cat $(PNR_WORK)/reports/asap7/$*/base/knp_pnr_stopped.rpt
 
 # the synthesized register block in Icarus, started from unknown state
 GATE_NETLIST = $(PNR_WORK)/results/asap7/knp_regs/base/1_2_yosys.v

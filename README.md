@@ -101,6 +101,8 @@ its row, with seed 1. Limits are the specification's.
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
 | `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 57.1 ps and 50.6 ps | 0 ps | `make pnr-knp_dec` |
 | `knp_dec` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_dec` |
+| `knp_ind` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 414.5 ps and 32.5 ps | 0 ps | `make pnr-knp_ind` |
+| `knp_ind` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_ind` |
 
 The whole-design synthesis figures were measured on the revision before the
 aligner's ready change and the registered override squash. No whole-design
@@ -109,7 +111,7 @@ of each unit synthesized alone and the paths estimated across units.
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
 alone at its full size, from the configuration and SDC of `make synth`. Only
-`knp_regs` and `knp_dec` have been laid out to the end.
+`knp_regs`, `knp_dec` and `knp_ind` have been laid out to the end.
 
 | Proof | Result | Target |
 |---|---|---|
@@ -149,6 +151,7 @@ so `make check` builds and runs each test once.
 | `make synth` | ASAP7 synthesis and timing at the slow corner (`syn/config.mk`, `syn/constraint.sdc`), outside `make check` |
 | `make pnr` | ASAP7 layout of each unit alone, from the same config and SDC, then `make gate` and `make gate-top`, outside `make check` |
 | `make pnr-UNIT` | Layout of one unit, such as `make pnr-knp_regs` |
+| `make pnr-stopped-UNIT` | Cells and slack of a stopped layout, read from the database of `PNR_STAGE` (`5_1_grt` by default) |
 | `make gate` | The synthesized `knp_regs` netlist in Icarus Verilog, started from unknown state |
 | `make gate-align` | The aligner unit test on the synthesized `knp_align` netlist, in Verilator |
 | `make gate-top` | The `knp_ifu` netlist of `make synth`: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator |
@@ -189,7 +192,7 @@ checks are listed in `dv/known_failures`.
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
 | Prefetch slower than no prefetch on the fast stream | `top_stream_pf_fast` measures 4.246 micro-ops per cycle with prefetch on against 4.261 with it off at seed 1, and fails its check. The prefetch pass also has more demand misses (2,540 against 2,504). It fails at seed 2 as well (4.260 against 4.271) and passes at seed 3 (4.255 against 4.236). The revision before the perceptron index change passes at seeds 1 and 3 and fails at seed 2 (4.265 against 4.299), so the gap lies within the spread across seeds. It is listed in `dv/known_failures` |
 | Timing at 384 MHz not known for the whole design | `make synth` gave -962.6 ps worst setup slack on an old revision. It now keeps the module hierarchy and maps one module at a time with the speed script, because the flat mapping ran out of memory. No whole-design run of the current revision has finished. Every unit but the micro-op cache has been synthesized alone (`make synth SYN_TOP=...`, figures in `doc/synthesis.rst`). The paths estimated across units from those runs all have positive slack, from 138.9 ps (back-end redirect into the I-cache flush) up, but they include no wire between units and the perceptron index path is not estimated |
-| Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
+| Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change. In layout the FTQ path reaches -209.7 ps after placement (`i_pd_redirect` to `o_pd_restart_start`), and `knp_perc` fails the same budget from `i_train` to `o_mon_train_valid` (-142.3 ps in clock tree synthesis) |
 | Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,063 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 4.7 ps of slack. ABC's speed script adds 10,877 buffers |
 | Micro-op cache not synthesized to the end | `make synth SYN_TOP=knp_uc` did not finish mapping within 85 minutes before the compaction and the state selects were restructured, and a run after the restructuring was stopped after about 35 minutes in ABC. Its cells, flops and worst slack, and the arrival of its served flags at the I-cache, are not known. The tag arrays have since been moved from flops onto macros, which no synthesis run has measured |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
@@ -198,7 +201,8 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | Only `knp_regs` and `knp_dec` have been laid out to the end, and both pass. `knp_align` was started twice and stopped in detailed routing (5,955 violations at 90% of the first pass after 42 minutes), `knp_uq` was stopped in synthesis after 18 minutes, and `knp_ftq`, `knp_bpu` and every unit with RAM macros have not been laid out |
+| `make pnr` not passed | `knp_regs`, `knp_dec` and `knp_ind` have been laid out to the end, and all three pass. `knp_itlb` met setup (0.1 ps) and hold after global routing and was stopped at 60% of the router's first pass (5,030 violations) when the machine ran short of memory. `knp_ftq` was stopped at 100 minutes in clock tree synthesis, failing setup on paths that cross it without a flop (-209.7 ps after placement, `i_pd_redirect` to `o_pd_restart_start`) and hold on 16,792 input-fed flops. `knp_perc` stopped in clock tree synthesis because 28 hold buffers found no room beside macros that the macro placer put against the core edge. `knp_bpu` was stopped at 75 minutes in detailed routing and fails only on paths that cross it without a flop (-573.9 ps after global routing). XXREADME_ICBTB `knp_align` was stopped twice in detailed routing on an earlier configuration, `knp_uq` was stopped in synthesis, and `knp_uc` has not been started. Figures are in `doc/synthesis.rst` |
+| Unit layouts carry hold buffers of their own | Unit inputs are timed against the clock at the port, while the clock tree of the unit reaches its flops 190 ps to 330 ps later, so every input that feeds a flop without logic gets hold buffers (8,373 in `knp_itlb`). `syn/pnr_hold.tcl` raises the repair's cap on new buffers to allow them. A joined layout, where the driving flop sits on the same clock tree, would need few of them |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Top-level netlist test not yet run | `make gate-top` runs the `knp_ifu` netlist of `make synth` from unknown state through reset in Icarus and then `top_smoke` in Verilator, but no netlist of the current revision existed to run it on. On unit netlists, `make gate` passes on `knp_regs` in Icarus and the aligner unit test passes on `knp_align` in Verilator (`make gate-align`), with the cell models that `make gate-top` uses |
 | Back-to-back redirect test repeats one redirect | `top_uc_b2b` sends copies of the same mispredict redirect 0 to 2 cycles apart. A redirect for an older instruction in the next cycle, which takes another FTQ index, is not sent by that test |
