@@ -790,6 +790,24 @@ timing repair printed last are given beside those of the placed database.
      - not routed
      - 10 min
      - Fail, hold buffers not placed
+   * - ``knp_icache``
+     - ``make pnr-knp_icache``
+     - 109,488 after synthesis
+     - 40%
+     - not timed
+     - not timed
+     - not routed
+     - stopped at 21 min
+     - Fail, stopped in macro placement
+   * - ``knp_btb``
+     - ``make pnr-knp_btb``
+     - 50,321 after synthesis
+     - 40%
+     - not timed
+     - not timed
+     - not routed
+     - stopped at 21 min
+     - Fail, stopped in macro placement
 
 ``knp_regs`` and ``knp_dec`` pass. The same runs print a setup slack at the
 fast corner of 966.0 ps for ``knp_regs`` and 309.4 ps for ``knp_dec``, and
@@ -924,7 +942,7 @@ timing at both corners with the ideal clock. The clock tree reaches 17,594
 flops. The setup repair after it left 711 of its 939 failing endpoints, the
 worst at -108.4 ps into ``o_pd_restart_start``. Hold then failed on 16,792
 endpoints by up to 370.3 ps, the worst at the ``o_ind_train`` flops, which
-load from the inputs without logic. When the run was stopped, the hold
+load the commit target straight from ``i_commit``. When the run was stopped, the hold
 repair had brought the worst to -292.5 ps and the total to -91,242 ps, and
 had grown the cell area by 5.8%.
 
@@ -932,26 +950,33 @@ had grown the cell area by 5.8%.
 detailed placement could not place 28 of the 1,830 hold buffers that the
 repair had added. The macro placer put the 16 ``fakeram_256x64`` macros in
 two groups of columns against the left and right edges of the core (187 um
-square), 4 um to 5 um apart and about 2 um from the core edge, so the
-halos of 2 um close or nearly close every channel beside a macro. The 28 buffers belong
-to input pins on the left edge beside one of these macros, and detailed
-placement found no free site within its limit of 500 sites across and 100
-rows up or down. On the database that the step wrote when it stopped, the
-worst setup path at the slow corner runs from ``i_train`` through
-``o_train_ready`` to ``o_mon_train_valid`` without a flop (-142.3 ps, and
--126.0 ps from ``i_s0_valid``). The worst hold path at the fast corner
-(-1.5 ps) ends at the address pins of a macro, because the hold buffers that
-were not placed are not timed where they should be. A floorplan that keeps
-the macros off the edges that carry pins, or that moves those pins, has not
-been tried.
+square), 4 um to 5 um apart and about 2 um from the core edge, so the halos
+of 2 um close or nearly close every channel beside a macro. The 28 buffers
+belong to input pins on the left edge beside one of these macros, and
+detailed placement found no free site within its limit of 500 sites across
+and 100 rows up or down. On the database that the step wrote when it
+stopped, the worst setup path at the slow corner runs from ``i_train``
+through ``o_train_ready`` to ``o_mon_train_valid`` without a flop
+(-142.3 ps, and -126.0 ps from ``i_s0_valid``). The worst hold path at the
+fast corner (-1.5 ps) runs from an ``o_mon_write`` flop to a macro, and the
+unplaced buffers still have to be legalized before hold can be read. A
+floorplan that keeps the macros off the edges that carry pins, or that
+moves those pins, has not been tried.
+
+``knp_icache`` and ``knp_btb`` were started together after the ITLB had
+been stopped, and both were stopped after 21 minutes in macro placement,
+when the available memory of the machine fell below 3 GB again. The I-cache
+had spent 8 minutes in synthesis and 10 minutes in the macro placer with its
+24 macros on a die 334 um square. The BTB spent 14 minutes in synthesis,
+most of it in ABC, and was 2 minutes into placing its 16 macros on a die
+275 um square. Neither reached placement, so neither has been timed.
 
 ``knp_align`` was started twice on an earlier configuration (40% and 0.60)
 and stopped in detailed routing both times. In the second run the first
 pass of the router had reached 90% after 42 minutes with 5,955 violations.
 Global routing of that run left no overflow. ``knp_uq`` was started once and
-stopped after 18 minutes while ABC was still mapping it. ``knp_itlb``,
-``knp_ftq``, ``knp_icache``, ``knp_btb``, ``knp_perc`` and ``knp_uc`` have
-not been started, and ``knp_align`` has not been started again. ``make pnr``
+stopped after 18 minutes while ABC was still mapping it. ``knp_uc`` has not
+been started, and ``knp_align`` has not been started again. ``make pnr``
 as a whole has therefore not been run.
 
 Gate-level simulation

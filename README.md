@@ -201,7 +201,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | `knp_regs`, `knp_dec` and `knp_ind` have been laid out to the end, and all three pass. `knp_itlb` met setup (0.1 ps) and hold after global routing and was stopped at 60% of the router's first pass (5,030 violations) when the machine ran short of memory. `knp_ftq` was stopped at 100 minutes in clock tree synthesis, failing setup on paths that cross it without a flop (-209.7 ps after placement, `i_pd_redirect` to `o_pd_restart_start`) and hold on 16,792 input-fed flops. `knp_perc` stopped in clock tree synthesis because 28 hold buffers found no room beside macros that the macro placer put against the core edge. `knp_bpu` was stopped at 75 minutes in detailed routing and fails only on paths that cross it without a flop (-573.9 ps after global routing). XXREADME_ICBTB `knp_align` was stopped twice in detailed routing on an earlier configuration, `knp_uq` was stopped in synthesis, and `knp_uc` has not been started. Figures are in `doc/synthesis.rst` |
+| `make pnr` not passed | `knp_regs`, `knp_dec` and `knp_ind` have been laid out to the end, and all three pass. `knp_itlb` met setup (0.1 ps) and hold after global routing and was stopped at 60% of the router's first pass (5,030 violations) when the machine ran short of memory. `knp_ftq` was stopped at 100 minutes in clock tree synthesis, failing setup on paths that cross it without a flop (-209.7 ps after placement, `i_pd_redirect` to `o_pd_restart_start`) and hold on 16,792 endpoints after clock tree synthesis. `knp_perc` stopped in clock tree synthesis because 28 hold buffers found no room beside macros that the macro placer put against the core edge. `knp_bpu` was stopped at 75 minutes in detailed routing and fails only on paths that cross it without a flop (-573.9 ps after global routing). `knp_icache` and `knp_btb` were stopped in macro placement when the machine ran short of memory. `knp_align` was stopped twice in detailed routing on an earlier configuration, `knp_uq` was stopped in synthesis, and `knp_uc` has not been started. Figures are in `doc/synthesis.rst` |
 | Unit layouts carry hold buffers of their own | Unit inputs are timed against the clock at the port, while the clock tree of the unit reaches its flops 190 ps to 330 ps later, so every input that feeds a flop without logic gets hold buffers (8,373 in `knp_itlb`). `syn/pnr_hold.tcl` raises the repair's cap on new buffers to allow them. A joined layout, where the driving flop sits on the same clock tree, would need few of them |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level, as the `make synth` paths do. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Top-level netlist test not yet run | `make gate-top` runs the `knp_ifu` netlist of `make synth` from unknown state through reset in Icarus and then `top_smoke` in Verilator, but no netlist of the current revision existed to run it on. On unit netlists, `make gate` passes on `knp_regs` in Icarus and the aligner unit test passes on `knp_align` in Verilator (`make gate-align`), with the cell models that `make gate-top` uses |
