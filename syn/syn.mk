@@ -57,6 +57,7 @@ PNR_STAGE ?= 5_1_grt
 $(addprefix pnr-stopped-,$(PNR_UNITS)): pnr-stopped-%: synth-flow-home
 	@test -f $(PNR_WORK)/results/asap7/$*/base/$(PNR_STAGE).odb || \
 	  { echo "FAIL pnr-stopped $*: no database $(PNR_STAGE).odb"; exit 1; }
+	mkdir -p $(PNR_WORK)/logs
 	TMPDIR=/tmp KNP_STAGE=$(PNR_STAGE) $(PNR_FLOW) KNP_UNIT=$* run \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr_stopped.tcl RUN_LOG_NAME_STEM=knp_pnr_stopped \
 	  >$(PNR_WORK)/logs/$*_stopped.log 2>&1 || \
