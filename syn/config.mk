@@ -45,6 +45,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # utilization and placement density per unit, as unit:utilization:density
+# The BPU has 3,727 port bits, which need a die perimeter of 358 um at the
+# pin spacing of the flow (two tracks on M4 and M5). Its utilization is set
+# by the pins instead of the cells, and the core comes out at 91 um square.
 KNP_FLOORPLANS = \
     knp_ifu:40:0.55 \
     knp_regs:40:0.60 \
@@ -52,7 +55,7 @@ KNP_FLOORPLANS = \
     knp_dec:40:0.60 \
     knp_uq:40:0.60 \
     knp_ftq:40:0.60 \
-    knp_bpu:40:0.60 \
+    knp_bpu:17:0.60 \
     knp_itlb:40:0.60 \
     knp_icache:40:0.55 \
     knp_btb:40:0.55 \
@@ -67,6 +70,15 @@ else
 $(error no floorplan for unit $(KNP_UNIT) in syn/config.mk)
 endif
 export MACRO_PLACE_HALO = 2 2
+
+# Inputs are timed against the clock at the port, while the clock tree of a
+# unit reaches its flops 190 ps to 330 ps later. An input that feeds a flop
+# without logic, with its minimum delay of 130.2 ps, then fails hold. The
+# ITLB stopped in clock tree synthesis at the repair's cap of 20% new
+# buffers, after 6,793 hold buffers and with hold still failing, so the cap
+# is raised for every unit. The SDC is left as it is.
+export PRE_CTS_TCL = $(KNP_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KNP_ROOT)/syn/pnr_hold.tcl
 
 # The router's last iterations rarely clear a violation left by then and take
 # minutes each, so it stops after ten. A violation left at the end fails
