@@ -1238,8 +1238,13 @@ direction source model and the micro-op cache model) are left out, so the
 run checks at the ports only: the back-end model compares the delivered
 micro-ops with the expansion of Spike's committed stream, and the AXI, walker
 and APB models check their protocols. The run uses the program, trace and
-options of ``top_smoke`` with the Makefile's seed. Verilator builds the
-netlist with ``-O1``.
+options of ``top_smoke`` with the Makefile's seed. The netlist also gives
+the stack model no predecode override and the redirect counters no forced
+training, because both are read inside the design. Verilator builds the
+netlist with ``-O1``. Its preprocessor takes at most 40,000 tokens a line,
+and the netlist connects each wide port in one concatenation a line, so the
+target first breaks every line longer than 10,000 characters after each
+comma between escaped names.
 
 ``make gate-top`` fails with a ``FAIL gate_top`` line when the netlist of
 ``make synth`` is missing (``GATE_TOP_NETLIST`` names another one), and
@@ -1266,11 +1271,19 @@ The table lists the runs made on the current revision.
    * - ``make gate-align``
      - ``knp_align``
      - ``PASS align``, the unit test passes on the netlist
-   * - ``make gate-top``
-     - ``knp_ifu``
-     - Not run. The synthesis of this revision had not written its netlist
-       when the results were collected
+   * - ``make gate-top``, reset in Icarus
+     - ``knp_ifu`` of an earlier revision
+     - ``PASS ifu_gate``: every control output known in reset and for 1,200
+       cycles after it, 8 read requests accepted
+   * - ``make gate-top``, ``top_smoke`` in Verilator
+     - ``knp_ifu`` of an earlier revision
+     - Not finished. Verilator was still reading and optimizing the netlist
+       (7 GB, 39 CPU minutes in 56 minutes of wall time) when the build was
+       stopped to leave memory to other runs
 
+The netlist of these runs is that of the whole-design ``make synth`` on the
+revision before the micro-op cache timing changes and the queue flush
+change (Results, above). No netlist of the current revision has been run.
 The testbench of ``make gate-top`` was also built with ``KNP_NETLIST``
 defined and the RTL in place of the netlist, and ``top_smoke`` passes in
 that build, which shows that the testbench runs and passes without the
