@@ -315,7 +315,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.990, 1.000, 0.996, 0.992, 0.996
+     - 0.988, 0.992, 0.994, 0.994, 0.992
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -324,8 +324,11 @@ Results
      - ``make test-top_copy40_fixed``
 
 Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
-value of ``THETA`` (16). Seed 1 meets the limit with 5 wrong predictions
-of 500, the most that it allows, so the margin is one prediction. At seed 1 the perceptron model counts the copy branch's entry as
+value of ``THETA`` (16). Seed 1 misses the limit by one prediction, with 6
+wrong predictions of 500. The revision before the micro-op cache timing
+changes and the queue flush change reached 0.990, 1.000, 0.996, 0.992 and
+0.996, meeting the limit at seed 1 with 5 wrong predictions, the most that
+it allows. At seed 1 the perceptron model counts the copy branch's entry as
 last written by another branch only in table 0, in 1.7% of its executions
 and in none after warm-up. With the earlier index (exact start PC, rotated
 linear fold, entry from the index) the random variant reached 0.888 with

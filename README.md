@@ -81,7 +81,7 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 1.000, 0.996, 0.992, 0.996 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.988, 0.992, 0.994, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
@@ -89,10 +89,10 @@ its row, with seed 1. Limits are the specification's.
 | Indirect jumps to code 4 MiB away, wrong targets after warm-up (the target model expects 0) | 0 | | `make test-top_far_targets` |
 | Jumps, calls and branches across a 2 MiB boundary, overrides at predecode and mispredicts after warm-up | 0 and 0 | | `make test-top_far_targets` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
-| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.808 and 3.037 | on not below off | `make test-top_stream_pf` |
-| Demand misses of those passes, prefetch off and on | 2,710 and 2,719 | | `make test-top_stream_pf` |
-| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.261 and 4.246 | on not below off | `make test-top_stream_pf_fast` |
-| Demand misses of those passes, prefetch off and on | 2,504 and 2,540 | | `make test-top_stream_pf_fast` |
+| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.838 and 3.025 | on not below off | `make test-top_stream_pf` |
+| Demand misses of those passes, prefetch off and on | 2,682 and 2,740 | | `make test-top_stream_pf` |
+| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.234 and 4.295 | on not below off | `make test-top_stream_pf_fast` |
+| Demand misses of those passes, prefetch off and on | 2,500 and 2,556 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -2,123.8 ps | 0 ps | `make synth` |
 | Total negative slack after synthesis, slow corner | -18,682,480.0 ps | 0 ps | `make synth` |
@@ -191,7 +191,8 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
-| Prefetch slower than no prefetch on the fast stream | `top_stream_pf_fast` measures 4.246 micro-ops per cycle with prefetch on against 4.261 with it off at seed 1, and fails its check. The prefetch pass also has more demand misses (2,540 against 2,504). It fails at seed 2 as well (4.260 against 4.271) and passes at seed 3 (4.255 against 4.236). The revision before the perceptron index change passes at seeds 1 and 3 and fails at seed 2 (4.265 against 4.299), so the gap lies within the spread across seeds. It is listed in `dv/known_failures` |
+| Copy-40 accuracy one prediction short at seed 1 | `top_copy40` measures 0.988 at seed 1 (6 wrong predictions of 500 after warm-up, where the limit allows 5) and 0.992, 0.994, 0.994 and 0.992 at seeds 2 to 5. The revision before the micro-op cache timing changes and the queue flush change gave 0.990 at seed 1, the limit exactly, so the changed fetch timing moved one training against one prediction. It is listed in `dv/known_failures` |
+| Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | `make synth` gives -2,123.8 ps. Every one of the 200 worst paths starts in the micro-op cache's line write buffer and runs through its lookup and `o_fetch_ready` into the fetch handshake, the I-cache and the ITLB. With every path through the micro-op cache left out (an OpenSTA run on the same netlist, not a make target), two groups fail: the back-end redirect through the FTQ flush and the decoder into the queue's head and block ends (-302.6 ps, 110 endpoints), and the S3 override from the perceptron's direction register through the BPU and the FTQ fetch offer into the ITLB C2 registers and the I-cache (-258.5 ps, 81 endpoints) |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
 | Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 92,727 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 2.8 ps of slack. ABC's speed script adds 10,837 buffers |
