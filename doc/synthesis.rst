@@ -83,123 +83,160 @@ Results
 ``make synth`` prints each figure as a ``FIGURE synth`` line, then the worst
 endpoint of each unit and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` on the revision that this text describes, with the
-settings of ``syn/config.mk``. The run took 59 minutes 33 seconds of wall
-time and at most 3.3 GB of memory, beside other jobs on an 8-core machine.
-Yosys spent about 15 minutes before ABC, and ABC then mapped each module in
-turn, the L0 BTB and the micro-op cache state taking longest.
+printed by ``make synth`` with the settings of ``syn/config.mk`` in two runs,
+each beside other jobs on an 8-core machine. The second run is of the
+revision with the queue flush change and the first two micro-op cache
+timing changes (Units alone), and the revision that this text describes adds
+the registered hit operands and the line register of the micro-op cache,
+which no whole-design run has measured. The first run is of the revision
+before all three.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Measured
+     - Second run
+     - First run
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - -1,099.2 ps
      - -2,123.8 ps
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - -5,886,669.0 ps
      - -18,682,480.0 ps
      - 0 ps
      - ``make synth``
    * - Standard cells
+     - 692,396
      - 695,660
      -
      - ``make synth``
    * - Flops
+     - 81,554
      - 81,521
      -
      - ``make synth``
    * - Macros
      - 345
+     - 345
      -
      - ``make synth``
    * - Macro bits
      - 1,996,800
+     - 1,996,800
      -
      - ``make synth``
    * - Area, cells and macros
+     - 174,665.3 um2
      - 174,752.7 um2
      -
      - ``make synth``
+   * - Wall time and peak memory
+     - 73 minutes, 3.3 GB
+     - 60 minutes, 3.3 GB
+     - 2 hours, 20 GB
+     - ``make synth``
 
-An older revision, before the registered override squash, the banked queue,
-the micro-op cache restructuring and the macro tags, gave -962.6 ps and
-469,885 cells in a flat run with the area script.
+Yosys spends about 15 minutes before ABC, and ABC then maps each module in
+turn, the L0 BTB and the micro-op cache state taking longest. An older
+revision, before the registered override squash, the banked queue, the
+micro-op cache restructuring and the macro tags, gave -962.6 ps and 469,885
+cells in a flat run with the area script.
 
 Worst paths
 -----------
 
-Every one of the 200 worst endpoints fails, and each of their worst paths
-starts in the line write buffer of the micro-op cache builder
-(``u_uc.u_build.wb_item_r``). The path runs through the valid bits and the
-lookup of the micro-op cache to ``o_fetch_ready``, then through the fetch
-handshake of the FTQ into the I-cache and the ITLB C2 registers. The worst
-endpoint of each unit is listed below as ``make synth`` prints it.
+In both runs every one of the 200 worst endpoints fails. The worst endpoint
+of each unit is listed below as ``make synth`` prints it.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Slack
+     - Second run
      - Start point
      - End point
-   * - ``knp_itlb``
-     - -2,123.8 ps
-     - ``u_uc.u_build.wb_item_r``
-     - ``u_itlb.c2_multi_r``
+     - First run
    * - ``knp_icache``
-     - -2,070.2 ps
-     - ``u_uc.u_build.wb_item_r``
+     - -1,099.2 ps
+     - ``u_uc.c2_start_r``
      - ``u_icache.queue_r``
+     - -2,070.2 ps
+   * - ``knp_itlb``
+     - -1,058.5 ps
+     - ``u_perc.o_mon_pred``
+     - ``u_itlb.c2_multi_r``
+     - -2,123.8 ps
    * - ``knp_uc``
+     - -478.7 ps
+     - ``u_perc.o_mon_pred``
+     - ``u_uc.c3_count0_r``
      - -1,729.6 ps
-     - ``u_uc.u_build.wb_item_r``
-     - ``u_uc.o_redirect``
    * - ``knp_regs``
-     - -1,567.5 ps
-     - ``u_uc.u_build.wb_item_r``
+     - -466.6 ps
+     - ``u_uc.c2_start_r``
      - ``u_regs.inc_r`` (event counter increments)
+     - -1,567.5 ps
    * - ``knp_ftq``
-     - -1,478.2 ps
-     - ``u_uc.u_build.wb_item_r``
+     - -320.2 ps
+     - ``u_perc.o_mon_pred``
      - ``u_ftq.pf_ptr_r``
+     - -1,478.2 ps
    * - ``knp_uq``
-     - -302.6 ps
-     - ``i_redirect``
+     - -68.4 ps
+     - ``i_redirect_valid``
      - ``u_uq.head_out_r``
-   * - ``knp_align``
-     - 148.8 ps
-     - ``i_redirect``
-     - ``u_align.o_grp`` (group register)
-   * - ``knp_dec``
-     - 302.4 ps
-     - ``i_redirect``
-     - ``u_dec.o_uop``
+     - -302.6 ps
    * - ``knp_perc``
      - 345.7 ps
      - ``u_perc.o_mon_pred``
      - ``u_perc.o_s1_idx``
+     - 345.7 ps
    * - ``knp_bpu``
-     - 346.2 ps
+     - 357.2 ps
      - ``i_redirect``
      - ``u_bpu.o_ras_restore_addr``
+     - 346.2 ps
    * - ``knp_btb``
      - 402.5 ps
      - ``u_perc.o_mon_pred``
      - L1 BTB macro row select
+     - 402.5 ps
    * - ``knp_ind``
-     - 526.8 ps
+     - 461.2 ps
      - ``u_perc.o_mon_pred``
      - ``u_ind.u_ras.valid_r``
+     - 526.8 ps
+   * - ``knp_align``
+     - 482.0 ps
+     - ``i_redirect``
+     - ``u_align.o_grp`` (group register)
+     - 148.8 ps
+   * - ``knp_dec``
+     - 826.0 ps
+     - ``i_redirect_valid``
+     - ``u_dec.o_uop``
+     - 302.4 ps
 
-The micro-op cache paths are those of the unit alone (Units alone, below).
-To see what fails elsewhere, the same netlist was timed again with OpenSTA
-with every path that starts or ends in a flop or macro of ``knp_uc``, or
-passes through one of its outputs, set false. No make target runs this
-analysis. The worst slack is then -302.6 ps and the total negative slack
+In the first run each of the 200 worst paths started in the line write
+buffer of the micro-op cache builder and ran through the valid bits and the
+lookup of the micro-op cache to ``o_fetch_ready``, then through the fetch
+handshake of the FTQ into the I-cache and the ITLB C2 registers. In the
+second run 98 of them start at the set index of the block in C2 of the
+micro-op cache (``u_uc.c2_start_r``) and reach the I-cache wait queue
+through the served flags, the path that the registered hit operands take
+off (Units alone). The others start at the perceptron's S3 direction
+register and end in the micro-op cache arrays (78) and the ITLB C2
+registers (24).
+
+To see what failed outside the micro-op cache, the netlist of the first run
+was timed again with OpenSTA with every path that starts or ends in a flop
+or macro of ``knp_uc``, or passes through one of its outputs, set false. No
+make target runs this analysis, and it was not repeated on the second run.
+The worst slack was then -302.6 ps and the total negative slack
 -21,255.8 ps, over 191 endpoints in two groups.
 
 .. list-table::
@@ -221,10 +258,13 @@ analysis. The worst slack is then -302.6 ps and the total negative slack
      - 81
      - -258.5 ps
 
-The back-end redirect enters at 781.2 ps (the back-end budget), spends about
+The back-end redirect entered at 781.2 ps (the back-end budget), spent about
 600 ps in the FTQ forming the flush and 230 ps in the decoder, whose held
-group is masked by the flush, and 1,230 ps in the queue to the output head
-and the block ends. The S3 path leaves the perceptron's direction register,
+group was masked by the flush, and 1,230 ps in the queue to the output head
+and the block ends. The queue now decides the flush from the flush-all bit
+and the registered override squash, and takes the decoder's lane valids
+before the flush mask (Micro-op queue). In the second run its worst path
+has -68.4 ps. The S3 path leaves the perceptron's direction register,
 spends 960 ps in the BPU deciding the override and 750 ps in the FTQ, which
 offers no fetch request in an override cycle, and reaches the ITLB C2
 registers through the fetch handshake.
@@ -1283,7 +1323,8 @@ The table lists the runs made on the current revision.
 
 The netlist of these runs is that of the whole-design ``make synth`` on the
 revision before the micro-op cache timing changes and the queue flush
-change (Results, above). No netlist of the current revision has been run.
+change (the first run under Results, above). No netlist of the current
+revision has been run.
 The testbench of ``make gate-top`` was also built with ``KNP_NETLIST``
 defined and the RTL in place of the netlist, and ``top_smoke`` passes in
 that build, which shows that the testbench runs and passes without the
