@@ -59,7 +59,12 @@ Ports
      - L0 write: install or update (keep set) or invalidate (keep clear)
    * - ``i_train_valid``, ``o_train_ready``, ``i_train``
      - in, out, in
-     - Commit-time training request (``knp_btb_train_t``)
+     - Commit-time training request (``knp_btb_train_t``). ``o_train_ready``
+       is high in every cycle out of reset
+   * - ``o_train_drop``
+     - out
+     - A request that needed a change found the queue full and was dropped.
+       Counted by ``knp_regs`` as ``DROP_BTB``
 
 L0 BTB
 ------
@@ -241,11 +246,16 @@ any of these holds:
   ``pred.end_ofs == nominal end + 1``. On a miss, a learned value of 1 counts
   as a difference.
 
-Other requests are accepted and dropped without a RAM cycle.
-``o_train_ready`` is high whenever the 4-entry queue has room or the request
-changes nothing, so a full queue holds only a request that it must queue. It
-therefore depends on ``i_train`` in the same cycle. A request must be held
-stable while it waits.
+Other requests are accepted and dropped without a RAM cycle. A request that
+needs a change is written into a 4-entry queue. ``o_train_ready`` is high in
+every cycle out of reset, so the BTB never holds a commit. A change that
+arrives while the queue holds 4 requests is dropped, and ``o_train_drop`` is
+asserted in that cycle. The queue count used for the decision is the one at
+the start of the cycle, so a request popped in the same cycle does not make
+room. A dropped change is learned again the next time the block commits with
+the same outcome, because the decision is made from the state seen at
+prediction. Holding commit instead would slow retirement to the rate of the
+engine and fill the FTQ.
 
 The engine takes one queued request at a time. It reads the set, waits for
 the row in S2, computes the new entry from the row as read (the entry may
@@ -280,11 +290,12 @@ The sweep owns the RAM until it finishes. After that, a training access
 takes any cycle in which ``i_s0_valid`` is low. A training access that has
 waited 8 cycles asserts ``o_s0_block`` in the next cycle in which
 ``i_s0_redirect`` is low and takes that cycle, so the redirect target is
-looked up in the redirect cycle. The wait count restarts after each access,
-so ``o_s0_block`` is never asserted in two consecutive cycles, and a read
-and its write are each delayed by at most 9 cycles plus the cycles with
-``i_s0_redirect`` high that the forced access meets. The RAM is never read and
-written in one cycle.
+looked up in the redirect cycle. A full queue waits in the same way, so
+training never takes more than one S0 cycle in 9 while S0 is busy. The wait
+count restarts after each access, so ``o_s0_block`` is
+never asserted in two consecutive cycles, and a read and its write are each
+delayed by at most 9 cycles plus the cycles with ``i_s0_redirect`` high that
+the forced access meets. The RAM is never read and written in one cycle.
 
 Reset
 -----
@@ -296,7 +307,8 @@ reset. ``o_ready`` rises in the cycle after the last sweep write, and a
 lookup in that cycle reads the swept RAM. During the sweep ``o_s0_block``
 stays low. Lookups issued during the sweep are answered as misses without a
 RAM read, so the BPU can keep predicting fall-through. Training requests are
-accepted and queued during the sweep and processed after it.
+accepted during the sweep, the first 4 changes are queued and processed after
+it, and later changes are dropped.
 
 Assertions
 ----------
@@ -316,8 +328,8 @@ Assertions
        order, ``REGION_NONE`` only in return and indirect slots, lookup
        answered two cycles later
    * - ``knp_btb_train``
-     - Request held while not ready and refused only when it changes
-       something, a RAM access only with queued work,
+     - Ready in every cycle out of reset, a drop only for a change that finds
+       the queue full, a RAM access only with queued work,
        only changing requests queued, a return or indirect type and a zero
        target in work installed with ``REGION_NONE``, ``o_s0_block`` never in consecutive
        cycles and always granted, wait bounded, row returned two cycles
@@ -332,7 +344,11 @@ predicts every L0 and L1 result, decides every training request and computes
 every read-modify-write. Every cycle, the testbench compares the outputs
 with the model and the RAM port activity with the model's expected training
 accesses, so a training access for a request that changes nothing fails the
-test. It runs these sequences: the reset sweep with lookups during it, a
+test. It keeps its own count of the queue, which rises with every change
+taken and falls when the engine finishes a request (two cycles after the
+read when nothing is written, or with the write), and checks
+``o_train_drop`` against it for every request. The test fails when no change
+was dropped. It runs these sequences: the reset sweep with lookups during it, a
 training request queued during the sweep and a lookup in the first ready
 cycle, L0 install, update, invalidation and replacement beyond 64 entries,
 writes of new PCs into a full L0, each followed by lookups of the new PC, of

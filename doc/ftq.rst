@@ -116,24 +116,24 @@ redirect finds no room only when it names the entry before the commit
 pointer, and the FTQ compares the port index with that entry's index rather
 than counting from the rebuilt pointer.
 
-A commit held by a training queue can let the queue fill with blocks that
-have all executed, and a mispredict on the youngest of them would then wait
-in S0 for a commit. The FTQ therefore keeps the last entry for a back-end
-redirect while commits are being held. A 5-bit counter is set to 31 in every
-cycle in which ``i_commit_valid`` is high and ``o_commit_ready`` low, counts
-down by one in every other cycle until it reaches 0, and is cleared by reset.
-While it is not 0, a sequential block and the restart of a predecode
-override find room only when at most 31 entries will be live with them. A
-back-end redirect may still take the last entry. Entries that are already
-live stay, so the limit takes effect once commits have brought the queue
-below 32.
-
 Fetch takes the block at the fetch pointer with valid/ready
 (``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``). When the fetch pointer
 equals the write pointer, the block being written in S1 is offered in the
 same cycle, so a redirected block reaches the I-cache in the cycle after the
 redirect even with older entries live. No block is offered in the cycle of a
 restart or an S3 override, nor in a cycle with a flush.
+
+Prediction may fill all 32 entries, but fetch stops one entry short. The
+block at the fetch pointer is not offered while the fetch pointer is 31 or
+more entries past the commit pointer (both as registered), unless it is the
+target block of the latest back-end redirect and no commit or predecode
+override has come since that redirect. The back end can therefore name only
+an entry that has at least one entry behind it, and because a back-end
+redirect frees every entry younger than the one it names, its target always
+finds room in S0, even while commit has stalled with all 32 entries live. The
+prefetcher still walks every written entry. The one case left is a redirect
+that names the target block of an earlier redirect, which fetch took as the
+32nd entry. Its own target then waits for the next commit.
 
 In S2 the BPU rewrites the entry with the S2 prediction and the L1 metadata.
 The block becomes final when it leaves S3 (``i_s3_valid``), its perceptron
@@ -238,15 +238,13 @@ The back end commits one block per cycle, in order, at the commit pointer
 (``i_commit_valid``, ``o_commit_ready``). The entry is freed and, unless the
 record is ``empty``, a training request goes to the BTB and, when the
 entry's perceptron valid bit is set, one to the perceptron in the same cycle.
-``o_commit_ready`` is high when the indirect register is free or taken this
-cycle and the record is ``empty`` or both ``i_btb_train_ready`` and
-``i_perc_train_ready`` are high. Each request is offered only while the other
-trainers are ready, so every trainer takes the block in the same cycle or
-none does. Both trainers are ready for a request that they would drop, even
-with a full queue, so a full training queue holds only a commit that needs
-it (a BTB change or a perceptron update). Their readies depend on the
-commit record, so ``o_commit_ready`` depends on ``i_commit`` in the same
-cycle.
+Training never slows commit. The BTB takes every request and drops a change
+that finds its queue full, and the perceptron does the same outside its
+clear sweep. ``o_commit_ready`` is high when the record is ``empty`` or
+``i_perc_train_ready`` is high, which is low only for a perceptron update
+that finds the queue full during the sweep. The BTB request is offered only
+while the perceptron is ready, so both take the block in the same cycle or
+neither does. ``o_commit_ready`` depends on ``i_commit`` in the same cycle.
 
 An indirect training request is formed for a non-empty record whose taken
 instruction is ``CFI_JUMP_IND`` or ``CFI_CALL_IND`` when the entry's indirect
@@ -254,12 +252,10 @@ metadata missed or its indirect mispredict bit is set. Returns never train
 the table. The request (``knp_ind_train_t``: the stored metadata, the
 mispredict bit, ``target_ok`` and target bits 47:0) is loaded into a
 one-entry register when the commit fires and is offered from it
-(``o_ind_train_valid``) until ``i_ind_train_ready``. While the register is
-full and the table is not ready, ``o_commit_ready`` is low and neither the
-BTB nor the perceptron request is offered, so the three trainers still take
-a block together or not at all. The table is ready again within a few cycles
-of taking a request, so commit loses at most one cycle per indirect training
-outside a sweep.
+(``o_ind_train_valid``) until ``i_ind_train_ready``. A request formed while
+the register is full and the table is not ready in the same cycle is
+dropped, and ``o_ind_train_drop`` is asserted with the commit. The register
+keeps its older request.
 
 For the perceptron request, ``exec[s]`` is set when the stored L1 metadata
 hit and has a conditional branch in slot *s* at an offset no later than the
@@ -284,9 +280,9 @@ offset equals that slot's offset.
 Reset
 -----
 
-Reset clears every pointer and state bit. ``o_fetch_valid``,
-``o_commit_ready`` and ``o_btb_train_valid`` are low while ``i_rst_n`` is
-low. Entry payloads are not reset and are read only once written.
+Reset clears every pointer and state bit, including the record of the
+latest redirect target. ``o_fetch_valid``, ``o_commit_ready`` and
+``o_btb_train_valid`` are low while ``i_rst_n`` is low. Entry payloads are not reset and are read only once written.
 
 Ports
 -----
@@ -343,9 +339,13 @@ Ports
    * - ``o_perc_train_valid``, ``o_perc_train``, ``i_perc_train_ready``
      - out, out, in
      - Perceptron training request (``knp_perc_train_t``)
-   * - ``o_ind_train_valid``, ``o_ind_train``, ``i_ind_train_ready``
+      * - ``o_ind_train_valid``, ``o_ind_train``, ``i_ind_train_ready``
      - out, out, in
      - Indirect training request (``knp_ind_train_t``)
+   * - ``o_ind_train_drop``
+     - out
+     - The commit of this cycle formed an indirect request that found the
+       register busy, and the request was dropped
    * - ``i_wr_*``, ``o_wr_ptr``, ``o_room``
      - in, out, out
      - Block write from S1 of the BPU
@@ -381,7 +381,11 @@ written only for the youngest entry and never in a restart or S3 override
 cycle, that every S2 rewrite is of a live block, that every restart names an
 entry whose RAS checkpoint has been written, that a refused indirect request
 is held stable, and that an indirect request is loaded only into a free
-register. The room offered to the BPU is checked against the occupancy after
+register. It asserts that only a perceptron that is not ready holds a
+commit, that the BTB is ready for every request, that fetch offers an entry
+31 or more past the commit pointer only as the target of the latest
+redirect, and that a redirect naming a fetched entry finds room for its
+target unless it names that target. The room offered to the BPU is checked against the occupancy after
 the restart, and the port index of a redirect against its rebuilt pointer.
 
 Verification
@@ -395,7 +399,7 @@ none of the module's assertions, which are left out under ``FORMAL``, so the
 harness checks the same input rules itself. ``make formal-delivery`` checks
 the same pair at 2 entries and a queue of 4 for a bound on the time from a
 block becoming final to its delivery when every stall of the back end, the
-streams and fetch is bounded (Verification, FTQ and queue delivery bound).
+streams, fetch and commit is bounded (Verification, FTQ and queue delivery bound).
 ``ftq_uq`` runs the harness in simulation.
 
 ``ftq_random`` and ``ftq_directed`` (``dv/unit/ftq``) run ``knp_bpu``,
@@ -410,20 +414,28 @@ every fetch request, and every training request
 against its own copy of the entries, and checks each committed block's
 checkpoint against the history of the committed stream. The random test
 covers both ``keep`` values, unrepresentable targets, overrides, commit
-backpressure, a full queue, a predecode override in the cycle of a back-end
-redirect and reset in mid-traffic, and fails if any of them did not occur.
+backpressure, a full queue, a fetch offer of the 32nd entry, a predecode
+override in the cycle of a back-end redirect and reset in mid-traffic, and
+fails if any of them did not occur.
 The directed test also checks the representability rules of Bare, Sv39 and
 Sv48 for redirect targets and for sequential starts, and ``o_pc_hi`` at every
 bad block.
 
-Both tests run without the perceptron (never ready, ``i_perc_en`` low) and
-fail on any perceptron lookup, S3 override or perceptron training request.
+Both tests run without the perceptron (``i_perc_en`` low) and fail on any
+perceptron lookup, S3 override or perceptron training request. The
+perceptron's training ready is driven low at random in some phases of
+``ftq_random``, in place of a sweep, so that commit backpressure still
+occurs.
 They include ``knp_ind`` with the table and the RAS target disabled, so
 every L1 target stands and the prediction model is unchanged, while the
 lookups, forced training accesses, pushes, pops and repairs run with their
-assertions. The model checks that ``o_commit_ready`` follows the BTB's
-ready (ignored for an ``empty`` record) and the indirect register, that the
-BTB request follows the indirect register, and checks every indirect training request
+assertions. The model checks that ``o_commit_ready`` follows the
+perceptron's ready (ignored for an ``empty`` record), that the BTB request
+follows it and is never refused, that ``o_ind_train_drop`` is asserted
+exactly for a committed indirect jump or call that finds the register
+waiting, that fetch offers an entry 31 or more past the commit pointer only
+as the target of the latest back-end redirect with no commit or predecode
+override since, and checks every indirect training request that was not dropped
 (index and tag from the block start and the path-history checkpoint with the
 formulas of the indirect manual, target, ``target_ok``, no hit) against the
 committed indirect jumps and calls, in order. ``ftq_random`` fails without an
@@ -446,8 +458,12 @@ top-level tests, where no model checks their decisions.
      - start + 34
    * - Bytes in a block cut at the page end
      - 10 for a start 10 bytes before it
-   * - Cycles from a redirect with older entries live to the target's fetch
+      * - Cycles from a redirect with older entries live to the target's fetch
        request
+     - 1
+   * - The same for a redirect that names the youngest fetched block with 30
+       older entries live, commits coming up to 400 cycles late
+       (``stall_redirect_to_fetch_cycles``)
      - 1
    * - Cycles from a redirect to the successor's fetch request after an S2
        override of the target

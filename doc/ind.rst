@@ -278,6 +278,12 @@ The BPU stores ``o_ras_ckpt`` as the checkpoint of the S2 block, and the
 metadata (hit from the table, index and tag recomputed from the block's start
 and path history) in the FTQ. At commit the FTQ trains the table for an
 indirect jump or call that missed or was redirected as a mispredict. The
+request waits in a one-entry register of the FTQ until ``o_train_ready``. A
+request formed while that register is still waiting is dropped, counted as
+``DROP_IND``, and the commit goes ahead. The jump is trained again at its next
+miss or mispredict. Outside a sweep a request waits at most 20 cycles plus
+the redirect cycles that its forced accesses meet, so a drop needs a second
+indirect training within that time, or one during a sweep. The
 stack is pushed and popped whatever ``CTRL.RAS_EN`` holds, and the table is
 trained whatever ``CTRL.IND_EN`` holds, so both predict from the committed
 history when they are enabled later.

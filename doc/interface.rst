@@ -224,17 +224,25 @@ received micro-ops, in FTQ order, after the block's last surviving instruction
 has committed and after every redirect that names the block. A block that is
 cut to empty gets a record with ``empty`` set. ``i_commit_valid`` and
 ``i_commit`` are held until ``o_commit_ready``. The front end frees the entry
-and trains the predictors from the record. It lowers ``o_commit_ready`` while
-the one-entry indirect training register holds an earlier request, and while
-a training queue that the record needs is full: the BTB's for a record that
-changes the L1 BTB and the perceptron's for one that updates a weight.
-Because that need is computed from the record, ``o_commit_ready`` depends on
-``i_commit`` in the same cycle, and a back end must not wait for it before
-driving the record. Predictor training takes cycles in which no
-redirect arrives, so redirects in *n* consecutive cycles can delay training
-by *n* cycles and, with a full training queue, keep ``o_commit_ready`` low for
-as long. A back end that sent a redirect in every cycle would hold training
-and commit.
+and trains the predictors from the record.
+
+``o_commit_ready`` is high in every cycle out of reset except during the
+predictor sweep of 1,024 cycles that follows reset or ``FLUSH.PRED``, so the
+back end can commit one block in every cycle. Training that cannot be queued
+is dropped and counted (``DROP_BTB``, ``DROP_PERC`` and ``DROP_IND`` in the
+register map), never held. During the sweep ``o_commit_ready`` is low only
+for a record that updates a perceptron weight while the perceptron's
+training queue is full. Because that is computed from the record,
+``o_commit_ready`` depends on ``i_commit`` in the same cycle, and a back end
+must not wait for it before driving the record. The rule is checked by an
+assertion in ``knp_ifu``.
+
+A commit stall does not delay a redirect. While commit has stalled with
+every FTQ entry live, a back-end redirect still finds an entry for its target
+in the cycle it arrives, and the redirect latencies of the specification
+hold. The one exception is a redirect that names the first block fetched
+after an earlier redirect while the 32nd entry was the only free one. Its
+target waits for the next commit record.
 
 A commit record and a redirect can arrive in the same cycle. When they name
 different entries both take effect. The back end never sends a commit record

@@ -181,11 +181,16 @@ so they equal the columns used at prediction. With ``t`` = +1 for taken and
 ``THETA`` resets to 16, the threshold at which the copy-40 branch did best
 among those measured (see Results).
 
-``o_train_ready`` is high when the 4-entry training queue has room or the
-request updates no slot, so a full queue holds only a request that it must
-queue, and it depends on ``i_train`` and ``i_theta`` in the same cycle. A
-request with no slot to update is accepted and dropped at the queue input
-and costs no RAM cycle. Otherwise the queue holds it until its
+A request with no slot to update is accepted and dropped at the queue input
+and costs no RAM cycle. A request that updates a slot is written into a
+4-entry queue. Outside the sweep ``o_train_ready`` is high in every cycle, and
+an update that arrives while the queue holds 4 requests is dropped and
+``o_train_drop`` is asserted in that cycle (``knp_regs`` counts it as
+``DROP_PERC``). The count used for the decision is the one at the start of
+the cycle. During the sweep the queue does not drain, so ``o_train_ready`` is
+low for an update that finds the queue full, and that request must be held
+stable. ``o_train_ready`` therefore depends on ``i_train`` and ``i_theta`` in
+the same cycle only during the sweep. The queue holds a request until its
 read-modify-write: all 16
 rows at the stored indexes are read in one cycle, and in a later cycle all 16
 rows are written back with, for every updated slot *s*, the weight of bank
@@ -203,9 +208,10 @@ holds its block for that cycle. A forced access gives way to every back-end
 redirect (``i_s0_redirect``) and is forced in the first cycle without one,
 because the redirect target must leave S0 in the redirect cycle to reach the
 queue output within the specification's 4 cycles. While the queue is full,
-the FTQ holds every commit whose request updates a slot, so the accesses of a
-full queue are forced at once, without the 8-cycle wait, and still give way
-to redirects.
+an update that arrives is lost, so the accesses of a full queue are forced
+at once, without the 8-cycle wait, and still give way to redirects. This
+takes at most two S0 cycles out of every three while the queue stays full,
+and none once it has room.
 
 Sweep
 -----
@@ -214,8 +220,10 @@ Reset and ``i_flush`` (the APB predictor flush) start a sweep of 1,024
 cycles that writes zero to every row, in step with the BTB sweep. During it
 ``o_ready`` is low, no lookup is made (blocks predicted then carry
 ``meta.valid`` = 0 and are neither overridden nor trained), requests still
-enter the queue and wait, and a read-modify-write that was under way starts
-again from its read after the sweep.
+enter the queue and wait, a full queue holds the next update and with it the
+commit, and a read-modify-write that was under way starts again from its read
+after the sweep. This is the only case in which the front end refuses a
+commit record.
 
 Ports
 -----
@@ -261,6 +269,9 @@ Ports
    * - ``i_train_valid``, ``o_train_ready``, ``i_train``
      - in, out, in
      - Commit-time request (``knp_perc_train_t``)
+   * - ``o_train_drop``
+     - out
+     - An update found the queue full outside the sweep and was dropped
 
 Monitor
 -------
@@ -691,5 +702,6 @@ The module asserts that a lookup is never made during a sweep or a forced
 access, that a training access and a lookup never meet in one cycle, that a
 forced access is granted, that the wait never passes its bound, that the read
 data of a training read returns in the next cycle, that the queue input is
-held while it is not ready, and that only a request that updates a slot is
-refused.
+held while it is not ready, that a request is refused only during the sweep
+when it updates a slot and the queue is full, and that a drop happens only
+outside the sweep with the queue full.

@@ -43,11 +43,11 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
      - 0
      - Bit 0 (write 1, reads 0): clear every counter. Bit 1: freeze the
        counters. Bits 31:2 read 0
-   * - 0x100 to 0x17C
+      * - 0x100 to 0x194
      - Event counters
      - RO
      - 0
-     - Sixteen 64-bit counters, below
+     - Nineteen 64-bit counters, below
 
 .. list-table:: ``CTRL``
    :header-rows: 1
@@ -180,10 +180,22 @@ and 0 in cycle 0.
    * - 0x170
      - ``MISP_COND_PERC``
      - ``MISP_COND`` events of a branch whose direction source is ``PERC``
-   * - 0x178
+      * - 0x178
      - ``MISP_COND_NONE``
      - ``MISP_COND`` events of a branch that the block's prediction does not
        list, or whose direction source is ``NONE``
+   * - 0x180
+     - ``DROP_BTB``
+     - Commit records whose L1 BTB change was dropped because the BTB
+       training queue was full
+   * - 0x188
+     - ``DROP_PERC``
+     - Commit records whose perceptron update was dropped because the
+       perceptron training queue was full
+   * - 0x190
+     - ``DROP_IND``
+     - Commit records whose indirect table training was dropped because the
+       FTQ's indirect training register was still waiting
 
 Direction source
 ----------------

@@ -3,7 +3,7 @@ Control registers (knp_regs)
 
 ``knp_regs`` is the APB slave of the front end. It holds the control
 registers, turns writes of ``FLUSH`` into one-cycle flush requests and keeps
-the sixteen event counters. The offsets, fields and the rules that software
+the nineteen event counters. The offsets, fields and the rules that software
 sees are given in the register map.
 
 APB access
@@ -96,10 +96,14 @@ Ports
      - in
      - Direction source of the branch that the redirect names, from the FTQ
        in the same cycle. Counted only with ``cfi`` ``CFI_BRANCH``
-   * - ``i_ic_miss``, ``i_uc_miss``, ``i_itlb_miss``
+      * - ``i_ic_miss``, ``i_uc_miss``, ``i_itlb_miss``
      - 1 each
      - in
      - One-cycle miss events
+   * - ``i_btb_train_drop``, ``i_perc_train_drop``, ``i_ind_train_drop``
+     - 1 each
+     - in
+     - A commit record's BTB, perceptron or indirect training was dropped
 
 Event counters
 --------------

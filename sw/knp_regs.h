@@ -45,6 +45,9 @@
 #define KNP_EV_MISP_COND_BIM 0x168u
 #define KNP_EV_MISP_COND_PERC 0x170u
 #define KNP_EV_MISP_COND_NONE 0x178u
+#define KNP_EV_DROP_BTB 0x180u
+#define KNP_EV_DROP_PERC 0x188u
+#define KNP_EV_DROP_IND 0x190u
 #define KNP_EV_HI 0x004u
 
 #endif

@@ -62,6 +62,9 @@ module knp_tb_apb
     EV_MISP_COND_BIM,
     EV_MISP_COND_PERC,
     EV_MISP_COND_NONE,
+    EV_DROP_BTB,
+    EV_DROP_PERC,
+    EV_DROP_IND,
     EV_COUNT
   } knp_tb_event_e;
 
@@ -275,6 +278,11 @@ module knp_tb_apb
                  stop.misp_cond_perc - start.misp_cond_perc);
     expect_count("MISP_COND_NONE", values[EV_MISP_COND_NONE],
                  stop.misp_cond_none - start.misp_cond_none);
+    $display("dropped training over the interval: btb %0d perceptron %0d indirect %0d",
+             values[EV_DROP_BTB], values[EV_DROP_PERC], values[EV_DROP_IND]);
+    expect_count("DROP_BTB", values[EV_DROP_BTB], stop.drop_btb - start.drop_btb);
+    expect_count("DROP_PERC", values[EV_DROP_PERC], stop.drop_perc - start.drop_perc);
+    expect_count("DROP_IND", values[EV_DROP_IND], stop.drop_ind - start.drop_ind);
     intervals_checked++;
 
     // frozen counters hold until the freeze is lifted
@@ -353,7 +361,7 @@ module knp_tb_apb
 
   // error responses
   task automatic error_responses_check();
-    knp_tb_apb_addr_t unmapped [5] = '{12'h014, 12'h018, 12'h0FC, 12'h180, 12'hFFC};
+    knp_tb_apb_addr_t unmapped [5] = '{12'h014, 12'h018, 12'h0FC, 12'h198, 12'hFFC};
     knp_tb_apb_addr_t unaligned[4] = '{12'h001, 12'h006, 12'h00E, 12'h102};
     expect_write(REG_ID, '0, 1'b1, "ID");
     expect_read(REG_ID, ID_VALUE, 1'b0, "ID");
@@ -527,6 +535,9 @@ module knp_tb_apb
       EV_MISP_COND_L0: expected = sampled_events.misp_cond_l0;
       EV_MISP_COND_BIM: expected = sampled_events.misp_cond_bim;
       EV_MISP_COND_PERC: expected = sampled_events.misp_cond_perc;
+      EV_DROP_BTB: expected = sampled_events.drop_btb;
+      EV_DROP_PERC: expected = sampled_events.drop_perc;
+      EV_DROP_IND: expected = sampled_events.drop_ind;
       default: expected = sampled_events.misp_cond_none;
     endcase
     $display("apb: %s %0d, testbench %0d", name, value, expected);
@@ -544,6 +555,9 @@ module knp_tb_apb
     final_count(EV_MISP_COND_BIM, "MISP_COND_BIM");
     final_count(EV_MISP_COND_PERC, "MISP_COND_PERC");
     final_count(EV_MISP_COND_NONE, "MISP_COND_NONE");
+    final_count(EV_DROP_BTB, "DROP_BTB");
+    final_count(EV_DROP_PERC, "DROP_PERC");
+    final_count(EV_DROP_IND, "DROP_IND");
     read_counter(EV_MISP_RET, value, at);
     $display("apb: MISP_RET %0d, back end %0d", value, sampled_events.misp_ret);
     if (value != sampled_events.misp_ret)

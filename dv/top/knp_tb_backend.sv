@@ -35,6 +35,7 @@ module knp_tb_backend
   // commit record and the cycle it may be sent
   typedef struct {
     knp_commit_t     rec;
+    logic [63:0]     start;
     longint unsigned ready_at;
   } knp_tb_commit_t;
 
@@ -137,6 +138,25 @@ module knp_tb_backend
   int unsigned stream_entries;
   int unsigned stream_exits;
 
+  // commits refused by the front end, and commit stalls started at a loop head
+  longint unsigned commit_refused;
+  string commit_refused_figure;
+  int unsigned commit_stall;
+  int unsigned commit_stall_phases;
+  logic [63:0] stall_lo;
+  int unsigned stalls_started;
+  int unsigned stall_skip;
+  logic stall_armed;
+  longint unsigned stall_until;
+  logic stall_active;
+
+  // micro-ops per cycle over a code region
+  logic [63:0] cold_lo;
+  logic [63:0] cold_hi;
+  longint unsigned cold_uops;
+  longint unsigned cold_first;
+  longint unsigned cold_last;
+
   int unsigned miss_seen;
   logic latency_open;
   logic [63:0] latency_target;
@@ -157,6 +177,13 @@ module knp_tb_backend
     ready_pct = int'(plusarg_num("ready_pct", 80));
     commit_delay_min = int'(plusarg_num("commit_delay_min", 1));
     commit_delay_max = int'(plusarg_num("commit_delay_max", 8));
+    if (!$value$plusargs("commit_refused_figure=%s", commit_refused_figure))
+      commit_refused_figure = "";
+    commit_stall = int'(plusarg_num("commit_stall", 0));
+    commit_stall_phases = int'(plusarg_num("commit_stall_phases", 1));
+    stall_lo = plusarg_hex("stall_lo", '0);
+    cold_lo = plusarg_hex("cold_lo", '0);
+    cold_hi = plusarg_hex("cold_hi", '0);
     redirect_delay_max = int'(plusarg_num("redirect_delay_max", 4));
     redirect_delay_sweep = $test$plusargs("redirect_delay_sweep");
     redirect_delay_next = 0;
@@ -193,6 +220,15 @@ module knp_tb_backend
     sfence_seen = 1'b0;
     fused_uops = 0;
     blocks_committed = 0;
+    commit_refused = 0;
+    stalls_started = 0;
+    stall_armed = 1'b0;
+    stall_skip = 0;
+    stall_until = 0;
+    stall_active = 1'b0;
+    cold_uops = 0;
+    cold_first = 0;
+    cold_last = 0;
     foreach (redirects_sent[k]) redirects_sent[k] = 0;
     block_straddlers = 0;
     page_straddlers = 0;
@@ -348,6 +384,7 @@ module knp_tb_backend
   task automatic queue_commit(knp_commit_t rec);
     knp_tb_commit_t entry;
     entry.rec = rec;
+    entry.start = block_start;
     // at least one cycle, so a record never meets the redirect that ended its block
     entry.ready_at = cycle + 64'($urandom_range(commit_delay_max, commit_delay_min));
     if (entry.ready_at == cycle) entry.ready_at++;
@@ -522,6 +559,11 @@ module knp_tb_backend
 
     uops_matched++;
     last_progress = cycle;
+    if (cold_hi != 0 && u.pc >= cold_lo && u.pc < cold_hi) begin
+      if (cold_uops == 0) cold_first = cycle;
+      cold_uops++;
+      cold_last = cycle;
+    end
     last_parcel   = u.pc + 64'(2 * int'(u.op.npar));
     if (u.src_uc) uops_from_uc++;
     if (u.src_uc && sfence_seen) uops_from_uc_after_sfence++;
@@ -772,6 +814,26 @@ module knp_tb_backend
         end
       end
     end
+    $display("commit refused in %0d cycles, %0d commit stalls", commit_refused, stalls_started);
+    if (commit_refused_figure != "") begin
+      $display("FIGURE %s %0d 0", commit_refused_figure, commit_refused);
+      if (commit_refused != 0) begin
+        $display("FAIL commit refused in %0d cycles", commit_refused);
+        pass = 1'b0;
+      end
+    end
+    pass &= cover_point("commit stalls", stalls_started, "min_commit_stalls");
+    if (cold_hi != 0) begin
+      if (cold_uops < 2 || cold_last == cold_first) begin
+        $display("FAIL no micro-ops measured between %h and %h", cold_lo, cold_hi);
+        pass = 1'b0;
+      end else begin
+        $display("FIGURE cold_uops_per_cycle %.3f -",
+                 real'(cold_uops - 1) / real'(cold_last - cold_first));
+        $display("cold code: %0d micro-ops in cycles %0d to %0d", cold_uops, cold_first,
+                 cold_last);
+      end
+    end
     if (miss_hi != 0) begin
       if (latency_count == 0 && latency_uc_hits == 0) begin
         $display("FAIL no redirect latency measured");
@@ -823,11 +885,32 @@ module knp_tb_backend
       check_output();
       if (i_pd_commit_valid) ras.predecode_override(i_pd_commit_parcel);
 
+      if (o_commit_valid && !i_commit_ready) commit_refused++;
       if (o_commit_valid && i_commit_ready) begin
+        // A stall starts after the block at stall_lo and a number of further blocks that grows
+        // by one with each stall, so the youngest block fetched in a stall moves through the loop.
+        if (commit_stall != 0 && stall_armed) begin
+          if (stall_skip == 0) begin
+            stall_armed  = 1'b0;
+            stall_until  = cycle + 64'(commit_stall);
+            stalls_started++;
+          end else begin
+            stall_skip--;
+          end
+        end else if (commit_stall != 0 && commits[0].start == stall_lo && cycle >= stall_until) begin
+          stall_armed = 1'b1;
+          stall_skip  = stalls_started % commit_stall_phases;
+          if (stall_skip == 0) begin
+            stall_armed  = 1'b0;
+            stall_until  = cycle + 64'(commit_stall);
+            stalls_started++;
+          end
+        end
         void'(commits.pop_front());
         blocks_committed++;
         if (path == PATH_DONE) last_progress = cycle;
       end
+      stall_active = cycle < stall_until;
 
       // micro-ops
       if (i_uop_valid && o_uop_ready) begin
@@ -882,7 +965,7 @@ module knp_tb_backend
       // commit records in order, none while a copy of the redirect may still name its block
       if (!(o_commit_valid && !i_commit_ready)) begin
         if (commits.size() != 0 && commits[0].ready_at <= cycle && repeat_left == 0
-            && !repeat_sent) begin
+            && !repeat_sent && cycle + 1 >= stall_until) begin
           o_commit_valid <= 1'b1;
           o_commit <= commits[0].rec;
         end else begin

@@ -20,7 +20,7 @@ module knp_tb_figures
   localparam longint unsigned UC_LATENCY_LIMIT = 4;
   localparam longint unsigned IC_LATENCY_LIMIT = 8;
 
-  // The predictor sweep after reset holds commit training, so the FTQ can fill and stall fetch.
+  // nothing is measured during the predictor sweep after reset, when the perceptron predicts nothing
   localparam longint unsigned SWEEP_CYCLES = 1100;
 
   // one arrival at a loop head: position in the stream of taken micro-ops

@@ -30,6 +30,7 @@ module knp_tb_perc_model
     input logic            i_train_valid,
     input logic            i_train_ready,
     input knp_perc_train_t i_train,
+    input logic            i_train_drop,
 
     // perceptron monitor
     input logic                i_mon_sweep,
@@ -154,6 +155,7 @@ module knp_tb_perc_model
   int            n_directions;
   int            n_requests;
   int            n_held;
+  int            n_dropped;
   int            n_updates;
   int            n_rows;
   int            n_sweeps;
@@ -461,7 +463,7 @@ module knp_tb_perc_model
     end
   endtask
 
-  // a request may wait only while it updates a slot and the queue is full
+  // a request may wait only during a sweep, while it updates a slot and the queue is full
   task automatic hold_check();
     bit update;
     bit expect_ready;
@@ -473,14 +475,15 @@ module knp_tb_perc_model
       update |= i_train.meta.valid && i_train.exec[s] &&
           (((sum >= 0) != i_train.taken[s]) || (((sum < 0) ? -sum : sum) <= theta));
     end
-    expect_ready = !update || (work_q.size() < QUEUE_DEPTH);
+    expect_ready = !update || (work_q.size() < QUEUE_DEPTH) || !i_mon_sweep;
     if (i_train_ready != expect_ready)
       fail($sformatf(
-           "training ready %b, expected %b (update %b, %0d queued)",
+           "training ready %b, expected %b (update %b, %0d queued, sweep %b)",
            i_train_ready,
            expect_ready,
            update,
-           work_q.size()
+           work_q.size(),
+           i_mon_sweep
            ));
     if (!i_train_ready) n_held++;
   endtask
@@ -520,7 +523,13 @@ module knp_tb_perc_model
            i_mon_train.taken,
            theta
            ));
-    if (update != 0) begin
+    // an update that finds the queue full is dropped
+    if (i_train_drop != (update != 0 && work_q.size() >= QUEUE_DEPTH))
+      fail($sformatf(
+           "training drop %b with update %b and %0d queued", i_train_drop, update, work_q.size()));
+    if (update != 0 && work_q.size() >= QUEUE_DEPTH) begin
+      n_dropped++;
+    end else if (update != 0) begin
       w.idx = i_mon_train.idx;
       w.col = col;
       w.update = update;
@@ -611,6 +620,7 @@ module knp_tb_perc_model
     n_directions = 0;
     n_requests = 0;
     n_held = 0;
+    n_dropped = 0;
     n_updates = 0;
     n_rows = 0;
     n_sweeps = 0;
@@ -717,8 +727,8 @@ module knp_tb_perc_model
   final begin
     int min_saturated;
     $display(
-        "perceptron model: %0d reads, %0d sums, %0d directions, %0d requests, %0d held cycles, %0d updates, %0d rows, %0d sweeps, %0d saturated steps checked",
-        n_reads, n_sums, n_directions, n_requests, n_held, n_updates, n_rows, n_sweeps,
+        "perceptron model: %0d reads, %0d sums, %0d directions, %0d requests, %0d held cycles, %0d dropped, %0d updates, %0d rows, %0d sweeps, %0d saturated steps checked",
+        n_reads, n_sums, n_directions, n_requests, n_held, n_dropped, n_updates, n_rows, n_sweeps,
         n_saturated);
     if (work_q.size() != 0)
       $display("perceptron model: %0d updates still queued at the end", work_q.size());

@@ -40,6 +40,9 @@ package knp_tb_pkg;
     logic [63:0] misp_cond_bim;
     logic [63:0] misp_cond_perc;
     logic [63:0] misp_cond_none;
+    logic [63:0] drop_btb;
+    logic [63:0] drop_perc;
+    logic [63:0] drop_ind;
   } knp_tb_events_t;
 
   // memory image shared by the l2 and walker models and the back end

@@ -263,6 +263,7 @@ module tb_top;
       .i_train_valid    (dut.u_perc.i_train_valid),
       .i_train_ready    (dut.u_perc.o_train_ready),
       .i_train          (dut.u_perc.i_train),
+      .i_train_drop     (dut.u_perc.o_train_drop),
       .i_mon_sweep      (dut.perc_mon_sweep),
       .i_mon_read_valid (dut.perc_mon_read_valid),
       .i_mon_read_idx   (dut.perc_mon_read_idx),
@@ -300,6 +301,122 @@ module tb_top;
       .i_redirect      (redirect)
   );
 
+  // Dropped perceptron updates come from the model, which checks each one against its own
+  // queue. The BTB and indirect drops are counted at the unit ports, whose unit tests check them.
+  longint unsigned drops_btb;
+  longint unsigned drops_ind;
+  initial begin
+    drops_btb = 0;
+    drops_ind = 0;
+  end
+  always @(posedge clk) begin
+    if (rst_n && dut.btb_train_drop) drops_btb++;
+    if (rst_n && dut.ind_train_drop) drops_ind++;
+  end
+
+  // Redirects in a commit stall that name the youngest fetched block while every FTQ entry but
+  // at most one is live, and the cycles until their target's first micro-op is offered. Class 0
+  // names an entry with a free one behind it, class 1 the last entry, which fetch takes only as
+  // the target of an earlier redirect and whose own target waits for a commit.
+  localparam longint unsigned STALL_UC_LIMIT = 4;
+  localparam longint unsigned STALL_IC_LIMIT = 8;
+  longint unsigned stall_redirects[2];
+  longint unsigned stall_latency_count[2][2];
+  longint unsigned stall_latency_max[2][2];
+  logic stall_latency_open;
+  int unsigned stall_class;
+  longint unsigned stall_latency_start;
+  logic [63:0] stall_latency_target;
+  knp_ftq_idx_t stall_latency_idx;
+  knp_ftq_ptr_t ftq_live;
+  knp_ftq_idx_t named_distance;
+  initial begin
+    stall_latency_open = 1'b0;
+    foreach (stall_redirects[c]) begin
+      stall_redirects[c] = 0;
+      foreach (stall_latency_count[c][k]) begin
+        stall_latency_count[c][k] = 0;
+        stall_latency_max[c][k]   = 0;
+      end
+    end
+  end
+  assign ftq_live = dut.u_ftq.wr_ptr_r - dut.u_ftq.commit_ptr_r;
+  assign named_distance = redirect.ftq_idx - dut.u_ftq.commit_ptr_r[FTQ_IDX_W-1:0];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stall_latency_open = 1'b0;
+    end else begin
+      if (stall_latency_open && uop_valid) begin
+        for (int lane = 0; lane < OUT_WIDTH; lane++) begin
+          int source;
+          if (!stall_latency_open || !uop_lane_valid[lane]) continue;
+          if (uop[lane].pc != stall_latency_target || uop[lane].ftq_idx != stall_latency_idx)
+            continue;
+          source = int'(uop[lane].src_uc);
+          stall_latency_open = 1'b0;
+          stall_latency_count[stall_class][source]++;
+          if (cycle - stall_latency_start > stall_latency_max[stall_class][source])
+            stall_latency_max[stall_class][source] = cycle - stall_latency_start;
+        end
+      end
+      if (redirect_valid) begin
+        stall_latency_open = 1'b0;
+        if (backend.stall_active && int'(ftq_live) >= FTQ_DEPTH - 1 &&
+            knp_ftq_idx_t'(redirect.ftq_idx + 1) == dut.u_ftq.fetch_ptr_r[FTQ_IDX_W-1:0]) begin
+          stall_class = int'(named_distance) == FTQ_DEPTH - 1 ? 1 : 0;
+          stall_redirects[stall_class]++;
+          stall_latency_open   = 1'b1;
+          stall_latency_start  = cycle;
+          stall_latency_target = redirect.target;
+          stall_latency_idx    = knp_ftq_idx_t'(redirect.ftq_idx + 1);
+        end
+      end
+    end
+  end
+
+  function automatic logic stall_report();
+    logic pass;
+    pass = 1'b1;
+    $display(
+        "redirects on the youngest fetched block in a commit stall with the FTQ full: %0d with an entry free behind it, %0d on the last entry",
+        stall_redirects[0], stall_redirects[1]);
+    for (int source = 0; source < 2; source++) begin
+      string name;
+      longint unsigned limit;
+      name  = source == 1 ? "uc_hit" : "icache_hit";
+      limit = source == 1 ? STALL_UC_LIMIT : STALL_IC_LIMIT;
+      if (stall_latency_count[0][source] != 0) begin
+        $display("FIGURE stall_redirect_to_uop_%s %0d %0d", name, stall_latency_max[0][source],
+                 limit);
+        $display("stall redirects measured on %s: %0d", name, stall_latency_count[0][source]);
+        if (stall_latency_max[0][source] > limit) begin
+          $display("FAIL redirect in a commit stall above %0d cycles on %s", limit, name);
+          pass = 1'b0;
+        end
+      end
+      if (stall_latency_count[1][source] != 0) begin
+        $display("FIGURE stall_last_entry_redirect_to_uop_%s %0d -", name,
+                 stall_latency_max[1][source]);
+        $display("stall redirects on the last entry measured on %s: %0d", name,
+                 stall_latency_count[1][source]);
+      end
+    end
+    pass &= cover_point(
+        "redirects on the youngest block of a full FTQ in a commit stall",
+        stall_redirects[0],
+        "min_stall_redirects"
+    );
+    pass &= cover_point(
+        "of them measured on a micro-op cache hit",
+        stall_latency_count[0][1],
+        "min_stall_latency_uc"
+    );
+    pass &= cover_point(
+        "of them measured on an i-cache hit", stall_latency_count[0][0], "min_stall_latency_ic"
+    );
+    return pass;
+  endfunction
+
   // the back end's events, with the conditional mispredicts split by the source model
   always_comb begin
     events = backend_events;
@@ -307,6 +424,9 @@ module tb_top;
     events.misp_cond_bim = dir_src.count[DIR_BIM];
     events.misp_cond_perc = dir_src.count[DIR_PERC];
     events.misp_cond_none = dir_src.count[DIR_NONE];
+    events.drop_btb = drops_btb;
+    events.drop_perc = 64'(perc_model.n_dropped);
+    events.drop_ind = drops_ind;
   end
 
   // micro-op cache contents, watched inside the front end
@@ -574,6 +694,7 @@ module tb_top;
       end
 `ifndef KNP_NETLIST
       if (!uc_model.report()) covers_met = 1'b0;
+      if (!stall_report()) covers_met = 1'b0;
 `endif
       if (!figures.report()) covers_met = 1'b0;
       if (backend.report() && covers_met) $display("PASS");

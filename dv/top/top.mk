@@ -3,7 +3,7 @@ TOP_BASE_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls
 	top_noncanon top_regs
 PRED_TESTS := top_copy40 top_copy40_fixed top_perc_theta top_perc_toggle top_perc_flush top_pred_off \
 	top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode top_ind_pattern \
-	top_far_targets
+	top_far_targets top_cold_btb top_commit_stall top_commit_stall_nouc
 VM_TESTS := top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_tor
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_b2b top_uc_smc top_uc_sfence top_uc_flush \
 	top_uc_straddle top_uc_collide top_uc_fuse_split
@@ -79,6 +79,7 @@ PROG_top_uc_b2b     := uc_b2b
 PROG_top_uc_smc     := uc_smc
 PROG_top_uc_sfence  := uc_sfence
 PROG_top_uc_fuse_split := uc_fuse_split
+PROG_top_commit_stall := commit_stall
 
 # tests that share another test's program and trace
 SHARED_top_uc_redirect_l0off := top_uc_redirect
@@ -87,6 +88,7 @@ SHARED_top_stream_pf_fast := top_stream_pf
 SHARED_top_uc_flush    := top_calls
 SHARED_top_uc_straddle := top_straddle
 SHARED_top_uc_collide  := top_branches
+SHARED_top_commit_stall_nouc := top_commit_stall
 $(foreach t,$(TOP_BASE_TESTS),$(eval SHARED_$(t)_nouc := $(t)))
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
@@ -142,6 +144,16 @@ ARGS_top_vm_fault   := +min_faults=21 +min_upper_faults=6 +min_walks=10
 ARGS_top_vm_walk    := +ptw_latency=300 +min_fences_in_walk=12 +min_sfence_vma=32 +min_walks=32
 ARGS_top_pmp_tor    := +min_faults=15 +min_upper_faults=3
 ARGS_top_perc_flush := +pred_flush_every=1500 +min_pred_flushes=5 +min_mispredicts=100
+# cold code behind a back end that commits at full rate, and commit stalls of 200 cycles that
+# start at every block of a 40-block loop in turn
+ARGS_top_cold_btb   := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
+	+commit_delay_min=1 +commit_delay_max=1 +commit_refused_figure=cold_commit_refused_cycles \
+	+apb_final
+STALL_BACKEND := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 +commit_delay_min=4 \
+	+commit_delay_max=8 +commit_stall=200 +commit_stall_phases=40 +min_commit_stalls=150 \
+	+min_stall_redirects=2 +commit_refused_figure=stall_commit_refused_cycles
+ARGS_top_commit_stall := $(STALL_BACKEND) +min_stall_latency_uc=1
+ARGS_top_commit_stall_nouc := $(STALL_BACKEND) +min_stall_latency_ic=1 +apb_ctrl=5f
 
 # micro-op cache tests, which need knp_uc and its line monitor
 UC_COVER := +min_uc_lines=1 +min_uc_uops=1
@@ -204,6 +216,13 @@ $(PROG_BUILD)/%/branches.S: $(CASES)/gen_branches.py
 	python3 $< --seed $(GEN_SEED_$*) > $@
 
 $(foreach t,$(GEN_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/branches.S))
+
+# cold straight-line program
+$(PROG_BUILD)/top_cold_btb/cold.S: $(CASES)/gen_cold.py
+	@mkdir -p $(@D)
+	python3 $< --blocks 1500 --passes 2 > $@
+
+$(PROG_BUILD)/top_cold_btb/prog.elf: $(PROG_BUILD)/top_cold_btb/cold.S
 
 # copy-40 program of each test
 COPY_VARIANT_top_copy40 := random
@@ -284,11 +303,11 @@ ARGS_top_random_vm_stress = $(ARGS_top_random_stress) $(RANDOM_VM_COVER)
 define TOP_PROG
 $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S
 endef
-$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(RAS_GEN_TESTS) $(RANDOM_TESTS),$(TOP_TESTS)),$(if $(PROG_$(t)),$(eval $(call TOP_PROG,$(t)))))
+$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(RAS_GEN_TESTS) $(RANDOM_TESTS) top_cold_btb,$(TOP_TESTS)),$(if $(PROG_$(t)),$(eval $(call TOP_PROG,$(t)))))
 
 # labels that bound measured windows and slow lines, and a supervisor entry
 $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
-	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream|lat|uc_loop[0-9])_(lo|hi)$$/ \
+	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream|lat|cold|stall|uc_loop[0-9])_(lo|hi)$$/ \
 		{printf "+%s=%s ", $$3, $$1} $$3 == "s_main" {printf "+boot_addr=%s ", $$1} \
 		$$3 == "copy_branch" {printf "+copy_pc=%s ", $$1} \
 		$$3 == "ras_warm" {printf "+ras_warm=%s ", $$1} $$3 == "ind_site" {printf "+ind_pc=%s ", $$1} \

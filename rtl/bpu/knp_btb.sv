@@ -35,7 +35,8 @@ module knp_btb
     // l1 training
     input  logic           i_train_valid,
     output logic           o_train_ready,
-    input  knp_btb_train_t i_train
+    input  knp_btb_train_t i_train,
+    output logic           o_train_drop
 );
 
   logic                          train_req;
@@ -95,6 +96,7 @@ module knp_btb
       .i_train_valid(i_train_valid),
       .o_train_ready(o_train_ready),
       .i_train      (i_train),
+      .o_train_drop (o_train_drop),
       .o_req        (train_req),
       .o_we         (train_we),
       .o_force      (train_force),

@@ -11,6 +11,7 @@ module knp_btb_train
     input  logic           i_train_valid,
     output logic           o_train_ready,
     input  knp_btb_train_t i_train,
+    output logic           o_train_drop,
 
     // l1 ram access
     output logic                          o_req,
@@ -141,10 +142,11 @@ module knp_btb_train
       (i_train.meta.hit ? (i_train.meta.straddle != in_work.straddle) : in_work.straddle);
   assign in_change = (|in_ctr_moves) || in_slot_change || in_straddle_change;
 
-  // Requests that change nothing are taken and dropped here, also while the queue is full, so a
-  // full queue holds only the commits that need it.
-  assign o_train_ready = i_rst_n && (queue_ready || !in_change);
+  // Every request is taken out of reset. A change that finds the queue full is dropped and
+  // counted, because holding commit for it would slow retirement to the rate of the engine.
+  assign o_train_ready = i_rst_n;
   assign queue_push = i_train_valid && queue_ready && in_change;
+  assign o_train_drop = i_rst_n && i_train_valid && !queue_ready && in_change;
 
   knp_fifo #(
       .DEPTH(TRAIN_QUEUE_DEPTH),
@@ -293,7 +295,8 @@ module knp_btb_train
   assign o_way = wr_way_r;
   assign o_entry = wr_entry_r;
 
-  // wait for an idle s0 cycle, then force one
+  // Wait for an idle s0 cycle, then force one. A full queue drops changes rather than forcing its
+  // accesses at once, which delayed redirect targets past the latency limits.
   knp_train_force #(
       .FORCE_WAIT(FORCE_WAIT)
   ) u_force (
@@ -325,20 +328,18 @@ module knp_btb_train
     end
   end
 
-  a_train_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_train_valid && !o_train_ready) |=> (i_train_valid && $stable(
-      i_train
-  )));
-
   a_access_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> queue_valid);
 
   a_push_only_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> in_change);
 
-  a_full_holds_only_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_train_ready |-> in_change);
+  a_drop_only_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_train_drop |-> (i_train_valid && in_change && !queue_ready && !queue_push));
+
+  a_never_holds :
+  assert property (@(posedge i_clk) o_train_ready == i_rst_n);
 
   a_force_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_force |-> i_grant);

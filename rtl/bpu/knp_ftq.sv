@@ -69,6 +69,7 @@ module knp_ftq
     output logic           o_ind_train_valid,
     output knp_ind_train_t o_ind_train,
     input  logic           i_ind_train_ready,
+    output logic           o_ind_train_drop,
 
     // bpu block write in s1
     input  logic                         i_wr_valid,
@@ -123,12 +124,10 @@ module knp_ftq
   // all entries are used, as two extra pointer bits let ptr_younger read a distance of 32 correctly
   localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
 
-  // Within HOLD_KEEP cycles of a held commit, prediction and predecode overrides leave the last
-  // entry free. A commit held by a training queue can let the FTQ fill with blocks that have
-  // executed, and the target of a back-end redirect on the youngest of them must still find room
-  // in S0.
-  localparam int unsigned HOLD_KEEP = 31;
-  localparam int unsigned HOLD_W = $clog2(HOLD_KEEP + 1);
+  // Fetch stops one entry short of a full queue unless the block is the target of a back-end
+  // redirect. The back end can then name only an entry with a free one behind it, so a redirect
+  // never waits for a commit while commit stalls with the queue full.
+  localparam int unsigned FETCH_AHEAD = FTQ_DEPTH - 1;
 
   typedef logic [FTQ_IDX_W-1:0] idx_t;
 
@@ -190,11 +189,8 @@ module knp_ftq
   knp_flush_t                     squash_r;
   knp_ftq_ptr_t                   cut_ptr;
   idx_t                           cut_idx;
-  logic                           btb_train_ok;
-  logic           [   HOLD_W-1:0] hold_age_r;
-  knp_ftq_ptr_t                   predict_limit;
   logic                           perc_train_ok;
-  logic                           ind_train_ok;
+  logic                           ind_free;
   logic                           target_ok;
   logic                           ind_need;
   logic                           ind_pend_r;
@@ -206,6 +202,10 @@ module knp_ftq
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                           bypass;
+  logic                           fetch_last;
+  logic                           fetch_lead;
+  logic                           lead_valid_r;
+  knp_ftq_ptr_t                   lead_ptr_r;
   logic                           fetch_fire;
   idx_t                           fetch_idx;
   idx_t                           wr_idx;
@@ -355,7 +355,10 @@ module knp_ftq
 
   // fetch request, bypassing the block written this cycle
   assign bypass = (fetch_ptr_r == wr_ptr_r);
-  assign o_fetch_valid = i_rst_n && !cut_any && !squash_r.valid && (!bypass || i_wr_valid);
+  assign fetch_last = (FTQ_PTR_W'(fetch_ptr_r - commit_ptr_r) >= FTQ_PTR_W'(FETCH_AHEAD));
+  assign fetch_lead = lead_valid_r && (fetch_ptr_r == lead_ptr_r);
+  assign o_fetch_valid = i_rst_n && !cut_any && !squash_r.valid && (!bypass || i_wr_valid) &&
+      (!fetch_last || fetch_lead);
   always_comb begin
     if (bypass) begin
       o_fetch.ptr   = wr_ptr_r;
@@ -375,18 +378,15 @@ module knp_ftq
   assign o_final_ptr_nxt = queue_final_nxt;
   assign o_wr_ptr = wr_ptr_r;
 
-  // Commit and training, offered to both trainers and taken by both in one cycle. An indirect
-  // request waits in its own register. A trainer is ready for every request that it would drop,
-  // so a full queue holds only the commits that need it, and an empty record needs neither.
-  assign btb_train_ok = i_commit.empty || i_btb_train_ready;
+  // Commit and training. The BTB takes every request and drops a change that finds its queue
+  // full. The perceptron does the same except during its clear sweep, when a full queue holds the
+  // commit. An indirect request that finds the register busy is dropped.
   assign perc_train_ok = i_commit.empty || i_perc_train_ready;
-  assign ind_train_ok = !ind_pend_r || i_ind_train_ready;
-  assign o_commit_ready = i_rst_n && btb_train_ok && perc_train_ok && ind_train_ok;
+  assign o_commit_ready = i_rst_n && perc_train_ok;
   assign commit_fire = i_commit_valid && o_commit_ready;
-  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && perc_train_ok &&
-      ind_train_ok;
-  assign o_perc_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && btb_train_ok &&
-      ind_train_ok && perc_r[commit_idx].valid;
+  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && perc_train_ok;
+  assign o_perc_train_valid = i_rst_n && i_commit_valid && !i_commit.empty &&
+      perc_r[commit_idx].valid;
   assign commit_meta = meta_r[commit_idx];
 
   // the branches of the l1 slots that executed, as the bimodal counters see them
@@ -426,21 +426,13 @@ module knp_ftq
                                                            i_commit.cfi == CFI_CALL_IND) &&
       (!commit_ind_meta.hit || ind_wrong_r[commit_idx]);
 
-  // cycles since a training queue last held a commit
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_age_r <= '0;
-    end else if (i_commit_valid && !o_commit_ready) begin
-      hold_age_r <= HOLD_W'(HOLD_KEEP);
-    end else if (hold_age_r != '0) begin
-      hold_age_r <= hold_age_r - 1'b1;
-    end
-  end
+  assign ind_free = !ind_pend_r || i_ind_train_ready;
+  assign o_ind_train_drop = commit_fire && ind_need && !ind_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ind_pend_r <= 1'b0;
-    end else if (commit_fire && ind_need) begin
+    end else if (commit_fire && ind_need && ind_free) begin
       ind_pend_r <= 1'b1;
     end else if (i_ind_train_ready) begin
       ind_pend_r <= 1'b0;
@@ -448,7 +440,7 @@ module knp_ftq
   end
 
   always_ff @(posedge i_clk) begin
-    if (commit_fire && ind_need) begin
+    if (commit_fire && ind_need && ind_free) begin
       ind_req_r.meta <= commit_ind_meta;
       ind_req_r.mispredict <= ind_wrong_r[commit_idx];
       ind_req_r.target_ok <= target_ok;
@@ -487,9 +479,8 @@ module knp_ftq
 
   // the block in s1 counts as written even if s2 squashes it, which keeps the l1 compare out of
   // the s0 enable at the cost of one entry in that cycle
-  assign predict_limit = FTQ_PTR_W'(FTQ_USABLE) - FTQ_PTR_W'(hold_age_r != '0);
-  assign room_seq = (FTQ_PTR_W'(wr_ptr_r + 1'b1 - commit_ptr_r) < predict_limit);
-  assign room_pd = (FTQ_PTR_W'(pd_ptr + 1'b1 - commit_ptr_r) < predict_limit);
+  assign room_seq = (FTQ_PTR_W'(wr_ptr_r + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE));
+  assign room_pd = (FTQ_PTR_W'(pd_ptr + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE));
 
   // A back-end redirect leaves no room only when it names the entry before the commit pointer.
   // That is compared at the port index to keep the pointer adder out of the s0 enable.
@@ -561,6 +552,19 @@ module knp_ftq
       // checked by assertions only
       if (i_wr_valid) ckpt_seen_r[wr_idx] <= 1'b0;
       if (i_s2_live) ckpt_seen_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // target of the latest back-end redirect, which fetch may take as the last entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_valid_r <= 1'b0;
+      lead_ptr_r   <= '0;
+    end else if (i_redirect_valid) begin
+      lead_valid_r <= 1'b1;
+      lead_ptr_r   <= redirect_ptr + 1'b1;
+    end else if (pd_valid || commit_fire) begin
+      lead_valid_r <= 1'b0;
     end
   end
 
@@ -736,7 +740,7 @@ module knp_ftq
 
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_room == (occupancy_nxt < (i_redirect_valid ? FTQ_PTR_W'(FTQ_USABLE) : predict_limit)));
+      o_room == (occupancy_nxt < FTQ_PTR_W'(FTQ_USABLE)));
 
   a_redirect_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -750,7 +754,26 @@ module knp_ftq
 
   a_ind_train_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (commit_fire && ind_need) |-> (!ind_pend_r || i_ind_train_ready));
+      (commit_fire && ind_need && !o_ind_train_drop) |-> (!ind_pend_r || i_ind_train_ready));
+
+  // only the perceptron, in its clear sweep, may hold a commit
+  a_commit_held_by_perc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_commit_valid && !o_commit_ready) |-> (!i_commit.empty && !i_perc_train_ready));
+
+  a_btb_never_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_btb_train_valid |-> i_btb_train_ready);
+
+  a_fetch_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fetch_valid |-> (FTQ_PTR_W'(fetch_ptr_r - commit_ptr_r) < FTQ_PTR_W'(FETCH_AHEAD) ||
+                         fetch_lead));
+
+  // every redirect but one on a redirect target at the last entry leaves room for its target
+  a_redirect_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_redirect_valid && fetched_r[redirect_idx]) |->
+      (room_redirect || redirect_ptr == lead_ptr_r));
 
 `endif
 

@@ -25,6 +25,7 @@ module knp_perc
     input  logic            i_train_valid,
     output logic            o_train_ready,
     input  knp_perc_train_t i_train,
+    output logic            o_train_drop,
 
     // monitor
     output logic                o_mon_sweep,
@@ -129,8 +130,7 @@ module knp_perc
       .o_force   (force_waited)
   );
 
-  // A full queue holds the FTQ commits that update, so its accesses are forced without the wait.
-  // Waiting there lets the FTQ fill behind a held commit, and a redirect then finds no room for S0.
+  // A full queue drops updates, so its accesses are forced without the wait.
   assign force_full  = train_req && !queue_ready && !i_s0_redirect;
   assign train_force = force_waited || force_full;
   assign train_grant = train_req && !sweep_r && (!i_s0_valid || train_force);
@@ -236,10 +236,11 @@ module knp_perc
     in_work.taken = i_train.taken;
   end
 
-  // Requests that update nothing are taken and dropped here, also while the queue is full, so a
-  // full queue holds only the commits that need it.
-  assign o_train_ready = i_rst_n && (queue_ready || !(|in_update));
+  // Outside the sweep every request is taken, and an update that finds the queue full is dropped
+  // and counted. During the sweep the queue does not drain, so a full queue holds an update there.
+  assign o_train_ready = i_rst_n && (!sweep_r || queue_ready || !(|in_update));
   assign queue_push = i_train_valid && queue_ready && (|in_update);
+  assign o_train_drop = i_train_valid && o_train_ready && !queue_ready && (|in_update);
 
   knp_fifo #(
       .DEPTH(PERC_QUEUE_DEPTH),
@@ -350,8 +351,13 @@ module knp_perc
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (train_grant && state_r == ST_READ) |=> (state_r == ST_ROW));
 
-  a_full_holds_only_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_train_ready |-> (|in_update));
+  a_holds_only_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_train_ready |-> (sweep_r && !queue_ready && (|in_update)));
+
+  a_drop_only_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_train_drop |-> (!sweep_r && !queue_ready && !queue_push));
 
   a_train_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -41,7 +41,10 @@ module knp_regs
     input logic                          i_uc_miss,
     input logic                          i_itlb_miss,
     input logic                          i_pf_issued,
-    input logic          [          1:0] i_pf_used
+    input logic          [          1:0] i_pf_used,
+    input logic                          i_btb_train_drop,
+    input logic                          i_perc_train_drop,
+    input logic                          i_ind_train_drop
 );
 
   // register map
@@ -63,7 +66,7 @@ module knp_regs
   localparam int unsigned EVCTL_FREEZE = 1;
 
   // counters
-  localparam int unsigned COUNTERS = 16;
+  localparam int unsigned COUNTERS = 19;
   localparam int unsigned COUNTER_BYTES = 8;
   localparam int unsigned INDEX_W = $clog2(COUNTERS);
   localparam int unsigned INC_W = $clog2(OUT_WIDTH + 1);
@@ -84,7 +87,10 @@ module knp_regs
     EV_MISP_COND_L0,
     EV_MISP_COND_BIM,
     EV_MISP_COND_PERC,
-    EV_MISP_COND_NONE
+    EV_MISP_COND_NONE,
+    EV_DROP_BTB,
+    EV_DROP_PERC,
+    EV_DROP_IND
   } event_e;
 
   typedef logic [INC_W-1:0] inc_t;
@@ -224,6 +230,9 @@ module knp_regs
     event_count[EV_ITLB_MISS] = inc_t'(i_itlb_miss);
     event_count[EV_PF_ISSUED] = inc_t'(i_pf_issued);
     event_count[EV_PF_USED]   = inc_t'(i_pf_used);
+    event_count[EV_DROP_BTB]  = inc_t'(i_btb_train_drop);
+    event_count[EV_DROP_PERC] = inc_t'(i_perc_train_drop);
+    event_count[EV_DROP_IND]  = inc_t'(i_ind_train_drop);
   end
 
   // counter update

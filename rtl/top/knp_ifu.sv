@@ -96,6 +96,9 @@ module knp_ifu
   knp_pred_t                                      l0_wr_pred;
   logic                                           train_valid;
   logic                                           train_ready;
+  logic                                           btb_train_drop;
+  logic                                           perc_train_drop;
+  logic                                           ind_train_drop;
   knp_btb_train_t                                 train;
   logic                [           XLEN-VA_W-1:0] pc_hi;
 
@@ -283,7 +286,8 @@ module knp_ifu
       .i_l0_wr_pred (l0_wr_pred),
       .i_train_valid(train_valid),
       .o_train_ready(train_ready),
-      .i_train      (train)
+      .i_train      (train),
+      .o_train_drop (btb_train_drop)
   );
 
   knp_perc u_perc (
@@ -306,6 +310,7 @@ module knp_ifu
       .i_train_valid    (perc_train_valid),
       .o_train_ready    (perc_train_ready),
       .i_train          (perc_train),
+      .o_train_drop     (perc_train_drop),
       .o_mon_sweep      (perc_mon_sweep),
       .o_mon_read_valid (perc_mon_read_valid),
       .o_mon_read_idx   (perc_mon_read_idx),
@@ -472,6 +477,7 @@ module knp_ifu
       .o_ind_train_valid  (ind_train_valid),
       .o_ind_train        (ind_train),
       .i_ind_train_ready  (ind_train_ready),
+      .o_ind_train_drop   (ind_train_drop),
       .i_wr_valid         (wr_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
@@ -726,7 +732,10 @@ module knp_ifu
       .i_uc_miss        (uc_miss),
       .i_itlb_miss      (itlb_miss),
       .i_pf_issued      (pf_issued),
-      .i_pf_used        (pf_used)
+      .i_pf_used        (pf_used),
+      .i_btb_train_drop (btb_train_drop),
+      .i_perc_train_drop(perc_train_drop),
+      .i_ind_train_drop (ind_train_drop)
   );
 
   for (genvar lane = 0; lane < OUT_WIDTH; lane++) begin : g_src
@@ -739,5 +748,10 @@ module knp_ifu
                     perc_mon_sweep, perc_mon_read_valid, perc_mon_read_idx, perc_mon_pred_valid,
                     perc_mon_pred, perc_mon_train_valid, perc_mon_train, perc_mon_write_valid,
                     perc_mon_write};
+
+  // the commit port takes a record in every cycle outside reset and the perceptron sweep
+  a_commit_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_commit_valid && !o_commit_ready) |-> perc_mon_sweep);
 
 endmodule

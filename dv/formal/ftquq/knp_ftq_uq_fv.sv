@@ -309,6 +309,7 @@ module knp_ftq_uq_fv
       .o_ind_train_valid  (),
       .o_ind_train        (),
       .i_ind_train_ready  (i_train_ready[2]),
+      .o_ind_train_drop   (),
       .i_wr_valid         (wr_valid),
       .i_wr_start         ('0),
       .i_wr_bad           (1'b0),
@@ -587,18 +588,24 @@ module knp_ftq_uq_fv
   logic                ready_stall;
   logic  [STREAMS-1:0] stream_stall;
   logic                fetch_stall;
+  logic                commit_stall;
   logic                unfair;
   wait_t               ready_wait_r;
   wait_t [STREAMS-1:0] stream_wait_r;
   wait_t               fetch_wait_r;
+  wait_t               commit_wait_r;
 
   assign ready_stall  = out_valid && !i_ready;
   assign stream_stall = busy & ~stream_valid;
   assign fetch_stall  = fetch_valid && !fetch_ready && (busy != '1);
 
+  // fetch offers the last entry only after a commit, so a delivered block must be committed
+  assign commit_stall = commit_final && commit_delivered && !(commit_valid && commit_ready);
+
   always_comb begin
     unfair = ready_stall && 32'(ready_wait_r) + 1 >= READY_WAIT;
     unfair = unfair || (fetch_stall && 32'(fetch_wait_r) + 1 >= OFFER_WAIT);
+    unfair = unfair || (commit_stall && 32'(commit_wait_r) + 1 >= READY_WAIT);
     for (int unsigned s = 0; s < STREAMS; s++) begin
       if (stream_stall[s] && 32'(stream_wait_r[s]) + 1 >= OFFER_WAIT) unfair = 1'b1;
     end
@@ -610,8 +617,10 @@ module knp_ftq_uq_fv
       ready_wait_r  <= '0;
       stream_wait_r <= '0;
       fetch_wait_r  <= '0;
+      commit_wait_r <= '0;
     end else begin
-      ready_wait_r <= ready_stall && 32'(ready_wait_r) < READY_WAIT ? ready_wait_r + 1'b1 : '0;
+      ready_wait_r  <= ready_stall && 32'(ready_wait_r) < READY_WAIT ? ready_wait_r + 1'b1 : '0;
+      commit_wait_r <= commit_stall && 32'(commit_wait_r) < READY_WAIT ? commit_wait_r + 1'b1 : '0;
       for (int unsigned s = 0; s < STREAMS; s++) begin
         stream_wait_r[s] <= (stream_stall[s] && 32'(stream_wait_r[s]) < OFFER_WAIT) ?
             stream_wait_r[s] + 1'b1 : '0;

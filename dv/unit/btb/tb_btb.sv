@@ -29,6 +29,7 @@ module tb_btb;
   knp_pred_t      l0_wr_pred;
   logic           train_valid;
   logic           train_ready;
+  logic           train_drop;
   knp_btb_train_t train;
 
   knp_btb dut (
@@ -56,7 +57,8 @@ module tb_btb;
       .i_l0_wr_pred (l0_wr_pred),
       .i_train_valid(train_valid),
       .o_train_ready(train_ready),
-      .i_train      (train)
+      .i_train      (train),
+      .o_train_drop (train_drop)
   );
 
   // ram port probes
@@ -86,6 +88,10 @@ module tb_btb;
   lookup_m        pipe                  [2];
   knp_btb_train_t train_q               [$];
   knp_btb_train_t work_q                [$];
+  // training queue occupancy as the engine pops it, and cycles of pops still to come
+  int             queue_count;
+  longint         queue_pop_at          [$];
+  int             drops = 0;
   rmw_m           write_pending         [$];
   int             errors = 0;
   int             cycle = 0;
@@ -204,18 +210,23 @@ module tb_btb;
     bit        wr;
     bit        train_rd;
     bit        train_access;
+    int        count_now;
+    int        pops;
 
     if (!rst_n) begin
       model.reset();
       pipe[0].valid = 0;
       pipe[1].valid = 0;
       work_q.delete();
+      queue_count = 0;
+      queue_pop_at.delete();
       write_pending.delete();
       train_q.delete();
       idle_wait  = 0;
       last_block = 0;
       was_reset  = 1;
       if (train_ready) fail("train ready in reset");
+      if (train_drop) fail("train drop in reset");
       if (s0_block) fail("s0 blocked in reset");
       return;
     end
@@ -283,6 +294,7 @@ module tb_btb;
         r = model.modify(work_q.pop_front());
         if (ram_addr !== 10'(r.set)) fail("training read of the wrong set");
         if (r.write) write_pending.push_back(r);
+        else queue_pop_at.push_back(cycle + 2);
       end
       train_ram_cycles++;
     end
@@ -295,6 +307,7 @@ module tb_btb;
         if (ram_we !== 4'(1 << r.way))
           fail($sformatf("training write way %b expected %0d", ram_we, r.way));
         model.apply(r);
+        queue_pop_at.push_back(cycle);
         writes++;
         if (r.evict) evictions++;
       end
@@ -319,15 +332,35 @@ module tb_btb;
       idle_wait = 0;
     end
 
-    // training handshake
+    // Training handshake. Every request is taken, and a change that finds the queue full is
+    // dropped.
+    count_now = queue_count;
+    if (!train_ready) fail("train not ready out of reset");
+    if (train_drop && !train_valid) fail("train drop without a request");
     if (train_valid && train_ready) begin
+      bit change;
+      bit full;
       requests++;
-      if (btb_model::decide(train)) begin
+      change = btb_model::decide(train);
+      full   = count_now >= knp_btb_pkg::TRAIN_QUEUE_DEPTH;
+      if (train_drop != (change && full))
+        fail($sformatf(
+             "train drop %0d with change %0d and %0d queued", train_drop, change, count_now));
+      if (change && full) begin
+        drops++;
+      end else if (change) begin
         work_q.push_back(train);
+        queue_count++;
         changes++;
       end
       void'(train_q.pop_front());
     end
+    pops = 0;
+    while (queue_pop_at.size() != 0 && queue_pop_at[0] <= cycle) begin
+      void'(queue_pop_at.pop_front());
+      pops++;
+    end
+    queue_count -= pops;
 
     model.tick();
     was_reset = 0;
@@ -1044,8 +1077,10 @@ module tb_btb;
     test_random(3000, 1);
     test_disabled();
 
-    $display("lookups %0d, l1 hits %0d, requests %0d, changes %0d, writes %0d, evictions %0d",
-             lookups, l1_hits, requests, changes, writes, evictions);
+    $display(
+        "lookups %0d, l1 hits %0d, requests %0d, changes %0d, dropped %0d, writes %0d, evictions %0d",
+        lookups, l1_hits, requests, changes, drops, writes, evictions);
+    if (drops == 0) fail("no change dropped at a full queue");
     $display("training ram cycles %0d, forced cycles %0d, longest wait %0d", train_ram_cycles,
              forced, max_wait);
     if (changes == 0 || writes == 0 || l1_hits == 0 || l0_hits == 0 || evictions == 0)

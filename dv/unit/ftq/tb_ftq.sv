@@ -19,6 +19,7 @@ module tb_ftq;
   int unsigned seed = 1;
   int unsigned fetch_ready_pct = 80;
   int unsigned be_stall_pct = 20;
+  int unsigned perc_hold_pct = 0;
   int unsigned exc_pct = 0;
   int unsigned fence_pct = 0;
   int unsigned commit_delay_max = 3;
@@ -108,6 +109,8 @@ module tb_ftq;
   knp_ind_meta_t s2_ind_meta;
   logic ind_train_valid;
   logic ind_train_ready;
+  logic ind_train_drop;
+  logic perc_ready;
   knp_ind_train_t ind_train;
   logic ind_s0_valid;
   knp_phist_t ind_s0_phist;
@@ -144,6 +147,7 @@ module tb_ftq;
   logic train_valid;
   knp_btb_train_t train;
   logic train_ready;
+  logic train_drop;
 
   knp_bpu u_bpu (
       .i_clk             (clk),
@@ -264,10 +268,11 @@ module tb_ftq;
       .i_btb_train_ready  (train_ready),
       .o_perc_train_valid (perc_train_valid),
       .o_perc_train       (perc_train),
-      .i_perc_train_ready (1'b1),
+      .i_perc_train_ready (perc_ready),
       .o_ind_train_valid  (ind_train_valid),
       .o_ind_train        (ind_train),
       .i_ind_train_ready  (ind_train_ready),
+      .o_ind_train_drop   (ind_train_drop),
       .i_wr_valid         (wr_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
@@ -365,7 +370,8 @@ module tb_ftq;
       .i_l0_wr_pred (l0_wr_pred),
       .i_train_valid(train_valid),
       .o_train_ready(train_ready),
-      .i_train      (train)
+      .i_train      (train),
+      .o_train_drop (train_drop)
   );
 
   // random numbers
@@ -666,6 +672,9 @@ module tb_ftq;
   } ind_exp_t;
   ind_exp_t ind_q[$];
   longint n_ind_train = 0;
+  longint n_ind_drop = 0;
+  longint n_fetch_last = 0;
+  bit lead_valid = 0;
 
   function automatic ind_exp_t ind_expect(knp_vaddr_t pc, logic [15:0] h, logic [XLEN-1:0] target,
                                           bit target_ok);
@@ -706,6 +715,7 @@ module tb_ftq;
     squash_pend = '0;
     exp_wr_ptr = '0;
     exp_commit_ptr = '0;
+    lead_valid = 0;
     exp_pc_hi = boot_addr[63:48];
     exp_start = boot_addr[47:0];
     exp_bad = 0;
@@ -996,6 +1006,7 @@ module tb_ftq;
     drive_pdv = 0;
     drive_cv = 0;
     fetch_ready = chance(fetch_ready_pct);
+    perc_ready = !chance(perc_hold_pct);
 
     if (rq.size() > 0 && cycle >= rq_at[0]) begin
       drive_rv = 1;
@@ -1110,9 +1121,11 @@ module tb_ftq;
       redirect_next_ptr = e_ptr + 1'b1;
       redirect_older_live = int'(FTQ_PTR_W'(e_ptr - exp_commit_ptr));
       redirect_stalled = (btb_ready && s0_block) || !room;
+      lead_valid = 1;
       n_redirect++;
     end else if (drive_pdv) begin
       if (wr_valid || s2_valid) fail("bpu wrote the ftq in a predecode override cycle");
+      lead_valid = 0;
       sh[drive_pd.ptr].pred = drive_pd.pred;
       exp_wr_ptr = drive_pd.ptr + 1'b1;
       exp_start = ref_next(sh[drive_pd.ptr].start, drive_pd.pred, exp_bad);
@@ -1172,6 +1185,15 @@ module tb_ftq;
       dq   = dq.find(x) with (!flush_hits(squash_pend, x.ptr));
     end
 
+    // Fetch stays one entry short of a full queue, except for the target of the latest back-end
+    // redirect while no commit or predecode override has followed it.
+    if (fetch_valid && FTQ_PTR_W'(fetch.ptr - exp_commit_ptr) >= FTQ_PTR_W'(FTQ_DEPTH - 1)) begin
+      if (!lead_valid || fetch.ptr != redirect_next_ptr)
+        fail($sformatf("fetch offered entry %0d, %0d past the commit pointer", fetch.ptr,
+                       FTQ_PTR_W'(fetch.ptr - exp_commit_ptr)));
+      n_fetch_last++;
+    end
+
     // fetch request
     if (fetch_valid && fetch_ready) begin
       if (fetch.ptr != exp_fetch_ptr)
@@ -1212,17 +1234,26 @@ module tb_ftq;
       n_ind_train++;
     end
 
-    // commit and training request
+    // Commit and training request. Only the perceptron may hold a commit, and the BTB request
+    // waits for it. An indirect request that finds the register busy is dropped.
+    if (!drive_cv && ind_train_drop) fail("indirect training dropped without a commit");
     if (drive_cv) begin
       knp_ftq_ptr_t cp;
-      bit ind_free;
+      bit ind_busy;
+      bit ind_commit;
       cp = exp_commit_ptr;
-      ind_free = !ind_train_valid || ind_train_ready;
+      ind_busy = ind_train_valid && !ind_train_ready;
+      ind_commit = commit_ready && !drive_cm.empty && drive_cm.taken &&
+          (drive_cm.cfi == CFI_JUMP_IND || drive_cm.cfi == CFI_CALL_IND);
       if (drive_cm.ftq_idx != cp[4:0]) fail("commit record out of order");
-      if (commit_ready != ((drive_cm.empty || train_ready) && ind_free))
-        fail("commit ready differs from training ready");
-      if (train_valid != (!drive_cm.empty && ind_free))
+      if (commit_ready != (drive_cm.empty || perc_ready))
+        fail("commit ready differs from the perceptron's ready");
+      if (train_valid != (!drive_cm.empty && perc_ready))
         fail("training request without a non-empty commit");
+      if (train_valid && !train_ready) fail("btb training request refused");
+      if (ind_train_drop != (ind_commit && ind_busy))
+        fail($sformatf("indirect drop %b with the register busy %b", ind_train_drop, ind_busy));
+      if (ind_train_drop) n_ind_drop++;
       if (!commit_ready) n_train_stall++;
       if (commit_ready) begin
         if (sh[cp].ck != commit_hist)
@@ -1243,13 +1274,14 @@ module tb_ftq;
                                                           (drive_cm.target[63:47] == '1)) :
                                   (drive_cm.target[63:48] == 0)))
             fail("training target_ok");
-          if (drive_cm.taken && (drive_cm.cfi == CFI_JUMP_IND || drive_cm.cfi == CFI_CALL_IND))
+          if (ind_commit && !ind_busy)
             ind_q.push_back(ind_expect(sh[cp].start, sh[cp].ck.p, drive_cm.target, train.target_ok
                             ));
         end
         void'(cq.pop_front());
         void'(cq_at.pop_front());
         exp_commit_ptr = cp + 1'b1;
+        lead_valid = 0;
         n_commit++;
         last_progress = cycle;
       end
@@ -1409,7 +1441,8 @@ module tb_ftq;
     if (test_name == "ftq_random") test_random();
     else if (test_name == "ftq_directed") test_directed();
     else $fatal(1, "FAIL unknown test %s", test_name);
-    $display("indirect training requests %0d", n_ind_train);
+    $display("indirect training requests %0d, dropped %0d", n_ind_train, n_ind_drop);
+    $display("fetch offers of the last entry %0d", n_fetch_last);
     if (test_name == "ftq_random" && n_ind_train == 0) fail("no indirect training request");
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
     $display("PASS %s", test_name);

@@ -15,7 +15,8 @@ task automatic test_random();
     fetch_ready_pct = (phase % 3 == 0) ? 100 : 60 + (rnd() % 40);
     be_stall_pct = (phase % 4 == 1) ? 70 : 10;
     pd_with_redirect = phase % 2;
-    commit_delay_max = (phase % 4 == 2) ? 40 : 4;
+    commit_delay_max = (phase % 8 == 6) ? 300 : (phase % 4 == 2) ? 40 : 4;
+    perc_hold_pct = (phase % 5 == 3) ? 30 : 0;
     run_cycles(2500);
 
     // back end stalls until the ftq fills
@@ -40,6 +41,7 @@ task automatic test_random();
   require("predecode under a redirect", n_pd_with_redirect);
   require("cycles without ftq room", n_full);
   require("commit backpressure cycles", n_train_stall);
+  require("fetch offers of the last entry", n_fetch_last);
 endtask
 
 // quiet back end for the measurements
@@ -51,6 +53,7 @@ task automatic directed_knobs();
   be_stall_pct = 0;
   commit_delay_max = 0;
   be_hold = 0;
+  perc_hold_pct = 0;
 endtask
 
 // blocks per cycle once warm, with no override or redirect in the window
@@ -218,6 +221,55 @@ task automatic case_redirect_latency();
   $display("  %0d redirects met a btb training cycle or a full ftq and waited", stalled);
   if (lat_list.size() == 0 || worst > 1 || most_older == 0)
     fail($sformatf("redirect latency %0d over %0d redirects", worst, lat_list.size()));
+endtask
+
+// Commits come up to 400 cycles late, so the ftq fills, and fences redirect at random
+// instructions. A redirect that names the youngest fetched block with every other entry live must
+// still see its target fetched in the next cycle.
+task automatic case_stall_redirect();
+  int worst;
+  int full_seen;
+  int waited;
+  int last_seen;
+  int last_waited;
+  enter_reset();
+  clear_program();
+  gen_random_program(0);
+  directed_knobs();
+  fence_pct = 4;
+  commit_delay_max = 400;
+  boot_addr = 64'(BASE);
+  release_reset(3);
+  lat_list.delete();
+  older_list.delete();
+  run_cycles(8000);
+  worst = 0;
+  full_seen = 0;
+  waited = 0;
+  last_seen = 0;
+  last_waited = 0;
+  foreach (lat_list[k]) begin
+    // a redirect on the last entry names the target of an earlier one and may wait for a commit
+    if (older_list[k] == FTQ_DEPTH - 1) begin
+      last_seen++;
+      if (lat_list[k] < 0) last_waited++;
+    end else if (older_list[k] == FTQ_DEPTH - 2) begin
+      full_seen++;
+      if (lat_list[k] < 0) waited++;
+      else if (lat_list[k] > worst) worst = lat_list[k];
+    end
+  end
+  $display("FIGURE stall_redirect_to_fetch_cycles %0d 1 (%0d redirects with %0d older entries live)",
+           worst, full_seen, FTQ_DEPTH - 2);
+  $display("  %0d redirects on the last entry, %0d of them waited for a commit", last_seen,
+           last_waited);
+  if (full_seen == 0 || waited != 0 || worst > 1)
+    fail($sformatf(
+         "redirects with the ftq full: %0d, %0d waited, worst latency %0d",
+         full_seen,
+         waited,
+         worst
+         ));
 endtask
 
 // first fetch after reset, with the btb still sweeping
@@ -445,6 +497,7 @@ task automatic test_directed();
   case_straddler();
   case_page_cut();
   case_redirect_latency();
+  case_stall_redirect();
   case_l1_override();
   case_bad_target();
   case_paged_targets();

@@ -162,6 +162,10 @@ module tb_ftq_uq;
   task automatic keep_fair();
     if (!fair || !rst_n) return;
     if (32'(u_fv.ready_wait_r) + 1 >= READY_WAIT) ready = 1'b1;
+    if (32'(u_fv.commit_wait_r) + 1 >= READY_WAIT) begin
+      commit = 1'b1;
+      train_ready[1] = 1'b1;
+    end
     if (32'(u_fv.stream_wait_r[0]) + 1 >= OFFER_WAIT) dec_valid = 1'b1;
     if (32'(u_fv.stream_wait_r[1]) + 1 >= OFFER_WAIT) uc_valid = 1'b1;
     if (32'(u_fv.fetch_wait_r) + 1 >= OFFER_WAIT && u_fv.busy != '1) begin

@@ -2,7 +2,7 @@ module tb_regs;
   import knp_pkg::*;
 
   localparam int unsigned DUTS = 3;
-  localparam int unsigned COUNTERS = 16;
+  localparam int unsigned COUNTERS = 19;
   localparam int unsigned CYCLE_LIMIT = 400000;
   localparam int unsigned RANDOM_CYCLES = 150000;
   localparam int unsigned LONG_CYCLES = 40000;
@@ -44,6 +44,9 @@ module tb_regs;
   localparam int MISP_COND_BIM = 13;
   localparam int MISP_COND_PERC = 14;
   localparam int MISP_COND_NONE = 15;
+  localparam int DROP_BTB = 16;
+  localparam int DROP_PERC = 17;
+  localparam int DROP_IND = 18;
 
   typedef enum {
     KIND_ID,
@@ -101,6 +104,9 @@ module tb_regs;
   logic                           itlb_miss;
   logic                           pf_issued;
   logic          [           1:0] pf_used;
+  logic                           drop_btb;
+  logic                           drop_perc;
+  logic                           drop_ind;
 
   knp_regs #(
       .COUNTER_LOW_W (FULL_LOW_W),
@@ -132,7 +138,10 @@ module tb_regs;
       .i_uc_miss        (uc_miss),
       .i_itlb_miss      (itlb_miss),
       .i_pf_issued      (pf_issued),
-      .i_pf_used        (pf_used)
+      .i_pf_used        (pf_used),
+      .i_btb_train_drop (drop_btb),
+      .i_perc_train_drop(drop_perc),
+      .i_ind_train_drop (drop_ind)
   );
 
   knp_regs #(
@@ -165,7 +174,10 @@ module tb_regs;
       .i_uc_miss        (uc_miss),
       .i_itlb_miss      (itlb_miss),
       .i_pf_issued      (pf_issued),
-      .i_pf_used        (pf_used)
+      .i_pf_used        (pf_used),
+      .i_btb_train_drop (drop_btb),
+      .i_perc_train_drop(drop_perc),
+      .i_ind_train_drop (drop_ind)
   );
 
   knp_regs #(
@@ -198,7 +210,10 @@ module tb_regs;
       .i_uc_miss        (uc_miss),
       .i_itlb_miss      (itlb_miss),
       .i_pf_issued      (pf_issued),
-      .i_pf_used        (pf_used)
+      .i_pf_used        (pf_used),
+      .i_btb_train_drop (drop_btb),
+      .i_perc_train_drop(drop_perc),
+      .i_ind_train_drop (drop_ind)
   );
 
   // reference model
@@ -323,6 +338,9 @@ module tb_regs;
     events[ITLB_MISS] = 64'(itlb_miss);
     events[PF_ISSUED] = 64'(pf_issued);
     events[PF_USED]   = 64'(pf_used);
+    events[DROP_BTB]  = 64'(drop_btb);
+    events[DROP_PERC] = 64'(drop_perc);
+    events[DROP_IND]  = 64'(drop_ind);
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] expected_read(int dut);
@@ -574,6 +592,9 @@ module tb_regs;
     itlb_miss = dense || ($urandom_range(99) < p_miss);
     pf_issued = dense || ($urandom_range(99) < p_miss);
     pf_used = dense ? 2'd3 : 2'($urandom_range(3));
+    drop_btb = dense || ($urandom_range(99) < p_miss);
+    drop_perc = dense || ($urandom_range(99) < p_miss);
+    drop_ind = dense || ($urandom_range(99) < p_miss);
   endtask
 
   // one cycle: check what the current inputs give, take the edge, drive the next inputs

@@ -60,7 +60,7 @@ the back end in program order.
 | `knp_dec` | 6-wide RV64GC with Zicsr and Zifencei, every compressed encoding, illegal encodings, LUI+ADDI, AUIPC+JALR and SLLI+SRLI fusion | none |
 | `knp_uc` | Micro-op cache, 64 sets by 8 ways by 8 slots, lines of one 32-byte window chaining up to three ways, both windows of a block in one lookup, the aligner's end checks at a hit, builder from the decoder stream, one-cycle invalidation on FENCE.I, flush and I-cache eviction, 64-cycle SFENCE.VMA sweep | data and tags `knp_ram_sp`, valid and inclusion flops |
 | `knp_uq` | Two input streams in block order, 64 entries, 8-wide output, final blocks only | flops |
-| `knp_regs` | APB registers with no wait states, enables for every predictor, the micro-op cache and the prefetcher, three flushes, `THETA`, sixteen 64-bit event counters, conditional mispredicts also counted by the predictor that set the direction | flops |
+| `knp_regs` | APB registers with no wait states, enables for every predictor, the micro-op cache and the prefetcher, three flushes, `THETA`, nineteen 64-bit event counters, conditional mispredicts also counted by the predictor that set the direction, dropped training requests | flops |
 
 The register header is `sw/knp_regs.h`. The ports, protocols and register map
 are specified in `doc/interface.rst` and `doc/registers.rst`.
@@ -128,7 +128,7 @@ end, and `knp_perc` fails timing.
 | Every fill matched to exactly one MSHR, no line held by two unmarked MSHRs | proved, abc pdr, unbounded | `make formal-mshr` |
 | Queue delivers every block's micro-ops exactly once and in order across stream switches and squashes (depth 8, 2 and 4 input lanes, 2 output lanes, abstract FTQ) | proved, k-induction | `make formal-uq` |
 | FTQ and queue together deliver the micro-ops of final blocks that are not squashed in program order, with none skipped or repeated, across stream switches, overrides and back-end redirects, and nothing of a squashed or non-final block (4 FTQ entries, queue depth 8, 2 and 4 input lanes, 2 output lanes) | proved, k-induction, unbounded | `make formal-ftquq` |
-| With the back end ready at least once in every 2 cycles of valid output, each stream offering a group at least once in every 2 cycles and fetch refusing at most one offer between two fetches, a block that becomes final gets a step toward delivery at least every 6 cycles until it is delivered or leaves the FTQ by a squash, so that counting steps bounds its delivery at 61 cycles (2 FTQ entries, queue depth 4, blocks of 1 or 2 micro-ops) | proved, k-induction, unbounded | `make formal-delivery` |
+| With the back end ready at least once in every 2 cycles of valid output, each stream offering a group at least once in every 2 cycles, fetch refusing at most one offer between two fetches and a delivered block at the commit pointer committed at least once in every 2 cycles, a block that becomes final gets a step toward delivery at least every 6 cycles until it is delivered or leaves the FTQ by a squash, so that counting steps bounds its delivery at 61 cycles (2 FTQ entries, queue depth 4, blocks of 1 or 2 micro-ops) | proved, k-induction, unbounded | `make formal-delivery` |
 | RAS repair restores the checkpointed top index and value, plus the redirecting instruction's push or pop (4 entries) | proved, abc pdr, unbounded | `make formal-ras` |
 | The micro-op cache never serves a block from a line after its invalidation, in the first window of a block or the second, including the eviction of a straddler's spill line (4 sets, 3 ways, 2 slots) | proved, k-induction, unbounded | `make formal-uc` |
 
