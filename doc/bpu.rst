@@ -102,6 +102,18 @@ B's checkpoint advanced by it. This costs two bubbles. In the next cycle the
 FTQ flushes every younger block, and B itself when its fetch has started, so
 B is fetched again with its final end.
 
+The sums arrive late in the cycle, so the S3 override reaches only the BPU's
+own stage registers, the RAS repair register, the next-PC mux and the FTQ's
+pointers. The S0 lookups of the BTB, the perceptron and the indirect table
+take the restart in the same cycle, a path that meets timing in the
+whole-design run of Synthesis and timing (430.2 ps of slack at the L1 BTB
+macro row select). The outputs that feed the fetch units in the same cycle
+leave it out: the FTQ write of the block in S1 (``o_wr_valid``), which the
+FTQ can offer to fetch at once, and the S2 rewrite (``o_s2_valid``), which
+the micro-op cache reads. Both blocks are younger than B, and the FTQ drops
+them and squashes what fetch took of them in the next cycle. The BPU's own S2
+and S3 registers do not take them.
+
 A restart from the FTQ (back-end redirect or predecode override) squashes S1,
 S2 and S3 and starts S0 in the same cycle. It wins over an S3 override, which
 wins over an S2 override. A back-end redirect starts at its target with the

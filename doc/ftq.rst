@@ -133,7 +133,10 @@ Fetch takes the block at the fetch pointer with valid/ready
 equals the write pointer, the block being written in S1 is offered in the
 same cycle, so a redirected block reaches the I-cache in the cycle after the
 redirect even with older entries live. No block is offered in the cycle of a
-restart or an S3 override, nor in a cycle with a flush.
+restart nor in a cycle with a flush. An S3 override does not withdraw the
+offer, because the perceptron sums that decide it arrive too late for the
+fetch units. The block offered in that cycle may be taken and is removed by
+the squash in the next cycle.
 
 In S2 the BPU rewrites the entry with the S2 prediction and the L1 metadata.
 The block becomes final when it leaves S3 (``i_s3_valid``), its perceptron
@@ -177,16 +180,25 @@ Overrides and redirects
 A back-end redirect wins over a predecode override in the same cycle, both
 win over an S3 override, and that wins over an S2 override. An S3 override
 stores the final prediction in entry B. B's fetch has started when the fetch
-pointer is past B, and B is then fetched again rather than trimmed.
+pointer is past B or B is taken by fetch in the override cycle, and B is then
+fetched again rather than trimmed.
+
+The BPU does not hold back its S1 write or its S2 rewrite for an S3
+override, because both reach the fetch units in the same cycle (the S1 block
+through the fetch bypass, the S2 prediction in the micro-op cache). In the
+override cycle ``i_wr_valid`` may name B + 2 and ``i_s2_valid`` B + 1. The
+FTQ drops both: the S1 block is not marked written, the write pointer moves to
+B + 1, and the S2 rewrite lands in an entry that the cut frees. Whatever the
+fetch units take of B + 1 or B + 2 in that cycle is removed by the squash.
 
 The flush of a predecode or S3 override is registered and driven in the next
 cycle, which keeps the prediction compare and the predecode checks out of the
 flush logic of the fetch units. The pointers and the BPU restart change in the
-cycle of the override. Fetch offers no block in the override cycle nor in the
-flush cycle, so every block in the fetch units that the flush hits was
-fetched before the override. A back-end redirect in the flush cycle replaces
-the pending flush on ``o_flush``, while ``o_squash`` keeps showing the
-register. The micro-op queue tests its pointers against ``o_squash`` and
+cycle of the override. Fetch offers no block in the flush cycle nor in the
+cycle of a predecode override, so every block in the fetch units that the
+flush hits was taken no later than the override cycle. A back-end redirect
+in the flush cycle replaces the pending flush on ``o_flush``, while
+``o_squash`` keeps showing the register. The micro-op queue tests its pointers against ``o_squash`` and
 takes the redirect from ``o_flush.all``, so the redirect pointer, which the
 FTQ forms from ``i_redirect``, stays off its flush compares. A predecode
 override that the pending flush hits comes from a squashed block and is

@@ -288,6 +288,7 @@ module knp_bpu
   knp_pred_t                       s1_pred;
   logic           [        VA_W:0] s1_next;
   logic                            s1_write;
+  logic                            s1_keep;
 
   logic                            s2_check;
   knp_slot_view_t                  s2_view;
@@ -298,6 +299,7 @@ module knp_bpu
   logic                            s2_differ;
   logic                            s2_override;
   logic                            s2_update;
+  logic                            s2_offer;
   logic                            s2_qualify;
   logic                            s2_live;
   knp_pred_t                       s2_final;
@@ -333,7 +335,10 @@ module knp_bpu
   assign s1_l0_use = i_btb_ready && s1_lookup_r && i_l0_hit;
   assign s1_pred = s1_l0_use ? i_l0_pred : default_pred(s1_pc_r);
   assign s1_next = next_of(s1_pc_r, s1_pred, paged);
-  assign s1_write = s1_valid_r && !i_restart_valid && !s3_override && !s2_override;
+  // The FTQ write and the S2 rewrite leave the S3 override out, to keep the perceptron sums off
+  // the fetch path. A block written under an S3 override is removed by the FTQ's squash.
+  assign s1_write = s1_valid_r && !i_restart_valid && !(s2_offer && s2_differ);
+  assign s1_keep = s1_write && !s3_override;
 
   assign o_s1_pc = s1_pc_r;
   assign o_wr_valid = s1_write;
@@ -430,11 +435,12 @@ module knp_bpu
     end
   end
   assign s2_differ = s2_next_differ || (hist_effect(s2_start_r, s2_pred) != s2_effect_r);
-  assign s2_update = s2_check && !i_restart_valid && !s3_override;
+  assign s2_offer = s2_check && !i_restart_valid;
+  assign s2_update = s2_offer && !s3_override;
   assign s2_override = s2_update && s2_differ;
   assign s2_qualify = i_l1_hit && (|i_l1_meta.slot_valid || i_l1_meta.straddle);
 
-  assign o_s2_valid = s2_update;
+  assign o_s2_valid = s2_offer;
   assign o_s2_ptr = s2_ptr_r;
   assign o_s2_pred = s2_pred;
   assign o_s2_meta = i_l1_meta;
@@ -640,11 +646,11 @@ module knp_bpu
       if (s0_hi_wr) pc_hi_r <= s0_hi;
       s1_perc_r   <= o_perc_s0_valid;
       s1_ind_r    <= o_ind_s0_valid;
-      s2_ind_r    <= s1_write && s1_ind_r;
+      s2_ind_r    <= s1_keep && s1_ind_r;
       restore_r   <= restore_nxt;
-      s2_valid_r  <= s1_write;
-      s2_lookup_r <= s1_write && s1_lookup_r;
-      s2_perc_r   <= s1_write && s1_perc_r;
+      s2_valid_r  <= s1_keep;
+      s2_lookup_r <= s1_keep && s1_lookup_r;
+      s2_perc_r   <= s1_keep && s1_perc_r;
       s3_valid_r  <= s2_valid_r && !i_restart_valid && !s3_override;
       s3_check_r  <= s2_update;
       s3_perc_r   <= s2_valid_r && s2_perc_r && !i_restart_valid && !s3_override;

@@ -183,7 +183,9 @@ module knp_ftq
   knp_ftq_ptr_t                   restart_ptr;
   idx_t                           restart_idx;
   logic                           s3_cut;
+  logic                           s3_started;
   logic                           s3_refetch;
+  logic                           wr_take;
   idx_t                           s3_idx;
   logic                           cut_any;
   knp_flush_t                     squash_nxt;
@@ -292,10 +294,15 @@ module knp_ftq
   assign restart_ptr = i_redirect_valid ? redirect_ptr : pd_ptr;
   assign restart_idx = restart_ptr[FTQ_IDX_W-1:0];
 
-  // s3 override: entries after the block go, and the block is fetched again if it was started
+  // s3 override: entries after the block go, and the block is fetched again if it was started,
+  // which includes a fetch of the block in the override cycle
   assign s3_idx = i_s3_ptr[FTQ_IDX_W-1:0];
   assign s3_cut = i_s3_valid && i_s3_override && !restart_any;
-  assign s3_refetch = s3_cut && ptr_younger(fetch_ptr_r, i_s3_ptr);
+  assign s3_started = ptr_younger(fetch_ptr_r, i_s3_ptr) || (fetch_fire && o_fetch.ptr == i_s3_ptr);
+  assign s3_refetch = s3_cut && s3_started;
+
+  // the younger block that s1 writes in an s3 override cycle is dropped with the others
+  assign wr_take = i_wr_valid && !s3_cut;
   assign cut_any = restart_any || s3_cut;
   assign cut_ptr = restart_any ? restart_ptr : i_s3_ptr;
   assign cut_idx = cut_ptr[FTQ_IDX_W-1:0];
@@ -318,9 +325,11 @@ module knp_ftq
   assign o_pd_restart_ras = ras_ckpt_r[pd_idx];
 
   // The override squash (predecode or S3) reaches the fetch units one cycle late, from a register,
-  // to keep the prediction compare out of their flush logic. The fetch request is held off in
-  // both cycles, so no block written after the squash meets it. An S2 override needs no squash,
-  // because its block is the youngest one written.
+  // to keep the prediction compare out of their flush logic. Fetch is held off in the squash cycle
+  // and in the cycle of a restart, so no block written after the squash meets it. An S3 override
+  // does not hold fetch, to keep the perceptron sums out of the fetch units, and the squash also
+  // covers a block that fetch takes in that cycle. An S2 override needs no squash, because its
+  // block is the youngest one written.
   always_comb begin
     squash_nxt = '0;
     if (pd_valid) begin
@@ -355,7 +364,7 @@ module knp_ftq
 
   // fetch request, bypassing the block written this cycle
   assign bypass = (fetch_ptr_r == wr_ptr_r);
-  assign o_fetch_valid = i_rst_n && !cut_any && !squash_r.valid && (!bypass || i_wr_valid);
+  assign o_fetch_valid = i_rst_n && !restart_any && !squash_r.valid && (!bypass || i_wr_valid);
   always_comb begin
     if (bypass) begin
       o_fetch.ptr   = wr_ptr_r;
@@ -514,7 +523,7 @@ module knp_ftq
     written_nxt = written_r & ~drop;
     final_nxt   = final_r;
     fetched_nxt = fetched_r;
-    if (i_wr_valid) begin
+    if (wr_take) begin
       written_nxt[wr_idx] = 1'b1;
       final_nxt[wr_idx]   = 1'b0;
       fetched_nxt[wr_idx] = bypass && fetch_fire;
@@ -611,7 +620,7 @@ module knp_ftq
   knp_ftq_ptr_t pf_base;
 
   assign pf_base = ptr_younger(fetch_ptr_r, pf_ptr_r) ? fetch_ptr_r : pf_ptr_r;
-  assign o_pf_valid = i_rst_n && !cut_any && !squash_r.valid && (pf_base != wr_ptr_r);
+  assign o_pf_valid = i_rst_n && !restart_any && !squash_r.valid && (pf_base != wr_ptr_r);
   assign o_pf.ptr = pf_base;
   assign o_pf.start = start_r[pf_base[FTQ_IDX_W-1:0]];
   assign o_pf.bad = bad_r[pf_base[FTQ_IDX_W-1:0]];
@@ -672,7 +681,7 @@ module knp_ftq
   a_one_write_per_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(restart_any && (i_wr_valid || i_s2_valid)) &&
-      !(s3_cut && (i_wr_valid || i_s2_valid)) &&
+      !(s3_cut && i_s2_valid && i_s2_ptr == i_s3_ptr) &&
       !(i_wr_valid && i_s2_valid && i_s2_ptr == wr_ptr_r));
 
   a_s3_override_is_final :
@@ -729,7 +738,7 @@ module knp_ftq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !squash_r.all);
 
   a_s2_update_is_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_valid |-> i_s2_live);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_valid |-> (i_s2_live || s3_cut));
 
   a_restart_has_ckpt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_any |-> ckpt_seen_r[restart_idx]);

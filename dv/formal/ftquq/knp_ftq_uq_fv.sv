@@ -62,7 +62,7 @@ module knp_ftq_uq_fv
   localparam int unsigned UC = 1;
 
   // While the followed block waits for a fetch, a request is offered at least once in 3 cycles,
-  // because an S3 cut and its flush close two. A step toward the block (a fetch, a group written
+  // because a restart and its flush close two. A step toward the block (a fetch, a group written
   // or an output group taken, at or before it) then comes at least every STEP_BOUND cycles, and
   // there are at most STEPS of them, each carrying a block or at least one micro-op.
   localparam int unsigned STEP_BOUND = (3 * OFFER_WAIT > READY_WAIT) ? 3 * OFFER_WAIT : READY_WAIT;
@@ -88,6 +88,7 @@ module knp_ftq_uq_fv
   logic                             s2_pending_r;
   logic                             s2_live;
   logic                             s2_valid;
+  logic                             s2_differ;
   logic                             s2_override;
   logic                             s3_valid;
   logic                             s3_override;
@@ -112,6 +113,7 @@ module knp_ftq_uq_fv
   knp_flush_t                       hide;
   knp_ftq_ptr_t                     fetch_expect;
   logic                             refetch;
+  logic                             fetch_final;
 
   // queue ports
   logic             [  STREAMS-1:0] stream_valid;
@@ -222,14 +224,19 @@ module knp_ftq_uq_fv
   assign room = 32'(distance(wr_ptr, commit_ptr)) < FTQ_ENTRIES;
   assign s3_valid = i_s3 && !restart && s3_ready;
   assign s3_override = s3_valid && i_s3_override;
+  // The s2 rewrite, the s1 write and fetch do not see the s3 override, and the block written
+  // under it is squashed with the others.
   assign s2_live = s2_pending_r && !restart && !s3_override;
-  assign s2_valid = s2_live && i_s2_update;
-  assign s2_override = s2_valid && i_s2_override;
-  assign wr_valid = i_wr && !restart && !s3_override && !s2_override && room;
+  assign s2_valid = s2_pending_r && !restart && i_s2_update;
+  assign s2_differ = s2_valid && i_s2_override;
+  assign s2_override = s2_differ && !s3_override;
+  assign wr_valid = i_wr && !restart && !s2_differ && room;
 
   // The override squash reaches the streams and the queue on the flush one cycle after the
   // ftq has moved its pointers, so the ftq fetch pointer runs ahead of the stream cursor then.
-  assign refetch = s3_override && ptr_younger(fetch_expect, final_ptr);
+  // A block fetched in the override cycle has started.
+  assign fetch_final = fetch_valid && fetch_ready && fetch.ptr == final_ptr;
+  assign refetch = s3_override && (ptr_younger(fetch_expect, final_ptr) || fetch_final);
   assign fetch_expect = rewind(fetch_next_r, squash_r);
 
   always_comb begin
@@ -474,7 +481,7 @@ module knp_ftq_uq_fv
   end
 
   // ftq pointers in order, within the queue, the override squash flushed a cycle late, and no
-  // fetch in the cycle of a cut nor while a flush is signalled
+  // fetch in the cycle of a restart nor while a flush is signalled
   always_comb begin
     ftq_ok = (32'(distance(wr_ptr, commit_ptr)) <= FTQ_ENTRIES) &&
         between(fetch_ptr, commit_ptr, wr_ptr) && between(final_ptr, commit_ptr, wr_ptr);
@@ -482,7 +489,7 @@ module knp_ftq_uq_fv
     if (!between(rewind(write_block, squash_r), deliver_block, fetch_ptr)) ftq_ok = 1'b0;
     if (final_ptr == deliver_block && deliver_seq != '0) ftq_ok = 1'b0;
     if (flush.valid && fetch_valid) ftq_ok = 1'b0;
-    if ((restart || s3_override) && fetch_valid) ftq_ok = 1'b0;
+    if (restart && fetch_valid) ftq_ok = 1'b0;
     if (redirect_valid ? !(flush.valid && flush.all && !flush.inclusive && flush.ptr == redirect_ptr)
                        : flush != squash_r)
       ftq_ok = 1'b0;
@@ -516,7 +523,7 @@ module knp_ftq_uq_fv
   // a written block is in s2 in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s2_pending_r <= 1'b0;
-    else s2_pending_r <= wr_valid;
+    else s2_pending_r <= wr_valid && !s3_override;
   end
 
   // fetch cursor
