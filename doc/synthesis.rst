@@ -220,11 +220,13 @@ compare at 852 ps and takes 763 ps in the BPU to decide the S3 override,
 which cancels the S2 block in the same cycle. It leaves the BPU at
 ``o_s2_valid`` and enters the micro-op cache, whose lookup of the block and
 served flags then reach the I-cache, which places the block in its wait
-queue when the micro-op cache does not serve it. A valid S2 block that
-reaches the micro-op cache before the override is known, and is dropped a
-cycle later with the registered squash, could take the override off these
-paths. It has not been built. The worst endpoint of each unit is listed below as ``make
-synth`` prints it, for the three runs.
+queue when the micro-op cache does not serve it. After these runs the S3
+override was taken off the S2 valid, the S1 write and the fetch offer, and
+the blocks that fetch takes in the override cycle are dropped a cycle later
+with the registered squash (Fetch target queue, Overrides and redirects).
+The whole design has not been synthesized again since. The worst endpoint
+of each unit is listed below as ``make synth`` prints it, for the three
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -365,7 +367,7 @@ The flush itself was then taken off the prediction compare. The S2 override
 drives no flush, because its block is the youngest one written and no fetch
 unit holds a younger block. The FTQ registers the squash of a predecode or S3
 override and drives it one cycle later, and it offers no fetch request in the
-override cycle nor in the flush cycle. Only the back-end redirect still
+cycle of a predecode override nor in the flush cycle. Only the back-end redirect still
 reaches the fetch units in its own cycle, from the port. The micro-op queue's
 stream ready and survivor count, the I-cache queue count and the other flush
 compares therefore start at a register or at ``i_redirect*``. The BPU keeps
