@@ -46,7 +46,7 @@ module knp_ftq_uq_fv
     input logic       i_commit_empty,
     input logic       i_commit_taken,
     input logic [2:0] i_commit_cfi,
-    input logic [2:0] i_train_ready,
+    input logic [1:0] i_train_ready,
 
     // block to follow from s3 to delivery
     input logic i_watch
@@ -309,13 +309,13 @@ module knp_ftq_uq_fv
       .o_squash           (ftq_squash),
       .o_btb_train_valid  (),
       .o_btb_train        (),
-      .i_btb_train_ready  (i_train_ready[0]),
+      .i_btb_train_ready  (1'b1),
       .o_perc_train_valid (),
       .o_perc_train       (),
-      .i_perc_train_ready (i_train_ready[1]),
+      .i_perc_train_ready (i_train_ready[0]),
       .o_ind_train_valid  (),
       .o_ind_train        (),
-      .i_ind_train_ready  (i_train_ready[2]),
+      .i_ind_train_ready  (i_train_ready[1]),
       .o_ind_train_drop   (),
       .i_wr_valid         (wr_valid),
       .i_wr_start         ('0),

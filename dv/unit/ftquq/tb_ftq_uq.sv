@@ -38,7 +38,7 @@ module tb_ftq_uq;
   logic       commit_empty;
   logic       commit_taken;
   logic [2:0] commit_cfi;
-  logic [2:0] train_ready;
+  logic [1:0] train_ready;
   logic       watch;
 
   knp_ftq_uq_fv #(
@@ -154,7 +154,7 @@ module tb_ftq_uq;
     commit_empty = chance(10);
     commit_taken = chance(50);
     commit_cfi = 3'($urandom % 7);
-    train_ready = {chance(p_train), chance(p_train), chance(p_train)};
+    train_ready = {chance(p_train), chance(p_train)};
     watch = chance(30);
   endtask
 
@@ -164,7 +164,7 @@ module tb_ftq_uq;
     if (32'(u_fv.ready_wait_r) + 1 >= READY_WAIT) ready = 1'b1;
     if (32'(u_fv.commit_wait_r) + 1 >= READY_WAIT) begin
       commit = 1'b1;
-      train_ready[1] = 1'b1;
+      train_ready[0] = 1'b1;
     end
     if (32'(u_fv.stream_wait_r[0]) + 1 >= OFFER_WAIT) dec_valid = 1'b1;
     if (32'(u_fv.stream_wait_r[1]) + 1 >= OFFER_WAIT) uc_valid = 1'b1;
