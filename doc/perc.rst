@@ -336,7 +336,11 @@ Results
 
 Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
 value of ``THETA`` (16). Seed 1 misses the limit by one prediction, with 6
-wrong predictions of 500. The revision before the micro-op cache timing
+wrong predictions of 500. The copy-40 loop updates weights on most commits,
+more than the queue can take, and 9,550 updates are dropped at seed 1 even
+with the accesses of a full queue forced at once. When a full queue waited
+for idle S0 cycles like any other, the random variant fell to 0.898 at
+seed 1. The revision before the micro-op cache timing
 changes and the queue flush change reached 0.990, 1.000, 0.996, 0.992 and
 0.996, meeting the limit at seed 1 with 5 wrong predictions, the most that
 it allows. At seed 1 the perceptron model counts the copy branch's entry as
@@ -357,8 +361,9 @@ reached 0.974 at seed 1.
 Conditional mispredict redirects per 1,000 conditional branches of every
 top-level test at seed 1, on the revision before the index above (earlier
 index, ``THETA`` of 40, a full training queue holding every commit) and
-with the index and columns above, ``THETA`` of 16 and the training queues
-of this manual and the BTB manual. The branch count is that of Spike's
+with the index and columns above, ``THETA`` of 16 and training queues that
+held the commit while full. The table was not measured again after the
+queues began to drop updates. The branch count is that of Spike's
 committed trace of the test's program (B-type and compressed conditional
 branches), and the mispredicts are those that the back-end model reports, so
 tests that send a redirect more than once or stop a program early can pass

@@ -77,8 +77,13 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
 | The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
-| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
-| Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
+| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 8 cycles | 4 | `make test-top_perf` |
+| Back-end redirect to first micro-op, I-cache hit, worst case | 10 cycles | 8 | `make test-top_perf_nouc` |
+| The same as `top_uc_redirect` on an I-cache hit | 6 cycles | 8 | `make test-top_uc_redirect` |
+| Redirect on the youngest fetched block while commit has stalled 200 cycles with the FTQ full, micro-op cache hit | 4 cycles | 4 | `make test-top_commit_stall` |
+| The same on an I-cache hit | 6 cycles | 8 | `make test-top_commit_stall_nouc` |
+| Cycles in which a commit record was refused, in those runs and on cold code with a full-rate back end | 0, 0 and 0 | 0 | `make test-top_commit_stall`, `make test-top_commit_stall_nouc`, `make test-top_cold_btb` |
+| Cold code, 1,500 new blocks run twice, micro-ops per cycle | 0.470 | | `make test-top_cold_btb` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.988, 0.992, 0.994, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
@@ -199,7 +204,9 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
+| Training dropped on cold code | The front end never holds a commit for training, so an L1 BTB change that finds the 4-entry queue full is dropped and counted in `DROP_BTB`. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 1,653 of 3,006 commits dropped their change, nearly every conditional branch of the second pass was mispredicted again (1,421 conditional mispredicts against 751 on the revision that held commit) and the run took 19,346 cycles against 17,217. Forcing the BTB's accesses at once while its queue was full cut the drops to 835 but took S0 cycles after redirects and raised the redirect latency of `top_perf` and `top_uc_redirect` above both limits, so it was not kept. The perceptron still forces its accesses at once while its queue is full. Without that, `top_copy40` fell to 0.898 at seed 1 |
+| Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 52 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
+| Redirect latency above the limits in `top_perf` and `top_perf_nouc` | Two redirects of each run take 8 cycles on a micro-op cache hit and 10 on an I-cache hit. In both, the perceptron overrides a branch of the redirect target in S3 after its fetch has started, and the FTQ fetches the target again (the S3 refetch). The perceptron trains on more commits now that a full queue no longer holds them, which changes the weights of this loop. These targets are not listed in `dv/known_failures` |
 | Copy-40 accuracy one prediction short at seed 1 | `top_copy40` measures 0.988 at seed 1 (6 wrong predictions of 500 after warm-up, where the limit allows 5) and 0.992, 0.994, 0.994 and 0.992 at seeds 2 to 5. The revision before the micro-op cache timing changes and the queue flush change gave 0.990 at seed 1, the limit exactly, so the changed fetch timing moved one training against one prediction. It is listed in `dv/known_failures` |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | `make synth` gives -566.7 ps and -826,964.9 ps in total over 6,071 endpoints, after two rounds of timing changes (-2,123.8 ps before them, -1,099.2 ps after the first). Remaining groups: the S3 direction of the perceptron through the BPU's S2 valid, which the S3 override cancels in its own cycle, into the micro-op cache lookup and the I-cache wait queue (5,714 endpoints, -566.7 ps) and on into the ITLB C2 registers (149, -501.3 ps) and the micro-op cache C3 counts (18, -288.3 ps) or through the FTQ fetch offer into its arrays (150, -18.4 ps); `i_redirect_valid` through the FTQ flush into the micro-op cache line write to the way-7 arrays (36, -318.1 ps); `i_redirect_valid` through the FTQ and the BPU into the queue's output head (4, -57.3 ps) |
