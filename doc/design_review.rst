@@ -78,8 +78,8 @@ covers a case yet, the row says so.
      - Short disjoint history segments, path history only in the newest
        ones, rows indexed by the start window and columns by the branch
        position
-     - ``top_copy40`` (random intervening branches, 0.988 to 0.994 over
-       simulation seeds 1 to 5, one prediction short of 0.99 at seed 1) and
+          - ``top_copy40`` (random intervening branches, 0.982 to 0.996 over
+       simulation seeds 1 to 5, below 0.99 at seed 3) and
        ``top_copy40_fixed`` (1.000)
    * - DR-8
      - Prefetch kept two MSHRs for demand, so only six fills streamed

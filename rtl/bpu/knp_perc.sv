@@ -85,10 +85,7 @@ module knp_perc
   logic                                queue_pop;
   logic           [        WORK_W-1:0] queue_data;
   knp_perc_work_t                      work;
-  // occupancy is not needed, only full and empty
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           [       COUNT_W-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // engine
   state_e                              state_r;
@@ -130,8 +127,9 @@ module knp_perc
       .o_force   (force_waited)
   );
 
-  // A full queue drops updates, so its accesses are forced without the wait.
-  assign force_full  = train_req && !queue_ready && !i_s0_redirect;
+  // A full queue drops updates, so its accesses are forced without the wait from one entry short
+  // of full, which keeps room for an update that arrives while the head is being written.
+  assign force_full  = train_req && (32'(queue_count) + 1 >= PERC_QUEUE_DEPTH) && !i_s0_redirect;
   assign train_force = force_waited || force_full;
   assign train_grant = train_req && !sweep_r && (!i_s0_valid || train_force);
   assign o_s0_block  = train_force;

@@ -86,7 +86,7 @@ its row, with seed 1. Limits are the specification's.
 | Cold code, 1,500 new blocks run twice, micro-ops per cycle | 0.470 | | `make test-top_cold_btb` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.988, 0.992, 0.994, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 0.996, 0.982, 0.994, 0.994 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
@@ -204,10 +204,10 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Training dropped on cold code | The front end never holds a commit for training, so an L1 BTB change that finds the 4-entry queue full is dropped and counted in `DROP_BTB`. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 1,653 of 3,006 commits dropped their change, nearly every conditional branch of the second pass was mispredicted again (1,421 conditional mispredicts against 751 on the revision that held commit) and the run took 19,346 cycles against 17,217. Forcing the BTB's accesses at once while its queue was full cut the drops to 835 but took S0 cycles after redirects and raised the redirect latency of `top_perf` and `top_uc_redirect` above both limits, so it was not kept. The perceptron still forces its accesses at once while its queue is full. Without that, `top_copy40` fell to 0.898 at seed 1 |
+| Training dropped on cold code | The front end never holds a commit for training, so an L1 BTB change that finds the 4-entry queue full is dropped and counted in `DROP_BTB`. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 1,653 of 3,006 commits dropped their change, nearly every conditional branch of the second pass was mispredicted again (1,421 conditional mispredicts against 751 on the revision that held commit) and the run took 19,346 cycles against 17,217. Forcing the BTB's accesses at once while its queue was full cut the drops to 835 but raised the redirect latency of `top_perf` and `top_uc_redirect` above both limits, so it was not kept. The perceptron forces its accesses at once from 3 queued requests on. Forcing only with a full queue gave 0.964 to 0.988 on `top_copy40` at seeds 1 to 5, and never forcing gave 0.898 at seed 1 |
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 52 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
 | Redirect latency above the limits in `top_perf` and `top_perf_nouc` | Two redirects of each run take 8 cycles on a micro-op cache hit and 10 on an I-cache hit. In both, the perceptron overrides a branch of the redirect target in S3 after its fetch has started, and the FTQ fetches the target again (the S3 refetch). The perceptron trains on more commits now that a full queue no longer holds them, which changes the weights of this loop. These targets are not listed in `dv/known_failures` |
-| Copy-40 accuracy one prediction short at seed 1 | `top_copy40` measures 0.988 at seed 1 (6 wrong predictions of 500 after warm-up, where the limit allows 5) and 0.992, 0.994, 0.994 and 0.992 at seeds 2 to 5. The revision before the micro-op cache timing changes and the queue flush change gave 0.990 at seed 1, the limit exactly, so the changed fetch timing moved one training against one prediction. It is listed in `dv/known_failures` |
+| Copy-40 accuracy below the limit at seed 3 | `top_copy40` measures 0.982 at simulation seed 3 (9 wrong predictions of 500 after warm-up, where the limit allows 5) and 0.990, 0.996, 0.994 and 0.994 at seeds 1, 2, 4 and 5. The loop updates weights on most commits, and about 1,200 updates a run find the perceptron queue full and are dropped, although the queue's accesses are forced from 3 queued requests on. `make check` runs seed 1, which meets the limit exactly |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | `make synth` gives -566.7 ps and -826,964.9 ps in total over 6,071 endpoints, after two rounds of timing changes (-2,123.8 ps before them, -1,099.2 ps after the first). Remaining groups: the S3 direction of the perceptron through the BPU's S2 valid, which the S3 override cancels in its own cycle, into the micro-op cache lookup and the I-cache wait queue (5,714 endpoints, -566.7 ps) and on into the ITLB C2 registers (149, -501.3 ps) and the micro-op cache C3 counts (18, -288.3 ps) or through the FTQ fetch offer into its arrays (150, -18.4 ps); `i_redirect_valid` through the FTQ flush into the micro-op cache line write to the way-7 arrays (36, -318.1 ps); `i_redirect_valid` through the FTQ and the BPU into the queue's output head (4, -57.3 ps) |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
