@@ -10,7 +10,7 @@ COVERAGE  ?= 1
 SIM_OPT   ?= -O1
 
 PKG_FILES := rtl/pkg/knp_pkg.sv rtl/pkg/knp_uop_pkg.sv
-LIB_FILES := rtl/lib/knp_ram_sp.sv rtl/lib/knp_fifo.sv rtl/lib/knp_train_force.sv
+LIB_FILES := rtl/lib/knp_ram_sp.sv rtl/lib/knp_rf_1r1w.sv rtl/lib/knp_fifo.sv rtl/lib/knp_train_force.sv
 RTL_F     := rtl/knp_ifu.f
 
 # two-state simulation from random initial state with assertions on

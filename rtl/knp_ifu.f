@@ -5,6 +5,7 @@ rtl/bpu/knp_perc_pkg.sv
 rtl/bpu/knp_ind_pkg.sv
 rtl/align/knp_align_pkg.sv
 rtl/lib/knp_ram_sp.sv
+rtl/lib/knp_rf_1r1w.sv
 rtl/lib/knp_fifo.sv
 rtl/lib/knp_train_force.sv
 rtl/bpu/knp_btb_l0.sv

@@ -37,7 +37,8 @@ export CORNERS = WC BC
 
 # macros that knp_ram_macro can select
 KNP_FAKERAMS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x34 \
-    fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram_32x46
+    fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram_32x46 \
+    fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach ram,$(KNP_FAKERAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
 export ADDITIONAL_LIBS = $(foreach ram,$(KNP_FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -132,6 +132,19 @@ module knp_ftq
 
   typedef logic [FTQ_IDX_W-1:0] idx_t;
 
+  // fields read only at commit, one register file per writing stage
+  typedef struct packed {
+    knp_vaddr_t     start;
+    knp_perc_idxs_t perc_idx;
+  } s1_rec_t;
+
+  typedef struct packed {
+    knp_btb_meta_t meta;
+    knp_ind_meta_t ind_meta;
+  } s2_rec_t;
+
+  typedef knp_perc_sum_t [PERC_BANKS-1:0] sums_t;
+
   // a smaller queue keeps the package pointer, which must hold the index and two wrap bits
   if (FTQ_IDX_W > knp_pkg::FTQ_IDX_W || FTQ_IDX_W + 2 > FTQ_PTR_W) begin : g_depth_check
     $error("knp_ftq: FTQ_DEPTH does not fit knp_ftq_ptr_t");
@@ -144,10 +157,8 @@ module knp_ftq
   knp_dir_src_e   [          1:0] src_r           [FTQ_DEPTH];
   logic           [  GHIST_W-1:0] ghist_r         [FTQ_DEPTH];
   logic           [  PHIST_W-1:0] phist_r         [FTQ_DEPTH];
-  knp_btb_meta_t                  meta_r          [FTQ_DEPTH];
-  knp_perc_meta_t                 perc_r          [FTQ_DEPTH];
+  logic           [FTQ_DEPTH-1:0] perc_valid_r;
   knp_ras_ckpt_t                  ras_ckpt_r      [FTQ_DEPTH];
-  knp_ind_meta_t                  ind_meta_r      [FTQ_DEPTH];
   logic           [FTQ_DEPTH-1:0] ind_wrong_r;
   logic           [FTQ_DEPTH-1:0] ind_wrong_nxt;
   logic           [FTQ_DEPTH-1:0] ckpt_seen_r;
@@ -204,6 +215,27 @@ module knp_ftq
   /* verilator lint_off UNUSEDSIGNAL */
   knp_btb_meta_t                  commit_meta;
   /* verilator lint_on UNUSEDSIGNAL */
+  knp_vaddr_t                     commit_start;
+
+  // commit-side register files
+  idx_t                           rf_rd_idx;
+  s1_rec_t                        s1_wr_rec;
+  s1_rec_t                        s1_rd_rec;
+  s1_rec_t                        s1_fwd_rec_r;
+  logic                           s1_fwd_r;
+  s1_rec_t                        commit_s1;
+  s2_rec_t                        s2_wr_rec;
+  s2_rec_t                        s2_rd_rec;
+  s2_rec_t                        s2_fwd_rec_r;
+  logic                           s2_fwd_r;
+  s2_rec_t                        commit_s2;
+  logic                           sums_wr_r;
+  idx_t                           sums_wr_idx_r;
+  sums_t                          sums_wr_data_r;
+  sums_t                          sums_rd;
+  sums_t                          sums_fwd_r;
+  logic                           sums_fwd_valid_r;
+  sums_t                          commit_sums;
 
   logic                           bypass;
   logic                           fetch_fire;
@@ -386,24 +418,27 @@ module knp_ftq
   assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && perc_train_ok &&
       ind_train_ok;
   assign o_perc_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && btb_train_ok &&
-      ind_train_ok && perc_r[commit_idx].valid;
-  assign commit_meta = meta_r[commit_idx];
+      ind_train_ok && perc_valid_r[commit_idx];
+  assign commit_meta = commit_s2.meta;
+  assign commit_start = commit_s1.start;
 
   // the branches of the l1 slots that executed, as the bimodal counters see them
   always_comb begin
-    o_perc_train.meta = perc_r[commit_idx];
+    o_perc_train.meta.valid = perc_valid_r[commit_idx];
+    o_perc_train.meta.idx = commit_s1.perc_idx;
+    o_perc_train.meta.sums = commit_sums;
     for (int s = 0; s < PERC_BANKS; s++) begin
       o_perc_train.exec[s] = commit_meta.hit && commit_meta.slot_valid[s] &&
           (commit_meta.slot_cfi[s] == CFI_BRANCH) && (commit_meta.slot_ofs[s] <= i_commit.last_ofs);
       o_perc_train.taken[s] = i_commit.taken && (i_commit.taken_ofs == commit_meta.slot_ofs[s]);
-      o_perc_train.col[s] = perc_col(start_r[commit_idx][4:1], commit_meta.slot_ofs[s]);
-      o_perc_train.bias_col[s] = perc_bias_col(start_r[commit_idx][4:1], commit_meta.slot_ofs[s]);
+      o_perc_train.col[s] = perc_col(commit_start[4:1], commit_meta.slot_ofs[s]);
+      o_perc_train.bias_col[s] = perc_bias_col(commit_start[4:1], commit_meta.slot_ofs[s]);
     end
   end
 
   always_comb begin
-    o_btb_train.start = start_r[commit_idx];
-    o_btb_train.meta = meta_r[commit_idx];
+    o_btb_train.start = commit_start;
+    o_btb_train.meta = commit_meta;
     o_btb_train.pred = pred_r[commit_idx];
     o_btb_train.taken = i_commit.taken;
     o_btb_train.taken_ofs = i_commit.taken_ofs;
@@ -421,7 +456,7 @@ module knp_ftq
 
   // indirect training: a committed indirect jump or call that the table missed or that was
   // redirected as a mispredict
-  assign commit_ind_meta = ind_meta_r[commit_idx];
+  assign commit_ind_meta = commit_s2.ind_meta;
   assign ind_need = !i_commit.empty && i_commit.taken && (i_commit.cfi == CFI_JUMP_IND ||
                                                            i_commit.cfi == CFI_CALL_IND) &&
       (!commit_ind_meta.hit || ind_wrong_r[commit_idx]);
@@ -458,6 +493,93 @@ module knp_ftq
 
   assign o_ind_train_valid = ind_pend_r;
   assign o_ind_train = ind_req_r;
+
+  // Commit-side files are read one cycle ahead, at the next commit index. A write to that entry
+  // in the cycle of the read is forwarded from a register, because the macro gives no defined
+  // data then.
+  assign rf_rd_idx = commit_ptr_nxt[FTQ_IDX_W-1:0];
+
+  // s1: block start and perceptron indexes
+  assign s1_wr_rec.start = i_wr_start;
+  assign s1_wr_rec.perc_idx = i_wr_perc_idx;
+
+  knp_rf_1r1w #(
+      .DEPTH(FTQ_DEPTH),
+      .WIDTH($bits(s1_rec_t))
+  ) u_s1_rf (
+      .i_clk    (i_clk),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(rf_rd_idx),
+      .o_rd_data(s1_rd_rec),
+      .i_wr_en  (i_wr_valid),
+      .i_wr_addr(wr_idx),
+      .i_wr_data(s1_wr_rec)
+  );
+
+  // s2: l1 and indirect metadata, the l1 part zero when s2 left the entry unchanged
+  assign s2_wr_rec.meta = i_s2_valid ? i_s2_meta : '0;
+  assign s2_wr_rec.ind_meta = i_s2_ind_meta;
+
+  knp_rf_1r1w #(
+      .DEPTH(FTQ_DEPTH),
+      .WIDTH($bits(s2_rec_t))
+  ) u_s2_rf (
+      .i_clk    (i_clk),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(rf_rd_idx),
+      .o_rd_data(s2_rd_rec),
+      .i_wr_en  (i_s2_live),
+      .i_wr_addr(i_s2_ptr[FTQ_IDX_W-1:0]),
+      .i_wr_data(s2_wr_rec)
+  );
+
+  // s3: sums, written a cycle late from a register to keep the adder tree off the macro pins
+  knp_rf_1r1w #(
+      .DEPTH(FTQ_DEPTH),
+      .WIDTH($bits(sums_t))
+  ) u_s3_rf (
+      .i_clk    (i_clk),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(rf_rd_idx),
+      .o_rd_data(sums_rd),
+      .i_wr_en  (sums_wr_r),
+      .i_wr_addr(sums_wr_idx_r),
+      .i_wr_data(sums_wr_data_r)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sums_wr_r <= 1'b0;
+      s1_fwd_r <= 1'b0;
+      s2_fwd_r <= 1'b0;
+      sums_fwd_valid_r <= 1'b0;
+    end else begin
+      sums_wr_r <= i_s3_valid;
+      s1_fwd_r <= i_wr_valid && (wr_idx == rf_rd_idx);
+      s2_fwd_r <= i_s2_live && (i_s2_ptr[FTQ_IDX_W-1:0] == rf_rd_idx);
+      sums_fwd_valid_r <= sums_wr_r && (sums_wr_idx_r == rf_rd_idx);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3_valid) begin
+      sums_wr_idx_r  <= s3_idx;
+      sums_wr_data_r <= i_s3_sum;
+    end
+    if (i_wr_valid) s1_fwd_rec_r <= s1_wr_rec;
+    if (i_s2_live) s2_fwd_rec_r <= s2_wr_rec;
+    if (sums_wr_r) sums_fwd_r <= sums_wr_data_r;
+  end
+
+  assign commit_s1 = s1_fwd_r ? s1_fwd_rec_r : s1_rd_rec;
+  assign commit_s2 = s2_fwd_r ? s2_fwd_rec_r : s2_rd_rec;
+
+  // sums still in the write register come from it
+  always_comb begin
+    if (sums_wr_r && sums_wr_idx_r == commit_idx) commit_sums = sums_wr_data_r;
+    else if (sums_fwd_valid_r) commit_sums = sums_fwd_r;
+    else commit_sums = sums_rd;
+  end
 
   // pointers
   always_comb begin
@@ -572,24 +694,17 @@ module knp_ftq
       pred_r[wr_idx] <= i_wr_pred;
       ghist_r[wr_idx] <= i_wr_ghist;
       phist_r[wr_idx] <= i_wr_phist;
-      meta_r[wr_idx] <= '0;
       src_r[wr_idx] <= {DIR_L0, DIR_L0};
-      perc_r[wr_idx].valid <= i_wr_perc_valid;
-      perc_r[wr_idx].idx <= i_wr_perc_idx;
+      perc_valid_r[wr_idx] <= i_wr_perc_valid;
     end
-    if (i_s3_valid) perc_r[s3_idx].sums <= i_s3_sum;
     if (i_s3_valid && i_s3_perc) src_r[s3_idx] <= {DIR_PERC, DIR_PERC};
     if (s3_cut) pred_r[s3_idx] <= i_s3_pred;
 
     // a predecode override before s3 leaves the block without sums
-    if (pd_valid && !final_r[pd_idx]) perc_r[pd_idx].valid <= 1'b0;
-    if (i_s2_live) begin
-      ras_ckpt_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_ras_ckpt;
-      ind_meta_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_ind_meta;
-    end
+    if (pd_valid && !final_r[pd_idx]) perc_valid_r[pd_idx] <= 1'b0;
+    if (i_s2_live) ras_ckpt_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_ras_ckpt;
     if (i_s2_valid) begin
       pred_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_pred;
-      meta_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_meta;
       src_r[i_s2_ptr[FTQ_IDX_W-1:0]]  <= i_s2_src;
     end
     if (i_redirect_valid) begin
