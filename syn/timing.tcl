@@ -20,8 +20,8 @@ foreach inst [$block getInsts] {
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   if {[$master isBlock]} {
     incr macros
-    # the macro size is read from the fakeram name (words x bits)
-    if {[regexp {^fakeram[0-9]*_([0-9]+)x([0-9]+)$} [$master getName] -> words bits]} {
+    # the macro size is read from the fakeram or fakeregfile name (words x bits)
+    if {[regexp {^fake(?:ram[0-9]*|regfile)_([0-9]+)x([0-9]+)$} [$master getName] -> words bits]} {
       set macro_bits [expr {$macro_bits + $words * $bits}]
     } else {
       puts $report "unknown macro: [$master getName]"

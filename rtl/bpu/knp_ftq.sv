@@ -220,14 +220,8 @@ module knp_ftq
   // commit-side register files
   idx_t                           rf_rd_idx;
   s1_rec_t                        s1_wr_rec;
-  s1_rec_t                        s1_rd_rec;
-  s1_rec_t                        s1_fwd_rec_r;
-  logic                           s1_fwd_r;
   s1_rec_t                        commit_s1;
   s2_rec_t                        s2_wr_rec;
-  s2_rec_t                        s2_rd_rec;
-  s2_rec_t                        s2_fwd_rec_r;
-  logic                           s2_fwd_r;
   s2_rec_t                        commit_s2;
   logic                           sums_wr_r;
   idx_t                           sums_wr_idx_r;
@@ -236,6 +230,15 @@ module knp_ftq
   sums_t                          sums_fwd_r;
   logic                           sums_fwd_valid_r;
   sums_t                          commit_sums;
+  logic                           pred_wr;
+  idx_t                           pred_wr_idx;
+  knp_pred_t                      pred_wr_data;
+  knp_pred_t                      pred_rd;
+  knp_pred_t                      pred_s2_rd;
+  knp_pred_t                      pred_fwd_r;
+  logic                           pred_fwd_valid_r;
+  logic           [FTQ_DEPTH-1:0] pred_s2_newer_r;
+  knp_pred_t                      commit_pred;
 
   logic                           bypass;
   logic                           fetch_fire;
@@ -439,7 +442,7 @@ module knp_ftq
   always_comb begin
     o_btb_train.start = commit_start;
     o_btb_train.meta = commit_meta;
-    o_btb_train.pred = pred_r[commit_idx];
+    o_btb_train.pred = commit_pred;
     o_btb_train.taken = i_commit.taken;
     o_btb_train.taken_ofs = i_commit.taken_ofs;
     o_btb_train.cfi = i_commit.cfi;
@@ -494,9 +497,9 @@ module knp_ftq
   assign o_ind_train_valid = ind_pend_r;
   assign o_ind_train = ind_req_r;
 
-  // Commit-side files are read one cycle ahead, at the next commit index. A write to that entry
-  // in the cycle of the read is forwarded from a register, because the macro gives no defined
-  // data then.
+  // Commit-side files are read every cycle at the next commit index. An entry written in S1 or S2
+  // cannot commit in the next cycle, because it is final no earlier than its S3, so only the sums
+  // and the late prediction writes need forwarding.
   assign rf_rd_idx = commit_ptr_nxt[FTQ_IDX_W-1:0];
 
   // s1: block start and perceptron indexes
@@ -510,7 +513,7 @@ module knp_ftq
       .i_clk    (i_clk),
       .i_rd_en  (1'b1),
       .i_rd_addr(rf_rd_idx),
-      .o_rd_data(s1_rd_rec),
+      .o_rd_data(commit_s1),
       .i_wr_en  (i_wr_valid),
       .i_wr_addr(wr_idx),
       .i_wr_data(s1_wr_rec)
@@ -527,7 +530,7 @@ module knp_ftq
       .i_clk    (i_clk),
       .i_rd_en  (1'b1),
       .i_rd_addr(rf_rd_idx),
-      .o_rd_data(s2_rd_rec),
+      .o_rd_data(commit_s2),
       .i_wr_en  (i_s2_live),
       .i_wr_addr(i_s2_ptr[FTQ_IDX_W-1:0]),
       .i_wr_data(s2_wr_rec)
@@ -550,13 +553,9 @@ module knp_ftq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sums_wr_r <= 1'b0;
-      s1_fwd_r <= 1'b0;
-      s2_fwd_r <= 1'b0;
       sums_fwd_valid_r <= 1'b0;
     end else begin
       sums_wr_r <= i_s3_valid;
-      s1_fwd_r <= i_wr_valid && (wr_idx == rf_rd_idx);
-      s2_fwd_r <= i_s2_live && (i_s2_ptr[FTQ_IDX_W-1:0] == rf_rd_idx);
       sums_fwd_valid_r <= sums_wr_r && (sums_wr_idx_r == rf_rd_idx);
     end
   end
@@ -566,15 +565,77 @@ module knp_ftq
       sums_wr_idx_r  <= s3_idx;
       sums_wr_data_r <= i_s3_sum;
     end
-    if (i_wr_valid) s1_fwd_rec_r <= s1_wr_rec;
-    if (i_s2_live) s2_fwd_rec_r <= s2_wr_rec;
     if (sums_wr_r) sums_fwd_r <= sums_wr_data_r;
   end
 
-  assign commit_s1 = s1_fwd_r ? s1_fwd_rec_r : s1_rd_rec;
-  assign commit_s2 = s2_fwd_r ? s2_fwd_rec_r : s2_rd_rec;
+  // Prediction at commit. S2 has a file of its own, because it writes in the cycle of an S1 write.
+  // Every other write goes to the first file, and a flag per entry tells which file is newer.
+  always_comb begin
+    pred_wr = 1'b1;
+    if (i_redirect_valid) begin
+      pred_wr_idx  = redirect_idx;
+      pred_wr_data = redirect_pred;
+    end else if (pd_valid) begin
+      pred_wr_idx  = pd_idx;
+      pred_wr_data = i_pd_redirect.pred;
+    end else if (s3_cut) begin
+      pred_wr_idx  = s3_idx;
+      pred_wr_data = i_s3_pred;
+    end else begin
+      pred_wr      = i_wr_valid;
+      pred_wr_idx  = wr_idx;
+      pred_wr_data = i_wr_pred;
+    end
+  end
 
-  // sums still in the write register come from it
+  knp_rf_1r1w #(
+      .DEPTH(FTQ_DEPTH),
+      .WIDTH($bits(knp_pred_t))
+  ) u_pred_rf (
+      .i_clk    (i_clk),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(rf_rd_idx),
+      .o_rd_data(pred_rd),
+      .i_wr_en  (pred_wr),
+      .i_wr_addr(pred_wr_idx),
+      .i_wr_data(pred_wr_data)
+  );
+
+  knp_rf_1r1w #(
+      .DEPTH(FTQ_DEPTH),
+      .WIDTH($bits(knp_pred_t))
+  ) u_pred_s2_rf (
+      .i_clk    (i_clk),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(rf_rd_idx),
+      .o_rd_data(pred_s2_rd),
+      .i_wr_en  (i_s2_valid),
+      .i_wr_addr(i_s2_ptr[FTQ_IDX_W-1:0]),
+      .i_wr_data(i_s2_pred)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pred_fwd_valid_r <= 1'b0;
+      pred_s2_newer_r  <= '0;
+    end else begin
+      pred_fwd_valid_r <= pred_wr && (pred_wr_idx == rf_rd_idx);
+      if (pred_wr) pred_s2_newer_r[pred_wr_idx] <= 1'b0;
+      if (i_s2_valid) pred_s2_newer_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pred_wr) pred_fwd_r <= pred_wr_data;
+  end
+
+  always_comb begin
+    if (pred_fwd_valid_r) commit_pred = pred_fwd_r;
+    else if (pred_s2_newer_r[commit_idx]) commit_pred = pred_s2_rd;
+    else commit_pred = pred_rd;
+  end
+
+  // sums written in the cycle of the read, or still in the write register
   always_comb begin
     if (sums_wr_r && sums_wr_idx_r == commit_idx) commit_sums = sums_wr_data_r;
     else if (sums_fwd_valid_r) commit_sums = sums_fwd_r;
@@ -866,6 +927,53 @@ module knp_ftq
   a_ind_train_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (commit_fire && ind_need) |-> (!ind_pend_r || i_ind_train_ready));
+
+  a_commit_s2_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_valid |-> ckpt_seen_r[commit_idx]);
+
+`ifndef SYNTHESIS
+  // an s1 or s2 write to the entry read ahead
+  logic s1_meet_r;
+  logic s2_meet_r;
+
+  always_ff @(posedge i_clk) begin
+    s1_meet_r <= i_wr_valid && (wr_idx == rf_rd_idx);
+    s2_meet_r <= i_s2_live && (i_s2_ptr[FTQ_IDX_W-1:0] == rf_rd_idx);
+  end
+
+  a_commit_after_s2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_valid |-> !s1_meet_r && !s2_meet_r);
+
+  c_sums_in_register :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_valid && sums_wr_r && (sums_wr_idx_r == commit_idx));
+
+  c_sums_forwarded :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && sums_fwd_valid_r);
+
+  c_pred_forwarded :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && pred_fwd_valid_r);
+
+  // the commit-side fields as flops would hold them
+  s1_rec_t s1_check_r  [FTQ_DEPTH];
+  s2_rec_t s2_check_r  [FTQ_DEPTH];
+  sums_t   sums_check_r[FTQ_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) s1_check_r[wr_idx] <= s1_wr_rec;
+    if (i_s2_live) s2_check_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= s2_wr_rec;
+    if (i_s3_valid) sums_check_r[s3_idx] <= i_s3_sum;
+  end
+
+  a_commit_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_valid |-> ((commit_pred == pred_r[commit_idx]) &&
+                          (commit_s1 == s1_check_r[commit_idx]) &&
+                          (commit_s2 == s2_check_r[commit_idx]) &&
+                          (!perc_valid_r[commit_idx] || commit_sums == sums_check_r[commit_idx])));
+`endif
 
 `endif
 
