@@ -233,6 +233,9 @@ module knp_ftq
   logic                           pred_wr;
   idx_t                           pred_wr_idx;
   knp_pred_t                      pred_wr_data;
+  logic                           pred_wr_r;
+  idx_t                           pred_wr_idx_r;
+  knp_pred_t                      pred_wr_data_r;
   knp_pred_t                      pred_rd;
   knp_pred_t                      pred_s2_rd;
   knp_pred_t                      pred_fwd_r;
@@ -569,7 +572,9 @@ module knp_ftq
   end
 
   // Prediction at commit. S2 has a file of its own, because it writes in the cycle of an S1 write.
-  // Every other write goes to the first file, and a flag per entry tells which file is newer.
+  // Every other write goes to the first file a cycle late from a register, which keeps the redirect
+  // and predecode paths off the macro pins. A flag per entry, set in the cycle of each write, tells
+  // which file holds the newer prediction.
   always_comb begin
     pred_wr = 1'b1;
     if (i_redirect_valid) begin
@@ -596,9 +601,9 @@ module knp_ftq
       .i_rd_en  (1'b1),
       .i_rd_addr(rf_rd_idx),
       .o_rd_data(pred_rd),
-      .i_wr_en  (pred_wr),
-      .i_wr_addr(pred_wr_idx),
-      .i_wr_data(pred_wr_data)
+      .i_wr_en  (pred_wr_r),
+      .i_wr_addr(pred_wr_idx_r),
+      .i_wr_data(pred_wr_data_r)
   );
 
   knp_rf_1r1w #(
@@ -616,22 +621,29 @@ module knp_ftq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pred_wr_r <= 1'b0;
       pred_fwd_valid_r <= 1'b0;
-      pred_s2_newer_r  <= '0;
+      pred_s2_newer_r <= '0;
     end else begin
-      pred_fwd_valid_r <= pred_wr && (pred_wr_idx == rf_rd_idx);
+      pred_wr_r <= pred_wr;
+      pred_fwd_valid_r <= pred_wr_r && (pred_wr_idx_r == rf_rd_idx);
       if (pred_wr) pred_s2_newer_r[pred_wr_idx] <= 1'b0;
       if (i_s2_valid) pred_s2_newer_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pred_wr) pred_fwd_r <= pred_wr_data;
+    if (pred_wr) begin
+      pred_wr_idx_r  <= pred_wr_idx;
+      pred_wr_data_r <= pred_wr_data;
+    end
+    if (pred_wr_r) pred_fwd_r <= pred_wr_data_r;
   end
 
   always_comb begin
-    if (pred_fwd_valid_r) commit_pred = pred_fwd_r;
-    else if (pred_s2_newer_r[commit_idx]) commit_pred = pred_s2_rd;
+    if (pred_s2_newer_r[commit_idx]) commit_pred = pred_s2_rd;
+    else if (pred_wr_r && pred_wr_idx_r == commit_idx) commit_pred = pred_wr_data_r;
+    else if (pred_fwd_valid_r) commit_pred = pred_fwd_r;
     else commit_pred = pred_rd;
   end
 
@@ -952,6 +964,10 @@ module knp_ftq
 
   c_sums_forwarded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && sums_fwd_valid_r);
+
+  c_pred_in_register :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_valid && pred_wr_r && (pred_wr_idx_r == commit_idx));
 
   c_pred_forwarded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && pred_fwd_valid_r);
