@@ -10,9 +10,13 @@ each committed block to the BTB, the perceptron and the indirect table.
 Storage
 -------
 
-The queue has 32 entries in flops, and all 32 can be live. Pointers carry two
-bits above the index, so ``ptr_younger`` of ``knp_pkg`` compares ages exactly
-up to a distance of 63, which covers a pointer one past a full queue.
+The queue has 32 entries, and all 32 can be live. Pointers carry two bits
+above the index, so ``ptr_younger`` of ``knp_pkg`` compares ages exactly up
+to a distance of 63, which covers a pointer one past a full queue.
+
+Fields that fetch, the overrides or a redirect read in their own cycle are
+kept in flops. Fields that only commit and training read are kept in 1R1W
+register files (``knp_rf_1r1w``), described under commit-side files below.
 
 The depth is the parameter ``FTQ_DEPTH``, which defaults to the package
 constant of the same name (32). Only the formal proof and its simulation test
@@ -26,45 +30,65 @@ it.
    * - Field
      - Bits
      - Written by
+     - Storage
    * - Start PC
      - 48
      - S1
+     - flops, and a copy in the S1 file
    * - ``bad`` (start not representable)
      - 1
      - S1
+     - flops
    * - Prediction (``knp_pred_t``)
      - 71
-     - S1, S2, predecode override, back-end redirect
+     - S1, S2, S3 override, predecode override, back-end redirect
+     - flops, and a copy in the two prediction files
    * - Global and path history checkpoint
      - 128 + 16
      - S1
+     - flops
    * - L1 metadata (``knp_btb_meta_t``)
      - 26
-     - S2 (zero until then)
+     - S2 (zero when S2 leaves the prediction as it was)
+     - S2 file
    * - Direction source of each listed branch (``knp_dir_src_e``, 2 each)
      - 4
      - S1, S2, S3 when the perceptron decided, back-end redirect
-   * - Perceptron metadata (``knp_perc_meta_t``: valid, 16 indexes, 2 sums)
-     - 181
-     - valid and indexes in S1, sums in S3
+     - flops
+   * - Perceptron valid bit
+     - 1
+     - S1, cleared by a predecode override of a block that is not final
+     - flops
+   * - Perceptron indexes (16 of ``knp_perc_idx_t``)
+     - 128
+     - S1
+     - S1 file
+   * - Perceptron sums (2 of ``knp_perc_sum_t``)
+     - 20
+     - S3
+     - S3 file
    * - RAS checkpoint (``knp_ras_ckpt_t``: top-of-stack index, valid bit,
        top address)
      - 54
      - S2
+     - flops
    * - Indirect metadata (``knp_ind_meta_t``: hit, index, tag)
      - 20
      - S2
+     - S2 file
    * - Indirect mispredict
      - 1
      - cleared in S1, set by a back-end redirect
+     - flops
    * - State: written, final, fetch started
      - 3
      - S1, S3, fetch, commit
+     - flops
 
 The checkpoints are the histories and the RAS state before the block. The
 state bits mirror the pointers and are checked against them by assertions.
-The RAS checkpoint and the indirect metadata are written when the block
-leaves S2 alive (``i_s2_live``), also while the L1 BTB sweeps.
+The RAS checkpoint, the L1 metadata and the indirect metadata are written
+when the block leaves S2 alive (``i_s2_live``), also while the L1 BTB sweeps.
 
 The direction sources follow the positions of the branch list. S1 marks
 both positions ``L0``, S2 writes ``i_s2_src`` from the BPU, and S3 marks
@@ -74,6 +98,81 @@ the cycle of a back-end redirect, ``o_redirect_src`` gives the source of
 the listed branch whose offset equals the redirect's ``ofs``, or ``NONE``
 when no listed branch is there. ``knp_regs`` counts it on a conditional
 mispredict, and the rules are given with the register map.
+
+Commit-side files
+-----------------
+
+Each stage that writes commit-only fields has register files of its own, so
+that no file takes more than one write in a cycle. In an L0 chain S1, S2 and
+S3 write three different blocks in the same cycle. Every file has 32 words
+and one read and one write port. Under ``SYNTHESIS`` a file is a row of
+``fakeregfile_32x46`` macros side by side, and at any other depth (the
+proofs) it is a flop array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Fields
+     - Bits
+     - Written
+     - Macros
+   * - S1 file
+     - Start PC, perceptron indexes
+     - 176
+     - S1, from the ports (``i_wr_valid``)
+     - 4
+   * - S2 file
+     - L1 metadata, indirect metadata
+     - 46
+     - S2 while alive (``i_s2_live``), from the ports
+     - 1
+   * - S3 file
+     - Perceptron sums
+     - 20
+     - One cycle after S3, from a register
+     - 1
+   * - Prediction file
+     - Prediction
+     - 71
+     - One cycle after an S1 write, S3 override, predecode override or
+       back-end redirect, from a register
+     - 2
+   * - S2 prediction file
+     - Prediction
+     - 71
+     - S2 rewrite (``i_s2_valid``), from the ports
+     - 2
+
+The sums come from the perceptron's adder tree late in S3, so they reach the
+macro pins only from a register. The other prediction writers share one file
+because they never write in the same cycle (a restart or S3 override blocks
+the S1 and S2 writes). They are also written from a register, which keeps
+the predecode and redirect paths off the macro pins. A flag per entry, reset
+to 0, is set by an S2 rewrite and cleared by any other prediction write in
+the cycle of the write, and it chooses the S2 prediction file at commit.
+
+Every file is read in every cycle at the index of the next commit pointer
+(the commit pointer, plus one when a commit fires), and the commit uses the
+read data in the next cycle. The macros give read data only in the cycle
+after a read, and nothing defined when the word read is written in the same
+cycle. The read-ahead meets a write to its entry as follows.
+
+* S1 and S2 files: the read data is unknown and never used. A block written
+  in S1 or S2 cannot commit in the next cycle, because it becomes final no
+  earlier than its S3 or a restart after its S2, and the read of that next
+  cycle sees the write. This is asserted (``a_commit_after_s2``).
+* S3 file and prediction file: the data written in the cycle of the read is
+  forwarded from a register to the commit of the next cycle. A write still
+  in the write register when its entry commits is taken from that register.
+  Commit therefore always sees the fields as they would be in flops after
+  the writes of every earlier cycle.
+
+Simulation checks the commit record against a flop copy of every field in
+every cycle with a commit (``a_commit_record``). The simulation model of
+``knp_rf_1r1w`` returns unknown data (X, or new random data in Verilator) in
+every cycle that does not follow a read and for a read of the word written
+in the same cycle, so a missing forward is caught.
 
 Pointers
 --------
@@ -284,7 +383,8 @@ offset equals that slot's offset.
 Reset
 -----
 
-Reset clears every pointer and state bit. ``o_fetch_valid``,
+Reset clears every pointer and state bit, the prediction file flags and the
+valid bits of the file write and forward registers. ``o_fetch_valid``,
 ``o_commit_ready`` and ``o_btb_train_valid`` are low while ``i_rst_n`` is
 low. Entry payloads are not reset and are read only once written.
 
@@ -383,6 +483,10 @@ entry whose RAS checkpoint has been written, that a refused indirect request
 is held stable, and that an indirect request is loaded only into a free
 register. The room offered to the BPU is checked against the occupancy after
 the restart, and the port index of a redirect against its rebuilt pointer.
+For the commit-side files it asserts that a committed entry has left S2
+alive, that no entry commits in the cycle after its S1 or S2 write, and that
+every commit record equals a flop copy of the same fields, which is kept in
+simulation only.
 
 Verification
 ------------

@@ -35,6 +35,12 @@ micro-op queue, which takes 16 writes and 8 reads a cycle. No single-port
 macro can serve either, so ``SYNTH_MEMORY_MAX_BITS`` is raised to 12,288 bits
 for them.
 
+The FTQ keeps the fields that only commit reads in ``knp_rf_1r1w`` files of
+32 words, one read and one write port each (Fetch target queue, Commit-side
+files). Under ``SYNTHESIS`` each file is a row of ``fakeregfile_32x46``
+macros with the write mask tied high, whose LEF and liberty are added to the
+flow beside the fakerams.
+
 Constraints
 -----------
 
@@ -1398,6 +1404,12 @@ this rule.
        waits in C2 for C3 reads its two rows again in every cycle of the
        wait, while fetch, the sweep and line writes are held off anyway
      - 0
+   * - ``knp_ftq``
+     - Five commit-side register files
+     - Read again in every cycle at the next commit index. A write that
+       meets the read is forwarded from a register (sums and prediction) or
+       cannot meet a commit (S1 and S2 fields)
+     - 93
 
 Of these, only the micro-op cache had used read data after its cycle. Its
 chain data select read the data arrays in every cycle that a hit waited in
@@ -1409,7 +1421,10 @@ throughput nor the redirect latencies.
 
 ``test-fakeram`` (part of ``make test``, Verilator) and ``make
 gate-fakeram`` (Icarus) run each of the nine macro models through
-``knp_ram_macro`` with random reads and writes. They compare the read data
+``knp_ram_macro`` with random reads and writes, and the model of
+``fakeregfile_32x46`` directly with a random read and write in each cycle.
+A register file read of the word written in the same cycle must read as X in
+Icarus and is only counted in Verilator. They compare the read data
 of the cycle after each read with a reference array and check every other
 cycle: in Icarus the read data must be X, and in Verilator at most 1% of those
 cycles may return the word read last. The Icarus run also checks that a

@@ -139,6 +139,77 @@ module tb_fakeram;
     end
   end
 
+  // register file: one read and one write port, full write mask
+  int unsigned rf_checked = 0;
+  int unsigned rf_met = 0;
+
+  logic rf_ren = 1'b0;
+  logic rf_wen = 1'b0;
+  logic [4:0] rf_raddr = '0;
+  logic [4:0] rf_waddr = '0;
+  logic [45:0] rf_wdata = '0;
+  logic [45:0] rf_rdata;
+  logic [45:0] rf_model_rdata;
+  logic [45:0] rf_model_mem[32];
+  logic [31:0] rf_written = '0;
+  logic rf_read_r = 1'b0;
+  logic rf_fresh_r = 1'b0;
+  logic rf_meet_r = 1'b0;
+
+  fakeregfile_32x46 u_rf (
+      .rdata_out(rf_rdata),
+      .raddr_in (rf_raddr),
+      .ren_in   (rf_ren),
+      .wdata_in (rf_wdata),
+      .waddr_in (rf_waddr),
+      .wen_in   (rf_wen),
+      .wmask_in ({46{1'b1}}),
+      .rclk     (clk),
+      .wclk     (clk)
+  );
+
+  always @(negedge clk) begin
+    if (started) begin
+      rf_ren <= ($urandom % 4) != 0;
+      rf_wen <= ($urandom % 2) == 0;
+      rf_raddr <= 5'($urandom % 8);
+      rf_waddr <= 5'($urandom % 8);
+      rf_wdata <= 46'({$urandom, $urandom});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rf_wen) rf_model_mem[rf_waddr] <= rf_wdata;
+    if (rf_ren) rf_model_rdata <= rf_model_mem[rf_raddr];
+    if (rf_wen) rf_written[rf_waddr] <= 1'b1;
+    rf_read_r <= rf_ren;
+    rf_fresh_r <= !rf_written[rf_raddr];
+    rf_meet_r <= rf_wen && (rf_waddr == rf_raddr);
+  end
+
+  // A read of the word written in the same cycle must be unknown. Verilator cannot tell, so such
+  // reads are only counted there.
+  always @(negedge clk) begin
+    if (rf_read_r && !rf_fresh_r) begin
+      if (rf_meet_r) begin
+        rf_met++;
+`ifndef VERILATOR
+        if (^rf_rdata !== 1'bx) begin
+          $display("FAIL fakeram: 32x46 register file read %h in the cycle of a write to the word",
+                   rf_rdata);
+          errors++;
+        end
+`endif
+      end else if (rf_rdata !== rf_model_rdata) begin
+        $display("FAIL fakeram: 32x46 register file read %h, expected %h at %0t", rf_rdata,
+                 rf_model_rdata, $time);
+        errors++;
+      end else begin
+        rf_checked++;
+      end
+    end
+  end
+
   initial begin
     repeat (2) @(negedge clk);
     started = 1'b1;
@@ -156,6 +227,11 @@ module tb_fakeram;
       $display(
           "FAIL fakeram: only %0d reads, %0d other cycles and %0d never-written words compared",
           reads_checked, idle_checked, fresh_reads);
+      errors++;
+    end
+    $display("fakeram: %0d register file reads compared, %0d met a write", rf_checked, rf_met);
+    if (rf_checked < OPERATIONS / 4 || rf_met == 0) begin
+      $display("FAIL fakeram: only %0d register file reads compared", rf_checked);
       errors++;
     end
     if (errors == 0) $display("PASS fakeram");

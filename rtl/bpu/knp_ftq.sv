@@ -145,6 +145,14 @@ module knp_ftq
 
   typedef knp_perc_sum_t [PERC_BANKS-1:0] sums_t;
 
+  // writer of the prediction file
+  typedef enum logic [1:0] {
+    PRED_FROM_S1,
+    PRED_FROM_S3,
+    PRED_FROM_PD,
+    PRED_FROM_REDIRECT
+  } pred_from_e;
+
   // a smaller queue keeps the package pointer, which must hold the index and two wrap bits
   if (FTQ_IDX_W > knp_pkg::FTQ_IDX_W || FTQ_IDX_W + 2 > FTQ_PTR_W) begin : g_depth_check
     $error("knp_ftq: FTQ_DEPTH does not fit knp_ftq_ptr_t");
@@ -231,11 +239,21 @@ module knp_ftq
   logic                           sums_fwd_valid_r;
   sums_t                          commit_sums;
   logic                           pred_wr;
-  idx_t                           pred_wr_idx;
-  knp_pred_t                      pred_wr_data;
+  pred_from_e                     pred_from;
   logic                           pred_wr_r;
-  idx_t                           pred_wr_idx_r;
-  knp_pred_t                      pred_wr_data_r;
+  pred_from_e                     pred_from_r;
+  knp_pred_t                      wr_pred_r;
+  knp_pred_t                      s3_pred_r;
+  knp_pred_t                      pd_pred_r;
+  knp_pred_t                      redirect_pred_r;
+  idx_t                           wr_idx_r;
+  idx_t                           s3_idx_r;
+  idx_t                           pd_idx_r;
+  idx_t                           redirect_idx_r;
+  idx_t                           pred_late_idx;
+  knp_pred_t                      pred_late_data;
+  logic                           s2_wr_r;
+  idx_t                           s2_idx_r;
   knp_pred_t                      pred_rd;
   knp_pred_t                      pred_s2_rd;
   knp_pred_t                      pred_fwd_r;
@@ -572,25 +590,49 @@ module knp_ftq
   end
 
   // Prediction at commit. S2 has a file of its own, because it writes in the cycle of an S1 write.
-  // Every other write goes to the first file a cycle late from a register, which keeps the redirect
-  // and predecode paths off the macro pins. A flag per entry, set in the cycle of each write, tells
-  // which file holds the newer prediction.
+  // Every other write goes to the first file a cycle late. Each source is registered without a
+  // select, and only the choice of the source waits for the predecode and redirect valids, which
+  // keeps those paths off the wide write mux and the macro pins. A flag per entry tells which file
+  // holds the newer prediction. It follows both files a cycle late, as the first file does.
   always_comb begin
-    pred_wr = 1'b1;
-    if (i_redirect_valid) begin
-      pred_wr_idx  = redirect_idx;
-      pred_wr_data = redirect_pred;
-    end else if (pd_valid) begin
-      pred_wr_idx  = pd_idx;
-      pred_wr_data = i_pd_redirect.pred;
-    end else if (s3_cut) begin
-      pred_wr_idx  = s3_idx;
-      pred_wr_data = i_s3_pred;
-    end else begin
-      pred_wr      = i_wr_valid;
-      pred_wr_idx  = wr_idx;
-      pred_wr_data = i_wr_pred;
-    end
+    pred_wr = i_redirect_valid || pd_valid || s3_cut || i_wr_valid;
+    if (i_redirect_valid) pred_from = PRED_FROM_REDIRECT;
+    else if (pd_valid) pred_from = PRED_FROM_PD;
+    else if (s3_cut) pred_from = PRED_FROM_S3;
+    else pred_from = PRED_FROM_S1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_pred_r <= i_wr_pred;
+    wr_idx_r <= wr_idx;
+    s3_pred_r <= i_s3_pred;
+    s3_idx_r <= s3_idx;
+    pd_pred_r <= i_pd_redirect.pred;
+    pd_idx_r <= pd_idx;
+    redirect_pred_r <= redirect_pred;
+    redirect_idx_r <= redirect_idx;
+    s2_idx_r <= i_s2_ptr[FTQ_IDX_W-1:0];
+  end
+
+  always_comb begin
+    unique case (pred_from_r)
+      PRED_FROM_REDIRECT: begin
+        pred_late_idx  = redirect_idx_r;
+        pred_late_data = redirect_pred_r;
+      end
+      PRED_FROM_PD: begin
+        pred_late_idx  = pd_idx_r;
+        pred_late_data = pd_pred_r;
+      end
+      PRED_FROM_S3: begin
+        pred_late_idx  = s3_idx_r;
+        pred_late_data = s3_pred_r;
+      end
+      default: begin
+        pred_late_idx  = wr_idx_r;
+        pred_late_data = wr_pred_r;
+      end
+    endcase
   end
 
   knp_rf_1r1w #(
@@ -602,8 +644,8 @@ module knp_ftq
       .i_rd_addr(rf_rd_idx),
       .o_rd_data(pred_rd),
       .i_wr_en  (pred_wr_r),
-      .i_wr_addr(pred_wr_idx_r),
-      .i_wr_data(pred_wr_data_r)
+      .i_wr_addr(pred_late_idx),
+      .i_wr_data(pred_late_data)
   );
 
   knp_rf_1r1w #(
@@ -622,27 +664,28 @@ module knp_ftq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pred_wr_r <= 1'b0;
+      pred_from_r <= PRED_FROM_S1;
+      s2_wr_r <= 1'b0;
       pred_fwd_valid_r <= 1'b0;
       pred_s2_newer_r <= '0;
     end else begin
       pred_wr_r <= pred_wr;
-      pred_fwd_valid_r <= pred_wr_r && (pred_wr_idx_r == rf_rd_idx);
-      if (pred_wr) pred_s2_newer_r[pred_wr_idx] <= 1'b0;
-      if (i_s2_valid) pred_s2_newer_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= 1'b1;
+      pred_from_r <= pred_from;
+      s2_wr_r <= i_s2_valid;
+      pred_fwd_valid_r <= pred_wr_r && (pred_late_idx == rf_rd_idx);
+      if (pred_wr_r) pred_s2_newer_r[pred_late_idx] <= 1'b0;
+      if (s2_wr_r) pred_s2_newer_r[s2_idx_r] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pred_wr) begin
-      pred_wr_idx_r  <= pred_wr_idx;
-      pred_wr_data_r <= pred_wr_data;
-    end
-    if (pred_wr_r) pred_fwd_r <= pred_wr_data_r;
+    if (pred_wr_r) pred_fwd_r <= pred_late_data;
   end
 
+  // An S2 rewrite of the last cycle cannot meet a commit, so the flag is up to date for it.
   always_comb begin
-    if (pred_s2_newer_r[commit_idx]) commit_pred = pred_s2_rd;
-    else if (pred_wr_r && pred_wr_idx_r == commit_idx) commit_pred = pred_wr_data_r;
+    if (pred_wr_r && pred_late_idx == commit_idx) commit_pred = pred_late_data;
+    else if (pred_s2_newer_r[commit_idx]) commit_pred = pred_s2_rd;
     else if (pred_fwd_valid_r) commit_pred = pred_fwd_r;
     else commit_pred = pred_rd;
   end
@@ -967,7 +1010,7 @@ module knp_ftq
 
   c_pred_in_register :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid && pred_wr_r && (pred_wr_idx_r == commit_idx));
+      i_commit_valid && pred_wr_r && (pred_late_idx == commit_idx));
 
   c_pred_forwarded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && pred_fwd_valid_r);
