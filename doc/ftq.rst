@@ -147,10 +147,13 @@ proofs) it is a flop array.
 The sums come from the perceptron's adder tree late in S3, so they reach the
 macro pins only from a register. The other prediction writers share one file
 because they never write in the same cycle (a restart or S3 override blocks
-the S1 and S2 writes). They are also written from a register, which keeps
-the predecode and redirect paths off the macro pins. A flag per entry, reset
-to 0, is set by an S2 rewrite and cleared by any other prediction write in
-the cycle of the write, and it chooses the S2 prediction file at commit.
+the S1 and S2 writes). Each of them is registered in every cycle without a
+select, and only the 2-bit choice of the writer depends on the predecode and
+redirect valids, so those paths stay off the write mux and the macro pins.
+The chosen write reaches the file in the next cycle. A flag per entry, reset
+to 0, chooses the S2 prediction file at commit. It is set by an S2 rewrite
+and cleared by any other prediction write, one cycle after the write, in
+step with the first file.
 
 Every file is read in every cycle at the index of the next commit pointer
 (the commit pointer, plus one when a commit fires), and the commit uses the

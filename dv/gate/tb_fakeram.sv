@@ -170,8 +170,8 @@ module tb_fakeram;
 
   always @(negedge clk) begin
     if (started) begin
-      rf_ren <= ($urandom % 4) != 0;
-      rf_wen <= ($urandom % 2) == 0;
+      rf_ren   <= ($urandom % 4) != 0;
+      rf_wen   <= ($urandom % 2) == 0;
       rf_raddr <= 5'($urandom % 8);
       rf_waddr <= 5'($urandom % 8);
       rf_wdata <= 46'({$urandom, $urandom});
@@ -182,9 +182,9 @@ module tb_fakeram;
     if (rf_wen) rf_model_mem[rf_waddr] <= rf_wdata;
     if (rf_ren) rf_model_rdata <= rf_model_mem[rf_raddr];
     if (rf_wen) rf_written[rf_waddr] <= 1'b1;
-    rf_read_r <= rf_ren;
+    rf_read_r  <= rf_ren;
     rf_fresh_r <= !rf_written[rf_raddr];
-    rf_meet_r <= rf_wen && (rf_waddr == rf_raddr);
+    rf_meet_r  <= rf_wen && (rf_waddr == rf_raddr);
   end
 
   // A read of the word written in the same cycle must be unknown. Verilator cannot tell, so such

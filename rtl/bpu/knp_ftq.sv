@@ -159,14 +159,14 @@ module knp_ftq
   end
 
   // entry storage
-  knp_vaddr_t                     start_r         [FTQ_DEPTH];
+  knp_vaddr_t                     start_r          [FTQ_DEPTH];
   logic           [FTQ_DEPTH-1:0] bad_r;
-  knp_pred_t                      pred_r          [FTQ_DEPTH];
-  knp_dir_src_e   [          1:0] src_r           [FTQ_DEPTH];
-  logic           [  GHIST_W-1:0] ghist_r         [FTQ_DEPTH];
-  logic           [  PHIST_W-1:0] phist_r         [FTQ_DEPTH];
+  knp_pred_t                      pred_r           [FTQ_DEPTH];
+  knp_dir_src_e   [          1:0] src_r            [FTQ_DEPTH];
+  logic           [  GHIST_W-1:0] ghist_r          [FTQ_DEPTH];
+  logic           [  PHIST_W-1:0] phist_r          [FTQ_DEPTH];
   logic           [FTQ_DEPTH-1:0] perc_valid_r;
-  knp_ras_ckpt_t                  ras_ckpt_r      [FTQ_DEPTH];
+  knp_ras_ckpt_t                  ras_ckpt_r       [FTQ_DEPTH];
   logic           [FTQ_DEPTH-1:0] ind_wrong_r;
   logic           [FTQ_DEPTH-1:0] ind_wrong_nxt;
   logic           [FTQ_DEPTH-1:0] ckpt_seen_r;
@@ -449,8 +449,8 @@ module knp_ftq
   // the branches of the l1 slots that executed, as the bimodal counters see them
   always_comb begin
     o_perc_train.meta.valid = perc_valid_r[commit_idx];
-    o_perc_train.meta.idx = commit_s1.perc_idx;
-    o_perc_train.meta.sums = commit_sums;
+    o_perc_train.meta.idx   = commit_s1.perc_idx;
+    o_perc_train.meta.sums  = commit_sums;
     for (int s = 0; s < PERC_BANKS; s++) begin
       o_perc_train.exec[s] = commit_meta.hit && commit_meta.slot_valid[s] &&
           (commit_meta.slot_cfi[s] == CFI_BRANCH) && (commit_meta.slot_ofs[s] <= i_commit.last_ofs);
@@ -682,7 +682,7 @@ module knp_ftq
     if (pred_wr_r) pred_fwd_r <= pred_late_data;
   end
 
-  // An S2 rewrite of the last cycle cannot meet a commit, so the flag is up to date for it.
+  // the flag lags a cycle, but an s2 rewrite never commits in the next cycle
   always_comb begin
     if (pred_wr_r && pred_late_idx == commit_idx) commit_pred = pred_late_data;
     else if (pred_s2_newer_r[commit_idx]) commit_pred = pred_s2_rd;

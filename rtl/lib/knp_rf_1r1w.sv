@@ -1,6 +1,6 @@
 module knp_rf_1r1w #(
-    parameter int unsigned DEPTH = 32,
-    parameter int unsigned WIDTH = 46,
+    parameter  int unsigned DEPTH  = 32,
+    parameter  int unsigned WIDTH  = 46,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic i_clk,
