@@ -1003,7 +1003,7 @@ module knp_ftq
 
   always_ff @(posedge i_clk) begin
     s1_meet_r <= i_wr_valid && (wr_idx == rf_rd_idx);
-    s2_meet_r <= i_s2_live && (i_s2_ptr[FTQ_IDX_W-1:0] == rf_rd_idx);
+    s2_meet_r <= (i_s2_live || i_s2_valid) && (i_s2_ptr[FTQ_IDX_W-1:0] == rf_rd_idx);
   end
 
   a_commit_after_s2 :
