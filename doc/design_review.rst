@@ -194,3 +194,19 @@ covers a case yet, the row says so.
      - The BPU keeps bits 63:48 of the latest redirect target, and a fault
        micro-op at an unrepresentable target carries them
      - ``ftq_directed`` (two redirects to non-canonical targets with the same low bits give different upper bits) and ``top_noncanon`` (fault micro-ops at targets with bits 63:48 set carry the full PC, checked against Spike's trap value)
+   * - DR-18
+     - In an L0 chain three blocks write commit-only fields in one cycle: the
+       S1 indexes of one, the S2 metadata of the one before and the S3 sums
+       of the one before that. One 1R1W file for those fields took three
+       writes, and the sums reached a macro pin straight from the adder tree
+     - Data corruption, timing
+     - Each writing stage has files of its own, so no file takes more than
+       one write a cycle. The sums and the late prediction writes reach their
+       files from a register a cycle later and are forwarded to a commit that
+       meets them
+     - ``a_commit_record`` in every test (each commit record against a flop
+       copy), ``ftq_random`` and ``ftq_uq`` (forwards reached), the
+       perceptron model of ``top_copy40_fixed``, ``top_perc_theta``,
+       ``top_perc_toggle`` and ``top_perc_flush``, and ``make synth
+       SYN_TOP=knp_ftq`` (11 register file macros). No test commits in the
+       cycle after S3

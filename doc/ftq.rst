@@ -145,9 +145,11 @@ proofs) it is a flop array.
      - 2
 
 The sums come from the perceptron's adder tree late in S3, so they reach the
-macro pins only from a register. The other prediction writers share one file
-because they never write in the same cycle (a restart or S3 override blocks
-the S1 and S2 writes). Each of them is registered in every cycle without a
+macro pins only from a register. The other prediction writers share one file.
+A restart comes without an S1 write or S2 rewrite. An S3 override can come
+with an S1 write, but that block is younger than the overridden one and is
+dropped, so the override takes the port and the dropped entry is written
+again in S1 before it is used. Each of them is registered in every cycle without a
 select, and only the 2-bit choice of the writer depends on the predecode and
 redirect valids, so those paths stay off the write mux and the macro pins.
 The chosen write reaches the file in the next cycle. A flag per entry, reset
@@ -550,6 +552,16 @@ indirect training request. RAS targets, repair results and indirect hits are
 checked only by the top-level tests and ``make test-ind``.
 The S3 override, the inclusive flush and perceptron training run only in the
 top-level tests, where no model checks their decisions.
+
+Every test that includes the FTQ runs ``a_commit_record``, which compares the
+fields read from the commit-side files in every commit cycle with a flop copy
+written as the files are. The cover properties on the forwards were read from
+the coverage data of one run each at seed 1. In ``ftq_random`` a commit took
+the prediction from the write register 516 times and from the forward
+register 714 times, and in ``ftq_uq`` the sums came from the forward
+register 505 times. No test commits an entry in the cycle after its S3
+(``c_sums_in_register`` stays at 0), so the sums are never taken from their
+write register in simulation.
 
 .. list-table::
    :header-rows: 1

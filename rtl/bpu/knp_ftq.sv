@@ -599,7 +599,8 @@ module knp_ftq
   end
 
   // Prediction at commit. S2 has a file of its own, because it writes in the cycle of an S1 write.
-  // Every other write goes to the first file a cycle late. Each source is registered without a
+  // Every other write goes to the first file a cycle late. An S1 write under an S3 override is of
+  // a dropped block and gives way. Each source is registered without a
   // select, and only the choice of the source waits for the predecode and redirect valids, which
   // keeps those paths off the wide write mux and the macro pins. A flag per entry tells which file
   // holds the newer prediction. It follows both files a cycle late, as the first file does.
