@@ -398,7 +398,7 @@ unit without a flop has 520.8 ps.
 ``make synth`` prints the cell and flop counts and the bits of the RAM
 macros that the unit instantiates (``FIGURE synth flops`` and ``FIGURE synth
 macro bits``). The flops are the sequential cells of the netlist, and the
-macro bits are read from the fakeram names (words by bits). The table gives
+macro bits are read from the fakeram and fakeregfile names (words by bits). The table gives
 the figures of each unit as printed by its ``make synth SYN_TOP=`` run, on
 the revision with the changes described under paths across units. Where a
 unit was changed, the figures before the change are given as well. The
@@ -428,11 +428,12 @@ revision just before the reset gating of its array reads.
      - -200.4 ps
      - ``i_s1_pc`` to ``o_l0_pred``
    * - ``make synth SYN_TOP=knp_ftq``
-     - 136,797 (124,235 before)
-     - 17,811
-     - 0
-     - -42.4 ps (-61.5 ps before)
-     - ``i_pd_redirect`` to ``o_room``
+     - 93,294 (136,797 before)
+     - 10,985 (17,811 before)
+     - 16,192 (0 before)
+     - 10.6 ps (-42.4 ps before)
+     - ``i_pd_redirect`` to ``o_pd_restart_ghist`` (``i_pd_redirect`` to
+       ``o_room`` before)
    * - ``make synth SYN_TOP=knp_icache``
      - 109,118 (108,892 before)
      - 11,258 (11,255 before)
@@ -484,12 +485,27 @@ revision just before the reset gating of its array reads.
      - line register to the request of a way 7 data array
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
-13.7, the I-cache 9.7, the BPU 8.2, the FTQ 7.7, the register block 5.8,
+13.7, the I-cache 9.7, the BPU 8.2, the FTQ 8.5, the register block 5.8,
 the BTB 5.7, the ITLB 4.8 and the indirect predictor 7.5. Every unit mapped
 well within an hour. The Yosys step took from 38 seconds (``knp_ind``) to
 4 minutes 50 seconds (``knp_itlb``), 18 minutes 40 seconds for the I-cache and
 42 minutes for the BTB, whose run shared the machine with several other
 syntheses and used the processor for 23 of those minutes.
+
+The FTQ row is of the revision that keeps the commit-only fields in 11
+``fakeregfile_32x46`` macros (Fetch target queue, Commit-side files), which
+took 6,826 flops and 43,503 cells out of the unit. Its worst paths are
+unchanged in kind. They run from the predecode override pointer through the
+32-entry reads of the checkpoints and the start to ``o_pd_restart_*``, with
+the 520.8 ps that the SDC leaves for a path through the unit. A run of the
+same storage on the revision before the S3 override was taken off the fetch
+offer gave -34.1 ps on these paths with the same SDC, so their margin is
+within the spread of the mapping.
+Everything that is still in flops is read in the cycle of a redirect, a
+predecode override, a fetch or prefetch request or an aligner or micro-op
+cache lookup: the global history checkpoint (4,096 flops), the prediction
+(2,272), the RAS checkpoint (1,728), the start (1,536) and the path
+history (512).
 
 The micro-op cache did not map alone within 70 minutes before its
 restructuring, with about 545,000 generic gates entering ABC. Most of them
