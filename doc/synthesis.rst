@@ -398,8 +398,8 @@ unit without a flop has 520.8 ps.
 ``make synth`` prints the cell and flop counts and the bits of the RAM
 macros that the unit instantiates (``FIGURE synth flops`` and ``FIGURE synth
 macro bits``). The flops are the sequential cells of the netlist, and the
-macro bits are read from the fakeram and fakeregfile names (words by bits). The table gives
-the figures of each unit as printed by its ``make synth SYN_TOP=`` run, on
+macro bits are read from the fakeram and fakeregfile names (words by bits).
+The table gives the figures of each unit as printed by its ``make synth SYN_TOP=`` run, on
 the revision with the changes described under paths across units. Where a
 unit was changed, the figures before the change are given as well. The
 micro-op queue is given in its own table below. The perceptron row is of
