@@ -559,7 +559,7 @@ written as the files are. The cover properties on the forwards were read from
 the coverage data of one run each at seed 1. In ``ftq_random`` a commit took
 the prediction from the write register 516 times and from the forward
 register 714 times, and in ``ftq_uq`` the sums came from the forward
-register 505 times. No test commits an entry in the cycle after its S3
+register 500 times. No test commits an entry in the cycle after its S3
 (``c_sums_in_register`` stays at 0), so the sums are never taken from their
 write register in simulation.
 
