@@ -309,6 +309,36 @@ module tb_top;
     events.misp_cond_none = dir_src.count[DIR_NONE];
   end
 
+  // s3 overrides: squashed blocks, their lines and the first block after a redirect
+  knp_tb_s3 s3_monitor (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_redirect_valid(redirect_valid),
+      .i_redirect      (redirect),
+      .i_pd_valid      (dut.pd_redirect_valid),
+      .i_pd_ptr        (dut.pd_redirect.ptr),
+      .i_wr_valid      (dut.wr_valid),
+      .i_wr_ptr        (dut.wr_ptr),
+      .i_wr_start      (dut.wr_start),
+      .i_s2_valid      (dut.s2_valid),
+      .i_s2_ptr        (dut.s2_ptr),
+      .i_s2_pred       (dut.s2_pred),
+      .i_s3_valid      (dut.s3_valid),
+      .i_s3_ptr        (dut.s3_ptr),
+      .i_s3_pred       (dut.s3_pred),
+      .i_fetch_fire    (dut.u_ftq.o_fetch_valid && dut.u_ftq.i_fetch_ready),
+      .i_fetch_ptr     (dut.u_ftq.o_fetch.ptr),
+      .i_pf_fire       (dut.u_ftq.o_pf_valid && dut.u_ftq.i_pf_ready),
+      .i_pf_ptr        (dut.u_ftq.o_pf.ptr),
+      .i_arvalid       (axi_arvalid),
+      .i_arready       (axi_arready),
+      .i_araddr        (axi_araddr),
+      .i_uop_valid     (uop_valid),
+      .i_uop_lane_valid(uop_lane_valid),
+      .i_uop           (uop),
+      .i_uop_ready     (uop_ready)
+  );
+
   // micro-op cache contents, watched inside the front end
   knp_tb_uc uc_model (
       .i_clk(clk),
@@ -574,6 +604,7 @@ module tb_top;
       end
 `ifndef KNP_NETLIST
       if (!uc_model.report()) covers_met = 1'b0;
+      if (!s3_monitor.report()) covers_met = 1'b0;
 `endif
       if (!figures.report()) covers_met = 1'b0;
       if (backend.report() && covers_met) $display("PASS");

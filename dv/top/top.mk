@@ -8,6 +8,7 @@ VM_TESTS := top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_
 UC_TESTS := top_uc_perf top_uc_redirect top_uc_redirect_l0off top_uc_b2b top_uc_smc top_uc_sfence top_uc_flush \
 	top_uc_straddle top_uc_collide top_uc_fuse_split
 NOUC_TESTS := $(addsuffix _nouc,$(TOP_BASE_TESTS))
+S3_TESTS := top_s3_squash top_s3_squash_nouc top_s3_redirect top_s3_redirect_nouc
 # random programs: the fixed seeds run by make check, and variants for seed sweeps
 # failing seeds of the sweeps stay in the list, each in dv/known_failures
 RANDOM_TESTS := top_random top_random_nouc top_random_s4 top_random_evict top_random_stress_s2 \
@@ -15,7 +16,7 @@ RANDOM_TESTS := top_random top_random_nouc top_random_s4 top_random_evict top_ra
 RANDOM_SWEEP_TESTS := top_random_predoff top_random_pflush top_random_regs top_random_stress \
 	top_random_vm_stress top_random_vm48_nouc
 TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf top_stream_pf_fast $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS) \
-	$(RANDOM_TESTS)
+	$(S3_TESTS) $(RANDOM_TESTS)
 TESTS += $(TOP_TESTS)
 
 TOP_BUILD  := $(BUILD)/top
@@ -30,7 +31,7 @@ SPIKE_MEM ?= 0x80000000:0x100000
 TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/model/knp_ref_ras_pkg.sv dv/top/knp_tb_pkg.sv \
 	dv/top/knp_tb_ras_pkg.sv dv/top/knp_tb_axi_l2.sv dv/top/knp_tb_ptw.sv dv/top/knp_tb_apb.sv \
 	dv/top/knp_tb_backend.sv dv/top/knp_tb_perc_model.sv dv/top/knp_tb_uc.sv \
-	dv/top/knp_tb_figures.sv dv/top/knp_tb_dir_src.sv dv/top/tb_top.sv
+	dv/top/knp_tb_figures.sv dv/top/knp_tb_dir_src.sv dv/top/knp_tb_s3.sv dv/top/tb_top.sv
 
 # copy-40 programs: iterations, and executions of the copy branch left out as warm-up
 COPY_TESTS := top_copy40 top_copy40_fixed
@@ -79,6 +80,8 @@ PROG_top_uc_b2b     := uc_b2b
 PROG_top_uc_smc     := uc_smc
 PROG_top_uc_sfence  := uc_sfence
 PROG_top_uc_fuse_split := uc_fuse_split
+PROG_top_s3_squash  := s3_squash
+PROG_top_s3_redirect := s3_redirect
 
 # tests that share another test's program and trace
 SHARED_top_uc_redirect_l0off := top_uc_redirect
@@ -87,6 +90,8 @@ SHARED_top_stream_pf_fast := top_stream_pf
 SHARED_top_uc_flush    := top_calls
 SHARED_top_uc_straddle := top_straddle
 SHARED_top_uc_collide  := top_branches
+SHARED_top_s3_squash_nouc := top_s3_squash
+SHARED_top_s3_redirect_nouc := top_s3_redirect
 $(foreach t,$(TOP_BASE_TESTS),$(eval SHARED_$(t)_nouc := $(t)))
 
 MEM_top_axi_error   := 0x80000000:0x40000,0x80080000:0x40000
@@ -164,6 +169,19 @@ ARGS_top_uc_straddle := $(UC_COVER) $(ARGS_top_straddle) +min_uc_straddlers=20
 ARGS_top_uc_fuse_split := $(UC_COVER) +min_fused=200
 ARGS_top_uc_collide := $(UC_COVER) +redirect_delay_sweep +redirect_delay_max=8 \
 	+min_uc_redirects_on_build=1
+
+# s3 overrides against fetch: squashed blocks and their lines, and the first block after a
+# redirect overridden with its end moved earlier or later, on each stream
+S3_BACKEND := +s3_monitor +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 \
+	+commit_delay_min=4 +commit_delay_max=8
+ARGS_top_s3_squash  := $(UC_COVER) $(S3_BACKEND) +min_s3_overrides=100 +min_s3_squash_c1=20 \
+	+min_s3_dead=20
+ARGS_top_s3_squash_nouc := $(S3_BACKEND) +apb_ctrl=5f +min_s3_overrides=100 +min_s3_squash_c1=20 \
+	+min_s3_dead=20
+ARGS_top_s3_redirect := $(UC_COVER) $(S3_BACKEND) +s3_latency +min_s3_uc_earlier=50 \
+	+min_s3_uc_later=50
+ARGS_top_s3_redirect_nouc := $(S3_BACKEND) +apb_ctrl=5f +s3_latency +min_s3_icache_earlier=50 \
+	+min_s3_icache_later=50
 
 # every other top-level test again with UC_EN cleared from the first cycle out of reset
 $(foreach t,$(TOP_BASE_TESTS),$(eval ARGS_$(t)_nouc := $(ARGS_$(t)) +apb_ctrl=5f))
@@ -288,7 +306,7 @@ $(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(RAS_GEN_TESTS) $(RANDOM_TE
 
 # labels that bound measured windows and slow lines, and a supervisor entry
 $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf
-	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream|lat|uc_loop[0-9])_(lo|hi)$$/ \
+	$(RV_PREFIX)nm $< | awk '$$3 ~ /^(chain|call_chain|miss|slow|stream|lat|s3|uc_loop[0-9])_(lo|hi)$$/ \
 		{printf "+%s=%s ", $$3, $$1} $$3 == "s_main" {printf "+boot_addr=%s ", $$1} \
 		$$3 == "copy_branch" {printf "+copy_pc=%s ", $$1} \
 		$$3 == "ras_warm" {printf "+ras_warm=%s ", $$1} $$3 == "ind_site" {printf "+ind_pc=%s ", $$1} \
