@@ -118,7 +118,7 @@ module knp_tb_s3
     return a[VA_W-1:6];
   endfunction
 
-  // A block always reads 17 parcels from its start, so it may touch the next line too.
+  // a block reads 17 parcels from its start, so it may touch the next line
   function automatic void lines_of(knp_vaddr_t start, output line_t lines[2]);
     lines[0] = line_of(start);
     lines[1] = line_of(start + knp_vaddr_t'(2 * FETCH_PARCELS - 1));
@@ -151,11 +151,11 @@ module knp_tb_s3
 
   // entries younger than a pointer leave the live list
   function automatic void cut_younger(knp_ftq_ptr_t p, bit mark);
-    while (live.size() != 0 && ptr_younger(
-        live[$], p
-    )) begin
+    while (live.size() != 0) begin
       knp_ftq_ptr_t q;
-      q = live.pop_back();
+      q = live[$];
+      if (!ptr_younger(q, p)) break;
+      void'(live.pop_back());
       if (mark) squashed[q[FTQ_IDX_W-1:0]] = 1;
     end
   endfunction
@@ -211,6 +211,7 @@ module knp_tb_s3
 
   task automatic burst(logic [AXI_ADDR_W-1:0] addr);
     line_t l;
+    longint unsigned first;
     l = addr[VA_W-1:6];
     if (!dead.exists(l)) return;
     if (dead[l].drain) begin
@@ -219,13 +220,14 @@ module knp_tb_s3
       return;
     end
     late_bursts++;
+    first = dead[l].taken_at;
     fail($sformatf(
-         "burst for line %h, which only blocks squashed by the s3 override in cycle %0d needed (first taken by fetch in cycle %0d)",
-         {
-           l, 6'b0
-         },
+         "burst for the line at %h, which only blocks squashed in cycle %0d needed (%s)",
+         addr & ~AXI_ADDR_W'(LINE_BYTES - 1),
          dead[l].override_at,
-         dead[l].taken_at == NEVER ? -1 : longint'(dead[l].taken_at)
+         first == NEVER ? "none taken by fetch" : $sformatf(
+             "first taken in cycle %0d", first
+         )
          ));
     dead.delete(l);
   endtask
