@@ -238,8 +238,11 @@ module knp_tb_s3
     if (dead[l].drain && ar_idle >= 2 && cycle >= dead[l].override_at + 2) dead[l].drain = 0;
   endfunction
 
-  // an s3 override of the first block after a redirect, by the direction its end moved
+  // An override that makes the block end taken moves its end earlier, and one that makes it fall
+  // through moves it later, even where the end stays at the last parcel that the block can hold.
   function automatic int unsigned class_of(knp_pred_t s2, knp_pred_t s3);
+    if (s3.taken && !s2.taken) return CLASS_EARLIER;
+    if (!s3.taken && s2.taken) return CLASS_LATER;
     if (s3.end_ofs < s2.end_ofs) return CLASS_EARLIER;
     if (s3.end_ofs > s2.end_ofs) return CLASS_LATER;
     return CLASS_SAME_END;

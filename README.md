@@ -223,5 +223,4 @@ checks are listed in `dv/known_failures`.
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
 | Redirect latency missed when S3 overrides the first block | An S3 override of a block whose fetch has started fetches it again, so the first micro-op after a redirect comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit whenever the perceptron overrides the first block (`top_s3_redirect`, `top_s3_redirect_nouc`). Both are listed in `dv/known_failures` |
-| No fetch in the cycle of an S3 override | The FTQ offers no block in the override cycle, so a younger block is never in C1 when the override comes, and `top_s3_squash` and `top_s3_squash_nouc` fail that cover point. Both are listed in `dv/known_failures`. Their check that no burst starts after the squash for a line only squashed blocks needed passes |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
