@@ -442,7 +442,10 @@ committed indirect jumps and calls, in order. ``ftq_random`` fails without an
 indirect training request. RAS targets, repair results and indirect hits are
 checked only by the top-level tests and ``make test-ind``.
 The S3 override, the inclusive flush and perceptron training run only in the
-top-level tests, where no model checks their decisions.
+top-level tests. There the S3 override monitor of the ``top_s3_*`` tests
+checks each override decision and the lines and micro-ops of the squashed
+blocks (Verification, S3 override monitor), and no model checks the flush
+itself.
 
 .. list-table::
    :header-rows: 1

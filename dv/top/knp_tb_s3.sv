@@ -22,6 +22,7 @@ module knp_tb_s3
     input logic         i_s3_valid,
     input knp_ftq_ptr_t i_s3_ptr,
     input knp_pred_t    i_s3_pred,
+    input logic         i_s3_override,
 
     // fetch and prefetch takes at the ftq
     input logic         i_fetch_fire,
@@ -356,6 +357,14 @@ module knp_tb_s3
       idx = int'(i_s3_ptr[FTQ_IDX_W-1:0]);
       b = blocks[idx];
       over = b.ptr == i_s3_ptr && b.s2_seen && differs(b.start, b.s2_pred, i_s3_pred);
+      if (over != i_s3_override)
+        fail($sformatf(
+             "entry %0d at %h: s3 override %0d, expected %0d from its s2 and final predictions",
+             idx,
+             b.start,
+             i_s3_override,
+             over
+             ));
       if (over) begin
         overrides++;
         if (i_fetch_fire && ptr_younger(i_fetch_ptr, i_s3_ptr)) overrides_c1++;

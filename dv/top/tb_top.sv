@@ -326,6 +326,7 @@ module tb_top;
       .i_s3_valid      (dut.s3_valid),
       .i_s3_ptr        (dut.s3_ptr),
       .i_s3_pred       (dut.s3_pred),
+      .i_s3_override   (dut.u_bpu.o_s3_override),
       .i_fetch_fire    (dut.u_ftq.o_fetch_valid && dut.u_ftq.i_fetch_ready),
       .i_fetch_ptr     (dut.u_ftq.o_fetch.ptr),
       .i_pf_fire       (dut.u_ftq.o_pf_valid && dut.u_ftq.i_pf_ready),
