@@ -428,7 +428,32 @@ module knp_tb_s3
   function automatic logic report();
     logic pass;
     pass = 1'b1;
-    if (!enabled) return pass;
+
+    // cover points of this monitor count nothing while it is off
+    if (!enabled) begin
+      string knobs[$] = '{
+          "min_s3_overrides",
+          "min_s3_squash_c1",
+          "min_s3_squash_c2",
+          "min_s3_dead"
+      };
+      foreach (knobs[k]) begin
+        if (plusarg_num(knobs[k], 0) != 0) begin
+          $display("FAIL cover point %s asked for without s3_monitor", knobs[k]);
+          pass = 1'b0;
+        end
+      end
+      if ($test$plusargs("s3_latency")) begin
+        $display("FAIL s3_latency asked for without s3_monitor");
+        pass = 1'b0;
+      end
+      return pass;
+    end
+    if ($test$plusargs("s3_latency") && lat_hi == 0) begin
+      $display("FAIL s3_latency without the labels s3_lo and s3_hi in the program");
+      pass = 1'b0;
+    end
+
     $display(
         "s3 overrides: %0d, %0d with a younger block taken by fetch in the same cycle, %0d in the cycle before, %0d squashed blocks",
         overrides, overrides_c1, overrides_c2, squashed_blocks);
@@ -449,40 +474,37 @@ module knp_tb_s3
     pass &= cover_point(
         "s3 overrides that left lines only squashed blocks needed", overrides_dead, "min_s3_dead"
     );
-    if (lat_hi != 0) begin
-      $display("measured redirects whose target was not delivered before the next redirect: %0d",
-               unmeasured);
-      for (int s = 1; s >= 0; s--) begin
-        for (int c = 0; c < CLASSES; c++) begin
-          longint unsigned limit;
-          string name;
-          limit = s == 1 ? UC_LATENCY_LIMIT : IC_LATENCY_LIMIT;
-          name  = $sformatf("s3_%s_%s", STREAM_NAME[s], CLASS_NAME[c]);
-          $display(
-              "first blocks after a redirect, %s hit, s3 override %s: %0d (mean %.2f, max %0d)",
-              STREAM_NAME[s], CLASS_NAME[c], count[s][c],
-              count[s][c] == 0 ? 0.0 : real'(total[s][c]) / real'(count[s][c]), worst[s][c]);
-          if (count[s][c] != 0) begin
-            $display("FIGURE redirect_to_uop_%s_hit_s3_%s %0d %0d", STREAM_NAME[s], CLASS_NAME[c],
-                     worst[s][c], limit);
-            if (worst[s][c] > limit) begin
-              $display(
-                  "FAIL redirect to first micro-op on a %s hit with s3 override %s above %0d cycles",
-                  STREAM_NAME[s], CLASS_NAME[c], limit);
-              pass = 1'b0;
-            end
+    $display("measured redirects whose target was not delivered before the next redirect: %0d",
+             unmeasured);
+    for (int s = 1; s >= 0; s--) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        longint unsigned limit;
+        string name;
+        limit = s == 1 ? UC_LATENCY_LIMIT : IC_LATENCY_LIMIT;
+        name  = $sformatf("s3_%s_%s", STREAM_NAME[s], CLASS_NAME[c]);
+        $display("first blocks after a redirect, %s hit, s3 override %s: %0d (mean %.2f, max %0d)",
+                 STREAM_NAME[s], CLASS_NAME[c], count[s][c],
+                 count[s][c] == 0 ? 0.0 : real'(total[s][c]) / real'(count[s][c]), worst[s][c]);
+        if (count[s][c] != 0) begin
+          $display("FIGURE redirect_to_uop_%s_hit_s3_%s %0d %0d", STREAM_NAME[s], CLASS_NAME[c],
+                   worst[s][c], limit);
+          if (worst[s][c] > limit) begin
+            $display(
+                "FAIL redirect to first micro-op on a %s hit with s3 override %s above %0d cycles",
+                STREAM_NAME[s], CLASS_NAME[c], limit);
+            pass = 1'b0;
           end
-          pass &= cover_point(
-              $sformatf(
-                  "first blocks after a redirect, %s hit, s3 override %s",
-                  STREAM_NAME[s],
-                  CLASS_NAME[c]
-              ),
-              count[s][c],
-              $sformatf(
-                  "min_%s", name)
-          );
         end
+        pass &= cover_point(
+            $sformatf(
+                "first blocks after a redirect, %s hit, s3 override %s",
+                STREAM_NAME[s],
+                CLASS_NAME[c]
+            ),
+            count[s][c],
+            $sformatf(
+                "min_%s", name)
+        );
       end
     end
     if (errors != 0) begin
