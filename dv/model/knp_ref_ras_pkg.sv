@@ -56,6 +56,14 @@ package knp_ref_ras_pkg;
       entry_unsure[(tos+k)%RAS_ENTRIES] = 1'b1;
     endfunction
 
+    // only the checkpoint's top slot and a slot the redirecting call pushed survive a repair
+    function void repair_top_only(int unsigned checkpoint_tos, logic pushed);
+      for (int unsigned k = 0; k < RAS_ENTRIES; k++) begin
+        if (k == checkpoint_tos || (pushed && k == tos)) continue;
+        entry_unsure[k] = 1'b1;
+      end
+    endfunction
+
     // an empty slot still moves the index, as the hardware does
     function knp_ras_outcome_e pop(logic [63:0] target, output logic [63:0] predicted);
       knp_ras_outcome_e outcome;

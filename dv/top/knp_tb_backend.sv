@@ -17,6 +17,8 @@ module knp_tb_backend
     output logic                           o_uop_ready,
     output logic                           o_redirect_valid,
     output knp_redirect_t                  o_redirect,
+    output logic                           o_redirect_younger,
+    output logic           [          7:0] o_redirect_gap,
     output logic                           o_commit_valid,
     input  logic                           i_commit_ready,
     output knp_commit_t                    o_commit,
@@ -80,6 +82,43 @@ module knp_tb_backend
   logic repeat_sent;
 
   knp_tb_commit_t commits[$];
+
+  // redirects from wrong-path micro-ops sent ahead of a pending mispredict
+  typedef enum int {
+    OOO_IDLE,
+    OOO_COLLECT,
+    OOO_SEND
+  } knp_tb_ooo_e;
+
+  int unsigned ooo_pct;
+  int unsigned ooo_second_pct;
+  int unsigned ooo_same_pct;
+  int unsigned ooo_exception_pct;
+  int unsigned ooo_random_pct;
+  int unsigned ooo_gap_min;
+  int unsigned ooo_gap_max;
+  logic ooo_gap_sweep;
+  int unsigned ooo_gap_next;
+  int unsigned ooo_wait_max;
+  logic ooo_full;
+  knp_tb_ooo_e ooo_state;
+  int unsigned ooo_waited;
+  int unsigned ooo_gap_wait;
+  int unsigned ooo_real_gap;
+  logic ooo_full_plan;
+  knp_uop_out_t ooo_cands[$];
+  knp_redirect_t ooo_plan[$];
+  longint unsigned ooo_episodes;
+  longint unsigned ooo_younger_sent;
+  longint unsigned ooo_doubles;
+  longint unsigned ooo_same_entry;
+  longint unsigned ooo_younger_entry;
+  longint unsigned ooo_exceptions;
+  longint unsigned ooo_random_targets;
+  longint unsigned ooo_not_taken;
+  longint unsigned ooo_gave_up;
+  longint unsigned ooo_full_oldest;
+  longint unsigned ooo_by_gap[16];
 
   // csr state of the trace from a record on, and the state in effect
   typedef struct {
@@ -163,6 +202,30 @@ module knp_tb_backend
     redirect_repeat = int'(plusarg_num("redirect_repeat", 0));
     repeat_gap_max = int'(plusarg_num("redirect_repeat_gap_max", 0));
     redirects_repeated = 0;
+    ooo_pct = int'(plusarg_num("ooo_pct", 0));
+    ooo_second_pct = int'(plusarg_num("ooo_second_pct", 25));
+    ooo_same_pct = int'(plusarg_num("ooo_same_pct", 50));
+    ooo_exception_pct = int'(plusarg_num("ooo_exception_pct", 30));
+    ooo_random_pct = int'(plusarg_num("ooo_random_pct", 30));
+    ooo_gap_min = int'(plusarg_num("ooo_gap_min", 1));
+    ooo_gap_max = int'(plusarg_num("ooo_gap_max", 5));
+    ooo_gap_sweep = $test$plusargs("ooo_gap_sweep");
+    ooo_gap_next = ooo_gap_min;
+    ooo_wait_max = int'(plusarg_num("ooo_wait_max", 16));
+    ooo_full = $test$plusargs("ooo_full");
+    if (ooo_gap_min == 0 || ooo_gap_max < ooo_gap_min || ooo_gap_max > 15)
+      tb_fail("+ooo_gap_min and +ooo_gap_max must give gaps of 1 to 15 cycles");
+    ooo_episodes = 0;
+    ooo_younger_sent = 0;
+    ooo_doubles = 0;
+    ooo_same_entry = 0;
+    ooo_younger_entry = 0;
+    ooo_exceptions = 0;
+    ooo_random_targets = 0;
+    ooo_not_taken = 0;
+    ooo_gave_up = 0;
+    ooo_full_oldest = 0;
+    foreach (ooo_by_gap[k]) ooo_by_gap[k] = 0;
     interrupt_permille = int'(plusarg_num("interrupt_permille", 0));
     watchdog_cycles = plusarg_num("watchdog", 20000);
     verbose = $test$plusargs("verbose");
@@ -328,6 +391,11 @@ module knp_tb_backend
     block_open = 1'b0;
     redirect_pending = 1'b0;
     repeat_left = 0;
+    ooo_state = OOO_IDLE;
+    ooo_real_gap = 0;
+    ooo_full_plan = 1'b0;
+    ooo_cands.delete();
+    ooo_plan.delete();
     commits.delete();
     last_progress = cycle;
     group_held = 1'b0;
@@ -385,6 +453,13 @@ module knp_tb_backend
       redirect_wait = $urandom_range(redirect_delay_max);
     end
     path = PATH_WRONG;
+    ooo_real_gap = 0;
+    if (cause == CAUSE_MISPREDICT && ooo_pct != 0 && $urandom_range(99) < ooo_pct) begin
+      ooo_state  = OOO_COLLECT;
+      ooo_waited = 0;
+      ooo_cands.delete();
+      ooo_plan.delete();
+    end
   endtask
 
   // block bookkeeping for a micro-op of the correct path
@@ -616,6 +691,147 @@ module knp_tb_backend
                redirect_pending && redirect_next.cause == CAUSE_MISPREDICT);
   endtask
 
+  // control-flow type of a delivered micro-op, by the link rule
+  function automatic knp_cfi_e uop_cfi(knp_uop_out_t u);
+    if (u.op.cls == CLS_BRANCH) return CFI_BRANCH;
+    if (u.op.cls != CLS_JUMP) return CFI_NONE;
+    if (u.op.fuse == FUSE_AUIPC_JALR) return is_link(u.op.rd) ? CFI_CALL_IND : CFI_JUMP_IND;
+    if (u.op.rs1_rf != RF_INT) return is_link(u.op.rd) ? CFI_CALL : CFI_JUMP;
+    if (is_link(u.op.rd)) return CFI_CALL_IND;
+    if (is_link(u.op.rs1)) return CFI_RET;
+    return CFI_JUMP_IND;
+  endfunction
+
+  // a start of the program's code, or a random even address in the image
+  function automatic logic [63:0] ooo_target();
+    if ($urandom_range(99) < ooo_random_pct) begin
+      ooo_random_targets++;
+      return MEM_BASE + ((64'($urandom()) % mem_size) & ~64'd1);
+    end
+    return trace[$urandom_range(trace.size()-1)].pc;
+  endfunction
+
+  function automatic int unsigned ooo_draw_gap();
+    int unsigned gap;
+    if (!ooo_gap_sweep) return $urandom_range(ooo_gap_max, ooo_gap_min);
+    gap = ooo_gap_next;
+    ooo_gap_next = (ooo_gap_next == ooo_gap_max) ? ooo_gap_min : ooo_gap_next + 1;
+    return gap;
+  endfunction
+
+  // redirect from a wrong-path micro-op, a mispredict when asked and possible
+  function automatic knp_redirect_t ooo_record(knp_uop_out_t u, logic mispredict);
+    knp_redirect_t rec;
+    knp_cfi_e cfi;
+    rec = '0;
+    rec.ftq_idx = u.ftq_idx;
+    rec.ofs = u.ofs;
+    cfi = uop_cfi(u);
+    if (cfi == CFI_NONE || !mispredict) begin
+      rec.cause  = CAUSE_EXCEPTION;
+      rec.target = ooo_target();
+      ooo_exceptions++;
+      return rec;
+    end
+    rec.cause = CAUSE_MISPREDICT;
+    rec.keep  = 1'b1;
+    rec.cfi   = cfi;
+    rec.taken = cfi != CFI_BRANCH || $urandom_range(1) == 1;
+    if (rec.taken) begin
+      rec.target = ooo_target();
+    end else begin
+      rec.target = u.pc + 64'(2 * (int'(u.op.npar) + 1));
+      ooo_not_taken++;
+    end
+    return rec;
+  endfunction
+
+  // Picks one or two wrong-path micro-ops taken since the mispredict, youngest first. With
+  // ooo_full the only pick is the entry 31 past the mispredict's, once every older block has
+  // committed, so the FTQ is full and the mispredict names its oldest entry.
+  task automatic ooo_collect();
+    int same[$];
+    int other[$];
+    int pick;
+    logic use_same;
+    logic mispredict;
+    knp_uop_out_t first;
+    ooo_waited++;
+
+    // a mispredict needs a control-flow micro-op, so draw the cause first
+    mispredict = $urandom_range(99) >= ooo_exception_pct;
+    if (mispredict) begin
+      mispredict = 1'b0;
+      foreach (ooo_cands[k]) mispredict |= uop_cfi(ooo_cands[k]) != CFI_NONE;
+    end
+    foreach (ooo_cands[k]) begin
+      if (mispredict && uop_cfi(ooo_cands[k]) == CFI_NONE) continue;
+      if (ooo_full) begin
+        if (ooo_cands[k].ftq_idx == knp_ftq_idx_t'(redirect_next.ftq_idx - 1'b1)
+            && commits.size() == 0)
+          other.push_back(k);
+      end else if (ooo_cands[k].ftq_idx == redirect_next.ftq_idx) begin
+        same.push_back(k);
+      end else begin
+        other.push_back(k);
+      end
+    end
+    use_same = same.size() != 0 && ooo_same_pct != 0 &&
+        (other.size() == 0 || $urandom_range(99) < ooo_same_pct);
+    if (!use_same && other.size() == 0) begin
+      if (ooo_waited > ooo_wait_max) begin
+        ooo_gave_up++;
+        ooo_state = OOO_IDLE;
+        redirect_wait = 0;
+      end
+      return;
+    end
+    if (!ooo_full && ooo_waited <= ooo_wait_max && $urandom_range(1) == 0) return;
+
+    pick  = use_same ? same[$urandom_range(same.size()-1)] : other[$urandom_range(other.size()-1)];
+    first = ooo_cands[pick];
+    ooo_plan.delete();
+    ooo_plan.push_back(ooo_record(first, mispredict));
+    if (first.ftq_idx == redirect_next.ftq_idx) ooo_same_entry++;
+    else ooo_younger_entry++;
+    if (!ooo_full && pick > 0 && $urandom_range(99) < ooo_second_pct) begin
+      knp_uop_out_t second;
+      second = ooo_cands[$urandom_range(pick-1)];
+      ooo_plan.push_back(ooo_record(second, $urandom_range(99) >= ooo_exception_pct));
+      if (second.ftq_idx == redirect_next.ftq_idx) ooo_same_entry++;
+      else ooo_younger_entry++;
+      ooo_doubles++;
+    end
+    ooo_full_plan = ooo_full;
+    ooo_episodes++;
+    ooo_cands.delete();
+    ooo_state = OOO_SEND;
+    ooo_gap_wait = 0;
+    ras.out_of_order();
+    ooo_send();
+  endtask
+
+  task automatic ooo_send();
+    int unsigned gap;
+    if (ooo_gap_wait != 0) begin
+      ooo_gap_wait--;
+      return;
+    end
+    o_redirect_valid <= 1'b1;
+    o_redirect <= ooo_plan[0];
+    o_redirect_younger <= 1'b1;
+    void'(ooo_plan.pop_front());
+    ooo_younger_sent++;
+    gap = ooo_draw_gap();
+    if (ooo_plan.size() != 0) begin
+      ooo_gap_wait = gap - 1;
+    end else begin
+      ooo_state = OOO_IDLE;
+      redirect_wait = gap - 1;
+      ooo_real_gap = gap;
+    end
+  endtask
+
   task automatic take_uop(knp_uop_out_t u);
     if (path == PATH_AWAIT && cycle > redirect_cycle) begin
       if (u.ftq_idx != await_idx || u.pc != await_pc)
@@ -629,8 +845,12 @@ module knp_tb_backend
                 ));
       path = PATH_RUN;
     end
-    if (path == PATH_RUN) match_uop(u);
-    else uops_discarded++;
+    if (path == PATH_RUN) begin
+      match_uop(u);
+    end else begin
+      uops_discarded++;
+      if (path == PATH_WRONG && ooo_state == OOO_COLLECT) ooo_cands.push_back(u);
+    end
   endtask
 
   // output rules that hold whether or not the group is taken
@@ -646,9 +866,10 @@ module knp_tb_backend
       // wrong-path micro-ops too, which the trace comparison never sees
       if (i_uop_lane_valid[lane] && i_uop[lane].pred_taken && i_uop[lane].op.cls != CLS_BRANCH
           && i_uop[lane].op.cls != CLS_JUMP)
-        tb_fail($sformatf(
-                "predicted taken on a micro-op that is not a branch or jump: %s", uop_text(i_uop[lane])
-                ));
+        tb_fail(
+            $sformatf(
+            "predicted taken on a micro-op that is not a branch or jump: %s", uop_text(i_uop[lane])
+            ));
     end
 
     // a redirect taken at this edge releases the group
@@ -705,6 +926,43 @@ module knp_tb_backend
         redirects_sent[CAUSE_INTERRUPT], redirects_sent[CAUSE_FENCE_I],
         redirects_sent[CAUSE_SFENCE_VMA]);
     $display("redirects sent again: %0d", redirects_repeated);
+    if (ooo_pct != 0) begin
+      $display(
+          "out-of-order redirects: %0d mispredicts led by %0d younger redirects (%0d pairs of two, %0d in the mispredict's entry, %0d in younger entries, %0d exceptions, %0d not taken, %0d random targets), %0d without a candidate",
+          ooo_episodes, ooo_younger_sent, ooo_doubles, ooo_same_entry, ooo_younger_entry,
+          ooo_exceptions, ooo_not_taken, ooo_random_targets, ooo_gave_up);
+      for (int gap = 1; gap <= int'(ooo_gap_max); gap++)
+      $display(
+          "out-of-order redirects: %0d older redirects %0d cycles after a younger one",
+          ooo_by_gap[gap],
+          gap
+      );
+      $display("out-of-order redirects: %0d naming the oldest entry of a full FTQ",
+               ooo_full_oldest);
+    end
+    pass &= cover_point("out-of-order redirect episodes", ooo_episodes, "min_ooo_episodes");
+    pass &= cover_point("two younger redirects before the older", ooo_doubles, "min_ooo_doubles");
+    pass &= cover_point(
+        "younger redirects inside the older redirect's entry", ooo_same_entry, "min_ooo_same_entry"
+    );
+    pass &= cover_point(
+        "younger redirects in a younger entry", ooo_younger_entry, "min_ooo_younger_entry"
+    );
+    pass &= cover_point("younger exception redirects", ooo_exceptions, "min_ooo_exceptions");
+    for (int gap = 1; gap <= 4; gap++)
+    pass &= cover_point(
+        $sformatf(
+            "older redirects %0d cycles after a younger one", gap
+        ),
+        ooo_by_gap[gap],
+        $sformatf(
+            "min_ooo_gap%0d", gap)
+    );
+    pass &= cover_point(
+        "older redirects naming the oldest entry of a full FTQ",
+        ooo_full_oldest,
+        "min_ooo_full_oldest"
+    );
     pass &= cover_point("redirects sent again", redirects_repeated, "min_redirects_repeated");
     $display("mispredicts by kind: conditional %0d indirect %0d return %0d other %0d",
              events.misp_cond, events.misp_ind, events.misp_ret, events.misp_other);
@@ -713,7 +971,8 @@ module knp_tb_backend
         block_straddlers, page_straddlers, fault_uops, wide_faults, interrupts_at_block_start);
     pass &= cover_point("fused micro-ops", fused_uops, "min_fused");
     pass &= cover_point(
-        "micro-ops from the micro-op cache after an sfence.vma", uops_from_uc_after_sfence,
+        "micro-ops from the micro-op cache after an sfence.vma",
+        uops_from_uc_after_sfence,
         "min_uc_after_sfence"
     );
     pass &= cover_point("interrupt redirects", redirects_sent[CAUSE_INTERRUPT], "min_interrupts");
@@ -762,7 +1021,8 @@ module knp_tb_backend
       end else begin
         $display("FIGURE %s %.4f %s", copy_figure,
                  real'(copy_counted - copy_wrong) / real'(copy_counted),
-                 copy_limit_permille == 0 ? "-" : $sformatf("%.3f", real'(copy_limit_permille) / 1000.0));
+                 copy_limit_permille == 0 ? "-" : $sformatf("%.3f",
+                                                            real'(copy_limit_permille) / 1000.0));
         $display("%s: %0d executions, %0d after warm-up, %0d mispredicted", copy_figure, copy_seen,
                  copy_counted, copy_wrong);
         if (copy_limit_permille != 0 &&
@@ -798,14 +1058,29 @@ module knp_tb_backend
       o_uop_ready <= 1'b1;
       o_redirect_valid <= 1'b0;
       o_redirect <= '0;
+      o_redirect_younger <= 1'b0;
+      o_redirect_gap <= '0;
       o_commit_valid <= 1'b0;
       o_commit <= '0;
       o_done <= 1'b0;
       o_csr <= csr_now;
     end else begin
       // a redirect driven last cycle is taken by the front end at this edge
-      if (o_redirect_valid) begin
-        if (o_redirect.cause == CAUSE_MISPREDICT) count_mispredict(o_redirect.cfi);
+      if (o_redirect_valid && o_redirect.cause == CAUSE_MISPREDICT)
+        count_mispredict(o_redirect.cfi);
+      if (o_redirect_valid && verbose)
+        $display(
+            "redirect %0d: %s cause %0d idx %0d ofs %0d keep %0d target %h gap %0d",
+            cycle,
+            o_redirect_younger ? "younger" : "held",
+            o_redirect.cause,
+            o_redirect.ftq_idx,
+            o_redirect.ofs,
+            o_redirect.keep,
+            o_redirect.target,
+            o_redirect_gap
+        );
+      if (o_redirect_valid && !o_redirect_younger) begin
         redirect_cycle = cycle;
         await_idx = knp_ftq_idx_t'(o_redirect.ftq_idx + 1);
         await_pc = o_redirect.target;
@@ -848,11 +1123,22 @@ module knp_tb_backend
 
       // redirect after its delay, the named block ends with it
       o_redirect_valid <= 1'b0;
-      if (redirect_pending && !i_hold) begin
+      o_redirect_younger <= 1'b0;
+      o_redirect_gap <= '0;
+      if (redirect_pending && !i_hold && ooo_state == OOO_COLLECT) begin
+        ooo_collect();
+      end else if (redirect_pending && !i_hold && ooo_state == OOO_SEND) begin
+        ooo_send();
+      end else if (redirect_pending && !i_hold) begin
         if (redirect_wait == 0) begin
           redirect_pending = 1'b0;
           o_redirect_valid <= 1'b1;
           o_redirect <= redirect_next;
+          o_redirect_gap <= 8'(ooo_real_gap);
+          if (ooo_real_gap != 0) ooo_by_gap[ooo_real_gap]++;
+          if (ooo_real_gap != 0 && ooo_full_plan && commits.size() == 0) ooo_full_oldest++;
+          ooo_real_gap  = 0;
+          ooo_full_plan = 1'b0;
           if (redirect_next.cause == CAUSE_CSR) csr_redirects++;
           else redirects_sent[redirect_next.cause]++;
           csr_now = csr_at(trace_pos);

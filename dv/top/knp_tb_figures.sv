@@ -7,6 +7,8 @@ module knp_tb_figures
     input logic                          i_rst_n,
     input logic                          i_redirect_valid,
     input knp_redirect_t                 i_redirect,
+    input logic                          i_redirect_younger,
+    input logic          [          7:0] i_redirect_gap,
     input logic                          i_uop_valid,
     input logic          [OUT_WIDTH-1:0] i_uop_lane_valid,
     input knp_uop_out_t  [OUT_WIDTH-1:0] i_uop,
@@ -64,6 +66,12 @@ module knp_tb_figures
   int unsigned latency_slow_shown;
   logic latency_uc_only;
 
+  // with latency_ooo only an older redirect that follows a younger one is measured, by its gap
+  localparam int unsigned GAPS = 16;
+  logic latency_ooo;
+  int unsigned latency_gap;
+  longint unsigned latency_by_gap[2][GAPS];
+
   initial begin
     string name;
     for (int k = 0; k < LOOPS; k++) begin
@@ -77,12 +85,14 @@ module knp_tb_figures
     end
     warm_iterations = int'(plusarg_num("warm_iterations", 50));
     // without lat_lo the i-cache figure of the miss loop is left to the back end
-    latency_uc_only = plusarg_hex("lat_hi", '0) == 0;
+    latency_uc_only = plusarg_hex("lat_hi", '0) == 0 || $test$plusargs("latency_uc_only");
     latency_lo = plusarg_hex("lat_lo", plusarg_hex("miss_lo", '0));
     latency_hi = plusarg_hex("lat_hi", plusarg_hex("miss_hi", '0));
     latency_slow_shown = 0;
     if (!$value$plusargs("latency_suffix=%s", latency_suffix)) latency_suffix = "";
     latency_warm = int'(plusarg_num("warm_redirects", 20));
+    latency_ooo  = $test$plusargs("latency_ooo");
+    foreach (latency_by_gap[s, g]) latency_by_gap[s][g] = 0;
     latency_seen = 0;
     latency_open = 1'b0;
     position = 0;
@@ -118,7 +128,7 @@ module knp_tb_figures
 
   // A redirect ends every open measurement at the micro-op it names, and drops the loop
   // heads that followed it on the wrong path.
-  task automatic redirect_taken(knp_redirect_t r);
+  task automatic redirect_taken(knp_redirect_t r, logic younger, int unsigned gap);
     longint unsigned named;
     named = last_position[r.ftq_idx][r.ofs];
     for (int k = 0; k < LOOPS; k++) begin
@@ -127,6 +137,8 @@ module knp_tb_figures
       loop_closed[k] = 1'b1;
     end
     latency_open = 1'b0;
+    latency_gap  = gap;
+    if (latency_ooo && (younger || gap == 0)) return;
     if (r.cause == CAUSE_MISPREDICT && latency_hi != 0 && r.target >= latency_lo
         && r.target < latency_hi) begin
       latency_seen++;
@@ -150,6 +162,7 @@ module knp_tb_figures
       latency_open = 1'b0;
       latency_count[source]++;
       latency_sum[source] += cycle - latency_start;
+      if (latency_gap < GAPS) latency_by_gap[source][latency_gap]++;
       if (cycle - latency_start > latency_max[source]) latency_max[source] = cycle - latency_start;
       if (source == 1) begin
         if (latency_seen_uc.exists(cycle - latency_start)) latency_seen_uc[cycle-latency_start]++;
@@ -158,8 +171,9 @@ module knp_tb_figures
       if (cycle - latency_start > (source == 1 ? UC_LATENCY_LIMIT : IC_LATENCY_LIMIT)
           && latency_slow_shown < 5) begin
         latency_slow_shown++;
-        $display("redirect in cycle %0d to %h: first micro-op after %0d cycles", latency_start,
-                 latency_target, cycle - latency_start);
+        $display("redirect in cycle %0d to %h%s: first micro-op after %0d cycles", latency_start,
+                 latency_target, latency_gap == 0 ? "" : $sformatf
+                 (", %0d cycles after a younger one", latency_gap), cycle - latency_start);
       end
       return;
     end
@@ -174,7 +188,7 @@ module knp_tb_figures
       if (i_uop_valid && i_uop_ready)
         for (int lane = 0; lane < OUT_WIDTH; lane++)
         if (i_uop_lane_valid[lane]) taken_uop(i_uop[lane]);
-      if (i_redirect_valid) redirect_taken(i_redirect);
+      if (i_redirect_valid) redirect_taken(i_redirect, i_redirect_younger, int'(i_redirect_gap));
     end
   end
 
@@ -246,6 +260,30 @@ module knp_tb_figures
                    IC_LATENCY_LIMIT);
           pass = 1'b0;
         end
+      end
+    end
+    if (latency_ooo) begin
+      for (int g = 1; g < GAPS; g++) begin
+        if (latency_by_gap[0][g] + latency_by_gap[1][g] == 0) continue;
+        $display(
+            "redirect latency of older redirects %0d cycles after a younger one: %0d measured on micro-op cache hits, %0d on i-cache hits",
+            g, latency_by_gap[1][g], latency_by_gap[0][g]);
+      end
+      for (int g = 1; g <= 4; g++) begin
+        pass &= cover_point(
+            $sformatf(
+                "older redirects %0d cycles after a younger one measured on micro-op cache hits", g
+            ),
+            latency_by_gap[1][g],
+            "min_latency_ooo_uc"
+        );
+        pass &= cover_point(
+            $sformatf(
+                "older redirects %0d cycles after a younger one measured on i-cache hits", g
+            ),
+            latency_by_gap[0][g],
+            "min_latency_ooo_ic"
+        );
       end
     end
     if (latency_count[1] < plusarg_num("min_latency_uc", 0)) begin

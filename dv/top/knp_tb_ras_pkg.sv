@@ -51,6 +51,11 @@ package knp_tb_ras_pkg;
     longint unsigned far_mispredicts_warm;
     int unsigned notes;
 
+    // stack state that the checkpoint of the pending redirect restores
+    int unsigned redirect_tos;
+    logic redirect_pushed;
+    longint unsigned out_of_order_repairs;
+
     function new();
       model = new();
       enabled = $value$plusargs("ras_figure=%s", figure);
@@ -87,6 +92,9 @@ package knp_tb_ras_pkg;
       far_overrides_warm = 0;
       far_mispredicts_warm = 0;
       notes = 0;
+      redirect_tos = 0;
+      redirect_pushed = 1'b0;
+      out_of_order_repairs = 0;
       restart();
     endfunction
 
@@ -110,6 +118,10 @@ package knp_tb_ras_pkg;
                          logic [63:0] implied, logic redirect, logic mispredict);
       if (!enabled) return;
       if (first_pc == warm_pc || last.pc == warm_pc) warm = 1'b1;
+      if (redirect) begin
+        redirect_tos = model.tos;
+        redirect_pushed = cfi == CFI_CALL || cfi == CFI_CALL_IND;
+      end
 
       if (cfi == CFI_CALL || cfi == CFI_CALL_IND) model.push(last.pc + 64'(inst_bytes(last.raw)));
 
@@ -135,6 +147,15 @@ package knp_tb_ras_pkg;
 
       if (cfi == CFI_RET) check_return(last, pred_taken, implied, mispredict);
       if (redirect) model.wrong_path(wrong_path_pushes);
+    endfunction
+
+    // Younger redirects went ahead of the pending one, and their wrong paths may have popped
+    // below its checkpoint and pushed there. The older redirect restores the checkpoint's top
+    // slot and applies its own push, so only those slots stay sure.
+    function void out_of_order();
+      if (!enabled) return;
+      out_of_order_repairs++;
+      model.repair_top_only(redirect_tos, redirect_pushed);
     endfunction
 
     // a committed block that a taken override at predecode ended, by the end parcel's address
@@ -228,6 +249,11 @@ package knp_tb_ras_pkg;
           right, right_missed, right_unseen, wrong, wrong_predicted, model.pushes, model.overflows);
       $display("ras: entry unsure after a long wrong path for %0d, %0d of them mispredicted",
                unsure, unsure_mispredicted);
+      if (out_of_order_repairs != 0)
+        $display(
+            "ras: %0d repairs after younger redirects, every slot but the restored ones unsure",
+            out_of_order_repairs
+        );
       $display("FIGURE %s_return_mispredicts %0d %s", figure, mispredicts_warm,
                limit_set ? $sformatf("%0d", max_mispredicts) : "-");
       if (warm_pc != '0 && returns_warm == 0) begin

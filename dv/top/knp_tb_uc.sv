@@ -25,6 +25,7 @@ module knp_tb_uc
     input logic             [           1:0] i_evict_way,
     input logic                              i_redirect_valid,
     input knp_redirect_t                     i_redirect,
+    input logic             [           7:0] i_redirect_gap,
     input knp_csr_t                          i_csr,
     input logic                              i_uop_valid,
     input logic             [ OUT_WIDTH-1:0] i_uop_lane_valid,
@@ -101,6 +102,7 @@ module knp_tb_uc
     longint unsigned fetched_at;
     longint unsigned decoded_at;
     knp_vaddr_t      last_pc;
+    logic            decoding;
     longint unsigned flushed_at;
     logic [1:0]      built;
   } knp_tb_record_t;
@@ -187,6 +189,7 @@ module knp_tb_uc
   longint unsigned sfence_merges;
   longint unsigned fences_during_build;
   longint unsigned redirects_on_build;
+  longint unsigned older_on_build;
   longint unsigned writes_on_squash;
   longint unsigned build_latency_min;
   longint unsigned build_latency_max;
@@ -232,6 +235,7 @@ module knp_tb_uc
     sfence_merges = 0;
     fences_during_build = 0;
     redirects_on_build = 0;
+    older_on_build = 0;
     writes_on_squash = 0;
     build_latency_min = NEVER;
     build_latency_max = 0;
@@ -965,9 +969,20 @@ module knp_tb_uc
     note_event("an sfence.vma", 1'b1, '0, '0);
   endtask
 
-  task automatic redirect_taken(knp_redirect_t r);
+  task automatic redirect_taken(knp_redirect_t r, int unsigned gap);
     lookup_floor = cycle;
     out_open = 1'b0;
+
+    // an older redirect that squashes a block fetched after the younger one while its decoder
+    // output is being collected for a line
+    if (gap != 0)
+      foreach (records[k])
+        if (records[k].flushed_at == cycle && records[k].fetched_at > cycle - gap
+          && records[k].decoding && records[k].built == '0) begin
+          older_on_build++;
+          break;
+        end
+
     if (r.cause == CAUSE_FENCE_I) begin
       if ($test$plusargs("uc_debug"))
         foreach (records[k])
@@ -1024,6 +1039,7 @@ module knp_tb_uc
     r.fetched_at = cycle;
     r.decoded_at = NEVER;
     r.last_pc = b.start;
+    r.decoding = 1'b0;
     r.flushed_at = NEVER;
     r.built = '0;
     records.push_back(r);
@@ -1061,6 +1077,7 @@ module knp_tb_uc
                          knp_uop_t [DEC_WIDTH-1:0] uops);
     foreach (records[k]) begin
       if (records[k].ptr != uops[0].ptr || records[k].decoded_at != NEVER) continue;
+      records[k].decoding = 1'b1;
       for (int lane = 0; lane < DEC_WIDTH; lane++)
       if (lane_valid[lane] && uops[lane].pc > records[k].last_pc)
         records[k].last_pc = uops[lane].pc;
@@ -1129,7 +1146,7 @@ module knp_tb_uc
       if (i_apb_psel && i_apb_penable && i_apb_pwrite && i_apb_pready && !i_apb_pslverr
           && i_apb_paddr == REG_CTRL && !i_apb_pwdata[CTRL_UC_EN])
         uc_en_cleared = 1'b1;
-      if (i_redirect_valid) redirect_taken(i_redirect);
+      if (i_redirect_valid) redirect_taken(i_redirect, int'(i_redirect_gap));
 
       // a probe of the model: forget every line as an apb flush would
       if (probe_drop_at != 0 && cycle == probe_drop_at)
@@ -1184,6 +1201,14 @@ module knp_tb_uc
     pass &= cover_at_least("fence.i with a build open", fences_during_build, "min_uc_fence_builds");
     pass &= cover_at_least(
         "flushes at a build's completion", redirects_on_build, "min_uc_redirects_on_build"
+    );
+    $display(
+        "micro-op cache model: older redirects squashing a line build of the younger one's path %0d",
+        older_on_build);
+    pass &= cover_at_least(
+        "older redirects squashing a line build of the younger one's path",
+        older_on_build,
+        "min_uc_older_on_build"
     );
     pass &= cover_at_least(
         "blocks of other asids hitting after an sfence.vma for one asid",

@@ -12,6 +12,8 @@ module tb_top;
 
   logic redirect_valid;
   knp_redirect_t redirect;
+  logic redirect_younger;
+  logic [7:0] redirect_gap;
   logic commit_valid;
   logic commit_ready;
   knp_commit_t commit;
@@ -228,6 +230,8 @@ module tb_top;
       .o_uop_ready(uop_ready),
       .o_redirect_valid(redirect_valid),
       .o_redirect(redirect),
+      .o_redirect_younger(redirect_younger),
+      .o_redirect_gap(redirect_gap),
       .o_commit_valid(commit_valid),
       .i_commit_ready(commit_ready),
       .o_commit(commit),
@@ -332,6 +336,7 @@ module tb_top;
       .i_evict_way(dut.u_icache.o_evict_way),
       .i_redirect_valid(redirect_valid),
       .i_redirect(redirect),
+      .i_redirect_gap(redirect_gap),
       .i_csr(csr),
       .i_uop_valid(uop_valid),
       .i_uop_lane_valid(uop_lane_valid),
@@ -352,6 +357,8 @@ module tb_top;
       .i_rst_n(rst_n),
       .i_redirect_valid(redirect_valid),
       .i_redirect(redirect),
+      .i_redirect_younger(redirect_younger),
+      .i_redirect_gap(redirect_gap),
       .i_uop_valid(uop_valid),
       .i_uop_lane_valid(uop_lane_valid),
       .i_uop(uop),
@@ -430,6 +437,20 @@ module tb_top;
               ));
   end
 
+  // An older redirect in the cycle the last beat arrives for the line of the younger redirect's
+  // target. The target is compared as a physical address, so this counts in untranslated code.
+  logic [AXI_ADDR_W-1:0] ar_line[1<<AXI_ID_W];
+  logic [63:0] younger_target;
+  int unsigned older_on_younger_fill;
+  initial older_on_younger_fill = 0;
+  always @(posedge clk) begin
+    if (rst_n && axi_arvalid && axi_arready) ar_line[axi_arid] = axi_araddr >> 6;
+    if (rst_n && redirect_valid && redirect_gap != 0 && axi_rvalid && axi_rready && axi_rlast
+        && 64'(ar_line[axi_rid]) == younger_target >> 6)
+      older_on_younger_fill++;
+    if (rst_n && redirect_valid && redirect_younger) younger_target = redirect.target;
+  end
+
   // forced training accesses of the btb, perceptron and indirect table that meet a redirect,
   // and those that meet one in two and in three consecutive cycles
   logic [2:0] force_due;
@@ -495,6 +516,14 @@ module tb_top;
                redirects_on_fill, l2.first_ar_cycle);
       covers_met &= cover_point(
           "redirects in the cycle of a last beat", redirects_on_fill, "min_redirects_on_fill"
+      );
+      $display(
+          "older redirects in the cycle of the last beat for the younger redirect's target: %0d",
+          older_on_younger_fill);
+      covers_met &= cover_point(
+          "older redirects in the cycle of the last beat for the younger redirect's target",
+          older_on_younger_fill,
+          "min_ooo_on_fill"
       );
       if (l2.stream_beats > 1)
         $display(
