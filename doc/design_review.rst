@@ -133,6 +133,24 @@ covers a case yet, the row says so.
      - ``ftq_directed`` (fetch request one cycle after a redirect with 29
        older entries live), ``top_perf_nouc`` (7 cycles on an I-cache hit)
        and ``top_uc_redirect`` (micro-op cache hits, a known failure)
+   * - DR-14
+     - Out-of-order redirects. A wrong-path branch younger than an
+       unresolved mispredict redirects first, and the older redirect follows
+       a few cycles later. A back end that queued the younger block's commit
+       record at its redirect sent it before the older redirect named an
+       older instruction, so the entry was freed, trained with a wrong-path
+       end, and the older redirect could name a dead entry
+     - Verification blocked, false training
+     - Commit records follow retirement order. A block is owed a record
+       only when it survives every redirect, and a block that a younger
+       redirect named and an older one dropped is freed with the drop
+       without a record
+     - The out-of-order mode of the back-end model: ``top_random_ooo``,
+       ``top_random_vm_ooo``, ``top_ras_nested_ooo``,
+       ``top_ras_backend_ooo``, ``top_indirect_ooo``, ``top_sv39_ooo`` and
+       ``top_uc_redirect_ooo`` on shared programs, and the directed
+       ``top_uc_ooo_latency``, ``top_uc_ooo_latency_nouc``,
+       ``top_uc_ooo_build``, ``top_uc_ooo_fill`` and ``top_uc_ooo_full``
    * - SR-1
      - A micro-op cache hit follows a BTB prediction, made under another
        address space, that a non-branch instruction is taken. The hit bypasses

@@ -231,6 +231,15 @@ override's next start. A back-end redirect with ``keep`` set, cause mispredict a
 ``cfi`` ``CFI_JUMP_IND`` or ``CFI_CALL_IND`` sets the entry's indirect
 mispredict bit.
 
+Back-end redirects need not arrive oldest first. A redirect for an entry
+older than the previous redirect's entry squashes that entry with the rest,
+so the entry and every block predicted from its target are freed without a
+commit record. A redirect for an earlier instruction in the same entry cuts
+the entry again at that instruction, as if the first cut had not happened.
+Both restore the histories and the RAS from the entry's own checkpoints,
+which no later redirect changes. Entries below the RAS top that the wrong
+paths overwrote are not restored.
+
 Commit and training
 -------------------
 

@@ -219,10 +219,25 @@ Commit records
      - 64
      - Its target
 
-The back end sends exactly one commit record for every block from which it
-received micro-ops, in FTQ order, after the block's last surviving instruction
-has committed and after every redirect that names the block. A block that is
-cut to empty gets a record with ``empty`` set. ``i_commit_valid`` and
+Redirects can arrive in any age order. An out-of-order back end often
+resolves a wrong-path branch before an older branch that it depends on, so a
+redirect for a younger instruction can be followed, one or a few cycles
+later, by a redirect for an older one, in an older entry or earlier in the
+same entry. Each redirect takes effect as described above when it arrives.
+The later one cuts its own entry and drops every younger entry, including the
+entry of the earlier redirect and every block predicted from its target, or
+cuts the same entry again at the earlier instruction.
+
+The back end sends exactly one commit record for every block that it
+received micro-ops from and that survives every redirect, in FTQ order. A
+block survives when no redirect for an older entry dropped it. The record is
+sent after the block's last surviving instruction has committed and after
+every redirect that names the block. Because retirement is in order, this is
+also after every older instruction has resolved, so no redirect that could
+still drop the block is outstanding. A block that a redirect named and a
+later redirect for an older entry dropped is owed no record. The front end
+frees its entry with the drop, and the predictors are never trained from it.
+A block that is cut to empty gets a record with ``empty`` set. ``i_commit_valid`` and
 ``i_commit`` are held until ``o_commit_ready``. The front end frees the entry
 and trains the predictors from the record. It lowers ``o_commit_ready`` while
 the one-entry indirect training register holds an earlier request, and while
@@ -532,6 +547,13 @@ Requests that meet
    * - Redirect and commit record for the same entry in one cycle
      - Not allowed; caught by an assertion. A commit record for an older
        entry in the redirect cycle is taken normally
+   * - Redirect for an older instruction 1 to 4 cycles after a redirect for
+       a younger one
+     - Both take effect in their own cycles. The older one cuts its entry
+       (again, when both name the same entry) and drops the younger one's
+       entry with everything predicted and fetched from its target. The
+       first micro-op of the older one's target meets the latency limits
+       measured from the older redirect
    * - Redirect in the same cycle as a fill return (last beat) for a squashed
        block
      - The line is installed, the MSHR is freed and the squashed block is

@@ -77,8 +77,11 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
 | The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
+| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 5 cycles | 4 | `make test-top_uc_ooo_latency` |
+| The same for a redirect to the oldest entry of a full FTQ after a younger one | 4 cycles | 4 | `make test-top_uc_ooo_full` |
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
+| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 7 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.988, 0.992, 0.994, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
@@ -217,7 +220,8 @@ checks are listed in `dv/known_failures`.
 | Unit layouts carry hold buffers of their own | Unit inputs are timed against the clock at the port, while the clock tree of the unit reaches its flops 190 ps to 330 ps later, so every input that feeds a flop without logic gets hold buffers (8,373 in `knp_itlb`). `syn/pnr_hold.tcl` raises the repair's cap on new buffers to allow them. A joined layout, where the driving flop sits on the same clock tree, would need few of them |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets, 40% of the period on a port facing another unit. A path that meets them on both sides can still fail at the top level. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Netlist test checks at the ports only | `make gate-top` passes on the `knp_ifu` netlist of `make synth` of the present revision: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
-| Back-to-back redirect test repeats one redirect | `top_uc_b2b` sends copies of the same mispredict redirect 0 to 2 cycles apart. A redirect for an older instruction in the next cycle, which takes another FTQ index, is not sent by that test |
+| Redirect latency above 4 cycles after out-of-order redirects | With the back-end model sending redirects out of age order, a redirect for an older entry 1 to 14 cycles after a younger one sometimes puts its first micro-op-cache micro-op out after 5 or 6 cycles, where the limit is 4: 4 of 577 in `top_uc_ooo_latency`, 35 of 567 in `top_uc_ooo_fill` and 5 of 602 in `top_uc_redirect_ooo`, where one of the five was a redirect sent alone 14 cycles after an episode. The same loop with redirects in age order (`top_uc_redirect`) takes 4. On an I-cache hit the held redirect takes at most 7 cycles (`top_uc_ooo_latency_nouc`). The three tests are listed in `dv/known_failures` |
+| Redirect to a block with a random branch takes 8 cycles | In `top_uc_ooo_build` younger redirects go to the loop head of `uc_redirect.S`, whose block holds a branch on a random bit, and the first micro-op comes 8 cycles after the redirect on a micro-op cache hit, where the limit is 4. In a run of the same test with every gap fixed at 15 cycles, the same redirects took 8 cycles on micro-op cache hits and 10 from the decoder. No in-order test redirects to that block. The test is listed in `dv/known_failures` |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
