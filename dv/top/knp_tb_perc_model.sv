@@ -40,7 +40,13 @@ module knp_tb_perc_model
     input logic                i_mon_train_valid,
     input knp_perc_mon_train_t i_mon_train,
     input logic                i_mon_write_valid,
-    input knp_perc_mon_write_t i_mon_write
+    input knp_perc_mon_write_t i_mon_write,
+
+    // predecode override and back-end redirect
+    input logic             i_pd_valid,
+    input knp_pd_redirect_t i_pd,
+    input logic             i_redirect_valid,
+    input knp_redirect_t    i_redirect
 );
 
   localparam int TABLES = 16;
@@ -129,7 +135,7 @@ module knp_tb_perc_model
   } work_t;
 
   // own copy of every weight
-  int            weight       [      TABLES] [ENTRIES] [BANKS];
+  int            weight       [      TABLES] [ENTRIES][BANKS];
 
   // register state seen on apb
   int            theta;
@@ -159,19 +165,43 @@ module knp_tb_perc_model
   int            n_sweeps;
   int            n_saturated;
 
+  // histories before each entry's block and its final prediction, for the restore check
+  typedef struct {
+    knp_ftq_ptr_t       ptr;
+    knp_vaddr_t         start;
+    logic [GHIST_W-1:0] ghist;
+    logic [PHIST_W-1:0] phist;
+  } ckpt_t;
+
+  localparam int RESTORE_WAIT = 8;
+
+  ckpt_t                      ckpt          [FTQ_DEPTH];
+  bit                         ckpt_valid    [FTQ_DEPTH];
+  knp_pred_t                  final_pred    [FTQ_DEPTH];
+  knp_ftq_ptr_t               final_ptr     [FTQ_DEPTH];
+  bit                         final_valid   [FTQ_DEPTH];
+  bit                         restore_due;
+  longint                     restore_at;
+  knp_vaddr_t                 restore_pc;
+  string                      restore_note;
+  logic         [GHIST_W-1:0] restore_ghist;
+  logic         [PHIST_W-1:0] restore_phist;
+  int                         n_restores;
+  int                         n_unchecked;
+
   // aliasing of the branch named by +copy_pc, per table
-  bit            copy_on;
-  knp_vaddr_t    copy_pc;
-  int            copy_warm;
-  int            copy_unknown;
-  block_t        blocks       [string];
-  knp_vaddr_t    owner        [      TABLES] [ENTRIES] [BANKS];
-  int            foreign      [      TABLES] [ENTRIES] [BANKS];
-  bit            contexts     [int]          [string];
-  bit            copy_entries [      TABLES] [int];
-  int            copy_lookups [           2];
-  int            copy_other   [      TABLES] [      2];
-  longint        copy_since   [      TABLES] [      2];
+  bit                         copy_on;
+  knp_vaddr_t                 copy_pc;
+  int                         copy_warm;
+  int                         copy_unknown;
+  block_t                     blocks        [string];
+  knp_vaddr_t                 owner         [   TABLES] [ENTRIES] [BANKS];
+  int                         foreign       [   TABLES] [ENTRIES] [BANKS];
+  bit                         contexts      [int]       [string];
+  bit                         copy_entries  [   TABLES] [int];
+  int                         copy_lookups  [        2];
+  int                         copy_other    [   TABLES] [      2];
+  longint                     copy_since    [   TABLES] [      2];
 
   function automatic void fail(string message);
     errors++;
@@ -434,6 +464,8 @@ module knp_tb_perc_model
       n_sums++;
     end
     predicted[key_of(r.idx, col, expect_sums)] = 1;
+    ckpt[int'(i_mon_pred.ptr[FTQ_IDX_W-1:0])] = '{i_mon_pred.ptr, r.pc, r.ghist, r.phist};
+    ckpt_valid[int'(i_mon_pred.ptr[FTQ_IDX_W-1:0])] = 1;
     if (copy_on) copy_lookup(r, col);
 
     // each branch in the final list takes the sign of its slot's sum, or the hint when disabled
@@ -460,6 +492,88 @@ module knp_tb_perc_model
       end
     end
   endtask
+
+  // A redirect restores the named entry's histories and applies its cut prediction: one global
+  // bit for each listed branch before the named instruction, its own bit when it is a kept
+  // conditional branch and the list has room, and its path bits when it is kept and taken. The
+  // first lookup after the redirect must be at the target with those histories.
+  task automatic restore_check();
+    int idx;
+    int listed;
+    knp_pred_t pred;
+    logic [GHIST_W-1:0] g;
+    logic [PHIST_W-1:0] p;
+    knp_vaddr_t ends;
+    if (i_redirect_valid) begin
+      if (restore_due) n_unchecked++;
+      restore_due = 0;
+      idx = int'(i_redirect.ftq_idx);
+      if (ckpt_valid[idx] && final_valid[idx] && ckpt[idx].ptr == final_ptr[idx]) begin
+        pred = final_pred[idx];
+        g = ckpt[idx].ghist;
+        p = ckpt[idx].phist;
+        listed = 0;
+        for (int i = 0; i < 2; i++) begin
+          if (pred.br_valid[i] && pred.br_ofs[i] < i_redirect.ofs) begin
+            g = {g[GHIST_W-2:0], pred.br_taken[i]};
+            listed++;
+          end
+        end
+        if (i_redirect.keep && i_redirect.cfi == CFI_BRANCH && listed < 2)
+          g = {g[GHIST_W-2:0], i_redirect.taken};
+        if (i_redirect.keep && i_redirect.taken) begin
+          ends = ckpt[idx].start + knp_vaddr_t'(2 * int'(i_redirect.ofs));
+          p = {p[PHIST_W-3:0], ends[2:1]};
+        end
+        restore_due = 1;
+        restore_note = $sformatf(
+            "cause %0d keep %0d cfi %0d taken %0d idx %0d ofs %0d, final end %0d taken %0d list %b ofs %0d %0d taken %b",
+            i_redirect.cause,
+            i_redirect.keep,
+            i_redirect.cfi,
+            i_redirect.taken,
+            idx,
+            i_redirect.ofs,
+            pred.end_ofs,
+            pred.taken,
+            pred.br_valid,
+            pred.br_ofs[0],
+            pred.br_ofs[1],
+            pred.br_taken
+        );
+        restore_at = cycle;
+        restore_pc = i_redirect.target[VA_W-1:0];
+        restore_ghist = g;
+        restore_phist = p;
+      end else begin
+        n_unchecked++;
+      end
+    end
+    if (!restore_due) return;
+    if (i_mon_read_valid && i_s0_pc == restore_pc) begin
+      restore_due = 0;
+      n_restores++;
+      if (i_s0_ghist != restore_ghist || i_s0_phist != restore_phist)
+        fail($sformatf(
+             "histories after the redirect to %h (%s) are %h %h, expected %h %h",
+             restore_pc,
+             restore_note,
+             i_s0_ghist,
+             i_s0_phist,
+             restore_ghist,
+             restore_phist
+             ));
+    end else if (i_mon_read_valid || cycle - restore_at > RESTORE_WAIT) begin
+      restore_due = 0;
+      n_unchecked++;
+    end
+  endtask
+
+  function automatic int plusarg_restores();
+    int wanted;
+    if (!$value$plusargs("min_history_restores=%d", wanted)) wanted = 0;
+    return wanted;
+  endfunction
 
   // a request may wait only while it updates a slot and the queue is full
   task automatic hold_check();
@@ -615,6 +729,9 @@ module knp_tb_perc_model
     n_rows = 0;
     n_sweeps = 0;
     n_saturated = 0;
+    n_restores = 0;
+    n_unchecked = 0;
+    restore_due = 0;
     copy_pc = '0;
     copy_on = $value$plusargs("copy_pc=%h", copy_pc) && copy_pc != '0;
     if (!$value$plusargs("copy_warm=%d", copy_warm)) copy_warm = 0;
@@ -641,6 +758,9 @@ module knp_tb_perc_model
       foreach (reads[d]) reads[d].valid = 0;
       sweep_seen = 0;
       s2_seen = 0;
+      restore_due = 0;
+      foreach (ckpt_valid[k]) ckpt_valid[k] = 0;
+      foreach (final_valid[k]) final_valid[k] = 0;
     end else begin
       // a flush or reset must start a sweep, which empties the tables
       if (i_mon_sweep && !sweep_seen) begin
@@ -660,6 +780,18 @@ module knp_tb_perc_model
 
       read_check();
       pred_check();
+      restore_check();
+      if (i_s3_valid) begin
+        final_pred[int'(i_s3_ptr[FTQ_IDX_W-1:0])]  = i_s3_pred;
+        final_ptr[int'(i_s3_ptr[FTQ_IDX_W-1:0])]   = i_s3_ptr;
+        final_valid[int'(i_s3_ptr[FTQ_IDX_W-1:0])] = 1;
+      end
+      // an override at predecode replaces the final prediction
+      if (i_pd_valid) begin
+        final_pred[int'(i_pd.ptr[FTQ_IDX_W-1:0])]  = i_pd.pred;
+        final_ptr[int'(i_pd.ptr[FTQ_IDX_W-1:0])]   = i_pd.ptr;
+        final_valid[int'(i_pd.ptr[FTQ_IDX_W-1:0])] = 1;
+      end
       hold_check();
       train_check();
       write_check();
@@ -722,6 +854,15 @@ module knp_tb_perc_model
         n_saturated);
     if (work_q.size() != 0)
       $display("perceptron model: %0d updates still queued at the end", work_q.size());
+    $display(
+        "perceptron model: histories checked at %0d redirects, %0d redirects without a lookup at the target or a final prediction of the entry",
+        n_restores, n_unchecked);
+    if (n_restores < plusarg_restores())
+      $display(
+          "FAIL cover point histories checked after a redirect: %0d, at least %0d",
+          n_restores,
+          plusarg_restores()
+      );
     if (!$value$plusargs("min_perc_saturated=%d", min_saturated)) min_saturated = 0;
     if (n_saturated < min_saturated)
       $display("FAIL cover point saturated weight steps: %0d", n_saturated);

@@ -275,7 +275,11 @@ module tb_top;
       .i_mon_train_valid(dut.perc_mon_train_valid),
       .i_mon_train      (dut.perc_mon_train),
       .i_mon_write_valid(dut.perc_mon_write_valid),
-      .i_mon_write      (dut.perc_mon_write)
+      .i_mon_write      (dut.perc_mon_write),
+      .i_pd_valid       (dut.pd_redirect_valid),
+      .i_pd             (dut.pd_redirect),
+      .i_redirect_valid (redirect_valid),
+      .i_redirect       (redirect)
   );
 
   // direction source of every listed branch, from the prediction stages

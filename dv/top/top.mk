@@ -296,38 +296,40 @@ ARGS_top_random_vm_stress = $(ARGS_top_random_stress) $(RANDOM_VM_COVER)
 OOO := +ooo_pct=70
 ooo_cover = +min_ooo_episodes=$(1) +min_ooo_doubles=$(2) +min_ooo_same_entry=$(3) \
 	+min_ooo_younger_entry=$(4) +min_ooo_exceptions=$(5) +min_ooo_gap1=$(6) +min_ooo_gap2=$(6) \
-	+min_ooo_gap3=$(6) +min_ooo_gap4=$(6)
-ARGS_top_random_ooo = $(ARGS_top_random) $(OOO) $(call ooo_cover,1000,200,300,800,800,200)
-ARGS_top_random_vm_ooo = $(ARGS_top_random_vm) $(OOO) $(call ooo_cover,600,100,250,400,500,100)
+	+min_ooo_gap3=$(6) +min_ooo_gap4=$(6) +min_history_restores=$(7)
+ARGS_top_random_ooo = $(ARGS_top_random) $(OOO) $(call ooo_cover,1000,200,300,800,800,200,2000)
+ARGS_top_random_vm_ooo = $(ARGS_top_random_vm) $(OOO) $(call ooo_cover,600,100,250,400,500,100,1500)
 ARGS_top_ras_nested_ooo := +ras_figure=ras_nested_ooo +min_ras_right=2000 +apb_final $(OOO) \
-	$(call ooo_cover,60,10,60,5,30,10)
+	$(call ooo_cover,60,10,60,5,30,10,100)
 ARGS_top_ras_backend_ooo := +ras_figure=ras_backend_ooo +min_ras_right=1000 +min_mispredicts=300 \
-	+apb_final $(OOO) $(call ooo_cover,250,30,60,200,100,40)
-ARGS_top_indirect_ooo := +min_mispredicts=100 $(OOO) $(call ooo_cover,150,30,20,150,80,25)
-ARGS_top_sv39_ooo := +min_faults=12 +min_walks=2 $(OOO) $(call ooo_cover,20,4,20,0,10,2)
+	+apb_final $(OOO) $(call ooo_cover,250,30,60,200,100,40,500)
+ARGS_top_indirect_ooo := +min_mispredicts=100 $(OOO) $(call ooo_cover,150,30,20,150,80,25,300)
+ARGS_top_sv39_ooo := +min_faults=12 +min_walks=2 $(OOO) $(call ooo_cover,20,4,20,0,10,2,10)
 ARGS_top_uc_redirect_ooo := $(UC_COVER) +commit_delay_min=4 +commit_delay_max=8 +apb_final $(OOO) \
-	$(call ooo_cover,300,60,150,200,150,60)
+	$(call ooo_cover,300,60,150,200,150,60,600)
 # the older redirect 1 to 4 cycles after a younger one in a younger entry, latency measured
 OOO_LATENCY := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 +commit_delay_min=4 \
 	+commit_delay_max=8 +ooo_pct=100 +ooo_same_pct=0 +ooo_second_pct=0 +ooo_gap_sweep \
 	+ooo_gap_max=4 +latency_ooo +latency_suffix=_ooo +min_ooo_gap1=100 +min_ooo_gap2=100 \
 	+min_ooo_gap3=100 +min_ooo_gap4=100
-ARGS_top_uc_ooo_latency := $(UC_COVER) $(OOO_LATENCY) +min_latency_ooo_uc=100
-ARGS_top_uc_ooo_latency_nouc := $(OOO_LATENCY) +apb_ctrl=5f +min_latency_ooo_ic=100
+ARGS_top_uc_ooo_latency := $(UC_COVER) $(OOO_LATENCY) +min_latency_ooo_uc=100 +min_history_restores=500
+ARGS_top_uc_ooo_latency_nouc := $(OOO_LATENCY) +apb_ctrl=5f +min_latency_ooo_ic=100 +min_history_restores=500
 # the younger redirect's target is built from the decoder when the older one lands, which
 # takes gaps up to 8 because the decoder's first group comes about 5 cycles after a redirect;
 # every redirect into the loop is measured, the younger ones to the loop head included
 ARGS_top_uc_ooo_build := $(UC_COVER) +ooo_pct=100 +ooo_random_pct=0 +ooo_second_pct=0 \
 	+ooo_gap_sweep +ooo_gap_max=8 +apb_uc_flush_every=300 +latency_suffix=_ooo_build \
-	+min_uc_older_on_build=50
+	+min_uc_older_on_build=50 +min_history_restores=500
 # the older redirect in the cycle the younger redirect's target line arrives; random fills
 # evict the loop's lines, so decoder-served redirects are not measured
 ARGS_top_uc_ooo_fill := $(UC_COVER) +ooo_pct=100 +ooo_random_pct=100 +ooo_second_pct=0 \
 	+ooo_exception_pct=0 +ooo_gap_sweep +ooo_gap_max=15 +axi_arready_pct=100 +axi_latency=2 \
-	+axi_jitter=4 +latency_ooo +latency_uc_only +latency_suffix=_ooo_fill +min_ooo_on_fill=5
+	+axi_jitter=4 +latency_ooo +latency_uc_only +latency_suffix=_ooo_fill +min_ooo_on_fill=5 \
+	+min_history_restores=500
 # the older redirect names the oldest entry of a full FTQ
 ARGS_top_uc_ooo_full := $(UC_COVER) +ready_pct=100 +commit_delay_min=1 +commit_delay_max=2 \
-	+ooo_pct=100 +ooo_full +ooo_wait_max=400 +latency_suffix=_ooo_full +min_ooo_full_oldest=200
+	+ooo_pct=100 +ooo_full +ooo_wait_max=400 +latency_suffix=_ooo_full +min_ooo_full_oldest=200 \
+	+min_history_restores=300
 
 define TOP_PROG
 $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S
