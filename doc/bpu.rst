@@ -109,10 +109,17 @@ take the restart in the same cycle, a path that meets timing in the
 whole-design run of Synthesis and timing (430.2 ps of slack at the L1 BTB
 macro row select). The outputs that feed the fetch units in the same cycle
 leave it out: the FTQ write of the block in S1 (``o_wr_valid``), which the
-FTQ can offer to fetch at once, and the S2 rewrite (``o_s2_valid``), which
-the micro-op cache reads. Both blocks are younger than B, and the FTQ drops
+FTQ can offer to fetch at once, and the S2 rewrite that the micro-op cache
+reads (``o_s2_fetch_valid``). Both blocks are younger than B, and the FTQ drops
 them and squashes what fetch took of them in the next cycle. The BPU's own S2
 and S3 registers do not take them.
+
+The micro-op cache also takes the S2 rewrite without the restart of the same
+cycle, so the back-end redirect does not run through the BPU into its lookup.
+``o_s2_fetch_valid`` is ``o_s2_valid`` without the restart term. A block in
+S2 is younger than any entry that a restart names, so a back-end redirect
+flushes it in the micro-op cache in the same cycle, and a predecode override
+flushes it in the next.
 
 A restart from the FTQ (back-end redirect or predecode override) squashes S1,
 S2 and S3 and starts S0 in the same cycle. It wins over an S3 override, which
@@ -368,6 +375,9 @@ Ports
        ``o_s2_override``
      - out
      - Entry update from the L1, and the override of that block
+   * - ``o_s2_fetch_valid``
+     - out
+     - The S2 rewrite as the micro-op cache takes it, without the restart
    * - ``o_s2_src``
      - out
      - Direction source of each position of the S2 branch list, ``L0`` for a

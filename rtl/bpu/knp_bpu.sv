@@ -82,6 +82,7 @@ module knp_bpu
 
     // ftq update in s2
     output logic          o_s2_valid,
+    output logic          o_s2_fetch_valid,
     output knp_ftq_ptr_t  o_s2_ptr,
     output knp_pred_t     o_s2_pred,
     output knp_btb_meta_t o_s2_meta,
@@ -441,6 +442,10 @@ module knp_bpu
   assign s2_qualify = i_l1_hit && (|i_l1_meta.slot_valid || i_l1_meta.straddle);
 
   assign o_s2_valid = s2_offer;
+
+  // The fetch units take the S2 prediction without the restart, which keeps the back-end
+  // redirect off their lookup. Their own flush removes a block that a restart squashes.
+  assign o_s2_fetch_valid = s2_check;
   assign o_s2_ptr = s2_ptr_r;
   assign o_s2_pred = s2_pred;
   assign o_s2_meta = i_l1_meta;

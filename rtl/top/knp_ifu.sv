@@ -108,6 +108,7 @@ module knp_ifu
   knp_ftq_ptr_t                                   wr_ptr;
   logic                                           ftq_room;
   logic                                           s2_valid;
+  logic                                           s2_fetch_valid;
   knp_ftq_ptr_t                                   s2_ptr;
   knp_pred_t                                      s2_pred;
   knp_btb_meta_t                                  s2_meta;
@@ -409,6 +410,7 @@ module knp_ifu
       .i_wr_ptr          (wr_ptr),
       .i_room            (ftq_room),
       .o_s2_valid        (s2_valid),
+      .o_s2_fetch_valid  (s2_fetch_valid),
       .o_s2_ptr          (s2_ptr),
       .o_s2_pred         (s2_pred),
       .o_s2_meta         (s2_meta),
@@ -624,7 +626,7 @@ module knp_ifu
       .i_flush            (flush),
       .o_pred_rd_ptr      (uc_pred_rd_ptr),
       .i_pred_rd          (uc_pred_rd),
-      .i_s2_valid         (s2_valid),
+      .i_s2_valid         (s2_fetch_valid),
       .i_s2_ptr           (s2_ptr),
       .i_s2_pred          (s2_pred),
       .o_served           (uc_served),
