@@ -8,11 +8,14 @@ start, with the predecode bits and a fault code per parcel. Misses are served
 by 8 MSHRs over a 128-bit AXI4 read master. The cache is read-only, so
 synonyms are allowed and nothing is ever written back.
 
-The unit consists of ``knp_icache`` (pipeline, wait queue, block assembly),
+The unit consists of ``knp_icache`` (C1 and C2 pipeline, output register),
+``knp_icache_queue`` (wait queue and retry list),
+``knp_icache_assembly`` (the 17 parcels of a block from the hit ways),
 ``knp_icache_data`` (arrays, valid bits, replacement, fill write),
 ``knp_icache_mshr`` (MSHRs and the AXI channels), ``knp_icache_pf`` (the
 fetch-directed prefetcher) and ``knp_itlb`` (the translation port and PMP
-check, described in the ITLB document).
+check, described in the ITLB document). The wait entry and the sizes shared
+by these modules are in ``knp_icache_pkg``.
 
 Arrays
 ------
@@ -118,8 +121,9 @@ Ports
      - Number (0 to 3) of prefetched lines used for the first time in this
        cycle, by a demand hit or by a demand miss that waits on the MSHR
 
-Parameters are ``QUEUE_DEPTH`` (32, blocks waiting in the cache) and
-``RETRY_DEPTH`` (8, lines waiting for an MSHR). Both must be powers of two.
+The package ``knp_icache_pkg`` sets ``ICACHE_QUEUE_DEPTH`` (32, blocks
+waiting in the cache) and ``ICACHE_RETRY_DEPTH`` (8, lines waiting for an
+MSHR). Both must be powers of two.
 
 Pipeline
 --------
@@ -213,7 +217,7 @@ A missed line is first looked up in the MSHRs. If an MSHR that is not marked
 holds the same physical line for the same set, the block waits on it.
 Otherwise a free MSHR is allocated. A marked MSHR never matches.
 
-Lines that find every MSHR busy enter a retry list of ``RETRY_DEPTH`` entries.
+Lines that find every MSHR busy enter a retry list of ``ICACHE_RETRY_DEPTH`` entries.
 The oldest listed line takes the next free MSHR, and while the list holds a
 line, new misses may only merge and never allocate, so MSHRs are given out in
 program order. A line is listed at most once, because a second entry would

@@ -184,7 +184,8 @@ enters each unit.
      - 5,714
      - -566.7 ps
      - S3 direction register (``u_perc.o_mon_pred``) to the I-cache wait
-       queue (``u_icache.queue_r``). The BPU is reached at 911.5 ps, the
+       queue (``u_icache.queue_r``, now ``u_icache.u_queue.queue_r``). The
+       BPU is reached at 911.5 ps, the
        micro-op cache at 1,674.0 ps and the I-cache at 1,981.7 ps
    * - ``u_perc``, ``u_bpu``, ``u_uc``, ``u_icache``, ``u_itlb``
      - 149

@@ -17,11 +17,14 @@ rtl/bpu/knp_ras.sv
 rtl/bpu/knp_ind.sv
 rtl/bpu/knp_bpu.sv
 rtl/bpu/knp_ftq.sv
+rtl/icache/knp_icache_pkg.sv
 rtl/icache/knp_pmp.sv
 rtl/icache/knp_itlb.sv
 rtl/icache/knp_icache_data.sv
 rtl/icache/knp_icache_mshr.sv
 rtl/icache/knp_icache_pf.sv
+rtl/icache/knp_icache_queue.sv
+rtl/icache/knp_icache_assembly.sv
 rtl/icache/knp_icache.sv
 rtl/align/knp_align_scan.sv
 rtl/align/knp_align.sv

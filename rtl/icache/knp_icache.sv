@@ -1,9 +1,7 @@
 module knp_icache
   import knp_pkg::*;
-#(
-    parameter int unsigned QUEUE_DEPTH = 32,
-    parameter int unsigned RETRY_DEPTH = 8
-) (
+  import knp_icache_pkg::*;
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -63,41 +61,20 @@ module knp_icache
     output logic [1:0] o_pf_used
 );
 
-  localparam int unsigned WAYS = 4;
+  localparam int unsigned WAYS = ICACHE_WAYS;
   localparam int unsigned SETS = 256;
-  localparam int unsigned SET_W = 8;
-  localparam int unsigned WAY_W = 2;
+  localparam int unsigned SET_W = ICACHE_SET_W;
+  localparam int unsigned WAY_W = ICACHE_WAY_W;
   localparam int unsigned TAG_W = PA_W - 12;
-  localparam int unsigned LINE_ADDR_W = PA_W - 6;
+  localparam int unsigned LINE_ADDR_W = ICACHE_LINE_ADDR_W;
   localparam int unsigned PAGE_LINE_W = $clog2(PAGE_BYTES / LINE_BYTES);
   localparam int unsigned VA_LINE_W = VA_W - 6;
-  localparam int unsigned HALF_PARCELS = WINDOW_PARCELS;
-  localparam int unsigned HALF_W = HALF_PARCELS * PARCEL_W;
-  localparam int unsigned HALF_PD_W = HALF_PARCELS * $bits(knp_pd_t);
+  localparam int unsigned HALF_W = ICACHE_HALF_W;
+  localparam int unsigned HALF_PD_W = ICACHE_HALF_PD_W;
   localparam int unsigned ID_W = AXI_ID_W;
-  localparam int unsigned Q_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned Q_CNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned RETRY_W = LINE_ADDR_W + SET_W + 2;
-  localparam int unsigned RETRY_CNT_W = $clog2(RETRY_DEPTH + 1);
-  localparam int unsigned RETRY_PTR_W = $clog2(RETRY_DEPTH);
 
   // arprot: unprivileged, secure, instruction
   localparam logic [2:0] FETCH_PROT = 3'b100;
-
-  // block waiting for a fill, an mshr or its turn
-  typedef struct packed {
-    knp_ftq_ptr_t                ptr;
-    knp_vaddr_t                  start;
-    logic                        bad;
-    logic                        part;
-    logic                        missed;
-    logic [1:0]                  wait_line;
-    logic [1:0][ID_W-1:0]        wait_id;
-    logic [1:0]                  wait_slot;
-    logic [1:0][RETRY_PTR_W-1:0] slot;
-    logic                        wait_any;
-    logic [1:0]                  err;
-  } entry_t;
 
   // completion from the mshrs
   logic invalidate;
@@ -114,21 +91,16 @@ module knp_icache
   logic done_pf;
 
   // wait queue
-  entry_t [QUEUE_DEPTH-1:0] queue_r;
-  entry_t [QUEUE_DEPTH-1:0] queue_nxt;
-  logic [Q_PTR_W-1:0] head_r;
-  logic [Q_PTR_W-1:0] head_nxt;
-  logic [Q_CNT_W-1:0] count_r;
-  logic [Q_CNT_W-1:0] count_nxt;
-  logic [Q_PTR_W-1:0] tail;
-  logic [Q_PTR_W-1:0] replay_idx;
-  entry_t replay_entry;
+  logic [ICACHE_QUEUE_CNT_W-1:0] count;
+  knp_icache_wait_t replay_entry;
   logic replay_ready;
+  logic head_part;
+  logic retry_room;
 
   // fetch held while c1 replays
   logic hold_valid_r;
   logic hold_follow_r;
-  entry_t hold_r;
+  knp_icache_wait_t hold_r;
   knp_ftq_ptr_t hold_prev_r;
   logic hold_go;
   logic hold_push;
@@ -138,7 +110,7 @@ module knp_icache
   logic follow_ok_r;
   logic [VA_LINE_W-1:0] follow_line_r;
   knp_ftq_ptr_t follow_ptr_r;
-  entry_t fetch_entry;
+  knp_icache_wait_t fetch_entry;
   logic fetch_follows;
 
   // c1
@@ -146,7 +118,7 @@ module knp_icache
   logic replay_go;
   logic fetch_go;
   logic c1_valid;
-  entry_t c1_entry;
+  knp_icache_wait_t c1_entry;
   logic c1_from_queue;
   knp_vaddr_t c1_va;
   logic space_ok;
@@ -155,7 +127,7 @@ module knp_icache
   logic c2_valid_r;
   logic c2_from_queue_r;
   logic c2_kill_r;
-  entry_t c2_r;
+  knp_icache_wait_t c2_r;
   knp_vaddr_t c2_va_r;
   logic c2_replay;
   logic c2_served;
@@ -188,7 +160,6 @@ module knp_icache
   logic deliver_full;
   logic deliver_part;
   logic fail;
-  entry_t c2_entry;
 
   // array read data
   logic [WAYS-1:0][TAG_W-1:0] tag_a;
@@ -204,12 +175,7 @@ module knp_icache
   logic [1:0][WAY_W-1:0] touch_way;
 
   // block assembly
-  logic [2*HALF_PARCELS-1:0][PARCEL_W-1:0] span_parcel;
-  knp_pd_t [2*HALF_PARCELS-1:0] span_pd;
-  knp_fault_e [2*HALF_PARCELS-1:0] span_fault;
-  logic [2*HALF_PARCELS-1:0] span_past_page;
-  knp_fault_e half0_fault;
-  knp_fault_e half1_fault;
+  logic last_len32;
   knp_fetch_blk_t blk;
   knp_fetch_blk_t merged;
 
@@ -228,33 +194,15 @@ module knp_icache
   logic [2:0] req_new;
   logic [2:0] req_done;
   logic [2:0] req_err;
-  logic [RETRY_DEPTH-1:0][RETRY_W-1:0] retry_r;
-  logic [RETRY_PTR_W-1:0] retry_head_r;
-  logic [RETRY_CNT_W-1:0] retry_count_r;
-  logic [RETRY_PTR_W-1:0] retry_tail;
   logic retry_valid;
-  logic retry_pop;
-  logic retry_push;
-  logic retry_push_line;
-  logic [RETRY_W-1:0] retry_push_data;
   logic [1:0] refused;
-  logic [1:0] repeated;
-  logic [1:0][RETRY_PTR_W-1:0] repeated_slot;
   logic demand_alloc;
+  logic demand_waiting;
   logic [MSHR_COUNT-1:0] mshr_busy;
   logic [ID_W-1:0] pf_req_id;
   logic pf_req_new;
   logic pf_req_done;
   logic pf_req_err;
-
-  function automatic logic [WAY_W-1:0] way_of(logic [WAYS-1:0] onehot);
-    logic [WAY_W-1:0] way;
-    way = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (onehot[w]) way = WAY_W'(w);
-    end
-    return way;
-  endfunction
 
   // the next page starts where a straddler's upper parcel lies
   function automatic knp_vaddr_t access_va(logic part, knp_vaddr_t start);
@@ -263,20 +211,14 @@ module knp_icache
 
   // c1 source: fills first, then replays, then new blocks
   assign fill_stall = done_valid;
-  assign tail = head_r + Q_PTR_W'(count_r);
   assign c2_replay = c2_valid_r && c2_from_queue_r && !c2_kill_r;
-  assign replay_idx = head_r + Q_PTR_W'(c2_replay);
-  assign replay_entry = queue_r[replay_idx];
-  assign replay_ready = (32'(count_r) > 32'(c2_replay)) && (replay_entry.wait_line == '0) &&
-      (replay_entry.wait_slot == '0) && !replay_entry.wait_any;
-  assign space_ok = (32'(count_r) + 32'(c2_valid_r && !c2_from_queue_r) + 32'(hold_valid_r)) <
-      QUEUE_DEPTH;
+  assign space_ok = (32'(count) + 32'(c2_valid_r && !c2_from_queue_r) + 32'(hold_valid_r)) <
+      ICACHE_QUEUE_DEPTH;
 
   // a held block that needs a lookup goes ahead of replays
   assign hold_go = i_rst_n && !fill_stall && hold_valid_r && !hold_follow_r;
   assign replay_go = i_rst_n && !fill_stall && !hold_go && replay_ready;
-  assign o_fetch_ready = i_rst_n && !fill_stall && space_ok &&
-      (32'(retry_count_r) + 2 < RETRY_DEPTH);
+  assign o_fetch_ready = i_rst_n && !fill_stall && space_ok && retry_room;
   assign fetch_go = i_fetch_valid && o_fetch_ready;
   assign fetch_hold = fetch_go && (hold_go || replay_ready);
   assign c1_valid = replay_go || hold_go || (fetch_go && !fetch_hold);
@@ -444,7 +386,6 @@ module knp_icache
 
   // misses go to the mshrs, the oldest refused line first
   assign req_valid = {miss_b, miss_a, retry_valid};
-  assign {req_line[0], req_set[0], req_beat[0]} = retry_r[retry_head_r];
   assign req_line[1] = pa_line_a;
   // Line b is asked for only inside the page of line a, so only the line bits
   // of the page offset are incremented, off the carry of the translated bits.
@@ -454,62 +395,53 @@ module knp_icache
   assign req_beat[1] = c2_va_r[5:4];
   assign req_beat[2] = 2'd0;
 
-  // lines refused for want of an mshr are kept in order and take the next
-  // free one. New misses may allocate only when none is kept, because a
-  // younger block would otherwise take every mshr that frees. A block waits
-  // on the slot of its refused line and learns the mshr when the slot leaves.
-  assign retry_valid = (retry_count_r != '0);
-  assign retry_pop = retry_valid && req_ok[0];
-  assign retry_tail = retry_head_r + RETRY_PTR_W'(retry_count_r);
   assign demand_alloc = !retry_valid;
+  assign refused = req_valid[2:1] & ~req_ok[2:1] & {2{!c2_drop}};
 
-  // a line is listed once, so it is never fetched twice
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      refused[l] = req_valid[l+1] && !c2_drop && !req_ok[l+1];
-      repeated[l] = 1'b0;
-      repeated_slot[l] = '0;
-      for (int i = 0; i < RETRY_DEPTH; i++) begin
-        if ((32'(RETRY_PTR_W'(32'(i) - 32'(retry_head_r))) < 32'(retry_count_r)) &&
-            ({req_line[l+1], req_set[l+1]} == retry_r[i][RETRY_W-1:2])) begin
-          repeated[l] = 1'b1;
-          repeated_slot[l] = RETRY_PTR_W'(i);
-        end
-      end
-    end
-  end
-
-  assign retry_push_line = !(refused[0] && !repeated[0]);
-  assign retry_push = ((refused[0] && !repeated[0]) || (refused[1] && !repeated[1])) &&
-      (32'(retry_count_r) < RETRY_DEPTH);
-  assign retry_push_data = retry_push_line ? {req_line[2], req_set[2], req_beat[2]} :
-      {req_line[1], req_set[1], req_beat[1]};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_fence_i) begin
-      retry_head_r  <= '0;
-      retry_count_r <= '0;
-    end else begin
-      retry_head_r  <= retry_head_r + RETRY_PTR_W'(retry_pop);
-      retry_count_r <= retry_count_r + RETRY_CNT_W'(retry_push) - RETRY_CNT_W'(retry_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (retry_push) retry_r[retry_tail] <= retry_push_data;
-  end
-
-  // a block refused without a slot also waits for an mshr
-  logic demand_waiting;
-
-  always_comb begin
-    demand_waiting = retry_valid;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) && queue_r[i].wait_any) begin
-        demand_waiting = 1'b1;
-      end
-    end
-  end
+  // wait queue and retry list
+  knp_icache_queue u_queue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_fence_i       (i_fence_i),
+      .i_c2_replay     (c2_replay),
+      .i_c2_from_queue (c2_from_queue_r),
+      .i_c2_live       (c2_live),
+      .i_c2_served     (c2_served),
+      .i_c2            (c2_r),
+      .i_c2_miss       (miss_a || miss_b),
+      .i_deliver_full  (deliver_full),
+      .i_deliver_part  (deliver_part),
+      .i_line_valid    (req_valid[2:1]),
+      .i_line_addr     (req_line[2:1]),
+      .i_line_set      (req_set[2:1]),
+      .i_line_beat     (req_beat[2:1]),
+      .i_line_ok       (req_ok[2:1]),
+      .i_line_id       (req_id[2:1]),
+      .i_line_done     (req_done[2:1]),
+      .i_line_err      (req_err[2:1]),
+      .i_line_refused  (refused),
+      .o_retry_valid   (retry_valid),
+      .o_retry_line    (req_line[0]),
+      .o_retry_set     (req_set[0]),
+      .o_retry_beat    (req_beat[0]),
+      .i_retry_ok      (req_ok[0]),
+      .i_retry_id      (req_id[0]),
+      .i_retry_done    (req_done[0]),
+      .i_retry_err     (req_err[0]),
+      .o_retry_room    (retry_room),
+      .i_free_valid    (free_valid),
+      .i_free_id       (free_id),
+      .i_free_err      (free_err),
+      .i_hold_push     (hold_push),
+      .i_hold          (hold_r),
+      .i_hold_prev     (hold_prev_r),
+      .o_count         (count),
+      .o_replay        (replay_entry),
+      .o_replay_ready  (replay_ready),
+      .o_head_part     (head_part),
+      .o_demand_waiting(demand_waiting)
+  );
 
   // prefetcher
   logic pf_probe_ok;
@@ -608,95 +540,33 @@ module knp_icache
   assign touch_way[0] = way_of(hit_way_a);
   assign touch_way[1] = way_of(hit_way_b);
 
-  // span of 32 parcels: the start half, then the next one
-  always_comb begin
-    logic [HALF_W-1:0] data0;
-    logic [HALF_W-1:0] data1;
-    logic [HALF_PD_W-1:0] pd0;
-    logic [HALF_PD_W-1:0] pd1;
-    data0 = '0;
-    data1 = '0;
-    pd0   = '0;
-    pd1   = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (hit_way_a[w]) begin
-        data0 |= half0_data[w];
-        pd0 |= half0_pd[w];
-      end
-      if (c2_upper ? hit_way_b[w] : hit_way_a[w]) begin
-        data1 |= half1_data[w];
-        pd1 |= half1_pd[w];
-      end
-    end
-
-    half0_fault = FAULT_NONE;
-    half1_fault = FAULT_NONE;
-    if (tlb_fault != FAULT_NONE) begin
-      half0_fault = tlb_fault;
-      half1_fault = tlb_fault;
-    end else if (c2_upper && (i_tlb_resp.fault_next != FAULT_NONE)) begin
-      if (c2_r.err[0]) half0_fault = FAULT_ACCESS;
-      half1_fault = i_tlb_resp.fault_next;
-    end else begin
-      if (c2_r.err[0]) half0_fault = FAULT_ACCESS;
-      half1_fault = c2_upper ? (c2_r.err[1] ? FAULT_ACCESS : FAULT_NONE) : half0_fault;
-    end
-
-    for (int p = 0; p < HALF_PARCELS; p++) begin
-      span_parcel[p] = data0[p*PARCEL_W+:PARCEL_W];
-      span_parcel[HALF_PARCELS+p] = data1[p*PARCEL_W+:PARCEL_W];
-      span_pd[p] = pd0[p*3+:3];
-      span_pd[HALF_PARCELS+p] = pd1[p*3+:3];
-      span_fault[p] = half0_fault;
-      span_fault[HALF_PARCELS+p] = half1_fault;
-      span_past_page[p] = 1'b0;
-      span_past_page[HALF_PARCELS+p] = c2_cross && !c2_r.bad;
-    end
-
-    // faulted parcels and parcels past the page end carry zero
-    for (int p = 0; p < 2 * HALF_PARCELS; p++) begin
-      if (span_past_page[p]) span_fault[p] = FAULT_NONE;
-      if ((span_fault[p] != FAULT_NONE) || span_past_page[p]) begin
-        span_parcel[p] = '0;
-        span_pd[p] = '0;
-      end
-    end
-  end
+  knp_icache_assembly u_assembly (
+      .i_ptr       (c2_r.ptr),
+      .i_start     (c2_r.start),
+      .i_bad       (c2_r.bad),
+      .i_err       (c2_r.err),
+      .i_ofs       (c2_ofs),
+      .i_upper     (c2_upper),
+      .i_cross     (c2_cross),
+      .i_hit_way_a (hit_way_a),
+      .i_hit_way_b (hit_way_b),
+      .i_half0_data(half0_data),
+      .i_half1_data(half1_data),
+      .i_half0_pd  (half0_pd),
+      .i_half1_pd  (half1_pd),
+      .i_fault     (tlb_fault),
+      .i_fault_next(i_tlb_resp.fault_next),
+      .i_first     (out_r),
+      .o_blk       (blk),
+      .o_merged    (merged),
+      .o_last_len32(last_len32)
+  );
 
   // a straddler at the page end needs the next page
-  assign straddle = !c2_r.part && c2_cross && lookup && hit_a && !c2_r.err[0] &&
-      span_pd[HALF_PARCELS-1].len32;
-
-  always_comb begin
-    blk.ptr   = c2_r.ptr;
-    blk.start = c2_r.start;
-    blk.bad   = c2_r.bad;
-    for (int j = 0; j < FETCH_PARCELS; j++) begin
-      blk.parcel[j] = span_parcel[32'(c2_ofs)+j];
-      blk.pd[j] = span_pd[32'(c2_ofs)+j];
-      blk.fault[j] = span_fault[32'(c2_ofs)+j];
-    end
-    blk.way[0] = way_of(hit_way_a);
-    blk.way[1] = c2_upper ? way_of(hit_way_b) : way_of(hit_way_a);
-  end
-
-  // second access: parcels from the page start follow the first part
-  always_comb begin
-    int unsigned in_page;
-    merged  = out_r;
-    in_page = HALF_PARCELS - 32'(c2_r.start[4:1]);
-    for (int j = 0; j < FETCH_PARCELS; j++) begin
-      if (j >= in_page) begin
-        merged.parcel[j] = span_parcel[j-in_page];
-        merged.pd[j] = span_pd[j-in_page];
-        merged.fault[j] = span_fault[j-in_page];
-      end
-    end
-    merged.way[1] = way_of(hit_way_a);
-  end
+  assign straddle   = !c2_r.part && c2_cross && lookup && hit_a && !c2_r.err[0] && last_len32;
 
   // c2 outcome
-  assign order_ok   = c2_from_queue_r || (count_r == '0);
+  assign order_ok   = c2_from_queue_r || (count == '0);
   assign out_accept = !out_valid_r || (o_blk_valid && i_blk_ready);
   always_comb begin
     deliver_full = 1'b0;
@@ -712,154 +582,7 @@ module knp_icache
   end
   assign fail = c2_live && !deliver_full && !deliver_part;
 
-  // entry kept for the block, with the answers of this cycle
-  always_comb begin
-    c2_entry = c2_r;
-    c2_entry.missed = c2_r.missed || miss_a || miss_b;
-    c2_entry.wait_slot = '0;
-    c2_entry.wait_any = 1'b0;
-    for (int l = 0; l < 2; l++) begin
-      c2_entry.wait_line[l] = 1'b0;
-      c2_entry.wait_id[l] = req_id[l+1];
-      c2_entry.slot[l] = retry_tail;
-      if (req_valid[l+1] && req_ok[l+1]) begin
-        if (req_done[l+1]) begin
-          c2_entry.err[l] = c2_r.err[l] || req_err[l+1];
-        end else begin
-          c2_entry.wait_line[l] = 1'b1;
-        end
-      end
-
-      // a refused line waits on its slot, or on any completion when it has none
-      if (refused[l]) begin
-        if (repeated[l]) begin
-          c2_entry.wait_slot[l] = 1'b1;
-          c2_entry.slot[l] = repeated_slot[l];
-        end else if (retry_push && (retry_push_line == 1'(l))) begin
-          c2_entry.wait_slot[l] = 1'b1;
-        end else begin
-          c2_entry.wait_any = !free_valid;
-        end
-      end
-    end
-
-    if (deliver_part) begin
-      c2_entry.part = 1'b1;
-      c2_entry.missed = 1'b0;
-      c2_entry.err = '0;
-      c2_entry.wait_line = '0;
-      c2_entry.wait_slot = '0;
-      c2_entry.wait_any = 1'b0;
-    end
-  end
-
   assign hold_push = hold_valid_r && hold_follow_r;
-
-  // Flushed entries form the young end of the queue, so the survivors are
-  // counted from the head to the first flushed entry instead of adding up the
-  // flushed ones, which takes a long adder tree behind the flush.
-  logic [QUEUE_DEPTH-1:0] gone;
-  logic [QUEUE_DEPTH-1:0] gone_first;
-  logic [Q_PTR_W-1:0] gone_idx;
-  logic [Q_CNT_W-1:0] gone_left;
-
-  always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      gone[i] = (32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) &&
-          flush_hits(i_flush, queue_r[i].ptr);
-    end
-    gone_idx = '0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      gone_first[i] = gone[i] && !gone[(i+QUEUE_DEPTH-1)%QUEUE_DEPTH];
-      if (gone_first[i]) gone_idx = gone_idx | Q_PTR_W'(i);
-    end
-  end
-
-  // a full queue that is flushed whole has no first entry
-  assign gone_left = (gone_first != '0) ? Q_CNT_W'(Q_PTR_W'(gone_idx - head_r)) : '0;
-
-  // wait queue update
-  always_comb begin
-    logic [Q_PTR_W-1:0] prev;
-    entry_t held;
-    queue_nxt = queue_r;
-    head_nxt  = head_r;
-    count_nxt = count_r;
-
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (free_valid) begin
-        queue_nxt[i].wait_any = 1'b0;
-        for (int l = 0; l < 2; l++) begin
-          if (queue_r[i].wait_line[l] && (queue_r[i].wait_id[l] == free_id)) begin
-            queue_nxt[i].wait_line[l] = 1'b0;
-            if (free_err) queue_nxt[i].err[l] = 1'b1;
-          end
-        end
-      end
-
-      // the refused line got its mshr
-      for (int l = 0; l < 2; l++) begin
-        if (retry_pop && queue_r[i].wait_slot[l] && (queue_r[i].slot[l] == retry_head_r)) begin
-          queue_nxt[i].wait_slot[l] = 1'b0;
-          if (req_done[0]) begin
-            if (req_err[0]) queue_nxt[i].err[l] = 1'b1;
-          end else begin
-            queue_nxt[i].wait_line[l] = 1'b1;
-            queue_nxt[i].wait_id[l]   = req_id[0];
-          end
-        end
-      end
-    end
-
-    if (gone != '0) begin
-      count_nxt = gone_left;
-    end
-
-    if (c2_replay && c2_served && !flush_hits(i_flush, c2_r.ptr)) begin
-      head_nxt  = head_r + 1'b1;
-      count_nxt = count_nxt - 1'b1;
-    end else if (c2_from_queue_r && c2_live) begin
-      if (deliver_full) begin
-        head_nxt  = head_r + 1'b1;
-        count_nxt = count_nxt - 1'b1;
-      end else begin
-        queue_nxt[head_r] = c2_entry;
-      end
-    end else if (c2_live && !deliver_full) begin
-      queue_nxt[tail] = c2_entry;
-      count_nxt = count_nxt + 1'b1;
-    end
-
-    // a following block copies the wait on the shared line
-    prev = tail - 1'b1;
-    held = hold_r;
-    if ((count_r != '0) && (queue_r[prev].ptr == hold_prev_r)) begin
-      held.wait_line[0] = queue_nxt[prev].wait_line[1];
-      held.wait_id[0]   = queue_nxt[prev].wait_id[1];
-      held.wait_slot[0] = queue_nxt[prev].wait_slot[1];
-      held.slot[0]      = queue_nxt[prev].slot[1];
-      held.wait_any     = queue_nxt[prev].wait_any;
-      held.err[0]       = queue_nxt[prev].err[1];
-    end
-    if (hold_push && !flush_hits(i_flush, hold_r.ptr)) begin
-      queue_nxt[tail] = held;
-      count_nxt = count_nxt + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_r  <= '0;
-      count_r <= '0;
-    end else begin
-      head_r  <= head_nxt;
-      count_r <= count_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    queue_r <= queue_nxt;
-  end
 
   // output register
   always_ff @(posedge i_clk) begin
@@ -933,31 +656,9 @@ module knp_icache
       o_blk
   )));
 
-  a_depths_pow2 :
-  assert property (@(posedge i_clk)
-      ((QUEUE_DEPTH & (QUEUE_DEPTH - 1)) == 0) && ((RETRY_DEPTH & (RETRY_DEPTH - 1)) == 0));
-
   a_fence_flushes_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fence_i |-> (i_flush.valid && i_flush.all));
-
-  // listed lines are distinct
-  logic retry_twice;
-  always_comb begin
-    retry_twice = 1'b0;
-    for (int i = 0; i < RETRY_DEPTH; i++) begin
-      for (int j = i + 1; j < RETRY_DEPTH; j++) begin
-        if ((32'(RETRY_PTR_W'(32'(i) - 32'(retry_head_r))) < 32'(retry_count_r)) &&
-            (32'(RETRY_PTR_W'(32'(j) - 32'(retry_head_r))) < 32'(retry_count_r)) &&
-            (retry_r[i][RETRY_W-1:2] == retry_r[j][RETRY_W-1:2])) begin
-          retry_twice = 1'b1;
-        end
-      end
-    end
-  end
-
-  a_retry_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retry_twice);
 
   a_one_way_per_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_valid_r |-> ($onehot0(
@@ -966,31 +667,13 @@ module knp_icache
       hit_way_b
   )));
 
-  // the survivor count agrees with the flushed entries counted one by one
-  a_flush_young_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (gone != '0) |-> (32'(count_r) - $countones(
-      gone
-  ) == 32'(gone_left)));
-
-  a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= QUEUE_DEPTH);
-
-  a_replay_is_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (c2_replay && c2_live) |-> (queue_r[head_r].ptr == c2_r.ptr));
-
   a_part_waits_for_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (c2_live && c2_r.part) |-> (out_valid_r && out_pending_r && (out_r.ptr == c2_r.ptr)));
 
   a_pending_heads_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (out_valid_r && out_pending_r) |-> ((count_r != '0) && queue_r[head_r].part));
-
-  a_one_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_push |-> !(c2_live && !c2_from_queue_r));
+      (out_valid_r && out_pending_r) |-> head_part);
 
   a_no_read_during_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> !c1_valid);

@@ -1,5 +1,7 @@
 ICACHE_RTL := $(PKG_FILES) $(LIB_FILES) rtl/icache/knp_icache_mshr.sv rtl/icache/knp_icache_pf.sv \
-	rtl/icache/knp_icache_data.sv rtl/icache/knp_pmp.sv rtl/icache/knp_itlb.sv rtl/icache/knp_icache.sv
+	rtl/icache/knp_icache_data.sv rtl/icache/knp_pmp.sv rtl/icache/knp_itlb.sv \
+	rtl/icache/knp_icache_pkg.sv rtl/icache/knp_icache_queue.sv \
+	rtl/icache/knp_icache_assembly.sv rtl/icache/knp_icache.sv
 ICACHE_TB := dv/unit/icache/tb_icache.sv
 
 TESTS += icache icache_stream
