@@ -380,13 +380,12 @@ Units alone
 
 A unit can be synthesized and timed alone at full size with the same flow,
 clock and SDC, for example ``make synth SYN_TOP=knp_icache``. The results are
-placed under ``$(BUILD)/syn`` in a folder named after the unit. A port whose
-name matches a port pattern of the SDC keeps that budget (``i_axi_*`` on the
-I-cache, ``i_ptw_*`` and ``i_csr`` on the ITLB, and ``o_uop`` of the micro-op
-cache, which feeds the queue but is held to the back-end budget). Every other
-port faces a neighbouring unit and gets 40% of the period, so logic between
-a flop and such a port has 1,562.4 ps, and a path that enters and leaves the
-unit without a flop has 520.8 ps.
+placed under ``$(BUILD)/syn`` in a folder named after the unit. The ports
+of a unit are budgeted as described under Unit constraints, below. The
+figures of the table below were measured with the earlier budgets, which gave
+every port that faces another unit 40% of the period, so logic between a
+flop and such a port had 1,562.4 ps, and a path that entered and left the
+unit without a flop had 520.8 ps.
 
 ``make synth`` prints the cell and flop counts and the bits of the RAM
 macros that the unit instantiates (``FIGURE synth flops`` and ``FIGURE synth
@@ -890,9 +889,12 @@ load every cycle from ``i_csr``, needed 6,793 of them after clock tree
 synthesis and stopped when timing repair reached its cap of 20% new
 buffers, with hold still failing by 95.2 ps. ``syn/pnr_hold.tcl`` raises the
 cap to 100% for the repairs after clock tree synthesis and after global
-routing of every unit. The SDC is unchanged. The hold buffers are real
-cells in the unit layout, and a top-level layout, where the driving flop
-sits on the same clock tree, would need few of them.
+routing of every unit. The layouts in the results below were made with
+those inputs timed against the ideal clock. The SDC now places the partner
+flops of a unit on the same clock tree (Unit constraints, below), which puts
+the earliest input arrival at 390.2 ps, after the latest flop of those trees.
+No layout has been run with it, so the raised cap stays until a layout shows
+that the flow's default is enough.
 
 Detailed routing stops after ten iterations (``DETAILED_ROUTE_END_ITERATION``)
 instead of the flow's 64. A violation still open at that point fails the
@@ -905,20 +907,374 @@ Unit constraints
 ~~~~~~~~~~~~~~~~
 
 A unit's ports that are also ports of ``knp_ifu`` keep the budgets of the
-table above. The APB port of ``knp_regs`` (``i_psel``, ``i_paddr``,
-``o_prdata`` and the rest) is the top-level APB port under its unit names and
-gets the link budget. Every other port faces another unit and has a maximum
-delay of 40% (1,041.6 ps) and the usual minimum of 5% (130.2 ps). Each side
-of a path between two units then gets 60% of the period, and a path that
-crosses a unit without a flop gets the remaining 20% (520.8 ps). Such paths
-exist by design: ``knp_align`` passes the FTQ pointer of its input block
-straight to ``o_pred_rd_ptr``, and the decoder's ``o_grp_ready`` follows the
-ready of the queue. An even split of 50% would leave them no time at all.
-Unit ports whose names match a top-level pattern, such as ``i_redirect`` and
-``i_csr`` on ``knp_ftq``, take the back-end budget even where another unit
-drives them. Budgets are checked per unit
-only, so a path that meets them on both sides can still fail once the units
-are joined.
+table above, and so does the APB port of ``knp_regs`` (``i_psel``,
+``i_paddr``, ``o_prdata`` and the rest), which is the top-level APB port under
+its unit names. A port driven straight from a top-level port under another
+name (``i_s0_redirect``, ``i_sfence_*``, ``i_ready`` of the queue) takes the
+budget of that port, 781.2 ps. Every other port faces another unit and has
+its own budget in the table of the SDC, which is derived from the joined
+timing of ``make synth``. The whole design (``knp_ifu``) reads none of it,
+and its constraints are those of the table above.
+
+For each port the worst path through it in the joined netlist gives the
+arrival at the port (*a*), the slack of the path (*s*), the number of unit
+boundaries that the path crosses (*k*) and the position of this boundary on
+it (*j*). Every boundary is given 50 ps (*m*) for the wire between the units,
+and the slack left after the wires is shared along the path in proportion to
+the delay before each boundary. The boundary time is
+
+    *t* = *a* + (*j* - 1) *m* + (*s* - *k* *m*) *a* / (2,604 - *s*)
+
+The driving unit must deliver the port by *t*, which is its output's required
+time (the output delay is 2,604 ps less *t*), and the receiving unit sees the
+port at *t* + *m*, which is its input delay. The two budgets of a boundary
+therefore leave exactly the wire's 50 ps of the period, and a path that meets
+the budgets of every unit that it passes meets the period when the units are
+joined. A path with less slack than its wires fails in at least one of the
+units, as it fails joined. One time serves all bits of a port. It is moved,
+where it can be, into the window from the latest arrival of any bit to the
+earliest required time of any bit less the wire. An input fed by several
+outputs, or through logic in ``knp_ifu``, takes the latest of their times plus
+the wire and the delay of that logic. Input times are rounded up and required
+times down to 1 ps. A port that no path crosses is read by no other unit or
+reads nothing. Such an output has no output delay and such an input has its
+minimum delay as its maximum. Every minimum delay stays at 5% (130.2 ps), and
+the SDC stops with an error when a unit has a port without a budget, so a port
+added to a unit needs a row.
+
+The table was derived from the netlist of a whole-design ``make synth`` of
+the revision before the I-cache split, which gave the figures of the third
+run under Results again (-566.7 ps). The boundary figures were read with
+OpenROAD from that netlist and the SDC of the run: the worst arrival and
+required time of every pin of the nets between units, and the worst path
+through the worst bit of each port (``find_timing_paths -through``). No make
+target runs this, and the scripts were not kept. The joined timing will move
+as the S3 override and the paths into the micro-op cache and the I-cache are
+restructured, and the table must then be derived again. Its reasons give the
+units on the worst path through each port and that path's slack.
+
+The launching or capturing flop of a unit's partner sits on the same clock
+tree as the unit's own flops once the units are joined. The SDC of a unit
+therefore times its ports against a virtual clock (``io_clock``) with a source
+latency of 260 ps, the middle of the 190 ps to 330 ps at which the trees of
+the unit layouts reach their flops at the slow corner. Before clock tree
+synthesis the core clock carries the same ideal latency, so the synthesis
+timing of every port is unchanged by the latency. Once the core clock is
+propagated, an input arrives no earlier than 390.2 ps (260 ps and the minimum
+delay of 130.2 ps), after every flop of those trees has been clocked, so an
+input that feeds a flop without logic needs no hold buffer. Setup at a flop
+that the tree reaches before 260 ps loses the difference. The trees of a
+joined layout may be longer than those of the units, and the latency must
+then be estimated again.
+
+The budgets by port are listed below as time in ps, an input delay for an
+input and a required time for an output. ``syn/constraint.sdc`` gives the
+same figures with their reasons.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Unit
+     - Ports
+     - Time (ps)
+
+   * - ``knp_align``
+     - Inputs
+     - ``i_blk`` 260, ``i_blk_valid`` 636, ``i_flush`` 1,681, ``i_grp_ready``
+       2,053, ``i_pred_rd`` 958
+
+   * - ``knp_align``
+     - Outputs
+     - ``o_blk_ready`` 952, ``o_grp`` 216, ``o_grp_valid`` 776,
+       ``o_pd_redirect`` 86, ``o_pd_redirect_valid`` 113, ``o_pred_rd_ptr``
+       308
+
+   * - ``knp_bpu``
+     - Inputs
+     - ``i_btb_ready`` 473, ``i_ind_block`` 1,221, ``i_ind_en`` 167,
+       ``i_ind_s2_hit`` 300, ``i_ind_s2_meta`` 131 (no path),
+       ``i_ind_s2_target`` 176, ``i_ind_s2_valid`` 131 (no path),
+       ``i_l0_hit`` 944, ``i_l0_pred`` 965, ``i_l1_hit`` 570, ``i_l1_meta``
+       544, ``i_l1_pc`` 131 (no path), ``i_l1_pred`` 131 (no path),
+       ``i_l1_target`` 758, ``i_l1_valid`` 131 (no path),
+       ``i_pd_restart_ghist`` 1,784, ``i_pd_restart_phist`` 1,797,
+       ``i_pd_restart_pred`` 728, ``i_pd_restart_ras`` 2,437,
+       ``i_pd_restart_start`` 1,096, ``i_perc_block`` 1,226, ``i_perc_en``
+       161, ``i_perc_ready`` 429, ``i_perc_s1_idx`` 1,261, ``i_perc_s3_sum``
+       710, ``i_ras_ckpt`` 571, ``i_ras_en`` 161, ``i_restart_ghist`` 1,952,
+       ``i_restart_phist`` 1,974, ``i_restart_pred`` 1,741,
+       ``i_restart_ras_ckpt`` 2,443, ``i_restart_redirect`` 965,
+       ``i_restart_start`` 1,698, ``i_restart_target`` 1,091,
+       ``i_restart_valid`` 886, ``i_room`` 1,523, ``i_s0_block`` 1,253,
+       ``i_wr_ptr`` 2,166
+
+   * - ``knp_bpu``
+     - Outputs
+     - ``o_ind_s0_phist`` 2,200, ``o_ind_s0_valid`` 2,139, ``o_l0_wr_keep``
+       521, ``o_l0_wr_pc`` 387, ``o_l0_wr_pred`` 2,248, ``o_l0_wr_valid``
+       2,029, ``o_pc_hi`` 1,762, ``o_perc_s0_ghist`` 2,188,
+       ``o_perc_s0_phist`` 2,334, ``o_perc_s0_valid`` 1,793,
+       ``o_perc_s3_valid`` 2,604 (no path), ``o_ras_pop`` 2,239,
+       ``o_ras_push`` 2,025, ``o_ras_push_addr`` 2,347, ``o_ras_restore``
+       422, ``o_ras_restore_addr`` 954, ``o_ras_restore_ckpt`` 413,
+       ``o_ras_restore_pop`` 715, ``o_ras_restore_push`` 520,
+       ``o_ras_restore_undo`` 502, ``o_s0_pc`` 1,854, ``o_s0_valid`` 1,741,
+       ``o_s1_pc`` 113, ``o_s2_ind_meta`` 1,795, ``o_s2_live`` 2,158,
+       ``o_s2_meta`` 2,240, ``o_s2_override`` 2,604 (no path), ``o_s2_pred``
+       1,112, ``o_s2_ptr`` 157, ``o_s2_ras_ckpt`` 2,129, ``o_s2_src`` 2,292,
+       ``o_s2_valid`` 1,287, ``o_s3_override`` 1,392, ``o_s3_perc`` 1,453,
+       ``o_s3_pred`` 2,087, ``o_s3_ptr`` 209, ``o_s3_sum`` 2,236,
+       ``o_s3_valid`` 1,330, ``o_wr_bad`` 245, ``o_wr_ghist`` 1,163,
+       ``o_wr_perc_idx`` 1,507, ``o_wr_perc_valid`` 1,025, ``o_wr_phist``
+       1,157, ``o_wr_pred`` 2,057, ``o_wr_start`` 244, ``o_wr_valid`` 1,410
+
+   * - ``knp_btb``
+     - Inputs
+     - ``i_flush`` 941, ``i_l0_en`` 178, ``i_l0_wr_keep`` 572, ``i_l0_wr_pc``
+       438, ``i_l0_wr_pred`` 2,299, ``i_l0_wr_valid`` 2,080, ``i_l1_en`` 178,
+       ``i_s0_pc`` 1,905, ``i_s0_redirect`` 782, ``i_s0_valid`` 1,792,
+       ``i_s1_pc`` 164, ``i_train`` 801, ``i_train_valid`` 2,117
+
+   * - ``knp_btb``
+     - Outputs
+     - ``o_l0_hit`` 893, ``o_l0_pred`` 914, ``o_l1_hit`` 519, ``o_l1_meta``
+       493, ``o_l1_pc`` 2,604 (no path), ``o_l1_pred`` 2,604 (no path),
+       ``o_l1_target`` 707, ``o_l1_valid`` 2,604 (no path), ``o_ready`` 422,
+       ``o_s0_block`` 1,202, ``o_train_ready`` 1,738
+
+   * - ``knp_dec``
+     - Inputs
+     - ``i_flush`` 1,383, ``i_grp`` 267, ``i_grp_valid`` 827, ``i_ready``
+       1,826
+
+   * - ``knp_dec``
+     - Outputs
+     - ``o_grp_ready`` 2,002, ``o_lane_valid`` 1,754, ``o_last`` 297,
+       ``o_unmasked_lane_valid`` 249, ``o_unmasked_valid`` 210, ``o_uop``
+       171, ``o_valid`` 1,913
+
+   * - ``knp_ftq``
+     - Inputs
+     - ``i_btb_train_ready`` 1,789, ``i_fetch_ready`` 2,243,
+       ``i_ind_train_ready`` 546, ``i_pd_redirect`` 524,
+       ``i_pd_redirect_valid`` 235, ``i_perc_train_ready`` 1,608,
+       ``i_pf_ready`` 2,193, ``i_pred_rd_ptr`` 359, ``i_s2_ind_meta`` 1,846,
+       ``i_s2_live`` 2,209, ``i_s2_meta`` 2,291, ``i_s2_override`` 131 (no
+       path), ``i_s2_pred`` 2,319, ``i_s2_ptr`` 440, ``i_s2_ras_ckpt`` 2,180,
+       ``i_s2_src`` 2,343, ``i_s2_valid`` 2,112, ``i_s3_override`` 1,443,
+       ``i_s3_perc`` 1,504, ``i_s3_pred`` 2,138, ``i_s3_ptr`` 260,
+       ``i_s3_sum`` 2,287, ``i_s3_valid`` 1,381, ``i_uc_pred_rd_ptr`` 168,
+       ``i_wr_bad`` 296, ``i_wr_ghist`` 1,214, ``i_wr_perc_idx`` 1,558,
+       ``i_wr_perc_valid`` 1,076, ``i_wr_phist`` 1,208, ``i_wr_pred`` 2,208,
+       ``i_wr_start`` 295, ``i_wr_valid`` 1,461
+
+   * - ``knp_ftq``
+     - Outputs
+     - ``o_btb_train`` 750, ``o_btb_train_valid`` 1,966, ``o_fetch`` 878,
+       ``o_fetch_valid`` 1,577, ``o_final_ptr`` 2,604 (no path),
+       ``o_final_ptr_nxt`` 1,595, ``o_flush`` 1,114, ``o_ind_train`` 939,
+       ``o_ind_train_valid`` 904, ``o_pd_restart_ghist`` 1,733,
+       ``o_pd_restart_phist`` 1,746, ``o_pd_restart_pred`` 677,
+       ``o_pd_restart_ras`` 2,386, ``o_pd_restart_start`` 1,045,
+       ``o_perc_train`` 1,020, ``o_perc_train_valid`` 2,124, ``o_pf`` 1,141,
+       ``o_pf_valid`` 1,762, ``o_pred_rd`` 907, ``o_redirect_src`` 2,413,
+       ``o_restart_ghist`` 1,901, ``o_restart_phist`` 1,923,
+       ``o_restart_pred`` 1,690, ``o_restart_ras_ckpt`` 2,392,
+       ``o_restart_redirect`` 914, ``o_restart_start`` 1,647,
+       ``o_restart_target`` 1,040, ``o_restart_valid`` 835, ``o_room`` 1,472,
+       ``o_squash`` 131, ``o_uc_pred_rd`` 659, ``o_wr_ptr`` 2,115
+
+   * - ``knp_icache``
+     - Inputs
+     - ``i_blk_ready`` 1,003, ``i_fence_i`` 921, ``i_fetch`` 929,
+       ``i_fetch_valid`` 1,723, ``i_flush`` 1,390, ``i_ftq_full`` 2,522,
+       ``i_invalidate`` 198, ``i_pf`` 1,192, ``i_pf_en`` 317, ``i_pf_valid``
+       1,813, ``i_tlb_resp`` 1,205, ``i_uc_served`` 1,681
+
+   * - ``knp_icache``
+     - Outputs
+     - ``o_axi_arvalid`` 500, ``o_blk`` 209, ``o_blk_valid`` 585,
+       ``o_evict_set`` 322, ``o_evict_valid`` 1,311, ``o_evict_way`` 1,207,
+       ``o_fetch_ready`` 710, ``o_miss`` 1,872, ``o_pf_issued`` 2,373,
+       ``o_pf_ready`` 2,142, ``o_pf_used`` 1,736, ``o_tlb_req`` 1,997,
+       ``o_tlb_req_valid`` 2,259, ``o_tlb_walk_ok`` 2,308
+
+   * - ``knp_ind``
+     - Inputs
+     - ``i_clear`` 950, ``i_en`` 732, ``i_ras_pop`` 2,290, ``i_ras_push``
+       2,076, ``i_ras_push_addr`` 2,398, ``i_ras_restore`` 473,
+       ``i_ras_restore_addr`` 1,005, ``i_ras_restore_ckpt`` 464,
+       ``i_ras_restore_pop`` 766, ``i_ras_restore_push`` 571,
+       ``i_ras_restore_undo`` 553, ``i_s0_pc`` 2,254, ``i_s0_phist`` 2,251,
+       ``i_s0_redirect`` 782, ``i_s0_valid`` 2,190, ``i_train`` 990,
+       ``i_train_valid`` 955
+
+   * - ``knp_ind``
+     - Outputs
+     - ``o_ras_ckpt`` 520, ``o_ready`` 684, ``o_s0_block`` 1,170,
+       ``o_s2_hit`` 249, ``o_s2_meta`` 2,604 (no path), ``o_s2_target`` 125,
+       ``o_s2_valid`` 2,604 (no path), ``o_train_ready`` 495
+
+   * - ``knp_itlb``
+     - Inputs
+     - ``i_req`` 2,048, ``i_req_valid`` 2,310, ``i_sfence_addr`` 782,
+       ``i_sfence_addr_valid`` 782, ``i_sfence_asid`` 782,
+       ``i_sfence_asid_valid`` 782, ``i_sfence_valid`` 1,561, ``i_walk_ok``
+       2,359
+
+   * - ``knp_itlb``
+     - Outputs
+     - ``o_miss`` 2,500, ``o_ptw_req_valid`` 396, ``o_resp`` 1,154
+
+   * - ``knp_perc``
+     - Inputs
+     - ``i_flush`` 970, ``i_s0_ghist`` 2,239, ``i_s0_pc`` 1,908,
+       ``i_s0_phist`` 2,385, ``i_s0_redirect`` 782, ``i_s0_valid`` 1,844,
+       ``i_s2_ofs`` 1,680, ``i_s3_ptr`` 131 (no path), ``i_s3_valid`` 131 (no
+       path), ``i_theta`` 242, ``i_train`` 1,071, ``i_train_valid`` 2,275
+
+   * - ``knp_perc``
+     - Outputs
+     - ``o_mon_pred`` 2,604 (no path), ``o_mon_pred_valid`` 2,604 (no path),
+       ``o_mon_read_idx`` 2,604 (no path), ``o_mon_read_valid`` 2,604 (no
+       path), ``o_mon_sweep`` 2,604 (no path), ``o_mon_train`` 2,604 (no
+       path), ``o_mon_train_valid`` 2,604 (no path), ``o_mon_write`` 2,604
+       (no path), ``o_mon_write_valid`` 2,604 (no path), ``o_ready`` 378,
+       ``o_s0_block`` 1,175, ``o_s1_idx`` 1,210, ``o_s3_sum`` 659,
+       ``o_train_ready`` 1,557
+
+   * - ``knp_regs``
+     - Inputs
+     - ``i_flush_pred_busy`` 995, ``i_ic_miss`` 1,923, ``i_itlb_miss`` 2,551,
+       ``i_pf_issued`` 2,424, ``i_pf_used`` 1,787, ``i_redirect_src`` 2,464,
+       ``i_uc_miss`` 2,544, ``i_uop_fire`` 2,342, ``i_uop_lane_valid`` 1,948,
+       ``i_uop_src_uc`` 701
+
+   * - ``knp_regs``
+     - Outputs
+     - ``o_ctrl`` 110, ``o_flush_ic`` 147, ``o_flush_pred`` 890,
+       ``o_flush_uc`` 146, ``o_theta`` 191
+
+   * - ``knp_uc``
+     - Inputs
+     - ``i_blk`` 1,049, ``i_blk_ready`` 1,632, ``i_blk_valid`` 1,014,
+       ``i_dec_lane_valid`` 1,805, ``i_dec_last`` 481, ``i_dec_ready`` 1,883,
+       ``i_dec_uop`` 290, ``i_dec_valid`` 1,964, ``i_enable`` 243,
+       ``i_evict_set`` 373, ``i_evict_valid`` 1,362, ``i_evict_way`` 1,258,
+       ``i_fence_i`` 952, ``i_fetch`` 1,228, ``i_fetch_valid`` 1,840,
+       ``i_flush`` 1,165, ``i_flush_all`` 247, ``i_pred_rd`` 710, ``i_ready``
+       1,322, ``i_s2_pred`` 1,163, ``i_s2_ptr`` 208, ``i_s2_valid`` 1,338,
+       ``i_sfence_asid`` 782, ``i_sfence_asid_valid`` 782, ``i_sfence_valid``
+       951
+
+   * - ``knp_uc``
+     - Outputs
+     - ``o_fetch_ready`` 1,642, ``o_lane_valid`` 560, ``o_last`` 2,604 (no
+       path), ``o_line_wr`` 2,604 (no path), ``o_line_wr_valid`` 2,604 (no
+       path), ``o_miss`` 2,493, ``o_pred_rd_ptr`` 117, ``o_redirect`` 100,
+       ``o_redirect_valid`` 126, ``o_served`` 1,630, ``o_uop`` 693,
+       ``o_valid`` 235
+
+   * - ``knp_uq``
+     - Inputs
+     - ``i_dec_lane_valid`` 300, ``i_dec_last`` 348, ``i_dec_uop`` 222,
+       ``i_dec_valid`` 261, ``i_final_ptr`` 1,746, ``i_flush`` 1,165,
+       ``i_pc_hi`` 1,813, ``i_ready`` 782, ``i_squash`` 182,
+       ``i_uc_lane_valid`` 611, ``i_uc_last`` 131 (no path), ``i_uc_uop``
+       744, ``i_uc_valid`` 286
+
+   * - ``knp_uq``
+     - Outputs
+     - ``o_count`` 2,604 (no path), ``o_dec_ready`` 1,775, ``o_lane_valid``
+       1,421, ``o_uc_ready`` 1,271, ``o_uop`` 650, ``o_valid`` 1,395
+
+The boundaries of the paths named under Paths across units get these times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Joined slack
+     - Budgets (ps)
+   * - S1 loop: S1 PC through the L0 lookup and the next-PC select
+     - 282.8 ps, three boundaries
+     - BPU ``o_s1_pc`` 113, BTB ``i_s1_pc`` 164, BTB ``o_l0_hit`` 893 and
+       ``o_l0_pred`` 914, BPU ``i_l0_hit`` 944 and ``i_l0_pred`` 965
+   * - Next PC to the L1 BTB macro address and enable
+     - 200.3 ps (address) and 76.5 ps (enable), two boundaries
+     - BPU ``o_s0_pc`` 1,854 and ``o_s0_valid`` 1,741, BTB ``i_s0_pc`` 1,905
+       and ``i_s0_valid`` 1,792
+   * - Predecode override through the FTQ to the next PC
+     - 96.6 ps, three boundaries
+     - FTQ ``o_pd_restart_start`` 1,045, BPU ``i_pd_restart_start`` 1,096
+   * - Back-end redirect through the FTQ room flag to the next PC
+     - 261.3 ps, two boundaries
+     - FTQ ``o_room`` 1,472, BPU ``i_room`` 1,523
+   * - S3 sum through the override into the micro-op cache and the I-cache
+     - -566.7 ps, three boundaries
+     - perceptron ``o_s3_sum`` 659, BPU ``i_perc_s3_sum`` 710, BPU
+       ``o_s2_valid`` 1,287, micro-op cache ``i_s2_valid`` 1,338,
+       ``o_served`` 1,630, I-cache ``i_uc_served`` 1,681
+
+Units measured with the budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three units were timed with the budgets of the table and with the earlier
+budgets of 40% on every port that faces another unit, on the revision of this
+change. Each pair of runs times the same netlist, because Yosys and ABC read
+no port delay (the flow passes ABC no clock period from this SDC). The run
+with the new budgets is ``make synth SYN_TOP=knp_bpu SYN_CORES=2`` and the
+same for the BTB and the FTQ. The run with the earlier budgets is the same
+netlist timed by the same steps of the flow with the earlier SDC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack, earlier budgets
+     - Worst slack, joined budgets
+     - Total negative slack, earlier and joined
+     - Worst paths with the joined budgets
+   * - ``knp_bpu``
+     - -402.5 ps, ``i_l1_meta`` to ``o_perc_s0_phist``
+     - -150.3 ps
+     - -103,251.1 ps, -6,090.6 ps
+     - ``i_perc_s3_sum`` to ``o_s2_valid``, ``i_l1_hit`` to ``o_s2_pred``
+       (-144.5 ps), both on paths that fail joined. ``i_pd_restart_start`` to
+       ``o_s0_valid`` (-39.6 ps), whose joined slack of 96.6 ps is less than
+       its three wires
+   * - ``knp_btb``
+     - -312.0 ps, ``i_train`` to ``o_train_ready``
+     - -196.9 ps
+     - -11,017.0 ps, -5,549.2 ps
+     - L1 answer register to ``o_l1_meta``, ``o_l1_hit`` (-118.4 ps) and
+       ``o_l1_target`` (-80.7 ps), on the S2 override paths that fail
+       joined. ``i_s0_valid`` to the macro address (-11.7 ps), whose joined
+       slack of 76.5 ps is less than its two wires. The L0 lookup meets its
+       budget by 60.9 ps
+   * - ``knp_ftq``
+     - -46.7 ps, ``i_pd_redirect`` to ``o_room``
+     - -238.2 ps
+     - -88.1 ps, -5,819.7 ps
+     - ``i_commit`` to ``o_btb_train``. The bits of ``o_btb_train`` arrive at
+       the BTB from 780.3 ps to 991.7 ps joined, and the BTB needs some of
+       them by 779.3 ps, so the one time of the port holds the later bits to
+       the earliest need. ``i_redirect`` to ``o_flush`` (-155.9 ps) and
+       ``i_redirect_valid`` to ``o_restart_valid`` (-117.3 ps) fail joined
+
+The earlier budgets of the table under Units alone (-483.4 ps, -200.4 ps and
+-42.4 ps) are of older revisions. Of the 353 rows, 62 give a unit less time
+than the joined netlist uses, by the estimate above. Most lie on the joined
+paths that fail, and the others on paths with less slack than their wires, on
+ports whose bits have no common window (``o_btb_train`` of the FTQ, ``o_uop``
+of the micro-op cache and ``i_flush`` of the I-cache), or fall short by
+rounding. A unit
+synthesized alone is also mapped flat, while the joined netlist maps each
+module in turn, so its delays differ. Before this change the BTB alone took
+721 ps from ``i_s1_pc`` to ``o_l0_pred`` where the joined netlist took
+690 ps. The other units were not synthesized with the new budgets, and no
+layout was run with them.
 
 Layout results
 ~~~~~~~~~~~~~~
