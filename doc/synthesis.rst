@@ -967,8 +967,8 @@ the SDC stops with an error when a unit has a port without a budget, so a port
 added to a unit needs a row.
 
 The table was derived from the netlist of a whole-design ``make synth`` of
-the revision before the I-cache split, which gave the figures of the third
-run under Results again (-566.7 ps). The boundary figures were read with
+the revision before the I-cache split and the FTQ register files, which gave
+the figures of the third run under Results again (-566.7 ps). The boundary figures were read with
 OpenROAD from that netlist and the SDC of the run: the worst arrival and
 required time of every pin of the nets between units, and the worst path
 through the worst bit of each port (``find_timing_paths -through``). No make
@@ -1245,12 +1245,14 @@ Units measured with the budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Three units were timed with the budgets of the table and with the earlier
-budgets of 40% on every port that faces another unit, on the revision of this
-change. Each pair of runs times the same netlist, because Yosys and ABC read
-no port delay (the flow passes ABC no clock period from this SDC). The run
-with the new budgets is ``make synth SYN_TOP=knp_bpu SYN_CORES=2`` and the
-same for the BTB and the FTQ. The run with the earlier budgets is the same
-netlist timed by the same steps of the flow with the earlier SDC.
+budgets of 40% on every port that faces another unit. Each pair of runs
+times the same netlist, because Yosys and ABC read no port delay (the flow
+passes ABC no clock period from this SDC). The run with the new budgets is
+``make synth SYN_TOP=knp_bpu SYN_CORES=2`` and the same for the BTB and the
+FTQ. The run with the earlier budgets is the same netlist timed by the same
+steps of the flow with the earlier SDC. The BPU and the FTQ were run on the
+revision with the FTQ register files, after the table was derived, and the
+BTB, whose RTL that revision left as it was, on the revision before.
 
 .. list-table::
    :header-rows: 1
@@ -1261,13 +1263,13 @@ netlist timed by the same steps of the flow with the earlier SDC.
      - Total negative slack, earlier and joined
      - Worst paths with the joined budgets
    * - ``knp_bpu``
-     - -402.5 ps, ``i_l1_meta`` to ``o_perc_s0_phist``
-     - -150.3 ps
-     - -103,251.1 ps, -6,090.6 ps
-     - ``i_perc_s3_sum`` to ``o_s2_valid``, ``i_l1_hit`` to ``o_s2_pred``
-       (-144.5 ps), both on paths that fail joined. ``i_pd_restart_start`` to
-       ``o_s0_valid`` (-39.6 ps), whose joined slack of 96.6 ps is less than
-       its three wires
+     - -466.7 ps, ``i_l1_meta`` to ``o_perc_s0_phist``
+     - -175.0 ps
+     - -112,572.0 ps, -3,996.0 ps
+     - ``i_perc_s3_sum`` to ``o_s3_override`` and ``i_l1_hit`` to
+       ``o_s2_pred`` (-123.6 ps), both on paths that fail joined.
+       ``i_pd_restart_start`` to ``o_s0_valid`` (-145.9 ps), whose joined
+       slack of 96.6 ps is less than its three wires
    * - ``knp_btb``
      - -312.0 ps, ``i_train`` to ``o_train_ready``
      - -196.9 ps
@@ -1278,25 +1280,28 @@ netlist timed by the same steps of the flow with the earlier SDC.
        slack of 76.5 ps is less than its two wires. The L0 lookup meets its
        budget by 60.9 ps
    * - ``knp_ftq``
-     - -46.7 ps, ``i_pd_redirect`` to ``o_room``
-     - -238.2 ps
-     - -88.1 ps, -5,819.7 ps
+     - 10.6 ps, ``i_pd_redirect`` to ``o_pd_restart_ghist``
+     - -238.6 ps
+     - 0 ps, -4,465.1 ps
      - ``i_commit`` to ``o_btb_train``. The bits of ``o_btb_train`` arrive at
        the BTB from 780.3 ps to 991.7 ps joined, and the BTB needs some of
        them by 779.3 ps, so the one time of the port holds the later bits to
-       the earliest need. ``i_redirect`` to ``o_flush`` (-155.9 ps) and
-       ``i_redirect_valid`` to ``o_restart_valid`` (-117.3 ps) fail joined
+       the earliest need. ``i_redirect_valid`` to ``o_restart_valid``
+       (-227.5 ps) and ``i_redirect`` to ``o_flush`` (-184.8 ps) fail joined
 
+On the revision before the FTQ register files the same pairs of runs gave
+-402.5 ps and -150.3 ps for the BPU and -46.7 ps and -238.2 ps for the FTQ.
 The earlier budgets of the table under Units alone (-483.4 ps, -200.4 ps and
--42.4 ps) are of older revisions. Of the 353 rows, 62 give a unit less time
-than the joined netlist uses, by the estimate above. Most lie on the joined
-paths that fail, and the others on paths with less slack than their wires, on
-ports whose bits have no common window (``o_btb_train`` of the FTQ, ``o_uop``
-of the micro-op cache and ``i_flush`` of the I-cache), or fall short by
-rounding. A unit
+-42.4 ps) are of older revisions. The budgets of the FTQ and the BPU come
+from the joined netlist before their change, and the joined design was not
+synthesized again. Of the 353 rows, 62 give a unit less time than the joined
+netlist uses, by the estimate above. Most lie on the joined paths that fail,
+and the others on paths with less slack than their wires, on ports whose bits
+have no common window (``o_btb_train`` of the FTQ, ``o_uop`` of the micro-op
+cache and ``i_flush`` of the I-cache), or fall short by rounding. A unit
 synthesized alone is also mapped flat, while the joined netlist maps each
 module in turn, so its delays differ. Before this change the BTB alone took
-721 ps from ``i_s1_pc`` to ``o_l0_pred`` where the joined netlist took
+721 ps from ``i_s1_pc`` to ``o_l0_pred`` where the joined netlist took about
 690 ps. The other units were not synthesized with the new budgets, and no
 layout was run with them.
 
