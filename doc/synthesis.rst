@@ -968,11 +968,11 @@ added to a unit needs a row.
 
 The table was derived from the netlist of a whole-design ``make synth`` of
 the revision before the I-cache split and the FTQ register files, which gave
-the figures of the third run under Results again (-566.7 ps). The boundary figures were read with
-OpenROAD from that netlist and the SDC of the run: the worst arrival and
-required time of every pin of the nets between units, and the worst path
-through the worst bit of each port (``find_timing_paths -through``). No make
-target runs this, and the scripts were not kept. The joined timing will move
+the figures of the third run under Results again (-566.7 ps). The boundary
+figures were read with OpenROAD from that netlist and the SDC of the run: the
+worst arrival and required time of every pin of the nets between units, and
+the worst path through the worst bit of each port (``find_timing_paths
+-through``). No make target runs this, and the scripts were not kept. The joined timing will move
 as the S3 override and the paths into the micro-op cache and the I-cache are
 restructured, and the table must then be derived again. Its reasons give the
 units on the worst path through each port and that path's slack.
@@ -986,7 +986,8 @@ synthesis the core clock carries the same ideal latency, so the synthesis
 timing of every port is unchanged by the latency. Once the core clock is
 propagated, an input arrives no earlier than 390.2 ps (260 ps and the minimum
 delay of 130.2 ps), after every flop of those trees has been clocked, so an
-input that feeds a flop without logic needs no hold buffer. Setup at a flop
+input that feeds a flop without logic should need no hold buffer. No layout
+has been run to show it. Setup at a flop
 that the tree reaches before 260 ps loses the difference. The trees of a
 joined layout may be longer than those of the units, and the latency must
 then be estimated again.
