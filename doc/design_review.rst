@@ -133,6 +133,24 @@ covers a case yet, the row says so.
      - ``ftq_directed`` (fetch request one cycle after a redirect with 29
        older entries live), ``top_perf_nouc`` (7 cycles on an I-cache hit)
        and ``top_uc_redirect`` (micro-op cache hits, a known failure)
+   * - DR-14
+     - Out-of-order redirects. A wrong-path branch younger than an
+       unresolved mispredict redirects first, and the older redirect follows
+       a few cycles later. A back end that queued the younger block's commit
+       record at its redirect sent it before the older redirect named an
+       older instruction, so the entry was freed, trained with a wrong-path
+       end, and the older redirect could name a dead entry
+     - Verification blocked, false training
+     - Commit records follow retirement order. A block is owed a record
+       only when it survives every redirect, and a block that a younger
+       redirect named and an older one dropped is freed with the drop
+       without a record
+     - The out-of-order mode of the back-end model: ``top_random_ooo``,
+       ``top_random_vm_ooo``, ``top_ras_nested_ooo``,
+       ``top_ras_backend_ooo``, ``top_indirect_ooo``, ``top_sv39_ooo`` and
+       ``top_uc_redirect_ooo`` on shared programs, and the directed
+       ``top_uc_ooo_latency``, ``top_uc_ooo_latency_nouc``,
+       ``top_uc_ooo_build``, ``top_uc_ooo_fill`` and ``top_uc_ooo_full``
    * - SR-1
      - A micro-op cache hit follows a BTB prediction, made under another
        address space, that a non-branch instruction is taken. The hit bypasses
@@ -194,3 +212,19 @@ covers a case yet, the row says so.
      - The BPU keeps bits 63:48 of the latest redirect target, and a fault
        micro-op at an unrepresentable target carries them
      - ``ftq_directed`` (two redirects to non-canonical targets with the same low bits give different upper bits) and ``top_noncanon`` (fault micro-ops at targets with bits 63:48 set carry the full PC, checked against Spike's trap value)
+   * - DR-18
+     - In an L0 chain three blocks write commit-only fields in one cycle: the
+       S1 indexes of one, the S2 metadata of the one before and the S3 sums
+       of the one before that. One 1R1W file for those fields took three
+       writes, and the sums reached a macro pin straight from the adder tree
+     - Data corruption, timing
+     - Each writing stage has files of its own, so no file takes more than
+       one write a cycle. The sums and the late prediction writes reach their
+       files from a register a cycle later and are forwarded to a commit that
+       meets them
+     - ``a_commit_record`` in every test (each commit record against a flop
+       copy), ``ftq_random`` and ``ftq_uq`` (forwards reached), the
+       perceptron model of ``top_copy40_fixed``, ``top_perc_theta``,
+       ``top_perc_toggle`` and ``top_perc_flush``, and ``make synth
+       SYN_TOP=knp_ftq`` (11 register file macros). No test commits in the
+       cycle after S3
