@@ -2,7 +2,10 @@ Aligner
 =======
 
 The aligner (``knp_align``) turns a fetch block from the I-cache into groups
-of up to six instructions for the decoder. It takes one block at a time. In
+of up to six instructions for the decoder. It takes one block at a time, and
+only once the block is final (its pointer older than ``i_final_ptr``), so the
+predecode checks and the taken flag always use the final prediction. A block
+that reaches C3 in its own S3 cycle therefore waits one cycle. In
 the cycle the block arrives (C3) it reads the block's prediction from the FTQ,
 finds the instruction boundaries, applies the predecode checks and registers
 the first group, so the decoder sees the first group in C4. A block with more
@@ -49,6 +52,10 @@ Ports
      - in
      - ``knp_flush_t``
      - Squash of the fetch pipeline
+   * - ``i_final_ptr``
+     - in
+     - ``knp_ftq_ptr_t``
+     - FTQ final pointer, a register
    * - ``o_pd_redirect_valid``
      - out
      - logic
@@ -66,8 +73,8 @@ Ports
      - ``knp_align_grp_t``
      - One group, registered
 
-``o_blk_ready`` is asserted when no block is held, and it does not depend on
-``i_grp_ready``, so the ready chain from the micro-op queue ends at the
+``o_blk_ready`` is asserted when no block is held and the block on ``i_blk``
+is final, and it does not depend on ``i_grp_ready``, so the ready chain from the micro-op queue ends at the
 aligner. A block that arrives while the output register is full and not being
 read is analysed and placed in the held slot, and its first group is
 registered when the output frees. While later blocks are being dropped after a

@@ -102,6 +102,33 @@ B's checkpoint advanced by it. This costs two bubbles. In the next cycle the
 FTQ flushes every younger block, and B itself when its fetch has started, so
 B is fetched again with its final end.
 
+A started block is cut instead when the override only passes the branch
+that ends B's S2 prediction. The cut applies when ``i_s3_started`` is set
+(the FTQ's fetch pointer is past B, so B was fetched with its S2 prediction)
+and S2 predicted B taken at a conditional branch that the final prediction
+does not take at or before that end. ``o_s3_trim`` is then set and
+``o_s3_pred`` is the cut prediction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``end_ofs``, ``br_valid``, ``br_ofs``
+     - As predicted in S2
+   * - ``taken``, ``br_taken``
+     - 0
+   * - ``cfi``, ``target``
+     - ``CFI_NONE``, 0
+
+S0 restarts at the parcel after that end, with B's checkpoint advanced by the
+cut prediction, and the branches that the final prediction passes after the
+end are predicted again for the new block. Both candidates come from S3
+registers, so the select adds only the end compare to the override. The RAS
+repair also applies the cut prediction. The L0 write keeps the uncut final
+prediction, so the next visit predicts B whole. The FTQ keeps B's fetch and has
+the fetch units clear the taken flag of its micro-ops.
+
 The sums arrive late in the cycle, so the S3 override reaches only the BPU's
 own stage registers, the RAS repair register, the next-PC mux and the FTQ's
 pointers. The S0 lookups of the BTB, the perceptron and the indirect table
@@ -210,7 +237,7 @@ prediction with the rule above.
      - ``i_pd_restart_pred``
    * - S3 override
      - B's checkpoint, kept in the S3 stage
-     - the final prediction
+     - the final prediction, or the cut prediction of a cut
    * - S2 override
      - none needed
      - the S2 prediction, applied in S2 as usual
@@ -273,7 +300,7 @@ the named block's checkpoint and applies the block's corrected prediction
 (``i_restart_pred``, or ``i_pd_restart_pred`` for a predecode override), so
 the first block after any redirect is predicted with
 the repaired history. An S3 override restores B's checkpoint and applies the
-final prediction. The perceptron reads both histories in S0.
+final prediction, or the cut prediction of a cut. The perceptron reads both histories in S0.
 
 Representable addresses
 -----------------------
@@ -381,6 +408,12 @@ Ports
      - out
      - The S3 directions are the perceptron's (``i_perc_en``, L1-checked
        block, perceptron read)
+   * - ``i_s3_started``
+     - in
+     - The FTQ's fetch pointer is past the block in S3
+   * - ``o_s3_trim``
+     - out
+     - The S3 override cuts a started block at its S2 end
    * - ``i_ind_en``
      - in
      - ``CTRL.IND_EN``
@@ -433,8 +466,10 @@ that the S2 prediction equals the L1 prediction with ``i_perc_en``,
 ``i_ind_en`` and ``i_ras_en`` clear, that a slot target is replaced only with
 ``i_ind_en`` or ``i_ras_en`` set,
 that no perceptron lookup is made while it is not ready or blocked, that an
-S3 override only follows a perceptron read of an L1-checked block, and that
-S2 and S3 never override in the same cycle. For the indirect table and the
+S3 override only follows a perceptron read of an L1-checked block, that a
+cut ends at a conditional branch predicted taken in S2 and restarts at the
+next start of the cut prediction, and that S2 and S3 never override in the
+same cycle. For the indirect table and the
 RAS it asserts that no indirect lookup is issued while ``i_ind_block`` is
 high, that the table answers every looked-up live S2 block with the index
 and tag of its start and path history, that a block never pushes and pops

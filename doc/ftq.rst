@@ -157,9 +157,9 @@ Overrides and redirects
      - Final pointer
    * - S3 override (``i_s3_override``)
      - B in S3
-     - next cycle, ``all`` 0, ``inclusive`` set when B's fetch has started,
-       ``ptr`` B
-     - write B + 1, fetch B when its fetch had started
+     - next cycle, ``all`` 0, ``inclusive`` set when B's fetch has started
+       and B is not cut, ``ptr`` B
+     - write B + 1, fetch B when its fetch had started and B is not cut
      - B + 1
    * - S2 override (``i_s2_override``)
      - B in S2
@@ -181,7 +181,26 @@ A back-end redirect wins over a predecode override in the same cycle, both
 win over an S3 override, and that wins over an S2 override. An S3 override
 stores the final prediction in entry B. B's fetch has started when the fetch
 pointer is past B or B is taken by fetch in the override cycle, and B is then
-fetched again rather than trimmed.
+fetched again, unless the BPU cuts it.
+
+The BPU cuts B (``i_s3_trim``) when B's fetch started before the override
+cycle and the perceptron turns the taken branch that ends B's S2 prediction
+into a not-taken one. ``o_s3_started`` gives the first condition, as the fetch
+pointer past B, from registers alone. The final prediction then keeps the end
+that was fetched, with that branch not taken, and the BPU goes on at the next
+parcel as a new block. B keeps what fetch has taken of it, so the flush is
+exclusive of B and the fetch pointer moves on as usual. In the next cycle
+``o_trim_valid`` and ``o_trim_ptr`` come from a register and name B. The
+micro-op cache and the queue then clear the taken flag of B's micro-ops, which
+were fetched with the S2 prediction. The aligner takes only final blocks, so
+the decoder stream always carries the final prediction. An S3 override that
+moves the end earlier, or makes a not-taken end taken, still fetches a
+started block again.
+
+A predecode override of B in the trim cycle comes from a micro-op cache hit
+decided with the S2 prediction, whose group ends where the override says. It
+is taken, because the exclusive flush does not hit B, and its own flush
+removes the block that follows the cut.
 
 The BPU does not hold back its S1 write or its S2 rewrite for an S3
 override, because both reach the fetch units in the same cycle (the S1 block
@@ -364,7 +383,15 @@ Ports
    * - ``i_s2_*``, ``i_s3_*``
      - in
      - Entry update and override from S2, the live S2 block's RAS checkpoint
-       and indirect metadata, final block, its S3 override and sums from S3
+       and indirect metadata, final block, its S3 override, cut
+       (``i_s3_trim``) and sums from S3
+   * - ``o_s3_started``
+     - out
+     - The fetch pointer is past the block in S3
+   * - ``o_trim_valid``, ``o_trim_ptr``
+     - out
+     - The block cut by an S3 override in the previous cycle, whose taken
+       flag the fetch units clear
    * - ``o_restart_*``
      - out
      - BPU restart after a redirect or predecode override, with the target,
@@ -388,7 +415,8 @@ entries and keeps its request stable until accepted, restarted or flushed,
 that no block is offered during a flush, that an S2 override comes with no
 block write and names the youngest entry, that the registered squash never
 has ``all`` set, and that ``o_final_ptr_nxt`` equals the final pointer's next
-value whenever no back-end redirect is valid. It also asserts that the RAS checkpoint is
+value whenever no back-end redirect is valid. A cut must name a started block
+and keep its end with the taken flag clear. It also asserts that the RAS checkpoint is
 written only for the youngest entry and never in a restart or S3 override
 cycle, that every S2 rewrite is of a live block, that every restart names an
 entry whose RAS checkpoint has been written, that a refused indirect request
@@ -441,8 +469,8 @@ formulas of the indirect manual, target, ``target_ok``, no hit) against the
 committed indirect jumps and calls, in order. ``ftq_random`` fails without an
 indirect training request. RAS targets, repair results and indirect hits are
 checked only by the top-level tests and ``make test-ind``.
-The S3 override, the inclusive flush and perceptron training run only in the
-top-level tests, where no model checks their decisions.
+The S3 override, the inclusive flush, the cut and perceptron training run
+only in the top-level tests, where no model checks their decisions.
 
 .. list-table::
    :header-rows: 1

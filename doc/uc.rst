@@ -78,6 +78,10 @@ Ports
    * - ``o_served``
      - out
      - Bit *i* set: the block with FTQ index *i* is served by this cache
+   * - ``i_trim_valid``, ``i_trim_ptr``
+     - in
+     - Block cut by an S3 override, one cycle after the override. Its taken
+       flag is cleared
    * - ``o_redirect_valid``, ``o_redirect``
      - out
      - Override of a block's prediction at a hit (``knp_pd_redirect_t``),
@@ -274,6 +278,19 @@ The group carries the block's micro-ops in program order. Each carries its PC
 ``pc_bad`` clear. The micro-op that ends a block with a correct taken end
 carries ``pred_taken`` and the prediction's ``target`` in ``pred_target``.
 Every other ``pred_target`` is zero.
+
+S3 cut
+------
+
+A block whose fetch started before its S3 cycle is decided in C2 with the S2
+prediction. When the S3 override cuts it, the FTQ names it on ``i_trim_valid``
+and ``i_trim_ptr`` one cycle later, from a register. A decision of that block
+held in C2 or C3 then loses its taken flag. In the trim cycle the C3 group is
+offered with the flag already clear, so the block's last micro-op never leaves
+with ``pred_taken`` set, and the held group changes only in that flag. The
+cut keeps the block's end, so the count, the lanes and any override of the
+hit stand. A block that has left C3 is in the queue, which applies the cut
+itself.
 
 Building
 --------

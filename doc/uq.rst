@@ -40,8 +40,8 @@ record per FTQ index.
      - ``op``, ``ptr``, ``ofs``, ``src_uc``, ``pred_taken``
      - 95 each
    * - Block records, 32 (``knp_uq_block_t``)
-     - ``start``, ``bad`` (the block's ``pc_bad``), ``target``
-     - 97 each
+     - ``start``, ``bad`` (the block's ``pc_bad``), ``target``, ``cut``
+     - 98 each
    * - Block ends, 32
      - ring position after the block's last entry
      - 6 each
@@ -145,6 +145,10 @@ Ports
      - in
      - Oldest FTQ entry that is not final. Its value is free during a
        back-end redirect
+   * - ``i_trim_valid``, ``i_trim_ptr``
+     - in
+     - Block cut by an S3 override, one cycle after the override. The taken
+       flag of its micro-ops is cleared
    * - ``i_csr``
      - in
      - Privilege and translation mode for the PC extension
@@ -219,8 +223,19 @@ always lanes loaded in the previous cycle, so no offered lane is withdrawn.
 The back-end redirect (``all`` set) hides nothing, because its own cycle may
 still show lanes.
 
+An S3 cut of a block whose fetch had started keeps every micro-op of the
+block and makes its predicted-taken end a not-taken one. Only a micro-op cache
+group written before the cut can carry the old flag, because the cache clears
+it from the trim cycle on and the aligner reads only final predictions. In
+the trim cycle (``i_trim_valid``) the queue sets ``cut`` in the record of the
+block at ``i_trim_ptr`` and clears ``pred_taken`` and ``pred_target`` of every
+lane with that pointer at the port, in a held output register and at the load
+of the output register. In later cycles the load clears the flag of every
+ring lane whose record has ``cut`` set. Each write of a block clears its
+``cut`` bit, and the trim wins when both come in one cycle.
+
 While ``o_valid`` is asserted and ``i_ready`` is low the group is held
-unchanged: lanes are never added. A flush in that cycle removes the flushed
+unchanged, except for a trim: lanes are never added. A flush in that cycle removes the flushed
 lanes, which always form a suffix of the group.
 
 Each output micro-op is the micro-op as it was written, with ``ftq_idx`` set

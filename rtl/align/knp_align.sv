@@ -15,7 +15,8 @@ module knp_align
     output knp_ftq_ptr_t o_pred_rd_ptr,
     input  knp_pred_t    i_pred_rd,
 
-    input knp_flush_t i_flush,
+    input knp_flush_t   i_flush,
+    input knp_ftq_ptr_t i_final_ptr,
 
     // predecode override
     output logic             o_pd_redirect_valid,
@@ -55,6 +56,7 @@ module knp_align
   logic                                                    out_free;
   logic                                                    blk_take;
   logic                                                    blk_use;
+  logic                                                    blk_final;
   logic                                                    held_hit;
   logic                                                    grp_hit;
   knp_align_blk_t                                          cur;
@@ -92,8 +94,11 @@ module knp_align
   // input handshake
   // Ready looks only at the held slot, so the decoder and queue ready chain
   // stops here. A block that meets a stalled output is parked in that slot.
+  // A block waits until its prediction is final, because an s3 cut of a
+  // started block is applied only to the micro-op cache and the queue.
   assign out_free = !grp_valid_r || i_grp_ready;
-  assign o_blk_ready = i_rst_n && (drop_r || !held_valid_r);
+  assign blk_final = ptr_younger(i_final_ptr, i_blk.ptr);
+  assign o_blk_ready = i_rst_n && (drop_r || (!held_valid_r && blk_final));
   assign blk_take = i_blk_valid && o_blk_ready;
   assign blk_use = blk_take && !drop_r && !flush_hits(i_flush, i_blk.ptr);
   assign held_hit = held_valid_r && flush_hits(i_flush, held_r.ptr);

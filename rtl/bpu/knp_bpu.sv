@@ -102,6 +102,8 @@ module knp_bpu
     output logic                           o_s3_perc,
     output knp_pred_t                      o_s3_pred,
     output knp_perc_sum_t [PERC_BANKS-1:0] o_s3_sum,
+    input  logic                           i_s3_started,
+    output logic                           o_s3_trim,
 
     // restart from the ftq
     input logic                        i_restart_valid,
@@ -313,6 +315,11 @@ module knp_bpu
   logic           [        VA_W:0] s3_next;
   logic                            s3_override;
   logic                            s3_l0_wr;
+  logic                            s3_later;
+  logic                            s3_trim;
+  knp_pred_t                       s3_cut_pred;
+  logic           [        VA_W:0] s3_cut_next;
+  knp_pred_t                       s3_ftq_pred;
 
   logic                            s0_want;
   knp_vaddr_t                      s0_pc;
@@ -498,11 +505,28 @@ module knp_bpu
   ) != s3_effect_r));
   assign s3_l0_wr = s3_l0_hit_r ? (s3_pred != s3_s1_pred_r) : s3_l0_keep_r;
 
+  // s3 cut of a started block
+  // When the perceptron passes the branch at which S2 ended a block whose fetch has started, the
+  // block keeps its fetched end with that branch not taken, and the rest of the window follows as
+  // a new block. The fetch units then only clear the taken flag of the block's last micro-op.
+  always_comb begin
+    s3_cut_pred = s3_pred_r;
+    s3_cut_pred.taken = 1'b0;
+    s3_cut_pred.cfi = CFI_NONE;
+    s3_cut_pred.target = '0;
+    s3_cut_pred.br_taken = '0;
+  end
+  assign s3_cut_next = fall_next(s3_start_r, s3_pred_r.end_ofs, paged);
+  assign s3_later = s3_pred_r.taken && !(s3_pred.taken && (s3_pred.end_ofs <= s3_pred_r.end_ofs));
+  assign s3_trim = s3_override && i_s3_started && s3_later;
+  assign s3_ftq_pred = s3_trim ? s3_cut_pred : s3_pred;
+
   assign o_s3_valid = s3_valid_r && !i_restart_valid;
   assign o_s3_ptr = s3_ptr_r;
   assign o_s3_override = s3_override;
   assign o_s3_perc = s3_use_perc;
-  assign o_s3_pred = s3_pred;
+  assign o_s3_pred = s3_ftq_pred;
+  assign o_s3_trim = s3_trim;
   assign o_s3_sum = i_perc_s3_sum;
   assign o_perc_s3_valid = s3_valid_r && s3_perc_r;
   assign o_l0_wr_valid = s3_valid_r && s3_check_r && s3_l0_wr && !i_restart_valid;
@@ -523,7 +547,7 @@ module knp_bpu
       restore_start = i_pd_restart_start;
     end else begin
       restore_ckpt_nxt = s3_ras_ckpt_r;
-      restore_pred = s3_pred;
+      restore_pred = s3_ftq_pred;
       restore_start = s3_start_r;
     end
   end
@@ -575,10 +599,10 @@ module knp_bpu
       end
     end else if (s3_override) begin
       s0_want = 1'b1;
-      {s0_bad, s0_pc} = s3_next;
+      {s0_bad, s0_pc} = s3_trim ? s3_cut_next : s3_next;
       s0_seq = 1'b1;
-      s0_ghist = ghist_advance(s3_ghist_r, s3_pred);
-      s0_phist = phist_advance(s3_phist_r, s3_start_r, s3_pred);
+      s0_ghist = ghist_advance(s3_ghist_r, s3_ftq_pred);
+      s0_phist = phist_advance(s3_phist_r, s3_start_r, s3_ftq_pred);
     end else if (s2_override) begin
       s0_want = 1'b1;
       {s0_bad, s0_pc} = s2_next;
@@ -734,6 +758,13 @@ module knp_bpu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_use_perc |-> (s3_next == next_of(
       s3_start_r, s3_pred, paged
   )));
+
+  a_s3_trim_keeps_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_trim |-> (s3_pred_r.taken && s3_pred_r.cfi == CFI_BRANCH &&
+                   next_of(
+      s3_start_r, s3_cut_pred, paged
+  ) == s3_cut_next));
 
   a_one_override :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_override && s2_override));

@@ -83,21 +83,27 @@ module knp_ftq
     output logic                         o_room,
 
     // bpu update in s2 and final in s3
-    input logic                           i_s2_valid,
-    input knp_ftq_ptr_t                   i_s2_ptr,
-    input knp_pred_t                      i_s2_pred,
-    input knp_btb_meta_t                  i_s2_meta,
-    input logic                           i_s2_override,
-    input knp_dir_src_e  [           1:0] i_s2_src,
-    input logic                           i_s2_live,
-    input knp_ras_ckpt_t                  i_s2_ras_ckpt,
-    input knp_ind_meta_t                  i_s2_ind_meta,
-    input logic                           i_s3_valid,
-    input knp_ftq_ptr_t                   i_s3_ptr,
-    input logic                           i_s3_override,
-    input logic                           i_s3_perc,
-    input knp_pred_t                      i_s3_pred,
-    input knp_perc_sum_t [PERC_BANKS-1:0] i_s3_sum,
+    input  logic                           i_s2_valid,
+    input  knp_ftq_ptr_t                   i_s2_ptr,
+    input  knp_pred_t                      i_s2_pred,
+    input  knp_btb_meta_t                  i_s2_meta,
+    input  logic                           i_s2_override,
+    input  knp_dir_src_e  [           1:0] i_s2_src,
+    input  logic                           i_s2_live,
+    input  knp_ras_ckpt_t                  i_s2_ras_ckpt,
+    input  knp_ind_meta_t                  i_s2_ind_meta,
+    input  logic                           i_s3_valid,
+    input  knp_ftq_ptr_t                   i_s3_ptr,
+    input  logic                           i_s3_override,
+    input  logic                           i_s3_perc,
+    input  knp_pred_t                      i_s3_pred,
+    input  knp_perc_sum_t [PERC_BANKS-1:0] i_s3_sum,
+    input  logic                           i_s3_trim,
+    output logic                           o_s3_started,
+
+    // taken flag of a started block cleared by an s3 cut, one cycle late
+    output logic         o_trim_valid,
+    output knp_ftq_ptr_t o_trim_ptr,
 
     // direction source of the branch that a back-end redirect names
     output knp_dir_src_e o_redirect_src,
@@ -185,6 +191,9 @@ module knp_ftq
   logic                           s3_cut;
   logic                           s3_started;
   logic                           s3_refetch;
+  logic                           s3_trim;
+  logic                           trim_valid_r;
+  knp_ftq_ptr_t                   trim_ptr_r;
   logic                           wr_take;
   idx_t                           s3_idx;
   logic                           cut_any;
@@ -299,7 +308,25 @@ module knp_ftq
   assign s3_idx = i_s3_ptr[FTQ_IDX_W-1:0];
   assign s3_cut = i_s3_valid && i_s3_override && !restart_any;
   assign s3_started = ptr_younger(fetch_ptr_r, i_s3_ptr) || (fetch_fire && o_fetch.ptr == i_s3_ptr);
-  assign s3_refetch = s3_cut && s3_started;
+  assign s3_trim = s3_cut && i_s3_trim;
+  assign s3_refetch = s3_cut && s3_started && !i_s3_trim;
+
+  // a block fetched before its s3 cycle, from registers only, for the bpu's cut choice
+  assign o_s3_started = ptr_younger(fetch_ptr_r, i_s3_ptr);
+
+  // The cut keeps a started block as fetched and clears its taken flag in the fetch units a cycle
+  // later, from a register, so the perceptron sums stay off their state.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) trim_valid_r <= 1'b0;
+    else trim_valid_r <= s3_trim;
+  end
+
+  always_ff @(posedge i_clk) begin
+    trim_ptr_r <= i_s3_ptr;
+  end
+
+  assign o_trim_valid = trim_valid_r;
+  assign o_trim_ptr = trim_ptr_r;
 
   // the younger block that s1 writes in an s3 override cycle is dropped with the others
   assign wr_take = i_wr_valid && !s3_cut;
@@ -476,7 +503,9 @@ module knp_ftq
       final_ptr_nxt = restart_ptr + 1'b1;
     end else if (s3_cut) begin
       wr_ptr_nxt = i_s3_ptr + 1'b1;
-      fetch_ptr_nxt = s3_refetch ? i_s3_ptr : fetch_ptr_r + FTQ_PTR_W'(fetch_fire);
+      if (s3_refetch) fetch_ptr_nxt = i_s3_ptr;
+      else if (s3_trim) fetch_ptr_nxt = i_s3_ptr + 1'b1;
+      else fetch_ptr_nxt = fetch_ptr_r + FTQ_PTR_W'(fetch_fire);
       final_ptr_nxt = i_s3_ptr + 1'b1;
     end else begin
       wr_ptr_nxt = wr_ptr_r + FTQ_PTR_W'(i_wr_valid);
@@ -683,6 +712,14 @@ module knp_ftq
       !(restart_any && (i_wr_valid || i_s2_valid)) &&
       !(s3_cut && i_s2_valid && i_s2_ptr == i_s3_ptr) &&
       !(i_wr_valid && i_s2_valid && i_s2_ptr == wr_ptr_r));
+
+  a_s3_trim_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s3_trim |-> (i_s3_override && i_s3_valid && o_s3_started));
+
+  a_trim_keeps_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_trim |-> (!i_s3_pred.taken && i_s3_pred.end_ofs == pred_r[s3_idx].end_ofs));
 
   a_s3_override_is_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_override |-> i_s3_valid);

@@ -93,6 +93,7 @@ package knp_uop_pkg;
     knp_vaddr_t start;
     logic       bad;
     knp_vaddr_t target;
+    logic       cut;
   } knp_uq_block_t;
 
   // micro-op at the output port

@@ -194,6 +194,10 @@ module knp_ifu
   knp_ftq_ptr_t                                   pred_rd_ptr;
   knp_pred_t                                      pred_rd;
   knp_ftq_ptr_t                                   final_ptr;
+  logic                                           s3_trim;
+  logic                                           s3_started;
+  logic                                           trim_valid;
+  knp_ftq_ptr_t                                   trim_ptr;
   knp_flush_t                                     flush;
   knp_flush_t                                     squash;
   logic                                           pd_redirect_valid;
@@ -423,6 +427,8 @@ module knp_ifu
       .o_s3_perc         (s3_perc),
       .o_s3_pred         (s3_pred),
       .o_s3_sum          (s3_sum),
+      .i_s3_started      (s3_started),
+      .o_s3_trim         (s3_trim),
       .i_restart_valid   (restart_valid),
       .i_restart_redirect(restart_redirect),
       .i_restart_target  (restart_target),
@@ -497,6 +503,10 @@ module knp_ifu
       .i_s3_perc          (s3_perc),
       .i_s3_pred          (s3_pred),
       .i_s3_sum           (s3_sum),
+      .i_s3_trim          (s3_trim),
+      .o_s3_started       (s3_started),
+      .o_trim_valid       (trim_valid),
+      .o_trim_ptr         (trim_ptr),
       .o_redirect_src     (redirect_src),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),
@@ -587,6 +597,7 @@ module knp_ifu
       .o_pred_rd_ptr      (pred_rd_ptr),
       .i_pred_rd          (pred_rd),
       .i_flush            (flush),
+      .i_final_ptr        (final_ptr),
       .o_pd_redirect_valid(align_pd_valid),
       .o_pd_redirect      (align_pd),
       .o_grp_valid        (grp_valid),
@@ -628,6 +639,8 @@ module knp_ifu
       .i_s2_ptr           (s2_ptr),
       .i_s2_pred          (s2_pred),
       .o_served           (uc_served),
+      .i_trim_valid       (trim_valid),
+      .i_trim_ptr         (trim_ptr),
       .o_redirect_valid   (uc_pd_valid),
       .o_redirect         (uc_pd),
       .o_valid            (uc_valid),
@@ -684,6 +697,8 @@ module knp_ifu
       .i_flush         (flush),
       .i_squash        (squash),
       .i_final_ptr     (final_ptr_nxt),
+      .i_trim_valid    (trim_valid),
+      .i_trim_ptr      (trim_ptr),
       .i_csr           (i_csr),
       .i_pc_hi         (pc_hi),
       .o_valid         (uq_valid),
@@ -735,7 +750,7 @@ module knp_ifu
 
   // the perceptron and line monitors are read by testbenches only
   logic unused;
-  assign unused = ^{uq_count, final_ptr, ctrl, uc_line_wr_valid, uc_line_wr,
+  assign unused = ^{uq_count, ctrl, uc_line_wr_valid, uc_line_wr,
                     perc_mon_sweep, perc_mon_read_valid, perc_mon_read_idx, perc_mon_pred_valid,
                     perc_mon_pred, perc_mon_train_valid, perc_mon_train, perc_mon_write_valid,
                     perc_mon_write};

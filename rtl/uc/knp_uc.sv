@@ -27,6 +27,10 @@ module knp_uc
 
     output logic [FTQ_DEPTH-1:0] o_served,
 
+    // taken flag cleared by an s3 cut of a started block
+    input logic         i_trim_valid,
+    input knp_ftq_ptr_t i_trim_ptr,
+
     // override at a hit
     output logic             o_redirect_valid,
     output knp_pd_redirect_t o_redirect,
@@ -150,6 +154,9 @@ module knp_uc
   knp_pred_t                                                  c3_fix_pred_r;
   knp_uc_data_t  [             1:0][DATA_WAYS-1:0][SLOTS-1:0] c3_data_r;
   logic                                                       c3_accept;
+  logic                                                       c2_trim;
+  logic                                                       c3_trim;
+  logic                                                       c3_taken;
 
   logic          [   FTQ_DEPTH-1:0]                           served_r;
 
@@ -241,7 +248,7 @@ module knp_uc
       c2_holds0_r <= {i_fetch.start[5], !i_fetch.start[5]};
       c2_valid_ways_r <= rd_valid_ways;
     end
-    if (c2_valid_r && c2_first_r) c2_result_r <= c2_result;
+    if (c2_valid_r && (c2_first_r || c2_trim)) c2_result_r <= c2_result;
   end
 
   // c2: tag compare, chain and reach check against the newest prediction
@@ -300,9 +307,15 @@ module knp_uc
   // the decision of the first c2 cycle stands while c2 waits
   assign c2_decide = c2_valid_r && c2_first_r && c2_lookup_r && !sweep_busy;
   assign c2_hit_new = c2_decide && lookup.hit && !kill && !c2_flushed;
+  // an s3 cut clears the taken flag of a decision that c2 or c3 still holds
+  assign c2_trim = i_trim_valid && (i_trim_ptr == c2_ptr_r);
+  assign c3_trim = i_trim_valid && (i_trim_ptr == c3_ptr_r);
+  assign c3_taken = c3_taken_r && !c3_trim;
+
   always_comb begin
     c2_result = c2_first_r ? lookup : c2_result_r;
     c2_result.hit = c2_first_r ? c2_hit_new : c2_result_r.hit;
+    if (c2_trim) c2_result.taken = 1'b0;
   end
 
   assign c2_flushed = flush_hits(i_flush, c2_ptr_r);
@@ -375,6 +388,8 @@ module knp_uc
       c3_target_r <= c2_target;
       c3_fix_pred_r <= c2_result.fix_pred;
       c3_data_r <= c2_data;
+    end else if (c3_trim) begin
+      c3_taken_r <= 1'b0;
     end
   end
 
@@ -385,7 +400,7 @@ module knp_uc
       .i_start     (c3_start_r),
       .i_count0    (c3_count0_r),
       .i_count1    (c3_count1_r),
-      .i_taken     (c3_taken_r),
+      .i_taken     (c3_taken),
       .i_target    (c3_target_r),
       .i_data      (c3_data_r),
       .o_lane_valid(o_lane_valid),
@@ -521,9 +536,9 @@ module knp_uc
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready && !flush_hits(
       i_flush, c3_ptr_r
-  )) |=> (o_valid && $stable(
+  )) |=> (o_valid && ($stable(
       o_uop
-  ) && $stable(
+  ) || c3_trim) && $stable(
       o_lane_valid
   )));
 

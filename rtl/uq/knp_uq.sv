@@ -31,6 +31,10 @@ module knp_uq
     input knp_flush_t   i_squash,
     input knp_ftq_ptr_t i_final_ptr,
 
+    // taken flag cleared by an s3 cut of a started block
+    input logic         i_trim_valid,
+    input knp_ftq_ptr_t i_trim_ptr,
+
     // pc extension
     /* verilator lint_off UNUSEDSIGNAL */
     // only the privilege and the translation mode matter here
@@ -183,6 +187,10 @@ module knp_uq
   // override squash comes from a register, which keeps the redirect pointer off the flush compare.
   function automatic logic squashed(logic all, knp_flush_t squash, knp_ftq_ptr_t p);
     return all || flush_hits(squash, p);
+  endfunction
+
+  function automatic logic trimmed(knp_ftq_ptr_t p);
+    return i_trim_valid && (p == i_trim_ptr);
   endfunction
 
   // pc and target stay with the block record
@@ -347,8 +355,10 @@ module knp_uq
         block_nxt[r].start = write_start;
         block_nxt[r].bad   = write_bad;
         if (write_taken) block_nxt[r].target = write_target;
+        block_nxt[r].cut = 1'b0;
         end_nxt[r] = tail + idx_t'(write_size);
       end
+      if (i_trim_valid && (i_trim_ptr[BLK_W-1:0] == BLK_W'(r))) block_nxt[r].cut = 1'b1;
     end
   end
 
@@ -449,18 +459,22 @@ module knp_uq
 
   // Block start and target of each lane: from the record for a ring lane, from the incoming
   // group for a bypassed one. The pc itself is added at the port.
+  // A cut block keeps its entries, and its taken flag is cleared on the way out, from the record
+  // once it is written and from the trim port in the trim cycle.
   always_comb begin
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
       from_ring[j] = cnt_t'(j) < avail;
       out_entry_nxt[j] = ring_lane[j];
+      out_entry_nxt[j].pred_taken = ring_lane[j].pred_taken && !trimmed(ring_lane[j].ptr) &&
+          !(from_ring[j] && lane_block[j].cut);
       if (from_ring[j]) begin
         out_start_nxt[j]  = lane_block[j].start;
         out_bad_nxt[j]    = lane_block[j].bad;
-        out_target_nxt[j] = ring_lane[j].pred_taken ? lane_block[j].target : '0;
+        out_target_nxt[j] = out_entry_nxt[j].pred_taken ? lane_block[j].target : '0;
       end else begin
         out_start_nxt[j]  = write_start;
         out_bad_nxt[j]    = write_bad;
-        out_target_nxt[j] = ring_lane[j].pred_taken ? write_target : '0;
+        out_target_nxt[j] = out_entry_nxt[j].pred_taken ? write_target : '0;
       end
     end
   end
@@ -535,6 +549,13 @@ module knp_uq
       out_target_r <= out_target_nxt;
       out_paged_r <= paged;
       out_hi_r <= i_pc_hi;
+    end else begin
+      for (int unsigned j = 0; j < OUT_LANES; j++) begin
+        if (trimmed(out_entry_r[j].ptr)) begin
+          out_entry_r[j].pred_taken <= 1'b0;
+          out_target_r[j] <= '0;
+        end
+      end
     end
   end
 
@@ -552,8 +573,9 @@ module knp_uq
       o_uop[j].ftq_idx = out_entry_r[j].ptr[FTQ_IDX_W-1:0];
       o_uop[j].ofs = out_entry_r[j].ofs;
       o_uop[j].src_uc = out_entry_r[j].src_uc;
-      o_uop[j].pred_taken = out_entry_r[j].pred_taken;
-      o_uop[j].pred_target = extend(out_target_r[j], 1'b0, out_paged_r, out_hi_r);
+      o_uop[j].pred_taken = out_entry_r[j].pred_taken && !trimmed(out_entry_r[j].ptr);
+      o_uop[j].pred_target = trimmed(out_entry_r[j].ptr) ? '0 :
+          extend(out_target_r[j], 1'b0, out_paged_r, out_hi_r);
     end
   end
 
@@ -615,9 +637,9 @@ module knp_uq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_valid && !i_ready && !i_flush.valid) |=> (o_valid && $stable(
       o_lane_valid
-  ) && $stable(
+  ) && ($stable(
       o_uop
-  )));
+  ) || i_trim_valid)));
 
   a_hold_no_new_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -23,6 +23,7 @@ module knp_ftq_uq_fv
     input logic i_s2_override,
     input logic i_s3,
     input logic i_s3_override,
+    input logic i_s3_trim,
 
     // fetch, streams and predecode overrides
     input logic       i_fetch,
@@ -92,6 +93,10 @@ module knp_ftq_uq_fv
   logic                             s2_override;
   logic                             s3_valid;
   logic                             s3_override;
+  logic                             s3_trim;
+  logic                             s3_started;
+  logic                             trim_valid;
+  knp_ftq_ptr_t                     trim_ptr;
   logic                             fetch_valid;
   logic                             fetch_ready;
   knp_fetch_req_t                   fetch;
@@ -224,6 +229,8 @@ module knp_ftq_uq_fv
   assign room = 32'(distance(wr_ptr, commit_ptr)) < FTQ_ENTRIES;
   assign s3_valid = i_s3 && !restart && s3_ready;
   assign s3_override = s3_valid && i_s3_override;
+  // the bpu cuts only a block whose fetch started before its s3 cycle
+  assign s3_trim = s3_override && i_s3_trim && s3_started;
   // The s2 rewrite, the s1 write and fetch do not see the s3 override, and the block written
   // under it is squashed with the others.
   assign s2_live = s2_pending_r && !restart && !s3_override;
@@ -236,7 +243,7 @@ module knp_ftq_uq_fv
   // ftq has moved its pointers, so the ftq fetch pointer runs ahead of the stream cursor then.
   // A block fetched in the override cycle has started.
   assign fetch_final = fetch_valid && fetch_ready && fetch.ptr == final_ptr;
-  assign refetch = s3_override && (ptr_younger(fetch_expect, final_ptr) || fetch_final);
+  assign refetch = s3_override && !s3_trim && (ptr_younger(fetch_expect, final_ptr) || fetch_final);
   assign fetch_expect = rewind(fetch_next_r, squash_r);
 
   always_comb begin
@@ -339,6 +346,10 @@ module knp_ftq_uq_fv
       .i_s3_override      (s3_override),
       .i_s3_pred          ('0),
       .i_s3_sum           ('0),
+      .i_s3_trim          (s3_trim),
+      .o_s3_started       (s3_started),
+      .o_trim_valid       (trim_valid),
+      .o_trim_ptr         (trim_ptr),
       .o_restart_valid    (),
       .o_restart_redirect (),
       .o_restart_target   (),
@@ -424,6 +435,8 @@ module knp_ftq_uq_fv
       .i_flush         (flush),
       .i_squash        (ftq_squash),
       .i_final_ptr     (final_ptr_nxt),
+      .i_trim_valid    (trim_valid),
+      .i_trim_ptr      (trim_ptr),
       .i_csr           ('0),
       .i_pc_hi         ('0),
       .o_valid         (out_valid),

@@ -134,6 +134,8 @@ module knp_uc_fv
       .i_s2_ptr           (i_s2_ptr),
       .i_s2_pred          (i_s2_pred),
       .o_served           (served),
+      .i_trim_valid       (1'b0),
+      .i_trim_ptr         ('0),
       .o_redirect_valid   (redirect_valid),
       .o_redirect         (redirect),
       .o_valid            (out_valid),

@@ -192,6 +192,8 @@ module knp_uq_fv
       .i_flush         (flush),
       .i_squash        (squash),
       .i_final_ptr     (final_ptr),
+      .i_trim_valid    (1'b0),
+      .i_trim_ptr      ('0),
       .i_csr           ('0),
       .i_pc_hi         ('0),
       .o_valid         (out_valid),

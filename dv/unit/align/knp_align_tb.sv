@@ -77,6 +77,7 @@ module knp_align_tb;
       .o_pred_rd_ptr      (pred_rd_ptr),
       .i_pred_rd          (pred_rd),
       .i_flush            (flush),
+      .i_final_ptr        (blk.ptr + 1'b1),
       .o_pd_redirect_valid(pd_valid),
       .o_pd_redirect      (pd),
       .o_grp_valid        (grp_valid),

@@ -78,6 +78,8 @@ module tb_ftq;
   knp_dir_src_e [1:0] s2_src;
   knp_pred_t s3_pred;
   knp_perc_sum_t [PERC_BANKS-1:0] s3_sum;
+  logic                           s3_started;
+  logic                           s3_trim;
   knp_vaddr_t [1:0] l1_target;
   logic perc_s0_valid;
   logic [GHIST_W-1:0] perc_s0_ghist;
@@ -221,6 +223,8 @@ module tb_ftq;
       .o_s3_perc         (s3_perc),
       .o_s3_pred         (s3_pred),
       .o_s3_sum          (s3_sum),
+      .i_s3_started      (s3_started),
+      .o_s3_trim         (s3_trim),
       .i_restart_valid   (restart_valid),
       .i_restart_redirect(restart_redirect),
       .i_restart_target  (restart_target),
@@ -293,6 +297,10 @@ module tb_ftq;
       .i_s3_perc          (s3_perc),
       .i_s3_pred          (s3_pred),
       .i_s3_sum           (s3_sum),
+      .i_s3_trim          (s3_trim),
+      .o_s3_started       (s3_started),
+      .o_trim_valid       (),
+      .o_trim_ptr         (),
       .o_redirect_src     (),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),

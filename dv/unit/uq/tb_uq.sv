@@ -57,6 +57,8 @@ module tb_uq;
       .i_flush         (flush),
       .i_squash        (squash),
       .i_final_ptr     (dut_final_ptr),
+      .i_trim_valid    (1'b0),
+      .i_trim_ptr      ('0),
       .i_csr           (csr),
       .i_pc_hi         (pc_hi),
       .o_valid         (out_valid),
