@@ -2,10 +2,7 @@ Aligner
 =======
 
 The aligner (``knp_align``) turns a fetch block from the I-cache into groups
-of up to six instructions for the decoder. It takes one block at a time, and
-only once the block is final (its pointer older than ``i_final_ptr``), so the
-predecode checks and the taken flag always use the final prediction. A block
-that reaches C3 in its own S3 cycle therefore waits one cycle. In
+of up to six instructions for the decoder. It takes one block at a time. In
 the cycle the block arrives (C3) it reads the block's prediction from the FTQ,
 finds the instruction boundaries, applies the predecode checks and registers
 the first group, so the decoder sees the first group in C4. A block with more
@@ -52,10 +49,11 @@ Ports
      - in
      - ``knp_flush_t``
      - Squash of the fetch pipeline
-   * - ``i_final_ptr``
+   * - ``i_trim_valid``, ``i_trim_ptr``
      - in
-     - ``knp_ftq_ptr_t``
-     - FTQ final pointer, a register
+     - logic, ``knp_ftq_ptr_t``
+     - Block cut by an S3 override, one cycle after the override, from a
+       register
    * - ``o_pd_redirect_valid``
      - out
      - logic
@@ -73,8 +71,8 @@ Ports
      - ``knp_align_grp_t``
      - One group, registered
 
-``o_blk_ready`` is asserted when no block is held and the block on ``i_blk``
-is final, and it does not depend on ``i_grp_ready``, so the ready chain from the micro-op queue ends at the
+``o_blk_ready`` is asserted when no block is held, and it does not depend on
+``i_grp_ready``, so the ready chain from the micro-op queue ends at the
 aligner. A block that arrives while the output register is full and not being
 read is analysed and placed in the held slot, and its first group is
 registered when the output frees. While later blocks are being dropped after a
@@ -192,6 +190,13 @@ the same aligned 32-byte window. A pair is never split across groups. When
 the first instruction of a pair would take lane 5, the group stops at five
 instructions and the pair opens the next group. A block has at most 16
 instructions and takes at most three cycles, with or without pairs.
+
+A block can arrive in its own S3 cycle, before its prediction is final. When
+the S3 override cuts such a block, ``i_trim_valid`` and ``i_trim_ptr`` name it
+in the next cycle, and the aligner clears the taken flag of its held block and
+of its output group. The output port shows the group with the flag clear in
+that cycle, so the decoder never takes the old flag. The cut keeps the block's
+end, so the groups and the override of that block stand.
 
 Faults
 ------

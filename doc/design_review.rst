@@ -133,6 +133,23 @@ covers a case yet, the row says so.
      - ``ftq_directed`` (fetch request one cycle after a redirect with 29
        older entries live), ``top_perf_nouc`` (7 cycles on an I-cache hit)
        and ``top_uc_redirect`` (micro-op cache hits, a known failure)
+   * - DR-16
+     - A redirect to T hits the micro-op cache, and the perceptron overrides
+       a branch of T in S3. T had been fetched with its S2 prediction and
+       was fetched again, so the first micro-op came after 8 cycles (10 on
+       an I-cache hit)
+     - Target missed
+     - An override that passes the taken branch ending a started block cuts
+       the block at that end with the branch not taken and goes on at the
+       next parcel as a new block. The FTQ keeps the fetch and a registered
+       trim clears the taken flag in the micro-op cache, the aligner and the
+       queue, one cycle late. An override that moves the end earlier, or makes
+       a not-taken end taken, still fetches the block again (a known failure)
+     - ``top_s3_redirect`` and ``top_s3_redirect_nouc`` (the ``later`` class
+       4 and 6 cycles, the ``earlier`` class 8 and 10 against limits of 4
+       and 8), ``ftq_uq`` and ``make formal-ftquq`` (the cut in the FTQ and
+       queue proof), and the taken-flag check of ``tb_top`` in every
+       top-level test
    * - SR-1
      - A micro-op cache hit follows a BTB prediction, made under another
        address space, that a non-branch instruction is taken. The hit bypasses

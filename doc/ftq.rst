@@ -189,18 +189,18 @@ into a not-taken one. ``o_s3_started`` gives the first condition, as the fetch
 pointer past B, from registers alone. The final prediction then keeps the end
 that was fetched, with that branch not taken, and the BPU goes on at the next
 parcel as a new block. B keeps what fetch has taken of it, so the flush is
-exclusive of B and the fetch pointer moves on as usual. In the next cycle
-``o_trim_valid`` and ``o_trim_ptr`` come from a register and name B. The
-micro-op cache and the queue then clear the taken flag of B's micro-ops, which
-were fetched with the S2 prediction. The aligner takes only final blocks, so
-the decoder stream always carries the final prediction. An S3 override that
+exclusive of B and the fetch pointer moves to B + 1. In the next cycle (the
+trim cycle) ``o_trim_valid`` and ``o_trim_ptr`` come from a register and name
+B. The
+micro-op cache, the aligner and the queue then clear the taken flag of B's
+micro-ops, which were fetched with the S2 prediction. An S3 override that
 moves the end earlier, or makes a not-taken end taken, still fetches a
 started block again.
 
-A predecode override of B in the trim cycle comes from a micro-op cache hit
-decided with the S2 prediction, whose group ends where the override says. It
-is taken, because the exclusive flush does not hit B, and its own flush
-removes the block that follows the cut.
+A predecode override of B in the trim cycle comes from the aligner or a
+micro-op cache hit that used the S2 prediction, and the group it sent ends
+where the override says. It is taken, because the exclusive flush does not
+hit B, and its own flush removes the block that follows the cut.
 
 The BPU does not hold back its S1 write or its S2 rewrite for an S3
 override, because both reach the fetch units in the same cycle (the S1 block

@@ -225,8 +225,9 @@ still show lanes.
 
 An S3 cut of a block whose fetch had started keeps every micro-op of the
 block and makes its predicted-taken end a not-taken one. Only a micro-op cache
-group written before the cut can carry the old flag, because the cache clears
-it from the trim cycle on and the aligner reads only final predictions. In
+group written before the trim cycle can carry the old flag, because the cache
+and the aligner clear it in their own registers from the trim cycle on, and a
+block reaches the decoder output no earlier than the cycle after. In
 the trim cycle (``i_trim_valid``) the queue sets ``cut`` in the record of the
 block at ``i_trim_ptr`` and clears ``pred_taken`` and ``pred_target`` of every
 lane with that pointer at the port, in a held output register and at the load

@@ -375,6 +375,43 @@ module tb_top;
       .i_apb_pready(apb_pready),
       .i_apb_pslverr(apb_pslverr)
   );
+
+  // Every delivered micro-op carries the taken flag of its block's final prediction, which the FTQ
+  // holds while the block is live. An S3 cut clears the flag of micro-ops fetched before it. A
+  // cycle with a back-end redirect is left out, because it may still offer lanes of blocks that the
+  // redirect removes and the back end discards.
+  always_ff @(posedge clk) begin
+    if (rst_n && uop_valid && uop_ready && !dut.u_ftq.i_redirect_valid) begin
+      for (int lane = 0; lane < OUT_WIDTH; lane++) begin
+        if (uop_lane_valid[lane] && uop[lane].op.cls != CLS_FAULT) begin
+          check_taken_flag(uop[lane], dut.u_ftq.pred_r[uop[lane].ftq_idx[FTQ_IDX_W-1:0]]);
+        end
+      end
+    end
+  end
+
+  function automatic void check_taken_flag(knp_uop_out_t u, knp_pred_t p);
+    logic taken_end;
+    taken_end = p.taken && (p.end_ofs == u.ofs);
+    if (u.pred_taken != taken_end)
+      tb_fail($sformatf(
+              "taken flag %0d, final taken %0d end %0d: pc %h ftq %0d ofs %0d",
+              u.pred_taken,
+              p.taken,
+              p.end_ofs,
+              u.pc,
+              u.ftq_idx,
+              u.ofs
+              ));
+    if (u.pred_taken && (u.pred_target[VA_W-1:0] != p.target))
+      tb_fail($sformatf(
+              "predicted target %h against the final prediction %h: pc %h, ftq %0d",
+              u.pred_target,
+              p.target,
+              u.pc,
+              u.ftq_idx
+              ));
+  endfunction
 `endif
 
   knp_tb_figures figures (

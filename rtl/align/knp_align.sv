@@ -15,8 +15,11 @@ module knp_align
     output knp_ftq_ptr_t o_pred_rd_ptr,
     input  knp_pred_t    i_pred_rd,
 
-    input knp_flush_t   i_flush,
-    input knp_ftq_ptr_t i_final_ptr,
+    input knp_flush_t i_flush,
+
+    // taken flag cleared by an s3 cut of a started block
+    input logic         i_trim_valid,
+    input knp_ftq_ptr_t i_trim_ptr,
 
     // predecode override
     output logic             o_pd_redirect_valid,
@@ -56,7 +59,8 @@ module knp_align
   logic                                                    out_free;
   logic                                                    blk_take;
   logic                                                    blk_use;
-  logic                                                    blk_final;
+  knp_align_blk_t                                          held_cut;
+  knp_align_grp_t                                          grp_cut;
   logic                                                    held_hit;
   logic                                                    grp_hit;
   knp_align_blk_t                                          cur;
@@ -76,6 +80,10 @@ module knp_align
   logic                                                    grp_last;
   knp_inst_t        [  ALIGN_LANES-1:0]                    lane;
 
+  function automatic logic trimmed(knp_ftq_ptr_t p);
+    return i_trim_valid && (p == i_trim_ptr);
+  endfunction
+
   // block analysis on arrival
   assign o_pred_rd_ptr = i_blk.ptr;
 
@@ -94,18 +102,26 @@ module knp_align
   // input handshake
   // Ready looks only at the held slot, so the decoder and queue ready chain
   // stops here. A block that meets a stalled output is parked in that slot.
-  // A block waits until its prediction is final, because an s3 cut of a
-  // started block is applied only to the micro-op cache and the queue.
   assign out_free = !grp_valid_r || i_grp_ready;
-  assign blk_final = ptr_younger(i_final_ptr, i_blk.ptr);
-  assign o_blk_ready = i_rst_n && (drop_r || (!held_valid_r && blk_final));
+  assign o_blk_ready = i_rst_n && (drop_r || !held_valid_r);
   assign blk_take = i_blk_valid && o_blk_ready;
   assign blk_use = blk_take && !drop_r && !flush_hits(i_flush, i_blk.ptr);
   assign held_hit = held_valid_r && flush_hits(i_flush, held_r.ptr);
   assign grp_hit = grp_valid_r && flush_hits(i_flush, grp_r.ptr);
 
+  // An s3 cut of a block analysed with its s2 prediction clears the taken flag in the held block
+  // and in the output group. A block arriving in the trim cycle reads the final prediction.
+  always_comb begin
+    held_cut = held_r;
+    if (trimmed(held_r.ptr)) held_cut.taken = '0;
+    grp_cut = grp_r;
+    if (trimmed(grp_r.ptr)) begin
+      for (int k = 0; k < ALIGN_LANES; k++) grp_cut.lane[k].pred_taken = 1'b0;
+    end
+  end
+
   // group source: the rest of the held block, else the arriving one
-  assign cur = held_valid_r ? held_r : scan_blk;
+  assign cur = held_valid_r ? held_cut : scan_blk;
   assign cur_base = held_valid_r ? base_r : '0;
   assign cur_valid = held_valid_r ? !held_hit : blk_use;
   assign load = out_free && cur_valid;
@@ -189,7 +205,7 @@ module knp_align
   assign load_data = out_free && (held_valid_r || blk_take);
 
   always_comb begin
-    held_nxt = held_r;
+    held_nxt = held_cut;
     base_nxt = base_r;
     if (load_data) begin
       held_nxt = cur;
@@ -227,6 +243,7 @@ module knp_align
 
   always_ff @(posedge i_clk) begin
     if (load_data) grp_r <= grp_nxt;
+    else grp_r <= grp_cut;
     held_r <= held_nxt;
     base_r <= base_nxt;
     fault_ptr_r <= fault_ptr_nxt;
@@ -237,7 +254,7 @@ module knp_align
   end
 
   assign o_grp_valid = i_rst_n && grp_valid_r;
-  assign o_grp = grp_r;
+  assign o_grp = grp_cut;
   assign o_pd_redirect_valid = i_rst_n && pd_valid_r;
   assign o_pd_redirect = pd_r;
 
@@ -266,9 +283,9 @@ module knp_align
 
   a_grp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_grp_valid && !i_grp_ready && !grp_hit) |=> (o_grp_valid && $stable(
+      (o_grp_valid && !i_grp_ready && !grp_hit) |=> (o_grp_valid && ($stable(
       o_grp
-  )));
+  ) || i_trim_valid)));
 
   a_blk_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

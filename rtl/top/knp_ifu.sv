@@ -597,7 +597,8 @@ module knp_ifu
       .o_pred_rd_ptr      (pred_rd_ptr),
       .i_pred_rd          (pred_rd),
       .i_flush            (flush),
-      .i_final_ptr        (final_ptr),
+      .i_trim_valid       (trim_valid),
+      .i_trim_ptr         (trim_ptr),
       .o_pd_redirect_valid(align_pd_valid),
       .o_pd_redirect      (align_pd),
       .o_grp_valid        (grp_valid),
@@ -750,7 +751,7 @@ module knp_ifu
 
   // the perceptron and line monitors are read by testbenches only
   logic unused;
-  assign unused = ^{uq_count, ctrl, uc_line_wr_valid, uc_line_wr,
+  assign unused = ^{uq_count, final_ptr, ctrl, uc_line_wr_valid, uc_line_wr,
                     perc_mon_sweep, perc_mon_read_valid, perc_mon_read_idx, perc_mon_pred_valid,
                     perc_mon_pred, perc_mon_train_valid, perc_mon_train, perc_mon_write_valid,
                     perc_mon_write};

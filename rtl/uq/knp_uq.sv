@@ -87,6 +87,7 @@ module knp_uq
   logic          [OUT_LANES-1:0]            out_valid_r;
   logic          [OUT_LANES-1:0]            out_valid_nxt;
   logic          [OUT_LANES-1:0]            out_show;
+  logic          [OUT_LANES-1:0]            out_cut;
   knp_uq_entry_t [OUT_LANES-1:0]            out_entry_r;
   knp_uq_entry_t [OUT_LANES-1:0]            out_entry_nxt;
   knp_vaddr_t    [OUT_LANES-1:0]            out_start_r;
@@ -459,6 +460,12 @@ module knp_uq
 
   // Block start and target of each lane: from the record for a ring lane, from the incoming
   // group for a bypassed one. The pc itself is added at the port.
+  // only shown lanes are cut, so a held group keeps the payload of its other lanes
+  always_comb begin
+    for (int unsigned j = 0; j < OUT_LANES; j++)
+    out_cut[j] = out_valid_r[j] && trimmed(out_entry_r[j].ptr);
+  end
+
   // A cut block keeps its entries, and its taken flag is cleared on the way out, from the record
   // once it is written and from the trim port in the trim cycle.
   always_comb begin
@@ -551,7 +558,7 @@ module knp_uq
       out_hi_r <= i_pc_hi;
     end else begin
       for (int unsigned j = 0; j < OUT_LANES; j++) begin
-        if (trimmed(out_entry_r[j].ptr)) begin
+        if (out_cut[j]) begin
           out_entry_r[j].pred_taken <= 1'b0;
           out_target_r[j] <= '0;
         end
@@ -573,9 +580,8 @@ module knp_uq
       o_uop[j].ftq_idx = out_entry_r[j].ptr[FTQ_IDX_W-1:0];
       o_uop[j].ofs = out_entry_r[j].ofs;
       o_uop[j].src_uc = out_entry_r[j].src_uc;
-      o_uop[j].pred_taken = out_entry_r[j].pred_taken && !trimmed(out_entry_r[j].ptr);
-      o_uop[j].pred_target = trimmed(out_entry_r[j].ptr) ? '0 :
-          extend(out_target_r[j], 1'b0, out_paged_r, out_hi_r);
+      o_uop[j].pred_taken = out_entry_r[j].pred_taken && !out_cut[j];
+      o_uop[j].pred_target = out_cut[j] ? '0 : extend(out_target_r[j], 1'b0, out_paged_r, out_hi_r);
     end
   end
 

@@ -735,6 +735,7 @@ module knp_ftq_uq_fv
       cover (pd_taken);
       cover (pd_valid && !redirect_valid && !pd_taken);
       cover (refetch);
+      cover (s3_trim);
       cover (full_commit);
       cover (watch_r && watch_delivered);
     end

@@ -77,10 +77,12 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
 | The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
-| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
+| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 5 cycles (once in 218, see Known issues) | 4 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
-| Back-end redirect to first micro-op, first block overridden at S3, micro-op cache hit, worst case | 8 cycles | 4 | `make test-top_s3_redirect` |
-| Back-end redirect to first micro-op, first block overridden at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
+| Back-end redirect to first micro-op, first block cut at S3 (end moved later), micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_s3_redirect` |
+| Back-end redirect to first micro-op, first block's end moved earlier at S3, micro-op cache hit, worst case | 8 cycles | 4 | `make test-top_s3_redirect` |
+| Back-end redirect to first micro-op, first block cut at S3 (end moved later), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
+| Back-end redirect to first micro-op, first block's end moved earlier at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.988, 0.992, 0.994, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
@@ -222,5 +224,8 @@ checks are listed in `dv/known_failures`.
 | Back-to-back redirect test repeats one redirect | `top_uc_b2b` sends copies of the same mispredict redirect 0 to 2 cycles apart. A redirect for an older instruction in the next cycle, which takes another FTQ index, is not sent by that test |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
-| Redirect latency missed when S3 overrides the first block | An S3 override of a block whose fetch has started fetches it again, so the first micro-op after a redirect comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit whenever the perceptron overrides the first block (`top_s3_redirect`, `top_s3_redirect_nouc`). Both are listed in `dv/known_failures` |
+| Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures` |
+| Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. `top_perf` sees 218 mispredict redirects at seed 1 where the revision before the cut saw 206. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again |
+| Redirect after a fill of a squashed block's line | A line fill blocks the I-cache's fetch read in its cycle, and the joint fetch handshake then holds the micro-op cache lookup too. When a fill for a block that an override or redirect squashed lands in the cycle after a back-end redirect, the first micro-op comes one cycle late. `top_perf` at seed 1 measures 5 cycles on one of 218 micro-op cache hits (the limit is 4, and seeds 2 to 4 measure 4), so it fails. The revision before the cut measured 4 at seed 1 with a different block stream. `top_perf` is not listed in `dv/known_failures` |
+| Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
