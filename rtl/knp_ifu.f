@@ -5,6 +5,7 @@ rtl/bpu/knp_perc_pkg.sv
 rtl/bpu/knp_ind_pkg.sv
 rtl/align/knp_align_pkg.sv
 rtl/lib/knp_ram_sp.sv
+rtl/lib/knp_rf_1r1w.sv
 rtl/lib/knp_fifo.sv
 rtl/lib/knp_train_force.sv
 rtl/bpu/knp_btb_l0.sv
@@ -17,11 +18,14 @@ rtl/bpu/knp_ras.sv
 rtl/bpu/knp_ind.sv
 rtl/bpu/knp_bpu.sv
 rtl/bpu/knp_ftq.sv
+rtl/icache/knp_icache_pkg.sv
 rtl/icache/knp_pmp.sv
 rtl/icache/knp_itlb.sv
 rtl/icache/knp_icache_data.sv
 rtl/icache/knp_icache_mshr.sv
 rtl/icache/knp_icache_pf.sv
+rtl/icache/knp_icache_queue.sv
+rtl/icache/knp_icache_assembly.sv
 rtl/icache/knp_icache.sv
 rtl/align/knp_align_scan.sv
 rtl/align/knp_align.sv
