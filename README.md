@@ -88,7 +88,7 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, first block's end moved earlier at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.988, 0.992, 0.994, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seed 1 (seeds 2 to 5 not run on this revision) | 0.984 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
@@ -207,7 +207,7 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
-| Copy-40 accuracy one prediction short at seed 1 | `top_copy40` measures 0.988 at seed 1 (6 wrong predictions of 500 after warm-up, where the limit allows 5) and 0.992, 0.994, 0.994 and 0.992 at seeds 2 to 5. The revision before the micro-op cache timing changes and the queue flush change gave 0.990 at seed 1, the limit exactly, so the changed fetch timing moved one training against one prediction. It is listed in `dv/known_failures` |
+| Copy-40 accuracy three predictions short at seed 1 | `top_copy40` measures 0.984 at seed 1 (8 wrong predictions of 500 after warm-up, where the limit allows 5). The revision before the S3 cut measured 0.988 at seed 1 and 0.992, 0.994, 0.994 and 0.992 at seeds 2 to 5, and the one before the micro-op cache timing changes and the queue flush change 0.990. The cut changes which blocks the branches fall in after an override, and with them the training order. Seeds 2 to 5 were not run on this revision. It is listed in `dv/known_failures` |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | `make synth` gives -566.7 ps and -826,964.9 ps in total over 6,071 endpoints, after two rounds of timing changes (-2,123.8 ps before them, -1,099.2 ps after the first). Remaining groups: the S3 direction of the perceptron through the BPU's S2 valid, which the S3 override cancels in its own cycle, into the micro-op cache lookup and the I-cache wait queue (5,714 endpoints, -566.7 ps) and on into the ITLB C2 registers (149, -501.3 ps) and the micro-op cache C3 counts (18, -288.3 ps) or through the FTQ fetch offer into its arrays (150, -18.4 ps); `i_redirect_valid` through the FTQ flush into the micro-op cache line write to the way-7 arrays (36, -318.1 ps); `i_redirect_valid` through the FTQ and the BPU into the queue's output head (4, -57.3 ps) |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files by scripts that were not kept, no make target derives it again, and the other nine units were not synthesized with it |
@@ -227,9 +227,8 @@ checks are listed in `dv/known_failures`.
 | Unit layouts carry hold buffers of their own | The layouts were made with unit inputs timed against the clock at the port, while the clock tree of the unit reaches its flops 190 ps to 330 ps later, so every input that feeds a flop without logic got hold buffers (8,373 in `knp_itlb`). The SDC now places the partner flops on a virtual clock with 260 ps of source latency, so no input arrives before 390.2 ps. No layout has been run with it, so `syn/pnr_hold.tcl` still raises the repair's cap on new buffers |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Netlist test checks at the ports only | `make gate-top` passes on the `knp_ifu` netlist of `make synth` of the present revision: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
-| Redirect latency above 4 cycles after out-of-order redirects | With the back-end model sending redirects out of age order, a redirect for an older entry 1 to 14 cycles after a younger one sometimes puts its first micro-op-cache micro-op out after 5 or 6 cycles, where the limit is 4: 5 of 569 in `top_uc_ooo_latency`, 42 of 576 in `top_uc_ooo_fill` and 7 of 616 in `top_uc_redirect_ooo`, where one of the seven was a redirect sent alone 21 cycles after an episode. The same loop with redirects in age order (`top_uc_redirect`) takes 4. On an I-cache hit the held redirect takes at most 7 cycles (`top_uc_ooo_latency_nouc`). The three tests are listed in `dv/known_failures` |
+| Redirect latency above 4 cycles after out-of-order redirects | With the back-end model sending redirects out of age order, a redirect for an older entry 1 to 14 cycles after a younger one sometimes puts its first micro-op-cache micro-op out after 5 or 6 cycles, where the limit is 4: 7 of 579 in `top_uc_ooo_latency` and 6 of 609 in `top_uc_redirect_ooo` on this revision (5 of 569 and 7 of 616 before the S3 cut), and 42 of 576 in `top_uc_ooo_fill` before the cut, which was not run on this revision. The same loop with redirects in age order (`top_uc_redirect`) takes 4. On an I-cache hit the held redirect takes at most 7 cycles (`top_uc_ooo_latency_nouc`). The three tests are listed in `dv/known_failures` |
 | Path history not restored after a fault at a non-canonical target | The perceptron model now checks the histories of the first lookup after every back-end redirect against the named entry's checkpoint and cut prediction. In `top_noncanon` and `top_noncanon_nouc`, an exception redirect at offset 0 of the block fetched at a non-canonical target leaves one more taken entry in the path history than that block's own lookup used. The global history matches, and every other top-level test passes the check. Both tests are listed in `dv/known_failures` |
-| Redirect to a block with a random branch takes 8 cycles | In `top_uc_ooo_build` younger redirects go to the loop head of `uc_redirect.S`, whose block holds a branch on a random bit, and the first micro-op comes 8 cycles after the redirect on a micro-op cache hit, where the limit is 4. In a run of the same test by hand with every gap fixed at 15 cycles, redirects to that block took 8 cycles on micro-op cache hits and up to 10 from the decoder. The figures are those of the S3 override of the first block after a redirect (`top_s3_redirect`, above), which is the likely cause. The test is listed in `dv/known_failures` |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
 | Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures` |
