@@ -307,6 +307,7 @@ module knp_uc
   // the decision of the first c2 cycle stands while c2 waits
   assign c2_decide = c2_valid_r && c2_first_r && c2_lookup_r && !sweep_busy;
   assign c2_hit_new = c2_decide && lookup.hit && !kill && !c2_flushed;
+
   // an s3 cut clears the taken flag of a decision that c2 or c3 still holds
   assign c2_trim = i_trim_valid && (i_trim_ptr == c2_ptr_r);
   assign c3_trim = i_trim_valid && (i_trim_ptr == c3_ptr_r);
