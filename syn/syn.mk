@@ -5,7 +5,7 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
 	KNP_UNIT=$(SYN_TOP)
 
-.PHONY: synth synth-flow-home
+.PHONY: synth synth-flow-home synth-budgets
 
 synth-flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
@@ -18,6 +18,27 @@ synth: synth-flow-home
 	TMPDIR=/tmp $(ORFS) synth
 	TMPDIR=/tmp $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=knp_synth_timing
 	syn/figures $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base/knp_synth_timing.rpt
+
+# unit port budgets from the joined timing of the last make synth of knp_ifu
+BUDGET_RESULTS = $(SYN_WORK)/results/asap7/knp_ifu/base
+BUDGET_REPORTS = $(SYN_WORK)/reports/asap7/knp_ifu/base
+BUDGET_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) KNP_UNIT=knp_ifu
+
+synth-budgets: synth-flow-home
+	@for file in 1_synth.odb 1_synth.sdc 1_2_yosys.v 1_1_yosys_canonicalize.rtlil; do \
+	  test -f $(BUDGET_RESULTS)/$$file || \
+	    { echo "FAIL synth-budgets: no $$file in $(BUDGET_RESULTS), run make synth first"; exit 1; }; \
+	done
+	mkdir -p $(BUDGET_REPORTS)
+	rm -f $(BUDGET_REPORTS)/knp_budget_ports.txt $(BUDGET_REPORTS)/knp_budget_paths.txt
+	syn/budgets ports $(BUDGET_RESULTS) >$(BUDGET_REPORTS)/knp_budget_ports.txt
+	TMPDIR=/tmp KNP_BUDGET_PORTS=$(BUDGET_REPORTS)/knp_budget_ports.txt \
+	  KNP_BUDGET_PATHS=$(BUDGET_REPORTS)/knp_budget_paths.txt \
+	  $(BUDGET_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/budget_paths.tcl RUN_LOG_NAME_STEM=knp_budgets
+	syn/budgets table $(BUDGET_REPORTS)/knp_budget_ports.txt $(BUDGET_REPORTS)/knp_budget_paths.txt \
+	  >syn/knp_budgets.tcl.tmp
+	mv syn/knp_budgets.tcl.tmp syn/knp_budgets.tcl
 
 # place and route, one unit at a time
 PNR_WORK  := $(abspath $(BUILD))/pnr
