@@ -966,16 +966,32 @@ minimum delay as its maximum. Every minimum delay stays at 5% (130.2 ps), and
 the SDC stops with an error when a unit has a port without a budget, so a port
 added to a unit needs a row.
 
+The table is ``syn/knp_budgets.tcl``, which ``syn/constraint.sdc`` reads
+for a unit, and ``make synth-budgets`` writes it from the results of the last
+whole-design ``make synth`` in the same build folder. The target fails when
+those results are missing. ``syn/budgets`` lists every unit port bit with its
+net, from the netlist for a unit that synthesis kept as a module and from the
+elaborated design for one that it dissolved (``u_btb`` and ``u_ind``).
+``syn/budget_paths.tcl`` then loads the netlist and SDC of the run in
+OpenROAD and writes, for every port bit, the worst arrival of its drivers and
+the earliest required time of its loads, the units on the worst path through
+the worst bit of each port (``find_timing_paths -through``), and the unit
+outputs that reach an input through logic in ``knp_ifu``. ``syn/budgets``
+applies the rules above to these figures.
+
 The table was derived from the netlist of a whole-design ``make synth`` of
 the revision before the I-cache split and the FTQ register files, which gave
-the figures of the third run under Results again (-566.7 ps). The boundary
-figures were read with OpenROAD from that netlist and the SDC of the run: the
-worst arrival and required time of every pin of the nets between units, and
-the worst path through the worst bit of each port (``find_timing_paths
--through``). No make target runs this, and the scripts were not kept. The joined timing will move
-as the S3 override and the paths into the micro-op cache and the I-cache are
-restructured, and the table must then be derived again. Its reasons give the
-units on the worst path through each port and that path's slack.
+the figures of the third run under Results again (-566.7 ps). ``make
+synth-budgets`` was run again on the results of that synthesis and gave the
+same table in every row but one. ``i_l1_en`` of ``knp_btb`` now takes 764 ps
+(``regs btb``, slack 2,239 ps) instead of the 178 ps of ``i_l0_en``, because
+the first derivation read every bit of ``ctrl`` for each enable of the BTB,
+which synthesis dissolved, and not the one bit that it is connected to.
+``knp_btb`` has not been synthesized again with the new time. The joined
+timing will move as the S3 override and the paths into the micro-op cache and
+the I-cache are restructured, and the table must then be derived again. Its
+reasons give the units on the worst path through each port and that path's
+slack.
 
 The launching or capturing flop of a unit's partner sits on the same clock
 tree as the unit's own flops once the units are joined. The SDC of a unit
@@ -993,7 +1009,7 @@ joined layout may be longer than those of the units, and the latency must
 then be estimated again.
 
 The budgets by port are listed below as time in ps, an input delay for an
-input and a required time for an output. ``syn/constraint.sdc`` gives the
+input and a required time for an output. ``syn/knp_budgets.tcl`` gives the
 same figures with their reasons.
 
 .. list-table::
@@ -1057,7 +1073,7 @@ same figures with their reasons.
    * - ``knp_btb``
      - Inputs
      - ``i_flush`` 941, ``i_l0_en`` 178, ``i_l0_wr_keep`` 572, ``i_l0_wr_pc``
-       438, ``i_l0_wr_pred`` 2,299, ``i_l0_wr_valid`` 2,080, ``i_l1_en`` 178,
+       438, ``i_l0_wr_pred`` 2,299, ``i_l0_wr_valid`` 2,080, ``i_l1_en`` 764,
        ``i_s0_pc`` 1,905, ``i_s0_redirect`` 782, ``i_s0_valid`` 1,792,
        ``i_s1_pc`` 164, ``i_train`` 801, ``i_train_valid`` 2,117
 

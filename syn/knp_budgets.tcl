@@ -101,7 +101,7 @@ set unit_budgets {
   {knp_btb    i_l0_wr_pc             438 {bpu btb, slack 1737}}
   {knp_btb    i_l0_wr_pred          2299 {perc bpu btb, slack 1195}}
   {knp_btb    i_l0_wr_valid         2080 {port ftq bpu btb, slack 627}}
-  {knp_btb    i_l1_en                178 {regs btb bpu btb, slack 494}}
+  {knp_btb    i_l1_en                764 {regs btb, slack 2239}}
   {knp_btb    i_s0_pc               1905 {perc bpu btb, slack 200}}
   {knp_btb    i_s0_redirect          782 {from i_redirect_valid}}
   {knp_btb    i_s0_valid            1792 {perc bpu btb, slack 77}}
