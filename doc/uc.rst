@@ -60,7 +60,8 @@ Ports
    * - ``i_enable``
      - in
      - ``CTRL.UC_EN``. A block fetched while it is low is neither served nor
-       counted in ``o_miss``, and no line is written while it is low
+       counted in ``o_miss``, and no line is written in the cycle after one
+       in which it is low
    * - ``i_fetch_valid``, ``i_fetch``, ``o_fetch_ready``
      - in, in, out
      - Fetch request (``knp_fetch_req_t``). ``o_fetch_ready`` does not depend
@@ -283,7 +284,7 @@ The builder watches the decoder stream. It collects the groups of one block
 built only when all of these hold:
 
 * its lookup missed with ``i_enable`` set and the block not ``bad``,
-* it was not flushed before its last line is written,
+* it was not flushed in a cycle before the write of its last line,
 * it was taken at the aligner input after its fetch handshake, which gives
   the source I-cache ways of its lines (a decoder stream for a block that was
   not is never built, because its inclusion data would be unknown),
@@ -291,12 +292,11 @@ built only when all of these hold:
   ``pc_bad``,
 * each of its groups has its lanes contiguous from lane 0 (with
   assertions off, a group with a gap stops the build of its block),
-* no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse came in the cycle of its
-  fetch handshake or later,
-* no I-cache eviction hit its source lines in the cycle of its fetch
-  handshake or later (see below),
+* no FENCE.I, ``FLUSH.UC`` or SFENCE.VMA pulse came between the cycle of its
+  fetch handshake and the cycle before the write of each line,
+* no I-cache eviction hit its source lines in that time (see below),
 * the write buffer was free when its last group was taken, and ``i_enable``
-  is set when each line is written.
+  is set in the cycle before each line is written.
 
 The builder judges an eviction in the cycle after it. An eviction in cycle
 *t* of I-cache set *e*, way *w* hits a block fetched in cycle *t* or before
@@ -304,10 +304,12 @@ when one of the two windows that its fetch reads (the start window and the
 next one, whether or not the block has micro-ops there) lies in set *e* and,
 if the block was taken at the aligner input in cycle *t* or before, the way
 that came with it for that window is *w*. Before the block is taken at the
-aligner input any way of set *e* counts. A block that is hit builds no line, including its second
-window's line when the first is already written. No line is written in a
-cycle in which ``i_evict_valid`` is set, so a line written in cycle *t* + 1
-or later has already been checked against the eviction of cycle *t*.
+aligner input any way of set *e* counts. A block that is hit builds no line,
+including its second window's line when the first is already written. No
+write is requested in a cycle in which ``i_evict_valid`` is set, so a line
+written in cycle *t* + 2 or later has been checked against the eviction of
+cycle *t*, and an eviction in the write cycle itself is applied to the new
+line (Write timing).
 
 The write buffer hands the first window's line to a line register, then the
 second window's line when the block has micro-ops there. After the first line
@@ -317,15 +319,70 @@ tag, chain length and micro-ops of one line, and the array write is made from
 it. A line enters the register when the register is empty or is written in
 the same cycle, so the line of a block's first window is written one cycle
 after it could have left the buffer at the earliest. In every cycle that a line
-waits in the buffer or the register it is checked against the flush, kill,
-eviction and ``i_enable`` conditions above, and it is dropped when one fails.
-Each write takes the arrays for one cycle: it waits until C2 is empty, no
-sweep is running and no eviction is present, and ``o_fetch_ready`` is low
-while the buffer or the register holds a line outside a sweep. A line holds
+waits in the buffer or the register before its write it is checked against
+the flush, kill, eviction and ``i_enable`` conditions above, and it is
+dropped when one fails. ``o_fetch_ready`` is low while the buffer or the
+register holds a line outside a sweep. A line holds
 the micro-ops of its window in order until its slots run out, so it ends at a
 predicted-taken control transfer, the window end, the block end or the last
 micro-op that fits. ``o_line_wr`` shows the line as written, with the ops as
 the decoder delivered them.
+
+Write timing
+------------
+
+A line spends at least two cycles in the line register. In the first, the
+request cycle, it passes the checks above, C2 must be empty, no sweep may be
+running and no eviction may be present, and the ways of its chain are
+chosen. The write decision, the chosen ways and the key (ASID, privilege and
+mode of ``i_csr``) are registered, and in the next cycle, the write cycle,
+the arrays are written from these registers and the line register. The
+request, write enable, row and data of every array therefore start at flops,
+and no input reaches them in its own cycle. C2 and the sweep stay idle in
+the write cycle, because fetch is held while the line waits and a pulse in
+the request cycle cancels the line. Writes come at most every other cycle.
+
+Nothing that arrives in the write cycle stops the write. The outcome for a
+line whose block or source is touched around its write is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Request cycle or earlier
+     - Write cycle
+   * - Flush that squashes the line's block (``i_flush``)
+     - Line cancelled, arrays not written
+     - Line written and valid
+   * - FENCE.I, ``FLUSH.UC``
+     - Line cancelled
+     - Arrays written, the line left invalid with every other line
+   * - SFENCE.VMA
+     - Line cancelled
+     - Line written and valid, then compared by the sweep that starts in
+       the next cycle
+   * - I-cache eviction of a source line
+     - Line cancelled (the eviction of the request cycle holds the request
+       one cycle, and the builder judges it in the next)
+     - Arrays written, the line left invalid
+   * - ``i_enable`` low
+     - Line cancelled
+     - Line written and valid
+
+A line whose block was squashed one cycle before its write, in the request
+cycle, is therefore cancelled before the arrays are written. A line whose
+block is squashed in its write cycle is a correct line for its address and
+tag. Its micro-ops are the decoder's output for the bytes of its window,
+which passed every invalidation check up to the request cycle, so they are
+what a later fetch of that window and entry decodes. Its key is that of the
+request cycle, which is the key its block was fetched with, because a change
+of ``i_csr`` comes with a flush of every block and such a flush in the
+request cycle or before cancels the line. The squash says only that the block
+left the predicted path, which does not change what its bytes decode to, so
+the line equals one whose block is squashed in the cycle after its write.
+The events that do change the bytes or the translation (FENCE.I, an
+eviction, SFENCE.VMA) are applied to the new line in the write cycle as to
+every older line.
 
 Replacement
 -----------
@@ -335,7 +392,12 @@ VA[16+S:11+S] (S = log2 ``SETS`` - 6, so VA[16:11] at 64 sets) equal those of
 the new line, so a set never holds two lines with one key. It then takes the
 ways of the new chain in round-robin order from a pointer that advances by the
 chain length on every write, free and invalid ways first. A live line that
-loses a way loses its whole chain.
+loses a way loses its whole chain. The ways are chosen in the request cycle
+from the valid bits and pointer of that cycle. A way that an invalidation
+frees in that cycle counts as valid in the choice, which is safe because the
+write only takes it, and no other line is written in between, so the choice
+needs no update before the write. The lines that the
+write frees are found in the write cycle.
 
 Invalidation
 ------------
@@ -437,18 +499,21 @@ the shifted one above it. The result feeds the queue's rotate.
 
 The builder places each decoder group at its collected count through a
 four-stage shift. A line takes its chain length from a prefix count of long
-immediates over the write buffer and is registered in the line register, so
-the array write starts from flops. The way choice reads the valid bits, chain
-heads and aliases of the set by the registered set number. Each chosen way
-takes the write row while a line is held and neither C2 nor a sweep uses the
-arrays, which depends on flops and the way choice alone. Only the request and
-write enable of each array wait for the gates of the write.
+immediates over the write buffer and is registered in the line register. The
+way choice reads the valid bits, chain heads and aliases of the set by the
+registered set number in the request cycle and is registered with the write
+decision (Write timing). In the write cycle each array compares the
+registered way numbers with its own, which gives its request, write enable
+and row select, so the flush, the pulses and the way choice reach only the
+decision and way registers. The chain drop and the invalidation of a new line
+by an event of its write cycle go into the valid bits only.
 
 An eviction is compared against the inclusion data of every way into the
 valid bit flops, and the builder compares its registered copy. Only the
-inputs below reach an output or an array write in their own cycle, and those
-that reach ``o_fetch_ready`` also reach the array read enable and rows through
-the stall. Every other input reaches only flops and the array reads.
+inputs below reach an output in their own cycle, and those that reach
+``o_fetch_ready`` also reach the array read enable and rows through the stall.
+Every other input reaches only flops and the array reads, and no input
+reaches an array write in its own cycle.
 
 .. list-table:: Inputs that reach outputs in their cycle
    :header-rows: 1
@@ -457,23 +522,17 @@ the stall. Every other input reaches only flops and the array reads.
      - Reaches
      - Through
    * - ``i_fence_i``, ``i_flush_all``, ``i_sfence_valid``
-     - ``o_served``, ``o_miss``, ``o_fetch_ready``, ``o_line_wr_valid``
-     - The gate of the hit and of the line write
+     - ``o_served``, ``o_miss``, ``o_fetch_ready``
+     - The gate of the hit
    * - ``i_flush``
-     - ``o_served``, ``o_miss``, ``o_fetch_ready``, ``o_line_wr_valid``
-     - A pointer age compare, then the same gates
+     - ``o_served``, ``o_miss``, ``o_fetch_ready``
+     - A pointer age compare, then the same gate
    * - ``i_pred_rd``, ``i_s2_valid``, ``i_s2_ptr``, ``i_s2_pred``
      - ``o_served``, ``o_miss``, ``o_fetch_ready``
      - The bypass compare and the select of the end check
    * - ``i_ready``
      - ``o_fetch_ready``
      - The stall
-   * - ``i_evict_valid``, ``i_enable``
-     - ``o_line_wr_valid``, array write
-     - The gate of the line write
-   * - ``i_csr``
-     - ``o_line_wr``, array write data
-     - Wires to the tag of the written line
 
 Assertions
 ----------
@@ -483,9 +542,11 @@ distinct chain ways in a write, at most one way per chain position in a
 lookup, no hit during a sweep or an invalidation pulse, whole chains (every
 valid way names a valid head), no write during a sweep, a waiting C2 block
 that is served and holds fetch, a C2 hit whose rows were read in the cycle
-before, a write row taken only while no read or sweep uses the arrays, a stable stream group under backpressure, contiguous decoder and
-output lanes, and no ready, valid, served, miss or line write output in
-reset. Those of ``knp_uc`` itself are left out under ``FORMAL``.
+before, a write only in a cycle with no read, no C2 block and no sweep read,
+a write only of a held line that requested it in the cycle before, as many
+distinct chosen ways as the chain length, a stable stream group under
+backpressure, contiguous decoder and output lanes, and no ready, valid,
+served, miss or line write output in reset. Those of ``knp_uc`` itself are left out under ``FORMAL``.
 
 Verification
 ------------
@@ -498,11 +559,24 @@ line hits after its invalidation are written from this document. ``make
 test-uc`` runs the unit testbench, including decoder streams of blocks that
 never reached the aligner input, fills that replace the source line of a new
 line, resets in mid-traffic, and the end of an SFENCE.VMA sweep for another
-ASID under back-to-back fetch. ``make formal-uc`` proves by k-induction, at
-4 sets, 3 ways and 2 slots, that no hit reads a line of either window after
-the cycle of its eviction, or in or after the cycle of any other
-invalidation, including an eviction of a straddler's spill line. Its cover
-run reaches a hit in the cycle of its line's eviction. The figures of this
+ASID under back-to-back fetch. Its model applies the invalidations of a
+cycle after the line write of that cycle and expects a line invalidated in
+its write cycle to leave no valid way. A directed phase sends back-end
+redirects that squash the block of the held line in its request cycle, after
+which the line must never be written, and in its write cycle, half of them
+with FENCE.I, after which the line must be written and then be valid or
+invalid as the table of Write timing gives. ``make formal-uc`` proves by
+k-induction, at 4 sets, 3 ways and 2 slots, that no hit reads a line of
+either window after the cycle of its eviction, or in or after the cycle of
+any other invalidation, including an eviction of a straddler's spill line.
+It also proves that no line is written whose block was squashed in a cycle
+before the write, and that a written line carries the key of the cycle
+before the write. The harness reads the pointer of the written line from the
+line register, and it never offers decoder groups of a block after the cycle
+of a flush that removes it, which the masked decoder outputs never do. Its
+cover run reaches a hit in the cycle of its line's eviction, a line written
+in the cycle that squashes its block, and a squash of a held line in its
+request cycle, within 10 cycles of reset. The figures of this
 cache are printed by the top-level tests ``top_uc_perf``, ``top_uc_redirect``
 and ``top_uc_redirect_l0off``.
 

@@ -163,9 +163,9 @@ module knp_uc
 
   // builder
   logic                                                       wb_pending;
-  logic                                                       wr_held;
-  logic                                                       wr_claim;
   logic                                                       wr_req;
+  logic                                                       wr_go_nxt;
+  logic                                                       wr_go_r;
   logic                                                       wr_go;
   logic          [       SET_W-1:0]                           wr_set;
   logic          [             1:0]                           wr_len;
@@ -404,12 +404,18 @@ module knp_uc
   assign array_rd = i_rst_n && (rd_valid || c2_stall);
   assign array_row = c2_stall ? c2_row : rd_row;
 
-  // no line write in the cycle of an eviction, because the builder sees it one cycle later
-  assign wr_go = i_rst_n && wr_req && !sweep_busy && !c2_valid_r && !i_evict_valid;
+  // The write is decided a cycle ahead, so the redirect and the way choice reach only flops on
+  // their way to the arrays. C2 and the sweep are idle in the decision cycle, and fetch is held
+  // while the line waits, so both stay idle in the write cycle. The decision skips an eviction
+  // cycle, because the builder sees the eviction one cycle later.
+  assign wr_go_nxt = wr_req && !wr_go_r && !sweep_busy && !c2_valid_r && !i_evict_valid;
 
-  // The array rows follow a held line from flops alone, and only the enables wait for the late
-  // gates. No read can use the arrays in such a cycle, because fetch and the sweep are stopped.
-  assign wr_claim = wr_held && !sweep_busy && !c2_valid_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wr_go_r <= 1'b0;
+    else wr_go_r <= wr_go_nxt;
+  end
+
+  assign wr_go = i_rst_n && wr_go_r;
 
   knp_uc_array #(
       .SETS (SETS),
@@ -422,7 +428,6 @@ module knp_uc
       .i_sweep_valid (sweep_rd_valid),
       .i_sweep_parity(sweep_rd_set[0]),
       .i_sweep_row   (ROW_W'(sweep_rd_set >> 1)),
-      .i_wr_claim    (wr_claim),
       .i_wr_valid    (wr_go),
       .i_wr_parity   (wr_set[0]),
       .i_wr_row      (ROW_W'(wr_set >> 1)),
@@ -491,7 +496,6 @@ module knp_uc
       .i_dec_last      (i_dec_last),
       .i_dec_ready     (i_dec_ready),
       .o_pending       (wb_pending),
-      .o_wr_held       (wr_held),
       .o_wr_req        (wr_req),
       .i_wr_go         (wr_go),
       .o_wr_set        (wr_set),
@@ -564,8 +568,8 @@ module knp_uc
   a_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_go |-> (!fetch_fire && !sweep_rd_valid));
 
-  a_claim_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_claim |-> (!array_rd && !sweep_rd_valid));
+  a_write_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_go |-> (!array_rd && !c2_valid_r));
 
 `endif
 

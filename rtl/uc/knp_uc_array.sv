@@ -24,9 +24,7 @@ module knp_uc_array
     input logic [ROW_W-1:0] i_sweep_row,
 
     // line write: chain position k goes to way i_wr_way[k], and only the first DATA_WAYS
-    // positions hold micro-ops. i_wr_claim selects the write row in the chosen ways and comes
-    // early, and i_wr_valid enables the write.
-    input logic                                    i_wr_claim,
+    // positions hold micro-ops. Every write input comes from flops.
     input logic                                    i_wr_valid,
     input logic                                    i_wr_parity,
     input logic         [    ROW_W-1:0]            i_wr_row,
@@ -47,7 +45,6 @@ module knp_uc_array
     for (genvar w = 0; w < WAYS; w++) begin : g_way
       logic                         wr_pick;
       logic                         wr_way;
-      logic                         wr_select;
       logic        [           1:0] wr_pos;
       logic                         tag_req;
       logic                         tag_we;
@@ -71,10 +68,8 @@ module knp_uc_array
         end
       end
 
-      // The row select of each chosen way comes from flops alone. Only the enables take the late
-      // gates of the write, and each way keeps its own select, which keeps the row nets small.
+      // each way keeps its own select, which keeps the row nets small
       assign wr_way = wr_pick && i_wr_valid && (i_wr_parity == 1'(p));
-      assign wr_select = wr_pick && i_wr_claim && (i_wr_parity == 1'(p));
 
       always_comb begin
         tag_wdata = i_wr_tag;
@@ -84,7 +79,7 @@ module knp_uc_array
       assign tag_we  = wr_way;
       assign tag_req = i_rd_valid || tag_we || (i_sweep_valid && (i_sweep_parity == 1'(p)));
       always_comb begin
-        if (wr_select) tag_addr = i_wr_row;
+        if (wr_way) tag_addr = i_wr_row;
         else if (i_sweep_valid) tag_addr = i_sweep_row;
         else tag_addr = i_rd_row[p];
       end
@@ -93,7 +88,7 @@ module knp_uc_array
       assign data_pos  = (32'(wr_pos) < DATA_WAYS) ? DATA_POS_W'(wr_pos) : '0;
 
       assign data_req  = i_rd_valid || wr_way;
-      assign data_addr = wr_select ? i_wr_row : i_rd_row[p];
+      assign data_addr = wr_way ? i_wr_row : i_rd_row[p];
 
       knp_ram_sp #(
           .DEPTH(ROWS),
@@ -127,9 +122,6 @@ module knp_uc_array
 `ifndef FORMAL
   a_one_access :
   assert property (@(posedge i_clk) $onehot0({i_rd_valid, i_sweep_valid, i_wr_valid}));
-
-  a_write_claimed :
-  assert property (@(posedge i_clk) i_wr_valid |-> i_wr_claim);
 
   a_chain_ways_distinct :
   assert property (@(posedge i_clk) i_wr_valid |-> ((i_wr_len != 2'd0) &&

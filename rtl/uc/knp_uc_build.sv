@@ -40,7 +40,6 @@ module knp_uc_build
 
     // line write
     output logic                                    o_pending,
-    output logic                                    o_wr_held,
     output logic                                    o_wr_req,
     input  logic                                    i_wr_go,
     output logic         [    SET_W-1:0]            o_wr_set,
@@ -286,6 +285,7 @@ module knp_uc_build
   logic         [    COUNT_W-1:0]            ln_count_r;
   item_t        [   MAX_UOPS-1:0]            ln_item_r;
   logic                                      ln_ok_now;
+  knp_uc_key_t                               key_r;
 
   assign wb_ok_now = wb_ok_r && !i_kill && !flush_hits(
       i_flush, wb_ptr_r
@@ -395,13 +395,14 @@ module knp_uc_build
 
   // line register
   // The line is checked again in every cycle that it waits, against the same flush, kill and
-  // eviction rules as the write buffer, so a delayed write keeps the build conditions.
+  // eviction rules as the write buffer, so a delayed write keeps the build conditions. The
+  // write follows a request one cycle later and is not checked again, so a flush in the write
+  // cycle itself leaves the line written.
   assign ln_ok_now = !i_kill && !flush_hits(
       i_flush, ln_ptr_r
   ) && !evict_hits(
       ln_window_r, 1'b1, ln_way_r
   );
-  assign o_wr_held = ln_valid_r;
   assign o_wr_req = ln_valid_r && ln_ok_now && i_enable;
   assign o_pending = wb_valid_r || ln_valid_r;
 
@@ -427,11 +428,17 @@ module knp_uc_build
     end
   end
 
+  // The key of the write is that of the request cycle. A csr change comes with a flush of every
+  // block, which stops any request in its cycle, so the key is the one the block was fetched with.
+  always_ff @(posedge i_clk) begin
+    key_r <= i_key;
+  end
+
   always_comb begin
     o_wr_tag = ln_tag_r;
-    o_wr_tag.asid = i_key.asid;
-    o_wr_tag.priv = i_key.priv;
-    o_wr_tag.mode = i_key.mode;
+    o_wr_tag.asid = key_r.asid;
+    o_wr_tag.priv = key_r.priv;
+    o_wr_tag.mode = key_r.mode;
   end
   assign o_wr_len = ln_tag_r.len;
 
@@ -464,9 +471,9 @@ module knp_uc_build
     o_line_wr.entry = ln_tag_r.entry;
     o_line_wr.last = ln_tag_r.last;
     o_line_wr.straddle = (ln_tag_r.last == 5'd16);
-    o_line_wr.asid = i_key.asid;
-    o_line_wr.priv = i_key.priv;
-    o_line_wr.mode = i_key.mode;
+    o_line_wr.asid = key_r.asid;
+    o_line_wr.priv = key_r.priv;
+    o_line_wr.mode = key_r.mode;
     o_line_wr.count = 5'(ln_count_r);
     for (int j = 0; j < MAX_UOPS; j++) begin
       if (j < 32'(ln_count_r)) begin
@@ -478,7 +485,7 @@ module knp_uc_build
   end
 
   logic unused;
-  assign unused = ^i_key.window;
+  assign unused = ^key_r.window;
 
 `ifndef FORMAL
   a_dec_lanes_contiguous :
@@ -486,7 +493,10 @@ module knp_uc_build
       i_dec_valid |-> ((i_dec_lane_valid & (i_dec_lane_valid + 1'b1)) == '0));
 
   a_write_when_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> o_wr_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> ln_valid_r);
+
+  a_write_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> $past(o_wr_req));
 
   a_line_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ln_load |-> (line_count != '0));

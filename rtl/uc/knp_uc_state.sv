@@ -33,7 +33,8 @@ module knp_uc_state
     output logic        [SET_W-1:0]           o_sweep_rd_set,
     input  knp_uc_tag_t [      1:0][WAYS-1:0] i_tag,
 
-    // line write: ways chosen for the chain, and inclusion data of the line
+    // line write: the line held for writing, its ways chosen a cycle ahead, and its inclusion
+    // data
     input  logic                           i_wr_valid,
     input  logic [   SET_W-1:0]            i_wr_set,
     input  logic [         1:0]            i_wr_len,
@@ -46,42 +47,47 @@ module knp_uc_state
 );
 
   // per way, in flops
-  logic [   SETS-1:0][   WAYS-1:0]              valid_r;
-  logic [   SETS-1:0][   WAYS-1:0]              valid_nxt;
-  logic [   SETS-1:0][   WAYS-1:0]              wr_take;
-  logic [   SETS-1:0]                           wr_set_hit;
-  logic [        7:0]                           evict_prev;
-  logic [IC_HI_W-1:0]                           evict_hi;
-  logic [IC_HI_W-1:0]                           prev_hi;
-  logic [   SETS-1:0]                           evict_lo;
-  logic [   SETS-1:0]                           prev_lo;
-  logic [   SETS-1:0][   WAYS-1:0][  WAY_W-1:0] head_r;
-  logic [   SETS-1:0][   WAYS-1:0][ALIAS_W-1:0] alias_r;
-  logic [   SETS-1:0][   WAYS-1:0][IC_HI_W-1:0] ic_hi_r;
-  logic [   SETS-1:0][   WAYS-1:0][        1:0] ic_way_r;
-  logic [   SETS-1:0][   WAYS-1:0]              spill_r;
-  logic [   SETS-1:0][   WAYS-1:0][        1:0] spill_way_r;
-  logic [   SETS-1:0][   WAYS-1:0]              inv;
+  logic [    SETS-1:0][   WAYS-1:0]              valid_r;
+  logic [    SETS-1:0][   WAYS-1:0]              valid_nxt;
+  logic [    SETS-1:0][   WAYS-1:0]              wr_take;
+  logic [    SETS-1:0]                           wr_set_hit;
+  logic [         7:0]                           evict_prev;
+  logic [ IC_HI_W-1:0]                           evict_hi;
+  logic [ IC_HI_W-1:0]                           prev_hi;
+  logic [    SETS-1:0]                           evict_lo;
+  logic [    SETS-1:0]                           prev_lo;
+  logic [    SETS-1:0][   WAYS-1:0][  WAY_W-1:0] head_r;
+  logic [    SETS-1:0][   WAYS-1:0][ALIAS_W-1:0] alias_r;
+  logic [    SETS-1:0][   WAYS-1:0][IC_HI_W-1:0] ic_hi_r;
+  logic [    SETS-1:0][   WAYS-1:0][        1:0] ic_way_r;
+  logic [    SETS-1:0][   WAYS-1:0]              spill_r;
+  logic [    SETS-1:0][   WAYS-1:0][        1:0] spill_way_r;
+  logic [    SETS-1:0][   WAYS-1:0]              inv;
 
   // sweep
-  logic                                         sweep_active_r;
-  logic [  SET_W-1:0]                           sweep_set_r;
-  logic                                         sweep_all_r;
-  logic [ ASID_W-1:0]                           sweep_asid_r;
-  logic                                         cmp_valid_r;
-  logic [  SET_W-1:0]                           cmp_set_r;
-  logic [   WAYS-1:0]                           cmp_hit;
+  logic                                          sweep_active_r;
+  logic [   SET_W-1:0]                           sweep_set_r;
+  logic                                          sweep_all_r;
+  logic [  ASID_W-1:0]                           sweep_asid_r;
+  logic                                          cmp_valid_r;
+  logic [   SET_W-1:0]                           cmp_set_r;
+  logic [    WAYS-1:0]                           cmp_hit;
 
   // replacement
-  logic [  WAY_W-1:0]                           rr_r;
-  logic [  WAY_W-1:0]                           rr_nxt;
-  logic [   WAYS-1:0]                           wr_alias_hit;
-  logic [   WAYS-1:0]                           wr_free;
-  logic [   WAYS-1:0]                           wr_pick;
-  logic [   WAYS-1:0]                           wr_drop;
-  logic [   WAYS-1:0]                           wr_row_valid;
-  logic [   WAYS-1:0][  WAY_W-1:0]              wr_row_head;
-  logic [   WAYS-1:0][ALIAS_W-1:0]              wr_row_alias;
+  logic [   WAY_W-1:0]                           rr_r;
+  logic [   WAY_W-1:0]                           rr_nxt;
+  logic [    WAYS-1:0]                           wr_alias_hit;
+  logic [    WAYS-1:0]                           wr_free;
+  logic [    WAYS-1:0]                           choose_pick;
+  logic [UC_CHAIN-1:0][  WAY_W-1:0]              choose_way;
+  logic [UC_CHAIN-1:0][  WAY_W-1:0]              wr_way_r;
+  logic [    WAYS-1:0]                           wr_pick;
+  logic [    WAYS-1:0]                           wr_drop;
+  logic                                          wr_evicted;
+  logic                                          wr_keep;
+  logic [    WAYS-1:0]                           wr_row_valid;
+  logic [    WAYS-1:0][  WAY_W-1:0]              wr_row_head;
+  logic [    WAYS-1:0][ALIAS_W-1:0]              wr_row_alias;
 
   function automatic logic [WAY_W-1:0] way_add(logic [WAY_W-1:0] a, int unsigned b);
     int unsigned sum;
@@ -145,22 +151,39 @@ module knp_uc_state
     end
   end
 
-  // free ways first, each group in round-robin order from rr_r
+  // Free ways first, each group in round-robin order from rr_r. The ways are chosen for a whole
+  // chain in the cycle before the write and registered, so the array enables start at flops. A
+  // chosen way that is freed in between is still a valid victim, and no other line is written in
+  // between, so the choice stays right for the write.
   always_comb begin
     int unsigned count;
     logic [WAY_W-1:0] way;
-    wr_pick = '0;
-    o_wr_way = '0;
+    choose_pick = '0;
+    choose_way = '0;
     count = 0;
     for (int pass = 0; pass < 2; pass++) begin
       for (int i = 0; i < WAYS; i++) begin
         way = way_add(rr_r, i);
-        if (!wr_pick[way] && ((pass == 1) || wr_free[way]) && (count < 32'(i_wr_len))) begin
-          wr_pick[way] = 1'b1;
-          o_wr_way[count] = way;
+        if (!choose_pick[way] && ((pass == 1) || wr_free[way]) && (count < UC_CHAIN)) begin
+          choose_pick[way] = 1'b1;
+          choose_way[count] = way;
           count = count + 1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_way_r <= choose_way;
+  end
+
+  assign o_wr_way = wr_way_r;
+
+  // ways of the chain being written
+  always_comb begin
+    wr_pick = '0;
+    for (int k = 0; k < UC_CHAIN; k++) begin
+      if (k < 32'(i_wr_len)) wr_pick[wr_way_r[k]] = 1'b1;
     end
   end
 
@@ -190,6 +213,15 @@ module knp_uc_state
       prev_lo[s]  = ((evict_prev ^ 8'(SET_W'(s) >> 1)) & LINE_LO_MASK) == '0;
     end
   end
+
+  // An invalidation in the cycle of a write applies to the new line as well, so FENCE.I, the
+  // flush and an eviction of its source lines leave it invalid.
+  assign wr_evicted = i_evict_valid &&
+      (((((i_evict_set ^ 8'(i_wr_set >> 1)) & LINE_LO_MASK) == '0) && (i_wr_ic_hi == evict_hi) &&
+        (i_wr_ic_way == i_evict_way)) ||
+       ((((evict_prev ^ 8'(i_wr_set >> 1)) & LINE_LO_MASK) == '0) && i_wr_spill &&
+        (i_wr_ic_hi == prev_hi) && (i_wr_spill_way == i_evict_way)));
+  assign wr_keep = !i_kill_all && !wr_evicted;
 
   // invalidations of this cycle
   always_comb begin
@@ -221,7 +253,10 @@ module knp_uc_state
     end
   end
 
-  assign valid_nxt = (valid_r & ~inv) | wr_take;
+  always_comb begin
+    for (int t = 0; t < SETS; t++)
+    valid_nxt[t] = (valid_r[t] & ~inv[t]) | (wr_take[t] & {WAYS{wr_keep}});
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -237,7 +272,7 @@ module knp_uc_state
     for (int t = 0; t < SETS; t++) begin
       for (int w = 0; w < WAYS; w++) begin
         if (wr_take[t][w]) begin
-          head_r[t][w] <= o_wr_way[0];
+          head_r[t][w] <= wr_way_r[0];
           alias_r[t][w] <= i_wr_alias;
           ic_hi_r[t][w] <= i_wr_ic_hi;
           ic_way_r[t][w] <= i_wr_ic_way;
@@ -269,6 +304,11 @@ module knp_uc_state
 
   a_no_write_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !o_sweep_busy);
+
+  a_chosen_ways_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> ($countones(
+      wr_pick
+  ) == 32'(i_wr_len)));
 `endif
 
   if ((SETS < 2) || ((SETS & (SETS - 1)) != 0) || (SETS > 256) || (WAYS < UC_CHAIN)) begin : g_size

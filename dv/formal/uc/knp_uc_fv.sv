@@ -268,8 +268,22 @@ module knp_uc_fv
 
   // a block is fetched again only after a flush, so its start stays put while the decoder
   // stream is inside it
-  logic         dec_open_r;
-  knp_ftq_ptr_t dec_open_ptr_r;
+  logic                              dec_open_r;
+  knp_ftq_ptr_t                      dec_open_ptr_r;
+
+  // blocks removed by a flush in an earlier cycle, by full pointer, until fetched again
+  logic         [(1<<FTQ_PTR_W)-1:0] squashed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      squashed_r <= '0;
+    end else begin
+      for (int p = 0; p < (1 << FTQ_PTR_W); p++) begin
+        if (flush_hits(i_flush, knp_ftq_ptr_t'(p))) squashed_r[p] <= 1'b1;
+      end
+      if (i_fetch_valid && fetch_ready) squashed_r[fetch_ptr_r] <= 1'b0;
+    end
+  end
 
   // fetch pointer of the ftq, moved back by flushes
   always_ff @(posedge i_clk) begin
@@ -319,6 +333,8 @@ module knp_uc_fv
       assume (!(i_fetch_valid && (fetch_ptr_r[FTQ_IDX_W-1:0] == dec_open_ptr_r[FTQ_IDX_W-1:0])));
     if (i_dec_valid)
       assume (!(i_fetch_valid && (fetch_ptr_r[FTQ_IDX_W-1:0] == i_dec_uop[0].ptr[FTQ_IDX_W-1:0])));
+    // the decoder stream drops a block from the cycle of its flush on
+    if (i_dec_valid) assume (!squashed_r[i_dec_uop[0].ptr]);
     // a micro-op ends at most 16 parcels after the block start, and one that starts in the
     // first window ends in it or in parcel 16
     entry = 32'(start_r[i_dec_uop[0].ptr[FTQ_IDX_W-1:0]][4:1]);
@@ -390,6 +406,24 @@ module knp_uc_fv
       if (check_look) begin
         assert ({csr_r.asid, csr_r.priv, csr_r.satp_mode} == {check_asid, check_priv, check_mode});
       end
+
+      // A line whose block was squashed in any cycle before its write is never written. One
+      // squashed in its write cycle is written, with the key of the cycle before, which is the
+      // key its block was fetched with because a key change comes with a flush of every block.
+      // The pointer of the written line is read from the builder's line register.
+      if (line_wr_valid) begin
+        assert (!squashed_r[u_dut.u_build.ln_ptr_r]);
+        assert ({line_wr.asid, line_wr.priv, line_wr.mode} ==
+                {csr_r.asid, csr_r.priv, csr_r.satp_mode});
+      end
+      if (u_dut.u_build.col_valid_r) assert (!squashed_r[u_dut.u_build.col_ptr_r]);
+      if (u_dut.u_build.wb_valid_r) assert (!squashed_r[u_dut.u_build.wb_ptr_r]);
+      if (u_dut.u_build.ln_valid_r) assert (!squashed_r[u_dut.u_build.ln_ptr_r]);
+      if (u_dut.wr_go_r) begin
+        assert (u_dut.u_build.ln_valid_r);
+        assert ({u_dut.u_build.key_r.asid, u_dut.u_build.key_r.priv, u_dut.u_build.key_r.mode} ==
+                {csr_r.asid, csr_r.priv, csr_r.satp_mode});
+      end
     end
   end
 
@@ -426,6 +460,11 @@ module knp_uc_fv
       cover (check_look && served[check_look_idx] && i_evict_valid &&
              (i_evict_set == check_window[8:1]) && (i_evict_way == check_way));
       cover (check_pending);
+      cover (line_wr_valid && flush_hits(i_flush, u_dut.u_build.ln_ptr_r));
+      cover (u_dut.u_build.ln_valid_r && !u_dut.wr_go_r && !u_dut.c2_valid_r && !u_dut.sweep_busy &&
+             flush_hits(
+          i_flush, u_dut.u_build.ln_ptr_r
+      ));
     end
   end
 `endif

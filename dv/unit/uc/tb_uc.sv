@@ -311,6 +311,8 @@ module tb_uc;
     knp_uc_line_t line;
     int           slots;
     longint       wr_cycle;
+    // invalidated in its own write cycle, so it holds no valid way
+    bit           dead;
   endclass
 
   // a line the cache holds, as written
@@ -334,6 +336,13 @@ module tb_uc;
     DIRECTED_CSR
   } directed_e;
 
+  // where a directed flush meets the block of the line held for writing
+  typedef enum int {
+    SQUASH_NONE,
+    SQUASH_REQUEST,
+    SQUASH_WRITE
+  } squash_e;
+
   // where a directed eviction meets a block of a kept line
   typedef enum int {
     AIM_NONE,
@@ -346,23 +355,23 @@ module tb_uc;
   knp_ftq_ptr_t        write_ptr;
   knp_ftq_ptr_t        fetch_ptr;
   knp_ftq_ptr_t        commit_ptr;
-  block_c              entry              [FTQ_DEPTH];
-  bit                  done               [FTQ_DEPTH];
-  knp_pred_t           pred_next          [FTQ_DEPTH];
-  bit                  pred_write         [FTQ_DEPTH];
-  block_c              decided_q          [        $];
-  block_c              served_q           [        $];
-  block_c              blk_q              [        $];
-  block_c              dec_q              [        $];
-  cand_c               cands              [        $];
-  line_c               lines              [        $];
-  bit                  track              [FTQ_DEPTH];
-  bit                  track_value        [FTQ_DEPTH];
-  longint              ic_line            [  IC_SETS] [IC_WAYS];
-  bit                  ic_valid           [  IC_SETS] [IC_WAYS];
-  int                  evict_q            [        $];
+  block_c              entry               [FTQ_DEPTH];
+  bit                  done                [FTQ_DEPTH];
+  knp_pred_t           pred_next           [FTQ_DEPTH];
+  bit                  pred_write          [FTQ_DEPTH];
+  block_c              decided_q           [        $];
+  block_c              served_q            [        $];
+  block_c              blk_q               [        $];
+  block_c              dec_q               [        $];
+  cand_c               cands               [        $];
+  line_c               lines               [        $];
+  bit                  track               [FTQ_DEPTH];
+  bit                  track_value         [FTQ_DEPTH];
+  longint              ic_line             [  IC_SETS] [IC_WAYS];
+  bit                  ic_valid            [  IC_SETS] [IC_WAYS];
+  int                  evict_q             [        $];
   logic         [15:0] epoch;
-  logic         [15:0] generation         [        4];
+  logic         [15:0] generation          [        4];
   logic         [15:0] bare_generation;
   longint              last_sfence;
   longint              disabled_since;
@@ -370,13 +379,16 @@ module tb_uc;
   block_c              created;
   longint              created_cycle;
   block_c              pd_override;
-  knp_vaddr_t          hot                [        $];
-  knp_vaddr_t          loop_starts        [        $];
-  evict_t              evict_log          [        $];
-  block_c              builds             [        $];
-  chain_c              chain_q            [        $];
+  knp_vaddr_t          hot                 [        $];
+  knp_vaddr_t          loop_starts         [        $];
+  evict_t              evict_log           [        $];
+  block_c              builds              [        $];
+  chain_c              chain_q             [        $];
   longint              last_disabled;
   bit                  deciding;
+
+  // directed flushes of a held line's block
+  squash_e             aim_squash;
 
   // directed evictions against kept lines and due writes
   aim_e                aim;
@@ -398,7 +410,7 @@ module tb_uc;
   bit                  directed_flush;
   longint              sweep_pulse;
   longint              last_disturb;
-  longint              sweep_last         [longint];
+  longint              sweep_last          [longint];
   int                  sweep_busy;
   int                  sweep_kept;
   bit                  sweep_edge;
@@ -489,6 +501,10 @@ module tb_uc;
   int                  cnt_csr_kept;
   int                  cnt_strict;
   int                  cnt_gap;
+  int                  cnt_squash_request;
+  int                  cnt_squash_write;
+  int                  cnt_write_on_squash;
+  int                  cnt_write_dead;
   int                  seed;
 
   function automatic int pick(int lo, int hi);
@@ -1161,7 +1177,16 @@ module tb_uc;
              cfi
              ));
     end
-    if (found != want_len)
+    if (c.dead && found != 0)
+      fail($sformatf(
+           "line written in cycle %0d of an invalidation that reaches it holds %0d valid ways: %s",
+           c.wr_cycle,
+           found,
+           line_text(
+               l
+           )
+           ));
+    if (!c.dead && found != want_len)
       fail($sformatf(
            "line written in cycle %0d with %0d slots holds %0d valid ways, %0d expected: %s",
            c.wr_cycle,
@@ -1192,7 +1217,7 @@ module tb_uc;
     longint hit_at;
     if (c.owner.fault_at >= 0) return "a faulted block";
     if (!c.owner.enabled) return "a block fetched while the cache was disabled";
-    if (c.owner.squashed || flush_hits(flush, c.owner.ptr)) return "a squashed block";
+    if (c.owner.squashed) return "a block squashed before the write cycle";
     if (c.owner.skipped) return "a block that never reached the aligner input";
     if (c.owner.gap) return "a block with a decoder group whose lanes are not contiguous";
     if (c.owner.inval_cycle != NEVER) return "a block fetched before an invalidation";
@@ -1209,17 +1234,16 @@ module tb_uc;
     if (!line_wr_valid) return;
     cnt_line_wr++;
 
-    // cycles that never carry a write
-    if (evict_valid) fail($sformatf("line written in an eviction cycle: %s", line_text(line_wr)));
-    if (pulse_now())
-      fail($sformatf("line written in the cycle of an invalidation pulse: %s", line_text(line_wr)));
+    // Cycles that never carry a write. The write is requested one cycle ahead, so the pulses,
+    // the flush, the eviction and the enable of the write cycle itself do not stop it.
     if (fetch_valid && fetch_ready)
       fail($sformatf("line written in a fetch handshake cycle: %s", line_text(line_wr)));
     if (deciding) fail($sformatf("line written in a decision cycle: %s", line_text(line_wr)));
-    if (cycle >= last_sfence && cycle <= last_sfence + SWEEP_LAST)
+    if (cycle > last_sfence && cycle <= last_sfence + SWEEP_LAST)
       fail($sformatf(
            "line written %0d cycles into a sweep: %s", cycle - last_sfence, line_text(line_wr)));
-    if (!enable) fail($sformatf("line written while disabled: %s", line_text(line_wr)));
+    if (!enable_prev)
+      fail($sformatf("line written after a cycle with the cache disabled: %s", line_text(line_wr)));
 
     // the written line, owned by a block that may write it, one that must first
     bad = "";
@@ -1244,6 +1268,7 @@ module tb_uc;
     end
     hit.used = 1'b1;
     hit.owner.lines_written++;
+    if (flush_hits(flush, hit.owner.ptr)) cnt_write_on_squash++;
     if ($test$plusargs("debug"))
       $display(
           "debug: cycle %0d line of block %0d written: %s", cycle, hit.owner.ptr, line_text(line_wr)
@@ -1284,6 +1309,13 @@ module tb_uc;
     chain.line = line_wr;
     chain.slots = slot_count(line_wr);
     chain.wr_cycle = cycle;
+    // FENCE.I, the flush and an eviction of its source lines in the write cycle leave the line
+    // invalid, while an SFENCE.VMA leaves it to the sweep
+    chain.dead = fence_i || flush_all ||
+        (evict_valid && ((hit.set == evict_set && hit.way == evict_way) ||
+                         (hit.spill && line_wr.straddle && hit.spill_set == evict_set &&
+                          hit.spill_way == evict_way)));
+    if (chain.dead) cnt_write_dead++;
     chain_q.push_back(chain);
     check_way = hit.way;
     check_spill_way = hit.spill_way;
@@ -1579,6 +1611,7 @@ module tb_uc;
   task automatic step();
     bit want_fetch;
     bit backend;
+    bit aim_fence;
     bit s2_flush;
     bit ready0;
     bit csr_change;
@@ -1668,12 +1701,29 @@ module tb_uc;
       e = commit_ptr + knp_ftq_ptr_t'($urandom % 32'(knp_ftq_ptr_t'(fetch_ptr - commit_ptr)));
       backend = done[e[FTQ_IDX_W-1:0]];
     end
+    aim_fence = 1'b0;
+    // A back-end redirect aimed at the block of the line held for writing, in the cycle that
+    // requests the write (the line must then never be written) or in the write cycle (the line
+    // is written). The builder's line register and write request are read only to aim.
+    if (aim_squash != SQUASH_NONE && !backend && u_dut.u_build.ln_valid_r &&
+        ((aim_squash == SQUASH_WRITE) ? u_dut.wr_go_r :
+         (!u_dut.wr_go_r && !u_dut.c2_valid_r && !u_dut.sweep_busy && enable))) begin
+      e = u_dut.u_build.ln_ptr_r;
+      if (knp_ftq_ptr_t'(e - commit_ptr) < knp_ftq_ptr_t'(fetch_ptr - commit_ptr)) begin
+        backend   = 1'b1;
+        // half of the redirects in the write cycle are FENCE.I, which leaves the line invalid
+        aim_fence = (aim_squash == SQUASH_WRITE) && chance(50);
+        if (aim_squash == SQUASH_WRITE) cnt_squash_write++;
+        else cnt_squash_request++;
+        aim_squash = SQUASH_NONE;
+      end
+    end
     if (backend) begin
       flush.valid = 1'b1;
       flush.all = 1'b1;
       flush.ptr = e;
       fetch_in_flush = chance(p_fetch_flush);
-      if (chance(p_fence)) begin
+      if (aim_fence || chance(p_fence)) begin
         fence_i = 1'b1;
         epoch++;
         cnt_fence++;
@@ -2340,6 +2390,28 @@ module tb_uc;
     loop_starts = saved;
   endtask
 
+  // back-end redirects that squash the block of a held line in the cycle of its write request
+  // and in its write cycle, on misses that build
+  task automatic squash_timing();
+    int request_seen;
+    int write_seen;
+    quiet();
+    p_cold = 30;
+    p_loop = 60;
+    p_redirect = 0;
+    request_seen = cnt_squash_request;
+    write_seen = cnt_squash_write;
+    for (int r = 0; r < 40; r++) begin
+      aim_squash = (r % 2 == 0) ? SQUASH_REQUEST : SQUASH_WRITE;
+      for (int k = 0; k < 300 && aim_squash != SQUASH_NONE; k++) next_cycle();
+      aim_squash = SQUASH_NONE;
+      repeat (40) next_cycle();
+    end
+    $display(
+        "squash timing: %0d held lines squashed in their request cycle, %0d in their write cycle",
+        cnt_squash_request - request_seen, cnt_squash_write - write_seen);
+  endtask
+
   // a new i_csr with a flush of every block, and the old key's lines found again on return
   task automatic csr_round(knp_csr_t to, bit pulse, int cycles);
     string name;
@@ -2443,6 +2515,7 @@ module tb_uc;
     check_way = '0;
     check_spill_way = '0;
     aim = AIM_NONE;
+    aim_squash = SQUASH_NONE;
     aim_block = null;
     strict_hits = 1'b0;
     due_block = null;
@@ -2547,6 +2620,7 @@ module tb_uc;
     sweep_timing();
     evict_timing();
     csr_timing();
+    squash_timing();
 
     // probe only: decoder groups with a hole below their lanes, which the design's own input
     // assertion on contiguous lanes rejects
@@ -2594,6 +2668,9 @@ module tb_uc;
     $display(
         "coverage: directed csr changes %0d, kept hits across them %0d, strict hits %0d, lane gaps %0d",
         cnt_csr_directed, cnt_csr_kept, cnt_strict, cnt_gap);
+    $display(
+        "coverage: directed squashes at a write request %0d and at a write %0d, lines written in a squash cycle %0d, lines invalidated in their write cycle %0d",
+        cnt_squash_request, cnt_squash_write, cnt_write_on_squash, cnt_write_dead);
     if (misses_seen > unserved)
       fail($sformatf("%0d miss pulses for %0d missed blocks", misses_seen, unserved));
     if (cnt_hit == 0 || cnt_hit_two == 0 || cnt_line_wr == 0 || cnt_chain3 == 0 ||
@@ -2604,7 +2681,8 @@ module tb_uc;
         cnt_override_fall == 0 || cnt_split_pair == 0 || misses_seen == 0 ||
         cnt_evict_decide == 0 || cnt_evict_fetch == 0 || cnt_due_own == 0 || cnt_due_other == 0 ||
         cnt_due_defer == 0 || cnt_must_written == 0 || cnt_chain == 0 || cnt_fetch_flush == 0 ||
-        cnt_blk_evict == 0 || cnt_csr_kept == 0) begin
+        cnt_blk_evict == 0 || cnt_csr_kept == 0 || cnt_squash_request == 0 ||
+        cnt_squash_write == 0 || cnt_write_on_squash == 0 || cnt_write_dead == 0) begin
       fail("a stimulus class was never exercised");
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
