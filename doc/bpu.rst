@@ -365,6 +365,10 @@ Ports
      - out
      - The block becomes final, its S3 override and final prediction, and
        its sums
+   * - ``o_s3_full``
+     - out
+     - S3 holds a block. It is ``o_s3_valid`` without the restart gate, for
+       the FTQ's copy of the final pointer that the micro-op queue reads
    * - ``o_s3_perc``
      - out
      - The S3 directions are the perceptron's (``i_perc_en``, L1-checked

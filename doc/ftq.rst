@@ -326,9 +326,10 @@ Ports
      - Final pointer as it will be in the next cycle. The micro-op queue
        compares against it, so a block can load into the queue's output
        register in the cycle in which its S3 makes it final. While a
-       back-end redirect is valid it is formed as if there were none,
-       because the queue drops every block in that cycle and the redirect
-       pointer would otherwise reach the queue's refill
+       back-end redirect is valid it is formed as if there were none, from
+       the predecode override and ``i_s3_full``, because the queue drops
+       every block in that cycle and the redirect would otherwise reach the
+       queue's refill through the FTQ and the BPU
    * - ``o_flush``
      - out
      - Flush of the fetch pipeline, the back-end redirect in its own cycle
@@ -352,7 +353,9 @@ Ports
    * - ``i_s2_*``, ``i_s3_*``
      - in
      - Entry update and override from S2, the live S2 block's RAS checkpoint
-       and indirect metadata, final block, its S3 override and sums from S3
+       and indirect metadata, final block, its S3 override and sums from S3.
+       ``i_s3_full`` is set while S3 holds a block, before a restart removes
+       it
    * - ``o_restart_*``
      - out
      - BPU restart after a redirect or predecode override, with the target,
@@ -375,8 +378,9 @@ that branch lists are packed from slot 0, that fetch offers only written
 entries and keeps its request stable until accepted, restarted or flushed,
 that no block is offered during a flush, that an S2 override comes with no
 block write and names the youngest entry, that the registered squash never
-has ``all`` set, and that ``o_final_ptr_nxt`` equals the final pointer's next
-value whenever no back-end redirect is valid. It also asserts that the RAS checkpoint is
+has ``all`` set, that ``o_final_ptr_nxt`` equals the final pointer's next
+value whenever no back-end redirect is valid, and that ``i_s3_valid`` is
+``i_s3_full`` without a restart. It also asserts that the RAS checkpoint is
 written only for the youngest entry and never in a restart or S3 override
 cycle, that every S2 rewrite is of a live block, that every restart names an
 entry whose RAS checkpoint has been written, that a refused indirect request

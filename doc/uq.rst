@@ -131,6 +131,10 @@ Ports
    * - ``o_uc_ready``
      - out
      - The micro-op cache group is taken this cycle
+   * - ``i_redirect_valid``
+     - in
+     - Back-end redirect, taken from the port of ``knp_ifu``. It must equal
+       ``i_flush.valid && i_flush.all``
    * - ``i_flush``
      - in
      - Squash from the FTQ (``knp_flush_t``), a back-end redirect or an
@@ -216,8 +220,8 @@ fetches the block again, its old micro-ops can reach the output register in
 that cycle. Output lanes hit by a flush without ``all`` are therefore not
 shown on ``o_lane_valid`` and ``o_valid``, and the flush removes them. They are
 always lanes loaded in the previous cycle, so no offered lane is withdrawn.
-The back-end redirect (``all`` set) hides nothing, because its own cycle may
-still show lanes.
+The back-end redirect (``i_redirect_valid``) hides nothing, because its own
+cycle may still show lanes.
 
 While ``o_valid`` is asserted and ``i_ready`` is low the group is held
 unchanged: lanes are never added. A flush in that cycle removes the flushed
@@ -247,11 +251,11 @@ Flush
 -----
 
 A flush removes every queued micro-op whose pointer ``flush_hits``. The queue
-evaluates the hit as ``(i_flush.valid && i_flush.all) || flush_hits(i_squash,
-ptr)``, which gives the same result under the port rule for ``i_squash``. A
-back-end redirect therefore reaches the pointer compares only through its
-valid and ``all`` bits, and ``i_flush.ptr`` is used for the new ``expected``
-alone. The recorded block end that a cut needs is read at the pointer of
+evaluates the hit as ``i_redirect_valid || flush_hits(i_squash, ptr)``, which
+gives the same result under the port rules for ``i_redirect_valid`` and
+``i_squash``. A back-end redirect therefore reaches the pointer compares only
+through ``i_redirect_valid``, and ``i_flush.ptr`` is used for the new
+``expected`` alone. The recorded block end that a cut needs is read at the pointer of
 ``i_squash``. Because
 the ring is in program order, the removed entries are a suffix of the ring,
 and the occupancy becomes the number of surviving entries. Every write also
@@ -305,10 +309,14 @@ lane 0 before that select. The flush reaches the output lane valids through
 one pointer compare per lane, and the occupancy through three pointer
 compares and a read of the recorded block ends. These compares take their
 pointer from ``i_squash``, which comes from a flop in the FTQ, so the
-back-end redirect enters them only as one OR term. The FTQ forms
-``i_final_ptr`` without the redirect pointer for the same reason (the refill
-ignores it in a redirect cycle), and the redirect pointer that the FTQ forms
-from ``i_redirect`` reaches only the ``expected`` register. The ready of a
+back-end redirect enters them only as one OR term, ``i_redirect_valid``,
+which comes straight from the port of ``knp_ifu``. The FTQ forms
+``i_final_ptr`` from the predecode override and the block in S3 as they stand
+before a back-end redirect removes them (the BPU's ``o_s3_full``), so neither
+the redirect valid nor its pointer reaches the refill through the FTQ and the
+BPU. The refill ignores the final pointer in a redirect cycle, and the
+redirect pointer that the FTQ forms from ``i_redirect`` reaches only the
+``expected`` register. The ready of a
 stream compares its lane valids with a mask of the free entries instead of
 counting them. The data of the output register loads unless lane 0 is valid
 and ``i_ready`` is low, which keeps the flush off its load enable.
@@ -334,8 +342,8 @@ program order along the output (pointers never older than the lane before,
 never empty and that PC, ``pc_bad`` and target follow the block rule above,
 also against the record of a block that continues. A further assertion checks
 that the queued blocks fit in the records, and one compares the survivor
-count with a pointer compare on every entry. Two assertions check the port
-rule of ``i_squash`` against ``i_flush``. They are left out under
+count with a pointer compare on every entry. Three assertions check the port
+rules of ``i_redirect_valid`` and ``i_squash`` against ``i_flush``. They are left out under
 ``FORMAL``, where the proof harness states its own properties.
 
 Verification

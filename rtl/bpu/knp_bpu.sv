@@ -95,8 +95,10 @@ module knp_bpu
     output knp_ras_ckpt_t o_s2_ras_ckpt,
     output knp_ind_meta_t o_s2_ind_meta,
 
-    // final in s3, with the perceptron override
+    // final in s3, with the perceptron override, and whether s3 holds a block before a restart
+    // drops it
     output logic                           o_s3_valid,
+    output logic                           o_s3_full,
     output knp_ftq_ptr_t                   o_s3_ptr,
     output logic                           o_s3_override,
     output logic                           o_s3_perc,
@@ -493,6 +495,7 @@ module knp_bpu
   assign s3_l0_wr = s3_l0_hit_r ? (s3_pred != s3_s1_pred_r) : s3_l0_keep_r;
 
   assign o_s3_valid = s3_valid_r && !i_restart_valid;
+  assign o_s3_full = s3_valid_r;
   assign o_s3_ptr = s3_ptr_r;
   assign o_s3_override = s3_override;
   assign o_s3_perc = s3_use_perc;

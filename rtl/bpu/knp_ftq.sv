@@ -93,6 +93,7 @@ module knp_ftq
     input knp_ras_ckpt_t                  i_s2_ras_ckpt,
     input knp_ind_meta_t                  i_s2_ind_meta,
     input logic                           i_s3_valid,
+    input logic                           i_s3_full,
     input knp_ftq_ptr_t                   i_s3_ptr,
     input logic                           i_s3_override,
     input logic                           i_s3_perc,
@@ -165,6 +166,7 @@ module knp_ftq
   knp_ftq_ptr_t                   commit_ptr_nxt;
   knp_ftq_ptr_t                   final_ptr_nxt;
   knp_ftq_ptr_t                   queue_final_nxt;
+  logic                           pd_live;
 
   knp_ftq_ptr_t                   redirect_ptr;
   idx_t                           redirect_idx;
@@ -478,10 +480,13 @@ module knp_ftq
   end
 
   // The queue drops everything under a back-end redirect and ignores the final pointer then, so
-  // its copy leaves the redirect pointer out.
+  // its copy leaves the redirect out. It takes the predecode override and the s3 block without
+  // the redirect gates, which the bpu would otherwise pass back into the queue's output head.
+  assign pd_live = i_pd_redirect_valid && !flush_hits(squash_r, i_pd_redirect.ptr);
+
   always_comb begin
-    if (pd_valid) queue_final_nxt = pd_ptr + 1'b1;
-    else if (i_s3_valid) queue_final_nxt = i_s3_ptr + 1'b1;
+    if (pd_live) queue_final_nxt = pd_ptr + 1'b1;
+    else if (i_s3_full) queue_final_nxt = i_s3_ptr + 1'b1;
     else queue_final_nxt = final_ptr_r;
   end
 
@@ -705,6 +710,10 @@ module knp_ftq
   a_queue_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_redirect_valid |-> (o_final_ptr_nxt == final_ptr_nxt));
+
+  a_s3_full_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s3_valid == (i_s3_full && !restart_any));
 
   a_no_fetch_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush.valid |-> !o_fetch_valid);

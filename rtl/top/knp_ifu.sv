@@ -114,6 +114,7 @@ module knp_ifu
   logic                                           s2_override;
   knp_dir_src_e        [                     1:0] s2_src;
   logic                                           s3_valid;
+  logic                                           s3_full;
   knp_ftq_ptr_t                                   s3_ptr;
   logic                                           s3_override;
   logic                                           s3_perc;
@@ -418,6 +419,7 @@ module knp_ifu
       .o_s2_ras_ckpt     (s2_ras_ckpt),
       .o_s2_ind_meta     (s2_ind_meta),
       .o_s3_valid        (s3_valid),
+      .o_s3_full         (s3_full),
       .o_s3_ptr          (s3_ptr),
       .o_s3_override     (s3_override),
       .o_s3_perc         (s3_perc),
@@ -492,6 +494,7 @@ module knp_ifu
       .i_s2_ras_ckpt      (s2_ras_ckpt),
       .i_s2_ind_meta      (s2_ind_meta),
       .i_s3_valid         (s3_valid),
+      .i_s3_full          (s3_full),
       .i_s3_ptr           (s3_ptr),
       .i_s3_override      (s3_override),
       .i_s3_perc          (s3_perc),
@@ -667,7 +670,8 @@ module knp_ifu
   end
 
   // The queue takes the decoder group before its flush mask and drops it on the same flush, which
-  // keeps the decoder out of the redirect path into the queue.
+  // keeps the decoder out of the redirect path into the queue. The redirect valid comes from the
+  // port, not through the ftq.
   knp_uq u_uq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -681,6 +685,7 @@ module knp_ifu
       .i_uc_uop        (uc_uop),
       .i_uc_last       (uc_last),
       .o_uc_ready      (uc_ready),
+      .i_redirect_valid(i_redirect_valid),
       .i_flush         (flush),
       .i_squash        (squash),
       .i_final_ptr     (final_ptr_nxt),

@@ -27,6 +27,7 @@ module knp_uq
     output logic                    o_uc_ready,
 
     // ftq state
+    input logic         i_redirect_valid,
     input knp_flush_t   i_flush,
     input knp_flush_t   i_squash,
     input knp_ftq_ptr_t i_final_ptr,
@@ -216,7 +217,9 @@ module knp_uq
   assign uc_fits = (i_uc_lane_valid & ~room) == '0;
   assign dec_fits = (i_dec_lane_valid & ~room[DEC_LANES-1:0]) == '0;
 
-  assign redirect = i_flush.valid && i_flush.all;
+  // The back-end redirect comes straight from the port of the front end, so no unit sits between
+  // it and the flush of the ring and the output register.
+  assign redirect = i_redirect_valid;
 
   // groups of completed or flushed blocks are accepted and discarded
   assign dec_drop = ptr_younger(expected_r, dec_ptr) || squashed(redirect, i_squash, dec_ptr);
@@ -375,7 +378,7 @@ module knp_uq
     out_kept = '0;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
       out_hit[j]  = squashed(redirect, i_squash, out_entry_r[j].ptr);
-      out_show[j] = out_valid_r[j] && !(!i_flush.all && flush_hits(i_squash, out_entry_r[j].ptr));
+      out_show[j] = out_valid_r[j] && !(!redirect && flush_hits(i_squash, out_entry_r[j].ptr));
       out_kept    = out_kept + cnt_t'(out_valid_r[j] && !out_hit[j]);
     end
   end
@@ -585,6 +588,10 @@ module knp_uq
   end
 
   assign continuing = (count_r != '0) && (last_ptr == expected_r);
+
+  a_redirect_is_flush_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_redirect_valid == (i_flush.valid && i_flush.all));
 
   // the squash equals the flush outside a back-end redirect, so both give the same hits
   a_squash_is_flush :

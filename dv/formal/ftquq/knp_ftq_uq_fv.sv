@@ -216,11 +216,13 @@ module knp_ftq_uq_fv
 
   // predictor pipeline, where a block reaches s3 only after s2
   logic s3_ready;
+  logic s3_full;
   logic room;
 
   assign s3_ready = (final_ptr != wr_ptr) && u_ftq.ckpt_seen_r[entry(final_ptr)];
   assign room = 32'(distance(wr_ptr, commit_ptr)) < FTQ_ENTRIES;
-  assign s3_valid = i_s3 && !restart && s3_ready;
+  assign s3_full = i_s3 && s3_ready;
+  assign s3_valid = s3_full && !restart;
   assign s3_override = s3_valid && i_s3_override;
   assign s2_live = s2_pending_r && !restart && !s3_override;
   assign s2_valid = s2_live && i_s2_update;
@@ -328,6 +330,7 @@ module knp_ftq_uq_fv
       .i_s2_ras_ckpt      ('0),
       .i_s2_ind_meta      ('0),
       .i_s3_valid         (s3_valid),
+      .i_s3_full          (s3_full),
       .i_s3_ptr           (final_ptr),
       .i_s3_override      (s3_override),
       .i_s3_pred          ('0),
@@ -414,6 +417,7 @@ module knp_ftq_uq_fv
       .i_uc_uop        (uc_uop),
       .i_uc_last       (stream_last[UC]),
       .o_uc_ready      (stream_ready[UC]),
+      .i_redirect_valid(redirect_valid),
       .i_flush         (flush),
       .i_squash        (ftq_squash),
       .i_final_ptr     (final_ptr_nxt),

@@ -189,6 +189,7 @@ module knp_uq_fv
       .i_uc_uop        (uc_uop),
       .i_uc_last       (stream_last[UC]),
       .o_uc_ready      (stream_ready[UC]),
+      .i_redirect_valid(flush.valid && flush.all),
       .i_flush         (flush),
       .i_squash        (squash),
       .i_final_ptr     (final_ptr),

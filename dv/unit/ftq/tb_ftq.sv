@@ -70,6 +70,7 @@ module tb_ftq;
   knp_btb_meta_t s2_meta;
   logic s2_override;
   logic s3_valid;
+  logic s3_full;
   knp_ftq_ptr_t s3_ptr;
 
   // the perceptron is left out here: never ready, so no block carries sums or overrides in s3
@@ -216,6 +217,7 @@ module tb_ftq;
       .o_s2_ras_ckpt     (s2_ras_ckpt),
       .o_s2_ind_meta     (s2_ind_meta),
       .o_s3_valid        (s3_valid),
+      .o_s3_full         (s3_full),
       .o_s3_ptr          (s3_ptr),
       .o_s3_override     (s3_override),
       .o_s3_perc         (s3_perc),
@@ -288,6 +290,7 @@ module tb_ftq;
       .i_s2_ras_ckpt      (s2_ras_ckpt),
       .i_s2_ind_meta      (s2_ind_meta),
       .i_s3_valid         (s3_valid),
+      .i_s3_full          (s3_full),
       .i_s3_ptr           (s3_ptr),
       .i_s3_override      (s3_override),
       .i_s3_perc          (s3_perc),

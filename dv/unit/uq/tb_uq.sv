@@ -54,6 +54,7 @@ module tb_uq;
       .i_uc_uop        (uc_uop),
       .i_uc_last       (uc_last),
       .o_uc_ready      (uc_ready),
+      .i_redirect_valid(flush.valid && flush.all),
       .i_flush         (flush),
       .i_squash        (squash),
       .i_final_ptr     (dut_final_ptr),
