@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 10
+cover: depth 12
 cover: vcd off
 
 [engines]
