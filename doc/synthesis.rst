@@ -214,6 +214,16 @@ enters each unit.
      - S3 direction register through the FTQ fetch offer to the request pins
        of the micro-op cache arrays
 
+The two groups that start at ``i_redirect_valid`` were changed after the
+third run, and ``make synth`` of the whole design has not been run since. The
+micro-op cache builder now decides each line write one cycle ahead and
+registers the decision with the chosen ways, so the flush reaches only that
+register and the array pins start at flops (Micro-op cache, Write timing).
+The queue takes the redirect valid from the port of ``knp_ifu``, and the
+FTQ forms the final pointer that the queue reads from the S3 valid before
+the restart gate (``o_s3_full``), so the redirect no longer reaches the
+queue's output head through the FTQ and the BPU.
+
 Every group but the two that start at ``i_redirect_valid`` begins at the
 S3 direction of the perceptron. The path leaves the perceptron's sum
 compare at 852 ps and takes 763 ps in the BPU to decide the S3 override,
@@ -722,18 +732,20 @@ which is why it needs 816.8 ps there against 658.7 ps from ``i_s0_pc``.
 
 The queue used to test its flush against ``o_flush``, whose pointer the FTQ
 rebuilds from the redirect index, and it took the decoder stream after the
-decoder's own flush compare. It now takes the redirect from the valid and
-``all`` bits alone and compares its pointers with ``o_squash``, which comes
-from a flop, and it takes the decoder valids before the mask (Micro-op queue,
-Timing). The FTQ figures of that row were read from a ``knp_ftq`` netlist
+decoder's own flush compare. It now takes the redirect valid from the port
+of ``knp_ifu`` (781.2 ps, the back-end budget, against 802.6 ps and
+1,056.4 ps for ``o_flush.valid`` and ``o_flush.all`` in the table), compares
+its pointers with ``o_squash``, which comes from a flop, and takes the
+decoder valids before the mask (Micro-op queue, Timing). The FTQ figures of that row were read from a ``knp_ftq`` netlist
 of the flow of ``make pnr-knp_ftq`` on the revision before the change,
 whose flush outputs the change leaves as they were. The queue figures were
 read with OpenSTA from the netlist of the ``make synth SYN_TOP=knp_uq`` run
 in the table above, as the latest arrival on each input group for which
-every path into a flop still meets setup. ``o_final_ptr_nxt`` no longer
-carries the redirect pointer, and its new arrival was not measured. The
-queue needs it by 1,639.4 ps, and the FTQ of the earlier revision gave
-1,281.3 ps from ``i_redirect_valid``.
+every path into a flop still meets setup. ``o_final_ptr_nxt`` now carries
+neither the redirect pointer nor the redirect valid. It is formed from
+``i_pd_redirect``, the FTQ's squash register and the BPU's S3 registers, and
+its arrival was not measured. The queue needs it by 1,639.4 ps, and the FTQ
+of the earlier revision gave 1,281.3 ps from ``i_redirect_valid``.
 
 The predecode override reaches S0 through its own read. From
 ``i_pd_redirect`` the FTQ needs 483.2 ps to ``o_pd_restart_start`` and
