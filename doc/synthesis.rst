@@ -407,8 +407,8 @@ the figures of each unit as printed by its ``make synth SYN_TOP=`` run, on
 the revision with the changes described under paths across units. Where a
 unit was changed, the figures before the change are given as well. The
 micro-op queue is given in its own table below. The perceptron row is of
-the revision that this text describes, and the micro-op cache row of the
-revision just before the reset gating of its array reads.
+the revision that this text describes, and so is the micro-op cache row,
+with the run before the registered line write in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -481,11 +481,12 @@ revision just before the reset gating of its array reads.
      - 43.3 ps
      -
    * - ``make synth SYN_TOP=knp_uc``
-     - 191,840
-     - 19,664
+     - 196,085 (191,840 before)
+     - 19,696 (19,664 before)
      - 423,936
-     - -239.6 ps
-     - line register to the request of a way 7 data array
+     - -12.7 ps (-239.6 ps before)
+     - tag array to ``o_served`` (line register to the request of a way 7
+       data array before)
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
 13.7, the I-cache 9.7, the BPU 8.2, the FTQ 7.7, the register block 5.8,
@@ -542,6 +543,13 @@ the data arrays on 240 of them.
      - -239.6 ps
      - -7,459.3 ps
      - 32 min
+   * - Line write decided a cycle ahead, with the reset gating of the reads
+     - 196,085
+     - 19,696
+     - 288
+     - -12.7 ps
+     - -263.1 ps
+     - 29 min
 
 In the first run every one of the 200 worst paths started at
 ``i_evict_way`` and ran through the builder's eviction compare, the
@@ -586,6 +594,23 @@ round-robin way choice at 1,550 ps and ends in two nets of fanout 20 and 15
 that synthesis leaves unbuffered (1,067 ps together). ``o_served`` meets the
 unit budget with 24.4 ps of slack, so it arrives at 1,538.0 ps, and its
 worst path starts at ``i_flush``. The unit has 9.8 cells per flop.
+
+The fifth run is of the revision that decides each line write one cycle
+ahead and registers the chosen ways (Micro-op cache, Write timing), and it
+includes the reset gating of the array reads. No path into an array pin
+fails. The worst request pins are reached from a tag macro through the
+re-read of a stalled C2 block and have 376.5 ps of slack, and no path from
+the line register, the way choice or an input reaches a request pin among
+the 200 worst endpoints. 28 endpoints fail, all bits of ``o_served``, by up
+to 12.7 ps and by 263.1 ps in total. Their path starts at a tag macro
+(218.0 ps from the clock to its output), takes 883.6 ps through the key
+compare and the chain and end checks of ``knp_uc_lookup`` and 473.5 ps
+through the hit gate and the served decode,
+and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another
+unit. The RTL of that path is the same as in the fourth run, where
+``o_served`` met the budget with 24.4 ps and its worst path started at
+``i_flush``. The unit has 10.0 cells per flop. The run took 29 minutes with
+``SYN_CORES=2`` beside other jobs, 27 of them in Yosys.
 
 In the failing runs every endpoint among the 200 worst is an output reached
 from an input, a path that enters and leaves the unit without a flop and
