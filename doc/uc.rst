@@ -317,7 +317,7 @@ leaves, the buffer moves the second window's micro-ops to its front, so a line
 is always built from the buffer's first entries. The line register holds the
 tag, chain length and micro-ops of one line, and the array write is made from
 it. A line enters the register when the register is empty or is written in
-the same cycle, so the line of a block's first window is written one cycle
+the same cycle, so the line of a block's first window is written two cycles
 after it could have left the buffer at the earliest. In every cycle that a line
 waits in the buffer or the register before its write it is checked against
 the flush, kill, eviction and ``i_enable`` conditions above, and it is
@@ -396,8 +396,8 @@ loses a way loses its whole chain. The ways are chosen in the request cycle
 from the valid bits and pointer of that cycle. A way that an invalidation
 frees in that cycle counts as valid in the choice, which is safe because the
 write only takes it, and no other line is written in between, so the choice
-needs no update before the write. The lines that the
-write frees are found in the write cycle.
+needs no update before the write. The lines that the write frees are found
+in the write cycle.
 
 Invalidation
 ------------
