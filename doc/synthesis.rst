@@ -662,15 +662,28 @@ block ends. The last row is the current RTL.
      - 10,967
      - 2.8 ps
      - 0 ps
+   * - Redirect valid from the port (``i_redirect_valid``)
+     - 94,994
+     - 10,967
+     - 13.7 ps
+     - 0 ps
 
 Each row was measured with ``make synth SYN_TOP=knp_uq SYN_CORES=2``, which
 took 35 to 40 minutes for the banked revisions on a shared machine, except
-the last, which ran with ``SYN_CORES=1`` in about 20 minutes. The current
-worst path runs from ``i_dec_uop`` through the block start of the bypass to
-``out_start_r``, and the worst path from ``i_squash`` reaches
-``o_lane_valid`` with 4.2 ps. The cell count is above the 60,000 that the
-queue was given. Of the 92,727 cells, 10,967 are flops and 10,837 are
-buffers that the speed script of ABC inserts. The
+the fourth, which ran with ``SYN_CORES=1`` in about 20 minutes. The last row
+is the current RTL, and its run took about 14 minutes, 11 of them in Yosys.
+Its worst path runs from ``i_dec_uop`` through the block start of the bypass
+to ``out_start_r``. In the fourth row the worst path from ``i_squash``
+reached ``o_lane_valid`` with 4.2 ps, and in the last it does so with
+32.9 ps. ``i_redirect_valid`` has the back-end budget in this run, and read
+with OpenSTA from its netlist (no make target prints these) it reaches
+``head_out_r`` with 595.5 ps of slack and ``out_count_r`` with 707.0 ps, so
+the queue needs it by 1,376.7 ps. From ``i_final_ptr`` the queue needs
+1,695.8 ps to ``head_out_r``. The cell count is above the 60,000 that the
+queue was given. Of the 92,727 cells of the fourth row, 10,967 are flops and
+10,837 are buffers that the speed script of ABC inserts, and of the 94,994
+of the last row, 10,967 are flops and 10,979 are buffers (``BUFx2`` to
+``BUFx6f`` in the cell statistics of the run). The
 netlist has no multiplexer cell, and AND2, AO21 and OA211 cells make up most
 of the logic. The report does not split the cells by function. Counted from
 the select widths of the RTL, the ring write and read, the block record read

@@ -97,7 +97,7 @@ its row, with seed 1. Limits are the specification's.
 | Worst setup slack after synthesis, slow corner, 384 MHz | -566.7 ps | 0 ps | `make synth` |
 | Total negative slack after synthesis, slow corner | -826,964.9 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 698,751 and 345 | | `make synth` |
-| Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 92,727 and 2.8 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
+| Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
 | `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 57.1 ps and 50.6 ps | 0 ps | `make pnr-knp_dec` |
@@ -204,7 +204,7 @@ checks are listed in `dv/known_failures`.
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | `make synth` gives -566.7 ps and -826,964.9 ps in total over 6,071 endpoints, after two rounds of timing changes (-2,123.8 ps before them, -1,099.2 ps after the first). Remaining groups: the S3 direction of the perceptron through the BPU's S2 valid, which the S3 override cancels in its own cycle, into the micro-op cache lookup and the I-cache wait queue (5,714 endpoints, -566.7 ps) and on into the ITLB C2 registers (149, -501.3 ps) and the micro-op cache C3 counts (18, -288.3 ps) or through the FTQ fetch offer into its arrays (150, -18.4 ps); `i_redirect_valid` through the FTQ flush into the micro-op cache line write to the way-7 arrays (36, -318.1 ps); `i_redirect_valid` through the FTQ and the BPU into the queue's output head (4, -57.3 ps). The last two groups were changed since (the micro-op cache decides its line write a cycle ahead, and the queue takes the redirect from the port and its final pointer from S3 before the restart gate), and `make synth` has not been run on the changed design |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
-| Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 92,727 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 2.8 ps of slack. ABC's speed script adds 10,837 buffers |
+| Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,994 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 13.7 ps of slack. ABC's speed script adds 10,979 buffers |
 | Every unit above four cells per flop | Synthesized alone, the units have 4.8 (ITLB) to 13.7 (aligner) cells per flop, the queue 8.5 and the micro-op cache 10.0 (`doc/synthesis.rst`, Units alone). The queue and the micro-op cache were restructured to cut wide selects (banks, per-block records, per-position compaction, masked row selects, tags on macros) and every unit now maps alone within an hour. The other units were not restructured, and which of their selects could move behind banking or into RAM has not been analysed |
 | Micro-op cache served flags miss the unit budget | `make synth SYN_TOP=knp_uc` gives -12.7 ps worst setup slack and -263.1 ps in total, on 28 bits of `o_served`, whose path runs from a tag macro through the lookup and the hit gate and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another unit. The RTL of that path did not change since the run before, where it met the budget by 24.4 ps. The line write, which missed by 239.6 ps through the round-robin way choice in that run, is now decided a cycle ahead and no longer fails |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
