@@ -140,6 +140,7 @@ module tb_uc;
   logic         [            1:0][WAYS-1:0]             hit_sel;
   knp_uc_tag_t  [            1:0][WAYS-1:0][SETS/2-1:0] tag_mem;
   logic         [       SETS-1:0][WAYS-1:0]             valid_now;
+  logic         [       SETS-1:0][WAYS-1:0]             valid_prev;
 
   // ways that the hit of this cycle reads, any chain position
   always_comb begin
@@ -308,11 +309,15 @@ module tb_uc;
 
   // a written line whose chain is read back from the tags in the next cycle
   class chain_c;
-    knp_uc_line_t line;
-    int           slots;
-    longint       wr_cycle;
+    knp_uc_line_t            line;
+    int                      slots;
+    longint                  wr_cycle;
     // invalidated in its own write cycle, so it holds no valid way
-    bit           dead;
+    bit                      dead;
+    // the set had enough free ways in the request cycle, so the write keeps every other line
+    // valid in the write cycle
+    bit                      free_first;
+    bit           [WAYS-1:0] keep;
   endclass
 
   // a line the cache holds, as written
@@ -505,6 +510,7 @@ module tb_uc;
   int                  cnt_squash_write;
   int                  cnt_write_on_squash;
   int                  cnt_write_dead;
+  int                  cnt_free_first;
   int                  seed;
 
   function automatic int pick(int lo, int hi);
@@ -1177,6 +1183,19 @@ module tb_uc;
              cfi
              ));
     end
+    if (c.free_first) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (c.keep[w] && !valid_now[set][w])
+          fail($sformatf(
+               "line written in cycle %0d into a set with enough free ways dropped way %0d of another line: %s",
+               c.wr_cycle,
+               w,
+               line_text(
+                   l
+               )
+               ));
+      end
+    end
     if (c.dead && found != 0)
       fail($sformatf(
            "line written in cycle %0d of an invalidation that reaches it holds %0d valid ways: %s",
@@ -1316,6 +1335,27 @@ module tb_uc;
                          (hit.spill && line_wr.straddle && hit.spill_set == evict_set &&
                           hit.spill_way == evict_way)));
     if (chain.dead) cnt_write_dead++;
+
+    // Free and invalid ways are taken first, chosen in the request cycle. A way is free when it
+    // is invalid or holds a line with the entry and window bits VA[16:11] of the new one.
+    begin
+      int set;
+      int free;
+      knp_uc_tag_t t;
+      set = int'(line_wr.window % SETS);
+      free = 0;
+      chain.keep = '0;
+      for (int w = 0; w < WAYS; w++) begin
+        bit same;
+        t = tag_mem[set%2][w][set/2];
+        same = t.entry == line_wr.entry[3:0] && t.window[11:6] == line_wr.window[11:6];
+        if (!valid_prev[set][w] || same) free++;
+        chain.keep[w] = valid_now[set][w] && !same;
+      end
+      chain.free_first = free >= (chain.slots + int'(SLOTS) - 1) / int'(SLOTS) && !evict_valid &&
+          !pulse_now();
+      if (chain.free_first) cnt_free_first++;
+    end
     chain_q.push_back(chain);
     check_way = hit.way;
     check_spill_way = hit.spill_way;
@@ -2181,6 +2221,7 @@ module tb_uc;
     if (commit_ptr != fetch_ptr && done[commit_ptr[FTQ_IDX_W-1:0]] && chance(p_commit))
       commit_ptr = commit_ptr + 1'b1;
     enable_prev = enable;
+    valid_prev  = valid_now;
   endtask
 
   task automatic next_cycle();
@@ -2669,8 +2710,8 @@ module tb_uc;
         "coverage: directed csr changes %0d, kept hits across them %0d, strict hits %0d, lane gaps %0d",
         cnt_csr_directed, cnt_csr_kept, cnt_strict, cnt_gap);
     $display(
-        "coverage: directed squashes at a write request %0d and at a write %0d, lines written in a squash cycle %0d, lines invalidated in their write cycle %0d",
-        cnt_squash_request, cnt_squash_write, cnt_write_on_squash, cnt_write_dead);
+        "coverage: directed squashes at a write request %0d and at a write %0d, lines written in a squash cycle %0d, lines invalidated in their write cycle %0d, writes into free ways checked %0d",
+        cnt_squash_request, cnt_squash_write, cnt_write_on_squash, cnt_write_dead, cnt_free_first);
     if (misses_seen > unserved)
       fail($sformatf("%0d miss pulses for %0d missed blocks", misses_seen, unserved));
     if (cnt_hit == 0 || cnt_hit_two == 0 || cnt_line_wr == 0 || cnt_chain3 == 0 ||
@@ -2682,7 +2723,8 @@ module tb_uc;
         cnt_evict_decide == 0 || cnt_evict_fetch == 0 || cnt_due_own == 0 || cnt_due_other == 0 ||
         cnt_due_defer == 0 || cnt_must_written == 0 || cnt_chain == 0 || cnt_fetch_flush == 0 ||
         cnt_blk_evict == 0 || cnt_csr_kept == 0 || cnt_squash_request == 0 ||
-        cnt_squash_write == 0 || cnt_write_on_squash == 0 || cnt_write_dead == 0) begin
+        cnt_squash_write == 0 || cnt_write_on_squash == 0 || cnt_write_dead == 0 ||
+        cnt_free_first == 0) begin
       fail("a stimulus class was never exercised");
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
