@@ -102,7 +102,7 @@ its row, with seed 1. Limits are the specification's.
 | Worst setup slack after synthesis, slow corner, 384 MHz | -566.7 ps | 0 ps | `make synth` |
 | Total negative slack after synthesis, slow corner | -826,964.9 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 698,751 and 345 | | `make synth` |
-| Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 92,727 and 2.8 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
+| Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
 | `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 57.1 ps and 50.6 ps | 0 ps | `make pnr-knp_dec` |
@@ -207,14 +207,14 @@ checks are listed in `dv/known_failures`.
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
 | Copy-40 accuracy one prediction short at seed 1 | `top_copy40` measures 0.988 at seed 1 (6 wrong predictions of 500 after warm-up, where the limit allows 5) and 0.992, 0.994, 0.994 and 0.992 at seeds 2 to 5. The revision before the micro-op cache timing changes and the queue flush change gave 0.990 at seed 1, the limit exactly, so the changed fetch timing moved one training against one prediction. It is listed in `dv/known_failures` |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
-| Whole design misses 384 MHz after synthesis | `make synth` gives -566.7 ps and -826,964.9 ps in total over 6,071 endpoints, after two rounds of timing changes (-2,123.8 ps before them, -1,099.2 ps after the first). Remaining groups: the S3 direction of the perceptron through the BPU's S2 valid, which the S3 override cancels in its own cycle, into the micro-op cache lookup and the I-cache wait queue (5,714 endpoints, -566.7 ps) and on into the ITLB C2 registers (149, -501.3 ps) and the micro-op cache C3 counts (18, -288.3 ps) or through the FTQ fetch offer into its arrays (150, -18.4 ps); `i_redirect_valid` through the FTQ flush into the micro-op cache line write to the way-7 arrays (36, -318.1 ps); `i_redirect_valid` through the FTQ and the BPU into the queue's output head (4, -57.3 ps) |
+| Whole design misses 384 MHz after synthesis | `make synth` gives -566.7 ps and -826,964.9 ps in total over 6,071 endpoints, after two rounds of timing changes (-2,123.8 ps before them, -1,099.2 ps after the first). Remaining groups: the S3 direction of the perceptron through the BPU's S2 valid, which the S3 override cancels in its own cycle, into the micro-op cache lookup and the I-cache wait queue (5,714 endpoints, -566.7 ps) and on into the ITLB C2 registers (149, -501.3 ps) and the micro-op cache C3 counts (18, -288.3 ps) or through the FTQ fetch offer into its arrays (150, -18.4 ps); `i_redirect_valid` through the FTQ flush into the micro-op cache line write to the way-7 arrays (36, -318.1 ps); `i_redirect_valid` through the FTQ and the BPU into the queue's output head (4, -57.3 ps). The last two groups were changed since (the micro-op cache decides its line write a cycle ahead, and the queue takes the redirect from the port and its final pointer from S3 before the restart gate), and `make synth` has not been run on the changed design |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files by scripts that were not kept, no make target derives it again, and the other nine units were not synthesized with it |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ above its cell budget | `make synth SYN_TOP=knp_ftq` gives 93,294 cells and 10,985 flops against a budget of 60,000 cells, after the commit-only fields moved into 11 register file macros (136,797 cells before). The flops left are read in the cycle of a redirect, a predecode override, fetch or an aligner or micro-op cache lookup: the global history checkpoints (4,096), the predictions (2,272), the RAS checkpoints (1,728), the starts (1,536) and the path histories (512) |
 | FTQ sums forward not reached in simulation | A commit in the cycle after its block's S3 takes the perceptron sums from their write register. No test commits that early (`c_sums_in_register` stays at 0 in `ftq_random` and `ftq_uq`), so that forward is checked by reading the design only |
-| Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 92,727 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 2.8 ps of slack. ABC's speed script adds 10,837 buffers |
-| Every unit above four cells per flop | Synthesized alone, the units have 4.8 (ITLB) to 13.7 (aligner) cells per flop, the queue 8.5 and the micro-op cache 9.8 (`doc/synthesis.rst`, Units alone). The queue and the micro-op cache were restructured to cut wide selects (banks, per-block records, per-position compaction, masked row selects, tags on macros) and every unit now maps alone within an hour. The other units were not restructured, and which of their selects could move behind banking or into RAM has not been analysed |
-| Micro-op cache line write misses 384 MHz | `make synth SYN_TOP=knp_uc` gives -239.6 ps worst setup slack and -7,459.3 ps in total, on 36 array request pins of way 7 (30 data, 6 tag). The path runs from the line register through the round-robin way choice, which takes until 1,550 ps, and ends in two nets of fanout 20 and 15 that synthesis leaves unbuffered (1,067 ps together). The served flags meet the unit budget with 24.4 ps to spare. The run was made before the reset gating of the array reads was merged, which the timing script does not time |
+| Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,994 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 13.7 ps of slack. ABC's speed script adds 10,979 buffers |
+| Every unit above four cells per flop | Synthesized alone, the units have 4.8 (ITLB) to 13.7 (aligner) cells per flop, the queue 8.5 and the micro-op cache 10.0 (`doc/synthesis.rst`, Units alone). The queue and the micro-op cache were restructured to cut wide selects (banks, per-block records, per-position compaction, masked row selects, tags on macros) and every unit now maps alone within an hour. The other units were not restructured, and which of their selects could move behind banking or into RAM has not been analysed |
+| Micro-op cache served flags miss the unit budget | `make synth SYN_TOP=knp_uc` gives -12.7 ps worst setup slack and -263.1 ps in total, on 28 bits of `o_served`, whose path runs from a tag macro through the lookup and the hit gate and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another unit. The RTL of that path did not change since the run before, where it met the budget by 24.4 ps. The line write, which missed by 239.6 ps through the round-robin way choice in that run, is now decided a cycle ahead and no longer fails |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.2% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | Conditional mispredicts up on six programs | With the window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3, 99 to 121 mispredicts), `top_vm_perm` (19 to 22), `top_illegal` (19 to 21), `top_noncanon` (14 to 15), `top_alu_fp` (8 to 9) and `top_alu_fp_nouc` (7 to 8). Two branches less than 16 bytes apart that both start blocks in the same window share their weights in tables 1 to 15. The table of every program is in `doc/perc.rst` |
@@ -225,7 +225,7 @@ checks are listed in `dv/known_failures`.
 | Unit layouts carry hold buffers of their own | The layouts were made with unit inputs timed against the clock at the port, while the clock tree of the unit reaches its flops 190 ps to 330 ps later, so every input that feeds a flop without logic got hold buffers (8,373 in `knp_itlb`). The SDC now places the partner flops on a virtual clock with 260 ps of source latency, so no input arrives before 390.2 ps. No layout has been run with it, so `syn/pnr_hold.tcl` still raises the repair's cap on new buffers |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Netlist test checks at the ports only | `make gate-top` passes on the `knp_ifu` netlist of `make synth` of the present revision: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
-| Redirect latency above 4 cycles after out-of-order redirects | With the back-end model sending redirects out of age order, a redirect for an older entry 1 to 14 cycles after a younger one sometimes puts its first micro-op-cache micro-op out after 5 or 6 cycles, where the limit is 4: 5 of 569 in `top_uc_ooo_latency`, 42 of 576 in `top_uc_ooo_fill` and 7 of 616 in `top_uc_redirect_ooo`, where one of the seven was a redirect sent alone 21 cycles after an episode. The same loop with redirects in age order (`top_uc_redirect`) takes 4. On an I-cache hit the held redirect takes at most 7 cycles (`top_uc_ooo_latency_nouc`). The three tests are listed in `dv/known_failures` |
+| Redirect latency above 4 cycles after out-of-order redirects | With the back-end model sending redirects out of age order, a redirect for an older entry 1 to 14 cycles after a younger one sometimes puts its first micro-op-cache micro-op out after 5 or 6 cycles, where the limit is 4: 5 of 593 in `top_uc_ooo_latency`, 45 of 593 in `top_uc_ooo_fill` (6 of them at 6 cycles) and 11 of 614 in `top_uc_redirect_ooo` (one at 6 cycles). Before the micro-op cache line write was decided a cycle ahead and the queue took the redirect from the port, `top_uc_redirect_ooo` gave 7 of 616, all at 5 cycles, and one of the seven was a redirect sent alone 21 cycles after an episode. Why the change adds four cases and one at 6 cycles has not been analysed. The same loop with redirects in age order (`top_uc_redirect`) takes 4. On an I-cache hit the held redirect takes at most 7 cycles (`top_uc_ooo_latency_nouc`). The three tests are listed in `dv/known_failures` |
 | Path history not restored after a fault at a non-canonical target | The perceptron model now checks the histories of the first lookup after every back-end redirect against the named entry's checkpoint and cut prediction. In `top_noncanon` and `top_noncanon_nouc`, an exception redirect at offset 0 of the block fetched at a non-canonical target leaves one more taken entry in the path history than that block's own lookup used. The global history matches, and every other top-level test passes the check. Both tests are listed in `dv/known_failures` |
 | Redirect to a block with a random branch takes 8 cycles | In `top_uc_ooo_build` younger redirects go to the loop head of `uc_redirect.S`, whose block holds a branch on a random bit, and the first micro-op comes 8 cycles after the redirect on a micro-op cache hit, where the limit is 4. In a run of the same test by hand with every gap fixed at 15 cycles, redirects to that block took 8 cycles on micro-op cache hits and up to 10 from the decoder. The figures are those of the S3 override of the first block after a redirect (`top_s3_redirect`, above), which is the likely cause. The test is listed in `dv/known_failures` |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
