@@ -221,6 +221,16 @@ enters each unit.
      - S3 direction register through the FTQ fetch offer to the request pins
        of the micro-op cache arrays
 
+The two groups that start at ``i_redirect_valid`` were changed after the
+third run, and ``make synth`` of the whole design has not been run since. The
+micro-op cache builder now decides each line write one cycle ahead and
+registers the decision with the chosen ways, so the flush reaches only that
+register and the array pins start at flops (Micro-op cache, Write timing).
+The queue takes the redirect valid from the port of ``knp_ifu``, and the
+FTQ forms the final pointer that the queue reads from the S3 valid before
+the restart gate (``o_s3_full``), so the redirect no longer reaches the
+queue's output head through the FTQ and the BPU.
+
 Every group but the two that start at ``i_redirect_valid`` begins at the
 S3 direction of the perceptron. The path leaves the perceptron's sum
 compare at 852 ps and takes 763 ps in the BPU to decide the S3 override,
@@ -403,8 +413,8 @@ The table gives the figures of each unit as printed by its ``make synth SYN_TOP=
 the revision with the changes described under paths across units. Where a
 unit was changed, the figures before the change are given as well. The
 micro-op queue is given in its own table below. The perceptron row is of
-the revision that this text describes, and the micro-op cache row of the
-revision just before the reset gating of its array reads.
+the revision that this text describes, and so is the micro-op cache row,
+with the run before the registered line write in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -478,11 +488,12 @@ revision just before the reset gating of its array reads.
      - 43.3 ps
      -
    * - ``make synth SYN_TOP=knp_uc``
-     - 191,840
-     - 19,664
+     - 196,085 (191,840 before)
+     - 19,696 (19,664 before)
      - 423,936
-     - -239.6 ps
-     - line register to the request of a way 7 data array
+     - -12.7 ps (-239.6 ps before)
+     - tag array to ``o_served`` (line register to the request of a way 7
+       data array before)
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
 13.7, the I-cache 9.7, the BPU 8.2, the FTQ 8.5, the register block 5.8,
@@ -554,6 +565,13 @@ the data arrays on 240 of them.
      - -239.6 ps
      - -7,459.3 ps
      - 32 min
+   * - Line write decided a cycle ahead, with the reset gating of the reads
+     - 196,085
+     - 19,696
+     - 288
+     - -12.7 ps
+     - -263.1 ps
+     - 29 min
 
 In the first run every one of the 200 worst paths started at
 ``i_evict_way`` and ran through the builder's eviction compare, the
@@ -598,6 +616,23 @@ round-robin way choice at 1,550 ps and ends in two nets of fanout 20 and 15
 that synthesis leaves unbuffered (1,067 ps together). ``o_served`` meets the
 unit budget with 24.4 ps of slack, so it arrives at 1,538.0 ps, and its
 worst path starts at ``i_flush``. The unit has 9.8 cells per flop.
+
+The fifth run is of the revision that decides each line write one cycle
+ahead and registers the chosen ways (Micro-op cache, Write timing), and it
+includes the reset gating of the array reads. No path into an array pin
+fails. The worst request pins are reached from a tag macro through the
+re-read of a stalled C2 block and have 376.5 ps of slack, and no path from
+the line register, the way choice or an input reaches a request pin among
+the 200 worst endpoints. 28 endpoints fail, all bits of ``o_served``, by up
+to 12.7 ps and by 263.1 ps in total. Their path starts at a tag macro
+(218.0 ps from the clock to its output), takes 883.6 ps through the key
+compare and the chain and end checks of ``knp_uc_lookup`` and 473.5 ps
+through the hit gate and the served decode,
+and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another
+unit. The RTL of that path is the same as in the fourth run, where
+``o_served`` met the budget with 24.4 ps and its worst path started at
+``i_flush``. The unit has 10.0 cells per flop. The run took 29 minutes with
+``SYN_CORES=2`` beside other jobs, 27 of them in Yosys.
 
 In the failing runs every endpoint among the 200 worst is an output reached
 from an input, a path that enters and leaves the unit without a flop and
@@ -649,15 +684,28 @@ block ends. The last row is the current RTL.
      - 10,967
      - 2.8 ps
      - 0 ps
+   * - Redirect valid from the port (``i_redirect_valid``)
+     - 94,994
+     - 10,967
+     - 13.7 ps
+     - 0 ps
 
 Each row was measured with ``make synth SYN_TOP=knp_uq SYN_CORES=2``, which
 took 35 to 40 minutes for the banked revisions on a shared machine, except
-the last, which ran with ``SYN_CORES=1`` in about 20 minutes. The current
-worst path runs from ``i_dec_uop`` through the block start of the bypass to
-``out_start_r``, and the worst path from ``i_squash`` reaches
-``o_lane_valid`` with 4.2 ps. The cell count is above the 60,000 that the
-queue was given. Of the 92,727 cells, 10,967 are flops and 10,837 are
-buffers that the speed script of ABC inserts. The
+the fourth, which ran with ``SYN_CORES=1`` in about 20 minutes. The last row
+is the current RTL, and its run took about 14 minutes, 11 of them in Yosys.
+Its worst path runs from ``i_dec_uop`` through the block start of the bypass
+to ``out_start_r``. In the fourth row the worst path from ``i_squash``
+reached ``o_lane_valid`` with 4.2 ps, and in the last it does so with
+32.9 ps. ``i_redirect_valid`` has the back-end budget in this run, and read
+with OpenSTA from its netlist (no make target prints these) it reaches
+``head_out_r`` with 595.5 ps of slack and ``out_count_r`` with 707.0 ps, so
+the queue needs it by 1,376.7 ps. From ``i_final_ptr`` the queue needs
+1,695.8 ps to ``head_out_r``. The cell count is above the 60,000 that the
+queue was given. Of the 92,727 cells of the fourth row, 10,967 are flops and
+10,837 are buffers that the speed script of ABC inserts, and of the 94,994
+of the last row, 10,967 are flops and 10,979 are buffers (``BUFx2`` to
+``BUFx6f`` in the cell statistics of the run). The
 netlist has no multiplexer cell, and AND2, AO21 and OA211 cells make up most
 of the logic. The report does not split the cells by function. Counted from
 the select widths of the RTL, the ring write and read, the block record read
@@ -746,18 +794,20 @@ which is why it needs 816.8 ps there against 658.7 ps from ``i_s0_pc``.
 
 The queue used to test its flush against ``o_flush``, whose pointer the FTQ
 rebuilds from the redirect index, and it took the decoder stream after the
-decoder's own flush compare. It now takes the redirect from the valid and
-``all`` bits alone and compares its pointers with ``o_squash``, which comes
-from a flop, and it takes the decoder valids before the mask (Micro-op queue,
-Timing). The FTQ figures of that row were read from a ``knp_ftq`` netlist
+decoder's own flush compare. It now takes the redirect valid from the port
+of ``knp_ifu`` (781.2 ps, the back-end budget, against 802.6 ps and
+1,056.4 ps for ``o_flush.valid`` and ``o_flush.all`` in the table), compares
+its pointers with ``o_squash``, which comes from a flop, and takes the
+decoder valids before the mask (Micro-op queue, Timing). The FTQ figures of that row were read from a ``knp_ftq`` netlist
 of the flow of ``make pnr-knp_ftq`` on the revision before the change,
 whose flush outputs the change leaves as they were. The queue figures were
 read with OpenSTA from the netlist of the ``make synth SYN_TOP=knp_uq`` run
 in the table above, as the latest arrival on each input group for which
-every path into a flop still meets setup. ``o_final_ptr_nxt`` no longer
-carries the redirect pointer, and its new arrival was not measured. The
-queue needs it by 1,639.4 ps, and the FTQ of the earlier revision gave
-1,281.3 ps from ``i_redirect_valid``.
+every path into a flop still meets setup. ``o_final_ptr_nxt`` now carries
+neither the redirect pointer nor the redirect valid. It is formed from
+``i_pd_redirect``, the FTQ's squash register and the BPU's S3 registers, and
+its arrival was not measured. The queue needs it by 1,639.4 ps, and the FTQ
+of the earlier revision gave 1,281.3 ps from ``i_redirect_valid``.
 
 The predecode override reaches S0 through its own read. From
 ``i_pd_redirect`` the FTQ needs 483.2 ps to ``o_pd_restart_start`` and
@@ -966,16 +1016,32 @@ minimum delay as its maximum. Every minimum delay stays at 5% (130.2 ps), and
 the SDC stops with an error when a unit has a port without a budget, so a port
 added to a unit needs a row.
 
+The table is ``syn/knp_budgets.tcl``, which ``syn/constraint.sdc`` reads
+for a unit, and ``make synth-budgets`` writes it from the results of the last
+whole-design ``make synth`` in the same build folder. The target fails when
+those results are missing. ``syn/budgets`` lists every unit port bit with its
+net, from the netlist for a unit that synthesis kept as a module and from the
+elaborated design for one that it dissolved (``u_btb`` and ``u_ind``).
+``syn/budget_paths.tcl`` then loads the netlist and SDC of the run in
+OpenROAD and writes, for every port bit, the worst arrival of its drivers and
+the earliest required time of its loads, the units on the worst path through
+the worst bit of each port (``find_timing_paths -through``), and the unit
+outputs that reach an input through logic in ``knp_ifu``. ``syn/budgets``
+applies the rules above to these figures.
+
 The table was derived from the netlist of a whole-design ``make synth`` of
 the revision before the I-cache split and the FTQ register files, which gave
-the figures of the third run under Results again (-566.7 ps). The boundary
-figures were read with OpenROAD from that netlist and the SDC of the run: the
-worst arrival and required time of every pin of the nets between units, and
-the worst path through the worst bit of each port (``find_timing_paths
--through``). No make target runs this, and the scripts were not kept. The joined timing will move
-as the S3 override and the paths into the micro-op cache and the I-cache are
-restructured, and the table must then be derived again. Its reasons give the
-units on the worst path through each port and that path's slack.
+the figures of the third run under Results again (-566.7 ps). ``make
+synth-budgets`` was run again on the results of that synthesis and gave the
+same table in every row but one. ``i_l1_en`` of ``knp_btb`` now takes 764 ps
+(``regs btb``, slack 2,239 ps) instead of the 178 ps of ``i_l0_en``, because
+the first derivation read every bit of ``ctrl`` for each enable of the BTB,
+which synthesis dissolved, and not the one bit that it is connected to.
+``knp_btb`` has not been synthesized again with the new time. The joined
+timing will move as the S3 override and the paths into the micro-op cache and
+the I-cache are restructured, and the table must then be derived again. Its
+reasons give the units on the worst path through each port and that path's
+slack.
 
 The launching or capturing flop of a unit's partner sits on the same clock
 tree as the unit's own flops once the units are joined. The SDC of a unit
@@ -993,7 +1059,7 @@ joined layout may be longer than those of the units, and the latency must
 then be estimated again.
 
 The budgets by port are listed below as time in ps, an input delay for an
-input and a required time for an output. ``syn/constraint.sdc`` gives the
+input and a required time for an output. ``syn/knp_budgets.tcl`` gives the
 same figures with their reasons.
 
 .. list-table::
@@ -1057,7 +1123,7 @@ same figures with their reasons.
    * - ``knp_btb``
      - Inputs
      - ``i_flush`` 941, ``i_l0_en`` 178, ``i_l0_wr_keep`` 572, ``i_l0_wr_pc``
-       438, ``i_l0_wr_pred`` 2,299, ``i_l0_wr_valid`` 2,080, ``i_l1_en`` 178,
+       438, ``i_l0_wr_pred`` 2,299, ``i_l0_wr_valid`` 2,080, ``i_l1_en`` 764,
        ``i_s0_pc`` 1,905, ``i_s0_redirect`` 782, ``i_s0_valid`` 1,792,
        ``i_s1_pc`` 164, ``i_train`` 801, ``i_train_valid`` 2,117
 
