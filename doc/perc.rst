@@ -316,7 +316,7 @@ Results
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seed 1 (seeds 2
        to 5 reached 0.992, 0.994, 0.994 and 0.992 before the S3 cut)
-     - 0.984
+     - 0.988
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
