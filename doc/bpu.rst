@@ -302,6 +302,12 @@ carry out of bit 47 in a paged mode is the legal wrap of the 64-bit PC. The
 BPU predicts nothing after a bad block until the next restart, so at most one
 bad block is live and ``o_pc_hi`` belongs to it.
 
+A bad block makes no L1, perceptron or indirect lookup, ignores the L0 and
+is predicted to fall through. It is written to the FTQ with its history
+checkpoint like any other block, and the checkpoint includes the path entry
+of a taken jump that reached it. The fault redirect that names the block at
+offset 0 with ``keep`` clear restores that checkpoint unchanged.
+
 Reset
 -----
 
