@@ -177,10 +177,12 @@ module knp_tb_perc_model
 
   ckpt_t                      ckpt          [FTQ_DEPTH];
   bit                         ckpt_valid    [FTQ_DEPTH];
+  bit                         ckpt_chained  [FTQ_DEPTH];
   knp_pred_t                  final_pred    [FTQ_DEPTH];
   knp_ftq_ptr_t               final_ptr     [FTQ_DEPTH];
   bit                         final_valid   [FTQ_DEPTH];
   bit                         restore_due;
+  bit                         restore_chain;
   longint                     restore_at;
   knp_vaddr_t                 restore_pc;
   string                      restore_note;
@@ -188,6 +190,11 @@ module knp_tb_perc_model
   logic         [PHIST_W-1:0] restore_phist;
   int                         n_restores;
   int                         n_unchecked;
+  int                         n_chained;
+
+  // histories expected before the first block after a redirect
+  bit                         first_due;
+  ckpt_t                      first_ckpt;
 
   // aliasing of the branch named by +copy_pc, per table
   bit                         copy_on;
@@ -466,6 +473,7 @@ module knp_tb_perc_model
     predicted[key_of(r.idx, col, expect_sums)] = 1;
     ckpt[int'(i_mon_pred.ptr[FTQ_IDX_W-1:0])] = '{i_mon_pred.ptr, r.pc, r.ghist, r.phist};
     ckpt_valid[int'(i_mon_pred.ptr[FTQ_IDX_W-1:0])] = 1;
+    ckpt_chained[int'(i_mon_pred.ptr[FTQ_IDX_W-1:0])] = 0;
     if (copy_on) copy_lookup(r, col);
 
     // each branch in the final list takes the sign of its slot's sum, or the hint when disabled
@@ -507,6 +515,7 @@ module knp_tb_perc_model
     if (i_redirect_valid) begin
       if (restore_due) n_unchecked++;
       restore_due = 0;
+      first_due = 0;
       idx = int'(i_redirect.ftq_idx);
       if (ckpt_valid[idx] && final_valid[idx] && ckpt[idx].ptr == final_ptr[idx]) begin
         pred = final_pred[idx];
@@ -526,6 +535,7 @@ module knp_tb_perc_model
           p = {p[PHIST_W-3:0], ends[2:1]};
         end
         restore_due = 1;
+        restore_chain = ckpt_chained[idx];
         restore_note = $sformatf(
             "cause %0d keep %0d cfi %0d taken %0d idx %0d ofs %0d, final end %0d taken %0d list %b ofs %0d %0d taken %b",
             i_redirect.cause,
@@ -545,6 +555,8 @@ module knp_tb_perc_model
         restore_pc = i_redirect.target[VA_W-1:0];
         restore_ghist = g;
         restore_phist = p;
+        first_due = 1;
+        first_ckpt = '{knp_ftq_ptr_t'(ckpt[idx].ptr + 1'b1), restore_pc, g, p};
       end else begin
         n_unchecked++;
       end
@@ -553,6 +565,7 @@ module knp_tb_perc_model
     if (i_mon_read_valid && i_s0_pc == restore_pc) begin
       restore_due = 0;
       n_restores++;
+      if (restore_chain) n_chained++;
       if (i_s0_ghist != restore_ghist || i_s0_phist != restore_phist)
         fail($sformatf(
              "histories after the redirect to %h (%s) are %h %h, expected %h %h",
@@ -569,9 +582,43 @@ module knp_tb_perc_model
     end
   endtask
 
+  // A block without a lookup of its own (an unrepresentable start, or the perceptron not ready)
+  // shows no histories. The first block after a redirect takes the restored ones, and any other
+  // leaves its entry unchecked.
+  task automatic final_update();
+    int idx;
+    if (i_s3_valid) begin
+      idx = int'(i_s3_ptr[FTQ_IDX_W-1:0]);
+      final_pred[idx] = i_s3_pred;
+      final_ptr[idx] = i_s3_ptr;
+      final_valid[idx] = 1;
+      if (!(i_mon_pred_valid && i_mon_pred.ptr == i_s3_ptr)) begin
+        ckpt_valid[idx]   = first_due && first_ckpt.ptr == i_s3_ptr;
+        ckpt_chained[idx] = 1;
+        if (ckpt_valid[idx]) ckpt[idx] = first_ckpt;
+      end
+      if (first_ckpt.ptr == i_s3_ptr) first_due = 0;
+    end
+
+    // an override at predecode replaces the final prediction and restarts elsewhere
+    if (i_pd_valid) begin
+      idx = int'(i_pd.ptr[FTQ_IDX_W-1:0]);
+      final_pred[idx] = i_pd.pred;
+      final_ptr[idx] = i_pd.ptr;
+      final_valid[idx] = 1;
+      first_due = 0;
+    end
+  endtask
+
   function automatic int plusarg_restores();
     int wanted;
     if (!$value$plusargs("min_history_restores=%d", wanted)) wanted = 0;
+    return wanted;
+  endfunction
+
+  function automatic int plusarg_no_lookup();
+    int wanted;
+    if (!$value$plusargs("min_history_restores_no_lookup=%d", wanted)) wanted = 0;
     return wanted;
   endfunction
 
@@ -759,6 +806,7 @@ module knp_tb_perc_model
       sweep_seen = 0;
       s2_seen = 0;
       restore_due = 0;
+      first_due = 0;
       foreach (ckpt_valid[k]) ckpt_valid[k] = 0;
       foreach (final_valid[k]) final_valid[k] = 0;
     end else begin
@@ -781,17 +829,7 @@ module knp_tb_perc_model
       read_check();
       pred_check();
       restore_check();
-      if (i_s3_valid) begin
-        final_pred[int'(i_s3_ptr[FTQ_IDX_W-1:0])]  = i_s3_pred;
-        final_ptr[int'(i_s3_ptr[FTQ_IDX_W-1:0])]   = i_s3_ptr;
-        final_valid[int'(i_s3_ptr[FTQ_IDX_W-1:0])] = 1;
-      end
-      // an override at predecode replaces the final prediction
-      if (i_pd_valid) begin
-        final_pred[int'(i_pd.ptr[FTQ_IDX_W-1:0])]  = i_pd.pred;
-        final_ptr[int'(i_pd.ptr[FTQ_IDX_W-1:0])]   = i_pd.ptr;
-        final_valid[int'(i_pd.ptr[FTQ_IDX_W-1:0])] = 1;
-      end
+      final_update();
       hold_check();
       train_check();
       write_check();
@@ -855,13 +893,19 @@ module knp_tb_perc_model
     if (work_q.size() != 0)
       $display("perceptron model: %0d updates still queued at the end", work_q.size());
     $display(
-        "perceptron model: histories checked at %0d redirects, %0d redirects without a lookup at the target or a final prediction of the entry",
-        n_restores, n_unchecked);
+        "perceptron model: histories checked at %0d redirects, %0d of them at an entry without a lookup of its own, %0d redirects without a lookup at the target or a final prediction of the entry",
+        n_restores, n_chained, n_unchecked);
     if (n_restores < plusarg_restores())
       $display(
           "FAIL cover point histories checked after a redirect: %0d, at least %0d",
           n_restores,
           plusarg_restores()
+      );
+    if (n_chained < plusarg_no_lookup())
+      $display(
+          "FAIL cover point histories checked after a redirect at an entry without a lookup: %0d, at least %0d",
+          n_chained,
+          plusarg_no_lookup()
       );
     if (!$value$plusargs("min_perc_saturated=%d", min_saturated)) min_saturated = 0;
     if (n_saturated < min_saturated)

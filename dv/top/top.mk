@@ -130,7 +130,8 @@ ARGS_top_interrupts := +interrupt_permille=20 +min_interrupts=200 +min_block_sta
 ARGS_top_reset      := +reset_at=1500
 ARGS_top_perf       := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 +warm_blocks=1200 \
 	+commit_delay_min=4 +commit_delay_max=8
-ARGS_top_noncanon   := +min_faults=42 +min_wide_faults=36 +axi_forbid_hi=2000
+ARGS_top_noncanon   := +min_faults=42 +min_wide_faults=36 +axi_forbid_hi=2000 +min_history_restores=40 \
+	+min_history_restores_no_lookup=20
 ARGS_top_regs       := +apb_regs +reset_at=9000 +min_mispredicts=100
 ARGS_top_vm_perm    := +min_faults=17 +min_upper_faults=6 +min_csr_redirects=20 +min_walks=4
 ARGS_top_sv48       := +min_faults=6 +min_walks=140 +min_sfence_vma=6 +min_uc_after_sfence=1
