@@ -41,29 +41,40 @@ a block starting in the previous window reaches is seen in a second row. A
 row index made from the exact start PC gave each branch of the copy-40
 program up to four unrelated entries, one per block start that reaches it.
 
-Row index of table *t*:
+The row of table *t* is the XOR of an address byte, which every table
+shares, and a history byte of the table's own:
 
-1. ``high`` is the XOR of the 4-bit groups of ``start[47:9]``:
-   ``start[12:9] ^ start[16:13] ^ ... ^ start[44:41] ^ {1'b0, start[47:45]}``.
-2. The address nibble, index bits 3:0, is ``start[8:5] ^ SBOX[high]``.
-3. The history nibble, index bits 7:4, is
-
-   * ``start[12:9]`` for table 0 (bias),
-   * the table's 4-bit segment for tables 1 to 12,
-   * for tables 13 to 15, the segment folded to 4 bits: segment bit *b*
-     is XORed into nibble bit *b* mod 4,
-
-   and tables 1 and 2 also XOR path history bits 3:0 and 7:4 into it
-   (path bit ``4 * (t - 1) + b`` into nibble bit *b*).
+1. ``upper`` is the XOR of the bytes of ``start[47:13]``:
+   ``start[20:13] ^ start[28:21] ^ start[36:29] ^ start[44:37] ^
+   {5'b0, start[47:45]}``.
+2. The address byte is ``start[12:5] ^ {SBOX[upper[7:4]], SBOX[upper[3:0]]}``.
+3. The segment nibble ``seg`` is the table's global-history segment (see
+   the table below) folded to 4 bits: segment bit *b* is XORed into nibble
+   bit *b* mod 4.
+4. The path nibble ``path`` is path history bits 3:0 for table 1, bits 7:4
+   for table 2, and zero for the other tables.
+5. The history byte is zero for table 0 (bias) and
+   ``{{seg[2:0], seg[3]} ^ path, seg}`` for tables 1 to 15.
 
 ``SBOX`` maps 0 to 15 onto 0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE,
-0xF, 0x8, 0x4, 0x7, 0x1, 0x2. The 16 windows of an aligned 512-byte region
-differ in ``start[8:5]``, so its branches never share a row of a given
-history pattern. The S-box turns the carry from one 512-byte region to
-the next into an unrelated offset of the address nibble. A linear fold of
-the upper bits would make whole regions collide with the history nibble,
-and a mixing hash of all bits spread the copy-40 branches over the rows at
-random, so that they shared entries with the random branches.
+0xF, 0x8, 0x4, 0x7, 0x1, 0x2.
+
+Every row bit depends on the start window and on the table's history, so a
+table spreads the windows of a large program over all 256 rows even where
+the history seldom changes. The 16 patterns of a segment give a branch 16
+different rows, because the low nibble of the history byte is the pattern
+itself. Two windows of one aligned 8 KiB region share a row only when their
+address bytes differ by ``{{d[2:0], d[3]} ^ q, d}`` for a pattern difference
+*d* and a path difference *q*. In tables 3 to 15, which have no path bits,
+the 16 windows of an aligned 512-byte block differ only in the low nibble
+and therefore never share a row, so the branches of a small loop keep their
+own weights. The S-boxes turn the carry from one 8 KiB region to the next into
+an unrelated offset of both nibbles, so that a linear fold does not lay
+whole regions, or windows a fixed distance apart, onto each other's rows.
+The history byte is linear in the segment on purpose. A non-linear spread
+of the segment lets every pair of windows in neighbouring 512-byte regions
+share a few rows, which put random branches onto the rows of the copy-40
+branch.
 
 Columns of slot *s*, with ``ofs[s]`` the slot's offset in the L1 entry (the
 last parcel of its CFI) and ``p`` the 5-bit sum ``start[4:1] + ofs[s]``:
@@ -98,13 +109,13 @@ share the correlated table with the branch 16 bytes before it.
      - 4 bits each, 11:8 up to 47:44
      - none
    * - 13
-     - 74:48
+     - 74:48, folded
      - none
    * - 14
-     - 101:75
+     - 101:75, folded
      - none
    * - 15
-     - 127:102
+     - 127:102, folded
      - none
 
 The segments are disjoint and cover the 128 newest branches. A branch among
@@ -117,9 +128,12 @@ outcome of the slot-0 branch before it (which was not taken), so each bank
 sees its branch at a fixed history position.
 
 The history candidates for the block behind an L0 hit differ only in how many
-branches (0, 1 or 2) S1 pushes, so the history nibbles are a three-way select
-of the registered history taken after the L0 lookup. The address nibble
-follows the next-PC mux through the fold and the S-box.
+branches (0, 1 or 2) S1 pushes, so the history bytes are a three-way select
+of the registered history taken after the L0 lookup. The address byte
+follows the next-PC mux through the fold of five bytes (three XOR levels),
+the S-boxes and one XOR, and the history byte is XORed in last. That is the
+depth of the earlier hash, whose fold of ten nibbles took one XOR level
+more.
 
 Storage
 -------

@@ -153,6 +153,16 @@ module knp_tb_backend
   int unsigned copy_wrong;
   longint unsigned latency_uc_hits;
 
+  // conditional accuracy by branch class, the predictable branches listed by the generator
+  string class_file;
+  string class_figure;
+  int unsigned class_warm;
+  bit class_on;
+  bit class_predictable[logic [63:0]];
+  int unsigned class_seen[logic [63:0]];
+  int unsigned class_counted[2];
+  int unsigned class_wrong[2];
+
   initial begin
     ready_pct = int'(plusarg_num("ready_pct", 80));
     commit_delay_min = int'(plusarg_num("commit_delay_min", 1));
@@ -186,6 +196,12 @@ module knp_tb_backend
     copy_seen = 0;
     copy_counted = 0;
     copy_wrong = 0;
+    class_on = $value$plusargs("branch_classes=%s", class_file);
+    if (!$value$plusargs("class_figure=%s", class_figure)) class_figure = "branch";
+    class_warm = int'(plusarg_num("class_warm", 0));
+    class_counted = '{0, 0};
+    class_wrong = '{0, 0};
+    if (class_on) read_classes();
     uops_matched = 0;
     uops_discarded = 0;
     uops_from_uc = 0;
@@ -588,6 +604,7 @@ module knp_tb_backend
         if (implied != last.next_pc) copy_wrong++;
       end
     end
+    if (class_on && cfi == CFI_BRANCH) count_class(last.pc, implied != last.next_pc);
     if (trace_pos == trace.size()) begin
       path = PATH_DONE;
       return;
@@ -687,6 +704,57 @@ module knp_tb_backend
     endcase
   endtask
 
+  // one hex address a line
+  task automatic read_classes();
+    int fd;
+    logic [63:0] address;
+    fd = $fopen(class_file, "r");
+    if (fd == 0) tb_fail($sformatf("cannot open branch class file %s", class_file));
+    while ($fscanf(fd, "%h", address) == 1) class_predictable[address] = 1'b1;
+    $fclose(fd);
+    if (class_predictable.num() == 0) tb_fail($sformatf("no branch listed in %s", class_file));
+  endtask
+
+  // a branch counts once its own warm-up executions are over
+  task automatic count_class(logic [63:0] pc, logic wrong);
+    int kind;
+    if (!class_seen.exists(pc)) class_seen[pc] = 0;
+    class_seen[pc]++;
+    if (class_seen[pc] <= class_warm) return;
+    kind = class_predictable.exists(pc) ? 0 : 1;
+    class_counted[kind]++;
+    if (wrong) class_wrong[kind]++;
+  endtask
+
+  function automatic logic report_classes();
+    string name[2];
+    logic pass;
+    int unsigned unseen;
+    name = '{"predictable", "other"};
+    pass = 1'b1;
+    unseen = 0;
+    foreach (class_predictable[address]) if (!class_seen.exists(address)) unseen++;
+    $display("%s: %0d conditional branch sites, %0d listed as predictable", class_figure,
+             class_seen.num(), class_predictable.num());
+    if (unseen != 0) begin
+      $display("FAIL %s: %0d listed branches never committed", class_figure, unseen);
+      pass = 1'b0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (class_counted[k] == 0) begin
+        $display("FAIL %s_%s_accuracy: no branch executed after %0d of warm-up", class_figure,
+                 name[k], class_warm);
+        pass = 1'b0;
+        continue;
+      end
+      $display("FIGURE %s_%s_accuracy %.4f -", class_figure, name[k],
+               real'(class_counted[k] - class_wrong[k]) / real'(class_counted[k]));
+      $display("%s %s: %0d executions after warm-up, %0d mispredicted", class_figure, name[k],
+               class_counted[k], class_wrong[k]);
+    end
+    return pass;
+  endfunction
+
   // counts and figures at the end of a run, 0 when a figure misses its limit
   function automatic logic report();
     logic pass;
@@ -772,6 +840,7 @@ module knp_tb_backend
         end
       end
     end
+    if (class_on) pass &= report_classes();
     if (miss_hi != 0) begin
       if (latency_count == 0 && latency_uc_hits == 0) begin
         $display("FAIL no redirect latency measured");

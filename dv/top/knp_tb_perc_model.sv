@@ -205,22 +205,26 @@ module knp_tb_perc_model
   // row index of table t, built step by step from the manual
   function automatic int row_of(int t, knp_vaddr_t pc, logic [GHIST_W-1:0] g,
                                 logic [PHIST_W-1:0] p);
-    bit [3:0] high;
-    bit [3:0] address;
-    bit [3:0] history;
+    bit [7:0] upper;
+    bit [7:0] address;
+    bit [7:0] history;
+    bit [3:0] seg;
+    bit [3:0] path;
     int       seg_lo;
     int       seg_w;
-    high = {1'b0, pc[47:45]};
-    for (int lo = 9; lo <= 41; lo += 4) high ^= pc[lo+:4];
-    address = pc[8:5] ^ SBOX[high];
+    upper = {5'b0, pc[47:45]};
+    for (int lo = 13; lo <= 37; lo += 8) upper ^= pc[lo+:8];
+    address = pc[12:5] ^ {SBOX[upper[7:4]], SBOX[upper[3:0]]};
     history = '0;
-    if (t == 0) history = pc[12:9];
-    segment_of(t, seg_lo, seg_w);
-    for (int b = 0; b < seg_w; b++) history[b%4] ^= g[seg_lo+b];
-    if (t == 1 || t == 2) begin
-      for (int b = 0; b < 4; b++) history[b] ^= p[4*(t-1)+b];
+    if (t != 0) begin
+      seg  = '0;
+      path = '0;
+      segment_of(t, seg_lo, seg_w);
+      for (int b = 0; b < seg_w; b++) seg[b%4] ^= g[seg_lo+b];
+      if (t == 1 || t == 2) path = p[4*(t-1)+:4];
+      history = {{seg[2:0], seg[3]} ^ path, seg};
     end
-    return int'({history, address});
+    return int'(address ^ history);
   endfunction
 
   // columns of a slot: the 16-byte step of its last parcel from the start's window, and for the

@@ -1,7 +1,7 @@
 TOP_BASE_TESTS := top_smoke top_alu_fp top_rvc top_fusion top_straddle top_calls top_indirect \
 	top_illegal top_fencei top_axi_error top_traps top_sv39 top_stream top_branches top_interrupts top_reset top_perf \
 	top_noncanon top_regs
-PRED_TESTS := top_copy40 top_copy40_fixed top_perc_theta top_perc_toggle top_perc_flush top_pred_off \
+PRED_TESTS := top_copy40 top_copy40_fixed top_large top_large_bim top_perc_theta top_perc_toggle top_perc_flush top_pred_off \
 	top_ras_nested top_ras_overflow top_ras_backend top_ras_overrides top_ras_predecode top_ind_pattern \
 	top_far_targets
 VM_TESTS := top_vm_perm top_sv48 top_vm_switch top_vm_fault top_vm_walk top_pmp_tor
@@ -36,6 +36,11 @@ TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/model/knp_ref_ras_pkg.sv dv/top/knp_t
 COPY_TESTS := top_copy40 top_copy40_fixed
 COPY_ITERATIONS := 1500
 COPY_WARM := 1000
+
+# large-footprint program: passes, and executions of each branch left out as warm-up
+LARGE_TESTS := top_large
+LARGE_PASSES := 32
+LARGE_WARM := 16
 
 # program, spike memory map and testbench options of each test
 PROG_top_smoke      := smoke
@@ -83,6 +88,7 @@ PROG_top_uc_fuse_split := uc_fuse_split
 # tests that share another test's program and trace
 SHARED_top_uc_redirect_l0off := top_uc_redirect
 SHARED_top_perc_toggle := top_copy40
+SHARED_top_large_bim := top_large
 SHARED_top_stream_pf_fast := top_stream_pf
 SHARED_top_uc_flush    := top_calls
 SHARED_top_uc_straddle := top_straddle
@@ -125,6 +131,10 @@ ARGS_top_vm_switch  := +min_csr_redirects=20 +min_sfence_vma=4 +min_walks=8 \
 ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WARM) \
 	+copy_limit_permille=990 +apb_final
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
+LARGE_ARGS := +branch_classes=$(PROG_BUILD)/top_large/predictable.txt +class_warm=$(LARGE_WARM)
+ARGS_top_large      := $(LARGE_ARGS) +class_figure=large_perc
+# PERC_EN cleared from the first cycle out of reset, so the bimodal hint decides
+ARGS_top_large_bim  := $(LARGE_ARGS) +class_figure=large_bimodal +apb_ctrl=7b
 ARGS_top_perc_theta := +theta=ff +min_perc_saturated=1 +apb_final +min_misp_perc=100
 ARGS_top_perc_toggle := +perc_toggle_every=4 +apb_final +min_misp_l0=100 +min_misp_bim=1000 \
 	+min_misp_perc=1000 +min_misp_none=50
@@ -215,6 +225,17 @@ $(PROG_BUILD)/%/copy.S: $(CASES)/gen_copy.py
 
 $(foreach t,$(COPY_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/copy.S))
 
+# large-footprint program and the addresses of its predictable branches
+$(PROG_BUILD)/%/large.S: $(CASES)/gen_large.py
+	@mkdir -p $(@D)
+	python3 $< --seed 1 --passes $(LARGE_PASSES) > $@
+
+$(PROG_BUILD)/%/predictable.txt: $(PROG_BUILD)/%/prog.elf
+	$(RV_PREFIX)nm $< | awk '$$3 ~ /^pred_[0-9]+$$/ {print $$1}' > $@
+
+$(foreach t,$(LARGE_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/large.S))
+build-top_large build-top_large_bim: $(PROG_BUILD)/top_large/predictable.txt
+
 # call and return programs of the return-address stack tests
 RAS_GEN_TESTS := top_ras_nested top_ras_overrides top_ras_predecode
 RAS_VARIANT_top_ras_nested := nested
@@ -284,7 +305,7 @@ ARGS_top_random_vm_stress = $(ARGS_top_random_stress) $(RANDOM_VM_COVER)
 define TOP_PROG
 $(PROG_BUILD)/$(1)/prog.elf: $(CASES)/$(PROG_$(1)).S
 endef
-$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(RAS_GEN_TESTS) $(RANDOM_TESTS),$(TOP_TESTS)),$(if $(PROG_$(t)),$(eval $(call TOP_PROG,$(t)))))
+$(foreach t,$(filter-out $(GEN_TESTS) $(COPY_TESTS) $(LARGE_TESTS) $(RAS_GEN_TESTS) $(RANDOM_TESTS),$(TOP_TESTS)),$(if $(PROG_$(t)),$(eval $(call TOP_PROG,$(t)))))
 
 # labels that bound measured windows and slow lines, and a supervisor entry
 $(PROG_BUILD)/%/symbols.args: $(PROG_BUILD)/%/prog.elf

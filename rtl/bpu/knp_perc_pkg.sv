@@ -27,7 +27,7 @@ package knp_perc_pkg;
 
   // global history segments of the tables, bit 0 being the newest branch; table 0 has none.
   // Four-bit segments cover the newest 48 branches, so a correlated branch there shares its
-  // table with 15 patterns; the three oldest segments are folded into the index.
+  // table with 15 patterns; the three oldest segments are folded to four bits as well.
   localparam int unsigned SEG_LO[PERC_TABLES] = '{
       0,
       0,
@@ -48,13 +48,13 @@ package knp_perc_pkg;
   };
   localparam int unsigned SEG_W[PERC_TABLES] = '{0, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 27, 27, 26};
 
-  // path history enters the history nibble of tables 1 and 2, the two newest taken cfis each
+  // path history enters the history byte of tables 1 and 2, the two newest taken cfis each
   localparam int unsigned PATH_TABLES = 2;
   localparam int unsigned PATH_BITS = 4;
 
   // window and upper-address fields of the block start
   localparam int unsigned WINDOW_LO = 5;
-  localparam int unsigned HIGH_LO = WINDOW_LO + PERC_NIBBLE_W;
+  localparam int unsigned UPPER_LO = WINDOW_LO + PERC_IDX_W;
   localparam logic [PERC_NIBBLE_W-1:0] SBOX[16] = '{
       4'hc,
       4'h5,
@@ -138,37 +138,41 @@ package knp_perc_pkg;
   // the hash helpers read only some bits of the address and histories
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // upper start bits folded to a nibble for the s-box
-  function automatic knp_perc_nibble_t high_fold(knp_vaddr_t pc);
-    knp_perc_nibble_t fold;
+  // start bits above the 8 kib region folded to a byte for the s-boxes
+  function automatic knp_perc_idx_t upper_fold(knp_vaddr_t pc);
+    knp_perc_idx_t fold;
     fold = '0;
-    for (int unsigned b = HIGH_LO; b < VA_W; b++) fold[(b-HIGH_LO)%PERC_NIBBLE_W] ^= pc[b];
+    for (int unsigned b = UPPER_LO; b < VA_W; b++) fold[(b-UPPER_LO)%PERC_IDX_W] ^= pc[b];
     return fold;
   endfunction
 
-  // index bits 3:0, shared by every table
-  function automatic knp_perc_nibble_t address_nibble(knp_vaddr_t pc);
-    return pc[HIGH_LO-1:WINDOW_LO] ^ SBOX[high_fold(pc)];
+  // shared by every table
+  function automatic knp_perc_idx_t address_byte(knp_vaddr_t pc);
+    knp_perc_idx_t fold;
+    fold = upper_fold(pc);
+    return pc[UPPER_LO-1:WINDOW_LO] ^ {SBOX[fold[7:4]], SBOX[fold[3:0]]};
   endfunction
 
-  // index bits 7:4
-  function automatic knp_perc_nibble_t history_nibble(
-      int unsigned t, knp_vaddr_t pc, logic [GHIST_W-1:0] ghist, logic [PHIST_W-1:0] phist);
-    knp_perc_nibble_t nibble;
-    if (t == 0) return pc[HIGH_LO+PERC_NIBBLE_W-1:HIGH_LO];
-    nibble = '0;
-    for (int unsigned b = 0; b < SEG_W[t]; b++) nibble[b%PERC_NIBBLE_W] ^= ghist[SEG_LO[t]+b];
-    if (t <= PATH_TABLES) nibble ^= phist[(t-1)*PATH_BITS+:PATH_BITS];
-    return nibble;
+  // segment folded to a nibble, then spread over the byte with the path bits
+  function automatic knp_perc_idx_t history_byte(int unsigned t, logic [GHIST_W-1:0] ghist,
+                                                 logic [PHIST_W-1:0] phist);
+    knp_perc_nibble_t segment;
+    knp_perc_nibble_t path;
+    if (t == 0) return '0;
+    segment = '0;
+    for (int unsigned b = 0; b < SEG_W[t]; b++) segment[b%PERC_NIBBLE_W] ^= ghist[SEG_LO[t]+b];
+    path = '0;
+    if (t <= PATH_TABLES) path = phist[(t-1)*PATH_BITS+:PATH_BITS];
+    return {{segment[PERC_NIBBLE_W-2:0], segment[PERC_NIBBLE_W-1]} ^ path, segment};
   endfunction
 
   function automatic knp_perc_idxs_t perc_rows(knp_vaddr_t pc, logic [GHIST_W-1:0] ghist,
                                                logic [PHIST_W-1:0] phist);
-    knp_perc_idxs_t   idxs;
-    knp_perc_nibble_t address;
-    address = address_nibble(pc);
+    knp_perc_idxs_t idxs;
+    knp_perc_idx_t  address;
+    address = address_byte(pc);
     for (int unsigned t = 0; t < PERC_TABLES; t++) begin
-      idxs[t] = {history_nibble(t, pc, ghist, phist), address};
+      idxs[t] = address ^ history_byte(t, ghist, phist);
     end
     return idxs;
   endfunction
