@@ -730,8 +730,8 @@ module knp_tb_backend
     string name[2];
     logic pass;
     int unsigned unseen;
-    name = '{"predictable", "other"};
-    pass = 1'b1;
+    name   = '{"predictable", "other"};
+    pass   = 1'b1;
     unseen = 0;
     foreach (class_predictable[address]) if (!class_seen.exists(address)) unseen++;
     $display("%s: %0d conditional branch sites, %0d listed as predictable", class_figure,
