@@ -35,7 +35,7 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
    * - 0x00C
      - ``THETA``
      - RW
-     - 0x00000010
+     - 0x0000000C
      - Bits 7:0: perceptron training threshold (unsigned). Bits 31:8 read 0
    * - 0x010
      - ``EVCTL``

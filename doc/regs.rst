@@ -166,7 +166,7 @@ halves to reach the carry, the high word and the wrap within its run.
 Reset
 -----
 
-Reset sets ``CTRL`` to 0x7F and ``THETA`` to 0x10, and clears the freeze bit,
+Reset sets ``CTRL`` to 0x7F and ``THETA`` to 0x0C, and clears the freeze bit,
 the flush outputs, the shadow, every counter half, every carry and every
 registered increment. Nothing depends on initial values. In reset
 ``o_pready`` is low, no write takes effect and events are not counted.

@@ -23,7 +23,7 @@
 #define KNP_FLUSH_PRED (1u << 2)
 
 #define KNP_THETA_MASK 0xFFu
-#define KNP_THETA_RESET 0x10u
+#define KNP_THETA_RESET 0x0Cu
 
 #define KNP_EVCTL_CLEAR (1u << 0)
 #define KNP_EVCTL_FREEZE (1u << 1)

@@ -37,7 +37,7 @@ module knp_tb_apb
   localparam knp_tb_apb_data_t CTRL_RESET = 32'h0000_007F;
   localparam knp_tb_apb_data_t CTRL_PERC_EN = 32'h0000_0004;
   localparam knp_tb_apb_data_t CTRL_PF_EN = 32'h0000_0040;
-  localparam knp_tb_apb_data_t THETA_RESET = 32'h0000_0010;
+  localparam knp_tb_apb_data_t THETA_RESET = 32'h0000_000C;
   localparam knp_tb_apb_data_t THETA_MASK = 32'h0000_00FF;
   localparam knp_tb_apb_data_t EVCTL_CLEAR = 32'h1;
   localparam knp_tb_apb_data_t EVCTL_FREEZE = 32'h2;

@@ -60,7 +60,7 @@ module knp_tb_perc_model
   localparam logic [APB_ADDR_W-1:0] ADDR_THETA = 12'h00C;
   localparam int CTRL_PERC_EN = 2;
   localparam int FLUSH_PRED = 2;
-  localparam int THETA_RESET = 16;
+  localparam int THETA_RESET = 12;
   localparam logic [3:0] SBOX[16] = '{
       4'hC,
       4'h5,

@@ -53,7 +53,7 @@ module knp_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 'h100;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4B4E_5001;
   localparam logic [CTRL_W-1:0] CTRL_RESET = 7'h7F;
-  localparam logic [THETA_W-1:0] THETA_RESET = 8'h10;
+  localparam logic [THETA_W-1:0] THETA_RESET = 8'h0C;
 
   // register fields
   localparam int unsigned FLUSH_UC = 0;

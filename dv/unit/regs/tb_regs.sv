@@ -25,7 +25,7 @@ module tb_regs;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 'h100;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4B4E_5001;
   localparam logic [6:0] CTRL_RESET = 7'h7F;
-  localparam logic [7:0] THETA_RESET = 8'h10;
+  localparam logic [7:0] THETA_RESET = 8'h0C;
 
   // counter order in the map
   localparam int CYCLES = 0;
