@@ -192,7 +192,7 @@ so they equal the columns used at prediction. With ``t`` = +1 for taken and
   ``sign(y)`` is +1 for ``y >= 0``, and ``THETA`` is the register value at
   the cycle the request is accepted.
 
-``THETA`` resets to 16, the threshold at which the copy-40 branch did best
+``THETA`` resets to 12, the threshold at which the copy-40 branch did best
 among those measured (see Results).
 
 ``o_train_ready`` is high when the 4-entry training queue has room or the
@@ -329,364 +329,167 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.988, 0.992, 0.994, 0.994, 0.992
+     - 0.994, 0.990, 0.998, 0.996, 0.994
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
      - 1.000
      - none
      - ``make test-top_copy40_fixed``
+   * - Large-footprint program, predictable branches, correct predictions
+       after 16 executions of each branch, perceptron on
+     - 0.680
+     - none
+     - ``make test-top_large``
+   * - The same with ``PERC_EN`` clear (bimodal hint)
+     - 0.703
+     - none
+     - ``make test-top_large_bim``
+   * - Large-footprint program, other branches, perceptron on and off
+     - 0.652 and 0.701
+     - none
+     - ``make test-top_large``, ``make test-top_large_bim``
 
-Both programs come from ``dv/tests/cases/gen_copy.py`` and run with the reset
-value of ``THETA`` (16). Seed 1 misses the limit by one prediction, with 6
-wrong predictions of 500. The revision before the micro-op cache timing
-changes and the queue flush change reached 0.990, 1.000, 0.996, 0.992 and
-0.996, meeting the limit at seed 1 with 5 wrong predictions, the most that
-it allows. At seed 1 the perceptron model counts the copy branch's entry as
-last written by another branch only in table 0, in 1.7% of its executions
-and in none after warm-up. With the earlier index (exact start PC, rotated
-linear fold, entry from the index) the random variant reached 0.888 with
-``THETA`` at 40. In 13 of the 16 tables the copy branch then found its entry
-last written by another branch in 34% to 98% of its executions, and each
-branch was learned separately for each of the block starts that reach it.
-Without the bias column the same index reached 0.998, 0.992, 0.992, 0.998
-and 0.994, at a revision where a full training queue still held every
-commit. Without the bias column and with
-``THETA`` written over APB at the start of the run (``+theta``) to 20 the
-random variant reached 0.996, 0.996, 0.992, 0.986 and 0.992 at seeds 1 to 5,
-with 24 it reached 0.994 at seed 1 and 0.988 at seed 2, and with 32 it
-reached 0.974 at seed 1.
+The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
+large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
+the reset value of ``THETA`` (12). The specification asks the perceptron to
+predict the large-footprint program's predictable branches better than the
+bimodal hint does, and it does not (see Known limits). The earlier row index
+(an address nibble of ``start[8:5]`` and a history nibble) measured 0.988
+for the copy-40 branch at seed 1 and 0.674 for the predictable branches of
+the large-footprint program, with ``THETA`` at 16 on the revision before the
+S3 override was taken off the fetch offer. With the index above and
+``THETA`` at 16, on the current revision, the copy-40 branch measured 0.984, 0.998, 0.990, 0.994 and 0.994 at seeds 1
+to 5, and with 24 (written with ``+theta``) 0.986, 0.972 and 0.982 at seeds
+1, 3 and 4. The large-footprint figure was 0.685 at 16.
 
-Conditional mispredict redirects per 1,000 conditional branches of every
-top-level test at seed 1, on the revision before the index above (earlier
-index, ``THETA`` of 40, a full training queue holding every commit) and
-with the index and columns above, ``THETA`` of 16 and the training queues
-of this manual and the BTB manual. The branch count is that of Spike's
-committed trace of the test's program (B-type and compressed conditional
-branches), and the mispredicts are those that the back-end model reports, so
-tests that send a redirect more than once or stop a program early can pass
-1,000. ``top_stream_pf_fast`` stops at its prefetch comparison before the
-report and has no figure after the change.
+The perceptron model reports, for the copy branch of ``top_copy40``, how
+often its entry in each table was last written by another branch. At seed 1
+it finds no such entry in tables 1 to 15 and shares its table-0 entry with
+one other branch in 0.6% of its executions after warm-up, so other
+branches writing its entries do not explain its remaining wrong
+predictions.
+
+Mispredict redirects (every cause of a mispredict redirect that the back-end
+model sends) per 1,000 conditional branches at seed 1. The first column is
+the earlier row index (an address nibble of ``start[8:5]`` and a history
+nibble) with ``THETA`` at 16, on the revision before the S3 override was
+taken off the fetch offer. The second is the index above with ``THETA`` at
+12, on the revision that contains that change. The branch count is that of
+Spike's committed trace of the test's program (B-type and compressed
+conditional branches). The other top-level tests were not run for this
+table.
 
 .. list-table::
    :header-rows: 1
 
    * - Test (``make test-...``)
      - Branches
-     - Before
-     - After
+     - Earlier index
+     - This index
    * - ``top_smoke``
      - 120
-     - 383.3
+     - 408.3
      - 400.0
-   * - ``top_alu_fp``
-     - 40
-     - 200.0
-     - 225.0
-   * - ``top_rvc``
-     - 98
-     - 459.2
-     - 459.2
-   * - ``top_fusion``
-     - 40
-     - 75.0
-     - 75.0
-   * - ``top_straddle``
-     - 6
-     - 166.7
-     - 166.7
    * - ``top_calls``
      - 265
-     - 86.8
-     - 83.0
-   * - ``top_indirect``
-     - 200
-     - 30.0
-     - 30.0
+     - 249.1
+     - 249.1
+   * - ``top_alu_fp``
+     - 40
+     - 250.0
+     - 250.0
    * - ``top_illegal``
      - 92
-     - 206.5
-     - 228.3
-   * - ``top_fencei``
-     - 6
-     - 333.3
-     - 333.3
-   * - ``top_axi_error``
-     - 15
-     - 733.3
-     - 733.3
-   * - ``top_traps``
-     - 132
-     - 98.5
-     - 98.5
-   * - ``top_sv39``
-     - 4
-     - 750.0
-     - 750.0
-   * - ``top_stream``
-     - 943
-     - 12.7
-     - 12.7
+     - 587.0
+     - 576.1
    * - ``top_branches``
      - 3,120
-     - 264.7
-     - 262.2
+     - 275.0
+     - 285.3
    * - ``top_interrupts``
      - 3,120
-     - 248.4
-     - 244.2
-   * - ``top_reset``
-     - 265
-     - 98.1
-     - 98.1
+     - 253.8
+     - 258.3
    * - ``top_perf``
      - 1,600
-     - 168.8
-     - 158.8
-   * - ``top_noncanon``
-     - 42
-     - 333.3
-     - 357.1
+     - 161.2
+     - 162.5
    * - ``top_regs``
      - 3,000
-     - 146.3
-     - 140.0
-   * - ``top_stream_pf``
-     - 943
-     - 21.2
-     - 21.2
-   * - ``top_stream_pf_fast``
-     - 943
-     - 12.7
-     - not reported
-   * - ``top_copy40``
-     - 63,000
-     - 484.2
-     - 480.3
-   * - ``top_copy40_fixed``
-     - 63,000
-     - 13.6
-     - 13.0
-   * - ``top_perc_theta``
-     - 3,120
-     - 261.9
-     - 258.3
-   * - ``top_perc_toggle``
-     - 63,000
-     - 482.8
-     - 483.2
-   * - ``top_perc_flush``
-     - 3,120
-     - 409.0
-     - 424.4
-   * - ``top_pred_off``
-     - 200
-     - 30.0
-     - 30.0
-   * - ``top_ras_nested``
-     - 9
-     - 444.4
-     - 444.4
-   * - ``top_ras_overflow``
-     - 864
-     - 48.6
-     - 46.3
-   * - ``top_ras_backend``
-     - 960
-     - 329.2
-     - 330.2
-   * - ``top_ras_overrides``
-     - 11
-     - 363.6
-     - 363.6
-   * - ``top_ras_predecode``
-     - 3
-     - 333.3
-     - 333.3
-   * - ``top_ind_pattern``
-     - 3,000
-     - 0.3
-     - 0.3
-   * - ``top_far_targets``
-     - 4,080
-     - 4.2
-     - 3.9
+     - 383.0
+     - 373.7
+   * - ``top_noncanon``
+     - 42
+     - 1690.5
+     - 1690.5
    * - ``top_vm_perm``
      - 47
-     - 404.3
-     - 468.1
-   * - ``top_sv48``
-     - 144
-     - 166.7
-     - 166.7
+     - 957.4
+     - 957.4
    * - ``top_vm_switch``
      - 875
-     - 113.1
-     - 138.3
-   * - ``top_vm_fault``
-     - 35
-     - 428.6
-     - 428.6
-   * - ``top_vm_walk``
-     - 16
-     - 62.5
-     - 62.5
-   * - ``top_pmp_tor``
-     - 19
-     - 526.3
-     - 526.3
-   * - ``top_uc_perf``
-     - 1,200
-     - 19.2
-     - 18.3
-   * - ``top_uc_redirect``
-     - 2,400
-     - 260.8
-     - 258.3
-   * - ``top_uc_redirect_l0off``
-     - 2,400
-     - 256.2
-     - 254.6
-   * - ``top_uc_b2b``
-     - 4,500
-     - 1020.7
-     - 1021.8
-   * - ``top_uc_smc``
-     - 408
-     - 51.5
-     - 53.9
-   * - ``top_uc_sfence``
-     - 784
-     - 38.3
-     - 38.3
-   * - ``top_uc_flush``
-     - 265
-     - 83.0
-     - 83.0
-   * - ``top_uc_straddle``
-     - 6
-     - 166.7
-     - 166.7
+     - 225.1
+     - 194.3
+   * - ``top_copy40``
+     - 63,000
+     - 477.3
+     - 479.4
+   * - ``top_copy40_fixed``
+     - 63,000
+     - 12.9
+     - 13.0
+   * - ``top_large``
+     - 65,568
+     - 342.7
+     - 340.1
+   * - ``top_large_bim``
+     - 65,568
+     - 317.6
+     - 317.6
+   * - ``top_perc_theta``
+     - 3,120
+     - 267.0
+     - 274.4
+   * - ``top_perc_toggle``
+     - 63,000
+     - 485.6
+     - 483.6
+   * - ``top_perc_flush``
+     - 3,120
+     - 487.2
+     - 519.2
+   * - ``top_pred_off``
+     - 200
+     - 3035.0
+     - 3035.0
+   * - ``top_far_targets``
+     - 4,080
+     - 14.0
+     - 13.7
+   * - ``top_ind_pattern``
+     - 3,000
+     - 12.0
+     - 12.0
    * - ``top_uc_collide``
      - 3,120
-     - 264.7
-     - 261.2
-   * - ``top_uc_fuse_split``
-     - 200
-     - 35.0
-     - 35.0
-   * - ``top_smoke_nouc``
-     - 120
-     - 375.0
-     - 366.7
-   * - ``top_alu_fp_nouc``
-     - 40
-     - 175.0
-     - 200.0
-   * - ``top_rvc_nouc``
-     - 98
-     - 428.6
-     - 449.0
-   * - ``top_fusion_nouc``
-     - 40
-     - 75.0
-     - 75.0
-   * - ``top_straddle_nouc``
-     - 6
-     - 166.7
-     - 166.7
-   * - ``top_calls_nouc``
-     - 265
-     - 86.8
-     - 83.0
-   * - ``top_indirect_nouc``
-     - 200
-     - 30.0
-     - 25.0
-   * - ``top_illegal_nouc``
-     - 92
-     - 250.0
-     - 250.0
-   * - ``top_fencei_nouc``
-     - 6
-     - 333.3
-     - 333.3
-   * - ``top_axi_error_nouc``
-     - 15
-     - 733.3
-     - 733.3
-   * - ``top_traps_nouc``
-     - 132
-     - 98.5
-     - 83.3
-   * - ``top_sv39_nouc``
-     - 4
-     - 750.0
-     - 750.0
-   * - ``top_stream_nouc``
-     - 943
-     - 13.8
-     - 13.8
-   * - ``top_branches_nouc``
-     - 3,120
-     - 259.6
-     - 259.9
-   * - ``top_interrupts_nouc``
-     - 3,120
-     - 249.0
-     - 242.3
-   * - ``top_reset_nouc``
-     - 265
-     - 94.3
-     - 94.3
-   * - ``top_perf_nouc``
-     - 1,600
-     - 168.1
-     - 155.0
-   * - ``top_noncanon_nouc``
-     - 42
-     - 333.3
-     - 333.3
-   * - ``top_regs_nouc``
-     - 3,000
-     - 140.0
-     - 132.7
+     - 274.7
+     - 282.4
    * - ``top_random``
      - 6,196
-     - 170.3
-     - 165.9
-   * - ``top_random_nouc``
-     - 6,196
-     - 164.3
-     - 165.1
+     - 301.8
+     - 319.7
    * - ``top_random_s4``
      - 4,280
-     - 90.9
-     - 65.0
-   * - ``top_random_evict``
-     - 1,382
-     - 142.5
-     - 138.2
-   * - ``top_random_stress_s2``
-     - 9,529
-     - 158.3
-     - 144.0
-   * - ``top_random_vm``
-     - 4,491
-     - 145.6
-     - 144.5
-   * - ``top_random_vm48``
-     - 4,336
-     - 176.4
-     - 181.7
+     - 189.3
+     - 179.4
 
-The rises above 5% are ``top_alu_fp`` (8 to 9 mispredicts),
-``top_alu_fp_nouc`` (7 to 8), ``top_illegal`` (19 to 21), ``top_noncanon``
-(14 to 15), ``top_vm_perm`` (19 to 22) and ``top_vm_switch`` (99 to 121).
-A row holds four columns, one per 16 bytes, so in tables 1 to 15 two
-branches less than 16 bytes apart that are both the first branch of blocks
-starting in the same window share their weights, which dense compressed code
-makes common.
+Two tests rose by more than 5%. ``top_random`` (301.8 to 319.7) rose with
+the lower ``THETA``: with the index above and ``THETA`` at 16 it measured
+297.8 on the same revision. ``top_perc_flush`` (487.2 to 519.2) clears the
+tables every 1,500 to 3,000 cycles. It was not run with ``THETA`` at 16 on
+the new revision, so how its rise divides between the index, ``THETA`` and
+the S3 override change is not known.
 
 Before the bias column, the loop branch of the miss loop of ``top_perf``
 shared its table-0 weight with the random branch 10 bytes before it. The
@@ -697,6 +500,30 @@ back-end redirect into the loop, which took the first micro-op to 8 cycles
 on a micro-op cache hit and 10 on an I-cache hit. With the bias column the
 two branches have their own table-0 weights and ``top_perf`` measures 4 and
 6 cycles.
+
+Known limits
+------------
+
+On the large-footprint program the perceptron predicts the predictable
+branches worse than the bimodal hint alone. Three causes are seen in the
+counts of ``make test-top_large`` and ``make test-top_large_bim``:
+
+* About 8,400 of the 22,300 conditional mispredicts are of branches that the
+  L1 BTB did not hold at prediction (source ``NONE``), with the perceptron
+  on or off. Such a branch also leaves no bit in the global history, which
+  shifts the patterns that the younger branches see.
+* Each table takes 2,048 branches with up to 16 patterns each into the
+  1,024 weights of a bank, so most entries are shared, and the tables that
+  do not hold a branch's correlated bit add noise to its sum.
+* The bimodal counter is kept per block start, and a block start tells
+  whether the branch before it was taken, so the hint already follows the
+  newest branch of the history.
+
+Taking the start parcel into the table-0 row, which gives every block start
+its own bias as the bimodal hint has, moved the figure by less than 0.002
+and cost the copy-40 branch its limit at two seeds, so it is not used.
+``THETA`` at 16 and at 24 gave 0.687 on the revision before the S3 override
+change.
 
 Assertions
 ----------
