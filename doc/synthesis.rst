@@ -465,11 +465,12 @@ revision just before the reset gating of its array reads.
      - 886.8 ps
      - ``i_flush_pred_busy`` to ``o_prdata``
    * - ``make synth SYN_TOP=knp_perc``
-     - 18,756
-     - 2,536
+     - 18,249 (18,756 in an earlier run)
+     - 2,716 (2,536 in that run)
      - 262,144
-     - 43.3 ps
-     -
+     - 7.6 ps (43.3 ps in that run)
+     - ``i_theta`` to ``o_mon_train_valid``. The row hash from ``i_s0_pc``
+       to ``o_mon_read_idx`` has 36.1 ps (11 levels)
    * - ``make synth SYN_TOP=knp_uc``
      - 191,840
      - 19,664
