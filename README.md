@@ -81,8 +81,10 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.988, 0.992, 0.994, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.994, 0.990, 0.998, 0.996, 0.994 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
+| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.680 | above the bimodal hint | `make test-top_large` |
+| The same with the bimodal hint alone (`PERC_EN` clear) | 0.703 | | `make test-top_large_bim` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Return mispredicts after warm-up, calls and returns between code 4 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
@@ -200,7 +202,7 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
-| Copy-40 accuracy one prediction short at seed 1 | `top_copy40` measures 0.988 at seed 1 (6 wrong predictions of 500 after warm-up, where the limit allows 5) and 0.992, 0.994, 0.994 and 0.992 at seeds 2 to 5. The revision before the micro-op cache timing changes and the queue flush change gave 0.990 at seed 1, the limit exactly, so the changed fetch timing moved one training against one prediction. It is listed in `dv/known_failures` |
+| Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.680 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,400 of the 22,300 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | `make synth` gives -566.7 ps and -826,964.9 ps in total over 6,071 endpoints, after two rounds of timing changes (-2,123.8 ps before them, -1,099.2 ps after the first). Remaining groups: the S3 direction of the perceptron through the BPU's S2 valid, which the S3 override cancels in its own cycle, into the micro-op cache lookup and the I-cache wait queue (5,714 endpoints, -566.7 ps) and on into the ITLB C2 registers (149, -501.3 ps) and the micro-op cache C3 counts (18, -288.3 ps) or through the FTQ fetch offer into its arrays (150, -18.4 ps); `i_redirect_valid` through the FTQ flush into the micro-op cache line write to the way-7 arrays (36, -318.1 ps); `i_redirect_valid` through the FTQ and the BPU into the queue's output head (4, -57.3 ps) |
 | Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
@@ -209,7 +211,8 @@ checks are listed in `dv/known_failures`.
 | Micro-op cache line write misses 384 MHz | `make synth SYN_TOP=knp_uc` gives -239.6 ps worst setup slack and -7,459.3 ps in total, on 36 array request pins of way 7 (30 data, 6 tag). The path runs from the line register through the round-robin way choice, which takes until 1,550 ps, and ends in two nets of fanout 20 and 15 that synthesis leaves unbuffered (1,067 ps together). The served flags meet the unit budget with 24.4 ps to spare. The run was made before the reset gating of the array reads was merged, which the timing script does not time |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.2% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
-| Conditional mispredicts up on six programs | With the window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3, 99 to 121 mispredicts), `top_vm_perm` (19 to 22), `top_illegal` (19 to 21), `top_noncanon` (14 to 15), `top_alu_fp` (8 to 9) and `top_alu_fp_nouc` (7 to 8). Two branches less than 16 bytes apart that both start blocks in the same window share their weights in tables 1 to 15. The table of every program is in `doc/perc.rst` |
+| Conditional mispredicts up on six programs | With the start-window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3), `top_vm_perm`, `top_illegal`, `top_noncanon`, `top_alu_fp` and `top_alu_fp_nouc`. The byte row hash kept `top_vm_perm`, `top_noncanon` and `top_alu_fp` level and lowered `top_vm_switch` and `top_illegal` (`top_alu_fp_nouc` was not run). Two branches less than 16 bytes apart that both start blocks in the same window still share their weights in tables 1 to 15 |
+| Conditional mispredicts up on two programs with the byte row hash | Against the start-window index with `THETA` at 16, `top_random` rose from 301.8 to 319.7 mispredicts per 1,000 conditional branches, because of the lower `THETA` (297.8 with the byte row hash at 16), and `top_perc_flush` from 487.2 to 519.2, not run at 16 on the new revision. The reset value of 12 is what brings the copy-40 branch to 0.99 at seed 1 |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
