@@ -35,6 +35,12 @@ micro-op queue, which takes 16 writes and 8 reads a cycle. No single-port
 macro can serve either, so ``SYNTH_MEMORY_MAX_BITS`` is raised to 12,288 bits
 for them.
 
+The FTQ keeps the fields that only commit reads in ``knp_rf_1r1w`` files of
+32 words, one read and one write port each (Fetch target queue, Commit-side
+files). Under ``SYNTHESIS`` each file is a row of ``fakeregfile_32x46``
+macros with the write mask tied high, whose LEF and liberty are added to the
+flow beside the fakerams.
+
 Constraints
 -----------
 
@@ -392,8 +398,8 @@ unit without a flop has 520.8 ps.
 ``make synth`` prints the cell and flop counts and the bits of the RAM
 macros that the unit instantiates (``FIGURE synth flops`` and ``FIGURE synth
 macro bits``). The flops are the sequential cells of the netlist, and the
-macro bits are read from the fakeram names (words by bits). The table gives
-the figures of each unit as printed by its ``make synth SYN_TOP=`` run, on
+macro bits are read from the fakeram and fakeregfile names (words by bits).
+The table gives the figures of each unit as printed by its ``make synth SYN_TOP=`` run, on
 the revision with the changes described under paths across units. Where a
 unit was changed, the figures before the change are given as well. The
 micro-op queue is given in its own table below. The perceptron row is of
@@ -422,11 +428,12 @@ revision just before the reset gating of its array reads.
      - -200.4 ps
      - ``i_s1_pc`` to ``o_l0_pred``
    * - ``make synth SYN_TOP=knp_ftq``
-     - 136,797 (124,235 before)
-     - 17,811
-     - 0
-     - -42.4 ps (-61.5 ps before)
-     - ``i_pd_redirect`` to ``o_room``
+     - 93,294 (136,797 before)
+     - 10,985 (17,811 before)
+     - 16,192 (0 before)
+     - 10.6 ps (-42.4 ps before)
+     - ``i_pd_redirect`` to ``o_pd_restart_ghist`` (``i_pd_redirect`` to
+       ``o_room`` before)
    * - ``make synth SYN_TOP=knp_icache``
      - 109,118 (108,892 before)
      - 11,258 (11,255 before)
@@ -479,12 +486,27 @@ revision just before the reset gating of its array reads.
      - line register to the request of a way 7 data array
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
-13.7, the I-cache 9.7, the BPU 8.2, the FTQ 7.7, the register block 5.8,
+13.7, the I-cache 9.7, the BPU 8.2, the FTQ 8.5, the register block 5.8,
 the BTB 5.7, the ITLB 4.8 and the indirect predictor 7.5. Every unit mapped
 well within an hour. The Yosys step took from 38 seconds (``knp_ind``) to
 4 minutes 50 seconds (``knp_itlb``), 18 minutes 40 seconds for the I-cache and
 42 minutes for the BTB, whose run shared the machine with several other
 syntheses and used the processor for 23 of those minutes.
+
+The FTQ row is of the revision that keeps the commit-only fields in 11
+``fakeregfile_32x46`` macros (Fetch target queue, Commit-side files), which
+took 6,826 flops and 43,503 cells out of the unit. Its worst paths are
+unchanged in kind. They run from the predecode override pointer through the
+32-entry reads of the checkpoints and the start to ``o_pd_restart_*``, with
+the 520.8 ps that the SDC leaves for a path through the unit. A run of the
+same storage on the revision before the S3 override was taken off the fetch
+offer gave -34.1 ps on these paths with the same SDC, so their margin is
+within the spread of the mapping.
+Everything that is still in flops is read in the cycle of a redirect, a
+predecode override, a fetch or prefetch request or an aligner or micro-op
+cache lookup: the global history checkpoint (4,096 flops), the prediction
+(2,272), the RAS checkpoint (1,728), the start (1,536) and the path
+history (512).
 
 The micro-op cache did not map alone within 70 minutes before its
 restructuring, with about 545,000 generic gates entering ABC. Most of them
@@ -1401,6 +1423,12 @@ this rule.
        waits in C2 for C3 reads its two rows again in every cycle of the
        wait, while fetch, the sweep and line writes are held off anyway
      - 0
+   * - ``knp_ftq``
+     - Five commit-side register files
+     - Read again in every cycle at the next commit index. A write that
+       meets the read is forwarded from a register (sums and prediction) or
+       cannot meet a commit (S1 and S2 fields)
+     - 93
 
 Of these, only the micro-op cache had used read data after its cycle. Its
 chain data select read the data arrays in every cycle that a hit waited in
@@ -1412,7 +1440,10 @@ throughput nor the redirect latencies.
 
 ``test-fakeram`` (part of ``make test``, Verilator) and ``make
 gate-fakeram`` (Icarus) run each of the nine macro models through
-``knp_ram_macro`` with random reads and writes. They compare the read data
+``knp_ram_macro`` with random reads and writes, and the model of
+``fakeregfile_32x46`` directly with a random read and write in each cycle.
+A register file read of the word written in the same cycle must read as X in
+Icarus and is only counted in Verilator. They compare the read data
 of the cycle after each read with a reference array and check every other
 cycle: in Icarus the read data must be X, and in Verilator at most 1% of those
 cycles may return the word read last. The Icarus run also checks that a

@@ -53,7 +53,7 @@ the back end in program order.
 | `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block with targets in the block's own 2 MiB region or either neighbour, bimodal counters, trained by read-modify-write only when something changes | L0 flops, L1 `knp_ram_sp` |
 | `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, rows by start window and columns by branch position, two-cycle adder tree, S3 override, commit-time training under `THETA`, clear sweep | `knp_ram_sp` |
 | `knp_ind` | Indirect target table, 1,024 entries indexed by PC and path history, trained at commit on a miss or mispredict. Return address stack, 32 entries, pushed and popped in S2, repaired from a per-block checkpoint | table `knp_ram_sp`, stack flops |
-| `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops |
+| `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops, commit-only fields in `knp_rf_1r1w` |
 | `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits, 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, execute permission checks, 16-entry PMP with a 64-byte granule | flops |
 | `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, fetch-directed prefetch that runs up to 8 lines past a full FTQ, drop of blocks served by the micro-op cache | `knp_ram_sp` |
 | `knp_align` | Instruction boundaries over 17 parcels, straddlers, three predecode overrides, fusion pairing, fault micro-ops | flops |
@@ -79,6 +79,8 @@ its row, with seed 1. Limits are the specification's.
 | The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
+| Back-end redirect to first micro-op, first block overridden at S3, micro-op cache hit, worst case | 8 cycles | 4 | `make test-top_s3_redirect` |
+| Back-end redirect to first micro-op, first block overridden at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.994, 0.990, 0.998, 0.996, 0.994 | at least 0.99 | `make test-top_copy40 SEED=n` |
@@ -205,7 +207,10 @@ checks are listed in `dv/known_failures`.
 | Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.680 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,400 of the 22,300 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | `make synth` gives -566.7 ps and -826,964.9 ps in total over 6,071 endpoints, after two rounds of timing changes (-2,123.8 ps before them, -1,099.2 ps after the first). Remaining groups: the S3 direction of the perceptron through the BPU's S2 valid, which the S3 override cancels in its own cycle, into the micro-op cache lookup and the I-cache wait queue (5,714 endpoints, -566.7 ps) and on into the ITLB C2 registers (149, -501.3 ps) and the micro-op cache C3 counts (18, -288.3 ps) or through the FTQ fetch offer into its arrays (150, -18.4 ps); `i_redirect_valid` through the FTQ flush into the micro-op cache line write to the way-7 arrays (36, -318.1 ps); `i_redirect_valid` through the FTQ and the BPU into the queue's output head (4, -57.3 ps) |
-| Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`), `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) and `knp_ftq` (-42.4 ps, `i_pd_redirect` to `o_room`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
+| Unit port budgets missed by paths that cross a unit without a flop | Synthesized alone, `knp_bpu` (-483.4 ps, `i_l1_hit` to `o_perc_s0_phist`) and `knp_btb` (-200.4 ps, the L0 lookup from `i_s1_pc` to `o_l0_pred`) fail the 20% of the period that the SDC leaves to such a path. The same paths have positive slack when the two units on either side are estimated together, and they fail `make pnr` of those units until the budgets or the paths change |
+| FTQ margin on paths through the unit | `knp_ftq` meets the same budget by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
+| FTQ above its cell budget | `make synth SYN_TOP=knp_ftq` gives 93,294 cells and 10,985 flops against a budget of 60,000 cells, after the commit-only fields moved into 11 register file macros (136,797 cells before). The flops left are read in the cycle of a redirect, a predecode override, fetch or an aligner or micro-op cache lookup: the global history checkpoints (4,096), the predictions (2,272), the RAS checkpoints (1,728), the starts (1,536) and the path histories (512) |
+| FTQ sums forward not reached in simulation | A commit in the cycle after its block's S3 takes the perceptron sums from their write register. No test commits that early (`c_sums_in_register` stays at 0 in `ftq_random` and `ftq_uq`), so that forward is checked by reading the design only |
 | Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 92,727 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 2.8 ps of slack. ABC's speed script adds 10,837 buffers |
 | Every unit above four cells per flop | Synthesized alone, the units have 4.8 (ITLB) to 13.7 (aligner) cells per flop, the queue 8.5 and the micro-op cache 9.8 (`doc/synthesis.rst`, Units alone). The queue and the micro-op cache were restructured to cut wide selects (banks, per-block records, per-position compaction, masked row selects, tags on macros) and every unit now maps alone within an hour. The other units were not restructured, and which of their selects could move behind banking or into RAM has not been analysed |
 | Micro-op cache line write misses 384 MHz | `make synth SYN_TOP=knp_uc` gives -239.6 ps worst setup slack and -7,459.3 ps in total, on 36 array request pins of way 7 (30 data, 6 tag). The path runs from the line register through the round-robin way choice, which takes until 1,550 ps, and ends in two nets of fanout 20 and 15 that synthesis leaves unbuffered (1,067 ps together). The served flags meet the unit budget with 24.4 ps to spare. The run was made before the reset gating of the array reads was merged, which the timing script does not time |
@@ -223,4 +228,5 @@ checks are listed in `dv/known_failures`.
 | Back-to-back redirect test repeats one redirect | `top_uc_b2b` sends copies of the same mispredict redirect 0 to 2 cycles apart. A redirect for an older instruction in the next cycle, which takes another FTQ index, is not sent by that test |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
+| Redirect latency missed when S3 overrides the first block | An S3 override of a block whose fetch has started fetches it again, so the first micro-op after a redirect comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit whenever the perceptron overrides the first block (`top_s3_redirect`, `top_s3_redirect_nouc`). Both are listed in `dv/known_failures` |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
