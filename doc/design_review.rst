@@ -132,23 +132,6 @@ covers a case yet, the row says so.
      - ``ftq_directed`` (fetch request one cycle after a redirect with 29
        older entries live), ``top_perf_nouc`` (7 cycles on an I-cache hit)
        and ``top_uc_redirect`` (micro-op cache hits, a known failure)
-   * - DR-17
-     - A row hash over each branch's own PC cannot be formed in S0, because
-       the slot offsets come from the L1 BTB in S2. The start-window row
-       that replaced it kept a 4-bit address field, so tables 1 to 15 had
-       64 address contexts and the branches of large code shared their
-       weights
-     - Design cannot be built, then accuracy loss
-     - The row is the XOR of an address byte (``start[12:5]`` and S-boxes of
-       the fold of ``start[47:13]``) and a history byte that spreads the
-       table's segment and path bits over all 8 bits. The column is the
-       branch's 16-byte step, chosen in S2
-     - ``top_copy40`` (0.990 to 0.998 at seeds 1 to 5) and
-       ``top_copy40_fixed`` (1.000). ``top_large`` and ``top_large_bim``
-       (predictable branches of a 2,048-branch program in 70 KiB, 0.680 with
-       the perceptron against 0.703 with the bimodal hint, a known issue).
-       Every lookup index is checked against the perceptron model in each
-       top-level test
    * - SR-1
      - A micro-op cache hit follows a BTB prediction, made under another
        address space, that a non-branch instruction is taken. The hit bypasses
@@ -210,6 +193,23 @@ covers a case yet, the row says so.
      - The BPU keeps bits 63:48 of the latest redirect target, and a fault
        micro-op at an unrepresentable target carries them
      - ``ftq_directed`` (two redirects to non-canonical targets with the same low bits give different upper bits) and ``top_noncanon`` (fault micro-ops at targets with bits 63:48 set carry the full PC, checked against Spike's trap value)
+   * - DR-17
+     - A row hash over each branch's own PC cannot be formed in S0, because
+       the slot offsets come from the L1 BTB in S2. The start-window row
+       that replaced it kept a 4-bit address field, so tables 1 to 15 had
+       64 address contexts and the branches of large code shared their
+       weights
+     - Design cannot be built, then accuracy loss
+     - The row is the XOR of an address byte (``start[12:5]`` and S-boxes of
+       the fold of ``start[47:13]``) and a history byte that spreads the
+       table's segment and path bits over all 8 bits. The column is the
+       branch's 16-byte step, chosen in S2
+     - ``top_copy40`` (0.990 to 0.998 at seeds 1 to 5) and
+       ``top_copy40_fixed`` (1.000). ``top_large`` and ``top_large_bim``
+       (predictable branches of a 2,048-branch program in 70 KiB, 0.680 with
+       the perceptron against 0.703 with the bimodal hint, a known issue).
+       Every lookup index is checked against the perceptron model in each
+       top-level test
    * - DR-18
      - In an L0 chain three blocks write commit-only fields in one cycle: the
        S1 indexes of one, the S2 metadata of the one before and the S3 sums
