@@ -59,9 +59,9 @@ shares, and a history byte of the table's own:
 ``SBOX`` maps 0 to 15 onto 0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE,
 0xF, 0x8, 0x4, 0x7, 0x1, 0x2.
 
-Every row bit depends on the start window and on the table's history, so a
-table spreads the windows of a large program over all 256 rows even where
-the history seldom changes. The 16 patterns of a segment give a branch 16
+Every row bit depends on the start window and, in tables 1 to 15, on the
+table's history, so a table spreads the windows of a large program over all
+256 rows even where the history seldom changes. The 16 patterns of a segment give a branch 16
 different rows, because the low nibble of the history byte is the pattern
 itself. Two windows of one aligned 8 KiB region share a row only when their
 address bytes differ by ``{{d[2:0], d[3]} ^ q, d}`` for a pattern difference
@@ -73,8 +73,8 @@ an unrelated offset of both nibbles, so that a linear fold does not lay
 whole regions, or windows a fixed distance apart, onto each other's rows.
 The history byte is linear in the segment on purpose. A non-linear spread
 of the segment lets every pair of windows in neighbouring 512-byte regions
-share a few rows, which put random branches onto the rows of the copy-40
-branch.
+share a few rows, so that the copy-40 branch would share entries with the
+random branches of its loop.
 
 Columns of slot *s*, with ``ofs[s]`` the slot's offset in the L1 entry (the
 last parcel of its CFI) and ``p`` the 5-bit sum ``start[4:1] + ofs[s]``:
@@ -133,7 +133,9 @@ of the registered history taken after the L0 lookup. The address byte
 follows the next-PC mux through the fold of five bytes (three XOR levels),
 the S-boxes and one XOR, and the history byte is XORed in last. That is the
 depth of the earlier hash, whose fold of ten nibbles took one XOR level
-more.
+more. ``make synth SYN_TOP=knp_perc`` leaves 36.1 ps of the port budget on
+the path from ``i_s0_pc`` through the hash to ``o_mon_read_idx`` (11 logic
+levels).
 
 Storage
 -------
