@@ -475,9 +475,12 @@ revision just before the reset gating of its array reads.
      - 18,249 (18,756 in an earlier run)
      - 2,716 (2,536 in that run)
      - 262,144
-     - 7.6 ps (43.3 ps in that run)
-     - ``i_theta`` to ``o_mon_train_valid``. The row hash from ``i_s0_pc``
-       to ``o_mon_read_idx`` has 36.1 ps (11 levels)
+     - -200.8 ps with the budgets of the table below (43.3 ps in that run)
+     - ``o_s3_sum``, the S3 sum path that the budget table lists. The row
+       hash meets the budgets: the path history reaches the macro addresses
+       of tables 1 and 2 with 6.1 ps to spare (3 levels), and ``i_s0_pc``
+       reaches ``o_mon_read_idx`` through the whole hash with 211.3 ps
+       (11 levels)
    * - ``make synth SYN_TOP=knp_uc``
      - 191,840
      - 19,664
