@@ -133,7 +133,8 @@ of the registered history taken after the L0 lookup. The address byte
 follows the next-PC mux through the fold of five bytes (three XOR levels),
 the S-boxes and one XOR, and the history byte is XORed in last. That is the
 depth of the earlier hash, whose fold of ten nibbles took one XOR level
-more. With the unit port budgets, ``make synth SYN_TOP=knp_perc`` leaves
+more. With the unit port budgets in force before ``make synth-budgets``
+derived them again, ``make synth SYN_TOP=knp_perc`` leaves
 211.3 ps on the path from ``i_s0_pc`` through the whole hash to
 ``o_mon_read_idx`` (11 logic levels), and 6.1 ps on the latest input, the
 path history, into the macro addresses of tables 1 and 2.

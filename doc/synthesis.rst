@@ -485,7 +485,8 @@ with the run before the registered line write in parentheses.
      - 18,249 (18,756 in an earlier run)
      - 2,716 (2,536 in that run)
      - 262,144
-     - -200.8 ps with the budgets of the table below (43.3 ps in that run)
+     - -200.8 ps with the unit port budgets in force before ``make
+       synth-budgets`` derived them again (43.3 ps in that run)
      - ``o_s3_sum``, the S3 sum path that the budget table lists. The row
        hash meets the budgets: the path history reaches the macro addresses
        of tables 1 and 2 with 6.1 ps to spare (3 levels), and ``i_s0_pc``
