@@ -333,7 +333,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.994, 0.990, 0.998, 0.996, 0.994
+     - 0.992, 0.992, 0.994, 0.986, 0.986
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -342,7 +342,7 @@ Results
      - ``make test-top_copy40_fixed``
    * - Large-footprint program, predictable branches, correct predictions
        after 16 executions of each branch, perceptron on
-     - 0.680
+     - 0.681
      - none
      - ``make test-top_large``
    * - The same with ``PERC_EN`` clear (bimodal hint)
@@ -350,13 +350,17 @@ Results
      - none
      - ``make test-top_large_bim``
    * - Large-footprint program, other branches, perceptron on and off
-     - 0.652 and 0.701
+     - 0.641 and 0.701
      - none
      - ``make test-top_large``, ``make test-top_large_bim``
 
 The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
 large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
-the reset value of ``THETA`` (12). The specification asks the perceptron to
+the reset value of ``THETA`` (12). Seeds 4 and 5 miss the limit by two
+predictions each (7 wrong of 500). On the revision before the registered
+micro-op cache line write the same runs gave 0.994, 0.990, 0.998, 0.996
+and 0.994, so the change in fetch timing moved a few trainings against
+predictions. The specification asks the perceptron to
 predict the large-footprint program's predictable branches better than the
 bimodal hint does, and it does not (see Known limits). The earlier row index
 (an address nibble of ``start[8:5]`` and a history nibble) measured 0.988
@@ -379,7 +383,8 @@ model sends) per 1,000 conditional branches at seed 1. The first column is
 the earlier row index (an address nibble of ``start[8:5]`` and a history
 nibble) with ``THETA`` at 16, on the revision before the S3 override was
 taken off the fetch offer. The second is the index above with ``THETA`` at
-12, on the revision that contains that change. The branch count is that of
+12, on the revision that contains that change and precedes the registered
+micro-op cache line write. The branch count is that of
 Spike's committed trace of the test's program (B-type and compressed
 conditional branches). The other top-level tests were not run for this
 table.
