@@ -374,7 +374,7 @@ to 5, and with 24 (written with ``+theta``) 0.986, 0.972 and 0.982 at seeds
 The perceptron model reports, for the copy branch of ``top_copy40``, how
 often its entry in each table was last written by another branch. At seed 1
 it finds no such entry in tables 1 to 15 and shares its table-0 entry with
-one other branch in 0.6% of its executions after warm-up, so other
+one other branch in 0.2% of its executions after warm-up, so other
 branches writing its entries do not explain its remaining wrong
 predictions.
 
