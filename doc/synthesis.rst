@@ -482,11 +482,16 @@ with the run before the registered line write in parentheses.
      - 886.8 ps
      - ``i_flush_pred_busy`` to ``o_prdata``
    * - ``make synth SYN_TOP=knp_perc``
-     - 18,756
-     - 2,536
+     - 18,249 (18,756 in an earlier run)
+     - 2,716 (2,536 in that run)
      - 262,144
-     - 43.3 ps
-     -
+     - -200.8 ps with the unit port budgets in force before ``make
+       synth-budgets`` derived them again (43.3 ps in that run)
+     - ``o_s3_sum``, the S3 sum path that the budget table lists. The row
+       hash meets the budgets: the path history reaches the macro addresses
+       of tables 1 and 2 with 6.1 ps to spare (3 levels), and ``i_s0_pc``
+       reaches ``o_mon_read_idx`` through the whole hash with 211.3 ps
+       (11 levels)
    * - ``make synth SYN_TOP=knp_uc``
      - 196,085 (191,840 before)
      - 19,696 (19,664 before)
