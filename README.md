@@ -82,11 +82,13 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
 | The same for a redirect to an older entry 1 to 4 cycles after a younger one | 7 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
-| Back-end redirect to first micro-op, first block overridden at S3, micro-op cache hit, worst case | 8 cycles | 4 | `make test-top_s3_redirect` |
-| Back-end redirect to first micro-op, first block overridden at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
+| Back-end redirect to first micro-op, first block cut at S3 (end moved later), micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_s3_redirect` |
+| Back-end redirect to first micro-op, first block's end moved earlier at S3, micro-op cache hit, worst case | 8 cycles | 4 | `make test-top_s3_redirect` |
+| Back-end redirect to first micro-op, first block cut at S3 (end moved later), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
+| Back-end redirect to first micro-op, first block's end moved earlier at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.992, 0.992, 0.994, 0.986, 0.986 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 (seed 1 measured again after the S3 cut) | 0.992, 0.992, 0.994, 0.986, 0.986 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
 | 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.681 | above the bimodal hint | `make test-top_large` |
 | The same with the bimodal hint alone (`PERC_EN` clear) | 0.703 | | `make test-top_large_bim` |
@@ -230,8 +232,11 @@ checks are listed in `dv/known_failures`.
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Netlist test checks at the ports only | `make gate-top` passes on the `knp_ifu` netlist of `make synth` of the present revision: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Redirect latency above 4 cycles after out-of-order redirects | With the back-end model sending redirects out of age order, a redirect for an older entry 1 to 14 cycles after a younger one sometimes puts its first micro-op-cache micro-op out after 5 or 6 cycles, where the limit is 4: 5 of 593 in `top_uc_ooo_latency`, 45 of 593 in `top_uc_ooo_fill` (6 of them at 6 cycles) and 11 of 614 in `top_uc_redirect_ooo` (one at 6 cycles). Before the micro-op cache line write was decided a cycle ahead and the queue took the redirect from the port, `top_uc_redirect_ooo` gave 7 of 616, all at 5 cycles, and one of the seven was a redirect sent alone 21 cycles after an episode. Why the change adds four cases and one at 6 cycles has not been analysed. The same loop with redirects in age order (`top_uc_redirect`) takes 4. On an I-cache hit the held redirect takes at most 7 cycles (`top_uc_ooo_latency_nouc`). The three tests are listed in `dv/known_failures` |
-| Redirect to a block with a random branch takes 8 cycles | In `top_uc_ooo_build` younger redirects go to the loop head of `uc_redirect.S`, whose block holds a branch on a random bit, and the first micro-op comes 8 cycles after the redirect on a micro-op cache hit, where the limit is 4. In a run of the same test by hand with every gap fixed at 15 cycles, redirects to that block took 8 cycles on micro-op cache hits and up to 10 from the decoder. The figures are those of the S3 override of the first block after a redirect (`top_s3_redirect`, above), which is the likely cause. The test is listed in `dv/known_failures` |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
-| Redirect latency missed when S3 overrides the first block | An S3 override of a block whose fetch has started fetches it again, so the first micro-op after a redirect comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit whenever the perceptron overrides the first block (`top_s3_redirect`, `top_s3_redirect_nouc`). Both are listed in `dv/known_failures` |
+| Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures` |
+| Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
+| Redirect after a fill of a squashed block's line | A line fill blocks the I-cache's fetch read in its cycle, and the joint fetch handshake then holds the micro-op cache lookup too. When a fill for a block that an override or redirect squashed lands in the cycle after a back-end redirect, the first micro-op comes one cycle late. On an earlier merge of the cut with the main line, `top_perf` measured 5 cycles on one of 218 micro-op cache hits at seed 1 for this reason. It measures 4 on this revision, but nothing prevents the case |
+| BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
+| Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
