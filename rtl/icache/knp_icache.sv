@@ -272,13 +272,14 @@ module knp_icache
   assign space_ok = (32'(count_r) + 32'(c2_valid_r && !c2_from_queue_r) + 32'(hold_valid_r)) <
       QUEUE_DEPTH;
 
-  // a held block that needs a lookup goes ahead of replays
+  // A block offered during a fill write waits in the hold register, so that the micro-op cache
+  // can take it in that cycle. A held block that needs a lookup goes ahead of replays.
   assign hold_go = i_rst_n && !fill_stall && hold_valid_r && !hold_follow_r;
   assign replay_go = i_rst_n && !fill_stall && !hold_go && replay_ready;
-  assign o_fetch_ready = i_rst_n && !fill_stall && space_ok &&
+  assign o_fetch_ready = i_rst_n && !(fill_stall && hold_valid_r) && space_ok &&
       (32'(retry_count_r) + 2 < RETRY_DEPTH);
   assign fetch_go = i_fetch_valid && o_fetch_ready;
-  assign fetch_hold = fetch_go && (hold_go || replay_ready);
+  assign fetch_hold = fetch_go && (fill_stall || hold_go || replay_ready);
   assign c1_valid = replay_go || hold_go || (fetch_go && !fetch_hold);
   assign c1_from_queue = replay_go;
 
@@ -298,9 +299,10 @@ module knp_icache
   // A block in the lower half of the line that the previous block waits on
   // as its second line is queued without a lookup and takes over that wait.
   // The previous block must have left c1 already, so it is in the queue when
-  // this one is written. The replay still looks the block up in full.
-  assign fetch_follows = follow_ok_r && !hold_go && !i_fetch.bad && !i_fetch.start[5] &&
-      (i_fetch.start[VA_W-1:6] == follow_line_r);
+  // this one is written. The replay still looks the block up in full. A block held for a fill
+  // write is looked up in the next cycle instead, as it would have been without the hold.
+  assign fetch_follows = follow_ok_r && !hold_go && !fill_stall && !i_fetch.bad &&
+      !i_fetch.start[5] && (i_fetch.start[VA_W-1:6] == follow_line_r);
 
   assign hold_keep = hold_valid_r && !hold_go && !hold_push && !flush_hits(i_flush, hold_r.ptr);
   assign hold_load = fetch_hold && !flush_hits(i_flush, i_fetch.ptr);
