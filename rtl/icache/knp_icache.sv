@@ -127,6 +127,7 @@ module knp_icache
 
   // fetch held while c1 replays
   logic hold_valid_r;
+  logic hold_fill_r;
   logic hold_follow_r;
   entry_t hold_r;
   knp_ftq_ptr_t hold_prev_r;
@@ -272,11 +273,14 @@ module knp_icache
   assign space_ok = (32'(count_r) + 32'(c2_valid_r && !c2_from_queue_r) + 32'(hold_valid_r)) <
       QUEUE_DEPTH;
 
-  // A block offered during a fill write waits in the hold register, so that the micro-op cache
-  // can take it in that cycle. A held block that needs a lookup goes ahead of replays.
-  assign hold_go = i_rst_n && !fill_stall && hold_valid_r && !hold_follow_r;
+  // A block offered during a fill write is taken into the hold register, so that the micro-op
+  // cache can look it up in that cycle. In the first cycle without a fill it takes c1 as a new
+  // block would have, behind a ready replay, and the ftq waits until then. Any other held block
+  // that needs a lookup goes ahead of replays.
+  assign hold_go = i_rst_n && !fill_stall && hold_valid_r &&
+      !(hold_fill_r ? replay_ready : hold_follow_r);
   assign replay_go = i_rst_n && !fill_stall && !hold_go && replay_ready;
-  assign o_fetch_ready = i_rst_n && !(fill_stall && hold_valid_r) && space_ok &&
+  assign o_fetch_ready = i_rst_n && !(hold_valid_r && (fill_stall || hold_fill_r)) && space_ok &&
       (32'(retry_count_r) + 2 < RETRY_DEPTH);
   assign fetch_go = i_fetch_valid && o_fetch_ready;
   assign fetch_hold = fetch_go && (fill_stall || hold_go || replay_ready);
@@ -299,10 +303,9 @@ module knp_icache
   // A block in the lower half of the line that the previous block waits on
   // as its second line is queued without a lookup and takes over that wait.
   // The previous block must have left c1 already, so it is in the queue when
-  // this one is written. The replay still looks the block up in full. A block held for a fill
-  // write is looked up in the next cycle instead, as it would have been without the hold.
-  assign fetch_follows = follow_ok_r && !hold_go && !fill_stall && !i_fetch.bad &&
-      !i_fetch.start[5] && (i_fetch.start[VA_W-1:6] == follow_line_r);
+  // this one is written. The replay still looks the block up in full.
+  assign fetch_follows = follow_ok_r && !hold_go && !i_fetch.bad && !i_fetch.start[5] &&
+      (i_fetch.start[VA_W-1:6] == follow_line_r);
 
   assign hold_keep = hold_valid_r && !hold_go && !hold_push && !flush_hits(i_flush, hold_r.ptr);
   assign hold_load = fetch_hold && !flush_hits(i_flush, i_fetch.ptr);
@@ -310,9 +313,11 @@ module knp_icache
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_valid_r <= 1'b0;
+      hold_fill_r  <= 1'b0;
       follow_ok_r  <= 1'b0;
     end else begin
       hold_valid_r <= hold_keep || hold_load;
+      hold_fill_r  <= hold_load ? fill_stall : (hold_fill_r && fill_stall);
       if (i_flush.valid || fetch_hold) begin
         follow_ok_r <= 1'b0;
       end else if (c1_valid && !c1_from_queue) begin
@@ -755,7 +760,7 @@ module knp_icache
     end
   end
 
-  assign hold_push = hold_valid_r && hold_follow_r;
+  assign hold_push = hold_valid_r && hold_follow_r && !hold_fill_r;
 
   // Flushed entries form the young end of the queue, so the survivors are
   // counted from the head to the first flushed entry instead of adding up the
@@ -996,6 +1001,14 @@ module knp_icache
 
   a_no_read_during_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> !c1_valid);
+
+  a_hold_loaded_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hold_valid_r && !hold_go && !hold_push) |-> !fetch_hold);
+
+  a_fill_hold_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hold_valid_r && hold_fill_r && !fill_stall) |-> (hold_go || replay_go));
 
   a_no_prefetch_alloc_while_demand_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
