@@ -136,8 +136,15 @@ C1 has five sources, in this priority: a line fill (the write takes the
 array ports, so nothing is read in that cycle), the hold register, a replay
 from the wait queue, a new block from the FTQ, and a prefetch probe. A block
 from the FTQ that arrives while C1 replays is placed in the hold register and
-enters C1 in the next cycle ahead of further replays. ``o_fetch_ready`` depends only on
-registers of the cache.
+enters C1 in the next cycle ahead of further replays.
+
+A block from the FTQ that arrives during a fill write is also placed in the
+hold register, because the micro-op cache shares the fetch handshake and
+would otherwise lose the cycle for its own lookup. The block enters C1 in the
+first cycle without a fill, behind a replay that is ready in that cycle, as
+it would have had it been accepted then. ``o_fetch_ready`` is low while such
+a block waits, and during a fill write only when the hold register is full.
+It depends only on registers of the cache.
 
 Block contents
 --------------

@@ -197,7 +197,12 @@ bypass, decided in cycle 2 and written into the queue in cycle 3. Its S3
 finishes in cycle 3, and the queue takes the FTQ's next final pointer
 (``o_final_ptr_nxt``), so the block is at the queue output in cycle 4.
 This needs the block to leave S0 in cycle 0, so a forced predictor training
-access gives way to the redirect (see the BPU's S0 rules).
+access gives way to the redirect (see the BPU's S0 rules). It also needs the
+I-cache to accept the block in cycle 1, which it does during a line fill
+write by placing the block in its hold register (see the I-cache's
+pipeline). Fills of lines that a squashed wrong path missed on often land in
+the first cycles after a redirect, most of all after a younger redirect that
+an older one follows.
 
 Lookup
 ------
