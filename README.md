@@ -77,7 +77,7 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
 | The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
-| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 5 cycles | 4 | `make test-top_uc_ooo_latency` |
+| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 4 cycles | 4 | `make test-top_uc_ooo_latency` |
 | The same for a redirect to the oldest entry of a full FTQ after a younger one | 4 cycles | 4 | `make test-top_uc_ooo_full` |
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
@@ -225,7 +225,7 @@ checks are listed in `dv/known_failures`.
 | Unit layouts carry hold buffers of their own | The layouts were made with unit inputs timed against the clock at the port, while the clock tree of the unit reaches its flops 190 ps to 330 ps later, so every input that feeds a flop without logic got hold buffers (8,373 in `knp_itlb`). The SDC now places the partner flops on a virtual clock with 260 ps of source latency, so no input arrives before 390.2 ps. No layout has been run with it, so `syn/pnr_hold.tcl` still raises the repair's cap on new buffers |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Netlist test checks at the ports only | `make gate-top` passes on the `knp_ifu` netlist of `make synth` of the present revision: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
-| Redirect latency above 4 cycles after out-of-order redirects | With the back-end model sending redirects out of age order, a redirect for an older entry 1 to 14 cycles after a younger one sometimes puts its first micro-op-cache micro-op out after 5 or 6 cycles, where the limit is 4: 5 of 569 in `top_uc_ooo_latency`, 42 of 576 in `top_uc_ooo_fill` and 7 of 616 in `top_uc_redirect_ooo`, where one of the seven was a redirect sent alone 21 cycles after an episode. The same loop with redirects in age order (`top_uc_redirect`) takes 4. On an I-cache hit the held redirect takes at most 7 cycles (`top_uc_ooo_latency_nouc`). The three tests are listed in `dv/known_failures` |
+| Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measures 7, and no test counts fill writes in a row |
 | Path history not restored after a fault at a non-canonical target | The perceptron model now checks the histories of the first lookup after every back-end redirect against the named entry's checkpoint and cut prediction. In `top_noncanon` and `top_noncanon_nouc`, an exception redirect at offset 0 of the block fetched at a non-canonical target leaves one more taken entry in the path history than that block's own lookup used. The global history matches, and every other top-level test passes the check. Both tests are listed in `dv/known_failures` |
 | Redirect to a block with a random branch takes 8 cycles | In `top_uc_ooo_build` younger redirects go to the loop head of `uc_redirect.S`, whose block holds a branch on a random bit, and the first micro-op comes 8 cycles after the redirect on a micro-op cache hit, where the limit is 4. In a run of the same test by hand with every gap fixed at 15 cycles, redirects to that block took 8 cycles on micro-op cache hits and up to 10 from the decoder. The figures are those of the S3 override of the first block after a redirect (`top_s3_redirect`, above), which is the likely cause. The test is listed in `dv/known_failures` |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
