@@ -236,7 +236,9 @@ Fetch takes the block at the fetch pointer with valid/ready
 (``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``). When the fetch pointer
 equals the write pointer, the block being written in S1 is offered in the
 same cycle, so a redirected block reaches the I-cache in the cycle after the
-redirect even with older entries live. No block is offered in the cycle of a
+redirect even with older entries live. The fetch units take it in that cycle
+also during an I-cache line fill write, which often follows a redirect that
+squashed a path with misses. No block is offered in the cycle of a
 restart nor in a cycle with a flush. An S3 override does not withdraw the
 offer, because the perceptron sums that decide it arrive too late for the
 fetch units. The block offered in that cycle may be taken and is removed by
