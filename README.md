@@ -81,7 +81,7 @@ its row, with seed 1. Limits are the specification's.
 | The same for a redirect to the oldest entry of a full FTQ after a younger one | 4 cycles | 4 | `make test-top_uc_ooo_full` |
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
-| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 7 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
+| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 8 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
 | Back-end redirect to first micro-op, first block overridden at S3, micro-op cache hit, worst case | 8 cycles | 4 | `make test-top_s3_redirect` |
 | Back-end redirect to first micro-op, first block overridden at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
@@ -229,7 +229,7 @@ checks are listed in `dv/known_failures`.
 | Unit layouts carry hold buffers of their own | The layouts were made with unit inputs timed against the clock at the port, while the clock tree of the unit reaches its flops 190 ps to 330 ps later, so every input that feeds a flop without logic got hold buffers (8,373 in `knp_itlb`). The SDC now places the partner flops on a virtual clock with 260 ps of source latency, so no input arrives before 390.2 ps. No layout has been run with it, so `syn/pnr_hold.tcl` still raises the repair's cap on new buffers |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Netlist test checks at the ports only | `make gate-top` passes on the `knp_ifu` netlist of `make synth` of the present revision: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
-| Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measures 7, and no test counts fill writes in a row |
+| Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measures 8, where two fill writes follow the held redirect, and no test counts fill writes in a row |
 | Redirect to a block with a random branch takes 8 cycles | In `top_uc_ooo_build` younger redirects go to the loop head of `uc_redirect.S`, whose block holds a branch on a random bit, and the first micro-op comes 8 cycles after the redirect on a micro-op cache hit, where the limit is 4. In a run of the same test by hand with every gap fixed at 15 cycles, redirects to that block took 8 cycles on micro-op cache hits and up to 10 from the decoder. The figures are those of the S3 override of the first block after a redirect (`top_s3_redirect`, above), which is the likely cause. The test is listed in `dv/known_failures` |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
