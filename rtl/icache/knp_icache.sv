@@ -99,6 +99,7 @@ module knp_icache
 
   // fetch held while c1 replays
   logic hold_valid_r;
+  logic hold_fill_r;
   logic hold_follow_r;
   knp_icache_wait_t hold_r;
   knp_ftq_ptr_t hold_prev_r;
@@ -215,12 +216,17 @@ module knp_icache
   assign space_ok = (32'(count) + 32'(c2_valid_r && !c2_from_queue_r) + 32'(hold_valid_r)) <
       ICACHE_QUEUE_DEPTH;
 
-  // a held block that needs a lookup goes ahead of replays
-  assign hold_go = i_rst_n && !fill_stall && hold_valid_r && !hold_follow_r;
+  // A block offered during a fill write is taken into the hold register, so that the micro-op
+  // cache can look it up in that cycle. In the first cycle without a fill it takes c1 as a new
+  // block would have, behind a ready replay, and the ftq waits until then. Any other held block
+  // that needs a lookup goes ahead of replays.
+  assign hold_go = i_rst_n && !fill_stall && hold_valid_r &&
+      !(hold_fill_r ? replay_ready : hold_follow_r);
   assign replay_go = i_rst_n && !fill_stall && !hold_go && replay_ready;
-  assign o_fetch_ready = i_rst_n && !fill_stall && space_ok && retry_room;
+  assign o_fetch_ready = i_rst_n && !(hold_valid_r && (fill_stall || hold_fill_r)) && space_ok &&
+      retry_room;
   assign fetch_go = i_fetch_valid && o_fetch_ready;
-  assign fetch_hold = fetch_go && (hold_go || replay_ready);
+  assign fetch_hold = fetch_go && (fill_stall || hold_go || replay_ready);
   assign c1_valid = replay_go || hold_go || (fetch_go && !fetch_hold);
   assign c1_from_queue = replay_go;
 
@@ -250,9 +256,11 @@ module knp_icache
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_valid_r <= 1'b0;
+      hold_fill_r  <= 1'b0;
       follow_ok_r  <= 1'b0;
     end else begin
       hold_valid_r <= hold_keep || hold_load;
+      hold_fill_r  <= hold_load ? fill_stall : (hold_fill_r && fill_stall);
       if (i_flush.valid || fetch_hold) begin
         follow_ok_r <= 1'b0;
       end else if (c1_valid && !c1_from_queue) begin
@@ -582,7 +590,7 @@ module knp_icache
   end
   assign fail = c2_live && !deliver_full && !deliver_part;
 
-  assign hold_push = hold_valid_r && hold_follow_r;
+  assign hold_push = hold_valid_r && hold_follow_r && !hold_fill_r;
 
   // output register
   always_ff @(posedge i_clk) begin
@@ -677,6 +685,14 @@ module knp_icache
 
   a_no_read_during_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> !c1_valid);
+
+  a_hold_loaded_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hold_valid_r && !hold_go && !hold_push) |-> !fetch_hold);
+
+  a_fill_hold_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hold_valid_r && hold_fill_r && !fill_stall) |-> (hold_go || replay_go));
 
   a_no_prefetch_alloc_while_demand_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
