@@ -83,6 +83,7 @@ module knp_bpu
     // ftq update in s2
     output logic          o_s2_valid,
     output logic          o_s2_fetch_valid,
+    output logic          o_wr_fetch_valid,
     output knp_ftq_ptr_t  o_s2_ptr,
     output knp_pred_t     o_s2_pred,
     output knp_btb_meta_t o_s2_meta,
@@ -455,6 +456,9 @@ module knp_bpu
   // The fetch units take the S2 prediction without the restart, which keeps the back-end
   // redirect off their lookup. Their own flush removes a block that a restart squashes.
   assign o_s2_fetch_valid = s2_check;
+
+  // the fetch bypass takes the S1 block without the restart, which the FTQ applies itself
+  assign o_wr_fetch_valid = s1_valid_r && !(s2_check && s2_differ);
   assign o_s2_ptr = s2_ptr_r;
   assign o_s2_pred = s2_pred;
   assign o_s2_meta = i_l1_meta;

@@ -72,6 +72,7 @@ module knp_ftq
 
     // bpu block write in s1
     input  logic                         i_wr_valid,
+    input  logic                         i_wr_fetch_valid,
     input  knp_vaddr_t                   i_wr_start,
     input  logic                         i_wr_bad,
     input  knp_pred_t                    i_wr_pred,
@@ -449,7 +450,7 @@ module knp_ftq
 
   // fetch request, bypassing the block written this cycle
   assign bypass = (fetch_ptr_r == wr_ptr_r);
-  assign o_fetch_valid = i_rst_n && !restart_any && !squash_r.valid && (!bypass || i_wr_valid);
+  assign o_fetch_valid = i_rst_n && !restart_any && !squash_r.valid && (!bypass || i_wr_fetch_valid);
   always_comb begin
     if (bypass) begin
       o_fetch.ptr   = wr_ptr_r;
@@ -943,6 +944,10 @@ module knp_ftq
   a_redirect_commit_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_redirect_valid && i_commit_valid && i_commit.ftq_idx == i_redirect.ftq_idx));
+
+  a_wr_fetch_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !restart_any |-> (i_wr_fetch_valid == i_wr_valid));
 
   a_one_write_per_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -100,6 +100,7 @@ module knp_ifu
   logic                [           XLEN-VA_W-1:0] pc_hi;
 
   logic                                           wr_valid;
+  logic                                           wr_fetch_valid;
   knp_vaddr_t                                     wr_start;
   logic                                           wr_bad;
   knp_pred_t                                      wr_pred;
@@ -405,6 +406,7 @@ module knp_ifu
       .o_l0_wr_keep      (l0_wr_keep),
       .o_l0_wr_pred      (l0_wr_pred),
       .o_wr_valid        (wr_valid),
+      .o_wr_fetch_valid  (wr_fetch_valid),
       .o_wr_start        (wr_start),
       .o_wr_bad          (wr_bad),
       .o_wr_pred         (wr_pred),
@@ -483,6 +485,7 @@ module knp_ifu
       .o_ind_train        (ind_train),
       .i_ind_train_ready  (ind_train_ready),
       .i_wr_valid         (wr_valid),
+      .i_wr_fetch_valid   (wr_fetch_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
       .i_wr_pred          (wr_pred),

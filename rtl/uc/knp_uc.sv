@@ -127,6 +127,7 @@ module knp_uc
   logic                                                       c2_stall;
   logic                                                       c2_move;
   logic                                                       c2_hit_new;
+  logic                                                       c2_hit_any;
   logic                                                       c2_decide;
   logic                                                       fall_hit;
   logic          [WINDOW_PARCELS:0]                           ofs_hit;
@@ -306,7 +307,8 @@ module knp_uc
 
   // the decision of the first c2 cycle stands while c2 waits
   assign c2_decide = c2_valid_r && c2_first_r && c2_lookup_r && !sweep_busy;
-  assign c2_hit_new = c2_decide && lookup.hit && !kill && !c2_flushed;
+  assign c2_hit_any = c2_decide && lookup.hit && !kill;
+  assign c2_hit_new = c2_hit_any && !c2_flushed;
 
   // an s3 cut clears the taken flag of a decision that c2 or c3 still holds
   assign c2_trim = i_trim_valid && (i_trim_ptr == c2_ptr_r);
@@ -360,7 +362,9 @@ module knp_uc
 
   always_comb begin
     o_served = served_r;
-    if (c2_hit_new) o_served[c2_ptr_r[FTQ_IDX_W-1:0]] = 1'b1;
+    // A flushed block may show as served, to keep the flush pointer off the I-cache's
+    // wait queue. The I-cache drops a flushed block whatever the flag says.
+    if (c2_hit_any) o_served[c2_ptr_r[FTQ_IDX_W-1:0]] = 1'b1;
     if (!i_rst_n) o_served = '0;
   end
 

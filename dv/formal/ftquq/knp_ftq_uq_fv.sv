@@ -326,6 +326,7 @@ module knp_ftq_uq_fv
       .o_ind_train        (),
       .i_ind_train_ready  (i_train_ready[2]),
       .i_wr_valid         (wr_valid),
+      .i_wr_fetch_valid   (wr_valid),
       .i_wr_start         ('0),
       .i_wr_bad           (1'b0),
       .i_wr_pred          ('0),

@@ -275,6 +275,7 @@ module tb_ftq;
       .o_ind_train        (ind_train),
       .i_ind_train_ready  (ind_train_ready),
       .i_wr_valid         (wr_valid),
+      .i_wr_fetch_valid   (wr_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
       .i_wr_pred          (wr_pred),
