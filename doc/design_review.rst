@@ -131,43 +131,8 @@ covers a case yet, the row says so.
      - Fetch bypasses the FTQ whenever the fetch pointer equals the write
        pointer
      - ``ftq_directed`` (fetch request one cycle after a redirect with 29
-       older entries live), ``top_perf_nouc`` (7 cycles on an I-cache hit)
-       and ``top_uc_redirect`` (micro-op cache hits, a known failure)
-   * - DR-14
-     - Out-of-order redirects. A wrong-path branch younger than an
-       unresolved mispredict redirects first, and the older redirect follows
-       a few cycles later. A back end that queued the younger block's commit
-       record at its redirect sent it before the older redirect named an
-       older instruction, so the entry was freed, trained with a wrong-path
-       end, and the older redirect could name a dead entry
-     - Verification blocked, false training
-     - Commit records follow retirement order. A block is owed a record
-       only when it survives every redirect, and a block that a younger
-       redirect named and an older one dropped is freed with the drop
-       without a record
-     - The out-of-order mode of the back-end model: ``top_random_ooo``,
-       ``top_random_vm_ooo``, ``top_ras_nested_ooo``,
-       ``top_ras_backend_ooo``, ``top_indirect_ooo``, ``top_sv39_ooo`` and
-       ``top_uc_redirect_ooo`` on shared programs, and the directed
-       ``top_uc_ooo_latency``, ``top_uc_ooo_latency_nouc``,
-       ``top_uc_ooo_build``, ``top_uc_ooo_fill`` and ``top_uc_ooo_full``
-   * - DR-16
-     - A redirect to T hits the micro-op cache, and the perceptron overrides
-       a branch of T in S3. T had been fetched with its S2 prediction and
-       was fetched again, so the first micro-op came after 8 cycles (10 on
-       an I-cache hit)
-     - Target missed
-     - An override that passes the taken branch ending a started block cuts
-       the block at that end with the branch not taken and goes on at the
-       next parcel as a new block. The FTQ keeps the fetch and a registered
-       trim clears the taken flag in the micro-op cache, the aligner and the
-       queue, one cycle late. An override that moves the end earlier, or makes
-       a not-taken end taken, still fetches the block again (a known failure)
-     - ``top_s3_redirect`` and ``top_s3_redirect_nouc`` (the ``later`` class
-       4 and 6 cycles, the ``earlier`` class 8 and 10 against limits of 4
-       and 8), ``ftq_uq`` and ``make formal-ftquq`` (the cut in the FTQ and
-       queue proof), and the taken-flag check of ``tb_top`` in every
-       top-level test
+       older entries live), ``top_perf_nouc`` (6 cycles on an I-cache hit)
+       and ``top_uc_redirect`` (4 cycles on micro-op cache hits)
    * - SR-1
      - A micro-op cache hit follows a BTB prediction, made under another
        address space, that a non-branch instruction is taken. The hit bypasses
@@ -212,9 +177,8 @@ covers a case yet, the row says so.
        block's end never refetches it
      - ``ftq_directed`` (a block known only to the L1 BTB with a taken
        branch at byte 12 is fetched once, and the flush spares it) and
-       ``top_uc_redirect_l0off`` (5 cycles against the limit of 4, a known
-       failure). No test covers the S3 perceptron override of the first
-       block after a redirect
+       ``top_uc_redirect_l0off`` (4 cycles). The S3 perceptron override of
+       the first block after a redirect is DR-16
    * - SR-5
      - A 64-byte PMP granule cannot enforce an NA4 region
      - Security
@@ -229,6 +193,71 @@ covers a case yet, the row says so.
      - The BPU keeps bits 63:48 of the latest redirect target, and a fault
        micro-op at an unrepresentable target carries them
      - ``ftq_directed`` (two redirects to non-canonical targets with the same low bits give different upper bits) and ``top_noncanon`` (fault micro-ops at targets with bits 63:48 set carry the full PC, checked against Spike's trap value)
+
+Revisions for timing, training and redirects
+--------------------------------------------
+
+A later review took the plan's revisions for timing, training and out-of-order
+redirects through the same kind of cases. Its findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-14
+     - Out-of-order redirects. A wrong-path branch younger than an
+       unresolved mispredict redirects first, and the older redirect follows
+       a few cycles later. A back end that queued the younger block's commit
+       record at its redirect sent it before the older redirect named an
+       older instruction, so the entry was freed, trained with a wrong-path
+       end, and the older redirect could name a dead entry
+     - Verification blocked, false training
+     - Commit records follow retirement order. A block is owed a record
+       only when it survives every redirect, and a block that a younger
+       redirect named and an older one dropped is freed with the drop
+       without a record
+     - The out-of-order mode of the back-end model: ``top_random_ooo``,
+       ``top_random_vm_ooo``, ``top_ras_nested_ooo``,
+       ``top_ras_backend_ooo``, ``top_indirect_ooo``, ``top_sv39_ooo`` and
+       ``top_uc_redirect_ooo`` on shared programs, and the directed
+       ``top_uc_ooo_latency``, ``top_uc_ooo_latency_nouc``,
+       ``top_uc_ooo_build``, ``top_uc_ooo_fill`` and ``top_uc_ooo_full``
+   * - DR-15
+     - The back end stalls commit for 200 cycles and prediction fills all
+       32 FTQ entries. A mispredict in the youngest block then waits for a
+       commit before its target gets an entry
+     - Target missed
+     - Not fixed. A full BTB or perceptron training queue still holds the
+       commit, and the last entry is kept for a redirect only within 31
+       cycles of a held commit. Training that drops and counts what its
+       queue cannot take, and fetch that leaves the last entry to a
+       redirect's target, were built and measured 4 and 6 cycles in this
+       case, but the dropped training moved perceptron state so that
+       ``top_perf`` and ``top_uc_redirect`` met the S3 override of DR-16 on
+       the first block after a redirect and missed their limits
+     - None yet
+   * - DR-16
+     - A redirect to T hits the micro-op cache, and the perceptron overrides
+       a branch of T in S3. T had been fetched with its S2 prediction and
+       was fetched again, so the first micro-op came after 8 cycles (10 on
+       an I-cache hit)
+     - Target missed
+     - An override that passes the taken branch ending a started block cuts
+       the block at that end with the branch not taken and goes on at the
+       next parcel as a new block. The FTQ keeps the fetch and a registered
+       trim clears the taken flag in the micro-op cache, the aligner and the
+       queue, one cycle late. An override that moves the end earlier, or makes
+       a not-taken end taken, still fetches the block again (a known failure)
+     - ``top_s3_redirect`` and ``top_s3_redirect_nouc`` (the ``later`` class
+       4 and 6 cycles, the ``earlier`` class 8 and 10 against limits of 4
+       and 8), ``ftq_uq`` and ``make formal-ftquq`` (the cut in the FTQ and
+       queue proof), and the taken-flag check of ``tb_top`` in every
+       top-level test
    * - DR-17
      - A row hash over each branch's own PC cannot be formed in S0, because
        the slot offsets come from the L1 BTB in S2. The start-window row

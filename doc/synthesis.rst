@@ -90,79 +90,106 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in three
-runs, each beside other jobs on an 8-core machine. The third run is of the
-revision that this text describes. The second run is of the revision before
-the registered hit operands and the line register of the micro-op cache
-(Units alone), and the first run is of the revision before those changes,
-the queue flush change and the first micro-op cache timing changes.
+printed by ``make synth`` with the settings of ``syn/config.mk`` in five
+runs, each beside other jobs on an 8-core machine. The fifth run is of the
+revision with the S3 override off the fetch offer, the S2 rewrite that the
+micro-op cache takes without the restart, the FTQ register files, the split
+I-cache, the registered line write of the micro-op cache and the queue flush
+from the redirect port. The fourth run is of the revision with the S3
+override off the fetch offer alone. The third run is of the revision before
+both, the second of the revision before the registered hit operands and the
+line register of the micro-op cache (Units alone), and the first of the
+revision before those changes, the queue flush change and the first
+micro-op cache timing changes. The revision that this text describes has
+the changes listed under Worst paths after the fifth run, and ``make synth``
+has not been run on it.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - Fifth run
+     - Fourth run
      - Third run
      - Second run
      - First run
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - -424.0 ps
+     - -312.7 ps
      - -566.7 ps
      - -1,099.2 ps
      - -2,123.8 ps
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - -446,248.1 ps
+     - -129,193.6 ps
      - -826,964.9 ps
      - -5,886,669.0 ps
      - -18,682,480.0 ps
      - 0 ps
      - ``make synth``
    * - Failing endpoints
+     - 3,159
+     - 1,099
      - 6,071
      - not counted
      - not counted
      - 0
      - ``make synth``
    * - Standard cells
+     - 660,454
+     - 698,146
      - 698,751
      - 692,396
      - 695,660
      -
      - ``make synth``
    * - Flops
+     - 77,505
+     - 83,263
      - 83,263
      - 81,554
      - 81,521
      -
      - ``make synth``
    * - Macros
+     - 356
+     - 345
      - 345
      - 345
      - 345
      -
      - ``make synth``
    * - Macro bits
+     - 2,012,992
+     - 1,996,800
      - 1,996,800
      - 1,996,800
      - 1,996,800
      -
      - ``make synth``
    * - Area, cells and macros
+     - 172,329.3 um2
+     - 176,016.5 um2
      - 176,740.1 um2
      - 174,665.3 um2
      - 174,752.7 um2
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 35 minutes, 2.0 GB
+     - 44 minutes, 2.1 GB
      - 66 minutes, 2.1 GB
      - 73 minutes, 3.3 GB
      - 60 minutes, 3.3 GB
      - 2 hours, 20 GB
      - ``make synth``
 
-The peak memory of the third run is the largest that the flow printed for
-its steps (Yosys 1.6 GB, the database step 2.1 GB), which leaves out the ABC
+The peak memory of each run is the largest that the flow printed for
+its steps (in the third run Yosys 1.6 GB, the database step 2.1 GB), which leaves out the ABC
 processes that Yosys starts.
 
 Yosys spends about 15 minutes before ABC, and ABC then maps each module in
@@ -173,6 +200,60 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the fifth run 3,159 endpoints fail, in four groups. None of them starts
+at the perceptron any more, and the micro-op cache line write and the
+queue's output head meet timing (121.6 ps and 431.5 ps of slack at their
+worst endpoints). Every group starts at the back-end redirect port, which
+the SDC places at 781.2 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing endpoints
+     - Worst slack
+     - Worst path
+   * - port, ``u_ftq``, ``u_uc``, ``u_icache``
+     - 3,012
+     - -424.0 ps
+     - ``i_redirect`` (the FTQ index) through the FTQ's flush pointer, which
+       leaves the FTQ at 1,325.9 ps, into the flush compare of the micro-op
+       cache's C2 block and its served flags (1,853.4 ps), and on through
+       the I-cache miss decision and the MSHR match into the wait queue
+       (``u_icache.u_queue.queue_r``)
+   * - port, ``u_ftq``, ``u_bpu``, ``u_ftq``, ``u_icache``, ``u_itlb``
+     - 118
+     - -337.1 ps
+     - ``i_redirect_valid`` through the FTQ restart into the BPU, whose S1
+       write gates the FTQ's fetch bypass, and on through the I-cache request
+       into the ITLB C2 registers (``u_itlb.c2_multi_r``)
+   * - port, ``u_ftq``, ``u_bpu``, ``u_ftq``, ``u_icache``
+     - 28
+     - -214.4 ps
+     - The same path into the I-cache's own registers
+   * - port, ``u_ftq``, ``u_btb``, ``u_ftq``, port
+     - 1
+     - -68.2 ps
+     - ``i_redirect`` through the FTQ and the BTB and back through the FTQ
+       to an output port of ``knp_ifu``
+
+Two changes followed from these paths, and no ``make synth`` has been run
+with them. The micro-op cache shows a hit of its C2 block as served whether
+or not a flush hits the block, because the I-cache drops a flushed block
+whatever the flag says, so the flush pointer no longer reaches the served
+flags. The BPU gives the FTQ the S1 block for the fetch bypass without the
+restart (``o_wr_fetch_valid``), because the FTQ withholds its fetch offer in
+a restart cycle from its own restart term, so the restart no longer runs
+through the BPU into the fetch offer.
+
+In the fourth run 1,099 endpoints failed, in five groups: the back-end
+redirect through the FTQ restart into the BPU's S2 rewrite and the micro-op
+cache C3 counts (20 endpoints, -312.7 ps), the I-cache wait queue (962,
+-280.8 ps) and the ITLB C2 registers (80, -273.0 ps), the micro-op cache
+line write alone (36, -267.9 ps), and the redirect through the FTQ and BTB
+back to an output port (1, -68.3 ps). The S2 rewrite has since been given to
+the micro-op cache without the restart (``o_s2_fetch_valid``).
 
 In the third run 6,071 endpoints fail, in six groups by the units that
 their worst path passes (``chain`` lines of ``make synth``). The arrival
@@ -222,7 +303,7 @@ enters each unit.
        of the micro-op cache arrays
 
 The two groups that start at ``i_redirect_valid`` were changed after the
-third run, and ``make synth`` of the whole design has not been run since. The
+third run, and the fifth run shows both meeting timing. The
 micro-op cache builder now decides each line write one cycle ahead and
 registers the decision with the chosen ways, so the flush reaches only that
 register and the array pins start at flops (Micro-op cache, Write timing).

@@ -339,12 +339,12 @@ ooo_cover = +min_ooo_episodes=$(1) +min_ooo_doubles=$(2) +min_ooo_same_entry=$(3
 	+min_ooo_gap3=$(6) +min_ooo_gap4=$(6) +min_history_restores=$(7)
 ARGS_top_random_ooo = $(ARGS_top_random) $(OOO) $(call ooo_cover,1000,200,300,800,800,200,2000)
 ARGS_top_random_vm_ooo = $(ARGS_top_random_vm) $(OOO) $(call ooo_cover,600,100,250,400,500,100,1500)
-ARGS_top_ras_nested_ooo := +ras_figure=ras_nested_ooo +min_ras_right=2000 +apb_final $(OOO) \
+ARGS_top_ras_nested_ooo := +ras_figure=ras_nested_ooo +min_ras_right=2000 +apb_final +ooo_pct=100 \
 	$(call ooo_cover,60,10,60,5,30,10,100)
 ARGS_top_ras_backend_ooo := +ras_figure=ras_backend_ooo +min_ras_right=1000 +min_mispredicts=300 \
 	+apb_final $(OOO) $(call ooo_cover,250,30,60,200,100,40,500)
 ARGS_top_indirect_ooo := +min_mispredicts=100 $(OOO) $(call ooo_cover,150,30,20,150,80,25,300)
-ARGS_top_sv39_ooo := +min_faults=12 +min_walks=2 $(OOO) $(call ooo_cover,20,4,20,0,10,2,10)
+ARGS_top_sv39_ooo := +min_faults=12 +min_walks=2 +ooo_pct=100 $(call ooo_cover,20,4,20,0,10,2,10)
 ARGS_top_uc_redirect_ooo := $(UC_COVER) +commit_delay_min=4 +commit_delay_max=8 +apb_final $(OOO) \
 	$(call ooo_cover,300,60,150,200,150,60,600)
 # the older redirect 1 to 4 cycles after a younger one in a younger entry, latency measured

@@ -103,9 +103,9 @@ its row, with seed 1. Limits are the specification's.
 | The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.234 and 4.295 | on not below off | `make test-top_stream_pf_fast` |
 | Demand misses of those passes, prefetch off and on | 2,500 and 2,556 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
-| Worst setup slack after synthesis, slow corner, 384 MHz | -566.7 ps | 0 ps | `make synth` |
-| Total negative slack after synthesis, slow corner | -826,964.9 ps | 0 ps | `make synth` |
-| Standard cells after synthesis, and macros | 698,751 and 345 | | `make synth` |
+| Worst setup slack after synthesis, slow corner, 384 MHz (revision before the last two timing changes) | -424.0 ps | 0 ps | `make synth` |
+| Total negative slack after synthesis, slow corner (the same revision) | -446,248.1 ps | 0 ps | `make synth` |
+| Standard cells after synthesis, and macros (the same revision) | 660,454 and 356 | | `make synth` |
 | Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
@@ -117,15 +117,20 @@ its row, with seed 1. Limits are the specification's.
 | `knp_perc` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_perc` |
 
 `make synth` keeps the module hierarchy, maps one module at a time with
-the speed script and times the netlist as a whole. On this revision it took
-66 minutes and 2.1 GB, and 6,071 endpoints fail. `doc/synthesis.rst` gives
-the failing paths grouped by the units they pass, the figures of each unit
-synthesized alone and the paths estimated across units.
+the speed script and times the netlist as a whole. On the revision before
+the last two timing changes (the served flags of the micro-op cache and the
+fetch bypass, both taken off the back-end redirect) it took 35 minutes and
+2.0 GB, and 3,159 endpoints fail, every one on a path from the back-end
+redirect port. `make synth` has not been run on this revision.
+`doc/synthesis.rst` gives the failing paths grouped by the units they pass,
+the figures of each unit synthesized alone and the paths estimated across
+units.
 
-`make gate-top` passes on the whole-design netlist of `make synth` of the
-present revision. Every control output is known after reset from unknown
-state in Icarus Verilog, and `top_smoke` matches Spike's trace in Verilator
-after Yosys has flattened the cells into the unit modules.
+`make gate-top` passed on the whole-design netlist of `make synth` of an
+earlier revision, before the S3 override was taken off the fetch offer. Every
+control output was known after reset from unknown state in Icarus Verilog,
+and `top_smoke` matched Spike's trace in Verilator after Yosys had flattened
+the cells into the unit modules. It has not been run on this revision.
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
 alone at its full size, from the configuration and SDC of `make synth`. Only
@@ -208,11 +213,11 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window |
+| Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window. A back end whose commit stalls for another reason, such as a load missing for 200 cycles, lets prediction fill all 32 entries, and a mispredict in the youngest block then waits for a commit before its target gets an entry. Training that drops and counts what its queue cannot take, with fetch leaving the last entry to a redirect's target, was built and measured 4 and 6 cycles in that case, but it moved perceptron state so that `top_perf` and `top_uc_redirect` met the S3 override of a block whose end moves earlier and missed their limits, so it is not in this revision |
 | Copy-40 accuracy below 0.99 at seeds 4 and 5 | `top_copy40` measures 0.992, 0.992 and 0.994 at seeds 1 to 3 and 0.986 at seeds 4 and 5 (7 wrong predictions of 500 after warm-up, where the limit allows 5). The revision before the registered micro-op cache line write gave 0.994, 0.990, 0.998, 0.996 and 0.994, so the fetch timing moves a few trainings against predictions. The copy branch shares no perceptron entry with another branch in tables 1 to 15. `make check` runs seed 1, which passes |
 | Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.681 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,400 of the 22,300 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
-| Whole design misses 384 MHz after synthesis | `make synth` gives -566.7 ps and -826,964.9 ps in total over 6,071 endpoints, after two rounds of timing changes (-2,123.8 ps before them, -1,099.2 ps after the first). Remaining groups: the S3 direction of the perceptron through the BPU's S2 valid, which the S3 override cancels in its own cycle, into the micro-op cache lookup and the I-cache wait queue (5,714 endpoints, -566.7 ps) and on into the ITLB C2 registers (149, -501.3 ps) and the micro-op cache C3 counts (18, -288.3 ps) or through the FTQ fetch offer into its arrays (150, -18.4 ps); `i_redirect_valid` through the FTQ flush into the micro-op cache line write to the way-7 arrays (36, -318.1 ps); `i_redirect_valid` through the FTQ and the BPU into the queue's output head (4, -57.3 ps). The last two groups were changed since (the micro-op cache decides its line write a cycle ahead, and the queue takes the redirect from the port and its final pointer from S3 before the restart gate), and `make synth` has not been run on the changed design |
+| Whole design misses 384 MHz after synthesis | After two rounds of restructuring (the S3 override off the fetch offer, then the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite given to the micro-op cache without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099 and then to -424.0 ps and -446,248.1 ps in total over 3,159, with the FTQ register files and the I-cache split in the same revision. Every remaining group starts at the back-end redirect port: `i_redirect` through the FTQ's flush pointer into the micro-op cache's served flags and the I-cache wait queue (3,012 endpoints, -424.0 ps), `i_redirect_valid` through the FTQ restart, the BPU's S1 write and the fetch bypass into the ITLB C2 registers (118, -337.1 ps) and the I-cache (28, -214.4 ps), and the redirect through the FTQ and BTB back to an output port (1, -68.2 ps). The first three were changed after that run (served flags shown without the flush, fetch bypass without the restart), and `make synth` has not been run on the changed design |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ above its cell budget | `make synth SYN_TOP=knp_ftq` gives 93,294 cells and 10,985 flops against a budget of 60,000 cells, after the commit-only fields moved into 11 register file macros (136,797 cells before). The flops left are read in the cycle of a redirect, a predecode override, fetch or an aligner or micro-op cache lookup: the global history checkpoints (4,096), the predictions (2,272), the RAS checkpoints (1,728), the starts (1,536) and the path histories (512) |
@@ -230,13 +235,12 @@ checks are listed in `dv/known_failures`.
 | `make pnr` not passed | `knp_regs`, `knp_dec` and `knp_ind` have been laid out to the end, and all three pass. `knp_perc`, with its macros on a grid, is routed with no DRC violation and fails setup on paths that cross it without a flop (-62.3 ps, `i_train` to `o_train_ready`) and hold at the fast corner on 67 macro write-data pins (-6.4 ps). `knp_itlb` met setup (0.1 ps) and hold after global routing, and each of its three runs into detailed routing was stopped in the router's first pass when the machine ran short of memory. `knp_align` had 8 router violations after the fifth pass and was stopped at the time limit during the sixth. `knp_ftq` was stopped at 100 minutes in clock tree synthesis, failing setup on paths that cross it without a flop (-209.7 ps after placement, `i_pd_redirect` to `o_pd_restart_start`) and hold on 16,792 endpoints after clock tree synthesis. `knp_bpu` was stopped at 75 minutes in detailed routing and fails only on paths that cross it without a flop (-573.9 ps after global routing). `knp_icache` and `knp_btb` were stopped in macro placement when the machine ran short of memory. `knp_uq` was stopped in synthesis, and `knp_uc` has not been started. Figures are in `doc/synthesis.rst` |
 | Unit layouts carry hold buffers of their own | The layouts were made with unit inputs timed against the clock at the port, while the clock tree of the unit reaches its flops 190 ps to 330 ps later, so every input that feeds a flop without logic got hold buffers (8,373 in `knp_itlb`). The SDC now places the partner flops on a virtual clock with 260 ps of source latency, so no input arrives before 390.2 ps. No layout has been run with it, so `syn/pnr_hold.tcl` still raises the repair's cap on new buffers |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
-| Netlist test checks at the ports only | `make gate-top` passes on the `knp_ifu` netlist of `make synth` of the present revision: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
+| Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measures 8, where two fill writes follow the held redirect, and no test counts fill writes in a row |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
 | Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures` |
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
-| Redirect after a fill of a squashed block's line | A line fill blocks the I-cache's fetch read in its cycle, and the joint fetch handshake then holds the micro-op cache lookup too. When a fill for a block that an override or redirect squashed lands in the cycle after a back-end redirect, the first micro-op comes one cycle late. On an earlier merge of the cut with the main line, `top_perf` measured 5 cycles on one of 218 micro-op cache hits at seed 1 for this reason. It measures 4 on this revision, but nothing prevents the case |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
