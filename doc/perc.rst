@@ -333,7 +333,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.992, 0.992, 0.994, 0.986, 0.986
+     - 0.992, 0.992, 0.990, 0.994, 0.992
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -356,11 +356,12 @@ Results
 
 The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
 large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
-the reset value of ``THETA`` (12). Seeds 4 and 5 miss the limit by two
-predictions each (7 wrong of 500). On the revision before the registered
-micro-op cache line write the same runs gave 0.994, 0.990, 0.998, 0.996
-and 0.994, so the change in fetch timing moved a few trainings against
-predictions. The specification asks the perceptron to
+the reset value of ``THETA`` (12). Seed 3 meets the limit with 5 wrong
+predictions of 500, the most it allows. The revision before the cut of a
+started block and the fetch taken during a fill write gave 0.986 at seeds 4
+and 5, and the revision before the registered micro-op cache line write gave
+0.994, 0.990, 0.998, 0.996 and 0.994, so each change in fetch timing moves a
+few trainings against predictions. The specification asks the perceptron to
 predict the large-footprint program's predictable branches better than the
 bimodal hint does, and it does not (see Known limits). The earlier row index
 (an address nibble of ``start[8:5]`` and a history nibble) measured 0.988

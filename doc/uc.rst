@@ -191,7 +191,10 @@ Pipeline
 A block taken at the fetch handshake in cycle *t* is decided in cycle *t* + 1.
 Its ``o_served`` bit is final from *t* + 1 until its FTQ index is taken again,
 and a served block is delivered unless a flush removes it. A block that a
-flush removes in cycle *t* + 1 is not served. A hit that cannot enter C3
+flush removes in cycle *t* + 1 is not served, but its ``o_served`` bit may be
+set in that cycle if the lines hit, because the flush pointer is kept off the
+flag to keep the back-end redirect out of the I-cache's wait queue. The
+I-cache drops a flushed block whatever the flag says. A hit that cannot enter C3
 waits in C2 with its decision, and ``o_fetch_ready`` stays low until it
 moves. Array read data is valid only in the cycle after a read, so in each
 cycle of the wait the arrays read the block's two rows again, and the chain

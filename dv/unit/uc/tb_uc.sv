@@ -896,8 +896,9 @@ module tb_uc;
     logic hit;
     int   idx;
     idx = int'(b.ptr[FTQ_IDX_W-1:0]);
-    hit = served[idx];
-    track[idx] = 1'b1;
+    // a block flushed in its decision cycle may show as served, and counts as a miss
+    hit = served[idx] && !flush_hits(flush, b.ptr);
+    track[idx] = !flush_hits(flush, b.ptr);
     track_value[idx] = hit;
     b.pred = (s2_valid && s2_ptr == b.ptr) ? s2_pred : ftq_pred[idx];
     b.out = align_block(b.space, b.start, b.ptr, b.pred);

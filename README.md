@@ -88,7 +88,7 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, first block's end moved earlier at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 (seed 1 measured again after the S3 cut) | 0.992, 0.992, 0.994, 0.986, 0.986 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.992, 0.992, 0.990, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
 | 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.681 | above the bimodal hint | `make test-top_large` |
 | The same with the bimodal hint alone (`PERC_EN` clear) | 0.703 | | `make test-top_large_bim` |
@@ -214,7 +214,7 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window. A back end whose commit stalls for another reason, such as a load missing for 200 cycles, lets prediction fill all 32 entries, and a mispredict in the youngest block then waits for a commit before its target gets an entry. Training that drops and counts what its queue cannot take, with fetch leaving the last entry to a redirect's target, was built and measured 4 and 6 cycles in that case, but it moved perceptron state so that `top_perf` and `top_uc_redirect` met the S3 override of a block whose end moves earlier and missed their limits, so it is not in this revision |
-| Copy-40 accuracy below 0.99 at seeds 4 and 5 | `top_copy40` measures 0.992, 0.992 and 0.994 at seeds 1 to 3 and 0.986 at seeds 4 and 5 (7 wrong predictions of 500 after warm-up, where the limit allows 5). The revision before the registered micro-op cache line write gave 0.994, 0.990, 0.998, 0.996 and 0.994, so the fetch timing moves a few trainings against predictions. The copy branch shares no perceptron entry with another branch in tables 1 to 15. `make check` runs seed 1, which passes |
+| Copy-40 accuracy at the limit at seed 3 | `top_copy40` measures 0.992, 0.992, 0.990, 0.994 and 0.992 at seeds 1 to 5, so seed 3 meets the limit with 5 wrong predictions of 500 after warm-up, the most it allows. The figures have moved by a few predictions with each change of fetch timing (0.986 at seeds 4 and 5 on the revision before the S3 cut and the fill-write fetch), so a later timing change can put a seed below the limit. `make check` runs seed 1 |
 | Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.681 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,400 of the 22,300 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After two rounds of restructuring (the S3 override off the fetch offer, then the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite given to the micro-op cache without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099 and then to -424.0 ps and -446,248.1 ps in total over 3,159, with the FTQ register files and the I-cache split in the same revision. Every remaining group starts at the back-end redirect port: `i_redirect` through the FTQ's flush pointer into the micro-op cache's served flags and the I-cache wait queue (3,012 endpoints, -424.0 ps), `i_redirect_valid` through the FTQ restart, the BPU's S1 write and the fetch bypass into the ITLB C2 registers (118, -337.1 ps) and the I-cache (28, -214.4 ps), and the redirect through the FTQ and BTB back to an output port (1, -68.2 ps). The first three were changed after that run (served flags shown without the flush, fetch bypass without the restart), and `make synth` has not been run on the changed design |
