@@ -102,6 +102,11 @@ mispredict, and the rules are given with the register map.
 Commit-side files
 -----------------
 
+The commit-side files are placed in a module of their own, ``knp_ftq_meta``,
+together with their write registers, the read at the next commit index, the
+forwards and the assembly of the commit record. ``knp_ftq`` instantiates it
+once and keeps the pointers, the flop fields and the training requests.
+
 Each stage that writes commit-only fields has register files of its own, so
 that no file takes more than one write in a cycle. In an L0 chain S1, S2 and
 S3 write three different blocks in the same cycle. Every file has 32 words

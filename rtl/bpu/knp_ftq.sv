@@ -140,153 +140,100 @@ module knp_ftq
 
   typedef logic [FTQ_IDX_W-1:0] idx_t;
 
-  // fields read only at commit, one register file per writing stage
-  typedef struct packed {
-    knp_vaddr_t     start;
-    knp_perc_idxs_t perc_idx;
-  } s1_rec_t;
-
-  typedef struct packed {
-    knp_btb_meta_t meta;
-    knp_ind_meta_t ind_meta;
-  } s2_rec_t;
-
-  typedef knp_perc_sum_t [PERC_BANKS-1:0] sums_t;
-
-  // writer of the prediction file
-  typedef enum logic [1:0] {
-    PRED_FROM_S1,
-    PRED_FROM_S3,
-    PRED_FROM_PD,
-    PRED_FROM_REDIRECT
-  } pred_from_e;
-
   // a smaller queue keeps the package pointer, which must hold the index and two wrap bits
   if (FTQ_IDX_W > knp_pkg::FTQ_IDX_W || FTQ_IDX_W + 2 > FTQ_PTR_W) begin : g_depth_check
     $error("knp_ftq: FTQ_DEPTH does not fit knp_ftq_ptr_t");
   end
 
   // entry storage
-  knp_vaddr_t                     start_r          [FTQ_DEPTH];
-  logic           [FTQ_DEPTH-1:0] bad_r;
-  knp_pred_t                      pred_r           [FTQ_DEPTH];
-  knp_dir_src_e   [          1:0] src_r            [FTQ_DEPTH];
-  logic           [  GHIST_W-1:0] ghist_r          [FTQ_DEPTH];
-  logic           [  PHIST_W-1:0] phist_r          [FTQ_DEPTH];
-  logic           [FTQ_DEPTH-1:0] perc_valid_r;
-  knp_ras_ckpt_t                  ras_ckpt_r       [FTQ_DEPTH];
-  logic           [FTQ_DEPTH-1:0] ind_wrong_r;
-  logic           [FTQ_DEPTH-1:0] ind_wrong_nxt;
-  logic           [FTQ_DEPTH-1:0] ckpt_seen_r;
-  logic           [FTQ_DEPTH-1:0] written_r;
-  logic           [FTQ_DEPTH-1:0] final_r;
-  logic           [FTQ_DEPTH-1:0] fetched_r;
+  knp_vaddr_t                      start_r         [FTQ_DEPTH];
+  logic           [ FTQ_DEPTH-1:0] bad_r;
+  knp_pred_t                       pred_r          [FTQ_DEPTH];
+  knp_dir_src_e   [           1:0] src_r           [FTQ_DEPTH];
+  logic           [   GHIST_W-1:0] ghist_r         [FTQ_DEPTH];
+  logic           [   PHIST_W-1:0] phist_r         [FTQ_DEPTH];
+  logic           [ FTQ_DEPTH-1:0] perc_valid_r;
+  knp_ras_ckpt_t                   ras_ckpt_r      [FTQ_DEPTH];
+  logic           [ FTQ_DEPTH-1:0] ind_wrong_r;
+  logic           [ FTQ_DEPTH-1:0] ind_wrong_nxt;
+  logic           [ FTQ_DEPTH-1:0] ckpt_seen_r;
+  logic           [ FTQ_DEPTH-1:0] written_r;
+  logic           [ FTQ_DEPTH-1:0] final_r;
+  logic           [ FTQ_DEPTH-1:0] fetched_r;
 
   // pointers
-  knp_ftq_ptr_t                   wr_ptr_r;
-  knp_ftq_ptr_t                   fetch_ptr_r;
-  knp_ftq_ptr_t                   commit_ptr_r;
-  knp_ftq_ptr_t                   final_ptr_r;
-  knp_ftq_ptr_t                   wr_ptr_nxt;
-  knp_ftq_ptr_t                   fetch_ptr_nxt;
-  knp_ftq_ptr_t                   commit_ptr_nxt;
-  knp_ftq_ptr_t                   final_ptr_nxt;
-  knp_ftq_ptr_t                   queue_final_nxt;
-  logic                           pd_live;
+  knp_ftq_ptr_t                    wr_ptr_r;
+  knp_ftq_ptr_t                    fetch_ptr_r;
+  knp_ftq_ptr_t                    commit_ptr_r;
+  knp_ftq_ptr_t                    final_ptr_r;
+  knp_ftq_ptr_t                    wr_ptr_nxt;
+  knp_ftq_ptr_t                    fetch_ptr_nxt;
+  knp_ftq_ptr_t                    commit_ptr_nxt;
+  knp_ftq_ptr_t                    final_ptr_nxt;
+  knp_ftq_ptr_t                    queue_final_nxt;
+  logic                            pd_live;
 
-  knp_ftq_ptr_t                   redirect_ptr;
-  idx_t                           redirect_idx;
-  knp_pred_t                      redirect_old;
-  knp_pred_t                      redirect_pred;
-  logic           [          1:0] redirect_kept;
-  knp_dir_src_e   [          1:0] redirect_src;
-  logic                           pd_valid;
-  knp_ftq_ptr_t                   pd_ptr;
-  idx_t                           pd_idx;
-  idx_t                           commit_last_idx;
-  logic                           room_redirect;
-  logic                           room_pd;
-  logic                           room_seq;
-  logic                           restart_any;
-  knp_ftq_ptr_t                   restart_ptr;
-  idx_t                           restart_idx;
-  logic                           s3_cut;
-  logic                           s3_started;
-  logic                           s3_refetch;
-  logic                           s3_trim;
-  logic                           trim_valid_r;
-  knp_ftq_ptr_t                   trim_ptr_r;
-  logic                           wr_take;
-  idx_t                           s3_idx;
-  logic                           cut_any;
-  knp_flush_t                     squash_nxt;
-  knp_flush_t                     squash_r;
-  knp_ftq_ptr_t                   cut_ptr;
-  idx_t                           cut_idx;
-  logic                           btb_train_ok;
-  logic           [   HOLD_W-1:0] hold_age_r;
-  knp_ftq_ptr_t                   predict_limit;
-  logic                           perc_train_ok;
-  logic                           ind_train_ok;
-  logic                           target_ok;
-  logic                           ind_need;
-  logic                           ind_pend_r;
-  knp_ind_train_t                 ind_req_r;
-  knp_ind_meta_t                  commit_ind_meta;
+  knp_ftq_ptr_t                    redirect_ptr;
+  idx_t                            redirect_idx;
+  knp_pred_t                       redirect_old;
+  knp_pred_t                       redirect_pred;
+  logic           [           1:0] redirect_kept;
+  knp_dir_src_e   [           1:0] redirect_src;
+  logic                            pd_valid;
+  knp_ftq_ptr_t                    pd_ptr;
+  idx_t                            pd_idx;
+  idx_t                            commit_last_idx;
+  logic                            room_redirect;
+  logic                            room_pd;
+  logic                            room_seq;
+  logic                            restart_any;
+  knp_ftq_ptr_t                    restart_ptr;
+  idx_t                            restart_idx;
+  logic                            s3_cut;
+  logic                            s3_started;
+  logic                            s3_refetch;
+  logic                            s3_trim;
+  logic                            trim_valid_r;
+  knp_ftq_ptr_t                    trim_ptr_r;
+  logic                            wr_take;
+  idx_t                            s3_idx;
+  logic                            cut_any;
+  knp_flush_t                      squash_nxt;
+  knp_flush_t                      squash_r;
+  knp_ftq_ptr_t                    cut_ptr;
+  idx_t                            cut_idx;
+  logic                            btb_train_ok;
+  logic           [    HOLD_W-1:0] hold_age_r;
+  knp_ftq_ptr_t                    predict_limit;
+  logic                            perc_train_ok;
+  logic                            ind_train_ok;
+  logic                            target_ok;
+  logic                            ind_need;
+  logic                            ind_pend_r;
+  knp_ind_train_t                  ind_req_r;
+  knp_ind_meta_t                   commit_ind_meta;
   // the way, counters and straddle bit are for the btb
   /* verilator lint_off UNUSEDSIGNAL */
-  knp_btb_meta_t                  commit_meta;
+  knp_btb_meta_t                   commit_meta;
   /* verilator lint_on UNUSEDSIGNAL */
-  knp_vaddr_t                     commit_start;
+  knp_vaddr_t                      commit_start;
+  knp_perc_idxs_t                  commit_perc_idx;
+  knp_pred_t                       commit_pred;
+  knp_perc_sum_t  [PERC_BANKS-1:0] commit_sums;
+  knp_pred_t                       check_pred;
 
-  // commit-side register files
-  idx_t                           rf_rd_idx;
-  s1_rec_t                        s1_wr_rec;
-  s1_rec_t                        commit_s1;
-  s2_rec_t                        s2_wr_rec;
-  s2_rec_t                        commit_s2;
-  logic                           sums_wr_r;
-  idx_t                           sums_wr_idx_r;
-  sums_t                          sums_wr_data_r;
-  sums_t                          sums_rd;
-  sums_t                          sums_fwd_r;
-  logic                           sums_fwd_valid_r;
-  sums_t                          commit_sums;
-  logic                           pred_wr;
-  pred_from_e                     pred_from;
-  logic                           pred_wr_r;
-  pred_from_e                     pred_from_r;
-  knp_pred_t                      wr_pred_r;
-  knp_pred_t                      s3_pred_r;
-  knp_pred_t                      pd_pred_r;
-  knp_pred_t                      redirect_pred_r;
-  idx_t                           wr_idx_r;
-  idx_t                           s3_idx_r;
-  idx_t                           pd_idx_r;
-  idx_t                           redirect_idx_r;
-  idx_t                           pred_late_idx;
-  knp_pred_t                      pred_late_data;
-  logic                           s2_wr_r;
-  idx_t                           s2_idx_r;
-  knp_pred_t                      pred_rd;
-  knp_pred_t                      pred_s2_rd;
-  knp_pred_t                      pred_fwd_r;
-  logic                           pred_fwd_valid_r;
-  logic           [FTQ_DEPTH-1:0] pred_s2_newer_r;
-  knp_pred_t                      commit_pred;
-
-  logic                           bypass;
-  logic                           fetch_fire;
-  idx_t                           fetch_idx;
-  idx_t                           wr_idx;
-  idx_t                           commit_idx;
-  logic                           commit_fire;
-  logic                           paged;
-  logic           [FTQ_DEPTH-1:0] drop;
-  logic           [FTQ_DEPTH-1:0] written_nxt;
-  logic           [FTQ_DEPTH-1:0] final_nxt;
-  logic           [FTQ_DEPTH-1:0] fetched_nxt;
-  knp_ftq_ptr_t                   occupancy_nxt;
+  logic                            bypass;
+  logic                            fetch_fire;
+  idx_t                            fetch_idx;
+  idx_t                            wr_idx;
+  idx_t                            commit_idx;
+  logic                            commit_fire;
+  logic                            paged;
+  logic           [ FTQ_DEPTH-1:0] drop;
+  logic           [ FTQ_DEPTH-1:0] written_nxt;
+  logic           [ FTQ_DEPTH-1:0] final_nxt;
+  logic           [ FTQ_DEPTH-1:0] fetched_nxt;
+  knp_ftq_ptr_t                    occupancy_nxt;
 
   assign wr_idx = wr_ptr_r[FTQ_IDX_W-1:0];
   assign fetch_idx = fetch_ptr_r[FTQ_IDX_W-1:0];
@@ -482,13 +429,11 @@ module knp_ftq
       ind_train_ok;
   assign o_perc_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && btb_train_ok &&
       ind_train_ok && perc_valid_r[commit_idx];
-  assign commit_meta = commit_s2.meta;
-  assign commit_start = commit_s1.start;
 
   // the branches of the l1 slots that executed, as the bimodal counters see them
   always_comb begin
     o_perc_train.meta.valid = perc_valid_r[commit_idx];
-    o_perc_train.meta.idx   = commit_s1.perc_idx;
+    o_perc_train.meta.idx   = commit_perc_idx;
     o_perc_train.meta.sums  = commit_sums;
     for (int s = 0; s < PERC_BANKS; s++) begin
       o_perc_train.exec[s] = commit_meta.hit && commit_meta.slot_valid[s] &&
@@ -519,7 +464,6 @@ module knp_ftq
 
   // indirect training: a committed indirect jump or call that the table missed or that was
   // redirected as a mispredict
-  assign commit_ind_meta = commit_s2.ind_meta;
   assign ind_need = !i_commit.empty && i_commit.taken && (i_commit.cfi == CFI_JUMP_IND ||
                                                            i_commit.cfi == CFI_CALL_IND) &&
       (!commit_ind_meta.hit || ind_wrong_r[commit_idx]);
@@ -557,185 +501,54 @@ module knp_ftq
   assign o_ind_train_valid = ind_pend_r;
   assign o_ind_train = ind_req_r;
 
-  // Commit-side files are read every cycle at the next commit index. An entry written in S1 or S2
-  // cannot commit in the next cycle, because it is final no earlier than its S3, so only the sums
-  // and the late prediction writes need forwarding.
-  assign rf_rd_idx = commit_ptr_nxt[FTQ_IDX_W-1:0];
-
-  // s1: block start and perceptron indexes
-  assign s1_wr_rec.start = i_wr_start;
-  assign s1_wr_rec.perc_idx = i_wr_perc_idx;
-
-  knp_rf_1r1w #(
-      .DEPTH(FTQ_DEPTH),
-      .WIDTH($bits(s1_rec_t))
-  ) u_s1_rf (
-      .i_clk    (i_clk),
-      .i_rd_en  (1'b1),
-      .i_rd_addr(rf_rd_idx),
-      .o_rd_data(commit_s1),
-      .i_wr_en  (i_wr_valid),
-      .i_wr_addr(wr_idx),
-      .i_wr_data(s1_wr_rec)
+  // commit-only fields
+  knp_ftq_meta #(
+      .FTQ_DEPTH(FTQ_DEPTH)
+  ) u_meta (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rd_idx          (commit_ptr_nxt[FTQ_IDX_W-1:0]),
+      .i_commit_idx      (commit_idx),
+      .o_commit_start    (commit_start),
+      .o_commit_perc_idx (commit_perc_idx),
+      .o_commit_meta     (commit_meta),
+      .o_commit_ind_meta (commit_ind_meta),
+      .o_commit_pred     (commit_pred),
+      .o_commit_sums     (commit_sums),
+      .i_wr_valid        (i_wr_valid),
+      .i_wr_idx          (wr_idx),
+      .i_wr_start        (i_wr_start),
+      .i_wr_perc_idx     (i_wr_perc_idx),
+      .i_wr_pred         (i_wr_pred),
+      .i_s2_valid        (i_s2_valid),
+      .i_s2_live         (i_s2_live),
+      .i_s2_idx          (i_s2_ptr[FTQ_IDX_W-1:0]),
+      .i_s2_meta         (i_s2_meta),
+      .i_s2_ind_meta     (i_s2_ind_meta),
+      .i_s2_pred         (i_s2_pred),
+      .i_s3_valid        (i_s3_valid),
+      .i_s3_cut          (s3_cut),
+      .i_s3_idx          (s3_idx),
+      .i_s3_sum          (i_s3_sum),
+      .i_s3_pred         (i_s3_pred),
+      .i_pd_valid        (pd_valid),
+      .i_pd_idx          (pd_idx),
+      .i_pd_pred         (i_pd_redirect.pred),
+      .i_redirect_valid  (i_redirect_valid),
+      .i_redirect_idx    (redirect_idx),
+      .i_redirect_pred   (redirect_pred),
+      .i_commit_valid    (i_commit_valid),
+      .i_check_pred      (check_pred),
+      .i_check_sums_valid(perc_valid_r[commit_idx])
   );
 
-  // s2: l1 and indirect metadata, the l1 part zero when s2 left the entry unchanged
-  assign s2_wr_rec.meta = i_s2_valid ? i_s2_meta : '0;
-  assign s2_wr_rec.ind_meta = i_s2_ind_meta;
-
-  knp_rf_1r1w #(
-      .DEPTH(FTQ_DEPTH),
-      .WIDTH($bits(s2_rec_t))
-  ) u_s2_rf (
-      .i_clk    (i_clk),
-      .i_rd_en  (1'b1),
-      .i_rd_addr(rf_rd_idx),
-      .o_rd_data(commit_s2),
-      .i_wr_en  (i_s2_live),
-      .i_wr_addr(i_s2_ptr[FTQ_IDX_W-1:0]),
-      .i_wr_data(s2_wr_rec)
-  );
-
-  // s3: sums, written a cycle late from a register to keep the adder tree off the macro pins
-  knp_rf_1r1w #(
-      .DEPTH(FTQ_DEPTH),
-      .WIDTH($bits(sums_t))
-  ) u_s3_rf (
-      .i_clk    (i_clk),
-      .i_rd_en  (1'b1),
-      .i_rd_addr(rf_rd_idx),
-      .o_rd_data(sums_rd),
-      .i_wr_en  (sums_wr_r),
-      .i_wr_addr(sums_wr_idx_r),
-      .i_wr_data(sums_wr_data_r)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sums_wr_r <= 1'b0;
-      sums_fwd_valid_r <= 1'b0;
-    end else begin
-      sums_wr_r <= i_s3_valid;
-      sums_fwd_valid_r <= sums_wr_r && (sums_wr_idx_r == rf_rd_idx);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_s3_valid) begin
-      sums_wr_idx_r  <= s3_idx;
-      sums_wr_data_r <= i_s3_sum;
-    end
-    if (sums_wr_r) sums_fwd_r <= sums_wr_data_r;
-  end
-
-  // Prediction at commit. S2 has a file of its own, because it writes in the cycle of an S1 write.
-  // Every other write goes to the first file a cycle late. An S1 write under an S3 override is of
-  // a dropped block and gives way. Each source is registered without a
-  // select, and only the choice of the source waits for the predecode and redirect valids, which
-  // keeps those paths off the wide write mux and the macro pins. A flag per entry tells which file
-  // holds the newer prediction. It follows both files a cycle late, as the first file does.
-  always_comb begin
-    pred_wr = i_redirect_valid || pd_valid || s3_cut || i_wr_valid;
-    if (i_redirect_valid) pred_from = PRED_FROM_REDIRECT;
-    else if (pd_valid) pred_from = PRED_FROM_PD;
-    else if (s3_cut) pred_from = PRED_FROM_S3;
-    else pred_from = PRED_FROM_S1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    wr_pred_r <= i_wr_pred;
-    wr_idx_r <= wr_idx;
-    s3_pred_r <= i_s3_pred;
-    s3_idx_r <= s3_idx;
-    pd_pred_r <= i_pd_redirect.pred;
-    pd_idx_r <= pd_idx;
-    redirect_pred_r <= redirect_pred;
-    redirect_idx_r <= redirect_idx;
-    s2_idx_r <= i_s2_ptr[FTQ_IDX_W-1:0];
-  end
-
-  always_comb begin
-    unique case (pred_from_r)
-      PRED_FROM_REDIRECT: begin
-        pred_late_idx  = redirect_idx_r;
-        pred_late_data = redirect_pred_r;
-      end
-      PRED_FROM_PD: begin
-        pred_late_idx  = pd_idx_r;
-        pred_late_data = pd_pred_r;
-      end
-      PRED_FROM_S3: begin
-        pred_late_idx  = s3_idx_r;
-        pred_late_data = s3_pred_r;
-      end
-      default: begin
-        pred_late_idx  = wr_idx_r;
-        pred_late_data = wr_pred_r;
-      end
-    endcase
-  end
-
-  knp_rf_1r1w #(
-      .DEPTH(FTQ_DEPTH),
-      .WIDTH($bits(knp_pred_t))
-  ) u_pred_rf (
-      .i_clk    (i_clk),
-      .i_rd_en  (1'b1),
-      .i_rd_addr(rf_rd_idx),
-      .o_rd_data(pred_rd),
-      .i_wr_en  (pred_wr_r),
-      .i_wr_addr(pred_late_idx),
-      .i_wr_data(pred_late_data)
-  );
-
-  knp_rf_1r1w #(
-      .DEPTH(FTQ_DEPTH),
-      .WIDTH($bits(knp_pred_t))
-  ) u_pred_s2_rf (
-      .i_clk    (i_clk),
-      .i_rd_en  (1'b1),
-      .i_rd_addr(rf_rd_idx),
-      .o_rd_data(pred_s2_rd),
-      .i_wr_en  (i_s2_valid),
-      .i_wr_addr(i_s2_ptr[FTQ_IDX_W-1:0]),
-      .i_wr_data(i_s2_pred)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pred_wr_r <= 1'b0;
-      pred_from_r <= PRED_FROM_S1;
-      s2_wr_r <= 1'b0;
-      pred_fwd_valid_r <= 1'b0;
-      pred_s2_newer_r <= '0;
-    end else begin
-      pred_wr_r <= pred_wr;
-      pred_from_r <= pred_from;
-      s2_wr_r <= i_s2_valid;
-      pred_fwd_valid_r <= pred_wr_r && (pred_late_idx == rf_rd_idx);
-      if (pred_wr_r) pred_s2_newer_r[pred_late_idx] <= 1'b0;
-      if (s2_wr_r) pred_s2_newer_r[s2_idx_r] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pred_wr_r) pred_fwd_r <= pred_late_data;
-  end
-
-  // the flag lags a cycle, but an s2 rewrite never commits in the next cycle
-  always_comb begin
-    if (pred_wr_r && pred_late_idx == commit_idx) commit_pred = pred_late_data;
-    else if (pred_s2_newer_r[commit_idx]) commit_pred = pred_s2_rd;
-    else if (pred_fwd_valid_r) commit_pred = pred_fwd_r;
-    else commit_pred = pred_rd;
-  end
-
-  // sums written in the cycle of the read, or still in the write register
-  always_comb begin
-    if (sums_wr_r && sums_wr_idx_r == commit_idx) commit_sums = sums_wr_data_r;
-    else if (sums_fwd_valid_r) commit_sums = sums_fwd_r;
-    else commit_sums = sums_rd;
-  end
+  // The flop prediction at the commit index feeds only the commit record check. It is tied off
+  // in synthesis, which keeps the hierarchy and would otherwise build a read mux for it.
+`ifdef SYNTHESIS
+  assign check_pred = '0;
+`else
+  assign check_pred = pred_r[commit_idx];
+`endif
 
   // pointers
   always_comb begin
@@ -1047,53 +860,6 @@ module knp_ftq
   a_commit_s2_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit_valid |-> ckpt_seen_r[commit_idx]);
-
-`ifndef SYNTHESIS
-  // an s1 or s2 write to the entry read ahead
-  logic s1_meet_r;
-  logic s2_meet_r;
-
-  always_ff @(posedge i_clk) begin
-    s1_meet_r <= i_wr_valid && (wr_idx == rf_rd_idx);
-    s2_meet_r <= (i_s2_live || i_s2_valid) && (i_s2_ptr[FTQ_IDX_W-1:0] == rf_rd_idx);
-  end
-
-  a_commit_after_s2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid |-> !s1_meet_r && !s2_meet_r);
-
-  c_sums_in_register :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid && sums_wr_r && (sums_wr_idx_r == commit_idx));
-
-  c_sums_forwarded :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && sums_fwd_valid_r);
-
-  c_pred_in_register :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid && pred_wr_r && (pred_late_idx == commit_idx));
-
-  c_pred_forwarded :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && pred_fwd_valid_r);
-
-  // the commit-side fields as flops would hold them
-  s1_rec_t s1_check_r  [FTQ_DEPTH];
-  s2_rec_t s2_check_r  [FTQ_DEPTH];
-  sums_t   sums_check_r[FTQ_DEPTH];
-
-  always_ff @(posedge i_clk) begin
-    if (i_wr_valid) s1_check_r[wr_idx] <= s1_wr_rec;
-    if (i_s2_live) s2_check_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= s2_wr_rec;
-    if (i_s3_valid) sums_check_r[s3_idx] <= i_s3_sum;
-  end
-
-  a_commit_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid |-> ((commit_pred == pred_r[commit_idx]) &&
-                          (commit_s1 == s1_check_r[commit_idx]) &&
-                          (commit_s2 == s2_check_r[commit_idx]) &&
-                          (!perc_valid_r[commit_idx] || commit_sums == sums_check_r[commit_idx])));
-`endif
 
 `endif
 

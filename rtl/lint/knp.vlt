@@ -15,3 +15,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*.sv"
 // proof can build a small queue from the same source
 lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq.sv" -match "*'FTQ_DEPTH'*"
 lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq.sv" -match "*'FTQ_IDX_W'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_meta.sv" -match "*'FTQ_DEPTH'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_meta.sv" -match "*'FTQ_IDX_W'*"
