@@ -52,7 +52,7 @@ s_entry:
   addi s1, s1, -1
   bnez s1, 1b
 
-  li s1, 2
+  li s1, 3
 2:
   li t0, SATP_SV39_AS1
   csrw satp, t0
