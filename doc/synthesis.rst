@@ -90,8 +90,9 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in five
-runs, each beside other jobs on an 8-core machine. The fifth run is of the
+printed by ``make synth`` with the settings of ``syn/config.mk`` in six
+runs, each beside other jobs on an 8-core machine. The sixth run is of the
+revision that this text describes. The fifth run is of the
 revision with the S3 override off the fetch offer, the S2 rewrite that the
 micro-op cache takes without the restart, the FTQ register files, the split
 I-cache, the registered line write of the micro-op cache and the queue flush
@@ -100,14 +101,13 @@ override off the fetch offer alone. The third run is of the revision before
 both, the second of the revision before the registered hit operands and the
 line register of the micro-op cache (Units alone), and the first of the
 revision before those changes, the queue flush change and the first
-micro-op cache timing changes. The revision that this text describes has
-the changes listed under Worst paths after the fifth run, and ``make synth``
-has not been run on it.
+micro-op cache timing changes.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - Sixth run
      - Fifth run
      - Fourth run
      - Third run
@@ -116,6 +116,7 @@ has not been run on it.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - -156.7 ps
      - -424.0 ps
      - -312.7 ps
      - -566.7 ps
@@ -124,6 +125,7 @@ has not been run on it.
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - -66,213.5 ps
      - -446,248.1 ps
      - -129,193.6 ps
      - -826,964.9 ps
@@ -132,6 +134,7 @@ has not been run on it.
      - 0 ps
      - ``make synth``
    * - Failing endpoints
+     - 2,065
      - 3,159
      - 1,099
      - 6,071
@@ -140,6 +143,7 @@ has not been run on it.
      - 0
      - ``make synth``
    * - Standard cells
+     - 666,454
      - 660,454
      - 698,146
      - 698,751
@@ -148,6 +152,7 @@ has not been run on it.
      -
      - ``make synth``
    * - Flops
+     - 77,726
      - 77,505
      - 83,263
      - 83,263
@@ -157,6 +162,7 @@ has not been run on it.
      - ``make synth``
    * - Macros
      - 356
+     - 356
      - 345
      - 345
      - 345
@@ -165,6 +171,7 @@ has not been run on it.
      - ``make synth``
    * - Macro bits
      - 2,012,992
+     - 2,012,992
      - 1,996,800
      - 1,996,800
      - 1,996,800
@@ -172,6 +179,7 @@ has not been run on it.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 173,021.6 um2
      - 172,329.3 um2
      - 176,016.5 um2
      - 176,740.1 um2
@@ -180,6 +188,7 @@ has not been run on it.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 43 minutes, 2.0 GB
      - 35 minutes, 2.0 GB
      - 44 minutes, 2.1 GB
      - 66 minutes, 2.1 GB
@@ -200,6 +209,39 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the sixth run 2,065 endpoints fail, in four groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing endpoints
+     - Worst slack
+     - Worst path
+   * - port, ``u_ftq``, ``u_uc``, ``u_icache``, ``u_itlb``
+     - 51
+     - -156.7 ps
+     - ``i_redirect`` through the FTQ into the micro-op cache's fetch
+       handshake and the I-cache request, ending in the ITLB C2 registers
+       (``u_itlb.c2_multi_r``)
+   * - ``u_btb``, ``u_bpu``, ``u_uc``, ``u_icache``
+     - 320
+     - -124.3 ps
+     - The L1 BTB's registered PC through the BPU's S2 prediction, which the
+       micro-op cache takes for the block in its C2, into the hit decision
+       and the I-cache wait queue (``u_icache.u_queue.queue_r``)
+   * - port, ``u_ftq``, ``u_uc``, ``u_icache``
+     - 14
+     - -70.5 ps
+     - ``i_redirect`` through the FTQ and the micro-op cache into the
+       I-cache's own registers
+   * - ``u_uc``, ``u_ftq``, ``u_bpu``, ``u_btb``
+     - 1,680
+     - -16.1 ps
+     - The micro-op cache's C3 override (``u_uc.c3_ptr_r``) through the FTQ's
+       predecode restart and the BPU's next-PC mux into the row select of the
+       L1 BTB macros
 
 In the fifth run 3,159 endpoints fail, in four groups. None of them starts
 at the perceptron any more, and the micro-op cache line write and the
@@ -238,8 +280,7 @@ the SDC places at 781.2 ps.
      - ``i_redirect`` through the FTQ and the BTB and back through the FTQ
        to an output port of ``knp_ifu``
 
-Two changes followed from these paths, and no ``make synth`` has been run
-with them. The micro-op cache shows a hit of its C2 block as served whether
+Two changes followed from these paths, and the sixth run includes them. The micro-op cache shows a hit of its C2 block as served whether
 or not a flush hits the block, because the I-cache drops a flushed block
 whatever the flag says, so the flush pointer no longer reaches the served
 flags. The BPU gives the FTQ the S1 block for the fetch bypass without the

@@ -103,9 +103,9 @@ its row, with seed 1. Limits are the specification's.
 | The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.234 and 4.295 | on not below off | `make test-top_stream_pf_fast` |
 | Demand misses of those passes, prefetch off and on | 2,500 and 2,556 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
-| Worst setup slack after synthesis, slow corner, 384 MHz (revision before the last two timing changes) | -424.0 ps | 0 ps | `make synth` |
-| Total negative slack after synthesis, slow corner (the same revision) | -446,248.1 ps | 0 ps | `make synth` |
-| Standard cells after synthesis, and macros (the same revision) | 660,454 and 356 | | `make synth` |
+| Worst setup slack after synthesis, slow corner, 384 MHz | -156.7 ps | 0 ps | `make synth` |
+| Total negative slack after synthesis, slow corner | -66,213.5 ps | 0 ps | `make synth` |
+| Standard cells after synthesis, and macros | 666,454 and 356 | | `make synth` |
 | Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
@@ -117,11 +117,8 @@ its row, with seed 1. Limits are the specification's.
 | `knp_perc` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_perc` |
 
 `make synth` keeps the module hierarchy, maps one module at a time with
-the speed script and times the netlist as a whole. On the revision before
-the last two timing changes (the served flags of the micro-op cache and the
-fetch bypass, both taken off the back-end redirect) it took 35 minutes and
-2.0 GB, and 3,159 endpoints fail, every one on a path from the back-end
-redirect port. `make synth` has not been run on this revision.
+the speed script and times the netlist as a whole. On this revision it took
+43 minutes and 2.0 GB beside other runs, and 2,065 endpoints fail.
 `doc/synthesis.rst` gives the failing paths grouped by the units they pass,
 the figures of each unit synthesized alone and the paths estimated across
 units.
@@ -217,7 +214,7 @@ checks are listed in `dv/known_failures`.
 | Copy-40 accuracy at the limit at seed 3 | `top_copy40` measures 0.992, 0.992, 0.990, 0.994 and 0.992 at seeds 1 to 5, so seed 3 meets the limit with 5 wrong predictions of 500 after warm-up, the most it allows. The figures have moved by a few predictions with each change of fetch timing (0.986 at seeds 4 and 5 on the revision before the S3 cut and the fill-write fetch), so a later timing change can put a seed below the limit. `make check` runs seed 1 |
 | Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.681 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,400 of the 22,300 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
-| Whole design misses 384 MHz after synthesis | After two rounds of restructuring (the S3 override off the fetch offer, then the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite given to the micro-op cache without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099 and then to -424.0 ps and -446,248.1 ps in total over 3,159, with the FTQ register files and the I-cache split in the same revision. Every remaining group starts at the back-end redirect port: `i_redirect` through the FTQ's flush pointer into the micro-op cache's served flags and the I-cache wait queue (3,012 endpoints, -424.0 ps), `i_redirect_valid` through the FTQ restart, the BPU's S1 write and the fetch bypass into the ITLB C2 registers (118, -337.1 ps) and the I-cache (28, -214.4 ps), and the redirect through the FTQ and BTB back to an output port (1, -68.2 ps). The first three were changed after that run (served flags shown without the flush, fetch bypass without the restart), and `make synth` has not been run on the changed design |
+| Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ above its cell budget | `make synth SYN_TOP=knp_ftq` gives 93,294 cells and 10,985 flops against a budget of 60,000 cells, after the commit-only fields moved into 11 register file macros (136,797 cells before). The flops left are read in the cycle of a redirect, a predecode override, fetch or an aligner or micro-op cache lookup: the global history checkpoints (4,096), the predictions (2,272), the RAS checkpoints (1,728), the starts (1,536) and the path histories (512) |
