@@ -49,6 +49,11 @@ Ports
      - in
      - ``knp_flush_t``
      - Squash of the fetch pipeline
+   * - ``i_trim_valid``, ``i_trim_ptr``
+     - in
+     - logic, ``knp_ftq_ptr_t``
+     - Block cut by an S3 override, one cycle after the override, from a
+       register
    * - ``o_pd_redirect_valid``
      - out
      - logic
@@ -185,6 +190,13 @@ the same aligned 32-byte window. A pair is never split across groups. When
 the first instruction of a pair would take lane 5, the group stops at five
 instructions and the pair opens the next group. A block has at most 16
 instructions and takes at most three cycles, with or without pairs.
+
+A block can arrive in its own S3 cycle, before its prediction is final. When
+the S3 override cuts such a block, ``i_trim_valid`` and ``i_trim_ptr`` name it
+in the next cycle, and the aligner clears the taken flag of its held block and
+of its output group. The output port shows the group with the flag clear in
+that cycle, so the decoder never takes the old flag. The cut keeps the block's
+end, so the groups and the override of that block stand.
 
 Faults
 ------

@@ -35,7 +35,7 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
    * - 0x00C
      - ``THETA``
      - RW
-     - 0x00000010
+     - 0x0000000C
      - Bits 7:0: perceptron training threshold (unsigned). Bits 31:8 read 0
    * - 0x010
      - ``EVCTL``
@@ -43,7 +43,7 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
      - 0
      - Bit 0 (write 1, reads 0): clear every counter. Bit 1: freeze the
        counters. Bits 31:2 read 0
-      * - 0x100 to 0x194
+   * - 0x100 to 0x194
      - Event counters
      - RO
      - 0
@@ -180,7 +180,7 @@ and 0 in cycle 0.
    * - 0x170
      - ``MISP_COND_PERC``
      - ``MISP_COND`` events of a branch whose direction source is ``PERC``
-      * - 0x178
+   * - 0x178
      - ``MISP_COND_NONE``
      - ``MISP_COND`` events of a branch that the block's prediction does not
        list, or whose direction source is ``NONE``

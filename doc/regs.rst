@@ -96,7 +96,7 @@ Ports
      - in
      - Direction source of the branch that the redirect names, from the FTQ
        in the same cycle. Counted only with ``cfi`` ``CFI_BRANCH``
-      * - ``i_ic_miss``, ``i_uc_miss``, ``i_itlb_miss``
+   * - ``i_ic_miss``, ``i_uc_miss``, ``i_itlb_miss``
      - 1 each
      - in
      - One-cycle miss events
@@ -170,7 +170,7 @@ halves to reach the carry, the high word and the wrap within its run.
 Reset
 -----
 
-Reset sets ``CTRL`` to 0x7F and ``THETA`` to 0x10, and clears the freeze bit,
+Reset sets ``CTRL`` to 0x7F and ``THETA`` to 0x0C, and clears the freeze bit,
 the flush outputs, the shadow, every counter half, every carry and every
 registered increment. Nothing depends on initial values. In reset
 ``o_pready`` is low, no write takes effect and events are not counted.

@@ -90,79 +90,115 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in three
-runs, each beside other jobs on an 8-core machine. The third run is of the
-revision that this text describes. The second run is of the revision before
-the registered hit operands and the line register of the micro-op cache
-(Units alone), and the first run is of the revision before those changes,
-the queue flush change and the first micro-op cache timing changes.
+printed by ``make synth`` with the settings of ``syn/config.mk`` in six
+runs, each beside other jobs on an 8-core machine. The sixth run is of the
+revision that this text describes. The fifth run is of the
+revision with the S3 override off the fetch offer, the S2 rewrite that the
+micro-op cache takes without the restart, the FTQ register files, the split
+I-cache, the registered line write of the micro-op cache and the queue flush
+from the redirect port. The fourth run is of the revision with the S3
+override off the fetch offer alone. The third run is of the revision before
+both, the second of the revision before the registered hit operands and the
+line register of the micro-op cache (Units alone), and the first of the
+revision before those changes, the queue flush change and the first
+micro-op cache timing changes.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - Sixth run
+     - Fifth run
+     - Fourth run
      - Third run
      - Second run
      - First run
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - -156.7 ps
+     - -424.0 ps
+     - -312.7 ps
      - -566.7 ps
      - -1,099.2 ps
      - -2,123.8 ps
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - -66,213.5 ps
+     - -446,248.1 ps
+     - -129,193.6 ps
      - -826,964.9 ps
      - -5,886,669.0 ps
      - -18,682,480.0 ps
      - 0 ps
      - ``make synth``
    * - Failing endpoints
+     - 2,065
+     - 3,159
+     - 1,099
      - 6,071
      - not counted
      - not counted
      - 0
      - ``make synth``
    * - Standard cells
+     - 666,454
+     - 660,454
+     - 698,146
      - 698,751
      - 692,396
      - 695,660
      -
      - ``make synth``
    * - Flops
+     - 77,726
+     - 77,505
+     - 83,263
      - 83,263
      - 81,554
      - 81,521
      -
      - ``make synth``
    * - Macros
+     - 356
+     - 356
+     - 345
      - 345
      - 345
      - 345
      -
      - ``make synth``
    * - Macro bits
+     - 2,012,992
+     - 2,012,992
+     - 1,996,800
      - 1,996,800
      - 1,996,800
      - 1,996,800
      -
      - ``make synth``
    * - Area, cells and macros
+     - 173,021.6 um2
+     - 172,329.3 um2
+     - 176,016.5 um2
      - 176,740.1 um2
      - 174,665.3 um2
      - 174,752.7 um2
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 43 minutes, 2.0 GB
+     - 35 minutes, 2.0 GB
+     - 44 minutes, 2.1 GB
      - 66 minutes, 2.1 GB
      - 73 minutes, 3.3 GB
      - 60 minutes, 3.3 GB
      - 2 hours, 20 GB
      - ``make synth``
 
-The peak memory of the third run is the largest that the flow printed for
-its steps (Yosys 1.6 GB, the database step 2.1 GB), which leaves out the ABC
+The peak memory of each run is the largest that the flow printed for
+its steps (in the third run Yosys 1.6 GB, the database step 2.1 GB), which leaves out the ABC
 processes that Yosys starts.
 
 Yosys spends about 15 minutes before ABC, and ABC then maps each module in
@@ -173,6 +209,92 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the sixth run 2,065 endpoints fail, in four groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing endpoints
+     - Worst slack
+     - Worst path
+   * - port, ``u_ftq``, ``u_uc``, ``u_icache``, ``u_itlb``
+     - 51
+     - -156.7 ps
+     - ``i_redirect`` through the FTQ into the micro-op cache's fetch
+       handshake and the I-cache request, ending in the ITLB C2 registers
+       (``u_itlb.c2_multi_r``)
+   * - ``u_btb``, ``u_bpu``, ``u_uc``, ``u_icache``
+     - 320
+     - -124.3 ps
+     - The L1 BTB's registered PC through the BPU's S2 prediction, which the
+       micro-op cache takes for the block in its C2, into the hit decision
+       and the I-cache wait queue (``u_icache.u_queue.queue_r``)
+   * - port, ``u_ftq``, ``u_uc``, ``u_icache``
+     - 14
+     - -70.5 ps
+     - ``i_redirect`` through the FTQ and the micro-op cache into the
+       I-cache's own registers
+   * - ``u_uc``, ``u_ftq``, ``u_bpu``, ``u_btb``
+     - 1,680
+     - -16.1 ps
+     - The micro-op cache's C3 override (``u_uc.c3_ptr_r``) through the FTQ's
+       predecode restart and the BPU's next-PC mux into the row select of the
+       L1 BTB macros
+
+In the fifth run 3,159 endpoints fail, in four groups. None of them starts
+at the perceptron any more, and the micro-op cache line write and the
+queue's output head meet timing (121.6 ps and 431.5 ps of slack at their
+worst endpoints). Every group starts at the back-end redirect port, which
+the SDC places at 781.2 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing endpoints
+     - Worst slack
+     - Worst path
+   * - port, ``u_ftq``, ``u_uc``, ``u_icache``
+     - 3,012
+     - -424.0 ps
+     - ``i_redirect`` (the FTQ index) through the FTQ's flush pointer, which
+       leaves the FTQ at 1,325.9 ps, into the flush compare of the micro-op
+       cache's C2 block and its served flags (1,853.4 ps), and on through
+       the I-cache miss decision and the MSHR match into the wait queue
+       (``u_icache.u_queue.queue_r``)
+   * - port, ``u_ftq``, ``u_bpu``, ``u_ftq``, ``u_icache``, ``u_itlb``
+     - 118
+     - -337.1 ps
+     - ``i_redirect_valid`` through the FTQ restart into the BPU, whose S1
+       write gates the FTQ's fetch bypass, and on through the I-cache request
+       into the ITLB C2 registers (``u_itlb.c2_multi_r``)
+   * - port, ``u_ftq``, ``u_bpu``, ``u_ftq``, ``u_icache``
+     - 28
+     - -214.4 ps
+     - The same path into the I-cache's own registers
+   * - port, ``u_ftq``, ``u_btb``, ``u_ftq``, port
+     - 1
+     - -68.2 ps
+     - ``i_redirect`` through the FTQ and the BTB and back through the FTQ
+       to an output port of ``knp_ifu``
+
+Two changes followed from these paths, and the sixth run includes them. The micro-op cache shows a hit of its C2 block as served whether
+or not a flush hits the block, because the I-cache drops a flushed block
+whatever the flag says, so the flush pointer no longer reaches the served
+flags. The BPU gives the FTQ the S1 block for the fetch bypass without the
+restart (``o_wr_fetch_valid``), because the FTQ withholds its fetch offer in
+a restart cycle from its own restart term, so the restart no longer runs
+through the BPU into the fetch offer.
+
+In the fourth run 1,099 endpoints failed, in five groups: the back-end
+redirect through the FTQ restart into the BPU's S2 rewrite and the micro-op
+cache C3 counts (20 endpoints, -312.7 ps), the I-cache wait queue (962,
+-280.8 ps) and the ITLB C2 registers (80, -273.0 ps), the micro-op cache
+line write alone (36, -267.9 ps), and the redirect through the FTQ and BTB
+back to an output port (1, -68.3 ps). The S2 rewrite has since been given to
+the micro-op cache without the restart (``o_s2_fetch_valid``).
 
 In the third run 6,071 endpoints fail, in six groups by the units that
 their worst path passes (``chain`` lines of ``make synth``). The arrival
@@ -220,6 +342,16 @@ enters each unit.
      - -18.4 ps
      - S3 direction register through the FTQ fetch offer to the request pins
        of the micro-op cache arrays
+
+The two groups that start at ``i_redirect_valid`` were changed after the
+third run, and the fifth run shows both meeting timing. The
+micro-op cache builder now decides each line write one cycle ahead and
+registers the decision with the chosen ways, so the flush reaches only that
+register and the array pins start at flops (Micro-op cache, Write timing).
+The queue takes the redirect valid from the port of ``knp_ifu``, and the
+FTQ forms the final pointer that the queue reads from the S3 valid before
+the restart gate (``o_s3_full``), so the redirect no longer reaches the
+queue's output head through the FTQ and the BPU.
 
 Every group but the two that start at ``i_redirect_valid`` begins at the
 S3 direction of the perceptron. The path leaves the perceptron's sum
@@ -403,8 +535,8 @@ The table gives the figures of each unit as printed by its ``make synth SYN_TOP=
 the revision with the changes described under paths across units. Where a
 unit was changed, the figures before the change are given as well. The
 micro-op queue is given in its own table below. The perceptron row is of
-the revision that this text describes, and the micro-op cache row of the
-revision just before the reset gating of its array reads.
+the revision that this text describes, and so is the micro-op cache row,
+with the run before the registered line write in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -472,17 +604,23 @@ revision just before the reset gating of its array reads.
      - 886.8 ps
      - ``i_flush_pred_busy`` to ``o_prdata``
    * - ``make synth SYN_TOP=knp_perc``
-     - 18,756
-     - 2,536
+     - 18,249 (18,756 in an earlier run)
+     - 2,716 (2,536 in that run)
      - 262,144
-     - 43.3 ps
-     -
+     - -200.8 ps with the unit port budgets in force before ``make
+       synth-budgets`` derived them again (43.3 ps in that run)
+     - ``o_s3_sum``, the S3 sum path that the budget table lists. The row
+       hash meets the budgets: the path history reaches the macro addresses
+       of tables 1 and 2 with 6.1 ps to spare (3 levels), and ``i_s0_pc``
+       reaches ``o_mon_read_idx`` through the whole hash with 211.3 ps
+       (11 levels)
    * - ``make synth SYN_TOP=knp_uc``
-     - 191,840
-     - 19,664
+     - 196,085 (191,840 before)
+     - 19,696 (19,664 before)
      - 423,936
-     - -239.6 ps
-     - line register to the request of a way 7 data array
+     - -12.7 ps (-239.6 ps before)
+     - tag array to ``o_served`` (line register to the request of a way 7
+       data array before)
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
 13.7, the I-cache 9.7, the BPU 8.2, the FTQ 8.5, the register block 5.8,
@@ -554,6 +692,13 @@ the data arrays on 240 of them.
      - -239.6 ps
      - -7,459.3 ps
      - 32 min
+   * - Line write decided a cycle ahead, with the reset gating of the reads
+     - 196,085
+     - 19,696
+     - 288
+     - -12.7 ps
+     - -263.1 ps
+     - 29 min
 
 In the first run every one of the 200 worst paths started at
 ``i_evict_way`` and ran through the builder's eviction compare, the
@@ -598,6 +743,23 @@ round-robin way choice at 1,550 ps and ends in two nets of fanout 20 and 15
 that synthesis leaves unbuffered (1,067 ps together). ``o_served`` meets the
 unit budget with 24.4 ps of slack, so it arrives at 1,538.0 ps, and its
 worst path starts at ``i_flush``. The unit has 9.8 cells per flop.
+
+The fifth run is of the revision that decides each line write one cycle
+ahead and registers the chosen ways (Micro-op cache, Write timing), and it
+includes the reset gating of the array reads. No path into an array pin
+fails. The worst request pins are reached from a tag macro through the
+re-read of a stalled C2 block and have 376.5 ps of slack, and no path from
+the line register, the way choice or an input reaches a request pin among
+the 200 worst endpoints. 28 endpoints fail, all bits of ``o_served``, by up
+to 12.7 ps and by 263.1 ps in total. Their path starts at a tag macro
+(218.0 ps from the clock to its output), takes 883.6 ps through the key
+compare and the chain and end checks of ``knp_uc_lookup`` and 473.5 ps
+through the hit gate and the served decode,
+and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another
+unit. The RTL of that path is the same as in the fourth run, where
+``o_served`` met the budget with 24.4 ps and its worst path started at
+``i_flush``. The unit has 10.0 cells per flop. The run took 29 minutes with
+``SYN_CORES=2`` beside other jobs, 27 of them in Yosys.
 
 In the failing runs every endpoint among the 200 worst is an output reached
 from an input, a path that enters and leaves the unit without a flop and
@@ -649,15 +811,28 @@ block ends. The last row is the current RTL.
      - 10,967
      - 2.8 ps
      - 0 ps
+   * - Redirect valid from the port (``i_redirect_valid``)
+     - 94,994
+     - 10,967
+     - 13.7 ps
+     - 0 ps
 
 Each row was measured with ``make synth SYN_TOP=knp_uq SYN_CORES=2``, which
 took 35 to 40 minutes for the banked revisions on a shared machine, except
-the last, which ran with ``SYN_CORES=1`` in about 20 minutes. The current
-worst path runs from ``i_dec_uop`` through the block start of the bypass to
-``out_start_r``, and the worst path from ``i_squash`` reaches
-``o_lane_valid`` with 4.2 ps. The cell count is above the 60,000 that the
-queue was given. Of the 92,727 cells, 10,967 are flops and 10,837 are
-buffers that the speed script of ABC inserts. The
+the fourth, which ran with ``SYN_CORES=1`` in about 20 minutes. The last row
+is the current RTL, and its run took about 14 minutes, 11 of them in Yosys.
+Its worst path runs from ``i_dec_uop`` through the block start of the bypass
+to ``out_start_r``. In the fourth row the worst path from ``i_squash``
+reached ``o_lane_valid`` with 4.2 ps, and in the last it does so with
+32.9 ps. ``i_redirect_valid`` has the back-end budget in this run, and read
+with OpenSTA from its netlist (no make target prints these) it reaches
+``head_out_r`` with 595.5 ps of slack and ``out_count_r`` with 707.0 ps, so
+the queue needs it by 1,376.7 ps. From ``i_final_ptr`` the queue needs
+1,695.8 ps to ``head_out_r``. The cell count is above the 60,000 that the
+queue was given. Of the 92,727 cells of the fourth row, 10,967 are flops and
+10,837 are buffers that the speed script of ABC inserts, and of the 94,994
+of the last row, 10,967 are flops and 10,979 are buffers (``BUFx2`` to
+``BUFx6f`` in the cell statistics of the run). The
 netlist has no multiplexer cell, and AND2, AO21 and OA211 cells make up most
 of the logic. The report does not split the cells by function. Counted from
 the select widths of the RTL, the ring write and read, the block record read
@@ -746,18 +921,20 @@ which is why it needs 816.8 ps there against 658.7 ps from ``i_s0_pc``.
 
 The queue used to test its flush against ``o_flush``, whose pointer the FTQ
 rebuilds from the redirect index, and it took the decoder stream after the
-decoder's own flush compare. It now takes the redirect from the valid and
-``all`` bits alone and compares its pointers with ``o_squash``, which comes
-from a flop, and it takes the decoder valids before the mask (Micro-op queue,
-Timing). The FTQ figures of that row were read from a ``knp_ftq`` netlist
+decoder's own flush compare. It now takes the redirect valid from the port
+of ``knp_ifu`` (781.2 ps, the back-end budget, against 802.6 ps and
+1,056.4 ps for ``o_flush.valid`` and ``o_flush.all`` in the table), compares
+its pointers with ``o_squash``, which comes from a flop, and takes the
+decoder valids before the mask (Micro-op queue, Timing). The FTQ figures of that row were read from a ``knp_ftq`` netlist
 of the flow of ``make pnr-knp_ftq`` on the revision before the change,
 whose flush outputs the change leaves as they were. The queue figures were
 read with OpenSTA from the netlist of the ``make synth SYN_TOP=knp_uq`` run
 in the table above, as the latest arrival on each input group for which
-every path into a flop still meets setup. ``o_final_ptr_nxt`` no longer
-carries the redirect pointer, and its new arrival was not measured. The
-queue needs it by 1,639.4 ps, and the FTQ of the earlier revision gave
-1,281.3 ps from ``i_redirect_valid``.
+every path into a flop still meets setup. ``o_final_ptr_nxt`` now carries
+neither the redirect pointer nor the redirect valid. It is formed from
+``i_pd_redirect``, the FTQ's squash register and the BPU's S3 registers, and
+its arrival was not measured. The queue needs it by 1,639.4 ps, and the FTQ
+of the earlier revision gave 1,281.3 ps from ``i_redirect_valid``.
 
 The predecode override reaches S0 through its own read. From
 ``i_pd_redirect`` the FTQ needs 483.2 ps to ``o_pd_restart_start`` and
@@ -966,16 +1143,32 @@ minimum delay as its maximum. Every minimum delay stays at 5% (130.2 ps), and
 the SDC stops with an error when a unit has a port without a budget, so a port
 added to a unit needs a row.
 
+The table is ``syn/knp_budgets.tcl``, which ``syn/constraint.sdc`` reads
+for a unit, and ``make synth-budgets`` writes it from the results of the last
+whole-design ``make synth`` in the same build folder. The target fails when
+those results are missing. ``syn/budgets`` lists every unit port bit with its
+net, from the netlist for a unit that synthesis kept as a module and from the
+elaborated design for one that it dissolved (``u_btb`` and ``u_ind``).
+``syn/budget_paths.tcl`` then loads the netlist and SDC of the run in
+OpenROAD and writes, for every port bit, the worst arrival of its drivers and
+the earliest required time of its loads, the units on the worst path through
+the worst bit of each port (``find_timing_paths -through``), and the unit
+outputs that reach an input through logic in ``knp_ifu``. ``syn/budgets``
+applies the rules above to these figures.
+
 The table was derived from the netlist of a whole-design ``make synth`` of
 the revision before the I-cache split and the FTQ register files, which gave
-the figures of the third run under Results again (-566.7 ps). The boundary
-figures were read with OpenROAD from that netlist and the SDC of the run: the
-worst arrival and required time of every pin of the nets between units, and
-the worst path through the worst bit of each port (``find_timing_paths
--through``). No make target runs this, and the scripts were not kept. The joined timing will move
-as the S3 override and the paths into the micro-op cache and the I-cache are
-restructured, and the table must then be derived again. Its reasons give the
-units on the worst path through each port and that path's slack.
+the figures of the third run under Results again (-566.7 ps). ``make
+synth-budgets`` was run again on the results of that synthesis and gave the
+same table in every row but one. ``i_l1_en`` of ``knp_btb`` now takes 764 ps
+(``regs btb``, slack 2,239 ps) instead of the 178 ps of ``i_l0_en``, because
+the first derivation read every bit of ``ctrl`` for each enable of the BTB,
+which synthesis dissolved, and not the one bit that it is connected to.
+``knp_btb`` has not been synthesized again with the new time. The joined
+timing will move as the S3 override and the paths into the micro-op cache and
+the I-cache are restructured, and the table must then be derived again. Its
+reasons give the units on the worst path through each port and that path's
+slack.
 
 The launching or capturing flop of a unit's partner sits on the same clock
 tree as the unit's own flops once the units are joined. The SDC of a unit
@@ -993,7 +1186,7 @@ joined layout may be longer than those of the units, and the latency must
 then be estimated again.
 
 The budgets by port are listed below as time in ps, an input delay for an
-input and a required time for an output. ``syn/constraint.sdc`` gives the
+input and a required time for an output. ``syn/knp_budgets.tcl`` gives the
 same figures with their reasons.
 
 .. list-table::
@@ -1057,7 +1250,7 @@ same figures with their reasons.
    * - ``knp_btb``
      - Inputs
      - ``i_flush`` 941, ``i_l0_en`` 178, ``i_l0_wr_keep`` 572, ``i_l0_wr_pc``
-       438, ``i_l0_wr_pred`` 2,299, ``i_l0_wr_valid`` 2,080, ``i_l1_en`` 178,
+       438, ``i_l0_wr_pred`` 2,299, ``i_l0_wr_valid`` 2,080, ``i_l1_en`` 764,
        ``i_s0_pc`` 1,905, ``i_s0_redirect`` 782, ``i_s0_valid`` 1,792,
        ``i_s1_pc`` 164, ``i_train`` 801, ``i_train_valid`` 2,117
 

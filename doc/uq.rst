@@ -40,8 +40,8 @@ record per FTQ index.
      - ``op``, ``ptr``, ``ofs``, ``src_uc``, ``pred_taken``
      - 95 each
    * - Block records, 32 (``knp_uq_block_t``)
-     - ``start``, ``bad`` (the block's ``pc_bad``), ``target``
-     - 97 each
+     - ``start``, ``bad`` (the block's ``pc_bad``), ``target``, ``cut``
+     - 98 each
    * - Block ends, 32
      - ring position after the block's last entry
      - 6 each
@@ -131,6 +131,10 @@ Ports
    * - ``o_uc_ready``
      - out
      - The micro-op cache group is taken this cycle
+   * - ``i_redirect_valid``
+     - in
+     - Back-end redirect, taken from the port of ``knp_ifu``. It must equal
+       ``i_flush.valid && i_flush.all``
    * - ``i_flush``
      - in
      - Squash from the FTQ (``knp_flush_t``), a back-end redirect or an
@@ -145,6 +149,10 @@ Ports
      - in
      - Oldest FTQ entry that is not final. Its value is free during a
        back-end redirect
+   * - ``i_trim_valid``, ``i_trim_ptr``
+     - in
+     - Block cut by an S3 override, one cycle after the override. The taken
+       flag of its micro-ops is cleared
    * - ``i_csr``
      - in
      - Privilege and translation mode for the PC extension
@@ -216,11 +224,23 @@ fetches the block again, its old micro-ops can reach the output register in
 that cycle. Output lanes hit by a flush without ``all`` are therefore not
 shown on ``o_lane_valid`` and ``o_valid``, and the flush removes them. They are
 always lanes loaded in the previous cycle, so no offered lane is withdrawn.
-The back-end redirect (``all`` set) hides nothing, because its own cycle may
-still show lanes.
+The back-end redirect (``i_redirect_valid``) hides nothing, because its own
+cycle may still show lanes.
+
+An S3 cut of a block whose fetch had started keeps every micro-op of the
+block and makes its predicted-taken end a not-taken one. Only a micro-op cache
+group written before the trim cycle can carry the old flag, because the cache
+and the aligner clear it in their own registers from the trim cycle on, and a
+block reaches the decoder output no earlier than the cycle after. In
+the trim cycle (``i_trim_valid``) the queue sets ``cut`` in the record of the
+block at ``i_trim_ptr`` and clears ``pred_taken`` and ``pred_target`` of every
+lane with that pointer at the port, in a held output register and at the load
+of the output register. In later cycles the load clears the flag of every
+ring lane whose record has ``cut`` set. Each write of a block clears its
+``cut`` bit, and the trim wins when both come in one cycle.
 
 While ``o_valid`` is asserted and ``i_ready`` is low the group is held
-unchanged: lanes are never added. A flush in that cycle removes the flushed
+unchanged, except for a trim: lanes are never added. A flush in that cycle removes the flushed
 lanes, which always form a suffix of the group.
 
 Each output micro-op is the micro-op as it was written, with ``ftq_idx`` set
@@ -247,11 +267,11 @@ Flush
 -----
 
 A flush removes every queued micro-op whose pointer ``flush_hits``. The queue
-evaluates the hit as ``(i_flush.valid && i_flush.all) || flush_hits(i_squash,
-ptr)``, which gives the same result under the port rule for ``i_squash``. A
-back-end redirect therefore reaches the pointer compares only through its
-valid and ``all`` bits, and ``i_flush.ptr`` is used for the new ``expected``
-alone. The recorded block end that a cut needs is read at the pointer of
+evaluates the hit as ``i_redirect_valid || flush_hits(i_squash, ptr)``, which
+gives the same result under the port rules for ``i_redirect_valid`` and
+``i_squash``. A back-end redirect therefore reaches the pointer compares only
+through ``i_redirect_valid``, and ``i_flush.ptr`` is used for the new
+``expected`` alone. The recorded block end that a cut needs is read at the pointer of
 ``i_squash``. Because
 the ring is in program order, the removed entries are a suffix of the ring,
 and the occupancy becomes the number of surviving entries. Every write also
@@ -305,10 +325,14 @@ lane 0 before that select. The flush reaches the output lane valids through
 one pointer compare per lane, and the occupancy through three pointer
 compares and a read of the recorded block ends. These compares take their
 pointer from ``i_squash``, which comes from a flop in the FTQ, so the
-back-end redirect enters them only as one OR term. The FTQ forms
-``i_final_ptr`` without the redirect pointer for the same reason (the refill
-ignores it in a redirect cycle), and the redirect pointer that the FTQ forms
-from ``i_redirect`` reaches only the ``expected`` register. The ready of a
+back-end redirect enters them only as one OR term, ``i_redirect_valid``,
+which comes straight from the port of ``knp_ifu``. The FTQ forms
+``i_final_ptr`` from the predecode override and the block in S3 as they stand
+before a back-end redirect removes them (the BPU's ``o_s3_full``), so neither
+the redirect valid nor its pointer reaches the refill through the FTQ and the
+BPU. The refill ignores the final pointer in a redirect cycle, and the
+redirect pointer that the FTQ forms from ``i_redirect`` reaches only the
+``expected`` register. The ready of a
 stream compares its lane valids with a mask of the free entries instead of
 counting them. The data of the output register loads unless lane 0 is valid
 and ``i_ready`` is low, which keeps the flush off its load enable.
@@ -334,8 +358,8 @@ program order along the output (pointers never older than the lane before,
 never empty and that PC, ``pc_bad`` and target follow the block rule above,
 also against the record of a block that continues. A further assertion checks
 that the queued blocks fit in the records, and one compares the survivor
-count with a pointer compare on every entry. Two assertions check the port
-rule of ``i_squash`` against ``i_flush``. They are left out under
+count with a pointer compare on every entry. Three assertions check the port
+rules of ``i_redirect_valid`` and ``i_squash`` against ``i_flush``. They are left out under
 ``FORMAL``, where the proof harness states its own properties.
 
 Verification

@@ -103,6 +103,7 @@ module knp_ifu
   logic                [           XLEN-VA_W-1:0] pc_hi;
 
   logic                                           wr_valid;
+  logic                                           wr_fetch_valid;
   knp_vaddr_t                                     wr_start;
   logic                                           wr_bad;
   knp_pred_t                                      wr_pred;
@@ -118,6 +119,7 @@ module knp_ifu
   logic                                           s2_override;
   knp_dir_src_e        [                     1:0] s2_src;
   logic                                           s3_valid;
+  logic                                           s3_full;
   knp_ftq_ptr_t                                   s3_ptr;
   logic                                           s3_override;
   logic                                           s3_perc;
@@ -198,6 +200,10 @@ module knp_ifu
   knp_ftq_ptr_t                                   pred_rd_ptr;
   knp_pred_t                                      pred_rd;
   knp_ftq_ptr_t                                   final_ptr;
+  logic                                           s3_trim;
+  logic                                           s3_started;
+  logic                                           trim_valid;
+  knp_ftq_ptr_t                                   trim_ptr;
   knp_flush_t                                     flush;
   knp_flush_t                                     squash;
   logic                                           pd_redirect_valid;
@@ -405,6 +411,7 @@ module knp_ifu
       .o_l0_wr_keep      (l0_wr_keep),
       .o_l0_wr_pred      (l0_wr_pred),
       .o_wr_valid        (wr_valid),
+      .o_wr_fetch_valid  (wr_fetch_valid),
       .o_wr_start        (wr_start),
       .o_wr_bad          (wr_bad),
       .o_wr_pred         (wr_pred),
@@ -425,11 +432,14 @@ module knp_ifu
       .o_s2_ras_ckpt     (s2_ras_ckpt),
       .o_s2_ind_meta     (s2_ind_meta),
       .o_s3_valid        (s3_valid),
+      .o_s3_full         (s3_full),
       .o_s3_ptr          (s3_ptr),
       .o_s3_override     (s3_override),
       .o_s3_perc         (s3_perc),
       .o_s3_pred         (s3_pred),
       .o_s3_sum          (s3_sum),
+      .i_s3_started      (s3_started),
+      .o_s3_trim         (s3_trim),
       .i_restart_valid   (restart_valid),
       .i_restart_redirect(restart_redirect),
       .i_restart_target  (restart_target),
@@ -481,6 +491,7 @@ module knp_ifu
       .i_ind_train_ready  (ind_train_ready),
       .o_ind_train_drop   (ind_train_drop),
       .i_wr_valid         (wr_valid),
+      .i_wr_fetch_valid   (wr_fetch_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
       .i_wr_pred          (wr_pred),
@@ -500,11 +511,16 @@ module knp_ifu
       .i_s2_ras_ckpt      (s2_ras_ckpt),
       .i_s2_ind_meta      (s2_ind_meta),
       .i_s3_valid         (s3_valid),
+      .i_s3_full          (s3_full),
       .i_s3_ptr           (s3_ptr),
       .i_s3_override      (s3_override),
       .i_s3_perc          (s3_perc),
       .i_s3_pred          (s3_pred),
       .i_s3_sum           (s3_sum),
+      .i_s3_trim          (s3_trim),
+      .o_s3_started       (s3_started),
+      .o_trim_valid       (trim_valid),
+      .o_trim_ptr         (trim_ptr),
       .o_redirect_src     (redirect_src),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),
@@ -595,6 +611,8 @@ module knp_ifu
       .o_pred_rd_ptr      (pred_rd_ptr),
       .i_pred_rd          (pred_rd),
       .i_flush            (flush),
+      .i_trim_valid       (trim_valid),
+      .i_trim_ptr         (trim_ptr),
       .o_pd_redirect_valid(align_pd_valid),
       .o_pd_redirect      (align_pd),
       .o_grp_valid        (grp_valid),
@@ -636,6 +654,8 @@ module knp_ifu
       .i_s2_ptr           (s2_ptr),
       .i_s2_pred          (s2_pred),
       .o_served           (uc_served),
+      .i_trim_valid       (trim_valid),
+      .i_trim_ptr         (trim_ptr),
       .o_redirect_valid   (uc_pd_valid),
       .o_redirect         (uc_pd),
       .o_valid            (uc_valid),
@@ -675,7 +695,8 @@ module knp_ifu
   end
 
   // The queue takes the decoder group before its flush mask and drops it on the same flush, which
-  // keeps the decoder out of the redirect path into the queue.
+  // keeps the decoder out of the redirect path into the queue. The redirect valid comes from the
+  // port, not through the ftq.
   knp_uq u_uq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -689,9 +710,12 @@ module knp_ifu
       .i_uc_uop        (uc_uop),
       .i_uc_last       (uc_last),
       .o_uc_ready      (uc_ready),
+      .i_redirect_valid(i_redirect_valid),
       .i_flush         (flush),
       .i_squash        (squash),
       .i_final_ptr     (final_ptr_nxt),
+      .i_trim_valid    (trim_valid),
+      .i_trim_ptr      (trim_ptr),
       .i_csr           (i_csr),
       .i_pc_hi         (pc_hi),
       .o_valid         (uq_valid),

@@ -27,6 +27,10 @@ module knp_uc
 
     output logic [FTQ_DEPTH-1:0] o_served,
 
+    // taken flag cleared by an s3 cut of a started block
+    input logic         i_trim_valid,
+    input knp_ftq_ptr_t i_trim_ptr,
+
     // override at a hit
     output logic             o_redirect_valid,
     output knp_pd_redirect_t o_redirect,
@@ -123,6 +127,7 @@ module knp_uc
   logic                                                       c2_stall;
   logic                                                       c2_move;
   logic                                                       c2_hit_new;
+  logic                                                       c2_hit_any;
   logic                                                       c2_decide;
   logic                                                       fall_hit;
   logic          [WINDOW_PARCELS:0]                           ofs_hit;
@@ -150,6 +155,9 @@ module knp_uc
   knp_pred_t                                                  c3_fix_pred_r;
   knp_uc_data_t  [             1:0][DATA_WAYS-1:0][SLOTS-1:0] c3_data_r;
   logic                                                       c3_accept;
+  logic                                                       c2_trim;
+  logic                                                       c3_trim;
+  logic                                                       c3_taken;
 
   logic          [   FTQ_DEPTH-1:0]                           served_r;
 
@@ -163,9 +171,9 @@ module knp_uc
 
   // builder
   logic                                                       wb_pending;
-  logic                                                       wr_held;
-  logic                                                       wr_claim;
   logic                                                       wr_req;
+  logic                                                       wr_go_nxt;
+  logic                                                       wr_go_r;
   logic                                                       wr_go;
   logic          [       SET_W-1:0]                           wr_set;
   logic          [             1:0]                           wr_len;
@@ -241,7 +249,7 @@ module knp_uc
       c2_holds0_r <= {i_fetch.start[5], !i_fetch.start[5]};
       c2_valid_ways_r <= rd_valid_ways;
     end
-    if (c2_valid_r && c2_first_r) c2_result_r <= c2_result;
+    if (c2_valid_r && (c2_first_r || c2_trim)) c2_result_r <= c2_result;
   end
 
   // c2: tag compare, chain and reach check against the newest prediction
@@ -299,10 +307,18 @@ module knp_uc
 
   // the decision of the first c2 cycle stands while c2 waits
   assign c2_decide = c2_valid_r && c2_first_r && c2_lookup_r && !sweep_busy;
-  assign c2_hit_new = c2_decide && lookup.hit && !kill && !c2_flushed;
+  assign c2_hit_any = c2_decide && lookup.hit && !kill;
+  assign c2_hit_new = c2_hit_any && !c2_flushed;
+
+  // an s3 cut clears the taken flag of a decision that c2 or c3 still holds
+  assign c2_trim = i_trim_valid && (i_trim_ptr == c2_ptr_r);
+  assign c3_trim = i_trim_valid && (i_trim_ptr == c3_ptr_r);
+  assign c3_taken = c3_taken_r && !c3_trim;
+
   always_comb begin
     c2_result = c2_first_r ? lookup : c2_result_r;
     c2_result.hit = c2_first_r ? c2_hit_new : c2_result_r.hit;
+    if (c2_trim) c2_result.taken = 1'b0;
   end
 
   assign c2_flushed = flush_hits(i_flush, c2_ptr_r);
@@ -346,7 +362,9 @@ module knp_uc
 
   always_comb begin
     o_served = served_r;
-    if (c2_hit_new) o_served[c2_ptr_r[FTQ_IDX_W-1:0]] = 1'b1;
+    // A flushed block may show as served, to keep the flush pointer off the I-cache's
+    // wait queue. The I-cache drops a flushed block whatever the flag says.
+    if (c2_hit_any) o_served[c2_ptr_r[FTQ_IDX_W-1:0]] = 1'b1;
     if (!i_rst_n) o_served = '0;
   end
 
@@ -375,6 +393,8 @@ module knp_uc
       c3_target_r <= c2_target;
       c3_fix_pred_r <= c2_result.fix_pred;
       c3_data_r <= c2_data;
+    end else if (c3_trim) begin
+      c3_taken_r <= 1'b0;
     end
   end
 
@@ -385,7 +405,7 @@ module knp_uc
       .i_start     (c3_start_r),
       .i_count0    (c3_count0_r),
       .i_count1    (c3_count1_r),
-      .i_taken     (c3_taken_r),
+      .i_taken     (c3_taken),
       .i_target    (c3_target_r),
       .i_data      (c3_data_r),
       .o_lane_valid(o_lane_valid),
@@ -404,12 +424,18 @@ module knp_uc
   assign array_rd = i_rst_n && (rd_valid || c2_stall);
   assign array_row = c2_stall ? c2_row : rd_row;
 
-  // no line write in the cycle of an eviction, because the builder sees it one cycle later
-  assign wr_go = i_rst_n && wr_req && !sweep_busy && !c2_valid_r && !i_evict_valid;
+  // The write is decided a cycle ahead, so the redirect and the way choice reach only flops on
+  // their way to the arrays. C2 and the sweep are idle in the decision cycle, and fetch is held
+  // while the line waits, so both stay idle in the write cycle. The decision skips an eviction
+  // cycle, because the builder sees the eviction one cycle later.
+  assign wr_go_nxt = wr_req && !wr_go_r && !sweep_busy && !c2_valid_r && !i_evict_valid;
 
-  // The array rows follow a held line from flops alone, and only the enables wait for the late
-  // gates. No read can use the arrays in such a cycle, because fetch and the sweep are stopped.
-  assign wr_claim = wr_held && !sweep_busy && !c2_valid_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wr_go_r <= 1'b0;
+    else wr_go_r <= wr_go_nxt;
+  end
+
+  assign wr_go = i_rst_n && wr_go_r;
 
   knp_uc_array #(
       .SETS (SETS),
@@ -422,7 +448,6 @@ module knp_uc
       .i_sweep_valid (sweep_rd_valid),
       .i_sweep_parity(sweep_rd_set[0]),
       .i_sweep_row   (ROW_W'(sweep_rd_set >> 1)),
-      .i_wr_claim    (wr_claim),
       .i_wr_valid    (wr_go),
       .i_wr_parity   (wr_set[0]),
       .i_wr_row      (ROW_W'(wr_set >> 1)),
@@ -491,7 +516,6 @@ module knp_uc
       .i_dec_last      (i_dec_last),
       .i_dec_ready     (i_dec_ready),
       .o_pending       (wb_pending),
-      .o_wr_held       (wr_held),
       .o_wr_req        (wr_req),
       .i_wr_go         (wr_go),
       .o_wr_set        (wr_set),
@@ -521,9 +545,9 @@ module knp_uc
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready && !flush_hits(
       i_flush, c3_ptr_r
-  )) |=> (o_valid && $stable(
+  )) |=> (o_valid && ($stable(
       o_uop
-  ) && $stable(
+  ) || c3_trim) && $stable(
       o_lane_valid
   )));
 
@@ -564,8 +588,8 @@ module knp_uc
   a_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_go |-> (!fetch_fire && !sweep_rd_valid));
 
-  a_claim_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_claim |-> (!array_rd && !sweep_rd_valid));
+  a_write_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_go |-> (!array_rd && !c2_valid_r));
 
 `endif
 

@@ -71,6 +71,7 @@ module tb_ftq;
   knp_btb_meta_t s2_meta;
   logic s2_override;
   logic s3_valid;
+  logic s3_full;
   knp_ftq_ptr_t s3_ptr;
 
   // the perceptron is left out here: never ready, so no block carries sums or overrides in s3
@@ -79,6 +80,8 @@ module tb_ftq;
   knp_dir_src_e [1:0] s2_src;
   knp_pred_t s3_pred;
   knp_perc_sum_t [PERC_BANKS-1:0] s3_sum;
+  logic                           s3_started;
+  logic                           s3_trim;
   knp_vaddr_t [1:0] l1_target;
   logic perc_s0_valid;
   logic [GHIST_W-1:0] perc_s0_ghist;
@@ -220,11 +223,14 @@ module tb_ftq;
       .o_s2_ras_ckpt     (s2_ras_ckpt),
       .o_s2_ind_meta     (s2_ind_meta),
       .o_s3_valid        (s3_valid),
+      .o_s3_full         (s3_full),
       .o_s3_ptr          (s3_ptr),
       .o_s3_override     (s3_override),
       .o_s3_perc         (s3_perc),
       .o_s3_pred         (s3_pred),
       .o_s3_sum          (s3_sum),
+      .i_s3_started      (s3_started),
+      .o_s3_trim         (s3_trim),
       .i_restart_valid   (restart_valid),
       .i_restart_redirect(restart_redirect),
       .i_restart_target  (restart_target),
@@ -274,6 +280,7 @@ module tb_ftq;
       .i_ind_train_ready  (ind_train_ready),
       .o_ind_train_drop   (ind_train_drop),
       .i_wr_valid         (wr_valid),
+      .i_wr_fetch_valid   (wr_valid),
       .i_wr_start         (wr_start),
       .i_wr_bad           (wr_bad),
       .i_wr_pred          (wr_pred),
@@ -293,11 +300,16 @@ module tb_ftq;
       .i_s2_ras_ckpt      (s2_ras_ckpt),
       .i_s2_ind_meta      (s2_ind_meta),
       .i_s3_valid         (s3_valid),
+      .i_s3_full          (s3_full),
       .i_s3_ptr           (s3_ptr),
       .i_s3_override      (s3_override),
       .i_s3_perc          (s3_perc),
       .i_s3_pred          (s3_pred),
       .i_s3_sum           (s3_sum),
+      .i_s3_trim          (s3_trim),
+      .o_s3_started       (s3_started),
+      .o_trim_valid       (),
+      .o_trim_ptr         (),
       .o_redirect_src     (),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),
