@@ -54,14 +54,15 @@ S1, and the held start.
 A block leaves S0 only when the FTQ will have a free entry for it
 (``i_room``) and neither the BTB, the perceptron nor the indirect table takes
 its RAM for a forced training access (``i_s0_block``, ``i_perc_block`` and
-``i_ind_block`` low). The three share one wait counter module,
-``knp_train_force``. A training access that has been refused for its wait
-limit is forced in the next cycle without a back-end redirect (the units'
-``i_s0_redirect`` input), so a redirect target always leaves S0 in the
-redirect cycle unless the FTQ has no room. A forced access gives way to every
+``i_ind_block`` low). The BTB and the indirect table share one wait counter
+module, ``knp_train_force``. A training access that has been refused for its
+wait limit is forced in the next cycle without a back-end redirect (the
+units' ``i_s0_redirect`` input). The perceptron forces every queued access
+at once, with the same exception for a redirect. A redirect target therefore
+always leaves S0 in the redirect cycle unless the FTQ has no room. A forced access gives way to every
 redirect and takes the first cycle without one, so redirects in *n*
 consecutive cycles delay it by *n* cycles. The wait is bounded only by the
-back end, which the interface document states for ``o_commit_ready``. A start
+back end, and training that finds its queue full meanwhile is dropped. A start
 that cannot leave is held in S0 and chosen again in the next cycle. While the
 BTB reports ``i_btb_ready`` low after reset, blocks leave S0 without an L1
 lookup, S1 predicts fall-through and S2 checks nothing, so fetch runs during

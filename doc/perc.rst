@@ -220,17 +220,17 @@ unless that changes the sign bit in the direction of ``t``, in which case
 time in queue order, and the write of one request comes before the read of
 the next.
 
-Training reads and writes use cycles in which S0 does not read the tables.
-After 8 cycles of waiting for one, the access is forced (``o_s0_block``): S0
-holds its block for that cycle. A forced access gives way to every back-end
-redirect (``i_s0_redirect``) and is forced in the first cycle without one,
-because the redirect target must leave S0 in the redirect cycle to reach the
-queue output within the specification's 4 cycles. An update that finds the
-queue full is lost, so while the queue holds 3 or more requests its accesses
-are forced at once, without the 8-cycle wait, and still give way to
-redirects. This leaves room for an update that arrives while the oldest
-request is being written. It takes at most two S0 cycles out of every three
-while the queue stays that full, and none below it.
+Training takes S0 cycles by a bounded rule rather than waiting for idle
+ones. While the queue holds a request, its read and its write are each
+forced (``o_s0_block``), so S0 holds its block for that cycle. A forced
+access gives way to every back-end redirect (``i_s0_redirect``) and is forced
+in the first cycle without one, because the redirect target must leave S0 in
+the redirect cycle to reach the queue output within the specification's 4
+cycles. A read-modify-write takes its read, a cycle for the new row and its
+write, and the next read can follow the write at once, so training never
+takes more than two S0 cycles in three. The queue drains one request in
+three cycles, and an update is dropped only when more than that arrive for
+long enough to fill 4 entries.
 
 Sweep
 -----
@@ -552,7 +552,7 @@ Assertions
 
 The module asserts that a lookup is never made during a sweep or a forced
 access, that a training access and a lookup never meet in one cycle, that a
-forced access is granted, that the wait never passes its bound, that the read
+forced access is granted, that S0 is never blocked in three cycles in a row, that the read
 data of a training read returns in the next cycle, that the queue input is
 held while it is not ready, that a request is refused only during the sweep
 when it updates a slot and the queue is full, and that a drop happens only

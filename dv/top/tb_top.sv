@@ -644,7 +644,8 @@ module tb_top;
   end
 
   // forced training accesses of the btb, perceptron and indirect table that meet a redirect,
-  // and those that meet one in two and in three consecutive cycles
+  // and those that meet one in two and in three consecutive cycles; the perceptron forces every
+  // queued access, so its request stands for a forced one
   logic [2:0] force_due;
   logic [2:0] force_met_r;
   logic [2:0] force_met_twice_r;
@@ -662,9 +663,7 @@ module tb_top;
   assign force_due = '0;
 `else
   assign force_due = {
-    dut.u_btb.u_train.u_force.force_due,
-    dut.u_perc.u_force.force_due,
-    dut.u_ind.u_table.u_force.force_due
+    dut.u_btb.u_train.u_force.force_due, dut.u_perc.train_req, dut.u_ind.u_table.u_force.force_due
   };
 `endif
   always @(posedge clk) begin

@@ -85,15 +85,16 @@ module knp_perc
   logic                                queue_pop;
   logic           [        WORK_W-1:0] queue_data;
   knp_perc_work_t                      work;
+  // occupancy is not needed, only full and empty
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [       COUNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // engine
   state_e                              state_r;
   state_e                              state_nxt;
   logic                                train_req;
   logic                                train_force;
-  logic                                force_waited;
-  logic                                force_full;
   logic                                train_grant;
   knp_perc_row_t  [   PERC_TABLES-1:0] new_row;
   knp_perc_row_t  [   PERC_TABLES-1:0] wr_row_r;
@@ -114,25 +115,12 @@ module knp_perc
 
   assign o_ready = !sweep_r;
 
-  // ram arbitration: sweep, then a forced or idle training cycle, then the lookup
-  knp_train_force #(
-      .FORCE_WAIT(PERC_FORCE_WAIT)
-  ) u_force (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (i_flush),
-      .i_req     (train_req),
-      .i_grant   (train_grant),
-      .i_redirect(i_s0_redirect),
-      .o_force   (force_waited)
-  );
-
-  // A full queue drops updates, so its accesses are forced without the wait from one entry short
-  // of full, which keeps room for an update that arrives while the head is being written.
-  assign force_full  = train_req && (32'(queue_count) + 1 >= PERC_QUEUE_DEPTH) && !i_s0_redirect;
-  assign train_force = force_waited || force_full;
+  // RAM arbitration: sweep, then training, then the lookup. An update that finds the queue full
+  // is dropped, so every queued access is forced at once. It gives way to every back-end redirect,
+  // whose target must be looked up in the redirect cycle.
+  assign train_force = train_req && !i_s0_redirect;
   assign train_grant = train_req && !sweep_r && (!i_s0_valid || train_force);
-  assign o_s0_block  = train_force;
+  assign o_s0_block = train_force;
 
   always_comb begin
     ram_req   = 1'b0;
@@ -341,6 +329,11 @@ module knp_perc
   a_force_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       train_force |-> (train_grant || sweep_r));
+
+  a_two_in_three :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (o_s0_block && $past(
+      o_s0_block
+  )) |=> !o_s0_block);
 
   a_access_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) train_grant |-> queue_valid);

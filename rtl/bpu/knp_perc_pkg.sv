@@ -23,7 +23,6 @@ package knp_perc_pkg;
   localparam int unsigned PERC_SWEEP_CYCLES = 1024;
   localparam int unsigned PERC_SWEEP_W = $clog2(PERC_SWEEP_CYCLES);
   localparam int unsigned PERC_QUEUE_DEPTH = 4;
-  localparam int unsigned PERC_FORCE_WAIT = 8;
 
   // global history segments of the tables, bit 0 being the newest branch; table 0 has none.
   // Four-bit segments cover the newest 48 branches, so a correlated branch there shares its
