@@ -655,7 +655,7 @@ module knp_tb_backend
       cold_uops++;
       cold_last = cycle;
     end
-    last_parcel   = u.pc + 64'(2 * int'(u.op.npar));
+    last_parcel = u.pc + 64'(2 * int'(u.op.npar));
     if (u.src_uc) uops_from_uc++;
     if (u.src_uc && sfence_seen) uops_from_uc_after_sfence++;
     if (covered == 2) fused_uops++;
@@ -806,8 +806,9 @@ module knp_tb_backend
   endfunction
 
   // Picks one or two wrong-path micro-ops taken since the mispredict, youngest first. With
-  // ooo_full the only pick is the entry 31 past the mispredict's, once every older block has
-  // committed, so the FTQ is full and the mispredict names its oldest entry.
+  // ooo_full the only pick is the entry 30 past the mispredict's, the youngest that fetch takes
+  // while the FTQ is full, once every older block has committed, so the mispredict names the
+  // oldest entry.
   task automatic ooo_collect();
     int same[$];
     int other[$];
@@ -826,7 +827,7 @@ module knp_tb_backend
     foreach (ooo_cands[k]) begin
       if (mispredict && uop_cfi(ooo_cands[k]) == CFI_NONE) continue;
       if (ooo_full) begin
-        if (ooo_cands[k].ftq_idx == knp_ftq_idx_t'(redirect_next.ftq_idx - 1'b1)
+        if (ooo_cands[k].ftq_idx == knp_ftq_idx_t'(redirect_next.ftq_idx - 2'd2)
             && commits.size() == 0)
           other.push_back(k);
       end else if (ooo_cands[k].ftq_idx == redirect_next.ftq_idx) begin
@@ -1158,8 +1159,7 @@ module knp_tb_backend
       end else begin
         $display("FIGURE cold_uops_per_cycle %.3f -",
                  real'(cold_uops - 1) / real'(cold_last - cold_first));
-        $display("cold code: %0d micro-ops in cycles %0d to %0d", cold_uops, cold_first,
-                 cold_last);
+        $display("cold code: %0d micro-ops in cycles %0d to %0d", cold_uops, cold_first, cold_last);
       end
     end
     if (class_on) pass &= report_classes();
@@ -1235,8 +1235,8 @@ module knp_tb_backend
         // by one with each stall, so the youngest block fetched in a stall moves through the loop.
         if (commit_stall != 0 && stall_armed) begin
           if (stall_skip == 0) begin
-            stall_armed  = 1'b0;
-            stall_until  = cycle + 64'(commit_stall);
+            stall_armed = 1'b0;
+            stall_until = cycle + 64'(commit_stall);
             stalls_started++;
           end else begin
             stall_skip--;
@@ -1245,8 +1245,8 @@ module knp_tb_backend
           stall_armed = 1'b1;
           stall_skip  = stalls_started % commit_stall_phases;
           if (stall_skip == 0) begin
-            stall_armed  = 1'b0;
-            stall_until  = cycle + 64'(commit_stall);
+            stall_armed = 1'b0;
+            stall_until = cycle + 64'(commit_stall);
             stalls_started++;
           end
         end
