@@ -1201,8 +1201,11 @@ module tb_ftq;
     // redirect while no commit or predecode override has followed it.
     if (fetch_valid && FTQ_PTR_W'(fetch.ptr - exp_commit_ptr) >= FTQ_PTR_W'(FTQ_DEPTH - 1)) begin
       if (!lead_valid || fetch.ptr != redirect_next_ptr)
-        fail($sformatf("fetch offered entry %0d, %0d past the commit pointer", fetch.ptr,
-                       FTQ_PTR_W'(fetch.ptr - exp_commit_ptr)));
+        fail($sformatf(
+             "fetch offered entry %0d, %0d past the commit pointer",
+             fetch.ptr,
+             FTQ_PTR_W'(fetch.ptr - exp_commit_ptr)
+             ));
       n_fetch_last++;
     end
 

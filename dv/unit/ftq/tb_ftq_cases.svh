@@ -259,16 +259,14 @@ task automatic case_stall_redirect();
       else if (lat_list[k] > worst) worst = lat_list[k];
     end
   end
-  $display("FIGURE stall_redirect_to_fetch_cycles %0d 1 (%0d redirects with %0d older entries live)",
-           worst, full_seen, FTQ_DEPTH - 2);
+  $display(
+      "FIGURE stall_redirect_to_fetch_cycles %0d 1 (%0d redirects with %0d older entries live)",
+      worst, full_seen, FTQ_DEPTH - 2);
   $display("  %0d redirects on the last entry, %0d of them waited for a commit", last_seen,
            last_waited);
   if (full_seen == 0 || waited != 0 || worst > 1)
     fail($sformatf(
-         "redirects with the ftq full: %0d, %0d waited, worst latency %0d",
-         full_seen,
-         waited,
-         worst
+         "redirects with the ftq full: %0d, %0d waited, worst latency %0d", full_seen, waited, worst
          ));
 endtask
 
