@@ -78,9 +78,9 @@ covers a case yet, the row says so.
      - Short disjoint history segments, path history only in the newest
        ones, rows indexed by the start window and columns by the branch
        position
-     - ``top_copy40`` (random intervening branches, 0.990 to 0.994 over
-       simulation seeds 1 to 5) and
-       ``top_copy40_fixed`` (1.000)
+     - ``top_copy40`` (random intervening branches, 0.986 to 0.994 over
+       simulation seeds 1 to 5, below 0.99 at seeds 3 to 5, a known issue)
+       and ``top_copy40_fixed`` (1.000)
    * - DR-8
      - Prefetch kept two MSHRs for demand, so only six fills streamed
      - Minor
@@ -232,15 +232,18 @@ redirects through the same kind of cases. Its findings are listed below.
        32 FTQ entries. A mispredict in the youngest block then waits for a
        commit before its target gets an entry
      - Target missed
-     - Not fixed. A full BTB or perceptron training queue still holds the
-       commit, and the last entry is kept for a redirect only within 31
-       cycles of a held commit. Training that drops and counts what its
-       queue cannot take, and fetch that leaves the last entry to a
-       redirect's target, were built and measured 4 and 6 cycles in this
-       case, but the dropped training moved perceptron state so that
-       ``top_perf`` and ``top_uc_redirect`` met the S3 override of DR-16 on
-       the first block after a redirect and missed their limits
-     - None yet
+     - Outside the predictor sweep, commit is never held for training. A
+       BTB or perceptron change that finds its queue full, and an indirect
+       request that finds the FTQ's register busy, is dropped and counted
+       (``DROP_BTB``, ``DROP_PERC``, ``DROP_IND``). Prediction still fills all 32 entries, but fetch
+       stops one entry short of that unless the block is the target of the
+       latest back-end redirect, so a redirect on a fetched block always
+       leaves an entry for its target. A redirect that names that target
+       while it is the 32nd entry still waits for the next commit
+     - ``top_commit_stall`` and ``top_commit_stall_nouc`` (4 and 6 cycles,
+       no commit refused), ``ftq_directed`` (target fetched 1 cycle after
+       a redirect with 30 older entries live) and ``top_cold_btb`` (no
+       commit refused on cold code)
    * - DR-16
      - A redirect to T hits the micro-op cache, and the perceptron overrides
        a branch of T in S3. T had been fetched with its S2 prediction and
@@ -269,11 +272,11 @@ redirects through the same kind of cases. Its findings are listed below.
        the fold of ``start[47:13]``) and a history byte that spreads the
        table's segment and path bits over all 8 bits. The column is the
        branch's 16-byte step, chosen in S2
-     - ``top_copy40`` (0.990 to 0.994 at seeds 1 to 5) and
+     - ``top_copy40`` (0.986 to 0.994 at seeds 1 to 5) and
        ``top_copy40_fixed`` (1.000).
        ``top_large`` and ``top_large_bim`` (predictable branches of a
-       2,048-branch program in 70 KiB, 0.681 with
-       the perceptron against 0.703 with the bimodal hint, a known issue).
+       2,048-branch program in 70 KiB, 0.680 with
+       the perceptron against 0.705 with the bimodal hint, a known issue).
        Every lookup index is checked against the perceptron model in each
        top-level test
    * - DR-18

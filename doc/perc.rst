@@ -345,7 +345,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.992, 0.992, 0.990, 0.994, 0.992
+     - 0.990, 0.994, 0.988, 0.988, 0.986
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -354,22 +354,28 @@ Results
      - ``make test-top_copy40_fixed``
    * - Large-footprint program, predictable branches, correct predictions
        after 16 executions of each branch, perceptron on
-     - 0.681
+     - 0.680
      - none
      - ``make test-top_large``
    * - The same with ``PERC_EN`` clear (bimodal hint)
-     - 0.703
+     - 0.705
      - none
      - ``make test-top_large_bim``
    * - Large-footprint program, other branches, perceptron on and off
-     - 0.641 and 0.701
+     - 0.638 and 0.699
      - none
      - ``make test-top_large``, ``make test-top_large_bim``
 
 The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
 large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
-the reset value of ``THETA`` (12). Seed 3 meets the limit with 5 wrong
-predictions of 500, the most it allows. The revision before the cut of a
+the reset value of ``THETA`` (12). Seed 1 meets the limit with 5 wrong
+predictions of 500, the most it allows, and seeds 3 to 5 miss it with 6, 6
+and 7 (see Known limits). Every queued access is forced, and 7 to 12 updates
+a run find the queue full and are dropped. With accesses forced only from 3
+queued requests, 1,136 to 1,289 updates a run were dropped and the copy-40
+branch measured 0.986, 0.980, 0.988, 0.986 and 0.992. The revision where a
+full queue held the commit measured 0.992, 0.992, 0.990, 0.994 and 0.992.
+The revision before the cut of a
 started block and the fetch taken during a fill write gave 0.986 at seeds 4
 and 5, and the revision before the registered micro-op cache line write gave
 0.994, 0.990, 0.998, 0.996 and 0.994, so each change in fetch timing moves a
@@ -530,9 +536,9 @@ On the large-footprint program the perceptron predicts the predictable
 branches worse than the bimodal hint alone. Three causes are seen in the
 counts of ``make test-top_large`` and ``make test-top_large_bim``:
 
-* About 8,400 of the 22,300 conditional mispredicts are of branches that the
-  L1 BTB did not hold at prediction (source ``NONE``), with the perceptron
-  on or off. Such a branch also leaves no bit in the global history, which
+* About 9,000 of the 22,400 conditional mispredicts (8,600 of 21,000 with
+  the perceptron off) are of branches that the L1 BTB did not hold at
+  prediction (source ``NONE``). Such a branch also leaves no bit in the global history, which
   shifts the patterns that the younger branches see.
 * Each table takes 2,048 branches with up to 16 patterns each into the
   1,024 weights of a bank, so most entries are shared, and the tables that
@@ -546,6 +552,14 @@ its own bias as the bimodal hint has, moved the figure by less than 0.002
 and cost the copy-40 branch its limit at two seeds, so it is not used.
 ``THETA`` at 16 and at 24 gave 0.687 on the revision before the S3 override
 change.
+
+The copy-40 branch misses the specification's 0.99 at simulation seeds 3 to
+5 since training stopped holding commit. The count of dropped updates is too
+small to explain it, and queues of 8 entries for the perceptron or the BTB
+did not restore the figure. Two causes remain and neither has been
+measured. Without the hold, prediction runs on while updates wait in the
+queue, so more predictions are made before an update reaches the tables.
+The L1 BTB also drops about 6,000 changes a run.
 
 Assertions
 ----------

@@ -50,10 +50,10 @@ the back end in program order.
 | Unit | Function | Main storage |
 |---|---|---|
 | `knp_bpu` | Next-PC select, S0 to S3, speculative 128-bit global and path history with per-block checkpoints, S2, S3 and predecode overrides | flops |
-| `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block with targets in the block's own 2 MiB region or either neighbour, bimodal counters, trained by read-modify-write only when something changes | L0 flops, L1 `knp_ram_sp` |
-| `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, rows by start window and columns by branch position, two-cycle adder tree, S3 override, commit-time training under `THETA`, clear sweep | `knp_ram_sp` |
+| `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block with targets in the block's own 2 MiB region or either neighbour, bimodal counters, trained by read-modify-write only when something changes, a change that finds the 4-entry queue full dropped and counted | L0 flops, L1 `knp_ram_sp` |
+| `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, rows by start window and columns by branch position, two-cycle adder tree, S3 override, commit-time training under `THETA` with every queued access forced and an update that finds the 4-entry queue full dropped and counted, clear sweep | `knp_ram_sp` |
 | `knp_ind` | Indirect target table, 1,024 entries indexed by PC and path history, trained at commit on a miss or mispredict. Return address stack, 32 entries, pushed and popped in S2, repaired from a per-block checkpoint | table `knp_ram_sp`, stack flops |
-| `knp_ftq` | 32-entry fetch target queue, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops, commit-only fields in `knp_rf_1r1w` |
+| `knp_ftq` | 32-entry fetch target queue, fetch held one entry short of full except for a redirect target, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops, commit-only fields in `knp_rf_1r1w` |
 | `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits, 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, execute permission checks, 16-entry PMP with a 64-byte granule | flops |
 | `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, fetch-directed prefetch that runs up to 8 lines past a full FTQ, drop of blocks served by the micro-op cache | `knp_ram_sp` |
 | `knp_align` | Instruction boundaries over 17 parcels, straddlers, three predecode overrides, fusion pairing, fault micro-ops | flops |
@@ -72,26 +72,31 @@ its row, with seed 1. Limits are the specification's.
 
 | Figure | Measured | Limit | Target |
 |---|---|---|---|
-| Hot loop from the micro-op cache, micro-ops per cycle, body at window offsets 0, 4, 16 and 28 | 7.714 at each | at least 7.0 | `make test-top_uc_perf` |
+| Hot loop from the micro-op cache, micro-ops per cycle, body at window offsets 0, 4, 16 and 28 | 7.699, 7.714, 7.714 and 7.714 | at least 7.0 | `make test-top_uc_perf` |
 | Share of those micro-ops from the micro-op cache | 1.000 at each | at least 0.95 | `make test-top_uc_perf` |
 | Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
-| The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
+| The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 8 cycles in one redirect through the S3 refetch, 4 in the other 2,201 | 4 | `make test-top_uc_b2b` |
 | The same for a redirect to an older entry 1 to 4 cycles after a younger one | 4 cycles | 4 | `make test-top_uc_ooo_latency` |
 | The same for a redirect to the oldest entry of a full FTQ after a younger one | 4 cycles | 4 | `make test-top_uc_ooo_full` |
-| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
-| Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
+| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 8 cycles in one redirect through the S3 refetch, 4 in the other 206 | 4 | `make test-top_perf` |
+| The same on an I-cache hit | 10 cycles in one redirect through the S3 refetch, 6 in the other 3 | 8 | `make test-top_perf` |
+| Back-end redirect to first micro-op, I-cache hit, worst case | 10 cycles in two redirects through the S3 refetch, 6 in the other 211 | 8 | `make test-top_perf_nouc` |
 | The same for a redirect to an older entry 1 to 4 cycles after a younger one | 8 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
+| Redirect on the youngest fetched block while commit has stalled 200 cycles with the FTQ full, micro-op cache hit | 4 cycles | 4 | `make test-top_commit_stall` |
+| The same on an I-cache hit | 6 cycles | 8 | `make test-top_commit_stall_nouc` |
+| Cycles in which a commit record was refused, in those runs and on cold code with a full-rate back end | 0, 0 and 0 | 0 | `make test-top_commit_stall`, `make test-top_commit_stall_nouc`, `make test-top_cold_btb` |
+| Cold code, 1,500 new blocks run twice, micro-ops per cycle | 0.447 | | `make test-top_cold_btb` |
 | Back-end redirect to first micro-op, first block cut at S3 (end moved later), micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_s3_redirect` |
 | Back-end redirect to first micro-op, first block's end moved earlier at S3, micro-op cache hit, worst case | 8 cycles | 4 | `make test-top_s3_redirect` |
 | Back-end redirect to first micro-op, first block cut at S3 (end moved later), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Back-end redirect to first micro-op, first block's end moved earlier at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.992, 0.992, 0.990, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 0.994, 0.988, 0.988, 0.986 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
-| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.681 | above the bimodal hint | `make test-top_large` |
-| The same with the bimodal hint alone (`PERC_EN` clear) | 0.703 | | `make test-top_large_bim` |
+| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.680 | above the bimodal hint | `make test-top_large` |
+| The same with the bimodal hint alone (`PERC_EN` clear) | 0.705 | | `make test-top_large_bim` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Return mispredicts after warm-up, calls and returns between code 4 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
@@ -210,11 +215,14 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window. A back end whose commit stalls for another reason, such as a load missing for 200 cycles, lets prediction fill all 32 entries, and a mispredict in the youngest block then waits for a commit before its target gets an entry. Training that drops and counts what its queue cannot take, with fetch leaving the last entry to a redirect's target, was built and measured 4 and 6 cycles in that case, but it moved perceptron state so that `top_perf` and `top_uc_redirect` met the S3 override of a block whose end moves earlier and missed their limits, so it is not in this revision |
-| Copy-40 accuracy at the limit at seed 3 | `top_copy40` measures 0.992, 0.992, 0.990, 0.994 and 0.992 at seeds 1 to 5, so seed 3 meets the limit with 5 wrong predictions of 500 after warm-up, the most it allows. The figures have moved by a few predictions with each change of fetch timing (0.986 at seeds 4 and 5 on the revision before the S3 cut and the fill-write fetch), so a later timing change can put a seed below the limit. `make check` runs seed 1 |
-| Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.681 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,400 of the 22,300 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
+| Training dropped on cold code | Commit is never held for training, so an L1 BTB change that finds the 4-entry queue full is dropped and counted in `DROP_BTB`. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 1,503 of 3,006 commits dropped their change, 1,455 conditional branches were mispredicted and the run took 20,295 cycles. On the revision before the last merge of the main line, where a full queue held the commit, the same program gave 751 conditional mispredicts in 17,217 cycles. Forcing the BTB's accesses at once while its queue was full cut the drops to 835 on that revision but raised the redirect latency of `top_perf` and `top_uc_redirect` above both limits, so it was not kept |
+| Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
+| S3 refetch in three more redirect tests | `top_perf`, `top_perf_nouc` and `top_uc_b2b` have one or two redirects whose first block the perceptron overrides in S3 with its end moved earlier, so the block is fetched again and its first micro-op comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit. Every other redirect of these tests takes 4 and 6. A run of each with the S3 override monitor on (`+s3_monitor +s3_latency`) put every such redirect in the `earlier` class. The perceptron no longer holds commit and now takes S0 cycles for every queued update, which changes the weights and timing of these loops and brings the override about. This is the refetch listed below, and the three tests are in `dv/known_failures` |
+| Copy-40 accuracy below the limit at seeds 3 to 5 | `top_copy40` measures 0.990, 0.994, 0.988, 0.988 and 0.986 at seeds 1 to 5 (5, 3, 6, 6 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), against 0.992, 0.992, 0.990, 0.994 and 0.992 on the revision where a full training queue held the commit. `make check` runs seed 1, which meets the limit exactly. The perceptron now forces every queued access, and 7 to 12 updates a run are dropped, so nearly every update is still applied, but later than a held commit would have allowed. Forcing only from 3 queued requests dropped 1,136 to 1,289 updates a run and gave 0.986, 0.980, 0.988, 0.986 and 0.992. A perceptron queue of 8 forced from 7 queued requests gave 0.978 to 0.996 over the seeds, and BTB queues of 8 and 16 entries with the present rule gave 0.984 to 0.996 and still dropped about 6,000 BTB changes a run, so the remaining loss does not follow the queue sizes. The BTB drops 6,378 changes at seed 1, and whether they account for the loss has not been measured |
+| Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.680 of the predictable branches after warm-up and the bimodal hint alone 0.705 (`top_large_bim`), where the specification asks for the perceptron to be better. About 9,000 of the 22,400 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
+| Synthesis and layout figures predate the training change | `make synth`, the unit syntheses and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ and the perceptron began to force every queued access. The figures above and in `doc/synthesis.rst` are those of the revision before, and the FTQ fetch offer and the perceptron's S0 block now have logic of their own on paths that the earlier runs timed |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ above its cell budget | `make synth SYN_TOP=knp_ftq` gives 93,294 cells and 10,985 flops against a budget of 60,000 cells, after the commit-only fields moved into 11 register file macros (136,797 cells before). The flops left are read in the cycle of a redirect, a predecode override, fetch or an aligner or micro-op cache lookup: the global history checkpoints (4,096), the predictions (2,272), the RAS checkpoints (1,728), the starts (1,536) and the path histories (512) |
@@ -235,8 +243,8 @@ checks are listed in `dv/known_failures`.
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measures 8, where two fill writes follow the held redirect, and no test counts fill writes in a row |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
-| Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
-| Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures` |
+| Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the checks that a training request waits only during the sweep while four updates are queued, and that a request is dropped exactly when it finds four queued, were written from `doc/perc.rst` together with the RTL changes they check |
+| Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures`, with the three of the item on the S3 refetch above |
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
