@@ -502,24 +502,24 @@ the pass with prefetch must not be slower.
      - Prefetch on
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
-     - 2.838
-     - 3.025
+     - 2.800
+     - 3.059
    * - Demand misses, same run
-     - 2,682
-     - 2,740
+     - 2,624
+     - 2,591
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 916 and 911
+     - 1,061 and 1,063
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
-     - 4.234
-     - 4.295
+     - 4.242
+     - 4.316
    * - Demand misses, same run
-     - 2,500
-     - 2,556
+     - 2,292
+     - 2,307
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 8 and 14
+     - 9 and 9
 
 Both passes meet the limit at seed 1. On the default back end the gap is
 within the spread across seeds, and the revision before the micro-op cache

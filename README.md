@@ -82,7 +82,7 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 8 cycles in one redirect through the S3 refetch, 4 in the other 206 | 4 | `make test-top_perf` |
 | The same on an I-cache hit | 10 cycles in one redirect through the S3 refetch, 6 in the other 3 | 8 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 10 cycles in two redirects through the S3 refetch, 6 in the other 211 | 8 | `make test-top_perf_nouc` |
-| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 8 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
+| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 10 cycles in one redirect through the S3 refetch | 8 | `make test-top_uc_ooo_latency_nouc` |
 | Redirect on the youngest fetched block while commit has stalled 200 cycles with the FTQ full, micro-op cache hit | 4 cycles | 4 | `make test-top_commit_stall` |
 | The same on an I-cache hit | 6 cycles | 8 | `make test-top_commit_stall_nouc` |
 | Cycles in which a commit record was refused, in those runs and on cold code with a full-rate back end | 0, 0 and 0 | 0 | `make test-top_commit_stall`, `make test-top_commit_stall_nouc`, `make test-top_cold_btb` |
@@ -103,10 +103,10 @@ its row, with seed 1. Limits are the specification's.
 | Indirect jumps to code 4 MiB away, wrong targets after warm-up (the target model expects 0) | 0 | | `make test-top_far_targets` |
 | Jumps, calls and branches across a 2 MiB boundary, overrides at predecode and mispredicts after warm-up | 0 and 0 | | `make test-top_far_targets` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
-| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.838 and 3.025 | on not below off | `make test-top_stream_pf` |
-| Demand misses of those passes, prefetch off and on | 2,682 and 2,740 | | `make test-top_stream_pf` |
-| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.234 and 4.295 | on not below off | `make test-top_stream_pf_fast` |
-| Demand misses of those passes, prefetch off and on | 2,500 and 2,556 | | `make test-top_stream_pf_fast` |
+| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.800 and 3.059 | on not below off | `make test-top_stream_pf` |
+| Demand misses of those passes, prefetch off and on | 2,624 and 2,591 | | `make test-top_stream_pf` |
+| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.242 and 4.316 | on not below off | `make test-top_stream_pf_fast` |
+| Demand misses of those passes, prefetch off and on | 2,292 and 2,307 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -156.7 ps | 0 ps | `make synth` |
 | Total negative slack after synthesis, slow corner | -66,213.5 ps | 0 ps | `make synth` |
@@ -217,10 +217,10 @@ checks are listed in `dv/known_failures`.
 |---|---|
 | Training dropped on cold code | Commit is never held for training, so an L1 BTB change that finds the 4-entry queue full is dropped and counted in `DROP_BTB`. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 1,503 of 3,006 commits dropped their change, 1,455 conditional branches were mispredicted and the run took 20,295 cycles. On the revision before the last merge of the main line, where a full queue held the commit, the same program gave 751 conditional mispredicts in 17,217 cycles. Forcing the BTB's accesses at once while its queue was full cut the drops to 835 on that revision but raised the redirect latency of `top_perf` and `top_uc_redirect` above both limits, so it was not kept |
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
-| S3 refetch in three more redirect tests | `top_perf`, `top_perf_nouc` and `top_uc_b2b` have one or two redirects whose first block the perceptron overrides in S3 with its end moved earlier, so the block is fetched again and its first micro-op comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit. Every other redirect of these tests takes 4 and 6. A run of each with the S3 override monitor on (`+s3_monitor +s3_latency`) put every such redirect in the `earlier` class. The perceptron no longer holds commit and now takes S0 cycles for every queued update, which changes the weights and timing of these loops and brings the override about. This is the refetch listed below, and the three tests are in `dv/known_failures` |
+| S3 refetch in five more redirect tests | `top_perf`, `top_perf_nouc`, `top_uc_b2b`, `top_uc_ooo_latency_nouc` and `top_uc_ooo_build` have one or two redirects whose first block the perceptron overrides in S3 with its end moved earlier, so the block is fetched again and its first micro-op comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit. Every other redirect of these tests takes 4 on a micro-op cache hit and 6 or 7 on an I-cache hit. A run of each with the S3 override monitor on (`+s3_monitor +s3_latency`) put every such redirect in the `earlier` class. The perceptron no longer holds commit and now takes S0 cycles for every queued update, which changes the weights and timing of these loops and brings the override about. This is the refetch listed below, and the five tests are in `dv/known_failures` |
 | Copy-40 accuracy below the limit at seeds 3 to 5 | `top_copy40` measures 0.990, 0.994, 0.988, 0.988 and 0.986 at seeds 1 to 5 (5, 3, 6, 6 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), against 0.992, 0.992, 0.990, 0.994 and 0.992 on the revision where a full training queue held the commit. `make check` runs seed 1, which meets the limit exactly. The perceptron now forces every queued access, and 7 to 12 updates a run are dropped, so nearly every update is still applied, but later than a held commit would have allowed. Forcing only from 3 queued requests dropped 1,136 to 1,289 updates a run and gave 0.986, 0.980, 0.988, 0.986 and 0.992. A perceptron queue of 8 forced from 7 queued requests gave 0.978 to 0.996 over the seeds, and BTB queues of 8 and 16 entries with the present rule gave 0.984 to 0.996 and still dropped about 6,000 BTB changes a run, so the remaining loss does not follow the queue sizes. The BTB drops 6,378 changes at seed 1, and whether they account for the loss has not been measured |
 | Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.680 of the predictable branches after warm-up and the bimodal hint alone 0.705 (`top_large_bim`), where the specification asks for the perceptron to be better. About 9,000 of the 22,400 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
-| Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
+| Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.316 micro-ops per cycle with prefetch on against 4.242 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
 | Synthesis and layout figures predate the training change | `make synth`, the unit syntheses and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ and the perceptron began to force every queued access. The figures above and in `doc/synthesis.rst` are those of the revision before, and the FTQ fetch offer and the perceptron's S0 block now have logic of their own on paths that the earlier runs timed |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
@@ -231,7 +231,7 @@ checks are listed in `dv/known_failures`.
 | Every unit above four cells per flop | Synthesized alone, the units have 4.8 (ITLB) to 13.7 (aligner) cells per flop, the queue 8.5 and the micro-op cache 10.0 (`doc/synthesis.rst`, Units alone). The queue and the micro-op cache were restructured to cut wide selects (banks, per-block records, per-position compaction, masked row selects, tags on macros) and every unit now maps alone within an hour. The other units were not restructured, and which of their selects could move behind banking or into RAM has not been analysed |
 | Micro-op cache served flags miss the unit budget | `make synth SYN_TOP=knp_uc` gives -12.7 ps worst setup slack and -263.1 ps in total, on 28 bits of `o_served`, whose path runs from a tag macro through the lookup and the hit gate and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another unit. The RTL of that path did not change since the run before, where it met the budget by 24.4 ps. The line write, which missed by 239.6 ps through the round-robin way choice in that run, is now decided a cycle ahead and no longer fails |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
-| Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.2% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
+| Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 9.3% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | Conditional mispredicts up on six programs | With the start-window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3), `top_vm_perm`, `top_illegal`, `top_noncanon`, `top_alu_fp` and `top_alu_fp_nouc`. The byte row hash kept `top_vm_perm`, `top_noncanon` and `top_alu_fp` level and lowered `top_vm_switch` and `top_illegal` (`top_alu_fp_nouc` was not run). Two branches less than 16 bytes apart that both start blocks in the same window still share their weights in tables 1 to 15 |
 | Conditional mispredicts up on two programs with the byte row hash | Against the start-window index with `THETA` at 16, `top_random` rose from 301.8 to 319.7 mispredicts per 1,000 conditional branches, because of the lower `THETA` (297.8 with the byte row hash at 16), and `top_perc_flush` from 487.2 to 519.2, not run at 16 on the new revision. The reset value of 12 is what brings the copy-40 branch to 0.99 at seed 1 |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
@@ -241,10 +241,10 @@ checks are listed in `dv/known_failures`.
 | Unit layouts carry hold buffers of their own | The layouts were made with unit inputs timed against the clock at the port, while the clock tree of the unit reaches its flops 190 ps to 330 ps later, so every input that feeds a flop without logic got hold buffers (8,373 in `knp_itlb`). The SDC now places the partner flops on a virtual clock with 260 ps of source latency, so no input arrives before 390.2 ps. No layout has been run with it, so `syn/pnr_hold.tcl` still raises the repair's cap on new buffers |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
-| Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measures 8, where two fill writes follow the held redirect, and no test counts fill writes in a row |
+| Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measured 8 on the revision before the training change, where two fill writes followed the held redirect, and a rerun of it with the S3 override monitor now puts every redirect that is not refetched at 6 or 7. No test counts fill writes in a row |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the checks that a training request waits only during the sweep while four updates are queued, and that a request is dropped exactly when it finds four queued, were written from `doc/perc.rst` together with the RTL changes they check |
-| Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures`, with the three of the item on the S3 refetch above |
+| Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures`, with the five of the item on the S3 refetch above |
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
