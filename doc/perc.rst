@@ -556,10 +556,10 @@ change.
 The copy-40 branch misses the specification's 0.99 at simulation seeds 3 to
 5 since training stopped holding commit. The count of dropped updates is too
 small to explain it, and queues of 8 entries for the perceptron or the BTB
-did not restore the figure. Two causes remain and neither has been
-measured. Without the hold, prediction runs on while updates wait in the
-queue, so more predictions are made before an update reaches the tables.
-The L1 BTB also drops about 6,000 changes a run.
+did not restore the figure. The L1 BTB drops about 6,000 changes a run, and
+a probe build in which a full BTB queue held the commit again dropped none
+and gave 0.990, 0.992, 0.996, 0.992 and 0.988 at seeds 1 to 5, so these
+drops account for part of the loss.
 
 Assertions
 ----------

@@ -217,8 +217,8 @@ checks are listed in `dv/known_failures`.
 |---|---|
 | Training dropped on cold code | Commit is never held for training, so an L1 BTB change that finds the 4-entry queue full is dropped and counted in `DROP_BTB`. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 1,503 of 3,006 commits dropped their change, 1,455 conditional branches were mispredicted and the run took 20,295 cycles. On the revision before the last merge of the main line, where a full queue held the commit, the same program gave 751 conditional mispredicts in 17,217 cycles. Forcing the BTB's accesses at once while its queue was full cut the drops to 835 on that revision but raised the redirect latency of `top_perf` and `top_uc_redirect` above both limits, so it was not kept |
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
-| S3 refetch in five more redirect tests | `top_perf`, `top_perf_nouc`, `top_uc_b2b`, `top_uc_ooo_latency_nouc` and `top_uc_ooo_build` have one or two redirects whose first block the perceptron overrides in S3 with its end moved earlier, so the block is fetched again and its first micro-op comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit. Every other redirect of these tests takes 4 on a micro-op cache hit and 6 or 7 on an I-cache hit. A run of each with the S3 override monitor on (`+s3_monitor +s3_latency`) put every such redirect in the `earlier` class. The perceptron no longer holds commit and now takes S0 cycles for every queued update, which changes the weights and timing of these loops and brings the override about. This is the refetch listed below, and the five tests are in `dv/known_failures` |
-| Copy-40 accuracy below the limit at seeds 3 to 5 | `top_copy40` measures 0.990, 0.994, 0.988, 0.988 and 0.986 at seeds 1 to 5 (5, 3, 6, 6 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), against 0.992, 0.992, 0.990, 0.994 and 0.992 on the revision where a full training queue held the commit. `make check` runs seed 1, which meets the limit exactly. The perceptron now forces every queued access, and 7 to 12 updates a run are dropped, so nearly every update is still applied, but later than a held commit would have allowed. Forcing only from 3 queued requests dropped 1,136 to 1,289 updates a run and gave 0.986, 0.980, 0.988, 0.986 and 0.992. A perceptron queue of 8 forced from 7 queued requests gave 0.978 to 0.996 over the seeds, and BTB queues of 8 and 16 entries with the present rule gave 0.984 to 0.996 and still dropped about 6,000 BTB changes a run, so the remaining loss does not follow the queue sizes. The BTB drops 6,378 changes at seed 1, and whether they account for the loss has not been measured |
+| S3 refetch in five more redirect tests | `top_perf`, `top_perf_nouc`, `top_uc_b2b`, `top_uc_ooo_latency_nouc` and `top_uc_ooo_build` have one or two redirects whose first block the perceptron overrides in S3 with its end moved earlier, so the block is fetched again and its first micro-op comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit. Every other redirect of these tests takes 4 on a micro-op cache hit and 6 or 7 on an I-cache hit. A run of each with the S3 override monitor on (`+s3_monitor +s3_latency`) put every such redirect in the `earlier` class. The perceptron no longer holds commit and now takes S0 cycles for every queued update, which changes the weights and timing of these loops, and the override now occurs in them. This is the refetch listed below, and the five tests are in `dv/known_failures` |
+| Copy-40 accuracy below the limit at seeds 3 to 5 | `top_copy40` measures 0.990, 0.994, 0.988, 0.988 and 0.986 at seeds 1 to 5 (5, 3, 6, 6 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), against 0.992, 0.992, 0.990, 0.994 and 0.992 on the revision where a full training queue held the commit. `make check` runs seed 1, which meets the limit exactly. The perceptron now forces every queued access, and 7 to 12 updates a run are dropped, so nearly every update is still applied. Forcing only from 3 queued requests dropped 1,136 to 1,289 updates a run and gave 0.986, 0.980, 0.988, 0.986 and 0.992. A perceptron queue of 8 forced from 7 queued requests gave 0.978 to 0.996 over the seeds, and BTB queues of 8 and 16 entries with the present rule gave 0.984 to 0.996 and still dropped about 6,000 BTB changes a run, so the remaining loss does not follow the queue sizes. The BTB drops 6,378 changes at seed 1. A probe build in which a full BTB queue held the commit again, which the interface no longer allows, dropped no BTB change and gave 0.990, 0.992, 0.996, 0.992 and 0.988, so the BTB drops account for part of the loss. Forcing the BTB's accesses while its queue is full, as the perceptron's are, was not tried on this revision |
 | Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.680 of the predictable branches after warm-up and the bimodal hint alone 0.705 (`top_large_bim`), where the specification asks for the perceptron to be better. About 9,000 of the 22,400 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.316 micro-ops per cycle with prefetch on against 4.242 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
