@@ -255,7 +255,10 @@ the start of the cycle, so a request popped in the same cycle does not make
 room. A dropped change is learned again the next time the block commits with
 the same outcome, because the decision is made from the state seen at
 prediction. Holding commit instead would slow retirement to the rate of the
-engine and fill the FTQ.
+engine and fill the FTQ. The engine takes prediction cycles to drain the
+queue (see RAM arbitration), so a change is dropped only when changing
+commits arrive faster than one in four cycles for long enough to fill 4
+entries.
 
 The engine takes one queued request at a time. It reads the set, waits for
 the row in S2, computes the new entry from the row as read (the entry may
@@ -286,16 +289,21 @@ The new entry is computed in this order:
 RAM arbitration
 ---------------
 
-The sweep owns the RAM until it finishes. After that, a training access
-takes any cycle in which ``i_s0_valid`` is low. A training access that has
-waited 8 cycles asserts ``o_s0_block`` in the next cycle in which
-``i_s0_redirect`` is low and takes that cycle, so the redirect target is
-looked up in the redirect cycle. A full queue waits in the same way, so
-training never takes more than one S0 cycle in 9 while S0 is busy. The wait
-count restarts after each access, so ``o_s0_block`` is
-never asserted in two consecutive cycles, and a read and its write are each
-delayed by at most 9 cycles plus the cycles with ``i_s0_redirect`` high that
-the forced access meets. The RAM is never read and written in one cycle.
+The sweep owns the RAM until it finishes. After that, every access of the
+training engine is forced. While the queue holds a request, its read and its
+write each assert ``o_s0_block`` and take the RAM in their cycle, so S0
+holds its block for that cycle. A forced access gives way to every back-end
+redirect (``i_s0_redirect``) and is made in the first cycle without one,
+because the redirect target must be looked up in the redirect cycle. In a
+redirect cycle the access takes the RAM only when ``i_s0_valid`` is low.
+
+The engine reads, waits two cycles for the row and writes, and its next read
+can follow the write at once. Training therefore takes at most two S0 cycles
+in any four, never three in a row, and drains one changing request in four
+cycles, or in three when the row already holds the change. A read and its
+write are each delayed only by the redirect cycles that they meet, so
+redirects in *n* consecutive cycles delay an access by *n* cycles. The RAM
+is never read and written in one cycle.
 
 Reset
 -----
@@ -304,9 +312,10 @@ Reset clears the L0 valid bits, both round-robin pointers, the training
 queue and the pipeline. The L1 RAM is then swept: one set per cycle is
 written with zero in every way, 1,024 cycles from the first cycle out of
 reset. ``o_ready`` rises in the cycle after the last sweep write, and a
-lookup in that cycle reads the swept RAM. During the sweep ``o_s0_block``
-stays low. Lookups issued during the sweep are answered as misses without a
-RAM read, so the BPU can keep predicting fall-through. Training requests are
+lookup in that cycle reads the swept RAM, unless a request queued during the
+sweep takes that cycle for its forced read. During reset and the sweep
+``o_s0_block`` stays low. Lookups issued during the sweep are answered as
+misses without a RAM read, so the BPU can keep predicting fall-through. Training requests are
 accepted during the sweep, the first 4 changes are queued and processed after
 it, and later changes are dropped.
 
@@ -331,9 +340,9 @@ Assertions
      - Ready in every cycle out of reset, a drop only for a change that finds
        the queue full, a RAM access only with queued work,
        only changing requests queued, a return or indirect type and a zero
-       target in work installed with ``REGION_NONE``, ``o_s0_block`` never in consecutive
-       cycles and always granted, wait bounded, row returned two cycles
-       after a read
+       target in work installed with ``REGION_NONE``, ``o_s0_block`` never in a
+       redirect cycle, in at most two cycles of any four and always granted,
+       row returned two cycles after a read
 
 Verification
 ------------
@@ -348,9 +357,14 @@ test. It keeps its own count of the queue, which rises with every change
 taken and falls when the engine finishes a request (two cycles after the
 read when nothing is written, or with the write), and checks
 ``o_train_drop`` against it for every request. The test fails when no change
-was dropped. It runs these sequences: the reset sweep with lookups during it, a
-training request queued during the sweep and a lookup in the first ready
-cycle, L0 install, update, invalidation and replacement beyond 64 entries,
+was dropped. The testbench also follows the engine's read, row and write
+cycles as described here, drives back-end redirects, and checks in every
+cycle that ``o_s0_block`` is asserted exactly when the engine has an access
+to make outside a redirect cycle, and that an access is made exactly when
+one is wanted and S0 has no lookup. It runs these sequences: the reset
+sweep with lookups during it, a training request queued during the sweep
+whose read takes the first ready cycle, a lookup in the first ready cycle
+with nothing queued, L0 install, update, invalidation and replacement beyond 64 entries,
 writes of new PCs into a full L0, each followed by lookups of the new PC, of
 the entry that the model replaced and of every PC written so far,
 a bimodal counter walk, slot install, ordering and replacement, target and
@@ -359,8 +373,9 @@ and indirect calls kept without a target, jumps, calls, branches and
 returns into the regions above and below, with region numbers wrapping at
 both ends of the address space, straddle learning and
 unlearning, page-cut blocks, nine blocks in one set, training with S0 busy
-in every cycle, random traffic with and without a reset in mid-traffic, and
-the L1 enable.
+in every cycle, with and without redirects in one cycle of five, random
+traffic with redirects in 3% of cycles, with and without a reset in
+mid-traffic, and the L1 enable.
 
 .. list-table:: Results of ``test-btb`` (seeds 1 to 4)
    :header-rows: 1
@@ -374,7 +389,9 @@ the L1 enable.
    * - RAM cycles of a request that changes an entry
      - 2, or 1 when the entry already holds the change
    * - Longest stretch without a training access while work is queued, S0
-       busy in every cycle
-     - 10 cycles
-   * - ``o_s0_block`` in consecutive cycles
+       busy in every cycle and no redirect
+     - 2 cycles
+   * - The same with redirects in one cycle of five
+     - 3 cycles
+   * - ``o_s0_block`` in more than two cycles of four, or in a redirect cycle
      - never

@@ -644,8 +644,8 @@ module tb_top;
   end
 
   // forced training accesses of the btb, perceptron and indirect table that meet a redirect,
-  // and those that meet one in two and in three consecutive cycles; the perceptron forces every
-  // queued access, so its request stands for a forced one
+  // and those that meet one in two and in three consecutive cycles; the btb and the perceptron
+  // force every queued access, so their requests stand for forced ones
   logic [2:0] force_due;
   logic [2:0] force_met_r;
   logic [2:0] force_met_twice_r;
@@ -663,7 +663,7 @@ module tb_top;
   assign force_due = '0;
 `else
   assign force_due = {
-    dut.u_btb.u_train.u_force.force_due, dut.u_perc.train_req, dut.u_ind.u_table.u_force.force_due
+    dut.u_btb.u_train.o_req, dut.u_perc.train_req, dut.u_ind.u_table.u_force.force_due
   };
 `endif
   always @(posedge clk) begin

@@ -27,7 +27,6 @@ package knp_btb_pkg;
   localparam logic [1:0] CTR_INIT = 2'd2;
   localparam logic [1:0] CTR_MAX = 2'd3;
   localparam int unsigned TRAIN_QUEUE_DEPTH = 4;
-  localparam int unsigned FORCE_WAIT = 8;
 
   typedef logic [L1_SET_W-1:0] knp_btb_set_t;
   typedef logic [L1_TAG_W-1:0] knp_btb_tag_t;

@@ -33,6 +33,7 @@ module knp_btb_train
 
   localparam int unsigned WORK_W = $bits(knp_btb_work_t);
   localparam int unsigned COUNT_W = $clog2(TRAIN_QUEUE_DEPTH + 1);
+  localparam int unsigned BOUND_W = 3;
 
   // decision at the queue input
   knp_ofs_t                       in_nominal;
@@ -289,25 +290,16 @@ module knp_btb_train
     endcase
   end
 
-  assign o_req = i_ready && queue_valid && ((state_r == ST_READ) || (state_r == ST_WRITE));
+  assign o_req = i_rst_n && i_ready && queue_valid &&
+      ((state_r == ST_READ) || (state_r == ST_WRITE));
   assign o_we = state_r == ST_WRITE;
   assign o_set = btb_set(work.start);
   assign o_way = wr_way_r;
   assign o_entry = wr_entry_r;
 
-  // Wait for an idle s0 cycle, then force one. A full queue drops changes rather than forcing its
-  // accesses at once, which delayed redirect targets past the latency limits.
-  knp_train_force #(
-      .FORCE_WAIT(FORCE_WAIT)
-  ) u_force (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (1'b0),
-      .i_req     (o_req),
-      .i_grant   (i_grant),
-      .i_redirect(i_s0_redirect),
-      .o_force   (o_force)
-  );
+  // Every access of queued work is forced, so the queue drains at the engine rate. It gives way
+  // to every back-end redirect, whose target must be looked up in the redirect cycle.
+  assign o_force = o_req && !i_s0_redirect;
 
   assign victim_nxt = (state_r == ST_ROW && i_row_valid && full_set) ? victim_r + 1'b1 : victim_r;
 
@@ -328,6 +320,17 @@ module knp_btb_train
     end
   end
 
+  // forced cycles of the last three cycles
+  logic [BOUND_W-1:0] block_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_r <= '0;
+    end else begin
+      block_r <= {block_r[BOUND_W-2:0], o_force};
+    end
+  end
+
   a_access_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> queue_valid);
 
@@ -340,6 +343,13 @@ module knp_btb_train
 
   a_never_holds :
   assert property (@(posedge i_clk) o_train_ready == i_rst_n);
+
+  a_force_yields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_force |-> !i_s0_redirect);
+
+  a_two_in_four :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(o_force) + 32'(block_r[0]) + 32'(block_r[1]) + 32'(block_r[2])) <= 2);
 
   a_force_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_force |-> i_grant);

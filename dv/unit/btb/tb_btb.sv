@@ -4,7 +4,7 @@ module tb_btb;
   import btb_model_pkg::*;
 
   localparam int WATCHDOG = 400000;
-  localparam int WAIT_LIMIT = 12;
+  localparam int ROW_CYCLES = 2;
   localparam int QUIET_CYCLES = 30;
 
   logic           clk;
@@ -17,6 +17,7 @@ module tb_btb;
   logic           s0_valid;
   knp_vaddr_t     s0_pc;
   logic           s0_block;
+  logic           s0_redirect;
   logic           ready;
   logic           l1_valid;
   knp_vaddr_t     l1_pc;
@@ -38,7 +39,7 @@ module tb_btb;
       .i_flush      (1'b0),
       .i_l0_en      (l0_en),
       .i_l1_en      (l1_en),
-      .i_s0_redirect(1'b0),
+      .i_s0_redirect(s0_redirect),
       .i_s1_pc      (s1_pc),
       .o_l0_hit     (l0_hit),
       .o_l0_pred    (l0_pred),
@@ -106,11 +107,19 @@ module tb_btb;
   int             forced = 0;
   int             idle_wait = 0;
   int             max_wait = 0;
-  bit             last_block = 0;
+  int             restart_waits = 0;
+  int             redirects = 0;
+  bit             block_history         [3];
+
+  // engine timing: the cycle of the last training read, and the first cycle in which the next
+  // read may be made
+  longint         engine_read_at = -100;
+  longint         engine_free_at = 0;
   bit             was_reset = 1;
 
   // stimulus knobs, read by the driver every cycle
   int             p_lookup = 0;
+  int             p_redirect = 0;
   bit             s0_busy = 0;
   int             p_l0_lookup = 0;
   int             p_l0_write = 0;
@@ -153,6 +162,15 @@ module tb_btb;
     return p;
   endfunction
 
+  // the engine has a read or a write to make in this cycle
+  function automatic bit engine_wants();
+    bit wants_write;
+    bit wants_read;
+    wants_write = write_pending.size() != 0 && cycle >= engine_read_at + ROW_CYCLES + 1;
+    wants_read  = write_pending.size() == 0 && work_q.size() != 0 && cycle >= engine_free_at;
+    return model.ready() && (wants_read || wants_write);
+  endfunction
+
   // driver: inputs change at the falling edge
   task automatic drive();
     rst_n = (reset_left == 0);
@@ -161,12 +179,19 @@ module tb_btb;
     l1_en = l1_en_want;
     s0_valid = 1'b0;
     s0_pc = knp_vaddr_t'({$urandom, $urandom});
-    if (rst_n && !s0_block) begin
+
+    // A redirect looks up its target. Before the inputs settle, o_s0_block still shows the last
+    // cycle's redirect, so the blocked cycles come from the engine timing, which the checker
+    // compares with o_s0_block.
+    s0_redirect = rst_n && pc_pool.size() > 0 && ($urandom_range(99) < p_redirect);
+    if (rst_n && (s0_redirect || !engine_wants())) begin
       if (l1_next_valid) begin
         s0_valid = 1'b1;
         s0_pc = l1_next_pc;
         l1_next_valid = 0;
-      end else if (pc_pool.size() > 0 && (s0_busy || $urandom_range(99) < p_lookup)) begin
+      end else if (pc_pool.size() > 0 && (s0_redirect || s0_busy || $urandom_range(
+              99
+          ) < p_lookup)) begin
         s0_valid = 1'b1;
         s0_pc = pick_pc();
       end
@@ -210,6 +235,9 @@ module tb_btb;
     bit        wr;
     bit        train_rd;
     bit        train_access;
+    bit        restart;
+    bit        wants;
+    bit        exp_block;
     int        count_now;
     int        pops;
 
@@ -222,9 +250,11 @@ module tb_btb;
       queue_pop_at.delete();
       write_pending.delete();
       train_q.delete();
-      idle_wait  = 0;
-      last_block = 0;
-      was_reset  = 1;
+      idle_wait = 0;
+      block_history = '{0, 0, 0};
+      engine_read_at = -100;
+      engine_free_at = 0;
+      was_reset = 1;
       if (train_ready) fail("train ready in reset");
       if (train_drop) fail("train drop in reset");
       if (s0_block) fail("s0 blocked in reset");
@@ -281,6 +311,12 @@ module tb_btb;
       if (rd && ram_addr !== 10'(btb_model::set_of(s0_pc))) fail("lookup read the wrong set");
     end
 
+    // access the engine wants in this cycle, and the forcing rule
+    restart = s0_redirect;
+    wants = engine_wants();
+    exp_block = wants && !restart;
+    if (s0_redirect) redirects++;
+
     // training accesses
     train_rd = model.ready() && rd && !s0_valid;
     train_access = train_rd || (model.ready() && wr);
@@ -293,8 +329,13 @@ module tb_btb;
       end else begin
         r = model.modify(work_q.pop_front());
         if (ram_addr !== 10'(r.set)) fail("training read of the wrong set");
-        if (r.write) write_pending.push_back(r);
-        else queue_pop_at.push_back(cycle + 2);
+        engine_read_at = cycle;
+        if (r.write) begin
+          write_pending.push_back(r);
+        end else begin
+          queue_pop_at.push_back(cycle + ROW_CYCLES);
+          engine_free_at = cycle + ROW_CYCLES + 1;
+        end
       end
       train_ram_cycles++;
     end
@@ -308,6 +349,7 @@ module tb_btb;
           fail($sformatf("training write way %b expected %0d", ram_we, r.way));
         model.apply(r);
         queue_pop_at.push_back(cycle);
+        engine_free_at = cycle + 1;
         writes++;
         if (r.evict) evictions++;
       end
@@ -315,19 +357,33 @@ module tb_btb;
     end
 
     // forced cycles
+    if (s0_block !== exp_block)
+      fail($sformatf(
+           "s0 block %0d expected %0d (access wanted %0d, restart %0d)",
+           s0_block,
+           exp_block,
+           wants,
+           restart
+           ));
+    if (train_access != (wants && !s0_valid))
+      fail(
+          $sformatf(
+          "training access %0d with access wanted %0d and lookup %0d", train_access, wants, s0_valid
+          ));
     if (s0_block) begin
       forced++;
       if (s0_valid) fail("lookup issued while blocked");
       if (!train_access) fail("s0 blocked without a training access");
-      if (last_block) fail("s0 blocked in two consecutive cycles");
+      if (32'(s0_block) + 32'(block_history[0]) + 32'(block_history[1]) + 32'(block_history[2]) > 2)
+        fail("s0 blocked in more than two cycles of four");
     end
-    last_block = s0_block;
+    block_history = '{block_history[1], block_history[2], s0_block};
+    if (wants && !train_access && restart) restart_waits++;
 
-    // bounded wait while work is outstanding
+    // wait while work is outstanding, which outside redirect cycles is only the row read
     if (model.ready() && (work_q.size() > 0 || write_pending.size() > 0) && !train_access) begin
       idle_wait++;
       if (idle_wait > max_wait) max_wait = idle_wait;
-      if (idle_wait > WAIT_LIMIT) fail($sformatf("training waited %0d cycles", idle_wait));
     end else begin
       idle_wait = 0;
     end
@@ -563,7 +619,7 @@ module tb_btb;
     cycles(300);
     do_reset(2);
     cycles(5);
-    // the request is accepted during the sweep and waits for it
+    // the request is accepted during the sweep, and its read takes the first ready cycle
     r.meta = '0;
     r.pred = '0;
     train_q.push_back(request(pc, r, 1, 3, CFI_JUMP, pc + 48'h200, 3));
@@ -571,10 +627,19 @@ module tb_btb;
     l1_next_pc = pc;
     l1_next_valid = 1;
     cycles(1);
-    if (!ready || !s0_valid) fail("first lookup not issued with ready");
+    if (!ready || !s0_block || s0_valid) fail("queued read not forced in the first ready cycle");
     wait_quiet();
     look(pc, r);
     if (!r.hit) fail("request taken during the sweep was lost");
+
+    // with nothing queued, the lookup is issued in the first ready cycle
+    do_reset(2);
+    while (!model.ready()) cycles(1);
+    l1_next_pc = pc;
+    l1_next_valid = 1;
+    cycles(1);
+    if (!ready || !s0_valid) fail("first lookup not issued with ready");
+    wait_quiet();
   endtask
 
   task automatic test_l0();
@@ -979,8 +1044,10 @@ module tb_btb;
     knp_vaddr_t pc;
     lookup_m r;
     int count_start;
+    int restart_start;
     $display("forced cycles with s0 busy");
     count_start = forced;
+    max_wait = 0;
     pc_pool.delete();
     for (int i = 0; i < 16; i++) pc_pool.push_back(48'h0000_0090_0000 + knp_vaddr_t'(i * 40));
     s0_busy = 1;
@@ -994,6 +1061,28 @@ module tb_btb;
     wait_quiet();
     $display("  forced cycles %0d, longest wait %0d", forced - count_start, max_wait);
     if (forced == count_start) fail("no forced cycle");
+    if (max_wait != ROW_CYCLES) fail($sformatf("longest wait %0d without redirects", max_wait));
+
+    // again with back-end redirects, which the forced accesses give way to
+    $display("forced cycles with s0 busy and redirects");
+    count_start = forced;
+    restart_start = restart_waits;
+    max_wait = 0;
+    p_redirect = 20;
+    s0_busy = 1;
+    foreach (pc_pool[i]) begin
+      r.meta = '0;
+      r.pred = '0;
+      train_q.push_back(request(pc_pool[i], r, 1, 6, CFI_JUMP, pc_pool[i] + 48'h100, 6));
+    end
+    cycles(400);
+    s0_busy = 0;
+    p_redirect = 0;
+    wait_quiet();
+    $display("  forced cycles %0d, cycles given to restarts %0d, longest wait %0d",
+             forced - count_start, restart_waits - restart_start, max_wait);
+    if (forced == count_start) fail("no forced cycle");
+    if (restart_waits == restart_start) fail("no access waited for a restart");
   endtask
 
   task automatic test_random(int rounds, bit with_reset);
@@ -1016,6 +1105,7 @@ module tb_btb;
       pc_pool.push_back(start);
     end
     p_lookup = 20;
+    p_redirect = 3;
     p_l0_lookup = 50;
     p_l0_write = 10;
     for (int k = 0; k < rounds; k++) begin
@@ -1031,6 +1121,7 @@ module tb_btb;
       end
     end
     p_lookup = 0;
+    p_redirect = 0;
     p_l0_lookup = 0;
     p_l0_write = 0;
     wait_quiet();
@@ -1056,6 +1147,7 @@ module tb_btb;
     model = new();
     rst_n = 1'b0;
     s0_valid = 1'b0;
+    s0_redirect = 1'b0;
     train_valid = 1'b0;
     pipe[0].valid = 0;
     pipe[1].valid = 0;
@@ -1081,8 +1173,8 @@ module tb_btb;
         "lookups %0d, l1 hits %0d, requests %0d, changes %0d, dropped %0d, writes %0d, evictions %0d",
         lookups, l1_hits, requests, changes, drops, writes, evictions);
     if (drops == 0) fail("no change dropped at a full queue");
-    $display("training ram cycles %0d, forced cycles %0d, longest wait %0d", train_ram_cycles,
-             forced, max_wait);
+    $display("training ram cycles %0d, forced cycles %0d, redirects %0d", train_ram_cycles, forced,
+             redirects);
     if (changes == 0 || writes == 0 || l1_hits == 0 || l0_hits == 0 || evictions == 0)
       fail("traffic did not reach every case");
     if (requests - changes < 100) fail("too few requests that change nothing");
