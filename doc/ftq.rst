@@ -268,9 +268,13 @@ Overrides and redirects
      - Final pointer
    * - S3 override (``i_s3_override``)
      - B in S3
-     - next cycle, ``all`` 0, ``inclusive`` set when B's fetch has started
-       and B is not cut, ``ptr`` B
-     - write B + 1, fetch B when its fetch had started and B is not cut
+     - next cycle, ``all`` 0, ``inclusive`` 0, ``ptr`` B
+     - write B + 1, fetch B + 1 when B is trimmed
+     - B + 1
+   * - Refused trim (``i_trim_fail``)
+     - B of the last taken trim
+     - next cycle, ``all`` 0, ``inclusive`` 0, ``ptr`` B
+     - B + 1
      - B + 1
    * - S2 override (``i_s2_override``)
      - B in S2
@@ -289,36 +293,68 @@ Overrides and redirects
      - E + 1
 
 A back-end redirect wins over a predecode override in the same cycle, both
-win over an S3 override, and that wins over an S2 override. An S3 override
-stores the final prediction in entry B. B's fetch has started when the fetch
-pointer is past B or B is taken by fetch in the override cycle, and B is then
-fetched again, unless the BPU cuts it.
+win over a refused trim, which wins over an S3 override, and that wins over an
+S2 override. An S3 override stores the final prediction in entry B and never
+fetches B again.
 
-The BPU cuts B (``i_s3_trim``) when B's fetch started before the override
-cycle and the perceptron turns the taken branch that ends B's S2 prediction
-into a not-taken one. ``o_s3_started`` gives the first condition, as the fetch
-pointer past B, from registers alone. The final prediction then keeps the end
-that was fetched, with that branch not taken, and the BPU goes on at the next
-parcel as a new block. B keeps what fetch has taken of it, so the flush is
-exclusive of B and the fetch pointer moves to B + 1. In the next cycle (the
-trim cycle) ``o_trim_valid`` and ``o_trim_ptr`` come from a register and name
-B. The
-micro-op cache, the aligner and the queue then clear the taken flag of B's
-micro-ops, which were fetched with the S2 prediction. An S3 override that
-moves the end earlier, or makes a not-taken end taken, still fetches a
-started block again.
+B's fetch has started when the fetch pointer is past B (``o_s3_started``, from
+registers alone), and the BPU then trims B (``i_s3_trim``). B keeps what fetch
+has taken of it, so the flush is exclusive of B and the fetch pointer moves to
+B + 1. In the next cycle (the trim cycle) ``o_trim_valid`` and ``o_trim``
+(``knp_trim_t``) come from a register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``ptr``
+     - B
+   * - ``end_ofs``
+     - End of the final prediction
+   * - ``taken``
+     - Direction of the final prediction
+   * - ``target``
+     - Target of the final prediction
+
+When the override moves the end earlier, or makes a not-taken end taken, the
+final prediction is the perceptron's. When it passes the taken branch that
+ends B's S2 prediction, the final prediction keeps that end with the branch
+not taken and a zero target, and the BPU goes on at the next parcel as a new
+block. Every fetch unit that holds micro-ops of B decided with the S2
+prediction hides the lanes whose ``ofs`` is past ``end_ofs`` and gives the
+lane whose ``ofs`` equals ``end_ofs`` the trim's ``taken`` as ``pred_taken``
+and its ``target`` as ``pred_target``. Lanes before it are unchanged. A
+block that fetch takes in the override cycle reads the final prediction in
+the fetch units and needs no trim.
+
+A taken end must lie on a conditional branch, which the L1 BTB slot that the
+perceptron chose cannot promise when it is stale. The unit that holds the
+micro-op of B that ends at ``end_ofs``, or that reaches past it, checks that
+micro-op. When it is missing or is not a conditional branch, the unit changes
+nothing and asserts ``i_trim_fail`` from a register, one cycle after it
+decides. The FTQ then overrides B as a predecode override does, with the S2
+prediction that the BPU kept (``i_trim_pred``): entry B gets that prediction
+back, the flush is exclusive of B, the pointers move to B + 1, and
+``o_trim_fail`` restarts S0 from the next PC and history of that prediction,
+which the BPU holds in registers of its own, so no FTQ read is added to the
+predecode restart. The FTQ takes ``i_trim_fail`` after a trim with ``taken``
+set and until the first restart. The micro-op cache can decide a block that
+its C2 holds only when it reaches C3, so its refusal can come later than the
+cycle after the trim cycle, but before any younger block is fetched.
 
 A predecode override of B in the trim cycle comes from the aligner or a
 micro-op cache hit that used the S2 prediction, and the group it sent ends
-where the override says. It is taken, because the exclusive flush does not
-hit B, and its own flush removes the block that follows the cut.
+where the override says. The unit that sends it leaves the trim alone. The
+override is taken, because the exclusive flush does not hit B, and it
+replaces the final prediction.
 
 The BPU does not hold back its S1 write or its S2 rewrite for an S3
 override, because both reach the fetch units in the same cycle (the S1 block
 through the fetch bypass, the S2 prediction in the micro-op cache). In the
 override cycle ``i_wr_valid`` may name B + 2 and ``i_s2_valid`` B + 1. The
 FTQ drops both: the S1 block is not marked written, the write pointer moves to
-B + 1, and the S2 rewrite lands in an entry that the cut frees. Whatever the
+B + 1, and the S2 rewrite lands in an entry that the override frees. Whatever the
 fetch units take of B + 1 or B + 2 in that cycle is removed by the squash.
 
 The flush of a predecode or S3 override is registered and driven in the next
@@ -337,9 +373,8 @@ B is the youngest entry (S1 is not written in that cycle) and no fetch unit
 holds a younger block.
 
 The delay leaves one case to the micro-op queue. When B's fetch had started,
-B becomes final in the S3 override cycle and its old micro-ops can load into
-the queue's output register in that cycle. The queue hides output lanes that
-a flush without ``all`` hits, so they are never offered.
+B becomes final in the S3 override cycle and its micro-ops can load into the
+queue's output register in that cycle, where the queue applies the trim.
 
 A predecode override of a block that is not yet final clears its perceptron
 valid bit, because its sums will never arrive.
@@ -505,16 +540,23 @@ Ports
    * - ``i_s2_*``, ``i_s3_*``
      - in
      - Entry update and override from S2, the live S2 block's RAS checkpoint
-       and indirect metadata, final block, its S3 override, cut
+       and indirect metadata, final block, its S3 override, trim
        (``i_s3_trim``) and sums from S3. ``i_s3_full`` is set while S3 holds
        a block, before a restart removes it
    * - ``o_s3_started``
      - out
      - The fetch pointer is past the block in S3
-   * - ``o_trim_valid``, ``o_trim_ptr``
+   * - ``o_trim_valid``, ``o_trim``
      - out
-     - The block cut by an S3 override in the previous cycle, whose taken
-       flag the fetch units clear
+     - Trim of a started block overridden in S3 in the previous cycle
+       (``knp_trim_t``), from a register
+   * - ``i_trim_fail``
+     - in
+     - A fetch unit refused the last trim, from a register
+   * - ``o_trim_fail``, ``i_trim_pred``
+     - out, in
+     - Restart of the BPU after a refused trim, and the S2 prediction that
+       the BPU kept for it
    * - ``o_restart_*``
      - out
      - BPU restart after a redirect or predecode override, with the target,
@@ -539,8 +581,8 @@ that no block is offered during a flush, that an S2 override comes with no
 block write and names the youngest entry, that the registered squash never
 has ``all`` set, that ``o_final_ptr_nxt`` equals the final pointer's next
 value whenever no back-end redirect is valid, and that ``i_s3_valid`` is
-``i_s3_full`` without a restart. A cut must name a started block and keep its
-end with the taken flag clear. It also asserts that the RAS checkpoint is
+``i_s3_full`` without a restart. A trim must name a started block and never
+move its end later, and a refused trim must name a live final entry. It also asserts that the RAS checkpoint is
 written only for the youngest entry and never in a restart or S3 override
 cycle, that every S2 rewrite is of a live block, that every restart names an
 entry whose RAS checkpoint has been written, that a refused indirect request
@@ -597,9 +639,9 @@ formulas of the indirect manual, target, ``target_ok``, no hit) against the
 committed indirect jumps and calls, in order. ``ftq_random`` fails without an
 indirect training request. RAS targets, repair results and indirect hits are
 checked only by the top-level tests and ``make test-ind``.
-The S3 override, the inclusive flush, the cut and perceptron training run
-only in the top-level tests. There the S3 override monitor of the ``top_s3_*`` tests
-checks each override decision and the lines and micro-ops of the squashed
+The S3 override, the trim and perceptron training run only in the top-level
+tests, and ``ftq_uq`` runs trims that keep the end. There the S3 override
+monitor of the ``top_s3_*`` tests checks each override decision and the lines and micro-ops of the squashed
 blocks (Verification, S3 override monitor), and no model checks the flush
 itself.
 

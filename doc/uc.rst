@@ -79,10 +79,14 @@ Ports
    * - ``o_served``
      - out
      - Bit *i* set: the block with FTQ index *i* is served by this cache
-   * - ``i_trim_valid``, ``i_trim_ptr``
+   * - ``i_trim_valid``, ``i_trim``
      - in
-     - Block cut by an S3 override, one cycle after the override. Its taken
-       flag is cleared
+     - Trim of a started block overridden in S3, one cycle after the
+       override (``knp_trim_t``)
+   * - ``o_trim_fail``
+     - out
+     - The trim found no conditional branch at its taken end, from a
+       register
    * - ``o_redirect_valid``, ``o_redirect``
      - out
      - Override of a block's prediction at a hit (``knp_pd_redirect_t``),
@@ -288,17 +292,31 @@ The group carries the block's micro-ops in program order. Each carries its PC
 carries ``pred_taken`` and the prediction's ``target`` in ``pred_target``.
 Every other ``pred_target`` is zero.
 
-S3 cut
-------
+S3 trim
+-------
 
 A block whose fetch started before its S3 cycle is decided in C2 with the S2
-prediction. When the S3 override cuts it, the FTQ names it on ``i_trim_valid``
-and ``i_trim_ptr`` one cycle later, from a register. A decision of that block
-held in C2 or C3 then loses its taken flag. In the trim cycle the C3 group is
-offered with the flag already clear, so the block's last micro-op never leaves
-with ``pred_taken`` set, and the held group changes only in that flag. The
-cut keeps the block's end, so the count, the lanes and any override of the
-hit stand. A block that has left C3 is in the queue, which applies the cut
+prediction. When the S3 override trims it, the FTQ sends the trim on
+``i_trim_valid`` and ``i_trim`` one cycle later, from a register. The trim
+applies to a decision of that block that C3 holds in the trim cycle, or that
+C2 holds from an earlier cycle. A decision made in the trim cycle reads the
+final prediction and is left alone, and so is a decision with an override of
+its own (``o_redirect_valid``), because that override replaces the
+prediction. C2 keeps the trim with its decision, and C3 keeps it until the
+group leaves.
+
+C3 applies the trim to the compacted group: lanes whose ``ofs`` is past
+``end_ofs`` are dropped from ``o_lane_valid``, and the lane whose ``ofs``
+equals ``end_ofs`` takes ``pred_taken`` from ``taken`` and ``pred_target``
+from ``target``. The lanes form one block, so the dropped lanes are a suffix
+and the group still starts at lane 0. When ``taken`` is set and no lane of the
+block ends at ``end_ofs`` with ``cls`` = ``CLS_BRANCH``, the group is offered
+unchanged and ``o_trim_fail`` is asserted for one cycle, one cycle after the
+trim first meets the group in C3. That is the cycle after the trim cycle for
+a group in C3, and later for a decision that C2 held. A group that a flush
+hits raises nothing. The compare starts at the C3 registers and the trim
+register, and the group may change at the port in the trim cycle while it is
+held. A block that has left C3 is in the queue, which applies the trim
 itself.
 
 Building

@@ -40,8 +40,9 @@ record per FTQ index.
      - ``op``, ``ptr``, ``ofs``, ``src_uc``, ``pred_taken``
      - 95 each
    * - Block records, 32 (``knp_uq_block_t``)
-     - ``start``, ``bad`` (the block's ``pc_bad``), ``target``, ``cut``
-     - 98 each
+     - ``start``, ``bad`` (the block's ``pc_bad``), ``target``, ``trim``,
+       ``trim_end``, ``trim_taken``
+     - 104 each
    * - Block ends, 32
      - ring position after the block's last entry
      - 6 each
@@ -149,10 +150,14 @@ Ports
      - in
      - Oldest FTQ entry that is not final. Its value is free during a
        back-end redirect
-   * - ``i_trim_valid``, ``i_trim_ptr``
+   * - ``i_trim_valid``, ``i_trim``
      - in
-     - Block cut by an S3 override, one cycle after the override. The taken
-       flag of its micro-ops is cleared
+     - Trim of a started block overridden in S3, one cycle after the override
+       (``knp_trim_t``)
+   * - ``o_trim_fail``
+     - out
+     - The trim found no conditional branch at its taken end, from a
+       register
    * - ``i_csr``
      - in
      - Privilege and translation mode for the PC extension
@@ -218,29 +223,42 @@ older than ``i_final_ptr`` in the cycle of the reload. A block can therefore
 leave in the cycle after ``i_final_ptr`` passes it, and the output never
 holds a micro-op that the FTQ can still override.
 
-The FTQ's flush of an S3 override arrives one cycle after the override, while
-the block already counts as final in the override cycle. When the override
-fetches the block again, its old micro-ops can reach the output register in
-that cycle. Output lanes hit by a flush without ``all`` are therefore not
+The FTQ's flush of a predecode or S3 override arrives one cycle after the
+override, so micro-ops that it removes can reach the output register in the
+override cycle. Output lanes hit by a flush without ``all`` are therefore not
 shown on ``o_lane_valid`` and ``o_valid``, and the flush removes them. They are
 always lanes loaded in the previous cycle, so no offered lane is withdrawn.
 The back-end redirect (``i_redirect_valid``) hides nothing, because its own
 cycle may still show lanes.
 
-An S3 cut of a block whose fetch had started keeps every micro-op of the
-block and makes its predicted-taken end a not-taken one. Only a micro-op cache
-group written before the trim cycle can carry the old flag, because the cache
-and the aligner clear it in their own registers from the trim cycle on, and a
-block reaches the decoder output no earlier than the cycle after. In
-the trim cycle (``i_trim_valid``) the queue sets ``cut`` in the record of the
-block at ``i_trim_ptr`` and clears ``pred_taken`` and ``pred_target`` of every
-lane with that pointer at the port, in a held output register and at the load
-of the output register. In later cycles the load clears the flag of every
-ring lane whose record has ``cut`` set. Each write of a block clears its
-``cut`` bit, and the trim wins when both come in one cycle.
+An S3 trim of a block whose fetch had started (``i_trim_valid``, the trim
+cycle) changes only micro-ops that the micro-op cache wrote before the trim
+cycle, because the cache and the aligner apply the trim in their own registers
+from the trim cycle on, and a block reaches the decoder output no earlier than
+the cycle after. Fetch starts no earlier than the block's S1, so at most one
+group of the block, its whole block, was written, in the cycle before the
+trim cycle. The queue keeps a copy of the last write (its pointer, and the
+``ofs`` and the ``CLS_BRANCH`` flag of each lane) in registers, and the trim
+applies when that write was made in the previous cycle for ``ptr``. That
+block is then the youngest in the ring, because the trim cycle's flush removes
+the younger ones, and its lanes whose ``ofs`` is past ``end_ofs`` are a suffix
+of the ring. The queue counts them from the copy and removes them from the
+occupancy as a flush would, hides them at the port and at the load of the
+output register, and moves the block's recorded end back by their number.
+When ``taken`` is set and no lane of the copy ends at ``end_ofs`` with
+``CLS_BRANCH``, nothing changes and ``o_trim_fail`` is asserted in the next
+cycle.
+
+An applied trim sets ``trim``, ``trim_end`` and ``trim_taken`` in the record
+of the block, and for a taken trim also its ``target``. At the port, in a
+held output register and at the load of the output register, a lane of the
+block gets ``pred_taken`` when ``trim_taken`` is set and its ``ofs`` equals
+``trim_end``, and clear otherwise, with ``pred_target`` following. In the
+trim cycle the values come from the trim port, later from the record. Each
+write of a block clears its ``trim`` bit. All compares start at registers.
 
 While ``o_valid`` is asserted and ``i_ready`` is low the group is held
-unchanged, except for a trim: lanes are never added. A flush in that cycle removes the flushed
+unchanged, except for a trim, which comes with a flush: lanes are never added. A flush in that cycle removes the flushed
 lanes, which always form a suffix of the group.
 
 Each output micro-op is the micro-op as it was written, with ``ftq_idx`` set
@@ -271,8 +289,8 @@ evaluates the hit as ``i_redirect_valid || flush_hits(i_squash, ptr)``, which
 gives the same result under the port rules for ``i_redirect_valid`` and
 ``i_squash``. A back-end redirect therefore reaches the pointer compares only
 through ``i_redirect_valid``, and ``i_flush.ptr`` is used for the new
-``expected`` alone. The recorded block end that a cut needs is read at the pointer of
-``i_squash``. Because
+``expected`` alone. The recorded block end that a flush needs is read at the
+pointer of ``i_squash``. Because
 the ring is in program order, the removed entries are a suffix of the ring,
 and the occupancy becomes the number of surviving entries. Every write also
 records the ring position after the last entry of its block, next to the

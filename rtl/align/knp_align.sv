@@ -17,9 +17,10 @@ module knp_align
 
     input knp_flush_t i_flush,
 
-    // taken flag cleared by an s3 cut of a started block
-    input logic         i_trim_valid,
-    input knp_ftq_ptr_t i_trim_ptr,
+    // s3 override of a started block
+    input  logic      i_trim_valid,
+    input  knp_trim_t i_trim,
+    output logic      o_trim_fail,
 
     // predecode override
     output logic             o_pd_redirect_valid,
@@ -80,8 +81,23 @@ module knp_align
   logic                                                    grp_last;
   knp_inst_t        [  ALIGN_LANES-1:0]                    lane;
 
-  function automatic logic trimmed(knp_ftq_ptr_t p);
-    return i_trim_valid && (p == i_trim_ptr);
+  logic                                                    grp_trim;
+  logic                                                    held_trim;
+  logic             [  ALIGN_LANES-1:0]                    grp_past;
+  logic             [  ALIGN_LANES-1:0]                    grp_at_end;
+  logic             [  ALIGN_LANES-1:0]                    grp_reach;
+  logic                                                    grp_reaches;
+  logic                                                    held_found;
+  logic                                                    held_at_end;
+  logic             [   INST_IDX_W-1:0]                    held_end_idx;
+  logic             [FETCH_PARCELS-1:0]                    held_end_at;
+  logic                                                    trim_ok;
+  logic                                                    trim_fail_r;
+
+  // the first parcel of a conditional branch, in either length
+  function automatic logic is_branch(logic [15:14] hi, logic [6:0] lo);
+    if (lo[1:0] == 2'b11) return lo == 7'b1100011;
+    return (lo[1:0] == 2'b01) && (hi == 2'b11);
   endfunction
 
   // block analysis on arrival
@@ -106,19 +122,86 @@ module knp_align
   assign o_blk_ready = i_rst_n && (drop_r || !held_valid_r);
   assign blk_take = i_blk_valid && o_blk_ready;
   assign blk_use = blk_take && !drop_r && !flush_hits(i_flush, i_blk.ptr);
-  assign held_hit = held_valid_r && flush_hits(i_flush, held_r.ptr);
+  // a held block goes when the trim ends it in the output group
+  assign held_hit = held_valid_r && (flush_hits(
+      i_flush, held_r.ptr
+  ) || (held_trim && grp_trim && trim_ok && grp_cut.last));
   assign grp_hit = grp_valid_r && flush_hits(i_flush, grp_r.ptr);
 
-  // An s3 cut of a block analysed with its s2 prediction clears the taken flag in the held block
-  // and in the output group. A block arriving in the trim cycle reads the final prediction.
+  // Trim of a block analysed with its s2 prediction, in the output group and the held block. A
+  // block arriving in the trim cycle reads the final prediction, and one whose own predecode
+  // override is out replaces the prediction with it. The group that reaches the new end decides
+  // whether a taken end is a conditional branch, and nothing changes when it is not.
+  assign grp_trim = i_trim_valid && grp_valid_r && (grp_r.ptr == i_trim.ptr) &&
+      !(pd_valid_r && pd_r.ptr == i_trim.ptr);
+  assign held_trim = i_trim_valid && held_valid_r && (held_r.ptr == i_trim.ptr) &&
+      !(pd_valid_r && pd_r.ptr == i_trim.ptr);
+
+  always_comb begin
+    for (int k = 0; k < ALIGN_LANES; k++) begin
+      knp_ofs_t last;
+      last = grp_r.lane[k].first_ofs + OFS_W'(grp_r.lane[k].len32);
+      grp_past[k] = grp_r.lane_valid[k] && (last > i_trim.end_ofs);
+      grp_reach[k] = grp_r.lane_valid[k] && (last >= i_trim.end_ofs);
+      grp_at_end[k] = grp_r.lane_valid[k] && (last == i_trim.end_ofs) &&
+          is_branch(grp_r.lane[k].raw[15:14], grp_r.lane[k].raw[6:0]);
+    end
+    grp_reaches = grp_trim && ((|grp_reach) || (grp_r.last && !held_trim));
+  end
+
+  // the instruction of the held block whose last parcel is the new end, not yet sent
+  always_comb begin
+    held_end_at = '0;
+    for (int p = 0; p < FETCH_PARCELS; p++) begin
+      held_end_at[p] = held_r.bound[p] && ((held_r.len32[p] ? OFS_W'(p + 1) : OFS_W'(p)) ==
+                                           i_trim.end_ofs);
+    end
+    held_end_idx = '0;
+    held_at_end  = 1'b0;
+    for (int p = 0; p < FETCH_PARCELS; p++) begin
+      if (held_end_at[p]) begin
+        held_end_idx = held_r.idx[p];
+        held_at_end  = is_branch(held_r.parcel[p][15:14], held_r.parcel[p][6:0]);
+      end
+    end
+    held_found = (|held_end_at) && (held_end_idx >= base_r) && (held_end_idx < held_r.count);
+  end
+
+  assign trim_ok = !i_trim.taken || (grp_reaches ? (|grp_at_end) : (held_found && held_at_end));
+
   always_comb begin
     held_cut = held_r;
-    if (trimmed(held_r.ptr)) held_cut.taken = '0;
+    if (held_trim && trim_ok) begin
+      held_cut.taken = '0;
+      if (i_trim.taken) held_cut.pred_target = i_trim.target;
+      if (held_found) begin
+        held_cut.count = held_end_idx + 1'b1;
+        for (int p = 0; p < FETCH_PARCELS; p++) begin
+          if (held_end_at[p]) held_cut.taken[p] = i_trim.taken;
+        end
+      end
+    end
     grp_cut = grp_r;
-    if (trimmed(grp_r.ptr)) begin
-      for (int k = 0; k < ALIGN_LANES; k++) grp_cut.lane[k].pred_taken = 1'b0;
+    if (grp_trim && trim_ok) begin
+      if (i_trim.taken) grp_cut.pred_target = i_trim.target;
+      for (int k = 0; k < ALIGN_LANES; k++) begin
+        grp_cut.lane[k].pred_taken = i_trim.taken && grp_at_end[k];
+        if (grp_past[k]) begin
+          grp_cut.lane_valid[k] = 1'b0;
+          grp_cut.lane[k] = '0;
+        end
+      end
+      if (|grp_past || |grp_at_end) grp_cut.last = 1'b1;
     end
   end
+
+  // refused once, in the trim cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) trim_fail_r <= 1'b0;
+    else trim_fail_r <= (grp_trim || held_trim) && !trim_ok && !flush_hits(i_flush, i_trim.ptr);
+  end
+
+  assign o_trim_fail = trim_fail_r;
 
   // group source: the rest of the held block, else the arriving one
   assign cur = held_valid_r ? held_cut : scan_blk;

@@ -109,6 +109,10 @@ module knp_bpu
     input  logic                           i_s3_started,
     output logic                           o_s3_trim,
 
+    // s2 prediction of the trimmed block, restored when no fetch unit could apply the trim
+    input  logic      i_trim_fail,
+    output knp_pred_t o_trim_pred,
+
     // restart from the ftq
     input logic                        i_restart_valid,
     input logic                        i_restart_redirect,
@@ -324,6 +328,13 @@ module knp_bpu
   knp_pred_t                       s3_cut_pred;
   logic           [        VA_W:0] s3_cut_next;
   knp_pred_t                       s3_ftq_pred;
+  logic                            s3_cut;
+  logic           [        VA_W:0] trim_next_r;
+  logic           [   GHIST_W-1:0] trim_ghist_r;
+  logic           [   PHIST_W-1:0] trim_phist_r;
+  knp_ras_ckpt_t                   trim_ras_ckpt_r;
+  knp_pred_t                       trim_pred_r;
+  knp_vaddr_t                      trim_start_r;
 
   logic                            s0_want;
   knp_vaddr_t                      s0_pc;
@@ -348,7 +359,7 @@ module knp_bpu
   assign s1_next = next_of(s1_pc_r, s1_pred, paged);
   // The FTQ write and the S2 rewrite leave the S3 override out, to keep the perceptron sums off
   // the fetch path. A block written under an S3 override is removed by the FTQ's squash.
-  assign s1_write = s1_valid_r && !i_restart_valid && !(s2_offer && s2_differ);
+  assign s1_write = s1_valid_r && !i_restart_valid && !i_trim_fail && !(s2_offer && s2_differ);
   assign s1_keep = s1_write && !s3_override;
 
   assign o_s1_pc = s1_pc_r;
@@ -446,7 +457,7 @@ module knp_bpu
     end
   end
   assign s2_differ = s2_next_differ || (hist_effect(s2_start_r, s2_pred) != s2_effect_r);
-  assign s2_offer = s2_check && !i_restart_valid;
+  assign s2_offer = s2_check && !i_restart_valid && !i_trim_fail;
   assign s2_update = s2_offer && !s3_override;
   assign s2_override = s2_update && s2_differ;
   assign s2_qualify = i_l1_hit && (|i_l1_meta.slot_valid || i_l1_meta.straddle);
@@ -465,7 +476,7 @@ module knp_bpu
   assign o_s2_override = s2_override;
 
   // s2: speculative ras update and the block's checkpoint
-  assign s2_live = s2_valid_r && !i_restart_valid && !s3_override;
+  assign s2_live = s2_valid_r && !i_restart_valid && !i_trim_fail && !s3_override;
   assign s2_final = s2_check ? s2_pred : s2_pred_r;
 
   assign o_ras_push = s2_live && is_call(s2_final);
@@ -510,16 +521,17 @@ module knp_bpu
       s3_next_differ = s3_fall_differ;
     end
   end
-  assign s3_override = s3_valid_r && s3_use_perc && !i_restart_valid &&
+  assign s3_override = s3_valid_r && s3_use_perc && !i_restart_valid && !i_trim_fail &&
       (s3_next_differ || (hist_effect(
       s3_start_r, s3_pred
   ) != s3_effect_r));
   assign s3_l0_wr = s3_l0_hit_r ? (s3_pred != s3_s1_pred_r) : s3_l0_keep_r;
 
-  // s3 cut of a started block
-  // When the perceptron passes the branch at which S2 ended a block whose fetch has started, the
-  // block keeps its fetched end with that branch not taken, and the rest of the window follows as
-  // a new block. The fetch units then only clear the taken flag of the block's last micro-op.
+  // s3 trim of a started block
+  // A started block is never fetched again. An override that moves its end earlier trims the
+  // fetched micro-ops in the fetch units. One that passes the branch at which S2 ended the block
+  // keeps the fetched end with that branch not taken, and the rest of the window follows as a new
+  // block.
   always_comb begin
     s3_cut_pred = s3_pred_r;
     s3_cut_pred.taken = 1'b0;
@@ -529,10 +541,11 @@ module knp_bpu
   end
   assign s3_cut_next = fall_next(s3_start_r, s3_pred_r.end_ofs, paged);
   assign s3_later = s3_pred_r.taken && !(s3_pred.taken && (s3_pred.end_ofs <= s3_pred_r.end_ofs));
-  assign s3_trim = s3_override && i_s3_started && s3_later;
-  assign s3_ftq_pred = s3_trim ? s3_cut_pred : s3_pred;
+  assign s3_trim = s3_override && i_s3_started;
+  assign s3_cut = s3_trim && s3_later;
+  assign s3_ftq_pred = s3_cut ? s3_cut_pred : s3_pred;
 
-  assign o_s3_valid = s3_valid_r && !i_restart_valid;
+  assign o_s3_valid = s3_valid_r && !i_restart_valid && !i_trim_fail;
   assign o_s3_full = s3_valid_r;
   assign o_s3_ptr = s3_ptr_r;
   assign o_s3_override = s3_override;
@@ -541,14 +554,14 @@ module knp_bpu
   assign o_s3_trim = s3_trim;
   assign o_s3_sum = i_perc_s3_sum;
   assign o_perc_s3_valid = s3_valid_r && s3_perc_r;
-  assign o_l0_wr_valid = s3_valid_r && s3_check_r && s3_l0_wr && !i_restart_valid;
+  assign o_l0_wr_valid = s3_valid_r && s3_check_r && s3_l0_wr && !i_restart_valid && !i_trim_fail;
   assign o_l0_wr_pc = s3_start_r;
   assign o_l0_wr_keep = s3_l0_keep_r;
   assign o_l0_wr_pred = s3_pred;
 
   // ras repair from the restarting block's checkpoint, then its own push or pop
   always_comb begin
-    restore_nxt = i_restart_valid || s3_override;
+    restore_nxt = i_restart_valid || i_trim_fail || s3_override;
     if (i_restart_valid && i_restart_redirect) begin
       restore_ckpt_nxt = i_restart_ras_ckpt;
       restore_pred = i_restart_pred;
@@ -557,6 +570,10 @@ module knp_bpu
       restore_ckpt_nxt = i_pd_restart_ras;
       restore_pred = i_pd_restart_pred;
       restore_start = i_pd_restart_start;
+    end else if (i_trim_fail) begin
+      restore_ckpt_nxt = trim_ras_ckpt_r;
+      restore_pred = trim_pred_r;
+      restore_start = trim_start_r;
     end else begin
       restore_ckpt_nxt = s3_ras_ckpt_r;
       restore_pred = s3_ftq_pred;
@@ -609,9 +626,15 @@ module knp_bpu
         s0_ghist = ghist_advance(i_pd_restart_ghist, i_pd_restart_pred);
         s0_phist = phist_advance(i_pd_restart_phist, i_pd_restart_start, i_pd_restart_pred);
       end
+    end else if (i_trim_fail) begin
+      s0_want = 1'b1;
+      {s0_bad, s0_pc} = trim_next_r;
+      s0_seq = 1'b1;
+      s0_ghist = trim_ghist_r;
+      s0_phist = trim_phist_r;
     end else if (s3_override) begin
       s0_want = 1'b1;
-      {s0_bad, s0_pc} = s3_trim ? s3_cut_next : s3_next;
+      {s0_bad, s0_pc} = s3_cut ? s3_cut_next : s3_next;
       s0_seq = 1'b1;
       s0_ghist = ghist_advance(s3_ghist_r, s3_ftq_pred);
       s0_phist = phist_advance(s3_phist_r, s3_start_r, s3_ftq_pred);
@@ -687,9 +710,9 @@ module knp_bpu
       s2_valid_r  <= s1_keep;
       s2_lookup_r <= s1_keep && s1_lookup_r;
       s2_perc_r   <= s1_keep && s1_perc_r;
-      s3_valid_r  <= s2_valid_r && !i_restart_valid && !s3_override;
+      s3_valid_r  <= s2_valid_r && !i_restart_valid && !i_trim_fail && !s3_override;
       s3_check_r  <= s2_update;
-      s3_perc_r   <= s2_valid_r && s2_perc_r && !i_restart_valid && !s3_override;
+      s3_perc_r   <= s2_valid_r && s2_perc_r && !i_restart_valid && !i_trim_fail && !s3_override;
     end
   end
 
@@ -721,8 +744,23 @@ module knp_bpu
     restore_push_r <= is_call(restore_pred);
     restore_pop_r <= is_return(restore_pred);
     restore_addr_r <= return_addr(restore_start, restore_pred);
-    restore_undo_r <= !i_restart_valid && s3_push_r;
+    restore_undo_r <= !i_restart_valid && !i_trim_fail && s3_push_r;
   end
+
+  // The trim keeps the S2 prediction and the history after it. When the fetch units find no
+  // branch at the new end, the FTQ restores that prediction and S0 restarts from here.
+  always_ff @(posedge i_clk) begin
+    if (s3_trim) begin
+      trim_next_r <= s3_next_r;
+      trim_ghist_r <= ghist_advance(s3_ghist_r, s3_pred_r);
+      trim_phist_r <= phist_advance(s3_phist_r, s3_start_r, s3_pred_r);
+      trim_ras_ckpt_r <= s3_ras_ckpt_r;
+      trim_pred_r <= s3_pred_r;
+      trim_start_r <= s3_start_r;
+    end
+  end
+
+  assign o_trim_pred = trim_pred_r;
 
   a_no_lookup_when_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s0_valid |-> !i_s0_block);
@@ -771,9 +809,13 @@ module knp_bpu
       s3_start_r, s3_pred, paged
   )));
 
-  a_s3_trim_keeps_end :
+  a_s3_trim_earlier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_trim |-> (s3_pred_r.taken && s3_pred_r.cfi == CFI_BRANCH &&
+      (s3_trim && !s3_cut) |-> (s3_pred.taken && s3_pred.end_ofs <= s3_pred_r.end_ofs));
+
+  a_s3_cut_keeps_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_cut |-> (s3_pred_r.taken && s3_pred_r.cfi == CFI_BRANCH &&
                    next_of(
       s3_start_r, s3_cut_pred, paged
   ) == s3_cut_next));

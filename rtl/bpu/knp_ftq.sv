@@ -103,9 +103,14 @@ module knp_ftq
     input  logic                           i_s3_trim,
     output logic                           o_s3_started,
 
-    // taken flag of a started block cleared by an s3 cut, one cycle late
-    output logic         o_trim_valid,
-    output knp_ftq_ptr_t o_trim_ptr,
+    // s3 override of a started block, applied by the fetch units one cycle late
+    output logic      o_trim_valid,
+    output knp_trim_t o_trim,
+
+    // no fetch unit found a branch at the new end, so the s2 prediction is restored
+    input  logic      i_trim_fail,
+    output logic      o_trim_fail,
+    input  knp_pred_t i_trim_pred,
 
     // direction source of the branch that a back-end redirect names
     output knp_dir_src_e o_redirect_src,
@@ -190,11 +195,13 @@ module knp_ftq
   knp_ftq_ptr_t                    restart_ptr;
   idx_t                            restart_idx;
   logic                            s3_cut;
-  logic                            s3_started;
-  logic                            s3_refetch;
   logic                            s3_trim;
   logic                            trim_valid_r;
-  knp_ftq_ptr_t                    trim_ptr_r;
+  knp_trim_t                       trim_r;
+  logic                            trim_armed_r;
+  logic                            trim_fail_any;
+  logic                            trim_fail;
+  idx_t                            trim_idx;
   logic                            wr_take;
   idx_t                            s3_idx;
   logic                            cut_any;
@@ -309,35 +316,54 @@ module knp_ftq
   assign restart_ptr = i_redirect_valid ? redirect_ptr : pd_ptr;
   assign restart_idx = restart_ptr[FTQ_IDX_W-1:0];
 
-  // s3 override: entries after the block go, and the block is fetched again if it was started,
-  // which includes a fetch of the block in the override cycle
+  // s3 override: entries after the block go, and the block itself stays. A block that fetch takes
+  // in the override cycle reads its final prediction in the fetch units, and the bpu trims one
+  // that was started before.
   assign s3_idx = i_s3_ptr[FTQ_IDX_W-1:0];
-  assign s3_cut = i_s3_valid && i_s3_override && !restart_any;
-  assign s3_started = ptr_younger(fetch_ptr_r, i_s3_ptr) || (fetch_fire && o_fetch.ptr == i_s3_ptr);
+  assign s3_cut = i_s3_valid && i_s3_override && !restart_any && !trim_fail_any;
   assign s3_trim = s3_cut && i_s3_trim;
-  assign s3_refetch = s3_cut && s3_started && !i_s3_trim;
 
-  // a block fetched before its s3 cycle, from registers only, for the bpu's cut choice
+  // a block fetched before its s3 cycle, from registers only, for the bpu's trim choice
   assign o_s3_started = ptr_younger(fetch_ptr_r, i_s3_ptr);
 
-  // The cut keeps a started block as fetched and clears its taken flag in the fetch units a cycle
-  // later, from a register, so the perceptron sums stay off their state.
+  // The trim reaches the fetch units a cycle later, from a register, so the perceptron sums stay
+  // off their state.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) trim_valid_r <= 1'b0;
     else trim_valid_r <= s3_trim;
   end
 
   always_ff @(posedge i_clk) begin
-    trim_ptr_r <= i_s3_ptr;
+    if (s3_trim) begin
+      trim_r.ptr <= i_s3_ptr;
+      trim_r.end_ofs <= i_s3_pred.end_ofs;
+      trim_r.taken <= i_s3_pred.taken;
+      trim_r.target <= i_s3_pred.target;
+    end
   end
 
   assign o_trim_valid = trim_valid_r;
-  assign o_trim_ptr = trim_ptr_r;
+  assign o_trim = trim_r;
+
+  // A taken end needs a conditional branch there, which only the fetch units can see. The failure
+  // comes from their registers, a cycle after they decide, and acts like a predecode override of
+  // the trimmed block back to its s2 prediction. A restart before it removes the block or replaces
+  // its prediction, so it ends the wait.
+  assign trim_idx = trim_r.ptr[FTQ_IDX_W-1:0];
+  assign trim_fail_any = trim_armed_r && i_trim_fail;
+  assign trim_fail = trim_fail_any && !restart_any;
+  assign o_trim_fail = trim_fail_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) trim_armed_r <= 1'b0;
+    else if (s3_trim) trim_armed_r <= i_s3_pred.taken;
+    else if (restart_any || trim_fail_any) trim_armed_r <= 1'b0;
+  end
 
   // the younger block that s1 writes in an s3 override cycle is dropped with the others
-  assign wr_take = i_wr_valid && !s3_cut;
-  assign cut_any = restart_any || s3_cut;
-  assign cut_ptr = restart_any ? restart_ptr : i_s3_ptr;
+  assign wr_take = i_wr_valid && !s3_cut && !trim_fail_any;
+  assign cut_any = restart_any || s3_cut || trim_fail;
+  assign cut_ptr = restart_any ? restart_ptr : (trim_fail_any ? trim_r.ptr : i_s3_ptr);
   assign cut_idx = cut_ptr[FTQ_IDX_W-1:0];
 
   assign o_restart_valid = restart_any;
@@ -368,10 +394,12 @@ module knp_ftq
     if (pd_valid) begin
       squash_nxt.valid = 1'b1;
       squash_nxt.ptr   = pd_ptr;
+    end else if (trim_fail) begin
+      squash_nxt.valid = 1'b1;
+      squash_nxt.ptr   = trim_r.ptr;
     end else if (s3_cut) begin
-      squash_nxt.valid     = 1'b1;
-      squash_nxt.inclusive = s3_refetch;
-      squash_nxt.ptr       = i_s3_ptr;
+      squash_nxt.valid = 1'b1;
+      squash_nxt.ptr   = i_s3_ptr;
     end
   end
 
@@ -527,10 +555,10 @@ module knp_ftq
       .i_s2_ind_meta     (i_s2_ind_meta),
       .i_s2_pred         (i_s2_pred),
       .i_s3_valid        (i_s3_valid),
-      .i_s3_cut          (s3_cut),
-      .i_s3_idx          (s3_idx),
+      .i_s3_cut          (s3_cut || trim_fail_any),
+      .i_s3_idx          (trim_fail_any ? trim_idx : s3_idx),
       .i_s3_sum          (i_s3_sum),
-      .i_s3_pred         (i_s3_pred),
+      .i_s3_pred         (trim_fail_any ? i_trim_pred : i_s3_pred),
       .i_pd_valid        (pd_valid),
       .i_pd_idx          (pd_idx),
       .i_pd_pred         (i_pd_redirect.pred),
@@ -556,10 +584,13 @@ module knp_ftq
       wr_ptr_nxt = restart_ptr + 1'b1;
       fetch_ptr_nxt = restart_ptr + 1'b1;
       final_ptr_nxt = restart_ptr + 1'b1;
+    end else if (trim_fail_any) begin
+      wr_ptr_nxt = trim_r.ptr + 1'b1;
+      fetch_ptr_nxt = trim_r.ptr + 1'b1;
+      final_ptr_nxt = trim_r.ptr + 1'b1;
     end else if (s3_cut) begin
       wr_ptr_nxt = i_s3_ptr + 1'b1;
-      if (s3_refetch) fetch_ptr_nxt = i_s3_ptr;
-      else if (s3_trim) fetch_ptr_nxt = i_s3_ptr + 1'b1;
+      if (s3_trim) fetch_ptr_nxt = i_s3_ptr + 1'b1;
       else fetch_ptr_nxt = fetch_ptr_r + FTQ_PTR_W'(fetch_fire);
       final_ptr_nxt = i_s3_ptr + 1'b1;
     end else begin
@@ -577,6 +608,7 @@ module knp_ftq
 
   always_comb begin
     if (pd_live) queue_final_nxt = pd_ptr + 1'b1;
+    else if (trim_fail_any) queue_final_nxt = trim_r.ptr + 1'b1;
     else if (i_s3_full) queue_final_nxt = i_s3_ptr + 1'b1;
     else queue_final_nxt = final_ptr_r;
   end
@@ -616,7 +648,6 @@ module knp_ftq
       fetched_nxt[wr_idx] = bypass && fetch_fire;
     end
     if (fetch_fire && !bypass) fetched_nxt[fetch_idx] = 1'b1;
-    if (s3_refetch) fetched_nxt[s3_idx] = 1'b0;
     if (i_s3_valid) final_nxt[i_s3_ptr[FTQ_IDX_W-1:0]] = 1'b1;
     if (restart_any) final_nxt[restart_idx] = 1'b1;
     if (commit_fire) written_nxt[commit_idx] = 1'b0;
@@ -673,6 +704,7 @@ module knp_ftq
     end
     if (i_s3_valid && i_s3_perc) src_r[s3_idx] <= {DIR_PERC, DIR_PERC};
     if (s3_cut) pred_r[s3_idx] <= i_s3_pred;
+    if (trim_fail_any) pred_r[trim_idx] <= i_trim_pred;
 
     // a predecode override before s3 leaves the block without sums
     if (pd_valid && !final_r[pd_idx]) perc_valid_r[pd_idx] <= 1'b0;
@@ -760,7 +792,7 @@ module knp_ftq
 
   a_wr_fetch_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !restart_any |-> (i_wr_fetch_valid == i_wr_valid));
+      !(restart_any || trim_fail_any) |-> (i_wr_fetch_valid == i_wr_valid));
 
   a_one_write_per_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -772,9 +804,14 @@ module knp_ftq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s3_trim |-> (i_s3_override && i_s3_valid && o_s3_started));
 
-  a_trim_keeps_end :
+  a_trim_never_later :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_trim |-> (!i_s3_pred.taken && i_s3_pred.end_ofs == pred_r[s3_idx].end_ofs));
+      s3_trim |-> (i_s3_pred.end_ofs <= pred_r[s3_idx].end_ofs));
+
+  a_trim_fail_names_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_fail |-> (live(
+      trim_r.ptr, commit_ptr_r, wr_ptr_r
+  ) && final_r[trim_idx]));
 
   a_s3_override_is_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_override |-> i_s3_valid);
@@ -809,7 +846,7 @@ module knp_ftq
 
   a_s3_full_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_s3_valid == (i_s3_full && !restart_any));
+      i_s3_valid == (i_s3_full && !restart_any && !trim_fail_any));
 
   a_no_fetch_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush.valid |-> !o_fetch_valid);

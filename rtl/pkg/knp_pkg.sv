@@ -220,6 +220,15 @@ package knp_pkg;
     logic [1:0][1:0]                      way;
   } knp_fetch_blk_t;
 
+  // s3 override applied to a started block: lanes past end_ofs go, and the lane at end_ofs takes
+  // the new direction and target
+  typedef struct packed {
+    knp_ftq_ptr_t ptr;
+    knp_ofs_t     end_ofs;
+    logic         taken;
+    knp_vaddr_t   target;
+  } knp_trim_t;
+
   // aligner override of a block at predecode
   typedef struct packed {
     knp_ftq_ptr_t ptr;

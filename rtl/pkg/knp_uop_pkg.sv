@@ -93,7 +93,9 @@ package knp_uop_pkg;
     knp_vaddr_t start;
     logic       bad;
     knp_vaddr_t target;
-    logic       cut;
+    logic       trim;
+    knp_ofs_t   trim_end;
+    logic       trim_taken;
   } knp_uq_block_t;
 
   // micro-op at the output port

@@ -200,7 +200,13 @@ module knp_ifu
   logic                                           s3_trim;
   logic                                           s3_started;
   logic                                           trim_valid;
-  knp_ftq_ptr_t                                   trim_ptr;
+  knp_trim_t                                      trim;
+  logic                                           trim_fail;
+  logic                                           trim_fail_bpu;
+  knp_pred_t                                      trim_pred;
+  logic                                           align_trim_fail;
+  logic                                           uc_trim_fail;
+  logic                                           uq_trim_fail;
   knp_flush_t                                     flush;
   knp_flush_t                                     squash;
   logic                                           pd_redirect_valid;
@@ -435,6 +441,8 @@ module knp_ifu
       .o_s3_sum          (s3_sum),
       .i_s3_started      (s3_started),
       .o_s3_trim         (s3_trim),
+      .i_trim_fail       (trim_fail_bpu),
+      .o_trim_pred       (trim_pred),
       .i_restart_valid   (restart_valid),
       .i_restart_redirect(restart_redirect),
       .i_restart_target  (restart_target),
@@ -514,7 +522,10 @@ module knp_ifu
       .i_s3_trim          (s3_trim),
       .o_s3_started       (s3_started),
       .o_trim_valid       (trim_valid),
-      .o_trim_ptr         (trim_ptr),
+      .o_trim             (trim),
+      .i_trim_fail        (trim_fail),
+      .o_trim_fail        (trim_fail_bpu),
+      .i_trim_pred        (trim_pred),
       .o_redirect_src     (redirect_src),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),
@@ -606,7 +617,8 @@ module knp_ifu
       .i_pred_rd          (pred_rd),
       .i_flush            (flush),
       .i_trim_valid       (trim_valid),
-      .i_trim_ptr         (trim_ptr),
+      .i_trim             (trim),
+      .o_trim_fail        (align_trim_fail),
       .o_pd_redirect_valid(align_pd_valid),
       .o_pd_redirect      (align_pd),
       .o_grp_valid        (grp_valid),
@@ -649,7 +661,8 @@ module knp_ifu
       .i_s2_pred          (s2_pred),
       .o_served           (uc_served),
       .i_trim_valid       (trim_valid),
-      .i_trim_ptr         (trim_ptr),
+      .i_trim             (trim),
+      .o_trim_fail        (uc_trim_fail),
       .o_redirect_valid   (uc_pd_valid),
       .o_redirect         (uc_pd),
       .o_valid            (uc_valid),
@@ -677,6 +690,9 @@ module knp_ifu
       .o_line_wr_valid    (uc_line_wr_valid),
       .o_line_wr          (uc_line_wr)
   );
+
+  // a trim refused by the unit that holds the new end, each from a register
+  assign trim_fail = align_trim_fail || uc_trim_fail || uq_trim_fail;
 
   // overrides at predecode and at a micro-op cache hit: the older block wins, because the
   // younger one is squashed by it
@@ -709,7 +725,8 @@ module knp_ifu
       .i_squash        (squash),
       .i_final_ptr     (final_ptr_nxt),
       .i_trim_valid    (trim_valid),
-      .i_trim_ptr      (trim_ptr),
+      .i_trim          (trim),
+      .o_trim_fail     (uq_trim_fail),
       .i_csr           (i_csr),
       .i_pc_hi         (pc_hi),
       .o_valid         (uq_valid),

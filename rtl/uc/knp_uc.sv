@@ -27,9 +27,10 @@ module knp_uc
 
     output logic [FTQ_DEPTH-1:0] o_served,
 
-    // taken flag cleared by an s3 cut of a started block
-    input logic         i_trim_valid,
-    input knp_ftq_ptr_t i_trim_ptr,
+    // s3 override of a started block
+    input  logic      i_trim_valid,
+    input  knp_trim_t i_trim,
+    output logic      o_trim_fail,
 
     // override at a hit
     output logic             o_redirect_valid,
@@ -155,9 +156,23 @@ module knp_uc
   knp_pred_t                                                  c3_fix_pred_r;
   knp_uc_data_t  [             1:0][DATA_WAYS-1:0][SLOTS-1:0] c3_data_r;
   logic                                                       c3_accept;
-  logic                                                       c2_trim;
-  logic                                                       c3_trim;
-  logic                                                       c3_taken;
+  logic                                                       c3_fixed_r;
+
+  // trim of a decision taken with the s2 prediction
+  logic                                                       c2_trim_port;
+  logic                                                       c2_trim_r;
+  knp_trim_t                                                  c2_trim_rec_r;
+  logic                                                       c2_trim_any;
+  knp_trim_t                                                  c2_trim_rec;
+  logic                                                       c3_trim_port;
+  logic                                                       c3_trim_r;
+  logic                                                       c3_trim_new_r;
+  knp_trim_t                                                  c3_trim_rec_r;
+  logic                                                       c3_trim_any;
+  knp_trim_t                                                  c3_trim_rec;
+  logic                                                       c3_trim_at_end;
+  logic                                                       c3_trim_apply;
+  logic                                                       trim_fail_r;
 
   logic          [   FTQ_DEPTH-1:0]                           served_r;
 
@@ -249,7 +264,7 @@ module knp_uc
       c2_holds0_r <= {i_fetch.start[5], !i_fetch.start[5]};
       c2_valid_ways_r <= rd_valid_ways;
     end
-    if (c2_valid_r && (c2_first_r || c2_trim)) c2_result_r <= c2_result;
+    if (c2_valid_r && c2_first_r) c2_result_r <= c2_result;
   end
 
   // c2: tag compare, chain and reach check against the newest prediction
@@ -310,15 +325,29 @@ module knp_uc
   assign c2_hit_any = c2_decide && lookup.hit && !kill;
   assign c2_hit_new = c2_hit_any && !c2_flushed;
 
-  // an s3 cut clears the taken flag of a decision that c2 or c3 still holds
-  assign c2_trim = i_trim_valid && (i_trim_ptr == c2_ptr_r);
-  assign c3_trim = i_trim_valid && (i_trim_ptr == c3_ptr_r);
-  assign c3_taken = c3_taken_r && !c3_trim;
-
   always_comb begin
     c2_result = c2_first_r ? lookup : c2_result_r;
     c2_result.hit = c2_first_r ? c2_hit_new : c2_result_r.hit;
-    if (c2_trim) c2_result.taken = 1'b0;
+  end
+
+  // Trim of a decision that c2 or c3 holds. A decision of the trim cycle reads the final prediction
+  // and needs none. One with a fix of its own is left alone, because its override replaces the
+  // prediction and the trim with it. The trim is kept with the decision and applied in c3.
+  assign c2_trim_port = i_trim_valid && (i_trim.ptr == c2_ptr_r) && c2_valid_r && !c2_first_r &&
+      !c2_result.fix;
+  assign c2_trim_any = c2_trim_port || c2_trim_r;
+  assign c2_trim_rec = c2_trim_port ? i_trim : c2_trim_rec_r;
+  assign c3_trim_port = i_trim_valid && (i_trim.ptr == c3_ptr_r) && c3_valid_r && !c3_fixed_r;
+  assign c3_trim_any = c3_trim_port || c3_trim_r;
+  assign c3_trim_rec = c3_trim_port ? i_trim : c3_trim_rec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) c2_trim_r <= 1'b0;
+    else c2_trim_r <= c2_stall && c2_trim_any;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c2_trim_port) c2_trim_rec_r <= i_trim;
   end
 
   assign c2_flushed = flush_hits(i_flush, c2_ptr_r);
@@ -384,6 +413,36 @@ module knp_uc
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c3_trim_r <= 1'b0;
+      c3_trim_new_r <= 1'b0;
+      trim_fail_r <= 1'b0;
+    end else begin
+      if (c2_move) begin
+        c3_trim_r <= c2_trim_any;
+        c3_trim_new_r <= c2_trim_any;
+      end else begin
+        c3_trim_r <= c3_trim_any;
+        c3_trim_new_r <= 1'b0;
+      end
+
+      // refused once, when the trim first meets the decision in c3
+      trim_fail_r <= c3_valid_r && (c3_trim_port || c3_trim_new_r) && c3_trim_rec.taken &&
+          !c3_trim_at_end && !flush_hits(
+          i_flush, c3_ptr_r
+      );
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c2_move) c3_trim_rec_r <= c2_trim_rec;
+    else if (c3_trim_port) c3_trim_rec_r <= i_trim;
+  end
+
+  assign c3_trim_apply = c3_trim_any && (!c3_trim_rec.taken || c3_trim_at_end);
+  assign o_trim_fail   = trim_fail_r;
+
+  always_ff @(posedge i_clk) begin
     if (c2_move) begin
       c3_ptr_r <= c2_ptr_r;
       c3_start_r <= c2_start_r;
@@ -392,24 +451,28 @@ module knp_uc
       c3_taken_r <= c2_result.taken;
       c3_target_r <= c2_target;
       c3_fix_pred_r <= c2_result.fix_pred;
+      c3_fixed_r <= c2_result.fix;
       c3_data_r <= c2_data;
-    end else if (c3_trim) begin
-      c3_taken_r <= 1'b0;
     end
   end
 
   knp_uc_compact #(
       .SLOTS(SLOTS)
   ) u_compact (
-      .i_ptr       (c3_ptr_r),
-      .i_start     (c3_start_r),
-      .i_count0    (c3_count0_r),
-      .i_count1    (c3_count1_r),
-      .i_taken     (c3_taken),
-      .i_target    (c3_target_r),
-      .i_data      (c3_data_r),
-      .o_lane_valid(o_lane_valid),
-      .o_uop       (o_uop)
+      .i_ptr        (c3_ptr_r),
+      .i_start      (c3_start_r),
+      .i_count0     (c3_count0_r),
+      .i_count1     (c3_count1_r),
+      .i_taken      (c3_taken_r),
+      .i_target     (c3_target_r),
+      .i_data       (c3_data_r),
+      .i_trim_valid (c3_trim_apply),
+      .i_trim_end   (c3_trim_rec.end_ofs),
+      .i_trim_taken (c3_trim_rec.taken),
+      .i_trim_target(c3_trim_rec.target),
+      .o_trim_at_end(c3_trim_at_end),
+      .o_lane_valid (o_lane_valid),
+      .o_uop        (o_uop)
   );
 
   assign o_valid = i_rst_n && c3_valid_r;
@@ -533,7 +596,7 @@ module knp_uc
 
   // unused parts of the block
   logic unused;
-  assign unused = ^{i_csr.satp_ppn, i_csr.pmpcfg, i_csr.pmpaddr, i_blk.ptr[FTQ_PTR_W-1:FTQ_IDX_W], i_blk.start, i_blk.bad, i_blk.parcel, i_blk.pd, i_blk.fault, c2_result.block_end, c2_tag};
+  assign unused = ^{i_csr.satp_ppn, i_csr.pmpcfg, i_csr.pmpaddr, i_blk.ptr[FTQ_PTR_W-1:FTQ_IDX_W], i_blk.start, i_blk.bad, i_blk.parcel, i_blk.pd, i_blk.fault, c2_result.block_end, c2_tag, c3_trim_rec.ptr};
 
 `ifndef FORMAL
   a_fetch_ready_reset :
@@ -545,11 +608,11 @@ module knp_uc
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready && !flush_hits(
       i_flush, c3_ptr_r
-  )) |=> (o_valid && ($stable(
+  )) |=> (o_valid && (($stable(
       o_uop
-  ) || c3_trim) && $stable(
+  ) && $stable(
       o_lane_valid
-  )));
+  )) || c3_trim_port)));
 
   a_out_lanes_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

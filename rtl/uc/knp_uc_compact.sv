@@ -16,6 +16,13 @@ module knp_uc_compact
     input knp_vaddr_t                                   i_target,
     input knp_uc_data_t [1:0][DATA_WAYS-1:0][SLOTS-1:0] i_data,
 
+    // trim: lanes past the end go, and the lane at the end takes the new direction
+    input  logic       i_trim_valid,
+    input  knp_ofs_t   i_trim_end,
+    input  logic       i_trim_taken,
+    input  knp_vaddr_t i_trim_target,
+    output logic       o_trim_at_end,
+
     output logic     [UC_WIDTH-1:0] o_lane_valid,
     output knp_uop_t [UC_WIDTH-1:0] o_uop
 );
@@ -69,13 +76,19 @@ module knp_uc_compact
     end
   end
 
+  logic [UC_WIDTH-1:0] lane_at_end;
+
   for (genvar lane = 0; lane < UC_WIDTH; lane++) begin : g_lane
     logic      in1;
+    logic      in_block;
     position_t pick;
 
     assign in1 = (5'(lane) >= i_count0);
     assign pick = in1 ? shifted[SHIFT_W][lane] : position[0][lane];
-    assign o_lane_valid[lane] = (5'(lane) < total);
+    assign in_block = (5'(lane) < total);
+    assign lane_at_end[lane] = in_block && (pick.ofs == i_trim_end) &&
+        (pick.data.op.cls == CLS_BRANCH);
+    assign o_lane_valid[lane] = in_block && !(i_trim_valid && (pick.ofs > i_trim_end));
 
     always_comb begin
       o_uop[lane] = '0;
@@ -85,9 +98,16 @@ module knp_uc_compact
       o_uop[lane].ptr = i_ptr;
       o_uop[lane].ofs = pick.ofs;
       o_uop[lane].src_uc = 1'b1;
-      o_uop[lane].pred_taken = i_taken && (5'(lane) + 1'b1 == total);
-      o_uop[lane].pred_target = o_uop[lane].pred_taken ? i_target : '0;
+      if (i_trim_valid) begin
+        o_uop[lane].pred_taken  = i_trim_taken && (pick.ofs == i_trim_end);
+        o_uop[lane].pred_target = o_uop[lane].pred_taken ? i_trim_target : '0;
+      end else begin
+        o_uop[lane].pred_taken  = i_taken && (5'(lane) + 1'b1 == total);
+        o_uop[lane].pred_target = o_uop[lane].pred_taken ? i_target : '0;
+      end
     end
   end
+
+  assign o_trim_at_end = |lane_at_end;
 
 endmodule

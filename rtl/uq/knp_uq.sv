@@ -32,9 +32,10 @@ module knp_uq
     input knp_flush_t   i_squash,
     input knp_ftq_ptr_t i_final_ptr,
 
-    // taken flag cleared by an s3 cut of a started block
-    input logic         i_trim_valid,
-    input knp_ftq_ptr_t i_trim_ptr,
+    // s3 override of a started block
+    input  logic      i_trim_valid,
+    input  knp_trim_t i_trim,
+    output logic      o_trim_fail,
 
     // pc extension
     /* verilator lint_off UNUSEDSIGNAL */
@@ -88,7 +89,8 @@ module knp_uq
   logic          [OUT_LANES-1:0]            out_valid_r;
   logic          [OUT_LANES-1:0]            out_valid_nxt;
   logic          [OUT_LANES-1:0]            out_show;
-  logic          [OUT_LANES-1:0]            out_cut;
+  logic          [OUT_LANES-1:0]            out_trim;
+  logic          [OUT_LANES-1:0]            out_trim_taken;
   knp_uq_entry_t [OUT_LANES-1:0]            out_entry_r;
   knp_uq_entry_t [OUT_LANES-1:0]            out_entry_nxt;
   knp_vaddr_t    [OUT_LANES-1:0]            out_start_r;
@@ -161,6 +163,7 @@ module knp_uq
   logic          [    BLK_W-1:0]            keep_idx;
   idx_t                                     keep_end;
   cnt_t                                     survivors;
+  cnt_t                                     survivors_kept;
   cnt_t                                     survivors_left;
   logic          [OUT_LANES-1:0]            out_hit;
   cnt_t                                     out_kept;
@@ -191,8 +194,25 @@ module knp_uq
     return all || flush_hits(squash, p);
   endfunction
 
+  // last write, which the trim cycle may cut
+  logic                        last_wr_valid_r;
+  knp_ftq_ptr_t                last_wr_ptr_r;
+  logic         [WR_LANES-1:0] last_wr_lane_r;
+  knp_ofs_t     [WR_LANES-1:0] last_wr_ofs_r;
+  logic         [WR_LANES-1:0] last_wr_branch_r;
+  logic                        trim_hit;
+  logic                        trim_ok;
+  logic                        trim_apply;
+  logic         [WR_LANES-1:0] trim_hidden;
+  cnt_t                        trim_cut;
+  logic                        trim_fail_r;
+
   function automatic logic trimmed(knp_ftq_ptr_t p);
-    return i_trim_valid && (p == i_trim_ptr);
+    return trim_apply && (p == i_trim.ptr);
+  endfunction
+
+  function automatic logic past_end(knp_ftq_ptr_t p, knp_ofs_t ofs);
+    return trimmed(p) && (ofs > i_trim.end_ofs);
   endfunction
 
   // pc and target stay with the block record
@@ -359,12 +379,58 @@ module knp_uq
         block_nxt[r].start = write_start;
         block_nxt[r].bad   = write_bad;
         if (write_taken) block_nxt[r].target = write_target;
-        block_nxt[r].cut = 1'b0;
+        block_nxt[r].trim = 1'b0;
         end_nxt[r] = tail + idx_t'(write_size);
       end
-      if (i_trim_valid && (i_trim_ptr[BLK_W-1:0] == BLK_W'(r))) block_nxt[r].cut = 1'b1;
+      if (trim_apply && (i_trim.ptr[BLK_W-1:0] == BLK_W'(r))) begin
+        block_nxt[r].trim = 1'b1;
+        block_nxt[r].trim_end = i_trim.end_ofs;
+        block_nxt[r].trim_taken = i_trim.taken;
+        if (i_trim.taken) block_nxt[r].target = i_trim.target;
+        end_nxt[r] = end_nxt[r] - idx_t'(trim_cut);
+      end
     end
   end
+
+  // Trim. On the micro-op cache path a started block can have written one group, its whole block,
+  // in the cycle before the trim, and nothing of it has reached the queue on the decoder path. That
+  // group is the youngest in the ring once the override's own squash has gone, so its lanes past
+  // the new end are a suffix of the ring. A taken end must be a conditional branch of that group,
+  // or the trim is refused and the ftq restores the s2 prediction.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_wr_valid_r <= 1'b0;
+    else last_wr_valid_r <= write;
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_wr_ptr_r  <= expected_r;
+    last_wr_lane_r <= write_lane;
+    for (int unsigned k = 0; k < WR_LANES; k++) begin
+      last_wr_ofs_r[k]    <= write_entry[k].ofs;
+      last_wr_branch_r[k] <= write_entry[k].op.cls == CLS_BRANCH;
+    end
+  end
+
+  always_comb begin
+    logic at_end;
+    at_end = 1'b0;
+    for (int unsigned k = 0; k < WR_LANES; k++) begin
+      at_end = at_end || (last_wr_lane_r[k] && last_wr_branch_r[k] &&
+                          (last_wr_ofs_r[k] == i_trim.end_ofs));
+      trim_hidden[k] = last_wr_lane_r[k] && (last_wr_ofs_r[k] > i_trim.end_ofs);
+    end
+    trim_hit = i_trim_valid && last_wr_valid_r && (last_wr_ptr_r == i_trim.ptr) && !redirect;
+    trim_ok = !i_trim.taken || at_end;
+    trim_apply = trim_hit && trim_ok;
+    trim_cut = trim_apply ? ones(trim_hidden) : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) trim_fail_r <= 1'b0;
+    else trim_fail_r <= trim_hit && !trim_ok;
+  end
+
+  assign o_trim_fail = trim_fail_r;
 
   // Flush survivors. The ring is in block order and its blocks are consecutive, so a flush that
   // spares the oldest block and hits the youngest cuts the ring at the end of the last block it
@@ -382,15 +448,19 @@ module knp_uq
     else survivors = (kept == '0) ? cnt_t'(DEPTH) : cnt_t'(kept);
   end
 
+  assign survivors_kept = survivors - trim_cut;
+
   // An override squash arrives a cycle after the block became final, so the output register can
   // hold lanes of a block that is fetched again. They are hidden here and dropped by the flush.
   // The back-end redirect (all set) is left out, because its cycle may still show lanes.
   always_comb begin
     out_kept = '0;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      out_hit[j]  = squashed(redirect, i_squash, out_entry_r[j].ptr);
-      out_show[j] = out_valid_r[j] && !(!redirect && flush_hits(i_squash, out_entry_r[j].ptr));
-      out_kept    = out_kept + cnt_t'(out_valid_r[j] && !out_hit[j]);
+      out_hit[j] = squashed(redirect, i_squash, out_entry_r[j].ptr) ||
+          past_end(out_entry_r[j].ptr, out_entry_r[j].ofs);
+      out_show[j] = out_valid_r[j] && !(!redirect && flush_hits(i_squash, out_entry_r[j].ptr)) &&
+          !past_end(out_entry_r[j].ptr, out_entry_r[j].ofs);
+      out_kept = out_kept + cnt_t'(out_valid_r[j] && !out_hit[j]);
     end
   end
 
@@ -404,7 +474,7 @@ module knp_uq
   assign out_load = !(out_valid_r[0] && !i_ready);
 
   // kept output lanes lead the survivors, so they are taken off at a pop
-  assign survivors_left = pop ? survivors - out_kept : survivors;
+  assign survivors_left = pop ? survivors_kept - out_kept : survivors_kept;
 
   // Ring read as it stood at the start of the cycle, one row per bank. A bank whose position is
   // at or past the tail takes the first run of the incoming group instead, which the tail
@@ -463,20 +533,26 @@ module knp_uq
 
   // Block start and target of each lane: from the record for a ring lane, from the incoming
   // group for a bypassed one. The pc itself is added at the port.
-  // only shown lanes are cut, so a held group keeps the payload of its other lanes
+  // only shown lanes are trimmed, so a held group keeps the payload of its other lanes
   always_comb begin
-    for (int unsigned j = 0; j < OUT_LANES; j++)
-    out_cut[j] = out_valid_r[j] && trimmed(out_entry_r[j].ptr);
+    for (int unsigned j = 0; j < OUT_LANES; j++) begin
+      out_trim[j] = out_valid_r[j] && trimmed(out_entry_r[j].ptr);
+      out_trim_taken[j] = i_trim.taken && (out_entry_r[j].ofs == i_trim.end_ofs);
+    end
   end
 
-  // A cut block keeps its entries, and its taken flag is cleared on the way out, from the record
-  // once it is written and from the trim port in the trim cycle.
+  // A trimmed block keeps its ring entries, and its taken flag is set again on the way out, from
+  // the record once it is written and from the trim port in the trim cycle.
   always_comb begin
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
       from_ring[j] = cnt_t'(j) < avail;
       out_entry_nxt[j] = ring_lane[j];
-      out_entry_nxt[j].pred_taken = ring_lane[j].pred_taken && !trimmed(ring_lane[j].ptr) &&
-          !(from_ring[j] && lane_block[j].cut);
+      if (trimmed(ring_lane[j].ptr)) begin
+        out_entry_nxt[j].pred_taken = i_trim.taken && (ring_lane[j].ofs == i_trim.end_ofs);
+      end else if (from_ring[j] && lane_block[j].trim) begin
+        out_entry_nxt[j].pred_taken = lane_block[j].trim_taken &&
+            (ring_lane[j].ofs == lane_block[j].trim_end);
+      end
       if (from_ring[j]) begin
         out_start_nxt[j]  = lane_block[j].start;
         out_bad_nxt[j]    = lane_block[j].bad;
@@ -486,6 +562,9 @@ module knp_uq
         out_bad_nxt[j]    = write_bad;
         out_target_nxt[j] = out_entry_nxt[j].pred_taken ? write_target : '0;
       end
+      if (trimmed(ring_lane[j].ptr)) begin
+        out_target_nxt[j] = out_entry_nxt[j].pred_taken ? i_trim.target : '0;
+      end
     end
   end
 
@@ -494,8 +573,8 @@ module knp_uq
     logic run;
     run = 1'b1;
     for (int unsigned j = 0; j < OUT_LANES; j++) begin
-      run = run && ring_lane_valid[j] && ptr_younger(i_final_ptr, ring_lane[j].ptr) &&
-          !squashed(redirect, i_squash, ring_lane[j].ptr);
+      run = run && ring_lane_valid[j] && ptr_younger(i_final_ptr, ring_lane[j].ptr) && !squashed(
+          redirect, i_squash, ring_lane[j].ptr) && !past_end(ring_lane[j].ptr, ring_lane[j].ofs);
       fresh_valid[j] = run;
     end
   end
@@ -561,9 +640,9 @@ module knp_uq
       out_hi_r <= i_pc_hi;
     end else begin
       for (int unsigned j = 0; j < OUT_LANES; j++) begin
-        if (out_cut[j]) begin
-          out_entry_r[j].pred_taken <= 1'b0;
-          out_target_r[j] <= '0;
+        if (out_trim[j]) begin
+          out_entry_r[j].pred_taken <= out_trim_taken[j];
+          out_target_r[j] <= out_trim_taken[j] ? i_trim.target : '0;
         end
       end
     end
@@ -583,8 +662,13 @@ module knp_uq
       o_uop[j].ftq_idx = out_entry_r[j].ptr[FTQ_IDX_W-1:0];
       o_uop[j].ofs = out_entry_r[j].ofs;
       o_uop[j].src_uc = out_entry_r[j].src_uc;
-      o_uop[j].pred_taken = out_entry_r[j].pred_taken && !out_cut[j];
-      o_uop[j].pred_target = out_cut[j] ? '0 : extend(out_target_r[j], 1'b0, out_paged_r, out_hi_r);
+      o_uop[j].pred_taken = out_trim[j] ? out_trim_taken[j] : out_entry_r[j].pred_taken;
+      o_uop[j].pred_target = extend(
+        out_trim[j] ? (out_trim_taken[j] ? i_trim.target : '0) : out_target_r[j],
+        1'b0,
+        out_paged_r,
+        out_hi_r
+      );
     end
   end
 

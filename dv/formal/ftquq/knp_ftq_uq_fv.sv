@@ -23,7 +23,6 @@ module knp_ftq_uq_fv
     input logic i_s2_override,
     input logic i_s3,
     input logic i_s3_override,
-    input logic i_s3_trim,
 
     // fetch, streams and predecode overrides
     input logic       i_fetch,
@@ -96,7 +95,8 @@ module knp_ftq_uq_fv
   logic                             s3_trim;
   logic                             s3_started;
   logic                             trim_valid;
-  knp_ftq_ptr_t                     trim_ptr;
+  knp_trim_t                        trim;
+  knp_pred_t                        pred;
   logic                             fetch_valid;
   logic                             fetch_ready;
   knp_fetch_req_t                   fetch;
@@ -117,8 +117,6 @@ module knp_ftq_uq_fv
   knp_flush_t                       squash_r;
   knp_flush_t                       hide;
   knp_ftq_ptr_t                     fetch_expect;
-  logic                             refetch;
-  logic                             fetch_final;
 
   // queue ports
   logic             [  STREAMS-1:0] stream_valid;
@@ -231,8 +229,10 @@ module knp_ftq_uq_fv
   assign s3_full = i_s3 && s3_ready;
   assign s3_valid = s3_full && !restart;
   assign s3_override = s3_valid && i_s3_override;
-  // the bpu cuts only a block whose fetch started before its s3 cycle
-  assign s3_trim = s3_override && i_s3_trim && s3_started;
+  // The bpu trims every block whose fetch started before its s3 cycle. Micro-ops carry no
+  // branch here, so only a trim that keeps the end and clears the taken flag is modelled, and no
+  // trim is refused.
+  assign s3_trim = s3_override && s3_started;
   // The s2 rewrite, the s1 write and fetch do not see the s3 override, and the block written
   // under it is squashed with the others.
   assign s2_live = s2_pending_r && !restart && !s3_override;
@@ -243,10 +243,13 @@ module knp_ftq_uq_fv
 
   // The override squash reaches the streams and the queue on the flush one cycle after the
   // ftq has moved its pointers, so the ftq fetch pointer runs ahead of the stream cursor then.
-  // A block fetched in the override cycle has started.
-  assign fetch_final = fetch_valid && fetch_ready && fetch.ptr == final_ptr;
-  assign refetch = s3_override && !s3_trim && (ptr_younger(fetch_expect, final_ptr) || fetch_final);
   assign fetch_expect = rewind(fetch_next_r, squash_r);
+
+  // every end is the last parcel, so a trim never hides a lane
+  always_comb begin
+    pred = '0;
+    pred.end_ofs = '1;
+  end
 
   always_comb begin
     squash_nxt = '0;
@@ -254,9 +257,8 @@ module knp_ftq_uq_fv
       squash_nxt.valid = 1'b1;
       squash_nxt.ptr   = pd_block;
     end else if (s3_override) begin
-      squash_nxt.valid     = 1'b1;
-      squash_nxt.inclusive = refetch;
-      squash_nxt.ptr       = final_ptr;
+      squash_nxt.valid = 1'b1;
+      squash_nxt.ptr   = final_ptr;
     end
   end
 
@@ -329,7 +331,7 @@ module knp_ftq_uq_fv
       .i_wr_fetch_valid   (wr_valid),
       .i_wr_start         ('0),
       .i_wr_bad           (1'b0),
-      .i_wr_pred          ('0),
+      .i_wr_pred          (pred),
       .i_wr_ghist         ('0),
       .i_wr_phist         ('0),
       .i_wr_perc_valid    (1'b0),
@@ -338,7 +340,7 @@ module knp_ftq_uq_fv
       .o_room             (),
       .i_s2_valid         (s2_valid),
       .i_s2_ptr           (wr_ptr - 1'b1),
-      .i_s2_pred          ('0),
+      .i_s2_pred          (pred),
       .i_s2_meta          ('0),
       .i_s2_override      (s2_override),
       .i_s2_live          (s2_live),
@@ -348,12 +350,15 @@ module knp_ftq_uq_fv
       .i_s3_full          (s3_full),
       .i_s3_ptr           (final_ptr),
       .i_s3_override      (s3_override),
-      .i_s3_pred          ('0),
+      .i_s3_pred          (pred),
       .i_s3_sum           ('0),
       .i_s3_trim          (s3_trim),
       .o_s3_started       (s3_started),
       .o_trim_valid       (trim_valid),
-      .o_trim_ptr         (trim_ptr),
+      .o_trim             (trim),
+      .i_trim_fail        (1'b0),
+      .o_trim_fail        (),
+      .i_trim_pred        ('0),
       .o_restart_valid    (),
       .o_restart_redirect (),
       .o_restart_target   (),
@@ -441,7 +446,8 @@ module knp_ftq_uq_fv
       .i_squash        (ftq_squash),
       .i_final_ptr     (final_ptr_nxt),
       .i_trim_valid    (trim_valid),
-      .i_trim_ptr      (trim_ptr),
+      .i_trim          (trim),
+      .o_trim_fail     (),
       .i_csr           ('0),
       .i_pc_hi         ('0),
       .o_valid         (out_valid),
@@ -739,7 +745,6 @@ module knp_ftq_uq_fv
       cover (redirect_valid);
       cover (pd_taken);
       cover (pd_valid && !redirect_valid && !pd_taken);
-      cover (refetch);
       cover (s3_trim);
       cover (full_commit);
       cover (watch_r && watch_delivered);
@@ -796,9 +801,6 @@ module knp_ftq_uq_fv
 
   c_stale_predecode_override :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) pd_valid && !redirect_valid && !pd_taken);
-
-  c_refetch :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) refetch);
 
   c_full_commit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) full_commit);

@@ -81,6 +81,8 @@ module tb_ftq;
   knp_perc_sum_t [PERC_BANKS-1:0] s3_sum;
   logic                           s3_started;
   logic                           s3_trim;
+  logic                           trim_fail;
+  knp_pred_t                      trim_pred;
   knp_vaddr_t [1:0] l1_target;
   logic perc_s0_valid;
   logic [GHIST_W-1:0] perc_s0_ghist;
@@ -227,6 +229,8 @@ module tb_ftq;
       .o_s3_sum          (s3_sum),
       .i_s3_started      (s3_started),
       .o_s3_trim         (s3_trim),
+      .i_trim_fail       (trim_fail),
+      .o_trim_pred       (trim_pred),
       .i_restart_valid   (restart_valid),
       .i_restart_redirect(restart_redirect),
       .i_restart_target  (restart_target),
@@ -304,7 +308,10 @@ module tb_ftq;
       .i_s3_trim          (s3_trim),
       .o_s3_started       (s3_started),
       .o_trim_valid       (),
-      .o_trim_ptr         (),
+      .o_trim             (),
+      .i_trim_fail        (1'b0),
+      .o_trim_fail        (trim_fail),
+      .i_trim_pred        (trim_pred),
       .o_redirect_src     (),
       .o_restart_valid    (restart_valid),
       .o_restart_redirect (restart_redirect),

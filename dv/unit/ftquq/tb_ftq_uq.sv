@@ -19,7 +19,6 @@ module tb_ftq_uq;
   logic       s2_override;
   logic       s3;
   logic       s3_override;
-  logic       s3_trim;
   logic       fetch;
   logic       fetch_uc;
   logic [2:0] fetch_length;
@@ -55,7 +54,6 @@ module tb_ftq_uq;
       .i_s2_override      (s2_override),
       .i_s3               (s3),
       .i_s3_override      (s3_override),
-      .i_s3_trim          (s3_trim),
       .i_fetch            (fetch),
       .i_fetch_uc         (fetch_uc),
       .i_fetch_length     (fetch_length),
@@ -100,7 +98,6 @@ module tb_ftq_uq;
   longint cnt_redirect;
   longint cnt_pd;
   longint cnt_pd_stale;
-  longint cnt_s3_refetch;
   longint cnt_s3_cut;
   longint cnt_s3_trim;
   longint cnt_s2_override;
@@ -138,7 +135,6 @@ module tb_ftq_uq;
     s2_override = chance(p_override);
     s3 = chance(p_s3);
     s3_override = chance(p_override);
-    s3_trim = chance(30);
     fetch = chance(p_fetch);
     fetch_uc = chance(50);
     fetch_length = 3'($urandom);
@@ -190,8 +186,7 @@ module tb_ftq_uq;
       if (u_fv.redirect_valid) cnt_redirect++;
       if (u_fv.pd_taken) cnt_pd++;
       if (u_fv.pd_valid && !u_fv.redirect_valid && !u_fv.pd_taken) cnt_pd_stale++;
-      if (u_fv.refetch) cnt_s3_refetch++;
-      if (u_fv.s3_override && !u_fv.refetch) cnt_s3_cut++;
+      if (u_fv.s3_override && !u_fv.s3_trim) cnt_s3_cut++;
       if (u_fv.s3_trim) cnt_s3_trim++;
       if (u_fv.s2_override) cnt_s2_override++;
       if (u_fv.commit_valid && u_fv.commit_ready) cnt_commit++;
@@ -226,7 +221,6 @@ module tb_ftq_uq;
     cnt_redirect = 0;
     cnt_pd = 0;
     cnt_pd_stale = 0;
-    cnt_s3_refetch = 0;
     cnt_s3_cut = 0;
     cnt_s3_trim = 0;
     cnt_s2_override = 0;
@@ -267,7 +261,6 @@ module tb_ftq_uq;
     ok &= enough("back-end redirects", "ftq_uq_redirects", cnt_redirect, 100);
     ok &= enough("predecode overrides", "ftq_uq_pd_overrides", cnt_pd, 100);
     ok &= enough("stale pd overrides", "ftq_uq_pd_stale", cnt_pd_stale, 10);
-    ok &= enough("s3 refetches", "ftq_uq_s3_refetches", cnt_s3_refetch, 100);
     ok &= enough("s3 cuts", "ftq_uq_s3_cuts", cnt_s3_cut, 100);
     ok &= enough("s3 trims of started blocks", "ftq_uq_s3_trims", cnt_s3_trim, 100);
     ok &= enough("s2 overrides", "ftq_uq_s2_overrides", cnt_s2_override, 100);
