@@ -49,11 +49,15 @@ Ports
      - in
      - ``knp_flush_t``
      - Squash of the fetch pipeline
-   * - ``i_trim_valid``, ``i_trim_ptr``
+   * - ``i_trim_valid``, ``i_trim``
      - in
-     - logic, ``knp_ftq_ptr_t``
-     - Block cut by an S3 override, one cycle after the override, from a
-       register
+     - logic, ``knp_trim_t``
+     - Trim of a started block overridden in S3, one cycle after the
+       override, from a register
+   * - ``o_trim_fail``
+     - out
+     - logic
+     - The trim found no conditional branch at its taken end, registered
    * - ``o_pd_redirect_valid``
      - out
      - logic
@@ -191,12 +195,40 @@ the first instruction of a pair would take lane 5, the group stops at five
 instructions and the pair opens the next group. A block has at most 16
 instructions and takes at most three cycles, with or without pairs.
 
-A block can arrive in its own S3 cycle, before its prediction is final. When
-the S3 override cuts such a block, ``i_trim_valid`` and ``i_trim_ptr`` name it
-in the next cycle, and the aligner clears the taken flag of its held block and
-of its output group. The output port shows the group with the flag clear in
-that cycle, so the decoder never takes the old flag. The cut keeps the block's
-end, so the groups and the override of that block stand.
+S3 trim
+-------
+
+A block can arrive in its own S3 cycle, before its prediction is final, and
+is then analysed with the S2 prediction. Fetch starts no earlier than S1 and
+the I-cache delivers no earlier than S3, so no group of such a block has left
+the aligner before the next cycle. When the S3 override trims the block, the
+trim (``i_trim_valid``, ``i_trim``) arrives in that next cycle, the trim
+cycle, while the block's first group is in the output register and the rest,
+if any, is the held block. A block that arrives in the trim cycle reads the
+final prediction and needs no trim. A block whose own predecode override is
+in the override register in the trim cycle is left alone, because that
+override replaces the prediction.
+
+The output group decides when one of its lanes ends at or past ``end_ofs``,
+or when it is the block's last group and the held block is another one.
+Otherwise the held block decides. A taken trim applies when the instruction
+whose last parcel is ``end_ofs`` is present, not yet sent, and a conditional
+branch (BEQ to BGEU, C.BEQZ or C.BNEZ, found from its first parcel). A trim
+without ``taken`` always applies. When it applies:
+
+* Output lanes whose last parcel is past ``end_ofs`` are dropped, the lane
+  that ends at ``end_ofs`` gets ``pred_taken`` from ``taken`` and every other
+  lane loses it, ``last`` is set when a lane reaches ``end_ofs``, and a taken
+  trim sets the group's ``pred_target``.
+* The held block's instruction count ends at that instruction, its taken
+  flag moves there, and a taken trim sets its ``pred_target``. A held block
+  whose end falls in the output group is dropped.
+
+The output port shows the trimmed group in the trim cycle, so the decoder
+never takes the old one, and the change is kept while the group waits. When a
+taken trim does not apply, nothing changes and ``o_trim_fail`` is asserted in
+the next cycle, unless a flush hits the block. All compares start at the
+trim register, the group register and the held block.
 
 Faults
 ------

@@ -24,6 +24,11 @@ module knp_tb_s3
     input knp_pred_t    i_s3_pred,
     input logic         i_s3_override,
 
+    // trims of started blocks, and trims refused at a taken end
+    input logic      i_trim_valid,
+    input knp_trim_t i_trim,
+    input logic      i_trim_fail,
+
     // fetch and prefetch takes at the ftq
     input logic         i_fetch_fire,
     input knp_ftq_ptr_t i_fetch_ptr,
@@ -97,6 +102,9 @@ module knp_tb_s3
   longint unsigned        drained_bursts;
   longint unsigned        late_bursts;
   longint unsigned        squashed_blocks;
+  longint unsigned        trims;
+  longint unsigned        trims_taken;
+  longint unsigned        trims_refused;
 
   // first block after a redirect
   logic            [63:0] lat_lo;
@@ -377,6 +385,12 @@ module knp_tb_s3
       end
     end
 
+    if (i_trim_valid) begin
+      trims++;
+      if (i_trim.taken) trims_taken++;
+    end
+    if (i_trim_fail) trims_refused++;
+
     fetch_fire_r = i_fetch_fire;
     fetch_ptr_r  = i_fetch_ptr;
   endtask
@@ -399,6 +413,9 @@ module knp_tb_s3
     drained_bursts = 0;
     late_bursts = 0;
     squashed_blocks = 0;
+    trims = 0;
+    trims_taken = 0;
+    trims_refused = 0;
     open = 0;
     measure_from = SWEEP_CYCLES;
     foreach (count[s, c]) begin
@@ -435,7 +452,9 @@ module knp_tb_s3
           "min_s3_overrides",
           "min_s3_squash_c1",
           "min_s3_squash_c2",
-          "min_s3_dead"
+          "min_s3_dead",
+          "min_s3_trims_taken",
+          "min_s3_trims_refused"
       };
       foreach (knobs[k]) begin
         if (plusarg_num(knobs[k], 0) != 0) begin
@@ -474,6 +493,10 @@ module knp_tb_s3
     pass &= cover_point(
         "s3 overrides that left lines only squashed blocks needed", overrides_dead, "min_s3_dead"
     );
+    $display("s3 trims: %0d, %0d with a taken end, %0d refused at that end", trims, trims_taken,
+             trims_refused);
+    pass &= cover_point("s3 trims with a taken end", trims_taken, "min_s3_trims_taken");
+    pass &= cover_point("s3 trims refused at a taken end", trims_refused, "min_s3_trims_refused");
     $display("measured redirects whose target was not delivered before the next redirect: %0d",
              unmeasured);
     for (int s = 1; s >= 0; s--) begin

@@ -335,6 +335,9 @@ module tb_top;
       .i_s3_ptr        (dut.s3_ptr),
       .i_s3_pred       (dut.s3_pred),
       .i_s3_override   (dut.u_bpu.o_s3_override),
+      .i_trim_valid    (dut.trim_valid),
+      .i_trim          (dut.trim),
+      .i_trim_fail     (dut.u_ftq.trim_fail),
       .i_fetch_fire    (dut.u_ftq.o_fetch_valid && dut.u_ftq.i_fetch_ready),
       .i_fetch_ptr     (dut.u_ftq.o_fetch.ptr),
       .i_pf_fire       (dut.u_ftq.o_pf_valid && dut.u_ftq.i_pf_ready),
@@ -387,9 +390,9 @@ module tb_top;
   );
 
   // Every delivered micro-op carries the taken flag of its block's final prediction, which the FTQ
-  // holds while the block is live. An S3 cut clears the flag of micro-ops fetched before it. A
-  // cycle with a back-end redirect is left out, because it may still offer lanes of blocks that the
-  // redirect removes and the back end discards.
+  // holds while the block is live, and lies at or before its end. An S3 trim brings micro-ops
+  // fetched before it to that prediction. A cycle with a back-end redirect is left out, because it
+  // may still offer lanes of blocks that the redirect removes and the back end discards.
   always_ff @(posedge clk) begin
     if (rst_n && uop_valid && uop_ready && !dut.u_ftq.i_redirect_valid) begin
       for (int lane = 0; lane < OUT_WIDTH; lane++) begin
@@ -403,6 +406,14 @@ module tb_top;
   function automatic void check_taken_flag(knp_uop_out_t u, knp_pred_t p);
     logic taken_end;
     taken_end = p.taken && (p.end_ofs == u.ofs);
+    if (u.ofs > p.end_ofs)
+      tb_fail($sformatf(
+              "micro-op past the final end %0d: pc %h ftq %0d ofs %0d",
+              p.end_ofs,
+              u.pc,
+              u.ftq_idx,
+              u.ofs
+              ));
     if (u.pred_taken != taken_end)
       tb_fail($sformatf(
               "taken flag %0d, final taken %0d end %0d: pc %h ftq %0d ofs %0d",

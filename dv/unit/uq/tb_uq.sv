@@ -40,6 +40,9 @@ module tb_uq;
   knp_uop_out_t [OUT_WIDTH-1:0] out_uop;
   logic                         ready;
   logic         [    CNT_W-1:0] count;
+  logic                         trim_valid;
+  knp_trim_t                    trim;
+  logic                         trim_fail;
 
   knp_uq u_dut (
       .i_clk           (clk),
@@ -58,9 +61,9 @@ module tb_uq;
       .i_flush         (flush),
       .i_squash        (squash),
       .i_final_ptr     (dut_final_ptr),
-      .i_trim_valid    (1'b0),
-      .i_trim          ('0),
-      .o_trim_fail     (),
+      .i_trim_valid    (trim_valid),
+      .i_trim          (trim),
+      .o_trim_fail     (trim_fail),
       .i_csr           (csr),
       .i_pc_hi         (pc_hi),
       .o_valid         (out_valid),
@@ -133,6 +136,8 @@ module tb_uq;
   int           p_reset;
   int           p_stale;
   int           p_full_group;
+  int           p_trim;
+  int           p_branch;
   int           min_length;
   int           max_length;
   bit           allow_flush;
@@ -165,6 +170,17 @@ module tb_uq;
   bit           no_harness;
   bit           first_after_reset;
   int           cnt_after_reset;
+
+  // trim of a block whose whole group the cache wrote in the previous cycle
+  bit           trim_armed;
+  knp_ftq_ptr_t trim_block;
+  bit           trim_next;
+  bit           trim_fail_due;
+  int           cnt_trim_applied;
+  int           cnt_trim_cut;
+  int           cnt_trim_refused;
+  int           cnt_trim_shown;
+  int           cnt_trim_not_taken;
 
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -225,6 +241,9 @@ module tb_uq;
       b.uop[k].pc = start + knp_vaddr_t'(2 * first);
       b.uop[k].pc_bad = bad;
       b.uop[k].src_uc = (stream == UC);
+      if (b.uop[k].op.cls == CLS_BRANCH || chance(p_branch)) begin
+        b.uop[k].op.cls = chance(50) ? CLS_BRANCH : CLS_ALU;
+      end
       b.uop[k].pred_taken = (k == length - 1) && chance(50);
       b.uop[k].pred_target = b.uop[k].pred_taken ? target : '0;
       b.write_cycle[k] = 0;
@@ -271,10 +290,10 @@ module tb_uq;
     last  = 1'b0;
     size  = 0;
     for (int k = 0; k < UC_WIDTH; k++) uops[k] = random_uop();
-    if (items.size() != 0 && chance(p_valid)) begin
+    if (items.size() != 0 && (chance(p_valid) || (stream == UC && trim_armed))) begin
       int left;
       left = items[0].length - items[0].progress;
-      size = chance(p_full_group) ? width : pick(1, width);
+      size = (chance(p_full_group) || (stream == UC && trim_armed)) ? width : pick(1, width);
       if (size > left) size = left;
       valid = 1'b1;
       for (int k = 0; k < size; k++) begin
@@ -382,6 +401,69 @@ module tb_uq;
   // A register in the ftq still holds the last override squash during a back-end redirect, so
   // the squash takes a random value then, which the queue must ignore.
   assign squash = (flush.valid && flush.all) ? redirect_squash : flush;
+
+  // The trim names the youngest block, whose whole group the cache wrote in the previous cycle,
+  // and comes with the squash of the younger blocks. Its end is a branch lane, a lane of another
+  // class, a parcel inside a micro-op, or the last lane with the taken flag clear.
+  int trim_live;
+  int trim_lane;
+  bit trim_apply;
+
+  task automatic choose_trim();
+    int kind;
+    int lanes[$];
+    trim_live = -1;
+    foreach (live[i]) if (live[i].ptr == trim_block) trim_live = i;
+    if (trim_live < 0) $fatal(1, "FAIL trimmed block %0d not in the model", trim_block);
+    flush = '0;
+    flush.valid = 1'b1;
+    flush.ptr = trim_block;
+    cnt_flush_override++;
+    trim_valid = 1'b1;
+    trim = '0;
+    trim.ptr = trim_block;
+    kind = pick(0, 3);
+    lanes.delete();
+    for (int k = 0; k < live[trim_live].length; k++) begin
+      logic is_branch;
+      is_branch = live[trim_live].uop[k].op.cls == CLS_BRANCH;
+      if ((kind == 0 && is_branch) || (kind == 1 && !is_branch) ||
+          (kind == 2 && live[trim_live].uop[k].op.npar != 0))
+        lanes.push_back(k);
+    end
+    if (kind == 3 || lanes.size() == 0) begin
+      trim_lane = live[trim_live].length - 1;
+      trim.end_ofs = live[trim_live].uop[trim_lane].ofs;
+      trim.taken = 1'b0;
+    end else begin
+      trim_lane = lanes[pick(0, lanes.size()-1)];
+      trim.end_ofs = live[trim_live].uop[trim_lane].ofs - knp_ofs_t'(kind == 2);
+      trim.taken = 1'b1;
+      trim.target = {$urandom, $urandom};
+      trim.target[0] = 1'b0;
+    end
+    trim_apply = !trim.taken || (kind == 0 && live[trim_live].uop[trim_lane].op.cls == CLS_BRANCH);
+  endtask
+
+  // the model after the trim, applied once the count of the cycle is checked
+  task automatic apply_trim();
+    int hidden;
+    if (!trim_apply) begin
+      cnt_trim_refused++;
+      return;
+    end
+    hidden = live[trim_live].written - (trim_lane + 1);
+    if (hidden != 0) cnt_trim_cut++;
+    if (!trim.taken) cnt_trim_not_taken++;
+    cnt_trim_applied++;
+    model_count -= hidden;
+    live[trim_live].length  = trim_lane + 1;
+    live[trim_live].written = trim_lane + 1;
+    for (int k = 0; k <= trim_lane; k++) begin
+      live[trim_live].uop[k].pred_taken  = (k == trim_lane) && trim.taken;
+      live[trim_live].uop[k].pred_target = live[trim_live].uop[k].pred_taken ? trim.target : '0;
+    end
+  endtask
 
   // choose this cycle's flush
   task automatic choose_flush();
@@ -520,6 +602,10 @@ module tb_uq;
       model_reset();
       reset_left--;
       last_progress = cycle;
+      trim_valid = 1'b0;
+      trim_armed = 1'b0;
+      trim_next = 1'b0;
+      trim_fail_due = 1'b0;
 
       // offer a block in the first cycle out of reset
       if (reset_left == 0 && p_create != 0) begin
@@ -530,7 +616,24 @@ module tb_uq;
     end
     rst_n = 1'b1;
 
-    choose_flush();
+    trim_valid = 1'b0;
+    trim = knp_trim_t'($bits(knp_trim_t)'({$urandom, $urandom, $urandom}));
+    trim_armed = 1'b0;
+    if (trim_next) begin
+      choose_trim();
+    end else begin
+      choose_flush();
+
+      // the youngest block becomes final and the cache offers it whole, as in its s3 cycle
+      if (!flush.valid && chance(
+              p_trim
+          ) && uc_items.size() != 0 && uc_items[0].progress == 0 &&
+              uc_items[0].ptr == write_ptr - 1'b1) begin
+        trim_armed = 1'b1;
+        final_r = write_ptr;
+      end
+    end
+    trim_next = 1'b0;
     final_ptr = final_r;
     dut_final_ptr = (flush.valid && flush.all) ? knp_ftq_ptr_t'($urandom) : final_r;
     ready = chance(p_ready);
@@ -549,6 +652,19 @@ module tb_uq;
     if (fv_rst_n && u_fv.out_valid && fv_choice[8]) cnt_fv_deliver++;
     if (int'(count) != model_count) fail($sformatf("count %0d, model %0d", count, model_count));
     space = UQ_DEPTH - model_count;
+    if (trim_fail != trim_fail_due)
+      fail($sformatf("trim refusal %0b, expected %0b", trim_fail, trim_fail_due));
+    trim_fail_due = 1'b0;
+    if (trim_valid) begin
+      apply_trim();
+      trim_fail_due = !trim_apply;
+      for (int j = 0; j < OUT_WIDTH; j++) begin
+        if (out_lane_valid[j] && out_uop[j].ftq_idx == trim_block[FTQ_IDX_W-1:0]) begin
+          cnt_trim_shown++;
+          break;
+        end
+      end
+    end
 
     check_output(csr_now, hi_now);
     if (first_after_reset && ((dec_valid && dec_ready) || (uc_valid && uc_ready))) begin
@@ -557,6 +673,13 @@ module tb_uq;
     first_after_reset = 1'b0;
     // both streams see the queue state of this cycle
     w = writing_block();
+    if (trim_armed && uc_valid && uc_ready && w >= 0 && live[w].ptr == uc_items[0].ptr &&
+        uc_size == uc_items[0].length && chance(
+            90
+        )) begin
+      trim_next  = 1'b1;
+      trim_block = uc_items[0].ptr;
+    end
     stream_accept(UC, uc_items, uc_valid, uc_ready, uc_size, space, w);
     stream_accept(DEC, dec_items, dec_valid, dec_ready, dec_size, space, w);
     if (flush.valid) apply_flush();
@@ -649,6 +772,18 @@ module tb_uq;
     p_valid = 0;
     p_create = 0;
     p_reset = 0;
+    p_trim = 0;
+    p_branch = 0;
+    trim_valid = 1'b0;
+    trim = '0;
+    trim_armed = 1'b0;
+    trim_next = 1'b0;
+    trim_fail_due = 1'b0;
+    cnt_trim_applied = 0;
+    cnt_trim_cut = 0;
+    cnt_trim_refused = 0;
+    cnt_trim_shown = 0;
+    cnt_trim_not_taken = 0;
 
     // random traffic in several mixes
     for (int mix = 0; mix < 6; mix++) begin
@@ -661,6 +796,8 @@ module tb_uq;
       p_reset = 0;
       p_stale = 30;
       p_full_group = pick(0, 60);
+      p_trim = (mix == 3) ? 0 : pick(5, 30);
+      p_branch = 30;
       min_length = 1;
       max_length = MAX_BLOCK;
       allow_flush = 1'b1;
@@ -670,6 +807,7 @@ module tb_uq;
       repeat (RANDOM_CYCLES / 6) next_cycle();
       drain();
     end
+    p_trim = 0;
 
     // throughput from the micro-op cache stream
     p_valid = 100;
@@ -738,10 +876,14 @@ module tb_uq;
     $display("coverage: bad pc %0d, paged csr %0d, backpressure %0d, harness deliveries %0d",
              cnt_bad_pc, cnt_paged, cnt_backpressure, cnt_fv_deliver);
     $display("coverage: micro-ops of three or four parcels %0d", cnt_fused);
+    $display(
+        "coverage: trims applied %0d (%0d hiding lanes, %0d not taken), refused %0d, shown in their cycle %0d",
+        cnt_trim_applied, cnt_trim_cut, cnt_trim_not_taken, cnt_trim_refused, cnt_trim_shown);
     if (no_harness) $display("the formal harness was held in reset");
     if (cnt_flush_all == 0 || cnt_flush_override == 0 || cnt_flush_inclusive == 0 ||
         cnt_wait_younger == 0 || cnt_stale_drop == 0 || cnt_switch == 0 || cnt_reset == 0 || cnt_after_reset == 0 ||
-        cnt_bad_pc == 0 || cnt_fused == 0 || cnt_paged == 0 || cnt_backpressure == 0 || (cnt_fv_deliver == 0 && !no_harness)) begin
+        cnt_bad_pc == 0 || cnt_fused == 0 || cnt_paged == 0 || cnt_backpressure == 0 || (cnt_fv_deliver == 0 && !no_harness) ||
+        cnt_trim_cut == 0 || cnt_trim_not_taken == 0 || cnt_trim_refused == 0 || cnt_trim_shown == 0) begin
       fail("a stimulus class was never exercised");
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
