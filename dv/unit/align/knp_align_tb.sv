@@ -59,6 +59,9 @@ module knp_align_tb;
   logic             grp_valid;
   knp_align_grp_t   grp;
   logic             grp_ready;
+  logic             trim_valid;
+  knp_trim_t        trim;
+  logic             trim_fail;
 
   // ftq read port: only the presented block reads its own prediction
   knp_ftq_ptr_t     drive_ptr;
@@ -77,9 +80,9 @@ module knp_align_tb;
       .o_pred_rd_ptr      (pred_rd_ptr),
       .i_pred_rd          (pred_rd),
       .i_flush            (flush),
-      .i_trim_valid       (1'b0),
-      .i_trim             ('0),
-      .o_trim_fail        (),
+      .i_trim_valid       (trim_valid),
+      .i_trim             (trim),
+      .o_trim_fail        (trim_fail),
       .o_pd_redirect_valid(pd_valid),
       .o_pd_redirect      (pd),
       .o_grp_valid        (grp_valid),
@@ -136,6 +139,16 @@ module knp_align_tb;
   int           cov_redirects;
   int           cov_drops;
   int           cov_groups_checked;
+
+  // trim in the cycle after a block is taken, as after its s3 override
+  logic         trim_due;
+  knp_ftq_ptr_t trim_ptr;
+  item_t        trim_item;
+  logic         trim_fail_due;
+  logic         trim_fail_expect;
+  int           trim_pct;
+  int           cov_trim_kind           [          4];
+  int           cov_trim_held;
 
   function automatic void fail(string msg);
     $display("FAIL cycle %0d: %s", cycle, msg);
@@ -223,6 +236,11 @@ module knp_align_tb;
       return;
     end
     r = align_model::run(flight[h].it.blk, flight[h].it.pred);
+    if (!r.redirect && !r.fault && !flight[h].it.blk.bad && align_stim::rnd(0, 99) < trim_pct) begin
+      trim_due  = 1'b1;
+      trim_ptr  = flight[h].ptr;
+      trim_item = flight[h].it;
+    end
     foreach (r.groups[g]) begin
       expect_grp_t e;
       e.grp = r.groups[g];
@@ -250,6 +268,98 @@ module knp_align_tb;
       model_fault_ptr = flight[h].ptr;
       fault_seen = 1'b0;
     end
+  endfunction
+
+  // a conditional branch by its encoding: BEQ to BGEU, C.BEQZ and C.BNEZ
+  function automatic logic cond_branch(logic [31:0] raw, int len);
+    if (len == 2) return raw[6:0] == 7'b1100011;
+    return raw[1:0] == 2'b01 && raw[15:14] == 2'b11;
+  endfunction
+
+  // The trim keeps, moves earlier or clears the taken end of the block taken in the previous
+  // cycle. An end at a conditional branch gives the groups of the model run with that end, one
+  // at another instruction or inside one leaves the groups and is refused a cycle later, and a
+  // cleared end only clears the taken flag.
+  function automatic logic choose_trim(output knp_flush_t f);
+    knp_fetch_blk_t b;
+    knp_pred_t s2;
+    align_result r;
+    int firsts[$];
+    int lens[$];
+    int nominal;
+    int fall_end;
+    int cands[$];
+    int kind;
+    int i;
+    int first_exp;
+    f  = '0;
+    b  = trim_item.blk;
+    s2 = trim_item.pred;
+    r  = align_model::run(b, s2);
+    align_model::boundaries(b, firsts, lens, nominal, fall_end);
+    kind = align_stim::rnd(0, 3);
+    for (int k = 0; k < r.inst_count; k++) begin
+      logic br;
+      br = cond_branch(align_model::inst_raw(b, firsts[k], lens[k]), lens[k]);
+      if ((kind == 0 && br) || (kind == 1 && !br) || (kind == 2 && lens[k] == 2))
+        cands.push_back(k);
+    end
+    if (kind == 3) begin
+      if (r.kind != END_TAKEN || !cond_branch(
+              align_model::inst_raw(
+                  b, firsts[r.inst_count-1], lens[r.inst_count-1]
+              ),
+              lens[r.inst_count-1]
+          ))
+        return 1'b0;
+    end else if (cands.size() == 0) begin
+      return 1'b0;
+    end
+
+    trim = '0;
+    trim.ptr = trim_ptr;
+    if (kind == 3) begin
+      trim.end_ofs = s2.end_ofs;
+    end else begin
+      i = cands[align_stim::rnd(0, cands.size()-1)];
+      trim.end_ofs = knp_ofs_t'(firsts[i] + ((kind == 2) ? 0 : lens[i] - 1));
+      trim.taken = 1'b1;
+      trim.target = knp_vaddr_t'({$urandom, $urandom}) & ~knp_vaddr_t'(1);
+    end
+
+    first_exp = -1;
+    foreach (exp_grp[k]) if (exp_grp[k].grp.ptr == trim_ptr && first_exp < 0) first_exp = k;
+    if (first_exp < 0) return 1'b0;
+    if (kind == 0) begin
+      knp_pred_t   fin;
+      align_result t;
+      fin = s2;
+      fin.end_ofs = trim.end_ofs;
+      fin.taken = 1'b1;
+      fin.cfi = CFI_BRANCH;
+      fin.target = trim.target;
+      t = align_model::run(b, fin);
+      if (t.redirect) return 1'b0;
+      for (int k = exp_grp.size() - 1; k >= 0; k--)
+      if (exp_grp[k].grp.ptr == trim_ptr) exp_grp.delete(k);
+      foreach (t.groups[g]) begin
+        expect_grp_t e;
+        e.grp = t.groups[g];
+        exp_grp.insert(first_exp + g, e);
+      end
+    end else if (kind == 3) begin
+      foreach (exp_grp[k]) begin
+        if (exp_grp[k].grp.ptr == trim_ptr) begin
+          for (int j = 0; j < ALIGN_LANES; j++) exp_grp[k].grp.lane[j].pred_taken = 1'b0;
+        end
+      end
+    end
+    trim_fail_due = (kind == 1 || kind == 2);
+    cov_trim_kind[kind]++;
+    if (!grp_valid || grp.ptr != trim_ptr) cov_trim_held++;
+    f.valid = 1'b1;
+    f.ptr   = trim_ptr;
+    return 1'b1;
   endfunction
 
   // squash: source blocks and unfinished blocks go back to be fetched again
@@ -326,6 +436,7 @@ module knp_align_tb;
     exp_pd = {};
     model_drop = 1'b0;
     fault_flush_due = -1;
+    trim_due = 1'b0;
   endfunction
 
   // one clock: drive at the falling edge, sample before the rising edge
@@ -370,6 +481,18 @@ module knp_align_tb;
       if (!f.valid && align_stim::rnd(0, 999) < flush_per_mille) f = random_flush();
       refill();
     end
+
+    // a trim comes with the squash of the blocks after the trimmed one
+    trim_valid = 1'b0;
+    trim = knp_trim_t'({$urandom, $urandom, $urandom});
+    if (!in_reset && trim_due && !f.valid) begin
+      knp_flush_t tf;
+      if (choose_trim(tf)) begin
+        trim_valid = 1'b1;
+        f = tf;
+      end
+    end
+    trim_due = 1'b0;
     flush = f;
 
     // source: a block not taken stays on the port
@@ -393,8 +516,15 @@ module knp_align_tb;
     #1;
     if (in_reset) begin
       if (blk_ready || grp_valid || pd_valid) fail("handshake output active in reset");
+      trim_fail_expect = 1'b0;
+      trim_fail_due = 1'b0;
       return;
     end
+    if (trim_fail !== trim_fail_expect) begin
+      fail($sformatf("trim refusal %0b, expected %0b", trim_fail, trim_fail_expect));
+    end
+    trim_fail_expect = trim_fail_due;
+    trim_fail_due = 1'b0;
     if (force_valid && blk_valid) begin
       if (!blk_ready) fail("block refused in the first cycle after reset");
       else cov_first_after_reset++;
@@ -537,6 +667,13 @@ module knp_align_tb;
     drive_pred = '0;
     noise_pred = '0;
     rst_n = 1'b0;
+    trim_valid = 1'b0;
+    trim = '0;
+    trim_fail_due = 1'b0;
+    trim_fail_expect = 1'b0;
+    trim_pct = 0;
+    cov_trim_held = 0;
+    foreach (cov_trim_kind[k]) cov_trim_kind[k] = 0;
     clear_model();
     pending   = {};
 
@@ -557,7 +694,8 @@ module knp_align_tb;
         reset_at  = {cycle + 2000, cycle + 3500, cycle + 3700};
         reset_len = {3, 1, 2};
       end
-      pending = q;
+      pending  = q;
+      trim_pct = (phase >= 5) ? 15 : 0;
       run_phase(PHASE_NAME[phase], PHASE_VALID[phase], PHASE_READY[phase], PHASE_FLUSH[phase],
                 PHASE_GAPLESS[phase]);
     end
@@ -578,6 +716,9 @@ module knp_align_tb;
     $display(
         "coverage: flush mid block %0d, flush at accept %0d, drops %0d, resets %0d, redirects %0d",
         cov_flush_mid_block, cov_flush_accept_cycle, cov_drops, cov_resets, cov_redirects);
+    $display(
+        "coverage: trims at a branch %0d, refused at another instruction %0d, inside one %0d, taken flag cleared %0d, of a held block %0d",
+        cov_trim_kind[0], cov_trim_kind[1], cov_trim_kind[2], cov_trim_kind[3], cov_trim_held);
 
     for (int k = 0; k < KIND_COUNT; k++)
     require($sformatf("end kind %s", end_kind_e'(k)), cov_kind[k]);
@@ -595,6 +736,11 @@ module knp_align_tb;
     require("blocks dropped after a fault", cov_drops);
     require("reset in traffic", cov_resets);
     require("block in the first cycle after reset", cov_first_after_reset);
+    require("trim at a conditional branch", cov_trim_kind[0]);
+    require("trim refused at another instruction", cov_trim_kind[1]);
+    require("trim refused inside an instruction", cov_trim_kind[2]);
+    require("trim of the taken flag", cov_trim_kind[3]);
+    require("trim of a held block", cov_trim_held);
 
     if (errors == 0) begin
       $display("PASS align: %0d groups checked in %0d cycles", cov_groups_checked, cycle);
