@@ -99,14 +99,15 @@ overridden (``o_s3_override``) under the same rules as in S2, compared with
 the S2 prediction. The override squashes S1 and S2, rewrites the entry with
 the final prediction (``o_s3_pred``) and restarts S0 at its next start with
 B's checkpoint advanced by it. This costs two bubbles. In the next cycle the
-FTQ flushes every younger block, and B itself when its fetch has started, so
-B is fetched again with its final end.
+FTQ flushes every younger block. B itself is never fetched again.
 
-A started block is cut instead when the override only passes the branch
-that ends B's S2 prediction. The cut applies when ``i_s3_started`` is set
-(the FTQ's fetch pointer is past B, so B was fetched with its S2 prediction)
-and S2 predicted B taken at a conditional branch that the final prediction
-does not take at or before that end. ``o_s3_trim`` is then set and
+When ``i_s3_started`` is set (the FTQ's fetch pointer is past B, so B was
+fetched with its S2 prediction), the override trims B (``o_s3_trim``), and
+the fetch units bring B's micro-ops to the final prediction. When the final
+prediction moves the end earlier or makes it taken, ``o_s3_pred`` is the
+perceptron's prediction. When it only passes the branch that ends B's S2
+prediction (S2 predicted B taken at a conditional branch that the final
+prediction does not take at or before that end), B is cut at that end and
 ``o_s3_pred`` is the cut prediction:
 
 .. list-table::
@@ -128,6 +129,15 @@ registers, so the select adds only the end compare to the override. The RAS
 repair also applies the cut prediction. The L0 write keeps the uncut final
 prediction, so the next visit predicts B whole. The FTQ keeps B's fetch and has
 the fetch units clear the taken flag of its micro-ops.
+
+Every trim loads a register set with the S2 prediction of B, its start, its
+RAS checkpoint, and the next PC and histories that the S2 prediction gives.
+A trimmed taken end that no fetch unit finds on a conditional branch comes
+back as ``i_trim_fail``, from FTQ registers. S0 then restarts from that set,
+S1 to S3 are squashed as in a restart, the RAS is repaired with the S2
+prediction, and ``o_trim_pred`` gives the FTQ the prediction to store back.
+``i_trim_fail`` ranks below a restart from the FTQ and above an S3 override
+in the next-PC mux, so it adds no stage to the predecode restart path.
 
 The sums arrive late in the cycle, so the S3 override reaches only the BPU's
 own stage registers, the RAS repair register, the next-PC mux and the FTQ's
@@ -245,6 +255,9 @@ prediction with the rule above.
    * - S3 override
      - B's checkpoint, kept in the S3 stage
      - the final prediction, or the cut prediction of a cut
+   * - Refused trim
+     - B's checkpoint, kept in the trim registers
+     - B's S2 prediction
    * - S2 override
      - none needed
      - the S2 prediction, applied in S2 as usual
@@ -433,7 +446,11 @@ Ports
      - The FTQ's fetch pointer is past the block in S3
    * - ``o_s3_trim``
      - out
-     - The S3 override cuts a started block at its S2 end
+     - The S3 override trims a started block
+   * - ``i_trim_fail``, ``o_trim_pred``
+     - in, out
+     - A fetch unit refused the last trim, and the S2 prediction of the
+       trimmed block for the FTQ
    * - ``i_ind_en``
      - in
      - ``CTRL.IND_EN``
@@ -488,7 +505,8 @@ that the S2 prediction equals the L1 prediction with ``i_perc_en``,
 that no perceptron lookup is made while it is not ready or blocked, that an
 S3 override only follows a perceptron read of an L1-checked block, that a
 cut ends at a conditional branch predicted taken in S2 and restarts at the
-next start of the cut prediction, and that S2 and S3 never override in the
+next start of the cut prediction, that any other trim ends taken no later
+than the S2 end, and that S2 and S3 never override in the
 same cycle. For the indirect table and the
 RAS it asserts that no indirect lookup is issued while ``i_ind_block`` is
 high, that the table answers every looked-up live S2 block with the index

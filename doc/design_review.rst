@@ -247,17 +247,21 @@ redirects through the same kind of cases. Its findings are listed below.
        was fetched again, so the first micro-op came after 8 cycles (10 on
        an I-cache hit)
      - Target missed
-     - An override that passes the taken branch ending a started block cuts
-       the block at that end with the branch not taken and goes on at the
-       next parcel as a new block. The FTQ keeps the fetch and a registered
-       trim clears the taken flag in the micro-op cache, the aligner and the
-       queue, one cycle late. An override that moves the end earlier, or makes
-       a not-taken end taken, still fetches the block again (a known failure)
-     - ``top_s3_redirect`` and ``top_s3_redirect_nouc`` (the ``later`` class
-       4 and 6 cycles, the ``earlier`` class 8 and 10 against limits of 4
-       and 8), ``ftq_uq`` and ``make formal-ftquq`` (the cut in the FTQ and
-       queue proof), and the taken-flag check of ``tb_top`` in every
-       top-level test
+     - A started block is never fetched again. The FTQ keeps its fetch and
+       sends a registered trim one cycle later with the final end, direction
+       and target. The micro-op cache, the aligner and the queue hide the
+       lanes past the end and set the taken flag and target at the end. An
+       override that passes the taken branch ending the block cuts it at that
+       end with the branch not taken, and the BPU goes on at the next parcel
+       as a new block. A taken end that the unit holding it finds on no
+       conditional branch is refused, and the FTQ restores the S2 prediction
+       as a predecode override does
+     - ``top_s3_redirect`` and ``top_s3_redirect_nouc`` (4 and 6 cycles in
+       the ``earlier`` and ``later`` classes against limits of 4 and 8),
+       ``make test-uq``, ``make test-align`` and ``make test-uc`` (trims
+       that hide lanes, clear the taken flag or are refused), ``ftq_uq``
+       and ``make formal-ftquq`` (trims that keep the end), and the
+       taken-flag and end checks of ``tb_top`` in every top-level test
    * - DR-17
      - A row hash over each branch's own PC cannot be formed in S0, because
        the slot offsets come from the L1 BTB in S2. The start-window row

@@ -90,9 +90,9 @@ module tb_uc;
       .i_s2_ptr           (s2_ptr),
       .i_s2_pred          (s2_pred),
       .o_served           (served),
-      .i_trim_valid       (1'b0),
-      .i_trim             ('0),
-      .o_trim_fail        (),
+      .i_trim_valid       (trim_valid),
+      .i_trim             (trim),
+      .o_trim_fail        (trim_fail),
       .o_redirect_valid   (redirect_valid),
       .o_redirect         (redirect),
       .o_valid            (out_valid),
@@ -429,6 +429,7 @@ module tb_uc;
   int                  p_fetch;
   int                  p_create;
   int                  p_ready;
+  int                  p_trim;
   int                  p_dec_ready;
   int                  p_blk_ready;
   int                  p_redirect;
@@ -494,6 +495,15 @@ module tb_uc;
   int                  cnt_other_asid_hit;
   int                  cnt_capture_kill;
   int                  cnt_backpressure;
+
+  // trims of a block that c3 holds, or c2 after its decision
+  logic                trim_valid;
+  knp_trim_t           trim;
+  logic                trim_fail;
+  block_c              trim_watch;
+  logic                trim_fail_expect;
+  int                  cnt_trim_kind       [        4];
+  int                  cnt_trim_c2;
   int                  cnt_evict_decide;
   int                  cnt_evict_fetch;
   int                  cnt_due_own;
@@ -1017,6 +1027,72 @@ module tb_uc;
     end
     if (b.out.override == OVR_FALL) cnt_override_fall++;
     else cnt_override_jal++;
+  endtask
+
+  // A trim moves the end of a decided block earlier to a conditional branch, which the group then
+  // ends at with the new target, clears its taken flag, or names another micro-op or a parcel inside
+  // one, which leaves the group as it is and is refused one cycle after the port shows the group.
+  task automatic choose_trim();
+    block_c b;
+    bit in_c2;
+    int kind;
+    int i;
+    int last;
+    int cands[$];
+    b = null;
+    in_c2 = 1'b0;
+    foreach (served_q[k]) begin
+      block_c c;
+      c = served_q[k];
+      if (c.closed || c.delivered != 0 || c.out.override != OVR_NONE || c.alt != null) continue;
+      if (u_dut.c3_valid_r && u_dut.c3_ptr_r == c.ptr) begin
+        b = c;
+        in_c2 = 1'b0;
+      end else if (u_dut.c2_valid_r && !u_dut.c2_first_r && u_dut.c2_ptr_r == c.ptr) begin
+        b = c;
+        in_c2 = 1'b1;
+      end
+    end
+    if (b == null || b.out.uop.size() == 0) return;
+    kind = pick(0, 3);
+    last = b.out.uop.size() - 1;
+    foreach (b.out.uop[k]) begin
+      logic br;
+      br = b.out.uop[k].op.cls == CLS_BRANCH;
+      if ((kind == 0 && br) || (kind == 1 && !br) || (kind == 2 && b.out.uop[k].op.npar != 0))
+        cands.push_back(k);
+    end
+    if (kind == 3 ? !b.out.uop[last].pred_taken : (cands.size() == 0)) return;
+    if (!b.lines_checked) begin
+      check_lines(b);
+      b.lines_checked = 1'b1;
+    end
+
+    trim_valid = 1'b1;
+    trim = '0;
+    trim.ptr = b.ptr;
+    if (kind == 3) begin
+      trim.end_ofs = b.out.uop[last].ofs;
+      b.out.uop[last].pred_taken = 1'b0;
+      b.out.uop[last].pred_target = '0;
+    end else begin
+      i = cands[pick(0, cands.size()-1)];
+      trim.end_ofs = b.out.uop[i].ofs - knp_ofs_t'(kind == 2);
+      trim.taken = 1'b1;
+      trim.target = knp_vaddr_t'({$urandom, $urandom}) & ~knp_vaddr_t'(1);
+      if (kind == 0) begin
+        while (b.out.uop.size() > i + 1) begin
+          void'(b.out.uop.pop_back());
+          void'(b.out.first.pop_back());
+        end
+        b.out.uop[i].pred_taken  = 1'b1;
+        b.out.uop[i].pred_target = trim.target;
+      end else begin
+        trim_watch = b;
+      end
+    end
+    cnt_trim_kind[kind]++;
+    if (in_c2) cnt_trim_c2++;
   endtask
 
   // one group of the cache stream, checked against the model
@@ -1703,6 +1779,8 @@ module tb_uc;
     out_ready = chance(p_ready);
     dec_ready = chance(p_dec_ready);
     blk_ready = chance(p_blk_ready);
+    trim_valid = 1'b0;
+    trim = knp_trim_t'({$urandom, $urandom, $urandom});
 
     // reset in mid-traffic
     if (reset_left == 0 && chance_permille(p_reset)) begin
@@ -1730,6 +1808,8 @@ module tb_uc;
       model_reset();
       reset_left--;
       last_out = cycle;
+      trim_watch = null;
+      trim_fail_expect = 1'b0;
       first_after_reset = (reset_left == 0);
       return;
     end
@@ -1970,6 +2050,7 @@ module tb_uc;
         blk.way[1] = b.way[1];
       end
     end
+    if (!flush.valid && !backend && trim_watch == null && chance(p_trim)) choose_trim();
     dec_valid = 1'b0;
     dec_lane_valid = '0;
     dec_uop = '0;
@@ -2064,6 +2145,19 @@ module tb_uc;
       if (track[k] && served[k] != track_value[k])
         fail($sformatf(
              "served bit %0d changed to %0b before its index was fetched again", k, served[k]));
+    end
+
+    // a refused trim answers one cycle after the port first shows the group
+    if (trim_fail !== trim_fail_expect)
+      fail($sformatf("trim refusal %0b, expected %0b", trim_fail, trim_fail_expect));
+    trim_fail_expect = 1'b0;
+    if (trim_watch != null) begin
+      if (flush_hits(flush, trim_watch.ptr)) begin
+        trim_watch = null;
+      end else if (out_valid && out_uop[0].ptr == trim_watch.ptr) begin
+        trim_fail_expect = 1'b1;
+        trim_watch = null;
+      end
     end
 
     // outputs
@@ -2272,6 +2366,7 @@ module tb_uc;
     p_ready = 85;
     p_dec_ready = 85;
     p_blk_ready = 85;
+    p_trim = 0;
   endfunction
 
   // back-to-back fetch of the windows that hit, with no stimulus that writes or invalidates
@@ -2563,6 +2658,11 @@ module tb_uc;
     aim_squash = SQUASH_NONE;
     aim_block = null;
     strict_hits = 1'b0;
+    trim_valid = 1'b0;
+    trim = '0;
+    trim_watch = null;
+    trim_fail_expect = 1'b0;
+    p_trim = 0;
     due_block = null;
     directed_csr = '0;
     directed_pulse = 1'b0;
@@ -2615,6 +2715,7 @@ module tb_uc;
     quiet();
     p_loop = 90;
     p_csr = 0;
+    p_trim = 10;
     reset_left = 2;
     run_mix("warm", MIX_CYCLES);
 
@@ -2640,6 +2741,7 @@ module tb_uc;
     p_ready = 40;
     p_dec_ready = 50;
     p_blk_ready = 50;
+    p_trim = 10;
     run_mix("disable and backpressure", MIX_CYCLES);
 
     quiet();
@@ -2651,6 +2753,7 @@ module tb_uc;
     p_sfence = 30;
     p_reset = 1;
     p_fault = 5;
+    p_trim = 10;
     run_mix("resets", MIX_CYCLES);
 
     // stale source ways: decoder streams of blocks never seen at the aligner input, and fills
@@ -2714,6 +2817,9 @@ module tb_uc;
         "coverage: directed csr changes %0d, kept hits across them %0d, strict hits %0d, lane gaps %0d",
         cnt_csr_directed, cnt_csr_kept, cnt_strict, cnt_gap);
     $display(
+        "coverage: trims at a branch %0d, of the taken flag %0d, refused at another micro-op %0d and inside one %0d, decisions held in c2 %0d",
+        cnt_trim_kind[0], cnt_trim_kind[3], cnt_trim_kind[1], cnt_trim_kind[2], cnt_trim_c2);
+    $display(
         "coverage: directed squashes at a write request %0d and at a write %0d, lines written in a squash cycle %0d, lines invalidated in their write cycle %0d, writes into free ways checked %0d",
         cnt_squash_request, cnt_squash_write, cnt_write_on_squash, cnt_write_dead, cnt_free_first);
     if (misses_seen > unserved)
@@ -2728,7 +2834,8 @@ module tb_uc;
         cnt_due_defer == 0 || cnt_must_written == 0 || cnt_chain == 0 || cnt_fetch_flush == 0 ||
         cnt_blk_evict == 0 || cnt_csr_kept == 0 || cnt_squash_request == 0 ||
         cnt_squash_write == 0 || cnt_write_on_squash == 0 || cnt_write_dead == 0 ||
-        cnt_free_first == 0) begin
+        cnt_free_first == 0 || cnt_trim_kind[0] == 0 || cnt_trim_kind[1] == 0 ||
+        cnt_trim_kind[2] == 0 || cnt_trim_kind[3] == 0 || cnt_trim_c2 == 0) begin
       fail("a stimulus class was never exercised");
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
