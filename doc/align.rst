@@ -352,5 +352,15 @@ pointers.
      - 6,000 random blocks with random predictions, faults and bad blocks,
        random flushes, decoder backpressure, and resets in mid-traffic
 
+In the random phases, 15% of the blocks taken without an override or a
+fault get a trim in the next cycle, with the squash of the younger blocks.
+The trim ends at a conditional branch, at another instruction, inside a
+32-bit instruction, or at the predicted taken branch with ``taken`` clear.
+For an end at a conditional branch the expected groups are those of the
+model run with the trimmed prediction, for a clear ``taken`` the taken flags
+are cleared, and otherwise the groups stay and ``o_trim_fail`` must follow
+in the next cycle. The branch check of the testbench reads the encoding of
+the instruction.
+
 The test fails when any stimulus class above was never reached, as counted
-from the model.
+from the model, including each kind of trim and a trim of a held block.

@@ -623,6 +623,16 @@ request cycle, within 10 cycles of reset. The figures of this
 cache are printed by the top-level tests ``top_uc_perf``, ``top_uc_redirect``
 and ``top_uc_redirect_l0off``.
 
+In three of its random mixes the unit testbench trims a served block without
+an override of its own while C3 holds it, or C2 holds it after its decision.
+The testbench reads the C2 and C3 registers only to aim the trim. The trim
+ends at a ``CLS_BRANCH`` micro-op, at the last micro-op with ``taken``
+clear, at another micro-op or inside a multi-parcel one. The model drops the
+micro-ops past a branch end and moves the taken flag and target there, or
+clears the flag, and for the last two kinds expects the group unchanged and
+``o_trim_fail`` in the cycle after the port first shows the group. The test
+fails unless every kind and a trim of a decision held in C2 occur.
+
 The rule that a block with a gap in a decoder group is not built is not
 tested, because the assertion on the decoder lanes stops any run that drives
 such a group.

@@ -398,6 +398,17 @@ four parcels (``op.npar`` 0 to 3) are mixed, so the offset of the first
 parcel differs from ``ofs``. It also runs the formal harness with
 random choices, so the proof properties run as concurrent assertions.
 
+In five of the six random mixes the youngest micro-op cache block becomes
+final and is offered whole now and then, and when the queue takes it the
+next cycle is a trim cycle with the squash of the younger blocks. The trim
+ends at a ``CLS_BRANCH`` lane, at a lane of another class, inside a
+multi-parcel micro-op, or at the last lane with ``taken`` clear. The model
+hides the lanes past the end and moves the taken flag and target for an end
+at a branch or a clear ``taken``, and leaves the block unchanged otherwise,
+and the test checks ``o_trim_fail`` in every cycle. It fails unless trims
+that hide lanes, trims that clear the flag, refusals and trimmed lanes shown
+in the trim cycle all occur.
+
 .. list-table::
    :header-rows: 1
 
