@@ -78,8 +78,8 @@ covers a case yet, the row says so.
      - Short disjoint history segments, path history only in the newest
        ones, rows indexed by the start window and columns by the branch
        position
-     - ``top_copy40`` (random intervening branches, 0.990 to 0.994 over
-       simulation seeds 1 to 5) and
+     - ``top_copy40`` (random intervening branches, 0.986 to 0.996 over
+       simulation seeds 1 to 5, below 0.99 at seeds 1 and 2) and
        ``top_copy40_fixed`` (1.000)
    * - DR-8
      - Prefetch kept two MSHRs for demand, so only six fills streamed
@@ -273,10 +273,10 @@ redirects through the same kind of cases. Its findings are listed below.
        the fold of ``start[47:13]``) and a history byte that spreads the
        table's segment and path bits over all 8 bits. The column is the
        branch's 16-byte step, chosen in S2
-     - ``top_copy40`` (0.990 to 0.994 at seeds 1 to 5) and
-       ``top_copy40_fixed`` (1.000).
+     - ``top_copy40`` (0.986 to 0.996 at seeds 1 to 5, below 0.99 at seeds
+       1 and 2, a known issue) and ``top_copy40_fixed`` (1.000).
        ``top_large`` and ``top_large_bim`` (predictable branches of a
-       2,048-branch program in 70 KiB, 0.681 with
+       2,048-branch program in 70 KiB, 0.685 with
        the perceptron against 0.703 with the bimodal hint, a known issue).
        Every lookup index is checked against the perceptron model in each
        top-level test

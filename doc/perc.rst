@@ -333,7 +333,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.992, 0.992, 0.990, 0.994, 0.992
+     - 0.988, 0.986, 0.994, 0.996, 0.990
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -342,7 +342,7 @@ Results
      - ``make test-top_copy40_fixed``
    * - Large-footprint program, predictable branches, correct predictions
        after 16 executions of each branch, perceptron on
-     - 0.681
+     - 0.685
      - none
      - ``make test-top_large``
    * - The same with ``PERC_EN`` clear (bimodal hint)
@@ -350,15 +350,18 @@ Results
      - none
      - ``make test-top_large_bim``
    * - Large-footprint program, other branches, perceptron on and off
-     - 0.641 and 0.701
+     - 0.643 and 0.701
      - none
      - ``make test-top_large``, ``make test-top_large_bim``
 
 The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
 large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
-the reset value of ``THETA`` (12). Seed 3 meets the limit with 5 wrong
-predictions of 500, the most it allows. The revision before the cut of a
-started block and the fetch taken during a fill write gave 0.986 at seeds 4
+the reset value of ``THETA`` (12). Seeds 1 and 2 miss the limit with 6 and 7
+wrong predictions of 500, where it allows 5, and seed 5 meets it with 5. The
+revision before the trim of a block whose end moves earlier gave 0.992,
+0.992, 0.990, 0.994 and 0.992. No trim was refused at seed 1 (40,926 trims,
+20,541 of them with a taken end), so the change comes from the fetch timing.
+The revision before the cut of a started block and the fetch taken during a fill write gave 0.986 at seeds 4
 and 5, and the revision before the registered micro-op cache line write gave
 0.994, 0.990, 0.998, 0.996 and 0.994, so each change in fetch timing moves a
 few trainings against predictions. The specification asks the perceptron to

@@ -345,8 +345,10 @@ ARGS_top_ras_backend_ooo := +ras_figure=ras_backend_ooo +min_ras_right=1000 +min
 	+apb_final $(OOO) $(call ooo_cover,250,30,60,200,100,40,500)
 ARGS_top_indirect_ooo := +min_mispredicts=100 $(OOO) $(call ooo_cover,150,30,20,150,80,25,300)
 ARGS_top_sv39_ooo := +min_faults=12 +min_walks=2 +ooo_pct=100 $(call ooo_cover,20,4,20,0,10,2,10)
+# Younger redirects pick their own entry at 55%, because the timing of the S3 trim left the
+# same-entry cover point four short at the default 50%.
 ARGS_top_uc_redirect_ooo := $(UC_COVER) +commit_delay_min=4 +commit_delay_max=8 +apb_final $(OOO) \
-	$(call ooo_cover,300,60,150,200,150,60,600)
+	+ooo_same_pct=55 $(call ooo_cover,300,60,150,200,150,60,600)
 # the older redirect 1 to 4 cycles after a younger one in a younger entry, latency measured
 OOO_LATENCY := +ready_pct=100 +axi_arready_pct=100 +redirect_delay_max=0 +commit_delay_min=4 \
 	+commit_delay_max=8 +ooo_pct=100 +ooo_same_pct=0 +ooo_second_pct=0 +ooo_gap_sweep \
