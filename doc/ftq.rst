@@ -338,7 +338,8 @@ prediction that the BPU kept (``i_trim_pred``): entry B gets that prediction
 back, the flush is exclusive of B, the pointers move to B + 1, and
 ``o_trim_fail`` restarts S0 from the next PC and history of that prediction,
 which the BPU holds in registers of its own, so no FTQ read is added to the
-predecode restart. The FTQ takes ``i_trim_fail`` after a trim with ``taken``
+predecode restart. Fetch is not held in the cycle of a refusal, because its
+squash in the next cycle also removes a block taken then. The FTQ takes ``i_trim_fail`` after a trim with ``taken``
 set and until the first restart. The micro-op cache can decide a block that
 its C2 holds only when it reaches C3, so its refusal can come later than the
 cycle after the trim cycle, but before any younger block is fetched.
