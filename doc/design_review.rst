@@ -260,7 +260,8 @@ redirects through the same kind of cases. Its findings are listed below.
        the ``earlier`` and ``later`` classes against limits of 4 and 8),
        ``make test-uq``, ``make test-align`` and ``make test-uc`` (trims
        that hide lanes, clear the taken flag or are refused), ``ftq_uq``
-       and ``make formal-ftquq`` (trims that keep the end), and the
+       and ``make formal-ftquq`` (trims that keep the end and refusals from
+       the queue), and the
        taken-flag and end checks of ``tb_top`` in every top-level test
    * - DR-17
      - A row hash over each branch's own PC cannot be formed in S0, because

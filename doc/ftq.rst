@@ -340,7 +340,10 @@ back, the flush is exclusive of B, the pointers move to B + 1, and
 which the BPU holds in registers of its own, so no FTQ read is added to the
 predecode restart. Fetch is not held in the cycle of a refusal, because its
 squash in the next cycle also removes a block taken then. The FTQ takes ``i_trim_fail`` after a trim with ``taken``
-set and until the first restart. The micro-op cache can decide a block that
+set and until the first restart. The queue may offer B's micro-ops in the
+trim cycle, so B can commit in the cycle of a refusal that the queue sends.
+The squash then names a block that has left, and it still removes exactly
+the blocks after it, which the refusal must remove. The micro-op cache can decide a block that
 its C2 holds only when it reaches C3, so its refusal can come later than the
 cycle after the trim cycle, but before any younger block is fetched.
 
@@ -641,7 +644,8 @@ committed indirect jumps and calls, in order. ``ftq_random`` fails without an
 indirect training request. RAS targets, repair results and indirect hits are
 checked only by the top-level tests and ``make test-ind``.
 The S3 override, the trim and perceptron training run only in the top-level
-tests, and ``ftq_uq`` runs trims that keep the end. There the S3 override
+tests, and ``ftq_uq`` runs trims that keep the end and refusals from the
+queue. There the S3 override
 monitor of the ``top_s3_*`` tests checks each override decision and the lines and micro-ops of the squashed
 blocks (Verification, S3 override monitor), and no model checks the flush
 itself.

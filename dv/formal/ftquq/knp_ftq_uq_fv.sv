@@ -23,6 +23,7 @@ module knp_ftq_uq_fv
     input logic i_s2_override,
     input logic i_s3,
     input logic i_s3_override,
+    input logic i_s3_taken,
 
     // fetch, streams and predecode overrides
     input logic       i_fetch,
@@ -96,7 +97,12 @@ module knp_ftq_uq_fv
   logic                             s3_started;
   logic                             trim_valid;
   knp_trim_t                        trim;
+  logic                             queue_refuse;
+  logic                             trim_fail;
+  logic                             refuse;
+  logic                             refuse_r;
   knp_pred_t                        pred;
+  knp_pred_t                        s3_pred;
   logic                             fetch_valid;
   logic                             fetch_ready;
   knp_fetch_req_t                   fetch;
@@ -227,19 +233,21 @@ module knp_ftq_uq_fv
   assign s3_ready = (final_ptr != wr_ptr) && u_ftq.ckpt_seen_r[entry(final_ptr)];
   assign room = 32'(distance(wr_ptr, commit_ptr)) < FTQ_ENTRIES;
   assign s3_full = i_s3 && s3_ready;
-  assign s3_valid = s3_full && !restart;
+  assign s3_valid = s3_full && !restart && !trim_fail;
   assign s3_override = s3_valid && i_s3_override;
-  // The bpu trims every block whose fetch started before its s3 cycle. Micro-ops carry no
-  // branch here, so only a trim that keeps the end and clears the taken flag is modelled, and no
-  // trim is refused.
+  // The bpu trims every block whose fetch started before its s3 cycle. Every end is the last
+  // parcel and micro-ops carry no branch, so a trim hides no lane. A trim with a taken end is
+  // refused when the queue holds the block's last write from the cycle before, and the refusal
+  // squashes the predictor pipeline as a restart does.
   assign s3_trim = s3_override && s3_started;
+  assign refuse = trim_fail && !restart;
   // The s2 rewrite, the s1 write and fetch do not see the s3 override, and the block written
   // under it is squashed with the others.
-  assign s2_live = s2_pending_r && !restart && !s3_override;
-  assign s2_valid = s2_pending_r && !restart && i_s2_update;
+  assign s2_live = s2_pending_r && !restart && !trim_fail && !s3_override;
+  assign s2_valid = s2_pending_r && !restart && !trim_fail && i_s2_update;
   assign s2_differ = s2_valid && i_s2_override;
   assign s2_override = s2_differ && !s3_override;
-  assign wr_valid = i_wr && !restart && !s2_differ && room;
+  assign wr_valid = i_wr && !restart && !trim_fail && !s2_differ && room;
 
   // The override squash reaches the streams and the queue on the flush one cycle after the
   // ftq has moved its pointers, so the ftq fetch pointer runs ahead of the stream cursor then.
@@ -249,6 +257,8 @@ module knp_ftq_uq_fv
   always_comb begin
     pred = '0;
     pred.end_ofs = '1;
+    s3_pred = pred;
+    s3_pred.taken = i_s3_taken;
   end
 
   always_comb begin
@@ -256,6 +266,9 @@ module knp_ftq_uq_fv
     if (pd_taken) begin
       squash_nxt.valid = 1'b1;
       squash_nxt.ptr   = pd_block;
+    end else if (refuse) begin
+      squash_nxt.valid = 1'b1;
+      squash_nxt.ptr   = trim.ptr;
     end else if (s3_override) begin
       squash_nxt.valid = 1'b1;
       squash_nxt.ptr   = final_ptr;
@@ -265,6 +278,13 @@ module knp_ftq_uq_fv
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) squash_r <= '0;
     else squash_r <= squash_nxt;
+  end
+
+  // The queue may offer the trimmed block in the trim cycle, so it can commit in the cycle of its
+  // refusal, and the refusal's squash then names a block that has just left.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) refuse_r <= 1'b0;
+    else refuse_r <= refuse && !pd_taken;
   end
 
   // output lanes of a block that the squash in flight removes are not offered, except in the
@@ -350,15 +370,15 @@ module knp_ftq_uq_fv
       .i_s3_full          (s3_full),
       .i_s3_ptr           (final_ptr),
       .i_s3_override      (s3_override),
-      .i_s3_pred          (pred),
+      .i_s3_pred          (s3_pred),
       .i_s3_sum           ('0),
       .i_s3_trim          (s3_trim),
       .o_s3_started       (s3_started),
       .o_trim_valid       (trim_valid),
       .o_trim             (trim),
-      .i_trim_fail        (1'b0),
-      .o_trim_fail        (),
-      .i_trim_pred        ('0),
+      .i_trim_fail        (queue_refuse),
+      .o_trim_fail        (trim_fail),
+      .i_trim_pred        (pred),
       .o_restart_valid    (),
       .o_restart_redirect (),
       .o_restart_target   (),
@@ -447,7 +467,7 @@ module knp_ftq_uq_fv
       .i_final_ptr     (final_ptr_nxt),
       .i_trim_valid    (trim_valid),
       .i_trim          (trim),
-      .o_trim_fail     (),
+      .o_trim_fail     (queue_refuse),
       .i_csr           ('0),
       .i_pc_hi         ('0),
       .o_valid         (out_valid),
@@ -522,7 +542,10 @@ module knp_ftq_uq_fv
     if (!between(write_block, deliver_block, fetch_next_r)) ftq_ok = 1'b0;
     if (squash_r.valid) begin
       if (wr_ptr != squash_r.ptr + 1'b1 || final_ptr != wr_ptr || s2_pending_r) ftq_ok = 1'b0;
-      if (!live(squash_r.ptr, commit_ptr, wr_ptr)) ftq_ok = 1'b0;
+      if (!live(
+              squash_r.ptr, commit_ptr, wr_ptr
+          ) && !(refuse_r && commit_ptr == squash_r.ptr + 1'b1))
+        ftq_ok = 1'b0;
       if (squash_r.inclusive && fetch_ptr != squash_r.ptr) ftq_ok = 1'b0;
       if (!between(squash_start(squash_r), deliver_block, wr_ptr)) ftq_ok = 1'b0;
       if (squash_start(squash_r) == deliver_block && deliver_seq != '0) ftq_ok = 1'b0;
@@ -746,6 +769,7 @@ module knp_ftq_uq_fv
       cover (pd_taken);
       cover (pd_valid && !redirect_valid && !pd_taken);
       cover (s3_trim);
+      cover (refuse);
       cover (full_commit);
       cover (watch_r && watch_delivered);
     end

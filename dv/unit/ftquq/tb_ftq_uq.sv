@@ -19,6 +19,7 @@ module tb_ftq_uq;
   logic       s2_override;
   logic       s3;
   logic       s3_override;
+  logic       s3_taken;
   logic       fetch;
   logic       fetch_uc;
   logic [2:0] fetch_length;
@@ -54,6 +55,7 @@ module tb_ftq_uq;
       .i_s2_override      (s2_override),
       .i_s3               (s3),
       .i_s3_override      (s3_override),
+      .i_s3_taken         (s3_taken),
       .i_fetch            (fetch),
       .i_fetch_uc         (fetch_uc),
       .i_fetch_length     (fetch_length),
@@ -100,6 +102,7 @@ module tb_ftq_uq;
   longint cnt_pd_stale;
   longint cnt_s3_cut;
   longint cnt_s3_trim;
+  longint cnt_refused;
   longint cnt_s2_override;
   longint cnt_commit;
   longint cnt_full;
@@ -135,6 +138,7 @@ module tb_ftq_uq;
     s2_override = chance(p_override);
     s3 = chance(p_s3);
     s3_override = chance(p_override);
+    s3_taken = chance(50);
     fetch = chance(p_fetch);
     fetch_uc = chance(50);
     fetch_length = 3'($urandom);
@@ -188,6 +192,7 @@ module tb_ftq_uq;
       if (u_fv.pd_valid && !u_fv.redirect_valid && !u_fv.pd_taken) cnt_pd_stale++;
       if (u_fv.s3_override && !u_fv.s3_trim) cnt_s3_cut++;
       if (u_fv.s3_trim) cnt_s3_trim++;
+      if (u_fv.refuse) cnt_refused++;
       if (u_fv.s2_override) cnt_s2_override++;
       if (u_fv.commit_valid && u_fv.commit_ready) cnt_commit++;
       if (32'(u_fv.wr_ptr - u_fv.commit_ptr) == FTQ_ENTRIES) cnt_full++;
@@ -223,6 +228,7 @@ module tb_ftq_uq;
     cnt_pd_stale = 0;
     cnt_s3_cut = 0;
     cnt_s3_trim = 0;
+    cnt_refused = 0;
     cnt_s2_override = 0;
     cnt_commit = 0;
     cnt_full = 0;
@@ -263,6 +269,7 @@ module tb_ftq_uq;
     ok &= enough("stale pd overrides", "ftq_uq_pd_stale", cnt_pd_stale, 10);
     ok &= enough("s3 cuts", "ftq_uq_s3_cuts", cnt_s3_cut, 100);
     ok &= enough("s3 trims of started blocks", "ftq_uq_s3_trims", cnt_s3_trim, 100);
+    ok &= enough("trims refused by the queue", "ftq_uq_trims_refused", cnt_refused, 20);
     ok &= enough("s2 overrides", "ftq_uq_s2_overrides", cnt_s2_override, 100);
     ok &= enough("commits", "ftq_uq_commits", cnt_commit, 2000);
     ok &= enough("cycles with ftq full", "ftq_uq_ftq_full", cnt_full, 100);
