@@ -551,6 +551,29 @@ module knp_ftq_uq_fv
       if (squash_start(squash_r) == deliver_block && deliver_seq != '0) ftq_ok = 1'b0;
     end
     if (fetch_ptr != fetch_expect || u_uq.expected_r != write_block) ftq_ok = 1'b0;
+
+    // the trim names the last final block, which fetch has passed, and a refusal follows it
+    if (u_ftq.trim_valid_r || (u_uq.trim_fail_r && u_ftq.trim_armed_r)) begin
+      if (!live(
+              trim.ptr, commit_ptr, wr_ptr
+          ) || final_ptr != trim.ptr + 1'b1 || !ptr_younger(
+              fetch_ptr, trim.ptr
+          ))
+        ftq_ok = 1'b0;
+    end
+    if (u_ftq.trim_valid_r) begin
+      if (trim_valid != u_ftq.trim_valid_r || u_ftq.trim_armed_r != trim.taken) ftq_ok = 1'b0;
+      if (!squash_r.valid || squash_r.all || squash_r.inclusive || squash_r.ptr != trim.ptr)
+        ftq_ok = 1'b0;
+      // a group written in the cycle before is not delivered yet
+      if (u_uq.last_wr_valid_r && u_uq.last_wr_ptr_r == trim.ptr && ptr_younger(
+              deliver_block, trim.ptr
+          ))
+        ftq_ok = 1'b0;
+    end
+    if (refuse_r && (!squash_r.valid || squash_r.all || squash_r.inclusive ||
+                     squash_r.ptr != trim.ptr))
+      ftq_ok = 1'b0;
     if (s2_pending_r && wr_ptr == commit_ptr) ftq_ok = 1'b0;
     for (int unsigned i = 0; i < FTQ_ENTRIES; i++) begin
       knp_ftq_ptr_t p;
