@@ -450,8 +450,8 @@ module knp_uq
 
   assign survivors_kept = survivors - trim_cut;
 
-  // An override squash arrives a cycle after the block became final, so the output register can
-  // hold lanes of a block that is fetched again. They are hidden here and dropped by the flush.
+  // An override squash arrives a cycle after the override, so the output register can hold lanes
+  // that it removes, and a trim can hold lanes past the new end. Both are hidden here and dropped.
   // The back-end redirect (all set) is left out, because its cycle may still show lanes.
   always_comb begin
     out_kept = '0;
