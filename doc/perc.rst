@@ -360,7 +360,9 @@ the reset value of ``THETA`` (12). Seeds 1 and 2 miss the limit with 6 and 7
 wrong predictions of 500, where it allows 5, and seed 5 meets it with 5. The
 revision before the trim of a block whose end moves earlier gave 0.992,
 0.992, 0.990, 0.994 and 0.992. No trim was refused at seed 1 (40,926 trims,
-20,541 of them with a taken end), so the change comes from the fetch timing.
+20,541 of them with a taken end), and the run took 296,879 cycles with
+30,142 mispredict redirects against 320,731 and 30,311 before, so the change
+comes from the fetch timing.
 The revision before the cut of a started block and the fetch taken during a fill write gave 0.986 at seeds 4
 and 5, and the revision before the registered micro-op cache line write gave
 0.994, 0.990, 0.998, 0.996 and 0.994, so each change in fetch timing moves a

@@ -211,7 +211,7 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window. A back end whose commit stalls for another reason, such as a load missing for 200 cycles, lets prediction fill all 32 entries, and a mispredict in the youngest block then waits for a commit before its target gets an entry. Training that drops and counts what its queue cannot take, with fetch leaving the last entry to a redirect's target, was built and measured 4 and 6 cycles in that case, but it moved perceptron state so that `top_perf` and `top_uc_redirect` met the S3 override of a block whose end moves earlier and missed their limits, so it is not in this revision |
-| Copy-40 accuracy below the limit at seeds 1 and 2 | `top_copy40` measures 0.988, 0.986, 0.994, 0.996 and 0.990 at seeds 1 to 5, so seeds 1 and 2 miss the limit with 6 and 7 wrong predictions of 500 after warm-up, where it allows 5. The revision before the trim of a block whose end moves earlier measured 0.992, 0.992, 0.990, 0.994 and 0.992. No trim was refused in the seed-1 run, so the change comes from the fetch timing, which has moved the figures by a few predictions with each change (0.986 at seeds 4 and 5 on the revision before the S3 cut and the fill-write fetch). `make check` runs seed 1, which fails and is listed in `dv/known_failures` |
+| Copy-40 accuracy below the limit at seeds 1 and 2 | `top_copy40` measures 0.988, 0.986, 0.994, 0.996 and 0.990 at seeds 1 to 5, so seeds 1 and 2 miss the limit with 6 and 7 wrong predictions of 500 after warm-up, where it allows 5. The revision before the trim of a block whose end moves earlier measured 0.992, 0.992, 0.990, 0.994 and 0.992. No trim was refused in the seed-1 run, which takes 296,879 cycles with 30,142 mispredict redirects against 320,731 and 30,311 before, so the change comes from the fetch timing, which has moved the figures by a few predictions with each change (0.986 at seeds 4 and 5 on the revision before the S3 cut and the fill-write fetch). `make check` runs seed 1, which fails and is listed in `dv/known_failures` |
 | Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.685 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,400 of the 22,300 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
