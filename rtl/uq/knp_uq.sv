@@ -448,7 +448,7 @@ module knp_uq
     else survivors = (kept == '0) ? cnt_t'(DEPTH) : cnt_t'(kept);
   end
 
-  assign survivors_kept = survivors - trim_cut;
+  assign survivors_kept = trim_apply ? count_r - trim_cut : survivors;
 
   // An override squash arrives a cycle after the override, so the output register can hold lanes
   // that it removes, and a trim can hold lanes past the new end. Both are hidden here and dropped.
@@ -750,6 +750,11 @@ module knp_uq
   ) & ~low_mask(
       survivors
   )));
+
+  // the trimmed block is the youngest and no flush reaches the ring in the trim cycle, so the
+  // trim's count leaves the flush compare
+  a_trim_keeps_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_apply |-> (survivors == count_r));
 
   a_write_not_flushed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
