@@ -245,6 +245,9 @@ the younger ones, and its lanes whose ``ofs`` is past ``end_ofs`` are a suffix
 of the ring. The queue counts them from the copy and removes them from the
 occupancy as a flush would, hides them at the port and at the load of the
 output register, and moves the block's recorded end back by their number.
+The trim cycle's flush removes nothing from the ring, so the occupancy after
+the trim is taken from the occupancy at the start of the cycle, which keeps
+the flush compares out of it (``a_trim_keeps_ring``).
 When ``taken`` is set and no lane of the copy ends at ``end_ofs`` with
 ``CLS_BRANCH``, nothing changes and ``o_trim_fail`` is asserted in the next
 cycle.
