@@ -616,6 +616,9 @@ module knp_ftq_uq_fv
     if (u_uq.count_r == '0 && (deliver_block != write_block || deliver_seq != write_seq))
       queue_ok = 1'b0;
     item = u_uq.entry_r[u_uq.head_r+IDX_W'(u_uq.count_r)-1'b1];
+    // the write of the cycle before is the youngest block in the queue
+    if (u_uq.last_wr_valid_r && (u_uq.count_r == '0 || item.ptr != u_uq.last_wr_ptr_r))
+      queue_ok = 1'b0;
     if (u_uq.count_r != '0 && (item.op.word ?
         (write_block != item.ptr + 1'b1 || write_seq != '0) :
         (write_block != item.ptr || knp_ofs_t'(write_seq) != item.ofs + 1'b1)))
