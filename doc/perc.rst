@@ -345,7 +345,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.990, 0.994, 0.988, 0.988, 0.986
+     - 0.996, 0.988, 0.992, 0.990, 0.998
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -354,29 +354,32 @@ Results
      - ``make test-top_copy40_fixed``
    * - Large-footprint program, predictable branches, correct predictions
        after 16 executions of each branch, perceptron on
-     - 0.680
+     - 0.688
      - none
      - ``make test-top_large``
    * - The same with ``PERC_EN`` clear (bimodal hint)
-     - 0.705
+     - 0.703
      - none
      - ``make test-top_large_bim``
    * - Large-footprint program, other branches, perceptron on and off
-     - 0.638 and 0.699
+     - 0.650 and 0.699
      - none
      - ``make test-top_large``, ``make test-top_large_bim``
 
 The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
 large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
-the reset value of ``THETA`` (12). Seed 1 meets the limit with 5 wrong
-predictions of 500, the most it allows, and seeds 3 to 5 miss it with 6, 6
-and 7 (see Known limits). Every queued access is forced, and 7 to 12 updates
-a run find the queue full and are dropped. With accesses forced only from 3
-queued requests, 1,136 to 1,289 updates a run were dropped and the copy-40
-branch measured 0.986, 0.980, 0.988, 0.986 and 0.992. The revision where a
-full queue held the commit measured 0.992, 0.992, 0.990, 0.994 and 0.992.
-The revision before the cut of a
-started block and the fetch taken during a fill write gave 0.986 at seeds 4
+the reset value of ``THETA`` (12). Seed 2 misses the limit with 6 wrong
+predictions of 500, where it allows 5, and seed 4 meets it with 5. Every
+queued perceptron access is forced, and so is every queued access of the L1
+BTB, which drops 121 to 140 changes a run. On the revision before the trim
+of a block whose end moves earlier was merged, these rules gave 0.986, 0.994,
+0.994, 0.990 and 0.990, and the BTB rule that forced one access after 8
+refused cycles, which dropped about 6,000 changes a run, gave 0.990, 0.994,
+0.988, 0.988 and 0.986. With commits held by a full training queue, the
+trim gave 0.988, 0.986, 0.994, 0.996 and 0.990 and the revision before it
+0.992, 0.992, 0.990, 0.994 and 0.992. No trim was refused at seed 1 in that
+run (40,926 trims, 20,541 of them with a taken end).
+The revision before the cut of a started block and the fetch taken during a fill write gave 0.986 at seeds 4
 and 5, and the revision before the registered micro-op cache line write gave
 0.994, 0.990, 0.998, 0.996 and 0.994, so each change in fetch timing moves a
 few trainings against predictions. The specification asks the perceptron to
@@ -536,7 +539,7 @@ On the large-footprint program the perceptron predicts the predictable
 branches worse than the bimodal hint alone. Three causes are seen in the
 counts of ``make test-top_large`` and ``make test-top_large_bim``:
 
-* About 9,000 of the 22,400 conditional mispredicts (8,600 of 21,000 with
+* About 8,300 of the 22,000 conditional mispredicts (8,200 of 20,900 with
   the perceptron off) are of branches that the L1 BTB did not hold at
   prediction (source ``NONE``). Such a branch also leaves no bit in the global history, which
   shifts the patterns that the younger branches see.
@@ -553,13 +556,13 @@ and cost the copy-40 branch its limit at two seeds, so it is not used.
 ``THETA`` at 16 and at 24 gave 0.687 on the revision before the S3 override
 change.
 
-The copy-40 branch misses the specification's 0.99 at simulation seeds 3 to
-5 since training stopped holding commit. The count of dropped updates is too
-small to explain it, and queues of 8 entries for the perceptron or the BTB
-did not restore the figure. The L1 BTB drops about 6,000 changes a run, and
-a probe build in which a full BTB queue held the commit again dropped none
-and gave 0.990, 0.992, 0.996, 0.992 and 0.988 at seeds 1 to 5, so these
-drops account for part of the loss.
+The copy-40 branch misses the specification's 0.99 at simulation seed 2.
+The perceptron drops too few updates to explain it, and queues of 8
+entries for the perceptron or the BTB did not restore the figure on the
+revision before the BTB forced its accesses. A probe build of that revision
+in which a full BTB queue held the commit dropped no BTB change and gave
+0.990, 0.992, 0.996, 0.992 and 0.988 at seeds 1 to 5, so the remaining
+wrong predictions do not come from BTB drops alone.
 
 Assertions
 ----------

@@ -50,7 +50,7 @@ the back end in program order.
 | Unit | Function | Main storage |
 |---|---|---|
 | `knp_bpu` | Next-PC select, S0 to S3, speculative 128-bit global and path history with per-block checkpoints, S2, S3 and predecode overrides | flops |
-| `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block with targets in the block's own 2 MiB region or either neighbour, bimodal counters, trained by read-modify-write only when something changes, a change that finds the 4-entry queue full dropped and counted | L0 flops, L1 `knp_ram_sp` |
+| `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block with targets in the block's own 2 MiB region or either neighbour, bimodal counters, trained by read-modify-write only when something changes with every queued access forced, a change that finds the 4-entry queue full dropped and counted | L0 flops, L1 `knp_ram_sp` |
 | `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, rows by start window and columns by branch position, two-cycle adder tree, S3 override, commit-time training under `THETA` with every queued access forced and an update that finds the 4-entry queue full dropped and counted, clear sweep | `knp_ram_sp` |
 | `knp_ind` | Indirect target table, 1,024 entries indexed by PC and path history, trained at commit on a miss or mispredict. Return address stack, 32 entries, pushed and popped in S2, repaired from a per-block checkpoint | table `knp_ram_sp`, stack flops |
 | `knp_ftq` | 32-entry fetch target queue, fetch held one entry short of full except for a redirect target, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops, commit-only fields in `knp_rf_1r1w` |
@@ -76,27 +76,26 @@ its row, with seed 1. Limits are the specification's.
 | Share of those micro-ops from the micro-op cache | 1.000 at each | at least 0.95 | `make test-top_uc_perf` |
 | Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
-| The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 8 cycles in one redirect through the S3 refetch, 4 in the other 2,201 | 4 | `make test-top_uc_b2b` |
+| The same with redirects sent again 0 to 2 cycles apart while predictor training is forced | 4 cycles | 4 | `make test-top_uc_b2b` |
 | The same for a redirect to an older entry 1 to 4 cycles after a younger one | 4 cycles | 4 | `make test-top_uc_ooo_latency` |
 | The same for a redirect to the oldest entry of a full FTQ after a younger one | 4 cycles | 4 | `make test-top_uc_ooo_full` |
-| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 8 cycles in one redirect through the S3 refetch, 4 in the other 206 | 4 | `make test-top_perf` |
-| The same on an I-cache hit | 10 cycles in one redirect through the S3 refetch, 6 in the other 3 | 8 | `make test-top_perf` |
-| Back-end redirect to first micro-op, I-cache hit, worst case | 10 cycles in two redirects through the S3 refetch, 6 in the other 211 | 8 | `make test-top_perf_nouc` |
-| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 10 cycles in one redirect through the S3 refetch | 8 | `make test-top_uc_ooo_latency_nouc` |
+| Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
+| Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
+| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 8 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
 | Redirect on the youngest fetched block while commit has stalled 200 cycles with the FTQ full, micro-op cache hit | 4 cycles | 4 | `make test-top_commit_stall` |
 | The same on an I-cache hit | 6 cycles | 8 | `make test-top_commit_stall_nouc` |
 | Cycles in which a commit record was refused, in those runs and on cold code with a full-rate back end | 0, 0 and 0 | 0 | `make test-top_commit_stall`, `make test-top_commit_stall_nouc`, `make test-top_cold_btb` |
-| Cold code, 1,500 new blocks run twice, micro-ops per cycle | 0.447 | | `make test-top_cold_btb` |
+| Cold code, 1,500 new blocks run twice, micro-ops per cycle | 0.525 | | `make test-top_cold_btb` |
 | Back-end redirect to first micro-op, first block cut at S3 (end moved later), micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_s3_redirect` |
-| Back-end redirect to first micro-op, first block's end moved earlier at S3, micro-op cache hit, worst case | 8 cycles | 4 | `make test-top_s3_redirect` |
+| Back-end redirect to first micro-op, first block trimmed at S3 (end moved earlier), micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_s3_redirect` |
 | Back-end redirect to first micro-op, first block cut at S3 (end moved later), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
-| Back-end redirect to first micro-op, first block's end moved earlier at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
+| Back-end redirect to first micro-op, first block trimmed at S3 (end moved earlier), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 0.994, 0.988, 0.988, 0.986 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.988, 0.986, 0.994, 0.996, 0.990 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
-| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.680 | above the bimodal hint | `make test-top_large` |
-| The same with the bimodal hint alone (`PERC_EN` clear) | 0.705 | | `make test-top_large_bim` |
+| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.688 | above the bimodal hint | `make test-top_large` |
+| The same with the bimodal hint alone (`PERC_EN` clear) | 0.703 | | `make test-top_large_bim` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Return mispredicts after warm-up, calls and returns between code 4 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
@@ -215,12 +214,11 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Training dropped on cold code | Commit is never held for training, so an L1 BTB change that finds the 4-entry queue full is dropped and counted in `DROP_BTB`. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 1,503 of 3,006 commits dropped their change, 1,455 conditional branches were mispredicted and the run took 20,295 cycles. On the revision before the last merge of the main line, where a full queue held the commit, the same program gave 751 conditional mispredicts in 17,217 cycles. Forcing the BTB's accesses at once while its queue was full cut the drops to 835 on that revision but raised the redirect latency of `top_perf` and `top_uc_redirect` above both limits, so it was not kept |
+| Training still dropped on cold code | Commit is never held for training. The L1 BTB forces every queued training access except in a back-end redirect cycle, and a change that still finds the 4-entry queue full is dropped and counted in `DROP_BTB`. The engine finishes at most one change in four cycles (three when nothing is written), so commits that change the BTB in consecutive cycles still overflow the queue. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 113 of 3,006 commits dropped their change, 808 conditional branches were mispredicted and the run took 17,297 cycles. Before the accesses were forced (one forced access after 8 refused cycles), the same program dropped 1,503 changes with 1,455 mispredicts in 20,295 cycles, and the revision where a full queue held the commit gave 751 mispredicts in 17,217 cycles |
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
-| S3 refetch in five more redirect tests | `top_perf`, `top_perf_nouc`, `top_uc_b2b`, `top_uc_ooo_latency_nouc` and `top_uc_ooo_build` have one or two redirects whose first block the perceptron overrides in S3 with its end moved earlier, so the block is fetched again and its first micro-op comes after 8 cycles on a micro-op cache hit and 10 on an I-cache hit. Every other redirect of these tests takes 4 on a micro-op cache hit and 6 or 7 on an I-cache hit. A run of each with the S3 override monitor on (`+s3_monitor +s3_latency`) put every such redirect in the `earlier` class. The perceptron no longer holds commit and now takes S0 cycles for every queued update, which changes the weights and timing of these loops, and the override now occurs in them. This is the refetch listed below, and the five tests are in `dv/known_failures` |
-| Copy-40 accuracy below the limit at seeds 3 to 5 | `top_copy40` measures 0.990, 0.994, 0.988, 0.988 and 0.986 at seeds 1 to 5 (5, 3, 6, 6 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), against 0.992, 0.992, 0.990, 0.994 and 0.992 on the revision where a full training queue held the commit. `make check` runs seed 1, which meets the limit exactly. The perceptron now forces every queued access, and 7 to 12 updates a run are dropped, so nearly every update is still applied. Forcing only from 3 queued requests dropped 1,136 to 1,289 updates a run and gave 0.986, 0.980, 0.988, 0.986 and 0.992. A perceptron queue of 8 forced from 7 queued requests gave 0.978 to 0.996 over the seeds, and BTB queues of 8 and 16 entries with the present rule gave 0.984 to 0.996 and still dropped about 6,000 BTB changes a run, so the remaining loss does not follow the queue sizes. The BTB drops 6,378 changes at seed 1. A probe build in which a full BTB queue held the commit again, which the interface no longer allows, dropped no BTB change and gave 0.990, 0.992, 0.996, 0.992 and 0.988, so the BTB drops account for part of the loss. Forcing the BTB's accesses while its queue is full, as the perceptron's are, was not tried on this revision |
-| Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.680 of the predictable branches after warm-up and the bimodal hint alone 0.705 (`top_large_bim`), where the specification asks for the perceptron to be better. About 9,000 of the 22,400 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
-| Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.316 micro-ops per cycle with prefetch on against 4.242 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
+| Copy-40 accuracy below the limit at seed 2 | `top_copy40` measures 0.996, 0.988, 0.992, 0.990 and 0.998 at seeds 1 to 5 (2, 6, 4, 5 and 1 wrong predictions of 500 after warm-up, where the limit allows 5), so seed 2 misses the limit. `make check` runs seed 1, which passes. The L1 BTB forces every queued training access and drops 121 to 140 changes a run, where the rule that forced one access after 8 refused cycles dropped about 6,000. Before the trim of started blocks was merged, the forced rule gave 0.986, 0.994, 0.994, 0.990 and 0.990, the 8-cycle rule 0.990, 0.994, 0.988, 0.988 and 0.986, and a probe build in which a full BTB queue held the commit 0.990, 0.992, 0.996, 0.992 and 0.988. The trim alone, with commits held by a full queue, gave 0.988, 0.986, 0.994, 0.996 and 0.990. Each change in fetch timing moves a seed by a few predictions, so the BTB drops are not the whole loss |
+| Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.688 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,300 of the 22,000 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
+| Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
 | Synthesis and layout figures predate the training change | `make synth`, the unit syntheses and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ and the perceptron began to force every queued access. The figures above and in `doc/synthesis.rst` are those of the revision before, and the FTQ fetch offer and the perceptron's S0 block now have logic of their own on paths that the earlier runs timed |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
@@ -243,10 +241,13 @@ checks are listed in `dv/known_failures`.
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measured 8 on the revision before the training change, where two fill writes followed the held redirect, and a rerun of it with the S3 override monitor now puts every redirect that is not refetched at 6 or 7. No test counts fill writes in a row |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
-| Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the checks that a training request waits only during the sweep while four updates are queued, and that a request is dropped exactly when it finds four queued, were written from `doc/perc.rst` together with the RTL changes they check |
-| Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures`, with the five of the item on the S3 refetch above |
+| Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the checks that a training request waits only during the sweep while four updates are queued, and that a request is dropped exactly when it finds four queued, were written from `doc/perc.rst` together with the RTL changes they check. The BTB unit test's model of forced training accesses was likewise written from `doc/btb.rst` together with the RTL change it checks |
+| Refused trim not reached at the top level | A trim whose taken end lies on no conditional branch is refused, and the FTQ then restores the S2 prediction and restarts the BPU from its trim registers. The refusal is driven and checked in `make test-uq`, `make test-align` and `make test-uc`, and the FTQ's squash and pointers after a refusal from the queue run in `ftq_uq` and the FTQ and queue proofs, but no top-level run counted one (`top_s3_redirect`, `top_s3_redirect_nouc` and `top_copy40` report 0 in the S3 monitor). The BPU restart from the trim registers, the RAS repair and the prediction written back are therefore checked by their assertions and by reading only. The entry keeps the perceptron as the direction source of its branches after a refusal, so a later mispredict there is counted as the perceptron's |
+| Trim proofs keep the end | `make formal-ftquq` and `make formal-delivery` model every trim as one that keeps the block's end, because their micro-ops carry no branch, and refusals only from the queue. Trims that hide lanes and refusals from the aligner and the micro-op cache are checked in simulation only |
+| Micro-op cache refusal can come late | A decision that C2 holds in the trim cycle is checked when it reaches C3, so its refusal reaches the FTQ later than the cycle after the trim cycle. The FTQ waits for it until the next restart. Fetch is held while C2 holds the block, so no younger block can be trimmed meanwhile. This was found by reading the design and is not covered by a proof |
+| Trim timing not measured | The trim compares start at registers (the trim register, the queue's copy of its last write, the C3 registers, the aligner's group register and held block), and a refusal reaches the S0 mux below the FTQ restart, but `make synth` has not been run on this revision |
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
-| FTQ file above the style's size | `rtl/bpu/knp_ftq.sv` has 677 lines of logic after its commit-side register files moved into `knp_ftq_meta`, where the style asks for a split past about 600. The training request assembly is the next part that could move |
+| FTQ and BPU files above the style's size | `rtl/bpu/knp_ftq.sv` has 704 lines of logic (677 before the trim record and its refusal) after its commit-side register files moved into `knp_ftq_meta`, and `rtl/bpu/knp_bpu.sv` has 697 (663 before the trim registers), where the style asks for a split past about 600. The training request assembly of the FTQ is the next part that could move |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
