@@ -47,7 +47,8 @@ Ports
    * - ``o_s0_block``
      - out
      - Training takes the RAM in this cycle, so ``i_s0_valid`` must be low in
-       the same cycle. Driven from flops and ``i_s0_redirect`` only
+       the same cycle. Driven from flops, ``i_rst_n`` and ``i_s0_redirect``
+       only
    * - ``i_s0_redirect``
      - in
      - A back-end redirect is at the next-PC mux this cycle
