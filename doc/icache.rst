@@ -502,26 +502,29 @@ the pass with prefetch must not be slower.
      - Prefetch on
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
-     - 2.800
-     - 3.059
+     - 2.785
+     - 3.034
    * - Demand misses, same run
-     - 2,624
-     - 2,591
+     - 2,636
+     - 2,572
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 1,061 and 1,063
+     - 1,054 and 1,052
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
-     - 4.242
-     - 4.316
+     - 4.287
+     - 4.296
    * - Demand misses, same run
-     - 2,292
-     - 2,307
+     - 2,270
+     - 2,297
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 9 and 9
+     - 0 and 0
 
-Both passes meet the limit at seed 1. On the default back end the gap is
+Both passes meet the limit at seed 1, but on the default back end no
+prefetch burst is issued, so ``top_stream_pf_fast`` fails its check that
+prefetches are issued and used (a known failure). The revision before the
+L1 BTB forced its training accesses issued and used 9. On the default back end the gap is
 within the spread across seeds, and the revision before the micro-op cache
 timing changes missed the limit at seeds 1 and 2.
 

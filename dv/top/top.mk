@@ -195,7 +195,7 @@ ARGS_top_uc_b2b     := $(UC_COVER) +ready_pct=100 +axi_arready_pct=100 +redirect
 ARGS_top_uc_smc     := $(UC_COVER) +ready_pct=100 +redirect_delay_max=0 +min_fence_i=24 \
 	+min_uc_fence_builds=8 +min_uc_rewritten_uops=64
 ARGS_top_uc_sfence  := $(UC_COVER) +min_sfence_vma=64 +min_uc_sfence_lines=1 +min_uc_sfence_merges=24
-ARGS_top_uc_flush   := $(UC_COVER) +apb_uc_flush_every=400 +min_uc_apb_flushes=5 \
+ARGS_top_uc_flush   := $(UC_COVER) +apb_uc_flush_every=300 +min_uc_apb_flushes=5 \
 	+min_uc_flush_lines=1
 ARGS_top_uc_straddle := $(UC_COVER) $(ARGS_top_straddle) +min_uc_straddlers=20
 ARGS_top_uc_fuse_split := $(UC_COVER) +min_fused=200

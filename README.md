@@ -72,7 +72,7 @@ its row, with seed 1. Limits are the specification's.
 
 | Figure | Measured | Limit | Target |
 |---|---|---|---|
-| Hot loop from the micro-op cache, micro-ops per cycle, body at window offsets 0, 4, 16 and 28 | 7.699, 7.714, 7.714 and 7.714 | at least 7.0 | `make test-top_uc_perf` |
+| Hot loop from the micro-op cache, micro-ops per cycle, body at window offsets 0, 4, 16 and 28 | 7.714 at each | at least 7.0 | `make test-top_uc_perf` |
 | Share of those micro-ops from the micro-op cache | 1.000 at each | at least 0.95 | `make test-top_uc_perf` |
 | Back-end redirect to first micro-op, micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_uc_redirect` |
 | The same with the first block missing the L0 and corrected at S2 | 4 cycles | 4 | `make test-top_uc_redirect_l0off` |
@@ -102,10 +102,10 @@ its row, with seed 1. Limits are the specification's.
 | Indirect jumps to code 4 MiB away, wrong targets after warm-up (the target model expects 0) | 0 | | `make test-top_far_targets` |
 | Jumps, calls and branches across a 2 MiB boundary, overrides at predecode and mispredicts after warm-up | 0 and 0 | | `make test-top_far_targets` |
 | Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
-| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.800 and 3.059 | on not below off | `make test-top_stream_pf` |
-| Demand misses of those passes, prefetch off and on | 2,624 and 2,591 | | `make test-top_stream_pf` |
-| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.242 and 4.316 | on not below off | `make test-top_stream_pf_fast` |
-| Demand misses of those passes, prefetch off and on | 2,292 and 2,307 | | `make test-top_stream_pf_fast` |
+| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.785 and 3.034 | on not below off | `make test-top_stream_pf` |
+| Demand misses of those passes, prefetch off and on | 2,636 and 2,572 | | `make test-top_stream_pf` |
+| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.287 and 4.296 | on not below off | `make test-top_stream_pf_fast` |
+| Demand misses of those passes, prefetch off and on | 2,270 and 2,297 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | -156.7 ps | 0 ps | `make synth` |
 | Total negative slack after synthesis, slow corner | -66,213.5 ps | 0 ps | `make synth` |
@@ -216,9 +216,10 @@ checks are listed in `dv/known_failures`.
 |---|---|
 | Training still dropped on cold code | Commit is never held for training. The L1 BTB forces every queued training access except in a back-end redirect cycle, and a change that still finds the 4-entry queue full is dropped and counted in `DROP_BTB`. The engine finishes at most one change in four cycles (three when nothing is written), so commits that change the BTB in consecutive cycles still overflow the queue. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 113 of 3,006 commits dropped their change, 808 conditional branches were mispredicted and the run took 17,297 cycles. Before the accesses were forced (one forced access after 8 refused cycles), the same program dropped 1,503 changes with 1,455 mispredicts in 20,295 cycles, and the revision where a full queue held the commit gave 751 mispredicts in 17,217 cycles |
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
+| No prefetch on the fast stream | With the L1 BTB forcing every queued training access, `top_stream_pf_fast` issues no prefetch burst in its measured pass (9 on the revision before), so its check that prefetches are issued and used fails, and it is listed in `dv/known_failures`. The pass with prefetch on still takes fewer cycles than the pass without (8,375 against 8,395). The cause was not analysed |
 | Copy-40 accuracy below the limit at seed 2 | `top_copy40` measures 0.996, 0.988, 0.992, 0.990 and 0.998 at seeds 1 to 5 (2, 6, 4, 5 and 1 wrong predictions of 500 after warm-up, where the limit allows 5), so seed 2 misses the limit. `make check` runs seed 1, which passes. The L1 BTB forces every queued training access and drops 121 to 140 changes a run, where the rule that forced one access after 8 refused cycles dropped about 6,000. Before the trim of started blocks was merged, the forced rule gave 0.986, 0.994, 0.994, 0.990 and 0.990, the 8-cycle rule 0.990, 0.994, 0.988, 0.988 and 0.986, and a probe build in which a full BTB queue held the commit 0.990, 0.992, 0.996, 0.992 and 0.988. The trim alone, with commits held by a full queue, gave 0.988, 0.986, 0.994, 0.996 and 0.990. Each change in fetch timing moves a seed by a few predictions, so the BTB drops are not the whole loss |
 | Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.688 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,300 of the 22,000 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
-| Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
+| Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.296 against 4.287, so on is not below off (it fails on another check, see the item above). The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
 | Synthesis and layout figures predate the training change | `make synth`, the unit syntheses and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ and the perceptron began to force every queued access. The figures above and in `doc/synthesis.rst` are those of the revision before, and the FTQ fetch offer and the perceptron's S0 block now have logic of their own on paths that the earlier runs timed |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
