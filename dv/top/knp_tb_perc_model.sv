@@ -17,6 +17,7 @@ module knp_tb_perc_model
     input logic       [   GHIST_W-1:0]            i_s0_ghist,
     input logic       [   PHIST_W-1:0]            i_s0_phist,
     input logic       [PERC_BANKS-1:0][OFS_W-1:0] i_s2_ofs,
+    input logic       [PERC_BANKS-1:0]            i_s2_hint,
 
     // l1 view of the block in s2 and the final prediction in s3
     input logic          i_s2_valid,
@@ -67,6 +68,9 @@ module knp_tb_perc_model
   localparam int CTRL_PERC_EN = 2;
   localparam int FLUSH_PRED = 2;
   localparam int THETA_RESET = 12;
+  localparam int MARGIN = 8;
+  localparam int HINT_TRUST = 8;
+  localparam int HINT_WEIGHT_RESET = 8;
   localparam logic [3:0] SBOX[16] = '{
       4'hC,
       4'h5,
@@ -88,14 +92,17 @@ module knp_tb_perc_model
 
   typedef int sums_t[BANKS];
 
-  // columns of both slots, the bias column for table 0 and the branch column for the others
+  // columns of both slots, the bias column for table 0 and the branch column for the others, and
+  // the hint that signs the table-0 weight
   typedef struct {
     int branch[BANKS];
     int bias[BANKS];
+    bit hint[BANKS];
   } cols_t;
 
   typedef knp_vaddr_t branches_t[BANKS];
   typedef logic [BANKS-1:0][OFS_W-1:0] offsets_t;
+  typedef logic [BANKS-1:0] hints_t;
 
   // last writer of an entry as a lookup found it
   typedef struct {
@@ -151,6 +158,7 @@ module knp_tb_perc_model
   knp_ftq_ptr_t  s2_seen_ptr;
   knp_btb_meta_t s2_seen_meta;
   offsets_t      s2_seen_ofs;
+  hints_t        s2_seen_hint;
   longint        cycle;
   int            errors;
 
@@ -217,7 +225,7 @@ module knp_tb_perc_model
   endfunction
 
   function automatic void clear_weights();
-    foreach (weight[t, e, b]) weight[t][e][b] = 0;
+    foreach (weight[t, e, b]) weight[t][e][b] = t == 0 ? HINT_WEIGHT_RESET : 0;
   endfunction
 
   // global-history segment of table t
@@ -331,12 +339,14 @@ module knp_tb_perc_model
 
   function automatic string key_of(knp_perc_idxs_t idx, cols_t col, sums_t sums);
     return $sformatf(
-        "%h_%0d_%0d_%0d_%0d_%0d_%0d",
+        "%h_%0d_%0d_%0d_%0d_%0d_%0d_%0d_%0d",
         idx,
         col.branch[0],
         col.branch[1],
         col.bias[0],
         col.bias[1],
+        col.hint[0],
+        col.hint[1],
         sums[0],
         sums[1]
     );
@@ -435,7 +445,10 @@ module knp_tb_perc_model
 
   function automatic sums_t sums_at(read_t r, cols_t col);
     sums_t sums;
-    for (int b = 0; b < BANKS; b++) sums[b] = r.sums[col.branch[b]][b] + r.bias[col.bias[b]][b];
+    for (int b = 0; b < BANKS; b++) begin
+      sums[b] = r.sums[col.branch[b]][b] +
+          (col.hint[b] ? r.bias[col.bias[b]][b] : -r.bias[col.bias[b]][b]);
+    end
     return sums;
   endfunction
 
@@ -459,8 +472,16 @@ module knp_tb_perc_model
            s2_seen_ofs,
            s2_seen_meta.slot_ofs
            ));
+    if (s2_seen && s2_seen_ptr == i_mon_pred.ptr &&
+        s2_seen_hint != {s2_seen_meta.slot_ctr[1][1], s2_seen_meta.slot_ctr[0][1]})
+      fail($sformatf(
+           "s2 hints %b of the perceptron differ from the l1 meta's counters %h",
+           s2_seen_hint,
+           s2_seen_meta.slot_ctr
+           ));
     for (int b = 0; b < BANKS; b++) begin
       columns_of(r.pc, s2_seen_ofs[b], col.branch[b], col.bias[b]);
+      col.hint[b] = s2_seen_hint[b];
       if (int'(i_mon_pred.col[b]) != col.branch[b])
         fail($sformatf("bank %0d column %0d, expected %0d", b, i_mon_pred.col[b], col.branch[b]));
       if (int'(i_mon_pred.bias_col[b]) != col.bias[b])
@@ -480,7 +501,8 @@ module knp_tb_perc_model
     ckpt_chained[int'(i_mon_pred.ptr[FTQ_IDX_W-1:0])] = 0;
     if (copy_on) copy_lookup(r, col);
 
-    // each branch in the final list takes the sign of its slot's sum, or the hint when disabled
+    // each branch in the final list takes the sign of a sum past the margin, and within it the
+    // hint where the table-0 weight trusts it and the sign elsewhere
     if (i_s3_valid && i_s3_ptr == i_mon_pred.ptr && s2_seen && s2_seen_ptr == i_s3_ptr &&
         ctrl_age >= CTRL_SETTLE) begin
       for (int i = 0; i < 2; i++) begin
@@ -489,7 +511,10 @@ module knp_tb_perc_model
           if (s2_seen_meta.slot_valid[s] && s2_seen_meta.slot_cfi[s] == CFI_BRANCH &&
               s2_seen_meta.slot_ofs[s] == i_s3_pred.br_ofs[i]) begin
             bit expect_taken;
-            expect_taken = perc_en ? (expect_sums[s] >= 0) : s2_seen_meta.slot_ctr[s][1];
+            expect_taken = s2_seen_meta.slot_ctr[s][1];
+            if (perc_en && r.bias[col.bias[s]][s] < HINT_TRUST) expect_taken = expect_sums[s] >= 0;
+            if (perc_en && expect_sums[s] > MARGIN) expect_taken = 1;
+            if (perc_en && expect_sums[s] < -MARGIN) expect_taken = 0;
             if (i_s3_pred.br_taken[i] != expect_taken)
               fail($sformatf(
                    "slot %0d branch predicted %0d with sum %0d, perceptron %s",
@@ -663,6 +688,7 @@ module knp_tb_perc_model
       sums[b] = as_signed(i_mon_train.sums[b]);
       col.branch[b] = int'(i_mon_train.col[b]);
       col.bias[b] = int'(i_mon_train.bias_col[b]);
+      col.hint[b] = i_mon_train.hint[b];
     end
     key = key_of(i_mon_train.idx, col, sums);
     if (!predicted.exists(key))
@@ -728,10 +754,12 @@ module knp_tb_perc_model
       for (int e = 0; e < COLUMNS; e++) begin
         for (int b = 0; b < BANKS; b++) begin
           int expect_w;
+          bit up;
           expect_w = weight[t][row*COLUMNS+e][b];
+          up = t == 0 ? w.taken[b] == w.col.hint[b] : w.taken[b];
           if (e == column_in(t, w.col, b) && w.update[b]) begin
-            if (sat_step(expect_w, w.taken[b]) == expect_w) n_saturated++;
-            expect_w = sat_step(expect_w, w.taken[b]);
+            if (sat_step(expect_w, up) == expect_w) n_saturated++;
+            expect_w = sat_step(expect_w, up);
           end
           if (as_weight(i_mon_write.data[t][e][b]) != expect_w)
             fail($sformatf(
@@ -844,6 +872,7 @@ module knp_tb_perc_model
       s2_seen_ptr = i_s2_ptr;
       s2_seen_meta = i_s2_meta;
       s2_seen_ofs = i_s2_ofs;
+      s2_seen_hint = i_s2_hint;
     end
   end
 

@@ -258,6 +258,7 @@ module tb_top;
       .i_s0_ghist       (dut.u_perc.i_s0_ghist),
       .i_s0_phist       (dut.u_perc.i_s0_phist),
       .i_s2_ofs         (dut.u_perc.i_s2_ofs),
+      .i_s2_hint        (dut.u_perc.i_s2_hint),
       .i_s2_valid       (dut.s2_valid),
       .i_s2_ptr         (dut.s2_ptr),
       .i_s2_meta        (dut.s2_meta),

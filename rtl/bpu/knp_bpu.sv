@@ -37,6 +37,7 @@ module knp_bpu
     input  logic                            i_perc_block,
     input  knp_perc_idxs_t                  i_perc_s1_idx,
     input  knp_perc_sum_t  [PERC_BANKS-1:0] i_perc_s3_sum,
+    input  logic           [PERC_BANKS-1:0] i_perc_s3_dir,
     output logic                            o_perc_s3_valid,
 
     // indirect table
@@ -481,7 +482,7 @@ module knp_bpu
   // s3: perceptron directions and final prediction
   assign s3_use_perc = i_perc_en && s3_check_r && s3_perc_r;
   always_comb begin
-    for (int s = 0; s < L1_SLOTS; s++) s3_dir[s] = !i_perc_s3_sum[s][SUM_W-1];
+    for (int s = 0; s < L1_SLOTS; s++) s3_dir[s] = i_perc_s3_dir[s];
   end
   assign s3_pred = s3_use_perc ? slot_pred(s3_view_r, s3_dir) : s3_pred_r;
 

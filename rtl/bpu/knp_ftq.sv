@@ -441,6 +441,7 @@ module knp_ftq
       o_perc_train.taken[s] = i_commit.taken && (i_commit.taken_ofs == commit_meta.slot_ofs[s]);
       o_perc_train.col[s] = perc_col(commit_start[4:1], commit_meta.slot_ofs[s]);
       o_perc_train.bias_col[s] = perc_bias_col(commit_start[4:1], commit_meta.slot_ofs[s]);
+      o_perc_train.hint[s] = commit_meta.slot_ctr[s][1];
     end
   end
 

@@ -17,7 +17,9 @@ module knp_perc
     output logic                                       o_s0_block,
     output knp_perc_idxs_t                             o_s1_idx,
     input  logic           [PERC_BANKS-1:0][OFS_W-1:0] i_s2_ofs,
+    input  logic           [PERC_BANKS-1:0]            i_s2_hint,
     output knp_perc_sum_t  [PERC_BANKS-1:0]            o_s3_sum,
+    output logic           [PERC_BANKS-1:0]            o_s3_dir,
     input  logic                                       i_s3_valid,
     input  knp_ftq_ptr_t                               i_s3_ptr,
 
@@ -68,12 +70,22 @@ module knp_perc
   knp_perc_row_t  [   PERC_TABLES-1:0] s2_row_r;
   knp_perc_idxs_t                      s2_idx_r;
   logic           [START_PARCEL_W-1:0] s2_parcel_r;
-  logic           [    HALF_SUM_W-1:0] s3_half_r     [PERC_BANKS][PERC_ROW_ENTRIES][2];
+  logic           [    HALF_SUM_W-1:0] s3_half_r     [      PERC_BANKS] [PERC_ROW_ENTRIES] [2];
   knp_perc_idxs_t                      s3_idx_r;
   knp_perc_col_t  [    PERC_BANKS-1:0] s3_col_r;
   knp_perc_col_t  [    PERC_BANKS-1:0] s3_bias_col_r;
   knp_perc_row_t                       s3_bias_r;
-  logic           [    HALF_SUM_W-1:0] s2_half       [PERC_BANKS][PERC_ROW_ENTRIES][2];
+  logic           [        WEIGHT_W:0] s3_bias_neg_r [PERC_ROW_ENTRIES] [      PERC_BANKS];
+  logic                                s3_trust_r    [PERC_ROW_ENTRIES] [      PERC_BANKS];
+  logic           [    PERC_BANKS-1:0] s3_hint_r;
+  logic           [    HALF_SUM_W-1:0] s2_half       [      PERC_BANKS] [PERC_ROW_ENTRIES] [2];
+  logic           [  MARGIN_SUM_W-1:0] s3_operand    [      PERC_BANKS] [               3];
+  logic           [        WEIGHT_W:0] s3_hint_term  [      PERC_BANKS];
+  logic           [  MARGIN_SUM_W-1:0] s3_high       [      PERC_BANKS];
+  logic           [  MARGIN_SUM_W-1:0] s3_low        [      PERC_BANKS];
+  logic           [    PERC_BANKS-1:0] s3_above;
+  logic           [    PERC_BANKS-1:0] s3_below;
+  logic           [    PERC_BANKS-1:0] s3_trust;
 
   // queue input
   logic           [    PERC_BANKS-1:0] in_update;
@@ -145,6 +157,7 @@ module knp_perc
       ram_req = 1'b1;
       ram_we  = 1'b1;
       for (int t = 0; t < PERC_TABLES; t++) ram_addr[t] = sweep_count_r[PERC_IDX_W-1:0];
+      ram_wdata[0] = {PERC_ROW_ENTRIES * PERC_BANKS{HINT_WEIGHT_RESET}};
     end else if (train_grant) begin
       ram_req = 1'b1;
       ram_we = (state_r == ST_WRITE);
@@ -209,16 +222,48 @@ module knp_perc
   always_ff @(posedge i_clk) begin
     s3_half_r <= s2_half;
     s3_bias_r <= s2_row_r[0];
+    s3_hint_r <= i_s2_hint;
     for (int b = 0; b < PERC_BANKS; b++) begin
       s3_bias_col_r[b] <= perc_bias_col(s2_parcel_r, i_s2_ofs[b]);
     end
+
+    // negated and compared in s2, where the row is early, so that the late column and hint only
+    // select in s3
+    for (int c = 0; c < PERC_ROW_ENTRIES; c++) begin
+      for (int b = 0; b < PERC_BANKS; b++) begin
+        s3_bias_neg_r[c][b] <= -(WEIGHT_W + 1)'($signed(s2_row_r[0][c][b]));
+        s3_trust_r[c][b] <= $signed(s2_row_r[0][c][b]) >= $signed(HINT_TRUST);
+      end
+    end
   end
 
-  // s3: columns of each slot, then the second level
+  // s3: columns of each slot, the table-0 weight signed by the hint, then the second level
   always_comb begin
     for (int b = 0; b < PERC_BANKS; b++) begin
-      o_s3_sum[b] = SUM_W'($signed(s3_half_r[b][s3_col_r[b]][0])) + SUM_W'(
-          $signed(s3_half_r[b][s3_col_r[b]][1])) + SUM_W'($signed(s3_bias_r[s3_bias_col_r[b]][b]));
+      s3_hint_term[b] = s3_hint_r[b] ? (WEIGHT_W + 1)'($signed(s3_bias_r[s3_bias_col_r[b]][b])) :
+          s3_bias_neg_r[s3_bias_col_r[b]][b];
+      o_s3_sum[b] = SUM_W'($signed(s3_half_r[b][s3_col_r[b]][0])) +
+          SUM_W'($signed(s3_half_r[b][s3_col_r[b]][1])) + SUM_W'($signed(s3_hint_term[b]));
+    end
+  end
+
+  // direction: the sign past the margin, else the hint where table 0 trusts it
+  // The margin compares add the margin to the three operands beside the sum instead of comparing
+  // the sum, so that the direction waits for one adder, as the sign did.
+  always_comb begin
+    for (int b = 0; b < PERC_BANKS; b++) begin
+      s3_operand[b][0] = MARGIN_SUM_W'($signed(s3_half_r[b][s3_col_r[b]][0]));
+      s3_operand[b][1] = MARGIN_SUM_W'($signed(s3_half_r[b][s3_col_r[b]][1]));
+      s3_operand[b][2] = MARGIN_SUM_W'($signed(s3_hint_term[b]));
+      s3_high[b] = s3_operand[b][0] + s3_operand[b][1] + s3_operand[b][2] -
+          MARGIN_SUM_W'(PERC_MARGIN) - 1'b1;
+      s3_low[b] = s3_operand[b][0] + s3_operand[b][1] + s3_operand[b][2] +
+          MARGIN_SUM_W'(PERC_MARGIN);
+      s3_above[b] = !s3_high[b][MARGIN_SUM_W-1];
+      s3_below[b] = s3_low[b][MARGIN_SUM_W-1];
+      s3_trust[b] = s3_trust_r[s3_bias_col_r[b]][b];
+      o_s3_dir[b] = s3_above[b] ||
+          (!s3_below[b] && (s3_trust[b] ? s3_hint_r[b] : !o_s3_sum[b][SUM_W-1]));
     end
   end
 
@@ -232,6 +277,7 @@ module knp_perc
     in_work.idx = i_train.meta.idx;
     in_work.col = i_train.col;
     in_work.bias_col = i_train.bias_col;
+    in_work.hint = i_train.hint;
     in_work.update = in_update;
     in_work.taken = i_train.taken;
   end
@@ -259,7 +305,8 @@ module knp_perc
 
   assign work = knp_perc_work_t'(queue_data);
 
-  // modify: every updated bank moves by one in its slot's column of each table's row
+  // modify: every updated bank moves by one in its slot's column of each table's row, table 0
+  // upwards when the branch went the hint's way
   always_comb begin
     for (int t = 0; t < PERC_TABLES; t++) begin
       new_row[t] = ram_rdata[t];
@@ -267,7 +314,7 @@ module knp_perc
         if (work.update[b]) begin
           if (t == 0) begin
             new_row[t][work.bias_col[b]][b] =
-                weight_step(ram_rdata[t][work.bias_col[b]][b], work.taken[b]);
+                weight_step(ram_rdata[t][work.bias_col[b]][b], work.taken[b] == work.hint[b]);
           end else begin
             new_row[t][work.col[b]][b] = weight_step(ram_rdata[t][work.col[b]][b], work.taken[b]);
           end
@@ -325,6 +372,7 @@ module knp_perc
   assign o_mon_train.col = i_train.col;
   assign o_mon_train.bias_col = i_train.bias_col;
   assign o_mon_train.sums = i_train.meta.sums;
+  assign o_mon_train.hint = i_train.hint;
   assign o_mon_train.exec = i_train.exec;
   assign o_mon_train.taken = i_train.taken;
   assign o_mon_train.update = in_update;

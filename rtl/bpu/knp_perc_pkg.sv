@@ -19,6 +19,13 @@ package knp_perc_pkg;
   localparam int unsigned THETA_W = 8;
   localparam int unsigned PERC_ROW_W = PERC_ROW_ENTRIES * PERC_BANKS * WEIGHT_W;
 
+  // s3 direction and the hint weight of table 0
+  localparam int unsigned MARGIN_W = 8;
+  localparam int unsigned MARGIN_SUM_W = SUM_W + 1;
+  localparam logic [MARGIN_W-1:0] PERC_MARGIN = 8'd8;
+  localparam logic [WEIGHT_W-1:0] HINT_TRUST = 6'd8;
+  localparam logic [WEIGHT_W-1:0] HINT_WEIGHT_RESET = 6'd8;
+
   // sweep and training
   localparam int unsigned PERC_SWEEP_CYCLES = 1024;
   localparam int unsigned PERC_SWEEP_W = $clog2(PERC_SWEEP_CYCLES);
@@ -96,6 +103,7 @@ package knp_perc_pkg;
     knp_perc_meta_t                 meta;
     knp_perc_col_t [PERC_BANKS-1:0] col;
     knp_perc_col_t [PERC_BANKS-1:0] bias_col;
+    logic [PERC_BANKS-1:0]          hint;
     logic [PERC_BANKS-1:0]          exec;
     logic [PERC_BANKS-1:0]          taken;
   } knp_perc_train_t;
@@ -105,6 +113,7 @@ package knp_perc_pkg;
     knp_perc_idxs_t                 idx;
     knp_perc_col_t [PERC_BANKS-1:0] col;
     knp_perc_col_t [PERC_BANKS-1:0] bias_col;
+    logic [PERC_BANKS-1:0]          hint;
     logic [PERC_BANKS-1:0]          update;
     logic [PERC_BANKS-1:0]          taken;
   } knp_perc_work_t;
@@ -124,6 +133,7 @@ package knp_perc_pkg;
     knp_perc_col_t [PERC_BANKS-1:0] col;
     knp_perc_col_t [PERC_BANKS-1:0] bias_col;
     knp_perc_sum_t [PERC_BANKS-1:0] sums;
+    logic [PERC_BANKS-1:0]          hint;
     logic [PERC_BANKS-1:0]          exec;
     logic [PERC_BANKS-1:0]          taken;
     logic [PERC_BANKS-1:0]          update;

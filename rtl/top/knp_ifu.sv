@@ -132,6 +132,8 @@ module knp_ifu
   logic                                           perc_block;
   knp_perc_idxs_t                                 perc_s1_idx;
   knp_perc_sum_t       [          PERC_BANKS-1:0] perc_s3_sum;
+  logic                [          PERC_BANKS-1:0] perc_s2_hint;
+  logic                [          PERC_BANKS-1:0] perc_s3_dir;
   logic                                           perc_s3_valid;
   logic                                           wr_perc_valid;
   knp_perc_idxs_t                                 wr_perc_idx;
@@ -293,6 +295,11 @@ module knp_ifu
       .i_train      (train)
   );
 
+  // bimodal hint of each slot, an input of the perceptron sum
+  for (genvar s = 0; s < PERC_BANKS; s++) begin : g_perc_hint
+    assign perc_s2_hint[s] = btb_l1_meta.slot_ctr[s][1];
+  end
+
   knp_perc u_perc (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -307,7 +314,9 @@ module knp_ifu
       .o_s0_block       (perc_block),
       .o_s1_idx         (perc_s1_idx),
       .i_s2_ofs         (btb_l1_meta.slot_ofs),
+      .i_s2_hint        (perc_s2_hint),
       .o_s3_sum         (perc_s3_sum),
+      .o_s3_dir         (perc_s3_dir),
       .i_s3_valid       (perc_s3_valid),
       .i_s3_ptr         (s3_ptr),
       .i_train_valid    (perc_train_valid),
@@ -379,6 +388,7 @@ module knp_ifu
       .i_perc_block      (perc_block),
       .i_perc_s1_idx     (perc_s1_idx),
       .i_perc_s3_sum     (perc_s3_sum),
+      .i_perc_s3_dir     (perc_s3_dir),
       .o_perc_s3_valid   (perc_s3_valid),
       .i_ind_en          (ctrl[CTRL_IND_EN]),
       .o_ind_s0_valid    (ind_s0_valid),

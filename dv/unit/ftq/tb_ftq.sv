@@ -173,6 +173,7 @@ module tb_ftq;
       .i_perc_block      (1'b0),
       .i_perc_s1_idx     ('0),
       .i_perc_s3_sum     ('0),
+      .i_perc_s3_dir     ('0),
       .o_perc_s3_valid   (perc_s3_valid),
       .i_ind_en          (1'b0),
       .o_ind_s0_valid    (ind_s0_valid),
