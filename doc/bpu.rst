@@ -93,7 +93,8 @@ checkpoint and advanced by the L1 prediction. This costs one bubble. No
 block younger than B has been written, so the FTQ flushes nothing.
 
 S3 rebuilds the prediction from the same slots, with the same targets, with the perceptron
-directions (taken when the sum is at least zero) when ``i_perc_en`` is set,
+directions (``i_perc_s3_dir``, formed from the sum and the hint as the
+perceptron manual gives) when ``i_perc_en`` is set,
 the block was looked up in the L1 and the perceptron was read for it. It is
 overridden (``o_s3_override``) under the same rules as in S2, compared with
 the S2 prediction. The override squashes S1 and S2, rewrites the entry with
@@ -383,9 +384,10 @@ Ports
    * - ``i_perc_ready``, ``i_perc_block``
      - in
      - Perceptron sweep finished, forced training access this cycle
-   * - ``i_perc_s1_idx``, ``i_perc_s3_sum``, ``o_perc_s3_valid``
-     - in, in, out
-     - Indexes in S1, sums in S3, block in S3 was looked up
+   * - ``i_perc_s1_idx``, ``i_perc_s3_sum``, ``i_perc_s3_dir``,
+       ``o_perc_s3_valid``
+     - in, in, in, out
+     - Indexes in S1, sums and directions in S3, block in S3 was looked up
    * - ``i_l1_valid``, ``i_l1_pc``, ``i_l1_hit``, ``i_l1_pred``,
        ``i_l1_meta``, ``i_l1_target``
      - in

@@ -5,17 +5,21 @@ Hashed perceptron
 L1 BTB slots of a fetch block. It holds 16 tables of 1,024 signed 6-bit
 weights, each table with two banks (bank *s* serves L1 slot *s*). A lookup
 reads one row of every table, and each slot takes from it the bank-*s*
-weight in the column of its own branch. The sum of the 16 weights of a slot
-decides the direction of that slot's branch in S3, where ``knp_bpu``
-overrides the bimodal hint.
-Training happens at commit and touches the tables only when a sum was wrong
-or not confident. Types and the index hash are in ``knp_perc_pkg``.
+weight in the column of its own branch. The table-0 weight is multiplied by
+the slot's bimodal hint, and the 16 weights of a slot are summed. In S3 the
+sum decides the direction of the slot's branch when it lies outside a small
+margin, and the hint stands inside it wherever the table-0 weight shows that
+the hint can be trusted. ``knp_bpu`` overrides the L1 prediction with these
+directions. Training happens at commit and touches the tables only when a
+sum was wrong or not confident. Types and the index hash are in
+``knp_perc_pkg``.
 
 The arithmetic is the single neuron of *Autonomously Reconfigurable
 Artificial Neural Network on a Chip* (section 3.1, Neural Network Theory and
-Multilayer Perceptron) reduced to one layer whose inputs are all +1, so the
-net value is the plain sum of the selected weights and the activation is the
-sign. The weights are fixed-point integers that saturate instead of wrapping
+Multilayer Perceptron) reduced to one layer with inputs of +1 or -1. Tables 1
+to 15 have the input +1. The input of table 0 is the bimodal hint of the
+slot, +1 for taken and -1 for not taken, so its weight learns how far the
+branch follows the hint. The activation is the sign. The weights are fixed-point integers that saturate instead of wrapping
 (section 5.1.2, Fixed-Point Format), and they are updated on-line after every
 pattern, as in the per-pattern learning of *An Efficient and Scalable
 Architecture for Neural Networks with Backpropagation Learning* (section 2,
@@ -163,21 +167,40 @@ Prediction
      - Whole rows registered, indexes written to the FTQ with the block
    * - S2
      - Per bank and column, the sums of tables 1 to 7 and of tables 8 to 15
-       (9 bits). The row of table 0 is registered. The columns of each slot
-       are formed from the slot offsets of the L1 entry (``i_s2_ofs``) and
-       registered
+       (9 bits). The row of table 0 is registered with each weight negated and
+       compared with ``HINT_TRUST``. The columns of each slot are formed from
+       the slot offsets of the L1 entry (``i_s2_ofs``) and registered with the
+       slot hints (``i_s2_hint``)
    * - S3
-     - Per bank, the two sums of the slot's column and the table-0 weight of
-       its bias column are added to the 10-bit sum ``y`` (``o_s3_sum``). The
-       slot's branch is predicted taken when ``y >= 0``
+     - Per bank, the two sums of the slot's column and the table-0 term
+       ``h * w0`` of its bias column are added to the 10-bit sum ``y``
+       (``o_s3_sum``). The direction (``o_s3_dir``) follows the rule below
 
-The sums of all four columns are formed in S2 so that the L1 offsets, which
-arrive late in S2, only set registered selects, and S3 adds 4-to-1
-multiplexers and the third operand in front of the last adder. The sum lies in [-512, +496] and
-needs no saturation. ``knp_bpu`` uses the
-sums only for slots that hold a conditional branch that the block reaches,
-and only when ``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal
-hint stands and the perceptron is still read and trained.
+Here ``w0`` is the table-0 weight and ``h`` is +1 when the slot's hint (bit
+1 of ``slot_ctr`` in the L1 meta) is taken and -1 otherwise. The sums of all
+four columns are formed in S2 so that the L1 offsets, which arrive late in
+S2, only set registered selects, and S3 adds 4-to-1 multiplexers and the
+third operand in front of the last adder. The sum lies in [-511, +497] and
+needs no saturation.
+
+The direction of slot *s* is taken when
+
+* ``y > MARGIN``, or
+* ``-MARGIN <= y <= MARGIN``, ``w0 >= HINT_TRUST`` and the hint is taken, or
+* ``-MARGIN <= y <= MARGIN``, ``w0 < HINT_TRUST`` and ``y >= 0``,
+
+and not taken otherwise, with ``MARGIN`` = 8 and ``HINT_TRUST`` = +8
+(``PERC_MARGIN`` and ``HINT_TRUST`` in ``knp_perc_pkg``). ``HINT_TRUST`` is
+the reset value of the table-0 weights (see Sweep), so a sum near zero leaves
+the branch to its hint until the hint has been wrong in more of the branch's
+training steps than it has been right. This covers branches whose weights
+have been trained only a few times, where the sum does worse than the
+bimodal counter. The two margin compares are separate
+adders of the three operands and the margin, so the direction waits for one
+adder as the sign does. ``knp_bpu`` uses the directions only for slots that
+hold a conditional branch that the block reaches, and only when
+``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal hint stands and
+the perceptron is still read and trained.
 
 Training
 --------
@@ -208,10 +231,11 @@ read-modify-write: all 16
 rows at the stored indexes are read in one cycle, and in a later cycle all 16
 rows are written back with, for every updated slot *s*, the weight of bank
 *s* in column ``col[s]`` of each table's row (``bias_col[s]`` in table 0)
-replaced by
-``weight_step(w, taken[s])``: ``w + t``
-unless that changes the sign bit in the direction of ``t``, in which case
-``w`` is kept, so weights stay in [-32, +31]. Requests are processed one at a
+replaced by ``w + t * x``, where the input ``x`` is ``h`` for table 0 and +1
+for the others. A step that would change the sign bit in the direction of
+``t * x`` keeps ``w`` instead, so weights stay in [-32, +31]. The hint ``h``
+of a request (``hint[s]``) is bit 1 of the slot's ``slot_ctr`` in the L1
+meta that the FTQ kept for the block, so it is the hint that the sum used. Requests are processed one at a
 time in queue order, and the write of one request comes before the read of
 the next.
 
@@ -229,7 +253,10 @@ Sweep
 -----
 
 Reset and ``i_flush`` (the APB predictor flush) start a sweep of 1,024
-cycles that writes zero to every row, in step with the BTB sweep. During it
+cycles that writes every row, in step with the BTB sweep. Tables 1 to 15 are
+written with zero weights and table 0 with ``HINT_WEIGHT_RESET`` (+8) in
+every weight, so that a branch starts out trusting its hint, as the bimodal
+predictor alone would. During it
 ``o_ready`` is low, no lookup is made (blocks predicted then carry
 ``meta.valid`` = 0 and are neither overridden nor trained), requests still
 enter the queue and wait, and a read-modify-write that was under way starts
@@ -261,6 +288,10 @@ Ports
      - in
      - Slot offsets of the L1 entry of the block in S2 (``slot_ofs`` of the
        L1 meta)
+   * - ``i_s2_hint``
+     - in
+     - Bimodal hints of the slots of the block in S2 (bit 1 of ``slot_ctr``
+       of the L1 meta)
    * - ``o_s0_block``
      - out
      - A forced training access takes the tables this cycle
@@ -270,9 +301,10 @@ Ports
    * - ``o_s1_idx``
      - out
      - Indexes of the block looked up in the previous cycle
-   * - ``o_s3_sum``
+   * - ``o_s3_sum``, ``o_s3_dir``
      - out
-     - Sums of both banks of the block looked up three cycles earlier
+     - Sums and directions of both banks of the block looked up three cycles
+       earlier
    * - ``i_s3_valid``, ``i_s3_ptr``
      - in
      - The block in S3 was looked up, and its FTQ pointer (monitor only)
@@ -295,7 +327,8 @@ design.
      - Valid in the cycle in which
    * - ``o_mon_sweep``
      - 1 bit
-     - A sweep runs. The model clears its copy when it rises
+     - A sweep runs. The model resets its copy as the sweep does when it
+       rises
    * - ``o_mon_read_valid``, ``o_mon_read_idx``
      - ``knp_perc_idxs_t``
      - The tables are read for a lookup (S0)
@@ -306,8 +339,8 @@ design.
    * - ``o_mon_train_valid``, ``o_mon_train``
      - ``knp_perc_mon_train_t``
      - A request is accepted (indexes, columns ``col`` and ``bias_col``,
-       stored sums, ``exec``,
-       ``taken``, and the ``update`` decision)
+       stored sums, ``hint``, ``exec``, ``taken``, and the ``update``
+       decision)
    * - ``o_mon_write_valid``, ``o_mon_write``
      - ``knp_perc_mon_write_t``
      - A training write updates one row in each table (row numbers and full
@@ -315,8 +348,10 @@ design.
 
 Each pred report comes exactly three cycles after the read report with the
 same indexes. Its columns are ``perc_col`` and ``perc_bias_col`` of the
-block start and the ``i_s2_ofs`` of the block's S2 cycle, and its sums are those of the weights
-of those columns as they stood in the read cycle, that is after every write reported in an earlier cycle. A read whose
+block start and the ``i_s2_ofs`` of the block's S2 cycle, and its sums are
+those of the weights of those columns as they stood in the read cycle, that
+is after every write reported in an earlier cycle, with the table-0 weight
+signed by the ``i_s2_hint`` of the S2 cycle. A read whose
 block is squashed in S1 or S2 has no pred report. A block squashed by a
 restart in its S3 cycle is still reported. Write reports come in the order of
 the requests that caused them, after the request's own train report.
@@ -333,7 +368,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.992, 0.992, 0.990, 0.994, 0.992
+     - 0.990, 0.986, 0.986, 0.994, 0.994
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -342,65 +377,85 @@ Results
      - ``make test-top_copy40_fixed``
    * - Large-footprint program, predictable branches, correct predictions
        after 16 executions of each branch, perceptron on
-     - 0.681
-     - none
+     - 0.715
+     - above the bimodal hint
      - ``make test-top_large``
    * - The same with ``PERC_EN`` clear (bimodal hint)
      - 0.703
      - none
      - ``make test-top_large_bim``
    * - Large-footprint program, other branches, perceptron on and off
-     - 0.641 and 0.701
+     - 0.676 and 0.701
      - none
      - ``make test-top_large``, ``make test-top_large_bim``
 
 The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
 large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
-the reset value of ``THETA`` (12). Seed 3 meets the limit with 5 wrong
-predictions of 500, the most it allows. The revision before the cut of a
-started block and the fetch taken during a fill write gave 0.986 at seeds 4
-and 5, and the revision before the registered micro-op cache line write gave
-0.994, 0.990, 0.998, 0.996 and 0.994, so each change in fetch timing moves a
-few trainings against predictions. The specification asks the perceptron to
-predict the large-footprint program's predictable branches better than the
-bimodal hint does, and it does not (see Known limits). The earlier row index
-(an address nibble of ``start[8:5]`` and a history nibble) measured 0.988
-for the copy-40 branch at seed 1 and 0.674 for the predictable branches of
-the large-footprint program, with ``THETA`` at 16 on the revision before the
-S3 override was taken off the fetch offer. With the index above and
-``THETA`` at 16, on the current revision, the copy-40 branch measured 0.984, 0.998, 0.990, 0.994 and 0.994 at seeds 1
-to 5, and with 24 (written with ``+theta``) 0.986, 0.972 and 0.982 at seeds
-1, 3 and 4. The large-footprint figure was 0.685 at 16.
+the reset value of ``THETA`` (12), ``MARGIN`` at 8, ``HINT_TRUST`` at +8
+and ``HINT_WEIGHT_RESET`` at +8. The copy-40 branch misses the limit at
+seeds 2 and 3 with 7 wrong predictions of 500, where the limit allows 5, and
+seed 1 meets it with 5.
+
+The revision before the hint input, on which the sign of the sum alone
+decided and table 0 was a plain bias reset to zero, measured 0.992, 0.992,
+0.990, 0.994 and 0.992 for the copy-40 branch and 0.681 for the predictable
+branches of the large-footprint program. The following settings were
+measured on the same revision as the table, with the copy-40 branch at seed
+1 unless more seeds are given:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Large-footprint, predictable
+     - Copy-40
+   * - No hint input, the hint stands within ``MARGIN`` 8 (16)
+     - 0.702 (0.705)
+     - 0.980
+   * - Hint input, no reset weight, the hint stands within ``MARGIN`` 8 (16)
+     - 0.707 (0.713)
+     - 0.984
+   * - Hint input, reset weight +8, ``MARGIN`` 0 (the hint stands only at a
+       zero sum)
+     - 0.700
+     - 0.992
+   * - As the table, with ``HINT_TRUST`` +4
+     - 0.717
+     - 0.990, 0.984, 0.990, 0.988, 0.986
+   * - As the table, with ``HINT_TRUST`` +12
+     - 0.708
+     - 0.992, 0.990, 0.996, 0.988, 0.982
+
+Every setting that brings the large-footprint figure above the bimodal hint
+costs the copy-40 branch one or two wrong predictions per seed on average,
+which is enough to put two of the five seeds below the limit. Earlier
+revisions moved the copy-40 figures by a similar amount with each change of
+fetch timing.
 
 The perceptron model reports, for the copy branch of ``top_copy40``, how
 often its entry in each table was last written by another branch. At seed 1
 it finds no such entry in tables 1 to 15 and shares its table-0 entry with
-one other branch in 0.2% of its executions after warm-up, so other
-branches writing its entries do not explain its remaining wrong
-predictions.
+one other branch in 1.2% of its executions after warm-up, so other branches
+writing its entries do not explain its remaining wrong predictions.
 
 Mispredict redirects (every cause of a mispredict redirect that the back-end
 model sends) per 1,000 conditional branches at seed 1. The first column is
-the earlier row index (an address nibble of ``start[8:5]`` and a history
-nibble) with ``THETA`` at 16, on the revision before the S3 override was
-taken off the fetch offer. The second is the index above with ``THETA`` at
-12, on the revision that contains that change and precedes the registered
-micro-op cache line write. The branch count is that of
-Spike's committed trace of the test's program (B-type and compressed
-conditional branches). The other top-level tests were not run for this
-table.
+the revision before the hint input, and the second is this revision. The
+branch count is that of Spike's committed trace of the test's program
+(B-type and compressed conditional branches). The other top-level tests were
+not run for this table.
 
 .. list-table::
    :header-rows: 1
 
    * - Test (``make test-...``)
      - Branches
-     - Earlier index
-     - This index
+     - Sign only
+     - Hint input
    * - ``top_smoke``
      - 120
-     - 408.3
-     - 400.0
+     - 391.7
+     - 375.0
    * - ``top_calls``
      - 265
      - 249.1
@@ -412,128 +467,122 @@ table.
    * - ``top_illegal``
      - 92
      - 587.0
-     - 576.1
+     - 619.6
    * - ``top_branches``
      - 3,120
-     - 275.0
      - 285.3
+     - 275.6
    * - ``top_interrupts``
      - 3,120
-     - 253.8
-     - 258.3
+     - 266.0
+     - 270.8
    * - ``top_perf``
      - 1,600
-     - 161.2
-     - 162.5
+     - 163.8
+     - 150.0
    * - ``top_regs``
      - 3,000
-     - 383.0
-     - 373.7
+     - 380.7
+     - 401.3
    * - ``top_noncanon``
      - 42
-     - 1690.5
+     - 1714.3
      - 1690.5
    * - ``top_vm_perm``
      - 47
-     - 957.4
-     - 957.4
+     - 893.6
+     - 766.0
    * - ``top_vm_switch``
-     - 875
-     - 225.1
-     - 194.3
+     - 1,310
+     - 148.1
+     - 171.8
    * - ``top_copy40``
      - 63,000
-     - 477.3
-     - 479.4
+     - 481.1
+     - 479.1
    * - ``top_copy40_fixed``
      - 63,000
      - 12.9
-     - 13.0
+     - 12.7
    * - ``top_large``
      - 65,568
-     - 342.7
-     - 340.1
+     - 337.9
+     - 315.8
    * - ``top_large_bim``
      - 65,568
      - 317.6
      - 317.6
    * - ``top_perc_theta``
      - 3,120
-     - 267.0
-     - 274.4
+     - 277.9
+     - 273.7
    * - ``top_perc_toggle``
      - 63,000
-     - 485.6
-     - 483.6
+     - 484.2
+     - 484.6
    * - ``top_perc_flush``
      - 3,120
-     - 487.2
-     - 519.2
+     - 515.1
+     - 504.5
    * - ``top_pred_off``
      - 200
-     - 3035.0
-     - 3035.0
+     - 3030.0
+     - 3030.0
    * - ``top_far_targets``
      - 4,080
-     - 14.0
-     - 13.7
+     - 14.2
+     - 15.0
    * - ``top_ind_pattern``
      - 3,000
      - 12.0
      - 12.0
    * - ``top_uc_collide``
      - 3,120
-     - 274.7
-     - 282.4
+     - 284.6
+     - 276.0
    * - ``top_random``
      - 6,196
-     - 301.8
-     - 319.7
+     - 293.4
+     - 319.4
    * - ``top_random_s4``
      - 4,280
-     - 189.3
-     - 179.4
+     - 184.6
+     - 177.8
 
-Two tests rose by more than 5%. ``top_random`` (301.8 to 319.7) rose with
-the lower ``THETA``: with the index above and ``THETA`` at 16 it measured
-297.8 on the same revision. ``top_perc_flush`` (487.2 to 519.2) clears the
-tables every 1,500 to 3,000 cycles. It was not run with ``THETA`` at 16 on
-the new revision, so how its rise divides between the index, ``THETA`` and
-the S3 override change is not known.
-
-Before the bias column, the loop branch of the miss loop of ``top_perf``
-shared its table-0 weight with the random branch 10 bytes before it. The
-loop branch is the first branch of the block that starts after the taken
-random branch, and in the same window. Its sum stayed near zero, and the
-perceptron overrode in S3 the direction of the first block after a
-back-end redirect into the loop, which took the first micro-op to 8 cycles
-on a micro-op cache hit and 10 on an I-cache hit. With the bias column the
-two branches have their own table-0 weights and ``top_perf`` measures 4 and
-6 cycles.
+Five tests rose by more than 5%. ``top_vm_switch`` (148.1 to 171.8),
+``top_random`` (293.4 to 319.4) and ``top_regs`` (380.7 to 401.3) rose by
+the most. With ``PERC_EN`` clear (the test's run with ``+apb_ctrl=7b``
+added, as ``top_large_bim`` does) the hint alone gives 248.9, 311.3 and
+397.3 on these programs, so on ``top_random`` and ``top_regs`` the result is worse
+than either predictor alone. How the rise divides between the hint input,
+the reset weight and the margin was not measured. ``top_illegal`` (54 to 57
+mispredicts) and ``top_far_targets`` (58 to 61) rose by 3 mispredicts each.
 
 Known limits
 ------------
 
-On the large-footprint program the perceptron predicts the predictable
-branches worse than the bimodal hint alone. Three causes are seen in the
-counts of ``make test-top_large`` and ``make test-top_large_bim``:
+The copy-40 branch misses the specification's limit of 0.99 at seeds 2 and 3
+(see Results). The settings measured trade it against the large-footprint
+figure, and none met both at every seed.
 
-* About 8,400 of the 22,300 conditional mispredicts are of branches that the
+On the large-footprint program the perceptron predicts the predictable
+branches 0.012 better than the bimodal hint alone. Three causes limit it, as
+the counts of ``make test-top_large`` and ``make test-top_large_bim`` show:
+
+* About 8,200 of the 20,700 conditional mispredicts are of branches that the
   L1 BTB did not hold at prediction (source ``NONE``), with the perceptron
   on or off. Such a branch also leaves no bit in the global history, which
   shifts the patterns that the younger branches see.
 * Each table takes 2,048 branches with up to 16 patterns each into the
   1,024 weights of a bank, so most entries are shared, and the tables that
   do not hold a branch's correlated bit add noise to its sum.
-* The bimodal counter is kept per block start, and a block start tells
-  whether the branch before it was taken, so the hint already follows the
-  newest branch of the history.
+* Each branch runs 32 times, so a history pattern of a branch is trained
+  only a few times before the measurement starts.
 
 Taking the start parcel into the table-0 row, which gives every block start
 its own bias as the bimodal hint has, moved the figure by less than 0.002
-and cost the copy-40 branch its limit at two seeds, so it is not used.
-``THETA`` at 16 and at 24 gave 0.687 on the revision before the S3 override
-change.
+and cost the copy-40 branch its limit at two seeds on an earlier revision,
+so it is not used.
 
 Assertions
 ----------

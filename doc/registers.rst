@@ -212,7 +212,8 @@ prediction stages:
        L0 listed at the same offset keeps the L0 direction and ``L0``
    * - Perceptron sums at S3
      - ``PERC`` for every branch of the final list, whether the perceptron
-       overrides or agrees, when the block was checked at S2, the
+       overrides, agrees or leaves the hint in place within its margin, when
+       the block was checked at S2, the
        perceptron looked it up and ``PERC_EN`` is set at S3
    * - Predecode override
      - Unchanged for the branches kept
