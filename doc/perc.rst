@@ -197,7 +197,9 @@ training steps than it has been right. This covers branches whose weights
 have been trained only a few times, where the sum does worse than the
 bimodal counter. The two margin compares are separate
 adders of the three operands and the margin, so the direction waits for one
-adder as the sign does. ``knp_bpu`` uses the directions only for slots that
+adder as the sign does. ``make synth SYN_TOP=knp_perc`` has not been run
+with the hint select and the margin adders, so their S3 timing is not
+measured. ``knp_bpu`` uses the directions only for slots that
 hold a conditional branch that the block reaches, and only when
 ``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal hint stands and
 the perceptron is still read and trained.
