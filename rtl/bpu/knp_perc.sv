@@ -86,6 +86,8 @@ module knp_perc
   logic           [    PERC_BANKS-1:0] s3_above;
   logic           [    PERC_BANKS-1:0] s3_below;
   logic           [    PERC_BANKS-1:0] s3_trust;
+  logic           [    PERC_BANKS-1:0] s3_outside;
+  logic           [    PERC_BANKS-1:0] s3_sign;
 
   // queue input
   logic           [    PERC_BANKS-1:0] in_update;
@@ -409,5 +411,19 @@ module knp_perc
 
   a_s3_was_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_valid |-> $past(s1_lookup_r, 2));
+
+  // outside the margin the direction is the sign of the sum
+  always_comb begin
+    for (int b = 0; b < PERC_BANKS; b++) begin
+      s3_outside[b] =
+          $signed(MARGIN_SUM_W'($signed(o_s3_sum[b]))) > $signed(MARGIN_SUM_W'(PERC_MARGIN)) ||
+          $signed(MARGIN_SUM_W'($signed(o_s3_sum[b]))) < -$signed(MARGIN_SUM_W'(PERC_MARGIN));
+      s3_sign[b] = o_s3_sum[b][SUM_W-1];
+    end
+  end
+
+  a_dir_outside_margin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s3_valid |-> (((o_s3_dir ^ ~s3_sign) & s3_outside) == '0));
 
 endmodule
