@@ -593,5 +593,6 @@ The module asserts that a lookup is never made during a sweep or a forced
 access, that a training access and a lookup never meet in one cycle, that a
 forced access is granted, that the wait never passes its bound, that the read
 data of a training read returns in the next cycle, that the queue input is
-held while it is not ready, and that only a request that updates a slot is
-refused.
+held while it is not ready, that only a request that updates a slot is
+refused, and that the direction of a slot whose sum lies outside the margin
+is the sign of the sum, which checks the margin adders against the sum.
