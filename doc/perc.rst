@@ -19,8 +19,8 @@ Artificial Neural Network on a Chip* (section 3.1, Neural Network Theory and
 Multilayer Perceptron) reduced to one layer with inputs of +1 or -1. Tables 1
 to 15 have the input +1. The input of table 0 is the bimodal hint of the
 slot, +1 for taken and -1 for not taken, so its weight learns how far the
-branch follows the hint. The activation is the sign. The weights are fixed-point integers that saturate instead of wrapping
-(section 5.1.2, Fixed-Point Format), and they are updated on-line after every
+branch follows the hint. The activation is the sign. The weights are
+fixed-point integers that saturate instead of wrapping (section 5.1.2, Fixed-Point Format), and they are updated on-line after every
 pattern, as in the per-pattern learning of *An Efficient and Scalable
 Architecture for Neural Networks with Backpropagation Learning* (section 2,
 The Backpropagation Algorithm), with a learning step of one.
@@ -167,8 +167,8 @@ Prediction
      - Whole rows registered, indexes written to the FTQ with the block
    * - S2
      - Per bank and column, the sums of tables 1 to 7 and of tables 8 to 15
-       (9 bits). The row of table 0 is registered with each weight negated and
-       compared with ``HINT_TRUST``. The columns of each slot are formed from
+       (9 bits). The row of table 0 is registered together with the negated
+       weights and their compares with ``HINT_TRUST``. The columns of each slot are formed from
        the slot offsets of the L1 entry (``i_s2_ofs``) and registered with the
        slot hints (``i_s2_hint``)
    * - S3
@@ -180,7 +180,7 @@ Here ``w0`` is the table-0 weight and ``h`` is +1 when the slot's hint (bit
 1 of ``slot_ctr`` in the L1 meta) is taken and -1 otherwise. The sums of all
 four columns are formed in S2 so that the L1 offsets, which arrive late in
 S2, only set registered selects, and S3 adds 4-to-1 multiplexers and the
-third operand in front of the last adder. The sum lies in [-511, +497] and
+third operand in front of the last adder. The sum lies in [-512, +497] and
 needs no saturation.
 
 The direction of slot *s* is taken when
@@ -193,15 +193,15 @@ and not taken otherwise, with ``MARGIN`` = 8 and ``HINT_TRUST`` = +8
 (``PERC_MARGIN`` and ``HINT_TRUST`` in ``knp_perc_pkg``). ``HINT_TRUST`` is
 the reset value of the table-0 weights (see Sweep), so a sum near zero leaves
 the branch to its hint until the hint has been wrong in more of the branch's
-training steps than it has been right. This covers branches whose weights
-have been trained only a few times, where the sum does worse than the
-bimodal counter. The two margin compares are separate
-adders of the three operands and the margin, so the direction waits for one
-adder as the sign does. ``make synth SYN_TOP=knp_perc`` has not been run
-with the hint select and the margin adders, so their S3 timing is not
-measured. ``knp_bpu`` uses the directions only for slots that
-hold a conditional branch that the block reaches, and only when
-``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal hint stands and
+training steps than it has been right (saturation and shared entries aside).
+It is meant for branches whose weights have been trained only a few times,
+such as those of the large-footprint program (see Results). The two margin
+compares are separate adders of the three operands and the margin, so the
+direction waits for one adder as the sign does.
+``make synth SYN_TOP=knp_perc`` has not been run with the hint select and
+the margin adders, so their S3 timing is not measured. ``knp_bpu`` uses the directions
+only for slots that hold a conditional branch that the block reaches, and
+only when ``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal hint stands and
 the perceptron is still read and trained.
 
 Training
@@ -237,8 +237,8 @@ replaced by ``w + t * x``, where the input ``x`` is ``h`` for table 0 and +1
 for the others. A step that would change the sign bit in the direction of
 ``t * x`` keeps ``w`` instead, so weights stay in [-32, +31]. The hint ``h``
 of a request (``hint[s]``) is bit 1 of the slot's ``slot_ctr`` in the L1
-meta that the FTQ kept for the block, so it is the hint that the sum used. Requests are processed one at a
-time in queue order, and the write of one request comes before the read of
+meta that the FTQ kept for the block, so it is the hint that the sum used.
+Requests are processed one at a time in queue order, and the write of one request comes before the read of
 the next.
 
 Training reads and writes use cycles in which S0 does not read the tables.
@@ -258,8 +258,7 @@ Reset and ``i_flush`` (the APB predictor flush) start a sweep of 1,024
 cycles that writes every row, in step with the BTB sweep. Tables 1 to 15 are
 written with zero weights and table 0 with ``HINT_WEIGHT_RESET`` (+8) in
 every weight, so that a branch starts out trusting its hint, as the bimodal
-predictor alone would. During it
-``o_ready`` is low, no lookup is made (blocks predicted then carry
+predictor alone would. During the sweep ``o_ready`` is low, no lookup is made (blocks predicted then carry
 ``meta.valid`` = 0 and are neither overridden nor trained), requests still
 enter the queue and wait, and a read-modify-write that was under way starts
 again from its read after the sweep.
