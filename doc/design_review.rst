@@ -274,11 +274,11 @@ redirects through the same kind of cases. Its findings are listed below.
        the fold of ``start[47:13]``) and a history byte that spreads the
        table's segment and path bits over all 8 bits. The column is the
        branch's 16-byte step, chosen in S2
-     - ``top_copy40`` (0.986 to 0.994 at seeds 1 to 5, below the limit at
-       seeds 2 and 3, a known issue) and ``top_copy40_fixed`` (1.000).
+     - ``top_copy40`` (0.986 to 0.996 at seeds 1 to 5, below the limit at
+       seed 5, a known issue) and ``top_copy40_fixed`` (1.000).
        ``top_large`` and ``top_large_bim`` (predictable branches of a
-       2,048-branch program in 70 KiB, 0.715 with the perceptron against
-       0.703 with the bimodal hint).
+       2,048-branch program in 70 KiB, 0.7034 with the perceptron against
+       0.7032 with the bimodal hint, a known issue).
        Every lookup index is checked against the perceptron model in each
        top-level test
    * - DR-18

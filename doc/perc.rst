@@ -369,7 +369,7 @@ Results
      - Target
    * - Copy-40 branch with 39 random branches between, correct predictions
        after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.990, 0.986, 0.986, 0.994, 0.994
+     - 0.996, 0.996, 0.990, 0.990, 0.986
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -378,15 +378,15 @@ Results
      - ``make test-top_copy40_fixed``
    * - Large-footprint program, predictable branches, correct predictions
        after 16 executions of each branch, perceptron on
-     - 0.715
+     - 0.7034
      - above the bimodal hint
      - ``make test-top_large``
    * - The same with ``PERC_EN`` clear (bimodal hint)
-     - 0.703
+     - 0.7032
      - none
      - ``make test-top_large_bim``
    * - Large-footprint program, other branches, perceptron on and off
-     - 0.676 and 0.701
+     - 0.677 and 0.701
      - none
      - ``make test-top_large``, ``make test-top_large_bim``
 
@@ -394,15 +394,22 @@ The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
 large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
 the reset value of ``THETA`` (12), ``MARGIN`` at 8, ``HINT_TRUST`` at +8
 and ``HINT_WEIGHT_RESET`` at +8. The copy-40 branch misses the limit at
-seeds 2 and 3 with 7 wrong predictions of 500, where the limit allows 5, and
-seed 1 meets it with 5.
+seed 5 with 7 wrong predictions of 500, where the limit allows 5, and seeds 3
+and 4 meet it with 5. The perceptron leaves 7,345 of the 24,768 counted
+executions of predictable branches wrong and the bimodal hint 7,351, so it
+is ahead by 6 predictions.
 
-The revision before the hint input, on which the sign of the sum alone
-decided and table 0 was a plain bias reset to zero, measured 0.992, 0.992,
-0.990, 0.994 and 0.992 for the copy-40 branch and 0.681 for the predictable
-branches of the large-footprint program. The following settings were
-measured on the same revision as the table, with the copy-40 branch at seed
-1 unless more seeds are given:
+On the same revision without the hint input, where the sign of the sum alone
+decided and table 0 was a plain bias reset to zero, the copy-40 branch
+measured 0.988, 0.986, 0.994, 0.996 and 0.990 and the predictable branches
+of the large-footprint program 0.685. Before the trim of a started block
+whose end moves earlier, the hint input measured 0.990, 0.986, 0.986, 0.994
+and 0.994 for the copy-40 branch and 0.715 for the large-footprint program,
+and the sign alone 0.992, 0.992, 0.990, 0.994, 0.992 and 0.681. The trim
+changes when blocks are fetched, which moves a few trainings of both
+programs against their predictions. The following settings were measured on that
+earlier revision, with the copy-40 branch at seed 1 unless more seeds are
+given:
 
 .. list-table::
    :header-rows: 1
@@ -427,11 +434,11 @@ measured on the same revision as the table, with the copy-40 branch at seed
      - 0.708
      - 0.992, 0.990, 0.996, 0.988, 0.982
 
-Every setting that brings the large-footprint figure above the bimodal hint
-costs the copy-40 branch one or two wrong predictions per seed on average,
-which is enough to put two of the five seeds below the limit. Earlier
-revisions moved the copy-40 figures by a similar amount with each change of
-fetch timing.
+On that revision every setting that brought the large-footprint figure
+above the bimodal hint cost the copy-40 branch one or two wrong predictions
+per seed on average, which is enough to put one or two of the five seeds
+below the limit. Changes of fetch timing move the copy-40 figures by a
+similar amount.
 
 The perceptron model reports, for the copy branch of ``top_copy40``, how
 often its entry in each table was last written by another branch. At seed 1
@@ -441,7 +448,7 @@ writing its entries do not explain its remaining wrong predictions.
 
 Mispredict redirects (every cause of a mispredict redirect that the back-end
 model sends) per 1,000 conditional branches at seed 1. The first column is
-the revision before the hint input, and the second is this revision. The
+this revision without the hint input, and the second is this revision. The
 branch count is that of Spike's committed trace of the test's program
 (B-type and compressed conditional branches). The other top-level tests were
 not run for this table.
@@ -456,7 +463,7 @@ not run for this table.
    * - ``top_smoke``
      - 120
      - 391.7
-     - 375.0
+     - 383.3
    * - ``top_calls``
      - 265
      - 249.1
@@ -467,24 +474,24 @@ not run for this table.
      - 250.0
    * - ``top_illegal``
      - 92
-     - 587.0
-     - 619.6
+     - 597.8
+     - 630.4
    * - ``top_branches``
      - 3,120
      - 285.3
-     - 275.6
+     - 275.3
    * - ``top_interrupts``
      - 3,120
-     - 266.0
-     - 270.8
+     - 261.5
+     - 262.2
    * - ``top_perf``
      - 1,600
-     - 163.8
-     - 150.0
+     - 156.2
+     - 151.2
    * - ``top_regs``
      - 3,000
-     - 380.7
-     - 401.3
+     - 382.7
+     - 391.7
    * - ``top_noncanon``
      - 42
      - 1714.3
@@ -495,36 +502,36 @@ not run for this table.
      - 766.0
    * - ``top_vm_switch``
      - 1,310
-     - 148.1
-     - 171.8
+     - 151.1
+     - 171.0
    * - ``top_copy40``
      - 63,000
-     - 481.1
-     - 479.1
+     - 478.4
+     - 480.9
    * - ``top_copy40_fixed``
      - 63,000
-     - 12.9
+     - 12.6
      - 12.7
    * - ``top_large``
      - 65,568
-     - 337.9
-     - 315.8
+     - 338.4
+     - 319.7
    * - ``top_large_bim``
      - 65,568
      - 317.6
      - 317.6
    * - ``top_perc_theta``
      - 3,120
-     - 277.9
-     - 273.7
+     - 281.7
+     - 272.4
    * - ``top_perc_toggle``
      - 63,000
-     - 484.2
-     - 484.6
+     - 484.5
+     - 486.2
    * - ``top_perc_flush``
      - 3,120
-     - 515.1
-     - 504.5
+     - 499.0
+     - 499.4
    * - ``top_pred_off``
      - 200
      - 3030.0
@@ -540,39 +547,40 @@ not run for this table.
    * - ``top_uc_collide``
      - 3,120
      - 284.6
-     - 276.0
+     - 276.3
    * - ``top_random``
      - 6,196
-     - 293.4
-     - 319.4
+     - 310.4
+     - 302.5
    * - ``top_random_s4``
      - 4,280
-     - 184.6
-     - 177.8
+     - 183.4
+     - 173.6
 
-Five tests rose by more than 5%. ``top_vm_switch`` (148.1 to 171.8),
-``top_random`` (293.4 to 319.4) and ``top_regs`` (380.7 to 401.3) rose by
-the most. With ``PERC_EN`` clear (the test's run with ``+apb_ctrl=7b``
-added, as ``top_large_bim`` does) the hint alone gives 248.9, 311.3 and
-397.3 on these programs, so on ``top_random`` and ``top_regs`` the result is worse
-than either predictor alone. How the rise divides between the hint input,
-the reset weight and the margin was not measured. ``top_illegal`` (54 to 57
+Three tests rose by more than 5%. ``top_vm_switch`` rose from 151.1 to
+171.0, and with ``PERC_EN`` clear (the test's run with ``+apb_ctrl=7b``
+added, as ``top_large_bim`` does) the hint alone gave 248.9 on the revision
+before the trim. How the rise divides between the hint input, the reset
+weight and the margin was not measured. ``top_illegal`` (55 to 58
 mispredicts) and ``top_far_targets`` (58 to 61) rose by 3 mispredicts each.
+Before the trim, ``top_random`` (293.4 to 319.4) and ``top_regs`` (380.7 to
+401.3) had also risen, and on this revision they do not.
 
 Known limits
 ------------
 
-The copy-40 branch misses the specification's limit of 0.99 at seeds 2 and 3
-(see Results). The settings measured trade it against the large-footprint
-figure, and none met both at every seed.
+The copy-40 branch misses the specification's limit of 0.99 at seed 5 (see
+Results). The settings measured trade it against the large-footprint figure,
+and none met both at every seed.
 
-On the large-footprint program the perceptron predicts the predictable
-branches 0.012 better than the bimodal hint alone. Three causes limit it, as
-the counts of ``make test-top_large`` and ``make test-top_large_bim`` show:
+On the large-footprint program the perceptron is ahead of the bimodal hint
+alone by 6 of 24,768 predictions, a lead that a change of fetch timing can
+undo. Three causes limit it, as the counts of ``make test-top_large`` and
+``make test-top_large_bim`` show:
 
-* About 8,200 of the 20,700 conditional mispredicts are of branches that the
-  L1 BTB did not hold at prediction (source ``NONE``), with the perceptron
-  on or off. Such a branch also leaves no bit in the global history, which
+* About 8,500 (perceptron on) and 8,100 (off) of about 21,000 conditional
+  mispredicts are of branches that the L1 BTB did not hold at prediction
+  (source ``NONE``). Such a branch also leaves no bit in the global history, which
   shifts the patterns that the younger branches see.
 * Each table takes 2,048 branches with up to 16 patterns each into the
   1,024 weights of a bank, so most entries are shared, and the tables that

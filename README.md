@@ -88,10 +88,10 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, first block trimmed at S3 (end moved earlier), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 0.986, 0.986, 0.994, 0.994 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.996, 0.996, 0.990, 0.990, 0.986 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
-| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.715 | above the bimodal hint | `make test-top_large` |
-| The same with the bimodal hint alone (`PERC_EN` clear) | 0.703 | | `make test-top_large_bim` |
+| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.7034 | above the bimodal hint | `make test-top_large` |
+| The same with the bimodal hint alone (`PERC_EN` clear) | 0.7032 | | `make test-top_large_bim` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Return mispredicts after warm-up, calls and returns between code 4 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
@@ -211,7 +211,8 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window. A back end whose commit stalls for another reason, such as a load missing for 200 cycles, lets prediction fill all 32 entries, and a mispredict in the youngest block then waits for a commit before its target gets an entry. Training that drops and counts what its queue cannot take, with fetch leaving the last entry to a redirect's target, was built and measured 4 and 6 cycles in that case, but it moved perceptron state so that `top_perf` and `top_uc_redirect` met the S3 override of a block whose end moves earlier and missed their limits, so it is not in this revision |
-| Copy-40 accuracy below the limit at seeds 2 and 3 | `top_copy40` measures 0.990, 0.986, 0.986, 0.994 and 0.994 at seeds 1 to 5, so seeds 2 and 3 miss the limit of 0.99 with 7 wrong predictions of 500 and seed 1 meets it with 5. The best figures, 0.992, 0.992, 0.990, 0.994 and 0.992, were measured on the revision before the bimodal hint entered the perceptron, which left the large-footprint program below the bimodal hint. Every setting of the hint input that was measured trades one figure against the other (`doc/perc.rst` gives them). `make check` runs seed 1 |
+| Copy-40 accuracy below the limit at seed 5 | `top_copy40` measures 0.996, 0.996, 0.990, 0.990 and 0.986 at seeds 1 to 5, so seed 5 misses the limit of 0.99 with 7 wrong predictions of 500 after warm-up, where it allows 5. The same revision without the hint input measures 0.988, 0.986, 0.994, 0.996 and 0.990. Every setting of the hint input that was measured before the trim of started blocks traded the copy-40 figures against the large-footprint program (`doc/perc.rst` gives them), and each change of fetch timing moves them by a few predictions. `make check` runs seed 1 |
+| Perceptron barely above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 7,345 of 24,768 predictable executions after warm-up wrong (0.7034) and the bimodal hint alone 7,351 (0.7032, `top_large_bim`), a lead of 6 predictions that a change of fetch timing can undo. Before the trim of started blocks the same design measured 0.715. About 8,500 of the 21,000 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
@@ -224,7 +225,7 @@ checks are listed in `dv/known_failures`.
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.2% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
 | Conditional mispredicts up on six programs | With the start-window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3), `top_vm_perm`, `top_illegal`, `top_noncanon`, `top_alu_fp` and `top_alu_fp_nouc`. The byte row hash kept `top_vm_perm`, `top_noncanon` and `top_alu_fp` level and lowered `top_vm_switch` and `top_illegal` (`top_alu_fp_nouc` was not run). Two branches less than 16 bytes apart that both start blocks in the same window still share their weights in tables 1 to 15 |
-| Conditional mispredicts up on five programs with the hint input | Against the revision before the bimodal hint entered the perceptron, mispredicts per 1,000 conditional branches rose on `top_vm_switch` (148.1 to 171.8), `top_random` (293.4 to 319.4), `top_regs` (380.7 to 401.3), `top_illegal` (587.0 to 619.6, 3 mispredicts) and `top_far_targets` (14.2 to 15.0, 3 mispredicts). On `top_random` and `top_regs` the result is also worse than the bimodal hint alone (311.3 and 397.3). How the rise divides between the hint input, the reset weight of table 0 and the margin was not measured |
+| Conditional mispredicts up on three programs with the hint input | Against the same revision without the hint input, mispredicts per 1,000 conditional branches rose on `top_vm_switch` (151.1 to 171.0), `top_illegal` (597.8 to 630.4, 3 mispredicts) and `top_far_targets` (14.2 to 15.0, 3 mispredicts). How the rise divides between the hint input, the reset weight of table 0 and the margin was not measured |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
@@ -239,7 +240,7 @@ checks are listed in `dv/known_failures`.
 | Trim proofs keep the end | `make formal-ftquq` and `make formal-delivery` model every trim as one that keeps the block's end, because their micro-ops carry no branch, and refusals only from the queue. Trims that hide lanes and refusals from the aligner and the micro-op cache are checked in simulation only |
 | Micro-op cache refusal can come late | A decision that C2 holds in the trim cycle is checked when it reaches C3, so its refusal reaches the FTQ later than the cycle after the trim cycle. The FTQ waits for it until the next restart. Fetch is held while C2 holds the block, so no younger block can be trimmed meanwhile. This was found by reading the design and is not covered by a proof |
 | Trim timing not measured | The trim compares start at registers (the trim register, the queue's copy of its last write, the C3 registers, the aligner's group register and held block), and a refusal reaches the S0 mux below the FTQ restart, but `make synth` has not been run on this revision |
-| `top_s3_squash` fails at seed 1 | With the hint input, an S3 override squashes a block that S1 wrote in the override cycle, the only block that needed its line, and five cycles later a burst for that line leaves on the AR channel, although the monitor saw neither fetch nor the prefetcher take the block. Where the request comes from was not found. Seeds 2 to 5 pass, and all five seeds pass on the revision before the hint input. The test is not listed in `dv/known_failures`, so `make check` fails on it |
+| Burst for a line that only squashed blocks needed | Before the merge of the trim of started blocks, `top_s3_squash` with the hint input failed at seed 1: an S3 override squashed a block that S1 wrote in the override cycle, the only block that needed its line, and five cycles later a burst for that line left on the AR channel, although the monitor saw neither fetch nor the prefetcher take the block. Where the request came from was not found. On this revision the test passes at seeds 1 to 5 |
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
