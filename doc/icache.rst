@@ -502,27 +502,27 @@ the pass with prefetch must not be slower.
      - Prefetch on
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
-     - 2.785
-     - 3.034
+     - 2.778
+     - 3.028
    * - Demand misses, same run
-     - 2,636
-     - 2,572
+     - 2,639
+     - 2,616
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 1,054 and 1,052
+     - 985 and 985
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
-     - 4.287
-     - 4.296
+     - 4.266
+     - 4.335
    * - Demand misses, same run
-     - 2,270
-     - 2,297
+     - 2,272
+     - 2,314
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 0 and 0
+     - 5 and 0
 
 Both passes meet the limit at seed 1, but on the default back end no
-prefetch burst is issued, so ``top_stream_pf_fast`` fails its check that
+prefetch is used, so ``top_stream_pf_fast`` fails its check that
 prefetches are issued and used (a known failure). The revision before the
 L1 BTB forced its training accesses issued and used 9. On the default back end the gap is
 within the spread across seeds, and the revision before the micro-op cache
