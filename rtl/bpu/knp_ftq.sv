@@ -150,7 +150,6 @@ module knp_ftq
   logic           [ FTQ_DEPTH-1:0] bad_r;
   knp_pred_t                       pred_r          [FTQ_DEPTH];
   knp_dir_src_e   [           1:0] src_r           [FTQ_DEPTH];
-  logic           [   GHIST_W-1:0] ghist_r         [FTQ_DEPTH];
   logic           [   PHIST_W-1:0] phist_r         [FTQ_DEPTH];
   logic           [ FTQ_DEPTH-1:0] perc_valid_r;
   knp_ras_ckpt_t                   ras_ckpt_r      [FTQ_DEPTH];
@@ -176,6 +175,9 @@ module knp_ftq
   knp_ftq_ptr_t                    redirect_ptr;
   idx_t                            redirect_idx;
   knp_pred_t                       redirect_old;
+  logic                            pred_wr;
+  idx_t                            pred_wr_idx;
+  knp_pred_t                       pred_wr_data;
   knp_pred_t                       redirect_pred;
   logic           [           1:0] redirect_kept;
   knp_dir_src_e   [           1:0] redirect_src;
@@ -189,6 +191,8 @@ module knp_ftq
   logic                            restart_any;
   knp_ftq_ptr_t                    restart_ptr;
   idx_t                            restart_idx;
+  idx_t                            restore_idx;
+  logic           [   GHIST_W-1:0] restore_ghist;
   logic                            s3_cut;
   logic                            s3_started;
   logic                            s3_refetch;
@@ -345,17 +349,44 @@ module knp_ftq
   assign o_restart_target = i_redirect.target;
   assign o_restart_start = start_r[redirect_idx];
   assign o_restart_pred = redirect_pred;
-  assign o_restart_ghist = ghist_r[redirect_idx];
-  assign o_restart_phist = phist_r[redirect_idx];
-  assign o_restart_ras_ckpt = ras_ckpt_r[redirect_idx];
 
-  // The predecode override has read ports of its own at its pointer, which comes from a register.
-  // The back-end redirect then reaches s0 only through its target, its valid and the selects.
+  // The predecode override reads the start at its own port, at a pointer that comes from a
+  // register, which keeps the back-end redirect off its path to the next pc.
   assign o_pd_restart_start = start_r[pd_idx];
   assign o_pd_restart_pred = i_pd_redirect.pred;
-  assign o_pd_restart_ghist = ghist_r[pd_idx];
-  assign o_pd_restart_phist = phist_r[pd_idx];
-  assign o_pd_restart_ras = ras_ckpt_r[pd_idx];
+
+  // The histories and the ras checkpoint have one read port for both restarts, which are never
+  // taken together. The bpu reaches its perceptron and ras through them with time to spare.
+  assign restore_idx = i_redirect_valid ? redirect_idx : pd_idx;
+  assign o_restart_ghist = restore_ghist;
+  assign o_restart_phist = phist_r[restore_idx];
+  assign o_restart_ras_ckpt = ras_ckpt_r[restore_idx];
+  assign o_pd_restart_ghist = restore_ghist;
+  assign o_pd_restart_phist = o_restart_phist;
+  assign o_pd_restart_ras = o_restart_ras_ckpt;
+
+  // global history checkpoints
+  knp_ftq_ghist #(
+      .FTQ_DEPTH(FTQ_DEPTH)
+  ) u_ghist (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_wr_valid(wr_take),
+      .i_wr_idx(wr_idx),
+      .i_wr_ghist(i_wr_ghist),
+      .i_wr_count(branch_count(i_wr_pred.br_valid)),
+      .i_s2_override(i_s2_override),
+      .i_s2_count(branch_count(i_s2_pred.br_valid)),
+      .i_s3_cut(s3_cut),
+      .i_s3_idx(s3_idx),
+      .i_s3_count(branch_count(i_s3_pred.br_valid)),
+      .i_restart_valid(restart_any),
+      .i_restart_idx(restore_idx),
+      .i_restart_count(branch_count(
+          i_redirect_valid ? redirect_pred.br_valid : i_pd_redirect.pred.br_valid
+      )),
+      .o_restart_ghist(restore_ghist)
+  );
 
   // The override squash (predecode or S3) reaches the fetch units one cycle late, from a register,
   // to keep the prediction compare out of their flush logic. Fetch is held off in the squash cycle
@@ -660,19 +691,35 @@ module knp_ftq
     end
   end
 
+  // A restart or an S3 cut shares the prediction's write port with the S1 write, which it drops.
+  // S2 writes the block before the S1 one and keeps a port of its own.
+  always_comb begin
+    pred_wr = restart_any || s3_cut || i_wr_valid;
+    if (i_redirect_valid) begin
+      pred_wr_idx  = redirect_idx;
+      pred_wr_data = redirect_pred;
+    end else if (pd_valid) begin
+      pred_wr_idx  = pd_idx;
+      pred_wr_data = i_pd_redirect.pred;
+    end else if (s3_cut) begin
+      pred_wr_idx  = s3_idx;
+      pred_wr_data = i_s3_pred;
+    end else begin
+      pred_wr_idx  = wr_idx;
+      pred_wr_data = i_wr_pred;
+    end
+  end
+
   // entry payload
   always_ff @(posedge i_clk) begin
     if (i_wr_valid) begin
       start_r[wr_idx] <= i_wr_start;
       bad_r[wr_idx] <= i_wr_bad;
-      pred_r[wr_idx] <= i_wr_pred;
-      ghist_r[wr_idx] <= i_wr_ghist;
       phist_r[wr_idx] <= i_wr_phist;
       src_r[wr_idx] <= {DIR_L0, DIR_L0};
       perc_valid_r[wr_idx] <= i_wr_perc_valid;
     end
     if (i_s3_valid && i_s3_perc) src_r[s3_idx] <= {DIR_PERC, DIR_PERC};
-    if (s3_cut) pred_r[s3_idx] <= i_s3_pred;
 
     // a predecode override before s3 leaves the block without sums
     if (pd_valid && !final_r[pd_idx]) perc_valid_r[pd_idx] <= 1'b0;
@@ -681,11 +728,13 @@ module knp_ftq
       pred_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_pred;
       src_r[i_s2_ptr[FTQ_IDX_W-1:0]]  <= i_s2_src;
     end
-    if (i_redirect_valid) begin
-      pred_r[redirect_idx] <= redirect_pred;
-      src_r[redirect_idx]  <= redirect_src;
-    end else if (pd_valid) pred_r[pd_idx] <= i_pd_redirect.pred;
+    if (pred_wr) pred_r[pred_wr_idx] <= pred_wr_data;
+    if (i_redirect_valid) src_r[redirect_idx] <= redirect_src;
   end
+
+  function automatic logic [1:0] branch_count(logic [1:0] br_valid);
+    return 2'(br_valid[0]) + 2'(br_valid[1]);
+  endfunction
 
   function automatic logic ptr_le(knp_ftq_ptr_t a, knp_ftq_ptr_t b);
     return !ptr_younger(a, b);
