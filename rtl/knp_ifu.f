@@ -18,7 +18,8 @@ rtl/bpu/knp_ras.sv
 rtl/bpu/knp_ind.sv
 rtl/bpu/knp_bpu.sv
 rtl/bpu/knp_ftq_meta.sv
-rtl/bpu/knp_ftq_ghist.sv
+rtl/bpu/knp_ftq_hist.sv
+rtl/bpu/knp_ftq_start.sv
 rtl/bpu/knp_ftq.sv
 rtl/icache/knp_icache_pkg.sv
 rtl/icache/knp_pmp.sv

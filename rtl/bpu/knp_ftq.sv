@@ -146,11 +146,8 @@ module knp_ftq
   end
 
   // entry storage
-  knp_vaddr_t                      start_r         [FTQ_DEPTH];
-  logic           [ FTQ_DEPTH-1:0] bad_r;
   knp_pred_t                       pred_r          [FTQ_DEPTH];
   knp_dir_src_e   [           1:0] src_r           [FTQ_DEPTH];
-  logic           [   PHIST_W-1:0] phist_r         [FTQ_DEPTH];
   logic           [ FTQ_DEPTH-1:0] perc_valid_r;
   knp_ras_ckpt_t                   ras_ckpt_r      [FTQ_DEPTH];
   logic           [ FTQ_DEPTH-1:0] ind_wrong_r;
@@ -193,6 +190,8 @@ module knp_ftq
   idx_t                            restart_idx;
   idx_t                            restore_idx;
   logic           [   GHIST_W-1:0] restore_ghist;
+  logic           [   PHIST_W-1:0] restore_phist;
+  knp_pred_t                       restore_pred;
   logic                            s3_cut;
   logic                            s3_started;
   logic                            s3_refetch;
@@ -227,6 +226,14 @@ module knp_ftq
   knp_pred_t                       check_pred;
 
   logic                            bypass;
+  knp_ftq_ptr_t                    pf_ptr_r;
+  knp_ftq_ptr_t                    pf_base;
+  logic                            pf_step;
+  knp_ftq_ptr_t                    pf_rd_ptr;
+  knp_vaddr_t                      fetch_start;
+  logic                            fetch_bad;
+  knp_vaddr_t                      pf_start;
+  logic                            pf_bad;
   logic                            fetch_fire;
   idx_t                            fetch_idx;
   idx_t                            wr_idx;
@@ -253,7 +260,8 @@ module knp_ftq
   assign redirect_idx = i_redirect.ftq_idx[FTQ_IDX_W-1:0];
   assign redirect_old = pred_r[redirect_idx];
 
-  // cut the entry at the named instruction
+  // Cut the entry at the named instruction. The target is the redirect's also when the cut block is
+  // not taken, where no unit reads it, so only the branch list of the entry is read.
   always_comb begin
     redirect_pred = redirect_old;
     redirect_src  = src_r[redirect_idx];
@@ -266,10 +274,10 @@ module knp_ftq
     end
     redirect_pred.br_valid = redirect_kept;
     redirect_pred.end_ofs  = i_redirect.ofs;
+    redirect_pred.target   = i_redirect.target[VA_W-1:0];
     if (i_redirect.keep) begin
       redirect_pred.taken = i_redirect.taken;
-      redirect_pred.cfi = i_redirect.cfi;
-      redirect_pred.target = i_redirect.target[VA_W-1:0];
+      redirect_pred.cfi   = i_redirect.cfi;
 
       // the instruction's own history bit, dropped when two older branches fill the list
       if (i_redirect.cfi == CFI_BRANCH && !redirect_kept[1]) begin
@@ -347,45 +355,84 @@ module knp_ftq
   assign o_restart_valid = restart_any;
   assign o_restart_redirect = i_redirect_valid;
   assign o_restart_target = i_redirect.target;
-  assign o_restart_start = start_r[redirect_idx];
   assign o_restart_pred = redirect_pred;
 
-  // The predecode override reads the start at its own port, at a pointer that comes from a
-  // register, which keeps the back-end redirect off its path to the next pc.
-  assign o_pd_restart_start = start_r[pd_idx];
   assign o_pd_restart_pred = i_pd_redirect.pred;
 
   // The histories and the ras checkpoint have one read port for both restarts, which are never
   // taken together. The bpu reaches its perceptron and ras through them with time to spare.
   assign restore_idx = i_redirect_valid ? redirect_idx : pd_idx;
   assign o_restart_ghist = restore_ghist;
-  assign o_restart_phist = phist_r[restore_idx];
+  assign restore_pred = i_redirect_valid ? redirect_pred : i_pd_redirect.pred;
+  assign o_restart_phist = restore_phist;
   assign o_restart_ras_ckpt = ras_ckpt_r[restore_idx];
   assign o_pd_restart_ghist = restore_ghist;
-  assign o_pd_restart_phist = o_restart_phist;
+  assign o_pd_restart_phist = restore_phist;
   assign o_pd_restart_ras = o_restart_ras_ckpt;
 
-  // global history checkpoints
-  knp_ftq_ghist #(
+  // block starts
+  knp_ftq_start #(
       .FTQ_DEPTH(FTQ_DEPTH)
+  ) u_start (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wr_valid      (i_wr_valid),
+      .i_wr_idx        (wr_idx),
+      .i_wr_start      (i_wr_start),
+      .i_wr_bad        (i_wr_bad),
+      .i_fetch_rd_idx  (fetch_ptr_nxt[FTQ_IDX_W-1:0]),
+      .o_fetch_start   (fetch_start),
+      .o_fetch_bad     (fetch_bad),
+      .i_pf_rd_idx     (pf_rd_ptr[FTQ_IDX_W-1:0]),
+      .o_pf_start      (pf_start),
+      .o_pf_bad        (pf_bad),
+      .i_redirect_idx  (redirect_idx),
+      .o_redirect_start(o_restart_start),
+      .i_pd_idx        (pd_idx),
+      .o_pd_start      (o_pd_restart_start)
+  );
+
+  // history checkpoints
+  knp_ftq_hist #(
+      .FTQ_DEPTH(FTQ_DEPTH),
+      .HIST_W   (GHIST_W)
   ) u_ghist (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_wr_valid(wr_take),
-      .i_wr_idx(wr_idx),
-      .i_wr_ghist(i_wr_ghist),
-      .i_wr_count(branch_count(i_wr_pred.br_valid)),
-      .i_s2_override(i_s2_override),
-      .i_s2_count(branch_count(i_s2_pred.br_valid)),
-      .i_s3_cut(s3_cut),
-      .i_s3_idx(s3_idx),
-      .i_s3_count(branch_count(i_s3_pred.br_valid)),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_valid     (wr_take),
+      .i_wr_idx       (wr_idx),
+      .i_wr_hist      (i_wr_ghist),
+      .i_wr_step      (ghist_step(i_wr_pred)),
+      .i_s2_override  (i_s2_override),
+      .i_s2_step      (ghist_step(i_s2_pred)),
+      .i_s3_cut       (s3_cut),
+      .i_s3_idx       (s3_idx),
+      .i_s3_step      (ghist_step(i_s3_pred)),
       .i_restart_valid(restart_any),
-      .i_restart_idx(restore_idx),
-      .i_restart_count(branch_count(
-          i_redirect_valid ? redirect_pred.br_valid : i_pd_redirect.pred.br_valid
-      )),
-      .o_restart_ghist(restore_ghist)
+      .i_restart_idx  (restore_idx),
+      .i_restart_step (ghist_step(restore_pred)),
+      .o_restart_hist (restore_ghist)
+  );
+
+  knp_ftq_hist #(
+      .FTQ_DEPTH(FTQ_DEPTH),
+      .HIST_W   (PHIST_W)
+  ) u_phist (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_valid     (wr_take),
+      .i_wr_idx       (wr_idx),
+      .i_wr_hist      (i_wr_phist),
+      .i_wr_step      (phist_step(i_wr_pred)),
+      .i_s2_override  (i_s2_override),
+      .i_s2_step      (phist_step(i_s2_pred)),
+      .i_s3_cut       (s3_cut),
+      .i_s3_idx       (s3_idx),
+      .i_s3_step      (phist_step(i_s3_pred)),
+      .i_restart_valid(restart_any),
+      .i_restart_idx  (restore_idx),
+      .i_restart_step (phist_step(restore_pred)),
+      .o_restart_hist (restore_phist)
   );
 
   // The override squash (predecode or S3) reaches the fetch units one cycle late, from a register,
@@ -436,8 +483,8 @@ module knp_ftq
       o_fetch.bad   = i_wr_bad;
     end else begin
       o_fetch.ptr   = fetch_ptr_r;
-      o_fetch.start = start_r[fetch_idx];
-      o_fetch.bad   = bad_r[fetch_idx];
+      o_fetch.start = fetch_start;
+      o_fetch.bad   = fetch_bad;
     end
   end
   assign fetch_fire = o_fetch_valid && i_fetch_ready;
@@ -550,7 +597,6 @@ module knp_ftq
       .i_wr_idx          (wr_idx),
       .i_wr_start        (i_wr_start),
       .i_wr_perc_idx     (i_wr_perc_idx),
-      .i_wr_pred         (i_wr_pred),
       .i_s2_valid        (i_s2_valid),
       .i_s2_live         (i_s2_live),
       .i_s2_idx          (i_s2_ptr[FTQ_IDX_W-1:0]),
@@ -558,16 +604,11 @@ module knp_ftq
       .i_s2_ind_meta     (i_s2_ind_meta),
       .i_s2_pred         (i_s2_pred),
       .i_s3_valid        (i_s3_valid),
-      .i_s3_cut          (s3_cut),
       .i_s3_idx          (s3_idx),
       .i_s3_sum          (i_s3_sum),
-      .i_s3_pred         (i_s3_pred),
-      .i_pd_valid        (pd_valid),
-      .i_pd_idx          (pd_idx),
-      .i_pd_pred         (i_pd_redirect.pred),
-      .i_redirect_valid  (i_redirect_valid),
-      .i_redirect_idx    (redirect_idx),
-      .i_redirect_pred   (redirect_pred),
+      .i_pred_wr         (pred_wr),
+      .i_pred_wr_idx     (pred_wr_idx),
+      .i_pred_wr_data    (pred_wr_data),
       .i_commit_valid    (i_commit_valid),
       .i_check_pred      (check_pred),
       .i_check_sums_valid(perc_valid_r[commit_idx])
@@ -713,9 +754,6 @@ module knp_ftq
   // entry payload
   always_ff @(posedge i_clk) begin
     if (i_wr_valid) begin
-      start_r[wr_idx] <= i_wr_start;
-      bad_r[wr_idx] <= i_wr_bad;
-      phist_r[wr_idx] <= i_wr_phist;
       src_r[wr_idx] <= {DIR_L0, DIR_L0};
       perc_valid_r[wr_idx] <= i_wr_perc_valid;
     end
@@ -732,9 +770,16 @@ module knp_ftq
     if (i_redirect_valid) src_r[redirect_idx] <= redirect_src;
   end
 
-  function automatic logic [1:0] branch_count(logic [1:0] br_valid);
-    return 2'(br_valid[0]) + 2'(br_valid[1]);
+  // history bits that a block adds, one per listed branch and two path bits for a taken block
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] ghist_step(knp_pred_t p);
+    return 2'(p.br_valid[0]) + 2'(p.br_valid[1]);
   endfunction
+
+  function automatic logic [1:0] phist_step(knp_pred_t p);
+    return p.taken ? 2'd2 : 2'd0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic ptr_le(knp_ftq_ptr_t a, knp_ftq_ptr_t b);
     return !ptr_younger(a, b);
@@ -745,14 +790,15 @@ module knp_ftq
   endfunction
 
   // prefetch pointer: from the fetch pointer to the write pointer, back to fetch on a flush
-  knp_ftq_ptr_t pf_ptr_r;
-  knp_ftq_ptr_t pf_base;
-
   assign pf_base = ptr_younger(fetch_ptr_r, pf_ptr_r) ? fetch_ptr_r : pf_ptr_r;
   assign o_pf_valid = i_rst_n && !restart_any && !squash_r.valid && (pf_base != wr_ptr_r);
   assign o_pf.ptr = pf_base;
-  assign o_pf.start = start_r[pf_base[FTQ_IDX_W-1:0]];
-  assign o_pf.bad = bad_r[pf_base[FTQ_IDX_W-1:0]];
+  assign o_pf.start = pf_start;
+  assign o_pf.bad = pf_bad;
+
+  // the next base, which the start file reads a cycle ahead
+  assign pf_step = (o_pf_valid && i_pf_ready) || (pf_base == fetch_ptr_r && fetch_fire);
+  assign pf_rd_ptr = cut_any ? fetch_ptr_nxt : pf_base + FTQ_PTR_W'(pf_step);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pf_ptr_r <= '0;
@@ -767,6 +813,9 @@ module knp_ftq
   ) && ptr_le(
       pf_base, wr_ptr_r
   ) && (o_pf_valid -> written_r[pf_base[FTQ_IDX_W-1:0]]));
+
+  a_pf_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (pf_base == $past(pf_rd_ptr)));
 
   a_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_le(

@@ -24,7 +24,6 @@ module knp_ftq_meta
     input logic           [FTQ_IDX_W-1:0] i_wr_idx,
     input knp_vaddr_t                     i_wr_start,
     input knp_perc_idxs_t                 i_wr_perc_idx,
-    input knp_pred_t                      i_wr_pred,
 
     // s2 write
     input logic                          i_s2_valid,
@@ -34,20 +33,15 @@ module knp_ftq_meta
     input knp_ind_meta_t                 i_s2_ind_meta,
     input knp_pred_t                     i_s2_pred,
 
-    // s3 write and cut
+    // s3 write
     input logic                           i_s3_valid,
-    input logic                           i_s3_cut,
     input logic          [ FTQ_IDX_W-1:0] i_s3_idx,
     input knp_perc_sum_t [PERC_BANKS-1:0] i_s3_sum,
-    input knp_pred_t                      i_s3_pred,
 
-    // restarts
-    input logic                      i_pd_valid,
-    input logic      [FTQ_IDX_W-1:0] i_pd_idx,
-    input knp_pred_t                 i_pd_pred,
-    input logic                      i_redirect_valid,
-    input logic      [FTQ_IDX_W-1:0] i_redirect_idx,
-    input knp_pred_t                 i_redirect_pred,
+    // prediction write of s1, an s3 cut or a restart
+    input logic                      i_pred_wr,
+    input logic      [FTQ_IDX_W-1:0] i_pred_wr_idx,
+    input knp_pred_t                 i_pred_wr_data,
 
     // read by assertions only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -72,47 +66,28 @@ module knp_ftq_meta
 
   typedef knp_perc_sum_t [PERC_BANKS-1:0] sums_t;
 
-  // writer of the prediction file
-  typedef enum logic [1:0] {
-    PRED_FROM_S1,
-    PRED_FROM_S3,
-    PRED_FROM_PD,
-    PRED_FROM_REDIRECT
-  } pred_from_e;
-
-  s1_rec_t                    s1_wr_rec;
-  s1_rec_t                    commit_s1;
-  s2_rec_t                    s2_wr_rec;
-  s2_rec_t                    commit_s2;
-  logic                       sums_wr_r;
-  idx_t                       sums_wr_idx_r;
-  sums_t                      sums_wr_data_r;
-  sums_t                      sums_rd;
-  sums_t                      sums_fwd_r;
-  logic                       sums_fwd_valid_r;
-  sums_t                      commit_sums;
-  logic                       pred_wr;
-  pred_from_e                 pred_from;
-  logic                       pred_wr_r;
-  pred_from_e                 pred_from_r;
-  knp_pred_t                  wr_pred_r;
-  knp_pred_t                  s3_pred_r;
-  knp_pred_t                  pd_pred_r;
-  knp_pred_t                  redirect_pred_r;
-  idx_t                       wr_idx_r;
-  idx_t                       s3_idx_r;
-  idx_t                       pd_idx_r;
-  idx_t                       redirect_idx_r;
-  idx_t                       pred_late_idx;
-  knp_pred_t                  pred_late_data;
-  logic                       s2_wr_r;
-  idx_t                       s2_idx_r;
-  knp_pred_t                  pred_rd;
-  knp_pred_t                  pred_s2_rd;
-  knp_pred_t                  pred_fwd_r;
-  logic                       pred_fwd_valid_r;
-  logic       [FTQ_DEPTH-1:0] pred_s2_newer_r;
-  knp_pred_t                  commit_pred;
+  s1_rec_t                   s1_wr_rec;
+  s1_rec_t                   commit_s1;
+  s2_rec_t                   s2_wr_rec;
+  s2_rec_t                   commit_s2;
+  logic                      sums_wr_r;
+  idx_t                      sums_wr_idx_r;
+  sums_t                     sums_wr_data_r;
+  sums_t                     sums_rd;
+  sums_t                     sums_fwd_r;
+  logic                      sums_fwd_valid_r;
+  sums_t                     commit_sums;
+  logic                      pred_wr_r;
+  idx_t                      pred_wr_idx_r;
+  knp_pred_t                 pred_wr_data_r;
+  logic                      s2_wr_r;
+  idx_t                      s2_idx_r;
+  knp_pred_t                 pred_rd;
+  knp_pred_t                 pred_s2_rd;
+  knp_pred_t                 pred_fwd_r;
+  logic                      pred_fwd_valid_r;
+  logic      [FTQ_DEPTH-1:0] pred_s2_newer_r;
+  knp_pred_t                 commit_pred;
 
   // Every file is read each cycle at the next commit index. An entry written in S1 or S2 cannot
   // commit in the next cycle, because it is final no earlier than its S3, so only the sums and the
@@ -185,50 +160,13 @@ module knp_ftq_meta
   end
 
   // Prediction at commit. S2 has a file of its own, because it writes in the cycle of an S1 write.
-  // Every other write goes to the first file a cycle late. An S1 write under an S3 override is of
-  // a dropped block and gives way. Each source is registered without a
-  // select, and only the choice of the source waits for the predecode and redirect valids, which
-  // keeps those paths off the wide write mux and the macro pins. A flag per entry tells which file
-  // holds the newer prediction. It follows both files a cycle late, as the first file does.
-  always_comb begin
-    pred_wr = i_redirect_valid || i_pd_valid || i_s3_cut || i_wr_valid;
-    if (i_redirect_valid) pred_from = PRED_FROM_REDIRECT;
-    else if (i_pd_valid) pred_from = PRED_FROM_PD;
-    else if (i_s3_cut) pred_from = PRED_FROM_S3;
-    else pred_from = PRED_FROM_S1;
-  end
-
+  // Every other write goes to the first file a cycle late, from a register, which keeps the
+  // predecode and redirect valids off the macro pins. A flag per entry tells which file holds the
+  // newer prediction. It follows both files a cycle late, as the first file does.
   always_ff @(posedge i_clk) begin
-    wr_pred_r <= i_wr_pred;
-    wr_idx_r <= i_wr_idx;
-    s3_pred_r <= i_s3_pred;
-    s3_idx_r <= i_s3_idx;
-    pd_pred_r <= i_pd_pred;
-    pd_idx_r <= i_pd_idx;
-    redirect_pred_r <= i_redirect_pred;
-    redirect_idx_r <= i_redirect_idx;
-    s2_idx_r <= i_s2_idx;
-  end
-
-  always_comb begin
-    unique case (pred_from_r)
-      PRED_FROM_REDIRECT: begin
-        pred_late_idx  = redirect_idx_r;
-        pred_late_data = redirect_pred_r;
-      end
-      PRED_FROM_PD: begin
-        pred_late_idx  = pd_idx_r;
-        pred_late_data = pd_pred_r;
-      end
-      PRED_FROM_S3: begin
-        pred_late_idx  = s3_idx_r;
-        pred_late_data = s3_pred_r;
-      end
-      default: begin
-        pred_late_idx  = wr_idx_r;
-        pred_late_data = wr_pred_r;
-      end
-    endcase
+    pred_wr_idx_r  <= i_pred_wr_idx;
+    pred_wr_data_r <= i_pred_wr_data;
+    s2_idx_r       <= i_s2_idx;
   end
 
   knp_rf_1r1w #(
@@ -240,8 +178,8 @@ module knp_ftq_meta
       .i_rd_addr(i_rd_idx),
       .o_rd_data(pred_rd),
       .i_wr_en  (pred_wr_r),
-      .i_wr_addr(pred_late_idx),
-      .i_wr_data(pred_late_data)
+      .i_wr_addr(pred_wr_idx_r),
+      .i_wr_data(pred_wr_data_r)
   );
 
   knp_rf_1r1w #(
@@ -260,27 +198,25 @@ module knp_ftq_meta
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pred_wr_r <= 1'b0;
-      pred_from_r <= PRED_FROM_S1;
       s2_wr_r <= 1'b0;
       pred_fwd_valid_r <= 1'b0;
       pred_s2_newer_r <= '0;
     end else begin
-      pred_wr_r <= pred_wr;
-      pred_from_r <= pred_from;
+      pred_wr_r <= i_pred_wr;
       s2_wr_r <= i_s2_valid;
-      pred_fwd_valid_r <= pred_wr_r && (pred_late_idx == i_rd_idx);
-      if (pred_wr_r) pred_s2_newer_r[pred_late_idx] <= 1'b0;
+      pred_fwd_valid_r <= pred_wr_r && (pred_wr_idx_r == i_rd_idx);
+      if (pred_wr_r) pred_s2_newer_r[pred_wr_idx_r] <= 1'b0;
       if (s2_wr_r) pred_s2_newer_r[s2_idx_r] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pred_wr_r) pred_fwd_r <= pred_late_data;
+    if (pred_wr_r) pred_fwd_r <= pred_wr_data_r;
   end
 
   // the flag lags a cycle, but an s2 rewrite never commits in the next cycle
   always_comb begin
-    if (pred_wr_r && pred_late_idx == i_commit_idx) commit_pred = pred_late_data;
+    if (pred_wr_r && pred_wr_idx_r == i_commit_idx) commit_pred = pred_wr_data_r;
     else if (pred_s2_newer_r[i_commit_idx]) commit_pred = pred_s2_rd;
     else if (pred_fwd_valid_r) commit_pred = pred_fwd_r;
     else commit_pred = pred_rd;
@@ -325,7 +261,7 @@ module knp_ftq_meta
 
   c_pred_in_register :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid && pred_wr_r && (pred_late_idx == i_commit_idx));
+      i_commit_valid && pred_wr_r && (pred_wr_idx_r == i_commit_idx));
 
   c_pred_forwarded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && pred_fwd_valid_r);

@@ -17,5 +17,7 @@ lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq.sv" -match "*'FTQ_DEPTH'*"
 lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq.sv" -match "*'FTQ_IDX_W'*"
 lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_meta.sv" -match "*'FTQ_DEPTH'*"
 lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_meta.sv" -match "*'FTQ_IDX_W'*"
-lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_ghist.sv" -match "*'FTQ_DEPTH'*"
-lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_ghist.sv" -match "*'FTQ_IDX_W'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_hist.sv" -match "*'FTQ_DEPTH'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_hist.sv" -match "*'FTQ_IDX_W'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_start.sv" -match "*'FTQ_DEPTH'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_start.sv" -match "*'FTQ_IDX_W'*"

@@ -1,0 +1,152 @@
+module knp_ftq_hist
+  import knp_pkg::*;
+#(
+    parameter  int unsigned FTQ_DEPTH = knp_pkg::FTQ_DEPTH,
+    parameter  int unsigned HIST_W    = knp_pkg::GHIST_W,
+    localparam int unsigned FTQ_IDX_W = $clog2(FTQ_DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // s1 write of the youngest block
+    input logic                 i_wr_valid,
+    input logic [FTQ_IDX_W-1:0] i_wr_idx,
+    // the older bits are read by assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [   HIST_W-1:0] i_wr_hist,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [          1:0] i_wr_step,
+
+    // s2 override of the youngest block
+    input logic       i_s2_override,
+    input logic [1:0] i_s2_step,
+
+    // s3 cut
+    input logic                 i_s3_cut,
+    input logic [FTQ_IDX_W-1:0] i_s3_idx,
+    input logic [          1:0] i_s3_step,
+
+    // restart read
+    input  logic                 i_restart_valid,
+    input  logic [FTQ_IDX_W-1:0] i_restart_idx,
+    input  logic [          1:0] i_restart_step,
+    output logic [   HIST_W-1:0] o_restart_hist
+);
+
+  // Every block's history is the one before it shifted by at most two bits, as its final
+  // prediction gives them, and the bpu overrides on whenever that step changes. The queue
+  // therefore keeps one stream of history bits and a position per entry, and the history of an
+  // entry is the HIST_W bits from its position on, so bit 0 of the ring window is the newest.
+  localparam int unsigned RING_W = 2 ** $clog2(HIST_W + 2 * FTQ_DEPTH);
+  localparam int unsigned POS_W = $clog2(RING_W);
+
+  typedef logic [POS_W-1:0] pos_t;
+
+  if (HIST_W + 2 * (FTQ_DEPTH - 1) + 2 > RING_W) begin : g_ring_check
+    $error("knp_ftq_hist: ring too short for the queue");
+  end
+
+  logic [RING_W-1:0] ring_r;
+  logic [RING_W-1:0] ring_nxt;
+  pos_t              pos_r         [FTQ_DEPTH];
+  pos_t              last_pos_r;
+  pos_t              last_pos_nxt;
+  logic [       1:0] last_step_r;
+  logic [       1:0] last_step_nxt;
+  pos_t              wr_pos;
+  pos_t              restart_pos;
+  pos_t              s3_pos;
+  logic [HIST_W-1:0] window;
+
+  // the entry written follows the previous one by that block's step
+  assign wr_pos = last_pos_r - POS_W'(last_step_r);
+
+  // Both newest bits are written, as an entry that took a shorter step shares the older bit with
+  // the entry before it and writes the value that is already there.
+  always_comb begin
+    ring_nxt = ring_r;
+    if (i_wr_valid) begin
+      ring_nxt[wr_pos] = i_wr_hist[0];
+      ring_nxt[POS_W'(wr_pos+1'b1)] = i_wr_hist[1];
+    end
+  end
+
+  // position and step of the youngest block, from which the next block's position follows
+  assign restart_pos = pos_r[i_restart_idx];
+  assign s3_pos = pos_r[i_s3_idx];
+
+  always_comb begin
+    last_pos_nxt  = last_pos_r;
+    last_step_nxt = last_step_r;
+    if (i_restart_valid) begin
+      last_pos_nxt  = restart_pos;
+      last_step_nxt = i_restart_step;
+    end else if (i_s3_cut) begin
+      last_pos_nxt  = s3_pos;
+      last_step_nxt = i_s3_step;
+    end else if (i_wr_valid) begin
+      last_pos_nxt  = wr_pos;
+      last_step_nxt = i_wr_step;
+    end else if (i_s2_override) begin
+      last_step_nxt = i_s2_step;
+    end
+  end
+
+  // the first block after reset has a history of zeros at position 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_r <= '0;
+      last_pos_r <= '0;
+      last_step_r <= '0;
+    end else begin
+      ring_r <= ring_nxt;
+      last_pos_r <= last_pos_nxt;
+      last_step_r <= last_step_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) pos_r[i_wr_idx] <= wr_pos;
+  end
+
+  // window read as a rotation, largest step first so that each step keeps only the bits it needs
+  function automatic logic [HIST_W-1:0] window_at(logic [RING_W-1:0] ring, pos_t pos);
+    logic [RING_W-1:0] rotated;
+    rotated = ring;
+    for (int step = POS_W - 1; step >= 0; step--) begin
+      if (pos[step]) rotated = RING_W'({rotated, rotated} >> (2 ** step));
+    end
+    return rotated[HIST_W-1:0];
+  endfunction
+
+  assign window = window_at(ring_r, restart_pos);
+
+  assign o_restart_hist = window;
+
+`ifndef FORMAL
+`ifndef SYNTHESIS
+  // the history as a flop per entry would hold it
+  logic [HIST_W-1:0] check_r[FTQ_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) check_r[i_wr_idx] <= i_wr_hist;
+  end
+
+  a_restart_hist :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart_valid |-> (o_restart_hist == check_r[i_restart_idx]));
+
+  a_write_hist :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |=> (window_at(
+      ring_r, last_pos_r
+  ) == $past(
+      i_wr_hist
+  )));
+
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_restart_valid && (i_wr_valid || i_s2_override)) && !(i_wr_valid && i_s2_override));
+`endif
+`endif
+
+endmodule
