@@ -14,9 +14,11 @@ The queue has 32 entries, and all 32 can be live. Pointers carry two bits
 above the index, so ``ptr_younger`` of ``knp_pkg`` compares ages exactly up
 to a distance of 63, which covers a pointer one past a full queue.
 
-Fields that fetch, the overrides or a redirect read in their own cycle are
-kept in flops. Fields that only commit and training read are kept in 1R1W
-register files (``knp_rf_1r1w``), described under commit-side files below.
+Fields that the overrides or a redirect read in their own cycle are kept in
+flops, and the two histories in rings of flops (History rings, below). Fields
+that only commit and training read, and the starts that fetch and prefetch
+read, are kept in 1R1W register files (``knp_rf_1r1w``), which are read a
+cycle ahead (Commit-side files and Fetch and prefetch files, below).
 
 The depth is the parameter ``FTQ_DEPTH``, which defaults to the package
 constant of the same name (32). Only the formal proof and its simulation test
@@ -34,19 +36,23 @@ it.
    * - Start PC
      - 48
      - S1
-     - flops, and a copy in the S1 file
+     - flops, and copies in the fetch, prefetch and S1 files
    * - ``bad`` (start not representable)
      - 1
      - S1
-     - flops
+     - fetch and prefetch files
    * - Prediction (``knp_pred_t``)
      - 71
      - S1, S2, S3 override, predecode override, back-end redirect
      - flops, and a copy in the two prediction files
-   * - Global and path history checkpoint
-     - 128 + 16
+   * - Global history checkpoint
+     - 128
      - S1
-     - flops
+     - ring of 256 bits and an 8-bit position per entry
+   * - Path history checkpoint
+     - 16
+     - S1
+     - ring of 128 bits and a 7-bit position per entry
    * - L1 metadata (``knp_btb_meta_t``)
      - 26
      - S2 (zero when S2 leaves the prediction as it was)
@@ -90,6 +96,61 @@ state bits mirror the pointers and are checked against them by assertions.
 The RAS checkpoint, the L1 metadata and the indirect metadata are written
 when the block leaves S2 alive (``i_s2_live``), also while the L1 BTB sweeps.
 
+The prediction has two write ports. S2 rewrites the block written in the
+cycle before and has one of its own. The other port takes, in this order, a
+back-end redirect, a predecode override, an S3 override or the S1 write. A
+restart never comes with an S1 write or an S2 rewrite. An S3 override can
+come with both, but both blocks are younger than the overridden one and are
+dropped, so the S1 write gives way and is not stored.
+
+The flop fields are read at the redirect index, at the predecode override's
+pointer and by the aligner and the micro-op cache. The predecode override
+has a read port of its own for the start, which keeps the redirect index off
+its path to the next PC. The histories and the RAS checkpoint have one read
+port for both restarts, because their outputs are needed late in the cycle.
+It reads at the override's pointer when ``i_pd_redirect_valid`` is set
+without a back-end redirect, and at the redirect index otherwise. A stale
+override (one that the pending squash removes) still moves the port, which
+is harmless because nothing restarts then, and it keeps the squash compare
+off the override's path. A back-end redirect reads only the branch list of
+the prediction, as its cut replaces the rest (Overrides and redirects).
+
+History rings
+-------------
+
+Each block's global history is the history before it shifted by one bit per
+listed branch of its prediction, and its path history the one before it
+shifted by two path bits when the block is taken. The BPU overrides the
+block in S2 or S3 whenever that step changes (Branch prediction unit,
+Overrides), and a restart or an S3 override drops every younger
+block. Each history of every live entry is therefore a window into one
+stream of bits, and ``knp_ftq_hist`` keeps that stream in a ring of flops
+with a position per entry. Bit 0 of an entry's history, the newest, is at
+its position, and bit ``i`` at the position plus ``i``, modulo the ring
+size. The global ring has 256 bits, the path ring 128. A ring must hold one
+window and two bits for each other entry, 128 + 62 + 2 and 16 + 62 + 2
+bits at 32 entries, and elaboration stops when it does not.
+
+The FTQ keeps the position and step of the youngest block. An S1 write
+places its block at that position less that step and writes bits 0 and 1
+of ``i_wr_ghist`` (or ``i_wr_phist``) at the new position and the next. When
+the block added fewer than two bits, the second write falls on a bit of the
+previous window with the same value. The youngest block is then the written
+one, with the step of ``i_wr_pred``. An S2 override changes only the step, to
+that of ``i_s2_pred``. An S3 override makes the overridden entry the
+youngest, with its position read from the position array and the step of
+``i_s3_pred``, and a restart does the same with the named entry and its
+corrected prediction. Reset clears the rings, the position and the step,
+which matches the all-zero histories with which the BPU starts.
+
+The restart read takes the position at the index of the shared read port
+(Storage) and rotates the ring by it, largest step first, so that each stage
+keeps only the bits that later stages use. In simulation each ring has a flop copy of every entry's
+history, and assertions compare the history in the ring with the copy at
+every restart and with ``i_wr_ghist`` or ``i_wr_phist`` in the cycle after
+every write (``a_restart_hist``, ``a_write_hist``). A BPU that broke the
+step rule would be caught there.
+
 The direction sources follow the positions of the branch list. S1 marks
 both positions ``L0``, S2 writes ``i_s2_src`` from the BPU, and S3 marks
 both ``PERC`` when ``i_s3_perc`` is set. A predecode override keeps the
@@ -98,6 +159,35 @@ the cycle of a back-end redirect, ``o_redirect_src`` gives the source of
 the listed branch whose offset equals the redirect's ``ofs``, or ``NONE``
 when no listed branch is there. ``knp_regs`` counts it on a conditional
 mispredict, and the rules are given with the register map.
+
+Fetch and prefetch files
+------------------------
+
+``knp_ftq_start`` keeps the starts and ``bad`` bits that fetch and the
+prefetcher read in two register files of 32 words and 49 bits, one for each
+reader, each written at every S1 write. The flop copy of the starts serves
+the restart reads.
+
+Each file is read in every cycle at the entry after its reader's pointer
+(the fetch pointer, or the prefetch base), so that the ready signals, which
+arrive late, stay off the macro addresses. In the next cycle the reader
+takes the file's data when its pointer moved on by one, and otherwise the
+start it gave in the cycle before, which a register keeps. The prefetch base
+moves on by one when its request is taken or when it equals the fetch
+pointer and fetch takes a block. An S1 write to the word read in the same
+cycle leaves the file's data unknown, so the written start is forwarded from
+a register, and an S1 write at the pointer itself replaces the kept start.
+
+A restart or an S3 override can move either pointer anywhere. In the next
+cycle each file is read at the pointer itself, and its data is used from the
+cycle after. This costs no cycle, because after a back-end redirect or a
+predecode override fetch is offered only the block being written, whose
+start bypasses the files, the prefetch base equals the write pointer, and
+after an S3 override the registered squash holds both offers for a cycle.
+
+In simulation every start that fetch or the prefetcher is offered from the
+files is compared with a flop copy of the entries, and must not come from a
+stale read (``a_fetch_read``, ``a_pf_read``).
 
 Commit-side files
 -----------------
@@ -140,8 +230,9 @@ proofs) it is a flop array.
    * - Prediction file
      - Prediction
      - 71
-     - One cycle after an S1 write, S3 override, predecode override or
-       back-end redirect, from a register
+     - One cycle after a write of the queue's shared prediction port (S1
+       write, S3 override, predecode override or back-end redirect), from a
+       register
      - 2
    * - S2 prediction file
      - Prediction
@@ -150,14 +241,10 @@ proofs) it is a flop array.
      - 2
 
 The sums come from the perceptron's adder tree late in S3, so they reach the
-macro pins only from a register. The other prediction writers share one file.
-A restart comes without an S1 write or S2 rewrite. An S3 override can come
-with an S1 write, but that block is younger than the overridden one and is
-dropped, so the override takes the port and the dropped entry is written
-again in S1 before it is used. Each of them is registered in every cycle without a
-select, and only the 2-bit choice of the writer depends on the predecode and
-redirect valids, so those paths stay off the write mux and the macro pins.
-The chosen write reaches the file in the next cycle. A flag per entry, reset
+macro pins only from a register. The other prediction writers share one file,
+which takes the write of the flops' shared port (Storage, above) from a
+register in the next cycle, so the predecode and redirect valids stay off
+the macro pins. A flag per entry, reset
 to 0, chooses the S2 prediction file at commit. It is set by an S2 rewrite
 and cleared by any other prediction write, one cycle after the write, in
 step with the first file.
@@ -358,18 +445,21 @@ is ``ofs``:
 * ``keep`` = 0 (exception, interrupt): ``end_ofs`` = ``ofs`` with ``taken``
   0 and ``cfi`` none, and only the branches before ``ofs`` stay. The named
   instruction is not part of the block. Whether the block is empty is known
-  from the commit record.
+  from the commit record. The target also comes from the redirect. No unit
+  reads the target of a prediction that is not taken, and the cut then
+  needs only the entry's branch list.
 
 Both restart the BPU in the same cycle (``o_restart_valid``): the BPU restores
 the histories and the RAS from the entry's checkpoints, applies the new
 prediction and starts at the redirect target or at the next start the
-corrected prediction gives. Each has read ports of its own. A back-end
-redirect reads its entry at the port index ``ftq_idx``, which equals the low
-bits of the rebuilt pointer, and gives the cut prediction with the
-checkpoints (``o_restart_*``). A predecode override reads the start and the
-checkpoints at its own pointer and passes its prediction on
+corrected prediction gives. A back-end redirect reads its entry at the port
+index ``ftq_idx``, which equals the low bits of the rebuilt pointer, and
+gives the cut prediction with the checkpoints (``o_restart_*``). A predecode
+override reads the start at its own pointer and passes its prediction on
 (``o_pd_restart_*``), so no read behind the redirect index reaches the
-override's next start. A back-end redirect with ``keep`` set, cause mispredict and
+override's next start. The checkpoints of both come from the shared read
+port (Storage), and ``o_pd_restart_ghist``, ``o_pd_restart_phist`` and
+``o_pd_restart_ras`` equal their ``o_restart_*`` counterparts. A back-end redirect with ``keep`` set, cause mispredict and
 ``cfi`` ``CFI_JUMP_IND`` or ``CFI_CALL_IND`` sets the entry's indirect
 mispredict bit.
 
@@ -435,8 +525,9 @@ offset equals that slot's offset.
 Reset
 -----
 
-Reset clears every pointer and state bit, the prediction file flags and the
-valid bits of the file write and forward registers. ``o_fetch_valid``,
+Reset clears every pointer and state bit, the prediction file flags, the
+valid bits of the file write and forward registers, and the history rings
+with their youngest position and step. ``o_fetch_valid``,
 ``o_commit_ready`` and ``o_btb_train_valid`` are low while ``i_rst_n`` is
 low. Entry payloads are not reset and are read only once written.
 
@@ -519,11 +610,14 @@ Ports
      - out
      - BPU restart after a redirect or predecode override, with the target,
        the named entry's start, cut prediction, history checkpoints and RAS
-       checkpoint (``o_restart_ras_ckpt``) of a back-end redirect
+       checkpoint (``o_restart_ras_ckpt``) of a back-end redirect. The
+       checkpoints are those of the predecode override's entry when no
+       back-end redirect is valid
    * - ``o_pd_restart_*``
      - out
      - Start, corrected prediction, history checkpoints and RAS checkpoint
-       (``o_pd_restart_ras``) of the entry named by a predecode override
+       (``o_pd_restart_ras``) of the entry named by a predecode override.
+       The checkpoints are the same read as those of ``o_restart_*``
 
 Assertions
 ----------
@@ -550,7 +644,9 @@ the restart, and the port index of a redirect against its rebuilt pointer.
 For the commit-side files it asserts that a committed entry has left S2
 alive, that no entry commits in the cycle after its S1 or S2 write, and that
 every commit record equals a flop copy of the same fields, which is kept in
-simulation only.
+simulation only. The history rings and the fetch and prefetch files are
+checked against flop copies in the same way (History rings, Fetch and
+prefetch files).
 
 Verification
 ------------

@@ -35,11 +35,12 @@ micro-op queue, which takes 16 writes and 8 reads a cycle. No single-port
 macro can serve either, so ``SYNTH_MEMORY_MAX_BITS`` is raised to 12,288 bits
 for them.
 
-The FTQ keeps the fields that only commit reads in ``knp_rf_1r1w`` files of
-32 words, one read and one write port each (Fetch target queue, Commit-side
-files). Under ``SYNTHESIS`` each file is a row of ``fakeregfile_32x46``
-macros with the write mask tied high, whose LEF and liberty are added to the
-flow beside the fakerams.
+The FTQ keeps the fields that only commit reads, and the starts that fetch
+and the prefetcher read, in ``knp_rf_1r1w`` files of 32 words, one read and
+one write port each (Fetch target queue, Commit-side files and Fetch and
+prefetch files). Under ``SYNTHESIS`` each file is a row of
+``fakeregfile_32x46`` macros with the write mask tied high, whose LEF and
+liberty are added to the flow beside the fakerams.
 
 Constraints
 -----------

@@ -188,11 +188,13 @@ module knp_ftq
   logic                            restart_any;
   knp_ftq_ptr_t                    restart_ptr;
   idx_t                            restart_idx;
+  logic                            restore_pd;
   idx_t                            restore_idx;
   logic           [   GHIST_W-1:0] restore_ghist;
   logic           [   PHIST_W-1:0] restore_phist;
   knp_pred_t                       restore_pred;
   logic                            s3_cut;
+  logic                            s3_override;
   logic                            s3_started;
   logic                            s3_refetch;
   logic                            s3_trim;
@@ -229,7 +231,6 @@ module knp_ftq
   knp_ftq_ptr_t                    pf_ptr_r;
   knp_ftq_ptr_t                    pf_base;
   logic                            pf_step;
-  knp_ftq_ptr_t                    pf_rd_ptr;
   knp_vaddr_t                      fetch_start;
   logic                            fetch_bad;
   knp_vaddr_t                      pf_start;
@@ -324,7 +325,8 @@ module knp_ftq
   // s3 override: entries after the block go, and the block is fetched again if it was started,
   // which includes a fetch of the block in the override cycle
   assign s3_idx = i_s3_ptr[FTQ_IDX_W-1:0];
-  assign s3_cut = i_s3_valid && i_s3_override && !restart_any;
+  assign s3_override = i_s3_valid && i_s3_override;
+  assign s3_cut = s3_override && !restart_any;
   assign s3_started = ptr_younger(fetch_ptr_r, i_s3_ptr) || (fetch_fire && o_fetch.ptr == i_s3_ptr);
   assign s3_trim = s3_cut && i_s3_trim;
   assign s3_refetch = s3_cut && s3_started && !i_s3_trim;
@@ -360,10 +362,12 @@ module knp_ftq
   assign o_pd_restart_pred = i_pd_redirect.pred;
 
   // The histories and the ras checkpoint have one read port for both restarts, which are never
-  // taken together. The bpu reaches its perceptron and ras through them with time to spare.
-  assign restore_idx = i_redirect_valid ? redirect_idx : pd_idx;
+  // taken together. The bpu reaches its perceptron and ras through them with time to spare. The
+  // port follows the raw override valid, which leaves the squash compare off the override's path.
+  assign restore_pd = i_pd_redirect_valid && !i_redirect_valid;
+  assign restore_idx = restore_pd ? pd_idx : redirect_idx;
+  assign restore_pred = restore_pd ? i_pd_redirect.pred : redirect_pred;
   assign o_restart_ghist = restore_ghist;
-  assign restore_pred = i_redirect_valid ? redirect_pred : i_pd_redirect.pred;
   assign o_restart_phist = restore_phist;
   assign o_restart_ras_ckpt = ras_ckpt_r[restore_idx];
   assign o_pd_restart_ghist = restore_ghist;
@@ -380,16 +384,21 @@ module knp_ftq
       .i_wr_idx        (wr_idx),
       .i_wr_start      (i_wr_start),
       .i_wr_bad        (i_wr_bad),
-      .i_fetch_rd_idx  (fetch_ptr_nxt[FTQ_IDX_W-1:0]),
+      .i_cut           (cut_any),
+      .i_fetch_idx     (fetch_idx),
+      .i_fetch_step    (fetch_fire),
       .o_fetch_start   (fetch_start),
       .o_fetch_bad     (fetch_bad),
-      .i_pf_rd_idx     (pf_rd_ptr[FTQ_IDX_W-1:0]),
+      .i_pf_idx        (pf_base[FTQ_IDX_W-1:0]),
+      .i_pf_step       (pf_step),
       .o_pf_start      (pf_start),
       .o_pf_bad        (pf_bad),
       .i_redirect_idx  (redirect_idx),
       .o_redirect_start(o_restart_start),
       .i_pd_idx        (pd_idx),
-      .o_pd_start      (o_pd_restart_start)
+      .o_pd_start      (o_pd_restart_start),
+      .i_fetch_used    (o_fetch_valid && !bypass),
+      .i_pf_used       (o_pf_valid)
   );
 
   // history checkpoints
@@ -733,21 +742,23 @@ module knp_ftq
   end
 
   // A restart or an S3 cut shares the prediction's write port with the S1 write, which it drops.
-  // S2 writes the block before the S1 one and keeps a port of its own.
+  // S2 writes the block before the S1 one and keeps a port of its own. A back-end redirect comes
+  // with none of the other writes, so it is the default of the select, which keeps its valid off
+  // the wide mux and the path to o_restart_valid short.
   always_comb begin
-    pred_wr = restart_any || s3_cut || i_wr_valid;
-    if (i_redirect_valid) begin
-      pred_wr_idx  = redirect_idx;
-      pred_wr_data = redirect_pred;
-    end else if (pd_valid) begin
+    pred_wr = i_redirect_valid || pd_valid || s3_override || i_wr_valid;
+    if (pd_valid) begin
       pred_wr_idx  = pd_idx;
       pred_wr_data = i_pd_redirect.pred;
-    end else if (s3_cut) begin
+    end else if (s3_override) begin
       pred_wr_idx  = s3_idx;
       pred_wr_data = i_s3_pred;
-    end else begin
+    end else if (i_wr_valid) begin
       pred_wr_idx  = wr_idx;
       pred_wr_data = i_wr_pred;
+    end else begin
+      pred_wr_idx  = redirect_idx;
+      pred_wr_data = redirect_pred;
     end
   end
 
@@ -796,9 +807,8 @@ module knp_ftq
   assign o_pf.start = pf_start;
   assign o_pf.bad = pf_bad;
 
-  // the next base, which the start file reads a cycle ahead
+  // the base moves on by one when its request is taken or fetch takes the block at it
   assign pf_step = (o_pf_valid && i_pf_ready) || (pf_base == fetch_ptr_r && fetch_fire);
-  assign pf_rd_ptr = cut_any ? fetch_ptr_nxt : pf_base + FTQ_PTR_W'(pf_step);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pf_ptr_r <= '0;
@@ -814,8 +824,10 @@ module knp_ftq
       pf_base, wr_ptr_r
   ) && (o_pf_valid -> written_r[pf_base[FTQ_IDX_W-1:0]]));
 
-  a_pf_read_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (pf_base == $past(pf_rd_ptr)));
+  a_pf_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cut_any |=> (pf_base == $past(
+      pf_base + FTQ_PTR_W'(pf_step)
+  )));
 
   a_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_le(

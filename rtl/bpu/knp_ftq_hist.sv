@@ -46,20 +46,28 @@ module knp_ftq_hist
     $error("knp_ftq_hist: ring too short for the queue");
   end
 
+
   logic [RING_W-1:0] ring_r;
   logic [RING_W-1:0] ring_nxt;
-  pos_t              pos_r         [FTQ_DEPTH];
-  pos_t              last_pos_r;
-  pos_t              last_pos_nxt;
-  logic [       1:0] last_step_r;
-  logic [       1:0] last_step_nxt;
-  pos_t              wr_pos;
-  pos_t              restart_pos;
-  pos_t              s3_pos;
-  logic [HIST_W-1:0] window;
+  pos_t pos_r[FTQ_DEPTH];
+  pos_t last_pos_r;
+  pos_t last_pos_nxt;
+  logic [1:0] last_step_r;
+  logic [1:0] last_step_nxt;
+  logic cut_r;
+  logic [FTQ_IDX_W-1:0] cut_idx_r;
+  logic [1:0] cut_step_r;
+  pos_t base_pos;
+  logic [1:0] base_step;
+  pos_t wr_pos;
+  pos_t restart_pos;
 
-  // the entry written follows the previous one by that block's step
-  assign wr_pos = last_pos_r - POS_W'(last_step_r);
+  // The entry written follows the youngest one by that block's step. A restart or an S3 cut makes
+  // its entry the youngest, whose position is read in the next cycle to keep the restart valid
+  // off the position registers.
+  assign base_pos = cut_r ? pos_r[cut_idx_r] : last_pos_r;
+  assign base_step = cut_r ? cut_step_r : last_step_r;
+  assign wr_pos = base_pos - POS_W'(base_step);
 
   // Both newest bits are written, as an entry that took a shorter step shares the older bit with
   // the entry before it and writes the value that is already there.
@@ -71,20 +79,10 @@ module knp_ftq_hist
     end
   end
 
-  // position and step of the youngest block, from which the next block's position follows
-  assign restart_pos = pos_r[i_restart_idx];
-  assign s3_pos = pos_r[i_s3_idx];
-
   always_comb begin
-    last_pos_nxt  = last_pos_r;
-    last_step_nxt = last_step_r;
-    if (i_restart_valid) begin
-      last_pos_nxt  = restart_pos;
-      last_step_nxt = i_restart_step;
-    end else if (i_s3_cut) begin
-      last_pos_nxt  = s3_pos;
-      last_step_nxt = i_s3_step;
-    end else if (i_wr_valid) begin
+    last_pos_nxt  = base_pos;
+    last_step_nxt = base_step;
+    if (i_wr_valid) begin
       last_pos_nxt  = wr_pos;
       last_step_nxt = i_wr_step;
     end else if (i_s2_override) begin
@@ -98,14 +96,18 @@ module knp_ftq_hist
       ring_r <= '0;
       last_pos_r <= '0;
       last_step_r <= '0;
+      cut_r <= 1'b0;
     end else begin
       ring_r <= ring_nxt;
       last_pos_r <= last_pos_nxt;
       last_step_r <= last_step_nxt;
+      cut_r <= i_restart_valid || i_s3_cut;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    cut_idx_r  <= i_restart_valid ? i_restart_idx : i_s3_idx;
+    cut_step_r <= i_restart_valid ? i_restart_step : i_s3_step;
     if (i_wr_valid) pos_r[i_wr_idx] <= wr_pos;
   end
 
@@ -119,17 +121,20 @@ module knp_ftq_hist
     return rotated[HIST_W-1:0];
   endfunction
 
-  assign window = window_at(ring_r, restart_pos);
-
-  assign o_restart_hist = window;
+  assign restart_pos = pos_r[i_restart_idx];
+  assign o_restart_hist = window_at(ring_r, restart_pos);
 
 `ifndef FORMAL
 `ifndef SYNTHESIS
   // the history as a flop per entry would hold it
-  logic [HIST_W-1:0] check_r[FTQ_DEPTH];
+  logic [HIST_W-1:0] check_r   [FTQ_DEPTH];
+  pos_t              wr_pos_r;
+  logic [HIST_W-1:0] wr_hist_r;
 
   always_ff @(posedge i_clk) begin
     if (i_wr_valid) check_r[i_wr_idx] <= i_wr_hist;
+    wr_pos_r  <= wr_pos;
+    wr_hist_r <= i_wr_hist;
   end
 
   a_restart_hist :
@@ -138,10 +143,8 @@ module knp_ftq_hist
 
   a_write_hist :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |=> (window_at(
-      ring_r, last_pos_r
-  ) == $past(
-      i_wr_hist
-  )));
+      ring_r, wr_pos_r
+  ) == wr_hist_r));
 
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

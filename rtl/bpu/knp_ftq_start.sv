@@ -13,11 +13,18 @@ module knp_ftq_start
     input knp_vaddr_t                 i_wr_start,
     input logic                       i_wr_bad,
 
-    // fetch and prefetch, read a cycle ahead at the next pointers
-    input  logic       [FTQ_IDX_W-1:0] i_fetch_rd_idx,
+    // any restart or s3 cut, after which both pointers may jump
+    input logic i_cut,
+
+    // fetch pointer and its step of this cycle
+    input  logic       [FTQ_IDX_W-1:0] i_fetch_idx,
+    input  logic                       i_fetch_step,
     output knp_vaddr_t                 o_fetch_start,
     output logic                       o_fetch_bad,
-    input  logic       [FTQ_IDX_W-1:0] i_pf_rd_idx,
+
+    // prefetch base and its step of this cycle
+    input  logic       [FTQ_IDX_W-1:0] i_pf_idx,
+    input  logic                       i_pf_step,
     output knp_vaddr_t                 o_pf_start,
     output logic                       o_pf_bad,
 
@@ -25,7 +32,13 @@ module knp_ftq_start
     input  logic       [FTQ_IDX_W-1:0] i_redirect_idx,
     output knp_vaddr_t                 o_redirect_start,
     input  logic       [FTQ_IDX_W-1:0] i_pd_idx,
-    output knp_vaddr_t                 o_pd_start
+    output knp_vaddr_t                 o_pd_start,
+
+    // read by assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_fetch_used,
+    input logic i_pf_used
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef struct packed {
@@ -33,16 +46,24 @@ module knp_ftq_start
     knp_vaddr_t start;
   } rec_t;
 
-  knp_vaddr_t start_r           [FTQ_DEPTH];
-  rec_t       wr_rec;
-  rec_t       fetch_rd;
-  rec_t       fetch_fwd_r;
-  logic       fetch_fwd_valid_r;
-  rec_t       fetch_rec;
-  rec_t       pf_rd;
-  rec_t       pf_fwd_r;
-  logic       pf_fwd_valid_r;
-  rec_t       pf_rec;
+  knp_vaddr_t                 start_r           [FTQ_DEPTH];
+  rec_t                       wr_rec;
+  logic       [FTQ_IDX_W-1:0] fetch_rd_idx;
+  rec_t                       fetch_rd;
+  rec_t                       fetch_fwd_r;
+  logic                       fetch_fwd_valid_r;
+  logic                       fetch_new_r;
+  logic                       fetch_stale_r;
+  rec_t                       fetch_hold_r;
+  rec_t                       fetch_rec;
+  logic       [FTQ_IDX_W-1:0] pf_rd_idx;
+  rec_t                       pf_rd;
+  rec_t                       pf_fwd_r;
+  logic                       pf_fwd_valid_r;
+  logic                       pf_new_r;
+  logic                       pf_stale_r;
+  rec_t                       pf_hold_r;
+  rec_t                       pf_rec;
 
   assign wr_rec.bad   = i_wr_bad;
   assign wr_rec.start = i_wr_start;
@@ -55,15 +76,20 @@ module knp_ftq_start
   assign o_redirect_start = start_r[i_redirect_idx];
   assign o_pd_start = start_r[i_pd_idx];
 
-  // Fetch and prefetch each read a register file of their own. A write to the entry read in the
-  // same cycle leaves the file's data unknown, so that write is forwarded from a register.
+  // Fetch and prefetch each read a register file of their own, at the entry after their pointer,
+  // so that the late ready signals stay off the macro address. A pointer that stays keeps the
+  // start it gave in a register. After a cut the file is read at the pointer itself, which costs
+  // nothing because the cycle after a cut offers only the block being written or nothing at all.
+  assign fetch_rd_idx = fetch_stale_r ? i_fetch_idx : i_fetch_idx + 1'b1;
+  assign pf_rd_idx = pf_stale_r ? i_pf_idx : i_pf_idx + 1'b1;
+
   knp_rf_1r1w #(
       .DEPTH(FTQ_DEPTH),
       .WIDTH($bits(rec_t))
   ) u_fetch_rf (
       .i_clk    (i_clk),
       .i_rd_en  (1'b1),
-      .i_rd_addr(i_fetch_rd_idx),
+      .i_rd_addr(fetch_rd_idx),
       .o_rd_data(fetch_rd),
       .i_wr_en  (i_wr_valid),
       .i_wr_addr(i_wr_idx),
@@ -76,32 +102,52 @@ module knp_ftq_start
   ) u_pf_rf (
       .i_clk    (i_clk),
       .i_rd_en  (1'b1),
-      .i_rd_addr(i_pf_rd_idx),
+      .i_rd_addr(pf_rd_idx),
       .o_rd_data(pf_rd),
       .i_wr_en  (i_wr_valid),
       .i_wr_addr(i_wr_idx),
       .i_wr_data(wr_rec)
   );
 
+  // the file's data is taken when the read was at the pointer of the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_fwd_valid_r <= 1'b0;
+      fetch_new_r <= 1'b0;
+      fetch_stale_r <= 1'b1;
       pf_fwd_valid_r <= 1'b0;
+      pf_new_r <= 1'b0;
+      pf_stale_r <= 1'b1;
     end else begin
-      fetch_fwd_valid_r <= i_wr_valid && (i_wr_idx == i_fetch_rd_idx);
-      pf_fwd_valid_r <= i_wr_valid && (i_wr_idx == i_pf_rd_idx);
+      fetch_fwd_valid_r <= i_wr_valid && (i_wr_idx == fetch_rd_idx);
+      fetch_new_r <= !i_cut && (fetch_stale_r ? !i_fetch_step : i_fetch_step);
+      fetch_stale_r <= i_cut || (fetch_stale_r && i_fetch_step);
+      pf_fwd_valid_r <= i_wr_valid && (i_wr_idx == pf_rd_idx);
+      pf_new_r <= !i_cut && (pf_stale_r ? !i_pf_step : i_pf_step);
+      pf_stale_r <= i_cut || (pf_stale_r && i_pf_step);
     end
   end
 
+  // A write to the word read in the same cycle leaves the file's data unknown, and a write at the
+  // pointer itself (a block offered as it is written) replaces the start that a pointer keeps.
   always_ff @(posedge i_clk) begin
     if (i_wr_valid) begin
       fetch_fwd_r <= wr_rec;
       pf_fwd_r <= wr_rec;
     end
+    fetch_hold_r <= (i_wr_valid && i_wr_idx == i_fetch_idx) ? wr_rec : fetch_rec;
+    pf_hold_r <= (i_wr_valid && i_wr_idx == i_pf_idx) ? wr_rec : pf_rec;
   end
 
-  assign fetch_rec = fetch_fwd_valid_r ? fetch_fwd_r : fetch_rd;
-  assign pf_rec = pf_fwd_valid_r ? pf_fwd_r : pf_rd;
+  always_comb begin
+    if (!fetch_new_r) fetch_rec = fetch_hold_r;
+    else if (fetch_fwd_valid_r) fetch_rec = fetch_fwd_r;
+    else fetch_rec = fetch_rd;
+    if (!pf_new_r) pf_rec = pf_hold_r;
+    else if (pf_fwd_valid_r) pf_rec = pf_fwd_r;
+    else pf_rec = pf_rd;
+  end
+
   assign o_fetch_start = fetch_rec.start;
   assign o_fetch_bad = fetch_rec.bad;
   assign o_pf_start = pf_rec.start;
@@ -109,38 +155,20 @@ module knp_ftq_start
 
 `ifndef FORMAL
 `ifndef SYNTHESIS
-  // the entries read a cycle ahead as a flop array would give them
-  rec_t                 check_r       [FTQ_DEPTH];
-  logic [FTQ_DEPTH-1:0] written_r;
-  rec_t                 fetch_want_r;
-  logic                 fetch_known_r;
-  rec_t                 pf_want_r;
-  logic                 pf_known_r;
+  // the entries as a flop array would give them
+  rec_t check_r[FTQ_DEPTH];
 
   always_ff @(posedge i_clk) begin
     if (i_wr_valid) check_r[i_wr_idx] <= wr_rec;
-    fetch_want_r <= (i_wr_valid && i_wr_idx == i_fetch_rd_idx) ? wr_rec : check_r[i_fetch_rd_idx];
-    pf_want_r <= (i_wr_valid && i_wr_idx == i_pf_rd_idx) ? wr_rec : check_r[i_pf_rd_idx];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      written_r <= '0;
-      fetch_known_r <= 1'b0;
-      pf_known_r <= 1'b0;
-    end else begin
-      if (i_wr_valid) written_r[i_wr_idx] <= 1'b1;
-      fetch_known_r <= written_r[i_fetch_rd_idx] || (i_wr_valid && i_wr_idx == i_fetch_rd_idx);
-      pf_known_r <= written_r[i_pf_rd_idx] || (i_wr_valid && i_wr_idx == i_pf_rd_idx);
-    end
   end
 
   a_fetch_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fetch_known_r |-> (fetch_rec == fetch_want_r));
+      i_fetch_used |-> (!fetch_stale_r && fetch_rec == check_r[i_fetch_idx]));
 
   a_pf_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_known_r |-> (pf_rec == pf_want_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pf_used |-> (!pf_stale_r && pf_rec == check_r[i_pf_idx]));
 `endif
 `endif
 
