@@ -701,7 +701,16 @@ itself.
 
 Every test that includes the FTQ runs ``a_commit_record``, which compares the
 fields read from the commit-side files in every commit cycle with a flop copy
-written as the files are. The cover properties on the forwards were read from
+written as the files are. In the same way every such test runs the checks of
+the history rings and of the fetch and prefetch files against their flop
+copies (``a_restart_hist``, ``a_write_hist``, ``a_fetch_read``,
+``a_pf_read``). At seed 1 ``ftq_random`` restores the rings at 7,779
+back-end redirects and 3,138 predecode overrides. A ring position moved by an
+S3 override is reached only in the top-level tests, which passed on this
+revision for ``top_smoke``, ``top_random``, ``top_copy40``, ``top_perf``,
+``top_perf_nouc``, ``top_uc_redirect``, ``top_uc_redirect_l0off``,
+``top_uc_b2b``, ``top_uc_ooo_latency``, ``top_ras_backend_ooo`` and
+``top_s3_squash``. The cover properties on the forwards were read from
 the coverage data of one run each at seed 1. In ``ftq_random`` a commit took
 the prediction from the write register 516 times and from the forward
 register 714 times, and in ``ftq_uq`` the sums came from the forward

@@ -561,12 +561,12 @@ with the run before the registered line write in parentheses.
      - -200.4 ps
      - ``i_s1_pc`` to ``o_l0_pred``
    * - ``make synth SYN_TOP=knp_ftq``
-     - 93,294 (136,797 before)
-     - 10,985 (17,811 before)
-     - 16,192 (0 before)
-     - 10.6 ps (-42.4 ps before)
-     - ``i_pd_redirect`` to ``o_pd_restart_ghist`` (``i_pd_redirect`` to
-       ``o_room`` before)
+     - 58,697 (93,294 and 136,797 before)
+     - 7,167 (10,985 and 17,811 before)
+     - 22,080 (16,192 and 0 before)
+     - not timed (10.6 ps and -42.4 ps before)
+     - stops at the SDC (``i_pd_redirect`` to ``o_pd_restart_ghist`` and
+       ``i_pd_redirect`` to ``o_room`` before)
    * - ``make synth SYN_TOP=knp_icache``
      - 109,118 (108,892 before)
      - 11,258 (11,255 before)
@@ -624,27 +624,87 @@ with the run before the registered line write in parentheses.
        data array before)
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
-13.7, the I-cache 9.7, the BPU 8.2, the FTQ 8.5, the register block 5.8,
+13.7, the I-cache 9.7, the BPU 8.2, the FTQ 8.2, the register block 5.8,
 the BTB 5.7, the ITLB 4.8 and the indirect predictor 7.5. Every unit mapped
 well within an hour. The Yosys step took from 38 seconds (``knp_ind``) to
 4 minutes 50 seconds (``knp_itlb``), 18 minutes 40 seconds for the I-cache and
 42 minutes for the BTB, whose run shared the machine with several other
 syntheses and used the processor for 23 of those minutes.
 
-The FTQ row is of the revision that keeps the commit-only fields in 11
-``fakeregfile_32x46`` macros (Fetch target queue, Commit-side files), which
-took 6,826 flops and 43,503 cells out of the unit. Its worst paths are
-unchanged in kind. They run from the predecode override pointer through the
-32-entry reads of the checkpoints and the start to ``o_pd_restart_*``, with
-the 520.8 ps that the SDC leaves for a path through the unit. A run of the
-same storage on the revision before the S3 override was taken off the fetch
-offer gave -34.1 ps on these paths with the same SDC, so their margin is
-within the spread of the mapping.
-Everything that is still in flops is read in the cycle of a redirect, a
-predecode override, a fetch or prefetch request or an aligner or micro-op
-cache lookup: the global history checkpoint (4,096 flops), the prediction
-(2,272), the RAS checkpoint (1,728), the start (1,536) and the path
-history (512).
+The FTQ row is of the revision that keeps the histories in rings, reads the
+starts of fetch and prefetch from register files and shares one restart read
+of the histories and the RAS checkpoint (Fetch target queue, Storage, History
+rings and Fetch and prefetch files). The figures before it are of the
+revision with the commit-only fields in 11 ``fakeregfile_32x46`` macros, and
+of the one before that. The cell and flop counts of this revision are those
+of the Yosys statistics of ``make synth SYN_TOP=knp_ftq``, which then stops
+when it reads the SDC, because the unit budget table has no row for six FTQ
+ports that later changes added (``i_s3_full``, ``i_s3_trim``,
+``i_wr_fetch_valid``, ``o_s3_started``, ``o_trim_ptr``, ``o_trim_valid``).
+``make synth-budgets`` would derive them from a whole-design run, which was
+not made for this revision.
+
+To compare the timing, the same flow was run on a copy of the tree whose
+budget table gave those six ports the earlier 40% budget, once on this
+revision and once on the revision before it. The rows below are the figures
+that ``make synth SYN_TOP=knp_ftq`` printed for the two copies. The copied
+rows are not part of the tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - This revision
+     - Revision before
+   * - Standard cells
+     - 58,697
+     - 91,998
+   * - Flops
+     - 7,167
+     - 10,988
+   * - Worst setup slack
+     - -238.6 ps (``i_commit`` to ``o_btb_train``)
+     - -260.0 ps (``i_redirect`` to ``o_flush``)
+   * - Total negative slack
+     - -5,849.2 ps
+     - -5,339.5 ps
+   * - Failing endpoints among the 400 reported
+     - 130
+     - 111
+   * - ``i_redirect_valid`` to ``o_restart_valid``
+     - -211.4 ps
+     - -165.5 ps
+   * - ``i_redirect`` to ``o_flush``
+     - -185.6 ps
+     - -260.0 ps
+   * - ``i_pd_redirect`` to ``o_pd_restart_start``
+     - -40.4 ps
+     - -30.1 ps
+   * - ``i_fetch_ready`` to the fetch and prefetch pointers
+     - -64.5 ps
+     - -33.3 ps
+
+Every failing group of this revision also fails on the revision before. The
+``o_btb_train`` group (63 endpoints, -238.6 ps) is the port whose bits have no
+common window (Unit constraints), and the others lie on the joined paths that
+fail. The mapping moves these paths by more than their differences: three
+runs of variants of this revision that differ only in the select of the
+restart read port gave -298.3 ps, -305.3 ps and -211.4 ps from ``i_redirect_valid`` to
+``o_restart_valid``, a path of two gates whose delay is set by where ABC
+places it in the input's buffer tree, as no port delay reaches ABC.
+
+Most of the cells went with the 32-to-1 reads and with the flops and their
+write logic. A run without the 48-bit read of the prefetch start mapped 2,717
+fewer cells, about 56 for each bit of a read. The
+global history checkpoints (4,096 flops and two 128-bit reads) became a ring
+of 256 bits, 32 positions of 8 bits and one rotation. The path history
+became a ring in the same way. The histories and the RAS checkpoint share
+one read for both restarts. Fetch and prefetch read the starts from two
+register files of two macros each, the redirect's cut reads only the branch
+list of the prediction, and the prediction takes its restart, S3 and S1
+writes through one port. The flops left are the prediction (2,272), the RAS
+checkpoint (1,728), the start for the restart reads (1,536) and the two rings
+with their positions (864).
 
 The micro-op cache did not map alone within 70 minutes before its
 restructuring, with about 545,000 generic gates entering ABC. Most of them
