@@ -96,6 +96,15 @@ state bits mirror the pointers and are checked against them by assertions.
 The RAS checkpoint, the L1 metadata and the indirect metadata are written
 when the block leaves S2 alive (``i_s2_live``), also while the L1 BTB sweeps.
 
+The direction sources follow the positions of the branch list. S1 marks
+both positions ``L0``, S2 writes ``i_s2_src`` from the BPU, and S3 marks
+both ``PERC`` when ``i_s3_perc`` is set. A predecode override keeps the
+positions of the branches it keeps, so it leaves the sources unchanged. In
+the cycle of a back-end redirect, ``o_redirect_src`` gives the source of
+the listed branch whose offset equals the redirect's ``ofs``, or ``NONE``
+when no listed branch is there. ``knp_regs`` counts it on a conditional
+mispredict, and the rules are given with the register map.
+
 The prediction has two write ports. S2 rewrites the block written in the
 cycle before and has one of its own. The other port takes, in this order, a
 back-end redirect, a predecode override, an S3 override or the S1 write. A
@@ -138,27 +147,20 @@ the block added fewer than two bits, the second write falls on a bit of the
 previous window with the same value. The youngest block is then the written
 one, with the step of ``i_wr_pred``. An S2 override changes only the step, to
 that of ``i_s2_pred``. An S3 override makes the overridden entry the
-youngest, with its position read from the position array and the step of
-``i_s3_pred``, and a restart does the same with the named entry and its
-corrected prediction. Reset clears the rings, the position and the step,
-which matches the all-zero histories with which the BPU starts.
+youngest, with the step of ``i_s3_pred``, and a restart does the same with
+the named entry and its corrected prediction. The position of that entry is
+read from the position array in the next cycle, which keeps the restart
+valid off the position registers, and an S1 write cannot come earlier.
+Reset clears the rings, the position and the step, which matches the
+all-zero histories with which the BPU starts.
 
 The restart read takes the position at the index of the shared read port
 (Storage) and rotates the ring by it, largest step first, so that each stage
-keeps only the bits that later stages use. In simulation each ring has a flop copy of every entry's
-history, and assertions compare the history in the ring with the copy at
-every restart and with ``i_wr_ghist`` or ``i_wr_phist`` in the cycle after
-every write (``a_restart_hist``, ``a_write_hist``). A BPU that broke the
-step rule would be caught there.
-
-The direction sources follow the positions of the branch list. S1 marks
-both positions ``L0``, S2 writes ``i_s2_src`` from the BPU, and S3 marks
-both ``PERC`` when ``i_s3_perc`` is set. A predecode override keeps the
-positions of the branches it keeps, so it leaves the sources unchanged. In
-the cycle of a back-end redirect, ``o_redirect_src`` gives the source of
-the listed branch whose offset equals the redirect's ``ofs``, or ``NONE``
-when no listed branch is there. ``knp_regs`` counts it on a conditional
-mispredict, and the rules are given with the register map.
+keeps only the bits that later stages use. In simulation each ring has a
+flop copy of every entry's history, and assertions compare the history in
+the ring with the copy at every restart and with ``i_wr_ghist`` or
+``i_wr_phist`` in the cycle after every write (``a_restart_hist``,
+``a_write_hist``). A BPU that broke the step rule would be caught there.
 
 Fetch and prefetch files
 ------------------------

@@ -687,11 +687,12 @@ rows are not part of the tree.
 Every failing group of this revision also fails on the revision before. The
 ``o_btb_train`` group (63 endpoints, -238.6 ps) is the port whose bits have no
 common window (Unit constraints), and the others lie on the joined paths that
-fail. The mapping moves these paths by more than their differences: three
-runs of variants of this revision that differ only in the select of the
-restart read port gave -298.3 ps, -305.3 ps and -211.4 ps from ``i_redirect_valid`` to
-``o_restart_valid``, a path of two gates whose delay is set by where ABC
-places it in the input's buffer tree, as no port delay reaches ABC.
+fail. The mapping moves these paths by more than their differences. Two
+variants of this revision that differ only in the select of the restart read
+port gave -298.3 ps and -305.3 ps from ``i_redirect_valid`` to
+``o_restart_valid``, against -211.4 ps here. That path has two gates, and
+its delay is set by where ABC places it in the input's buffer tree, because
+no port delay reaches ABC.
 
 Most of the cells went with the 32-to-1 reads and with the flops and their
 write logic. A run without the 48-bit read of the prefetch start mapped 2,717
