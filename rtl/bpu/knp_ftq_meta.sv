@@ -43,6 +43,11 @@ module knp_ftq_meta
     input logic      [FTQ_IDX_W-1:0] i_pred_wr_idx,
     input knp_pred_t                 i_pred_wr_data,
 
+    // prediction write of a refused trim, whose index and prediction hold into the next cycle
+    input logic                      i_trim_wr,
+    input logic      [FTQ_IDX_W-1:0] i_trim_idx,
+    input knp_pred_t                 i_trim_pred,
+
     // read by assertions only
     /* verilator lint_off UNUSEDSIGNAL */
     input logic      i_commit_valid,
@@ -78,8 +83,11 @@ module knp_ftq_meta
   logic                      sums_fwd_valid_r;
   sums_t                     commit_sums;
   logic                      pred_wr_r;
-  idx_t                      pred_wr_idx_r;
-  knp_pred_t                 pred_wr_data_r;
+  logic                      trim_wr_r;
+  idx_t                      pred_port_idx_r;
+  knp_pred_t                 pred_port_data_r;
+  idx_t                      pred_late_idx;
+  knp_pred_t                 pred_late_data;
   logic                      s2_wr_r;
   idx_t                      s2_idx_r;
   knp_pred_t                 pred_rd;
@@ -164,10 +172,14 @@ module knp_ftq_meta
   // predecode and redirect valids off the macro pins. A flag per entry tells which file holds the
   // newer prediction. It follows both files a cycle late, as the first file does.
   always_ff @(posedge i_clk) begin
-    pred_wr_idx_r  <= i_pred_wr_idx;
-    pred_wr_data_r <= i_pred_wr_data;
-    s2_idx_r       <= i_s2_idx;
+    pred_port_idx_r  <= i_pred_wr_idx;
+    pred_port_data_r <= i_pred_wr_data;
+    s2_idx_r         <= i_s2_idx;
   end
+
+  // a refused trim comes alone and takes its index and prediction from the ports a cycle later
+  assign pred_late_idx  = trim_wr_r ? i_trim_idx : pred_port_idx_r;
+  assign pred_late_data = trim_wr_r ? i_trim_pred : pred_port_data_r;
 
   knp_rf_1r1w #(
       .DEPTH(FTQ_DEPTH),
@@ -178,8 +190,8 @@ module knp_ftq_meta
       .i_rd_addr(i_rd_idx),
       .o_rd_data(pred_rd),
       .i_wr_en  (pred_wr_r),
-      .i_wr_addr(pred_wr_idx_r),
-      .i_wr_data(pred_wr_data_r)
+      .i_wr_addr(pred_late_idx),
+      .i_wr_data(pred_late_data)
   );
 
   knp_rf_1r1w #(
@@ -198,25 +210,27 @@ module knp_ftq_meta
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pred_wr_r <= 1'b0;
+      trim_wr_r <= 1'b0;
       s2_wr_r <= 1'b0;
       pred_fwd_valid_r <= 1'b0;
       pred_s2_newer_r <= '0;
     end else begin
-      pred_wr_r <= i_pred_wr;
+      pred_wr_r <= i_pred_wr || i_trim_wr;
+      trim_wr_r <= i_trim_wr;
       s2_wr_r <= i_s2_valid;
-      pred_fwd_valid_r <= pred_wr_r && (pred_wr_idx_r == i_rd_idx);
-      if (pred_wr_r) pred_s2_newer_r[pred_wr_idx_r] <= 1'b0;
+      pred_fwd_valid_r <= pred_wr_r && (pred_late_idx == i_rd_idx);
+      if (pred_wr_r) pred_s2_newer_r[pred_late_idx] <= 1'b0;
       if (s2_wr_r) pred_s2_newer_r[s2_idx_r] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pred_wr_r) pred_fwd_r <= pred_wr_data_r;
+    if (pred_wr_r) pred_fwd_r <= pred_late_data;
   end
 
   // the flag lags a cycle, but an s2 rewrite never commits in the next cycle
   always_comb begin
-    if (pred_wr_r && pred_wr_idx_r == i_commit_idx) commit_pred = pred_wr_data_r;
+    if (pred_wr_r && pred_late_idx == i_commit_idx) commit_pred = pred_late_data;
     else if (pred_s2_newer_r[i_commit_idx]) commit_pred = pred_s2_rd;
     else if (pred_fwd_valid_r) commit_pred = pred_fwd_r;
     else commit_pred = pred_rd;
@@ -261,7 +275,17 @@ module knp_ftq_meta
 
   c_pred_in_register :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid && pred_wr_r && (pred_wr_idx_r == i_commit_idx));
+      i_commit_valid && pred_wr_r && (pred_late_idx == i_commit_idx));
+
+  a_trim_wr_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trim_wr |-> !i_pred_wr && !i_s2_valid);
+
+  a_trim_wr_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trim_wr |=> ($stable(
+      i_trim_idx
+  ) && $stable(
+      i_trim_pred
+  )));
 
   c_pred_forwarded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && pred_fwd_valid_r);

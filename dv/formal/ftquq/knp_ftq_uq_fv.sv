@@ -23,7 +23,7 @@ module knp_ftq_uq_fv
     input logic i_s2_override,
     input logic i_s3,
     input logic i_s3_override,
-    input logic i_s3_trim,
+    input logic i_s3_taken,
 
     // fetch, streams and predecode overrides
     input logic       i_fetch,
@@ -96,7 +96,13 @@ module knp_ftq_uq_fv
   logic                             s3_trim;
   logic                             s3_started;
   logic                             trim_valid;
-  knp_ftq_ptr_t                     trim_ptr;
+  knp_trim_t                        trim;
+  logic                             queue_refuse;
+  logic                             trim_fail;
+  logic                             refuse;
+  logic                             refuse_r;
+  knp_pred_t                        pred;
+  knp_pred_t                        s3_pred;
   logic                             fetch_valid;
   logic                             fetch_ready;
   knp_fetch_req_t                   fetch;
@@ -117,8 +123,6 @@ module knp_ftq_uq_fv
   knp_flush_t                       squash_r;
   knp_flush_t                       hide;
   knp_ftq_ptr_t                     fetch_expect;
-  logic                             refetch;
-  logic                             fetch_final;
 
   // queue ports
   logic             [  STREAMS-1:0] stream_valid;
@@ -229,40 +233,58 @@ module knp_ftq_uq_fv
   assign s3_ready = (final_ptr != wr_ptr) && u_ftq.ckpt_seen_r[entry(final_ptr)];
   assign room = 32'(distance(wr_ptr, commit_ptr)) < FTQ_ENTRIES;
   assign s3_full = i_s3 && s3_ready;
-  assign s3_valid = s3_full && !restart;
+  assign s3_valid = s3_full && !restart && !trim_fail;
   assign s3_override = s3_valid && i_s3_override;
-  // the bpu cuts only a block whose fetch started before its s3 cycle
-  assign s3_trim = s3_override && i_s3_trim && s3_started;
+  // The bpu trims every block whose fetch started before its s3 cycle. Every end is the last
+  // parcel and micro-ops carry no branch, so a trim hides no lane. A trim with a taken end is
+  // refused when the queue holds the block's last write from the cycle before, and the refusal
+  // squashes the predictor pipeline as a restart does.
+  assign s3_trim = s3_override && s3_started;
+  assign refuse = trim_fail && !restart;
   // The s2 rewrite, the s1 write and fetch do not see the s3 override, and the block written
   // under it is squashed with the others.
-  assign s2_live = s2_pending_r && !restart && !s3_override;
-  assign s2_valid = s2_pending_r && !restart && i_s2_update;
+  assign s2_live = s2_pending_r && !restart && !trim_fail && !s3_override;
+  assign s2_valid = s2_pending_r && !restart && !trim_fail && i_s2_update;
   assign s2_differ = s2_valid && i_s2_override;
   assign s2_override = s2_differ && !s3_override;
-  assign wr_valid = i_wr && !restart && !s2_differ && room;
+  assign wr_valid = i_wr && !restart && !trim_fail && !s2_differ && room;
 
   // The override squash reaches the streams and the queue on the flush one cycle after the
   // ftq has moved its pointers, so the ftq fetch pointer runs ahead of the stream cursor then.
-  // A block fetched in the override cycle has started.
-  assign fetch_final = fetch_valid && fetch_ready && fetch.ptr == final_ptr;
-  assign refetch = s3_override && !s3_trim && (ptr_younger(fetch_expect, final_ptr) || fetch_final);
   assign fetch_expect = rewind(fetch_next_r, squash_r);
+
+  // every end is the last parcel, so a trim never hides a lane
+  always_comb begin
+    pred = '0;
+    pred.end_ofs = '1;
+    s3_pred = pred;
+    s3_pred.taken = i_s3_taken;
+  end
 
   always_comb begin
     squash_nxt = '0;
     if (pd_taken) begin
       squash_nxt.valid = 1'b1;
       squash_nxt.ptr   = pd_block;
+    end else if (refuse) begin
+      squash_nxt.valid = 1'b1;
+      squash_nxt.ptr   = trim.ptr;
     end else if (s3_override) begin
-      squash_nxt.valid     = 1'b1;
-      squash_nxt.inclusive = refetch;
-      squash_nxt.ptr       = final_ptr;
+      squash_nxt.valid = 1'b1;
+      squash_nxt.ptr   = final_ptr;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) squash_r <= '0;
     else squash_r <= squash_nxt;
+  end
+
+  // The queue may offer the trimmed block in the trim cycle, so it can commit in the cycle of its
+  // refusal, and the refusal's squash then names a block that has just left.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) refuse_r <= 1'b0;
+    else refuse_r <= refuse && !pd_taken;
   end
 
   // output lanes of a block that the squash in flight removes are not offered, except in the
@@ -329,7 +351,7 @@ module knp_ftq_uq_fv
       .i_wr_fetch_valid   (wr_valid),
       .i_wr_start         ('0),
       .i_wr_bad           (1'b0),
-      .i_wr_pred          ('0),
+      .i_wr_pred          (pred),
       .i_wr_ghist         ('0),
       .i_wr_phist         ('0),
       .i_wr_perc_valid    (1'b0),
@@ -338,7 +360,7 @@ module knp_ftq_uq_fv
       .o_room             (),
       .i_s2_valid         (s2_valid),
       .i_s2_ptr           (wr_ptr - 1'b1),
-      .i_s2_pred          ('0),
+      .i_s2_pred          (pred),
       .i_s2_meta          ('0),
       .i_s2_override      (s2_override),
       .i_s2_live          (s2_live),
@@ -348,12 +370,15 @@ module knp_ftq_uq_fv
       .i_s3_full          (s3_full),
       .i_s3_ptr           (final_ptr),
       .i_s3_override      (s3_override),
-      .i_s3_pred          ('0),
+      .i_s3_pred          (s3_pred),
       .i_s3_sum           ('0),
       .i_s3_trim          (s3_trim),
       .o_s3_started       (s3_started),
       .o_trim_valid       (trim_valid),
-      .o_trim_ptr         (trim_ptr),
+      .o_trim             (trim),
+      .i_trim_fail        (queue_refuse),
+      .o_trim_fail        (trim_fail),
+      .i_trim_pred        (pred),
       .o_restart_valid    (),
       .o_restart_redirect (),
       .o_restart_target   (),
@@ -441,7 +466,8 @@ module knp_ftq_uq_fv
       .i_squash        (ftq_squash),
       .i_final_ptr     (final_ptr_nxt),
       .i_trim_valid    (trim_valid),
-      .i_trim_ptr      (trim_ptr),
+      .i_trim          (trim),
+      .o_trim_fail     (queue_refuse),
       .i_csr           ('0),
       .i_pc_hi         ('0),
       .o_valid         (out_valid),
@@ -516,12 +542,38 @@ module knp_ftq_uq_fv
     if (!between(write_block, deliver_block, fetch_next_r)) ftq_ok = 1'b0;
     if (squash_r.valid) begin
       if (wr_ptr != squash_r.ptr + 1'b1 || final_ptr != wr_ptr || s2_pending_r) ftq_ok = 1'b0;
-      if (!live(squash_r.ptr, commit_ptr, wr_ptr)) ftq_ok = 1'b0;
+      if (!live(
+              squash_r.ptr, commit_ptr, wr_ptr
+          ) && !(refuse_r && commit_ptr == squash_r.ptr + 1'b1))
+        ftq_ok = 1'b0;
       if (squash_r.inclusive && fetch_ptr != squash_r.ptr) ftq_ok = 1'b0;
       if (!between(squash_start(squash_r), deliver_block, wr_ptr)) ftq_ok = 1'b0;
       if (squash_start(squash_r) == deliver_block && deliver_seq != '0) ftq_ok = 1'b0;
     end
     if (fetch_ptr != fetch_expect || u_uq.expected_r != write_block) ftq_ok = 1'b0;
+
+    // the trim names the last final block, which fetch has passed, and a refusal follows it
+    if (u_ftq.trim_valid_r || (u_uq.trim_fail_r && u_ftq.trim_armed_r)) begin
+      if (!live(
+              trim.ptr, commit_ptr, wr_ptr
+          ) || final_ptr != trim.ptr + 1'b1 || !ptr_younger(
+              fetch_ptr, trim.ptr
+          ))
+        ftq_ok = 1'b0;
+    end
+    if (u_ftq.trim_valid_r) begin
+      if (trim_valid != u_ftq.trim_valid_r || u_ftq.trim_armed_r != trim.taken) ftq_ok = 1'b0;
+      if (!squash_r.valid || squash_r.all || squash_r.inclusive || squash_r.ptr != trim.ptr)
+        ftq_ok = 1'b0;
+      // a group written in the cycle before is not delivered yet
+      if (u_uq.last_wr_valid_r && u_uq.last_wr_ptr_r == trim.ptr && ptr_younger(
+              deliver_block, trim.ptr
+          ))
+        ftq_ok = 1'b0;
+    end
+    if (refuse_r && (!squash_r.valid || squash_r.all || squash_r.inclusive ||
+                     squash_r.ptr != trim.ptr))
+      ftq_ok = 1'b0;
     if (s2_pending_r && wr_ptr == commit_ptr) ftq_ok = 1'b0;
     for (int unsigned i = 0; i < FTQ_ENTRIES; i++) begin
       knp_ftq_ptr_t p;
@@ -564,6 +616,9 @@ module knp_ftq_uq_fv
     if (u_uq.count_r == '0 && (deliver_block != write_block || deliver_seq != write_seq))
       queue_ok = 1'b0;
     item = u_uq.entry_r[u_uq.head_r+IDX_W'(u_uq.count_r)-1'b1];
+    // the write of the cycle before is the youngest block in the queue
+    if (u_uq.last_wr_valid_r && (u_uq.count_r == '0 || item.ptr != u_uq.last_wr_ptr_r))
+      queue_ok = 1'b0;
     if (u_uq.count_r != '0 && (item.op.word ?
         (write_block != item.ptr + 1'b1 || write_seq != '0) :
         (write_block != item.ptr || knp_ofs_t'(write_seq) != item.ofs + 1'b1)))
@@ -739,8 +794,8 @@ module knp_ftq_uq_fv
       cover (redirect_valid);
       cover (pd_taken);
       cover (pd_valid && !redirect_valid && !pd_taken);
-      cover (refetch);
       cover (s3_trim);
+      cover (refuse);
       cover (full_commit);
       cover (watch_r && watch_delivered);
     end
@@ -796,9 +851,6 @@ module knp_ftq_uq_fv
 
   c_stale_predecode_override :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) pd_valid && !redirect_valid && !pd_taken);
-
-  c_refetch :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) refetch);
 
   c_full_commit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) full_commit);

@@ -83,14 +83,14 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
 | The same for a redirect to an older entry 1 to 4 cycles after a younger one | 8 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
 | Back-end redirect to first micro-op, first block cut at S3 (end moved later), micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_s3_redirect` |
-| Back-end redirect to first micro-op, first block's end moved earlier at S3, micro-op cache hit, worst case | 8 cycles | 4 | `make test-top_s3_redirect` |
+| Back-end redirect to first micro-op, first block trimmed at S3 (end moved earlier), micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_s3_redirect` |
 | Back-end redirect to first micro-op, first block cut at S3 (end moved later), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
-| Back-end redirect to first micro-op, first block's end moved earlier at S3, I-cache hit, worst case | 10 cycles | 8 | `make test-top_s3_redirect_nouc` |
+| Back-end redirect to first micro-op, first block trimmed at S3 (end moved earlier), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.992, 0.992, 0.990, 0.994, 0.992 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.988, 0.986, 0.994, 0.996, 0.990 | at least 0.99 | `make test-top_copy40 SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
-| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.681 | above the bimodal hint | `make test-top_large` |
+| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.685 | above the bimodal hint | `make test-top_large` |
 | The same with the bimodal hint alone (`PERC_EN` clear) | 0.703 | | `make test-top_large_bim` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
@@ -211,8 +211,8 @@ checks are listed in `dv/known_failures`.
 | Item | Reason |
 |---|---|
 | Training queues can hold commits long enough to fill the FTQ | A full BTB or perceptron training queue still holds every commit that needs it. When most commits change the L1 BTB, as in the miss loop of `top_perf`, commit runs at the rate of the BTB's read-modify-write engine (about one request per 4 cycles with S0 idle), so the FTQ fills with blocks that have executed. Within 31 cycles of a held commit, prediction leaves the last FTQ entry for a back-end redirect, which keeps `top_perf` and `top_uc_redirect` at 4 cycles. A hold that begins while all 32 entries are live gets that entry only after the next commit, and no test measures a redirect in that window. A back end whose commit stalls for another reason, such as a load missing for 200 cycles, lets prediction fill all 32 entries, and a mispredict in the youngest block then waits for a commit before its target gets an entry. Training that drops and counts what its queue cannot take, with fetch leaving the last entry to a redirect's target, was built and measured 4 and 6 cycles in that case, but it moved perceptron state so that `top_perf` and `top_uc_redirect` met the S3 override of a block whose end moves earlier and missed their limits, so it is not in this revision |
-| Copy-40 accuracy at the limit at seed 3 | `top_copy40` measures 0.992, 0.992, 0.990, 0.994 and 0.992 at seeds 1 to 5, so seed 3 meets the limit with 5 wrong predictions of 500 after warm-up, the most it allows. The figures have moved by a few predictions with each change of fetch timing (0.986 at seeds 4 and 5 on the revision before the S3 cut and the fill-write fetch), so a later timing change can put a seed below the limit. `make check` runs seed 1 |
-| Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.681 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,400 of the 22,300 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
+| Copy-40 accuracy below the limit at seeds 1 and 2 | `top_copy40` measures 0.988, 0.986, 0.994, 0.996 and 0.990 at seeds 1 to 5, so seeds 1 and 2 miss the limit with 6 and 7 wrong predictions of 500 after warm-up, where it allows 5. The revision before the trim of a block whose end moves earlier measured 0.992, 0.992, 0.990, 0.994 and 0.992. No trim was refused in the seed-1 run, which takes 296,879 cycles with 30,142 mispredict redirects against 320,731 and 30,311 before, so the change comes from the fetch timing, which has moved the figures by a few predictions with each change (0.986 at seeds 4 and 5 on the revision before the S3 cut and the fill-write fetch). `make check` runs seed 1, which fails and is listed in `dv/known_failures` |
+| Perceptron below the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron predicts 0.685 of the predictable branches after warm-up and the bimodal hint alone 0.703 (`top_large_bim`), where the specification asks for the perceptron to be better. About 8,400 of the 22,300 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history; each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank; and the bimodal counter is kept per block start, which already tells whether the branch before was taken. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` now measures 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1, and passes. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
@@ -236,9 +236,12 @@ checks are listed in `dv/known_failures`.
 | Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measures 8, where two fill writes follow the held redirect, and no test counts fill writes in a row |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the check that a training request waits only while four updates are queued was written from `doc/perc.rst` together with the RTL change it checks |
-| Redirect latency missed when S3 moves the first block's end earlier | An S3 override that passes the taken branch ending a started block cuts the block and keeps its fetch (4 cycles on a micro-op cache hit, 6 on an I-cache hit). An override that moves the end earlier, or makes a not-taken end taken, still fetches the block again, so the first micro-op comes after 8 and 10 cycles (`top_s3_redirect`, `top_s3_redirect_nouc`, the `earlier` class). Trimming the lanes past the new end would need the queue to cut a block that may already sit in its ring, and a taken end that no fetch check has seen, which a stale BTB entry can place on an instruction that is not a branch. Both tests are listed in `dv/known_failures` |
+| Refused trim not reached at the top level | A trim whose taken end lies on no conditional branch is refused, and the FTQ then restores the S2 prediction and restarts the BPU from its trim registers. The refusal is driven and checked in `make test-uq`, `make test-align` and `make test-uc`, and the FTQ's squash and pointers after a refusal from the queue run in `ftq_uq` and the FTQ and queue proofs, but no top-level run counted one (`top_s3_redirect`, `top_s3_redirect_nouc` and `top_copy40` report 0 in the S3 monitor). The BPU restart from the trim registers, the RAS repair and the prediction written back are therefore checked by their assertions and by reading only. The entry keeps the perceptron as the direction source of its branches after a refusal, so a later mispredict there is counted as the perceptron's |
+| Trim proofs keep the end | `make formal-ftquq` and `make formal-delivery` model every trim as one that keeps the block's end, because their micro-ops carry no branch, and refusals only from the queue. Trims that hide lanes and refusals from the aligner and the micro-op cache are checked in simulation only |
+| Micro-op cache refusal can come late | A decision that C2 holds in the trim cycle is checked when it reaches C3, so its refusal reaches the FTQ later than the cycle after the trim cycle. The FTQ waits for it until the next restart. Fetch is held while C2 holds the block, so no younger block can be trimmed meanwhile. This was found by reading the design and is not covered by a proof |
+| Trim timing not measured | The trim compares start at registers (the trim register, the queue's copy of its last write, the C3 registers, the aligner's group register and held block), and a refusal reaches the S0 mux below the FTQ restart, but `make synth` has not been run on this revision |
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
-| FTQ file above the style's size | `rtl/bpu/knp_ftq.sv` has 769 lines of logic, where the style asks for a split past about 600. The commit-side files, the history rings and the start storage sit in modules of their own (`knp_ftq_meta`, `knp_ftq_hist`, `knp_ftq_start`), and the instances and the restart read selects added lines. The training request assembly is the next part that could move |
+| FTQ and BPU files above the style's size | `rtl/bpu/knp_ftq.sv` has 809 lines of logic (704 after the trim record and its refusal, 677 before), where the style asks for a split past about 600. The commit-side files, the history rings and the start storage sit in modules of their own (`knp_ftq_meta`, `knp_ftq_hist`, `knp_ftq_start`), and their instances and the restart read selects added lines. `rtl/bpu/knp_bpu.sv` has 697 (663 before the trim registers). The training request assembly of the FTQ is the next part that could move |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
