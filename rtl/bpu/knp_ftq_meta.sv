@@ -43,7 +43,7 @@ module knp_ftq_meta
     input logic      [FTQ_IDX_W-1:0] i_pred_wr_idx,
     input knp_pred_t                 i_pred_wr_data,
 
-    // prediction write of a refused trim, whose index and prediction hold into the next cycle
+    // prediction write of a refused trim
     input logic                      i_trim_wr,
     input logic      [FTQ_IDX_W-1:0] i_trim_idx,
     input knp_pred_t                 i_trim_pred,
@@ -84,6 +84,8 @@ module knp_ftq_meta
   sums_t                     commit_sums;
   logic                      pred_wr_r;
   logic                      trim_wr_r;
+  idx_t                      trim_idx_r;
+  knp_pred_t                 trim_pred_r;
   idx_t                      pred_port_idx_r;
   knp_pred_t                 pred_port_data_r;
   idx_t                      pred_late_idx;
@@ -174,12 +176,14 @@ module knp_ftq_meta
   always_ff @(posedge i_clk) begin
     pred_port_idx_r  <= i_pred_wr_idx;
     pred_port_data_r <= i_pred_wr_data;
+    trim_idx_r       <= i_trim_idx;
+    trim_pred_r      <= i_trim_pred;
     s2_idx_r         <= i_s2_idx;
   end
 
-  // a refused trim comes alone and takes its index and prediction from the ports a cycle later
-  assign pred_late_idx  = trim_wr_r ? i_trim_idx : pred_port_idx_r;
-  assign pred_late_data = trim_wr_r ? i_trim_pred : pred_port_data_r;
+  // a refused trim comes alone and has registers of its own, off the restart valid
+  assign pred_late_idx  = trim_wr_r ? trim_idx_r : pred_port_idx_r;
+  assign pred_late_data = trim_wr_r ? trim_pred_r : pred_port_data_r;
 
   knp_rf_1r1w #(
       .DEPTH(FTQ_DEPTH),
@@ -279,13 +283,6 @@ module knp_ftq_meta
 
   a_trim_wr_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trim_wr |-> !i_pred_wr && !i_s2_valid);
-
-  a_trim_wr_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trim_wr |=> ($stable(
-      i_trim_idx
-  ) && $stable(
-      i_trim_pred
-  )));
 
   c_pred_forwarded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && pred_fwd_valid_r);
