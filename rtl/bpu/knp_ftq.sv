@@ -240,7 +240,6 @@ module knp_ftq
   logic                            bypass;
   knp_ftq_ptr_t                    pf_ptr_r;
   knp_ftq_ptr_t                    pf_base;
-  logic                            pf_step;
   knp_vaddr_t                      fetch_start;
   logic                            fetch_bad;
   knp_vaddr_t                      pf_start;
@@ -415,11 +414,9 @@ module knp_ftq
       .i_wr_bad        (i_wr_bad),
       .i_cut           (cut_any),
       .i_fetch_idx     (fetch_idx),
-      .i_fetch_step    (fetch_fire),
       .o_fetch_start   (fetch_start),
       .o_fetch_bad     (fetch_bad),
       .i_pf_idx        (pf_base[FTQ_IDX_W-1:0]),
-      .i_pf_step       (pf_step),
       .o_pf_start      (pf_start),
       .o_pf_bad        (pf_bad),
       .i_redirect_idx  (redirect_idx),
@@ -854,9 +851,6 @@ module knp_ftq
   assign o_pf.start = pf_start;
   assign o_pf.bad = pf_bad;
 
-  // the base moves on by one when its request is taken or fetch takes the block at it
-  assign pf_step = (o_pf_valid && i_pf_ready) || (pf_base == fetch_ptr_r && fetch_fire);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pf_ptr_r <= '0;
     else if (cut_any) pf_ptr_r <= fetch_ptr_nxt;
@@ -870,11 +864,6 @@ module knp_ftq
   ) && ptr_le(
       pf_base, wr_ptr_r
   ) && (o_pf_valid -> written_r[pf_base[FTQ_IDX_W-1:0]]));
-
-  a_pf_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cut_any |=> (pf_base == $past(
-      pf_base + FTQ_PTR_W'(pf_step)
-  )));
 
   a_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_le(

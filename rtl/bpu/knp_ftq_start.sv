@@ -16,15 +16,13 @@ module knp_ftq_start
     // any restart or s3 cut, after which both pointers may jump
     input logic i_cut,
 
-    // fetch pointer and its step of this cycle
+    // fetch pointer
     input  logic       [FTQ_IDX_W-1:0] i_fetch_idx,
-    input  logic                       i_fetch_step,
     output knp_vaddr_t                 o_fetch_start,
     output logic                       o_fetch_bad,
 
-    // prefetch base and its step of this cycle
+    // prefetch base
     input  logic       [FTQ_IDX_W-1:0] i_pf_idx,
-    input  logic                       i_pf_step,
     output knp_vaddr_t                 o_pf_start,
     output logic                       o_pf_bad,
 
@@ -48,19 +46,26 @@ module knp_ftq_start
 
   knp_vaddr_t                 start_r           [FTQ_DEPTH];
   rec_t                       wr_rec;
+  logic                       cut_r;
   logic       [FTQ_IDX_W-1:0] fetch_rd_idx;
+  logic       [FTQ_IDX_W-1:0] fetch_rd_idx_r;
+  logic       [FTQ_IDX_W-1:0] fetch_idx_r;
   rec_t                       fetch_rd;
   rec_t                       fetch_fwd_r;
   logic                       fetch_fwd_valid_r;
-  logic                       fetch_new_r;
+  logic                       fetch_new;
+  logic                       fetch_stale;
   logic                       fetch_stale_r;
   rec_t                       fetch_hold_r;
   rec_t                       fetch_rec;
   logic       [FTQ_IDX_W-1:0] pf_rd_idx;
+  logic       [FTQ_IDX_W-1:0] pf_rd_idx_r;
+  logic       [FTQ_IDX_W-1:0] pf_idx_r;
   rec_t                       pf_rd;
   rec_t                       pf_fwd_r;
   logic                       pf_fwd_valid_r;
-  logic                       pf_new_r;
+  logic                       pf_new;
+  logic                       pf_stale;
   logic                       pf_stale_r;
   rec_t                       pf_hold_r;
   rec_t                       pf_rec;
@@ -77,11 +82,16 @@ module knp_ftq_start
   assign o_pd_start = start_r[i_pd_idx];
 
   // Fetch and prefetch each read a register file of their own, at the entry after their pointer,
-  // so that the late ready signals stay off the macro address. A pointer that stays keeps the
-  // start it gave in a register. After a cut the file is read at the pointer itself, which costs
-  // nothing because the cycle after a cut offers only the block being written or nothing at all.
-  assign fetch_rd_idx = fetch_stale_r ? i_fetch_idx : i_fetch_idx + 1'b1;
-  assign pf_rd_idx = pf_stale_r ? i_pf_idx : i_pf_idx + 1'b1;
+  // and a pointer that stays keeps the start it gave in a register. Whether the pointer moved is
+  // seen from registers in the next cycle, which keeps the ready signals off the files. After a
+  // cut the file is read at the pointer itself, which costs nothing because the cycle after a cut
+  // offers only the block being written or nothing at all.
+  assign fetch_stale = cut_r || (fetch_stale_r && (i_fetch_idx != fetch_idx_r));
+  assign fetch_new = !cut_r && (i_fetch_idx == fetch_rd_idx_r);
+  assign fetch_rd_idx = fetch_stale ? i_fetch_idx : i_fetch_idx + 1'b1;
+  assign pf_stale = cut_r || (pf_stale_r && (i_pf_idx != pf_idx_r));
+  assign pf_new = !cut_r && (i_pf_idx == pf_rd_idx_r);
+  assign pf_rd_idx = pf_stale ? i_pf_idx : i_pf_idx + 1'b1;
 
   knp_rf_1r1w #(
       .DEPTH(FTQ_DEPTH),
@@ -109,23 +119,27 @@ module knp_ftq_start
       .i_wr_data(wr_rec)
   );
 
-  // the file's data is taken when the read was at the pointer of the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_fwd_valid_r <= 1'b0;
-      fetch_new_r <= 1'b0;
+      cut_r <= 1'b1;
       fetch_stale_r <= 1'b1;
-      pf_fwd_valid_r <= 1'b0;
-      pf_new_r <= 1'b0;
+      fetch_fwd_valid_r <= 1'b0;
       pf_stale_r <= 1'b1;
+      pf_fwd_valid_r <= 1'b0;
     end else begin
+      cut_r <= i_cut;
+      fetch_stale_r <= fetch_stale;
       fetch_fwd_valid_r <= i_wr_valid && (i_wr_idx == fetch_rd_idx);
-      fetch_new_r <= !i_cut && (fetch_stale_r ? !i_fetch_step : i_fetch_step);
-      fetch_stale_r <= i_cut || (fetch_stale_r && i_fetch_step);
+      pf_stale_r <= pf_stale;
       pf_fwd_valid_r <= i_wr_valid && (i_wr_idx == pf_rd_idx);
-      pf_new_r <= !i_cut && (pf_stale_r ? !i_pf_step : i_pf_step);
-      pf_stale_r <= i_cut || (pf_stale_r && i_pf_step);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fetch_idx_r <= i_fetch_idx;
+    fetch_rd_idx_r <= fetch_rd_idx;
+    pf_idx_r <= i_pf_idx;
+    pf_rd_idx_r <= pf_rd_idx;
   end
 
   // A write to the word read in the same cycle leaves the file's data unknown, and a write at the
@@ -140,10 +154,10 @@ module knp_ftq_start
   end
 
   always_comb begin
-    if (!fetch_new_r) fetch_rec = fetch_hold_r;
+    if (!fetch_new) fetch_rec = fetch_hold_r;
     else if (fetch_fwd_valid_r) fetch_rec = fetch_fwd_r;
     else fetch_rec = fetch_rd;
-    if (!pf_new_r) pf_rec = pf_hold_r;
+    if (!pf_new) pf_rec = pf_hold_r;
     else if (pf_fwd_valid_r) pf_rec = pf_fwd_r;
     else pf_rec = pf_rd;
   end
@@ -164,11 +178,11 @@ module knp_ftq_start
 
   a_fetch_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fetch_used |-> (!fetch_stale_r && fetch_rec == check_r[i_fetch_idx]));
+      i_fetch_used |-> (!fetch_stale && fetch_rec == check_r[i_fetch_idx]));
 
   a_pf_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pf_used |-> (!pf_stale_r && pf_rec == check_r[i_pf_idx]));
+      i_pf_used |-> (!pf_stale && pf_rec == check_r[i_pf_idx]));
 `endif
 `endif
 
