@@ -175,12 +175,14 @@ reader, each written at every S1 write. The flop copy of the starts serves
 the restart reads.
 
 Each file is read in every cycle at the entry after its reader's pointer
-(the fetch pointer, or the prefetch base), so that the ready signals, which
-arrive late, stay off the macro addresses. In the next cycle the reader
+(the fetch pointer, or the prefetch base). In the next cycle the reader
 takes the file's data when its pointer moved on by one, and otherwise the
-start it gave in the cycle before, which a register keeps. The prefetch base
-moves on by one when its request is taken or when it equals the fetch
-pointer and fetch takes a block. An S1 write to the word read in the same
+start it gave in the cycle before, which a register keeps. Whether the
+pointer moved is seen by comparing it with the registered pointer and read
+index of the cycle before, so the ready signals, which arrive late, reach
+neither the macro addresses nor these choices. Outside a cut either pointer
+moves by at most one entry a cycle, because the prefetch base is the younger
+of the fetch and prefetch pointers. An S1 write to the word read in the same
 cycle leaves the file's data unknown, so the written start is forwarded from
 a register, and an S1 write at the pointer itself replaces the kept start.
 
@@ -760,12 +762,9 @@ written as the files are. In the same way every such test runs the checks of
 the history rings and of the fetch and prefetch files against their flop
 copies (``a_restart_hist``, ``a_write_hist``, ``a_fetch_read``,
 ``a_pf_read``). At seed 1 ``ftq_random`` restores the rings at 7,779
-back-end redirects and 3,138 predecode overrides. A ring position moved by an
-S3 override is reached only in the top-level tests, which passed on this
-revision for ``top_smoke``, ``top_random``, ``top_copy40``, ``top_perf``,
-``top_perf_nouc``, ``top_uc_redirect``, ``top_uc_redirect_l0off``,
-``top_uc_b2b``, ``top_uc_ooo_latency``, ``top_ras_backend_ooo`` and
-``top_s3_squash``. The cover properties on the forwards were read from
+back-end redirects and 3,138 predecode overrides, and ``ftq_uq`` moves a
+ring position at 467 refused trims. A ring position moved by an S3 override
+is reached only in the top-level tests. The cover properties on the forwards were read from
 the coverage data of one run each at seed 1. In ``ftq_random`` a commit took
 the prediction from the write register 516 times and from the forward
 register 714 times, and in ``ftq_uq`` the sums came from the forward

@@ -561,8 +561,8 @@ with the run before the registered line write in parentheses.
      - -200.4 ps
      - ``i_s1_pc`` to ``o_l0_pred``
    * - ``make synth SYN_TOP=knp_ftq``
-     - 58,697 (93,294 and 136,797 before)
-     - 7,167 (10,985 and 17,811 before)
+     - 56,601 (93,294 and 136,797 before)
+     - 7,317 (10,985 and 17,811 before)
      - 22,080 (16,192 and 0 before)
      - not timed (10.6 ps and -42.4 ps before)
      - stops at the SDC (``i_pd_redirect`` to ``o_pd_restart_ghist`` and
@@ -624,7 +624,7 @@ with the run before the registered line write in parentheses.
        data array before)
 
 Every unit has more than four cells per flop: the decoder 10.7, the aligner
-13.7, the I-cache 9.7, the BPU 8.2, the FTQ 8.2, the register block 5.8,
+13.7, the I-cache 9.7, the BPU 8.2, the FTQ 7.7, the register block 5.8,
 the BTB 5.7, the ITLB 4.8 and the indirect predictor 7.5. Every unit mapped
 well within an hour. The Yosys step took from 38 seconds (``knp_ind``) to
 4 minutes 50 seconds (``knp_itlb``), 18 minutes 40 seconds for the I-cache and
@@ -638,17 +638,18 @@ rings and Fetch and prefetch files). The figures before it are of the
 revision with the commit-only fields in 11 ``fakeregfile_32x46`` macros, and
 of the one before that. The cell and flop counts of this revision are those
 of the Yosys statistics of ``make synth SYN_TOP=knp_ftq``, which then stops
-when it reads the SDC, because the unit budget table has no row for six FTQ
+when it reads the SDC, because the unit budget table has no row for nine FTQ
 ports that later changes added (``i_s3_full``, ``i_s3_trim``,
-``i_wr_fetch_valid``, ``o_s3_started``, ``o_trim_ptr``, ``o_trim_valid``).
-``make synth-budgets`` would derive them from a whole-design run, which was
-not made for this revision.
+``i_wr_fetch_valid``, ``i_trim_fail``, ``i_trim_pred``, ``o_s3_started``,
+``o_trim_valid``, ``o_trim``, ``o_trim_fail``). ``make synth-budgets`` would
+derive them from a whole-design run, which was not made for this revision.
 
 To compare the timing, the same flow was run on a copy of the tree whose
-budget table gave those six ports the earlier 40% budget, once on this
-revision and once on the revision before it. The rows below are the figures
-that ``make synth SYN_TOP=knp_ftq`` printed for the two copies. The copied
-rows are not part of the tree.
+budget table gave those nine ports the earlier 40% budget, once on this
+revision and once on the revision before it (with the S3 trim, before the
+history rings). The rows below are the figures that ``make synth
+SYN_TOP=knp_ftq`` printed for the two copies. The copied rows are not part
+of the tree.
 
 .. list-table::
    :header-rows: 1
@@ -657,42 +658,42 @@ rows are not part of the tree.
      - This revision
      - Revision before
    * - Standard cells
-     - 58,697
-     - 91,998
+     - 56,601
+     - 91,010
    * - Flops
-     - 7,167
-     - 10,988
+     - 7,317
+     - 11,047
    * - Worst setup slack
      - -238.6 ps (``i_commit`` to ``o_btb_train``)
-     - -260.0 ps (``i_redirect`` to ``o_flush``)
+     - -238.6 ps (the same path)
    * - Total negative slack
-     - -5,849.2 ps
-     - -5,339.5 ps
+     - -4,237.8 ps
+     - -4,255.1 ps
    * - Failing endpoints among the 400 reported
-     - 130
-     - 111
+     - 70
+     - 85
    * - ``i_redirect_valid`` to ``o_restart_valid``
-     - -211.4 ps
-     - -165.5 ps
+     - -107.2 ps
+     - -227.8 ps
    * - ``i_redirect`` to ``o_flush``
-     - -185.6 ps
-     - -260.0 ps
+     - -170.0 ps
+     - -154.5 ps
    * - ``i_pd_redirect`` to ``o_pd_restart_start``
-     - -40.4 ps
-     - -30.1 ps
+     - 98.5 ps
+     - -11.2 ps
    * - ``i_fetch_ready`` to the fetch and prefetch pointers
-     - -64.5 ps
-     - -33.3 ps
+     - 27.6 ps
+     - 52.9 ps
 
 Every failing group of this revision also fails on the revision before. The
 ``o_btb_train`` group (63 endpoints, -238.6 ps) is the port whose bits have no
 common window (Unit constraints), and the others lie on the joined paths that
-fail. The mapping moves these paths by more than their differences. Two
-variants of this revision that differ only in the select of the restart read
-port gave -298.3 ps and -305.3 ps from ``i_redirect_valid`` to
-``o_restart_valid``, against -211.4 ps here. That path has two gates, and
-its delay is set by where ABC places it in the input's buffer tree, because
-no port delay reaches ABC.
+fail. The mapping moves these paths by more than their differences. Before
+the trim was merged, variants of this change that differ only in the select
+of the restart read port gave between -211.4 ps and -305.3 ps from
+``i_redirect_valid`` to ``o_restart_valid``. That path has two gates, and its
+delay is set by where ABC places it in the input's buffer tree, because no
+port delay reaches ABC.
 
 Most of the cells went with the 32-to-1 reads and with the flops and their
 write logic. A run without the 48-bit read of the prefetch start mapped 2,717

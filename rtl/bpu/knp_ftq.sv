@@ -778,7 +778,7 @@ module knp_ftq
   // A restart or an S3 cut shares the prediction's write port with the S1 write, which it drops.
   // S2 writes the block before the S1 one and keeps a port of its own. A back-end redirect comes
   // with none of the other writes, so it is the default of the select, which keeps its valid off
-  // the wide mux and the path to o_restart_valid short.
+  // the wide mux.
   always_comb begin
     pred_wr = i_redirect_valid || pd_valid || s3_override || i_wr_valid;
     if (pd_valid) begin
