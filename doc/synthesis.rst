@@ -561,7 +561,7 @@ with the run before the registered line write in parentheses.
      - -200.4 ps
      - ``i_s1_pc`` to ``o_l0_pred``
    * - ``make synth SYN_TOP=knp_ftq``
-     - 56,601 (93,294 and 136,797 before)
+     - 56,603 (93,294 and 136,797 before)
      - 7,317 (10,985 and 17,811 before)
      - 22,080 (16,192 and 0 before)
      - not timed (10.6 ps and -42.4 ps before)
@@ -647,9 +647,10 @@ derive them from a whole-design run, which was not made for this revision.
 To compare the timing, the same flow was run on a copy of the tree whose
 budget table gave those nine ports the earlier 40% budget, once on this
 revision and once on the revision before it (with the S3 trim, before the
-history rings). The rows below are the figures that ``make synth
-SYN_TOP=knp_ftq`` printed for the two copies. The copied rows are not part
-of the tree.
+history rings). Both runs predate the merge of the perceptron hint, which
+adds one bit per bank to ``o_perc_train``. The rows below are the figures
+that ``make synth SYN_TOP=knp_ftq`` printed for the two copies. The copied
+rows are not part of the tree.
 
 .. list-table::
    :header-rows: 1
