@@ -150,12 +150,8 @@ module knp_ftq
   end
 
   // entry storage
-  knp_vaddr_t                      start_r         [FTQ_DEPTH];
-  logic           [ FTQ_DEPTH-1:0] bad_r;
   knp_pred_t                       pred_r          [FTQ_DEPTH];
   knp_dir_src_e   [           1:0] src_r           [FTQ_DEPTH];
-  logic           [   GHIST_W-1:0] ghist_r         [FTQ_DEPTH];
-  logic           [   PHIST_W-1:0] phist_r         [FTQ_DEPTH];
   logic           [ FTQ_DEPTH-1:0] perc_valid_r;
   knp_ras_ckpt_t                   ras_ckpt_r      [FTQ_DEPTH];
   logic           [ FTQ_DEPTH-1:0] ind_wrong_r;
@@ -180,6 +176,12 @@ module knp_ftq
   knp_ftq_ptr_t                    redirect_ptr;
   idx_t                            redirect_idx;
   knp_pred_t                       redirect_old;
+  logic                            pred_wr;
+  idx_t                            pred_wr_idx;
+  knp_pred_t                       pred_wr_data;
+  logic                            pred_s2_wr;
+  idx_t                            pred_s2_idx;
+  knp_pred_t                       pred_s2_data;
   knp_pred_t                       redirect_pred;
   logic           [           1:0] redirect_kept;
   knp_dir_src_e   [           1:0] redirect_src;
@@ -193,7 +195,13 @@ module knp_ftq
   logic                            restart_any;
   knp_ftq_ptr_t                    restart_ptr;
   idx_t                            restart_idx;
+  logic                            restore_pd;
+  idx_t                            restore_idx;
+  logic           [   GHIST_W-1:0] restore_ghist;
+  logic           [   PHIST_W-1:0] restore_phist;
+  knp_pred_t                       restore_pred;
   logic                            s3_cut;
+  logic                            s3_override;
   logic                            s3_trim;
   logic                            trim_valid_r;
   knp_trim_t                       trim_r;
@@ -230,6 +238,12 @@ module knp_ftq
   logic                            fetch_lead;
   logic                            lead_valid_r;
   knp_ftq_ptr_t                    lead_ptr_r;
+  knp_ftq_ptr_t                    pf_ptr_r;
+  knp_ftq_ptr_t                    pf_base;
+  knp_vaddr_t                      fetch_start;
+  logic                            fetch_bad;
+  knp_vaddr_t                      pf_start;
+  logic                            pf_bad;
   logic                            fetch_fire;
   idx_t                            fetch_idx;
   idx_t                            wr_idx;
@@ -256,7 +270,8 @@ module knp_ftq
   assign redirect_idx = i_redirect.ftq_idx[FTQ_IDX_W-1:0];
   assign redirect_old = pred_r[redirect_idx];
 
-  // cut the entry at the named instruction
+  // Cut the entry at the named instruction. The target is the redirect's also when the cut block is
+  // not taken, where no unit reads it, so only the branch list of the entry is read.
   always_comb begin
     redirect_pred = redirect_old;
     redirect_src  = src_r[redirect_idx];
@@ -269,10 +284,10 @@ module knp_ftq
     end
     redirect_pred.br_valid = redirect_kept;
     redirect_pred.end_ofs  = i_redirect.ofs;
+    redirect_pred.target   = i_redirect.target[VA_W-1:0];
     if (i_redirect.keep) begin
       redirect_pred.taken = i_redirect.taken;
-      redirect_pred.cfi = i_redirect.cfi;
-      redirect_pred.target = i_redirect.target[VA_W-1:0];
+      redirect_pred.cfi   = i_redirect.cfi;
 
       // the instruction's own history bit, dropped when two older branches fill the list
       if (i_redirect.cfi == CFI_BRANCH && !redirect_kept[1]) begin
@@ -320,7 +335,8 @@ module knp_ftq
   // in the override cycle reads its final prediction in the fetch units, and the bpu trims one
   // that was started before.
   assign s3_idx = i_s3_ptr[FTQ_IDX_W-1:0];
-  assign s3_cut = i_s3_valid && i_s3_override && !restart_any && !trim_fail_any;
+  assign s3_override = i_s3_valid && i_s3_override;
+  assign s3_cut = s3_override && !restart_any && !trim_fail_any;
   assign s3_trim = s3_cut && i_s3_trim;
 
   // a block fetched before its s3 cycle, from registers only, for the bpu's trim choice
@@ -369,19 +385,90 @@ module knp_ftq
   assign o_restart_valid = restart_any;
   assign o_restart_redirect = i_redirect_valid;
   assign o_restart_target = i_redirect.target;
-  assign o_restart_start = start_r[redirect_idx];
   assign o_restart_pred = redirect_pred;
-  assign o_restart_ghist = ghist_r[redirect_idx];
-  assign o_restart_phist = phist_r[redirect_idx];
-  assign o_restart_ras_ckpt = ras_ckpt_r[redirect_idx];
 
-  // The predecode override has read ports of its own at its pointer, which comes from a register.
-  // The back-end redirect then reaches s0 only through its target, its valid and the selects.
-  assign o_pd_restart_start = start_r[pd_idx];
   assign o_pd_restart_pred = i_pd_redirect.pred;
-  assign o_pd_restart_ghist = ghist_r[pd_idx];
-  assign o_pd_restart_phist = phist_r[pd_idx];
-  assign o_pd_restart_ras = ras_ckpt_r[pd_idx];
+
+  // The histories and the ras checkpoint have one read port for both restarts, which are never
+  // taken together. The bpu reaches its perceptron and ras through them with time to spare. The
+  // port follows the raw override valid, which leaves the squash compare off the override's path.
+  assign restore_pd = i_pd_redirect_valid && !i_redirect_valid;
+  assign restore_idx = restore_pd ? pd_idx : redirect_idx;
+  assign restore_pred = restore_pd ? i_pd_redirect.pred : redirect_pred;
+  assign o_restart_ghist = restore_ghist;
+  assign o_restart_phist = restore_phist;
+  assign o_restart_ras_ckpt = ras_ckpt_r[restore_idx];
+  assign o_pd_restart_ghist = restore_ghist;
+  assign o_pd_restart_phist = restore_phist;
+  assign o_pd_restart_ras = o_restart_ras_ckpt;
+
+  // block starts
+  knp_ftq_start #(
+      .FTQ_DEPTH(FTQ_DEPTH)
+  ) u_start (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wr_valid      (i_wr_valid),
+      .i_wr_idx        (wr_idx),
+      .i_wr_start      (i_wr_start),
+      .i_wr_bad        (i_wr_bad),
+      .i_cut           (cut_any),
+      .i_fetch_idx     (fetch_idx),
+      .o_fetch_start   (fetch_start),
+      .o_fetch_bad     (fetch_bad),
+      .i_pf_idx        (pf_base[FTQ_IDX_W-1:0]),
+      .o_pf_start      (pf_start),
+      .o_pf_bad        (pf_bad),
+      .i_redirect_idx  (redirect_idx),
+      .o_redirect_start(o_restart_start),
+      .i_pd_idx        (pd_idx),
+      .o_pd_start      (o_pd_restart_start),
+      .i_fetch_used    (o_fetch_valid && !bypass),
+      .i_pf_used       (o_pf_valid)
+  );
+
+  // history checkpoints
+  knp_ftq_hist #(
+      .FTQ_DEPTH(FTQ_DEPTH),
+      .HIST_W   (GHIST_W)
+  ) u_ghist (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_valid     (wr_take),
+      .i_wr_idx       (wr_idx),
+      .i_wr_hist      (i_wr_ghist),
+      .i_wr_step      (ghist_step(i_wr_pred)),
+      .i_s2_override  (i_s2_override),
+      .i_s2_step      (ghist_step(i_s2_pred)),
+      .i_s3_cut       (s3_cut || trim_fail),
+      .i_s3_idx       (trim_fail_any ? trim_idx : s3_idx),
+      .i_s3_step      (ghist_step(trim_fail_any ? i_trim_pred : i_s3_pred)),
+      .i_restart_valid(restart_any),
+      .i_restart_idx  (restore_idx),
+      .i_restart_step (ghist_step(restore_pred)),
+      .o_restart_hist (restore_ghist)
+  );
+
+  knp_ftq_hist #(
+      .FTQ_DEPTH(FTQ_DEPTH),
+      .HIST_W   (PHIST_W)
+  ) u_phist (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_valid     (wr_take),
+      .i_wr_idx       (wr_idx),
+      .i_wr_hist      (i_wr_phist),
+      .i_wr_step      (phist_step(i_wr_pred)),
+      .i_s2_override  (i_s2_override),
+      .i_s2_step      (phist_step(i_s2_pred)),
+      .i_s3_cut       (s3_cut || trim_fail),
+      .i_s3_idx       (trim_fail_any ? trim_idx : s3_idx),
+      .i_s3_step      (phist_step(trim_fail_any ? i_trim_pred : i_s3_pred)),
+      .i_restart_valid(restart_any),
+      .i_restart_idx  (restore_idx),
+      .i_restart_step (phist_step(restore_pred)),
+      .o_restart_hist (restore_phist)
+  );
 
   // The override squash (predecode or S3) reaches the fetch units one cycle late, from a register,
   // to keep the prediction compare out of their flush logic. Fetch is held off in the squash cycle
@@ -436,8 +523,8 @@ module knp_ftq
       o_fetch.bad   = i_wr_bad;
     end else begin
       o_fetch.ptr   = fetch_ptr_r;
-      o_fetch.start = start_r[fetch_idx];
-      o_fetch.bad   = bad_r[fetch_idx];
+      o_fetch.start = fetch_start;
+      o_fetch.bad   = fetch_bad;
     end
   end
   assign fetch_fire = o_fetch_valid && i_fetch_ready;
@@ -540,7 +627,6 @@ module knp_ftq
       .i_wr_idx          (wr_idx),
       .i_wr_start        (i_wr_start),
       .i_wr_perc_idx     (i_wr_perc_idx),
-      .i_wr_pred         (i_wr_pred),
       .i_s2_valid        (i_s2_valid),
       .i_s2_live         (i_s2_live),
       .i_s2_idx          (i_s2_ptr[FTQ_IDX_W-1:0]),
@@ -548,16 +634,14 @@ module knp_ftq
       .i_s2_ind_meta     (i_s2_ind_meta),
       .i_s2_pred         (i_s2_pred),
       .i_s3_valid        (i_s3_valid),
-      .i_s3_cut          (s3_cut || trim_fail_any),
-      .i_s3_idx          (trim_fail_any ? trim_idx : s3_idx),
+      .i_s3_idx          (s3_idx),
       .i_s3_sum          (i_s3_sum),
-      .i_s3_pred         (trim_fail_any ? i_trim_pred : i_s3_pred),
-      .i_pd_valid        (pd_valid),
-      .i_pd_idx          (pd_idx),
-      .i_pd_pred         (i_pd_redirect.pred),
-      .i_redirect_valid  (i_redirect_valid),
-      .i_redirect_idx    (redirect_idx),
-      .i_redirect_pred   (redirect_pred),
+      .i_pred_wr         (pred_wr),
+      .i_pred_wr_idx     (pred_wr_idx),
+      .i_pred_wr_data    (pred_wr_data),
+      .i_trim_wr         (trim_fail),
+      .i_trim_idx        (trim_idx),
+      .i_trim_pred       (i_trim_pred),
       .i_commit_valid    (i_commit_valid),
       .i_check_pred      (check_pred),
       .i_check_sums_valid(perc_valid_r[commit_idx])
@@ -696,33 +780,66 @@ module knp_ftq
     end
   end
 
+  // A restart or an S3 cut shares the prediction's write port with the S1 write, which it drops.
+  // S2 writes the block before the S1 one and keeps a port of its own. A back-end redirect comes
+  // with none of the other writes, so it is the default of the select, which keeps its valid off
+  // the wide mux.
+  always_comb begin
+    pred_wr = i_redirect_valid || pd_valid || s3_override || i_wr_valid;
+    if (pd_valid) begin
+      pred_wr_idx  = pd_idx;
+      pred_wr_data = i_pd_redirect.pred;
+    end else if (s3_override) begin
+      pred_wr_idx  = s3_idx;
+      pred_wr_data = i_s3_pred;
+    end else if (i_wr_valid) begin
+      pred_wr_idx  = wr_idx;
+      pred_wr_data = i_wr_pred;
+    end else begin
+      pred_wr_idx  = redirect_idx;
+      pred_wr_data = redirect_pred;
+    end
+  end
+
+  // A refused trim comes without an S2 rewrite and takes its port. A restart in the same cycle wins.
+  always_comb begin
+    pred_s2_wr = i_s2_valid || trim_fail;
+    if (trim_fail_any) begin
+      pred_s2_idx  = trim_idx;
+      pred_s2_data = i_trim_pred;
+    end else begin
+      pred_s2_idx  = i_s2_ptr[FTQ_IDX_W-1:0];
+      pred_s2_data = i_s2_pred;
+    end
+  end
+
   // entry payload
   always_ff @(posedge i_clk) begin
     if (i_wr_valid) begin
-      start_r[wr_idx] <= i_wr_start;
-      bad_r[wr_idx] <= i_wr_bad;
-      pred_r[wr_idx] <= i_wr_pred;
-      ghist_r[wr_idx] <= i_wr_ghist;
-      phist_r[wr_idx] <= i_wr_phist;
       src_r[wr_idx] <= {DIR_L0, DIR_L0};
       perc_valid_r[wr_idx] <= i_wr_perc_valid;
     end
     if (i_s3_valid && i_s3_perc) src_r[s3_idx] <= {DIR_PERC, DIR_PERC};
-    if (s3_cut) pred_r[s3_idx] <= i_s3_pred;
-    if (trim_fail_any) pred_r[trim_idx] <= i_trim_pred;
 
     // a predecode override before s3 leaves the block without sums
     if (pd_valid && !final_r[pd_idx]) perc_valid_r[pd_idx] <= 1'b0;
     if (i_s2_live) ras_ckpt_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_ras_ckpt;
-    if (i_s2_valid) begin
-      pred_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_pred;
-      src_r[i_s2_ptr[FTQ_IDX_W-1:0]]  <= i_s2_src;
-    end
-    if (i_redirect_valid) begin
-      pred_r[redirect_idx] <= redirect_pred;
-      src_r[redirect_idx]  <= redirect_src;
-    end else if (pd_valid) pred_r[pd_idx] <= i_pd_redirect.pred;
+    if (i_s2_valid) src_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_src;
+    if (pred_s2_wr) pred_r[pred_s2_idx] <= pred_s2_data;
+    if (pred_wr) pred_r[pred_wr_idx] <= pred_wr_data;
+    if (i_redirect_valid) src_r[redirect_idx] <= redirect_src;
   end
+
+  // history bits that a block adds, one per listed branch and two path bits for a taken block
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] ghist_step(knp_pred_t p);
+    return 2'(p.br_valid[0]) + 2'(p.br_valid[1]);
+  endfunction
+
+  function automatic logic [1:0] phist_step(knp_pred_t p);
+    return p.taken ? 2'd2 : 2'd0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic ptr_le(knp_ftq_ptr_t a, knp_ftq_ptr_t b);
     return !ptr_younger(a, b);
@@ -733,14 +850,11 @@ module knp_ftq
   endfunction
 
   // prefetch pointer: from the fetch pointer to the write pointer, back to fetch on a flush
-  knp_ftq_ptr_t pf_ptr_r;
-  knp_ftq_ptr_t pf_base;
-
   assign pf_base = ptr_younger(fetch_ptr_r, pf_ptr_r) ? fetch_ptr_r : pf_ptr_r;
   assign o_pf_valid = i_rst_n && !restart_any && !squash_r.valid && (pf_base != wr_ptr_r);
   assign o_pf.ptr = pf_base;
-  assign o_pf.start = start_r[pf_base[FTQ_IDX_W-1:0]];
-  assign o_pf.bad = bad_r[pf_base[FTQ_IDX_W-1:0]];
+  assign o_pf.start = pf_start;
+  assign o_pf.bad = pf_bad;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pf_ptr_r <= '0;

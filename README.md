@@ -53,7 +53,7 @@ the back end in program order.
 | `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block with targets in the block's own 2 MiB region or either neighbour, bimodal counters, trained by read-modify-write only when something changes with every queued access forced, a change that finds the 4-entry queue full dropped and counted | L0 flops, L1 `knp_ram_sp` |
 | `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, rows by start window and columns by branch position, bimodal hint as the input of table 0, two-cycle adder tree, S3 override outside a margin of the sum, commit-time training under `THETA`, clear sweep | `knp_ram_sp` |
 | `knp_ind` | Indirect target table, 1,024 entries indexed by PC and path history, trained at commit on a miss or mispredict. Return address stack, 32 entries, pushed and popped in S2, repaired from a per-block checkpoint | table `knp_ram_sp`, stack flops |
-| `knp_ftq` | 32-entry fetch target queue, fetch held one entry short of full except for a redirect target, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops, commit-only fields in `knp_rf_1r1w` |
+| `knp_ftq` | 32-entry fetch target queue, fetch held one entry short of full except for a redirect target, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops, history rings, commit-only fields and fetch and prefetch starts in `knp_rf_1r1w` |
 | `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits, 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, execute permission checks, 16-entry PMP with a 64-byte granule | flops |
 | `knp_icache` | 64 KiB, 4 ways, 64-byte lines, VIPT, predecode per parcel, two halves per access, 8 MSHRs, AXI4 wrapping bursts, FENCE.I marking, fetch-directed prefetch that runs up to 8 lines past a full FTQ, drop of blocks served by the micro-op cache | `knp_ram_sp` |
 | `knp_align` | Instruction boundaries over 17 parcels, straddlers, three predecode overrides, fusion pairing, fault micro-ops | flops |
@@ -224,7 +224,7 @@ checks are listed in `dv/known_failures`.
 | Synthesis and layout figures predate the training change | `make synth`, the unit syntheses and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ and the perceptron began to force every queued access. The figures above and in `doc/synthesis.rst` are those of the revision before, and the FTQ fetch offer and the perceptron's S0 block now have logic of their own on paths that the earlier runs timed |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
-| FTQ above its cell budget | `make synth SYN_TOP=knp_ftq` gives 93,294 cells and 10,985 flops against a budget of 60,000 cells, after the commit-only fields moved into 11 register file macros (136,797 cells before). The flops left are read in the cycle of a redirect, a predecode override, fetch or an aligner or micro-op cache lookup: the global history checkpoints (4,096), the predictions (2,272), the RAS checkpoints (1,728), the starts (1,536) and the path histories (512) |
+| FTQ alone misses its unit budgets | `make synth SYN_TOP=knp_ftq` maps 56,603 cells and 7,317 flops against a budget of 60,000 cells (93,294 and 10,985 before the history rings, the fetch and prefetch start files and the shared restart read) and then stops at the SDC, because the unit budget table has no row for nine ports that later changes added (`i_s3_full`, `i_s3_trim`, `i_wr_fetch_valid`, `i_trim_fail`, `i_trim_pred`, `o_s3_started`, `o_trim_valid`, `o_trim`, `o_trim_fail`), and `make synth-budgets` needs a whole-design run. With those nine ports at the earlier 40% in a copy of the table, before the merge of the perceptron hint, the unit gives -238.6 ps worst (`i_commit` to `o_btb_train`) and -4,237.8 ps in total over 70 endpoints, against -238.6 ps and -4,255.1 ps over 85 on the revision before, all in groups that failed before. `i_redirect_valid` to `o_restart_valid` (-107.2 ps, -227.8 ps before) moved by up to 94 ps between variants of the change that differ only in the select of the restart read |
 | FTQ sums forward not reached in simulation | A commit in the cycle after its block's S3 takes the perceptron sums from their write register. No test commits that early (`c_sums_in_register` stays at 0 in `ftq_random` and `ftq_uq`), so that forward is checked by reading the design only |
 | Micro-op queue above its cell budget | `make synth SYN_TOP=knp_uq` gives 94,994 cells after two restructurings (eight banks, per-block PC and target records, one write candidate per entry), against a budget of 60,000. It meets timing with 13.7 ps of slack. ABC's speed script adds 10,979 buffers |
 | Every unit above four cells per flop | Synthesized alone, the units have 4.8 (ITLB) to 13.7 (aligner) cells per flop, the queue 8.5 and the micro-op cache 10.0 (`doc/synthesis.rst`, Units alone). The queue and the micro-op cache were restructured to cut wide selects (banks, per-block records, per-position compaction, masked row selects, tags on macros) and every unit now maps alone within an hour. The other units were not restructured, and which of their selects could move behind banking or into RAM has not been analysed |
@@ -251,5 +251,5 @@ checks are listed in `dv/known_failures`.
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
-| FTQ and BPU files above the style's size | `rtl/bpu/knp_ftq.sv` has 704 lines of logic (677 before the trim record and its refusal) after its commit-side register files moved into `knp_ftq_meta`, and `rtl/bpu/knp_bpu.sv` has 697 (663 before the trim registers), where the style asks for a split past about 600. The training request assembly of the FTQ is the next part that could move |
+| FTQ and BPU files above the style's size | `rtl/bpu/knp_ftq.sv` has 802 lines of logic (704 after the trim record and its refusal, 677 before), where the style asks for a split past about 600. The commit-side files, the history rings and the start storage sit in modules of their own (`knp_ftq_meta`, `knp_ftq_hist`, `knp_ftq_start`), and their instances and the restart read selects added lines. `rtl/bpu/knp_bpu.sv` has 697 (663 before the trim registers). The training request assembly of the FTQ is the next part that could move |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
