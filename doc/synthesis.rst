@@ -1146,20 +1146,17 @@ centred. Macros are spaced by the two halos plus 0.1 um, because
 on the track grid. The perceptron is the only unit in the table, with its 16
 macros in 3 rows of 3 pairs.
 
-Inputs are timed against the clock at the port, with the minimum input
-delay of 130.2 ps, while the clock tree of a unit reaches its flops 190 ps
-to 330 ps later at the slow corner. Every input that feeds a flop without
-logic therefore needs hold buffers. The ITLB, whose 16 PMP region registers
-load every cycle from ``i_csr``, needed 6,793 of them after clock tree
-synthesis and stopped when timing repair reached its cap of 20% new
-buffers, with hold still failing by 95.2 ps. ``syn/pnr_hold.tcl`` raises the
-cap to 100% for the repairs after clock tree synthesis and after global
-routing of every unit. The layouts in the results below were made with
-those inputs timed against the ideal clock. The SDC now places the partner
-flops of a unit on the same clock tree (Unit constraints, below), which puts
-the earliest input arrival at 390.2 ps, after the latest flop of those trees.
-No layout has been run with it, so the raised cap stays until a layout shows
-that the flow's default is enough.
+Timing repair after clock tree synthesis and after global routing uses the
+flow's default cap of 20% new buffers. The earlier layouts timed unit inputs
+against the clock at the port, while the clock tree of a unit reaches its
+flops 190 ps to 330 ps later at the slow corner, so every input that feeds a
+flop without logic needed hold buffers. The ITLB, whose 16 PMP region
+registers load every cycle from ``i_csr``, needed 6,793 of them and stopped
+at the cap with hold still failing by 95.2 ps, and the cap was raised to
+100% for those layouts. With the partner flops on the unit's clock tree
+(Unit constraints, below), ``make pnr-knp_itlb`` at the default cap found no
+hold violation to repair after clock tree synthesis nor after global
+routing, so the raised cap was removed.
 
 Detailed routing stops after ten iterations (``DETAILED_ROUTE_END_ITERATION``)
 instead of the flow's 64. A violation still open at that point fails the
@@ -1243,8 +1240,8 @@ synthesis the core clock carries the same ideal latency, so the synthesis
 timing of every port is unchanged by the latency. Once the core clock is
 propagated, an input arrives no earlier than 390.2 ps (260 ps and the minimum
 delay of 130.2 ps), after every flop of those trees has been clocked, so an
-input that feeds a flop without logic should need no hold buffer. No layout
-has been run to show it. Setup at a flop
+input that feeds a flop without logic needs no hold buffer, which the layout
+of ``knp_itlb`` confirmed (Layout results). Setup at a flop
 that the tree reaches before 260 ps loses the difference. The trees of a
 joined layout may be longer than those of the units, and the latency must
 then be estimated again.
@@ -1576,14 +1573,15 @@ after global routing (``5_1_grt``) globally again, because the flow keeps no
 parasitics of the global routes. An earlier database is timed with wires
 estimated from placement, and with an ideal clock if no clock tree has been
 built (``3_place``). The run time is the wall-clock time of ``make pnr-UNIT``. ``knp_regs`` was
-run with ``PNR_CORES=1``, the last runs of ``knp_itlb``, ``knp_perc`` and
+run with ``PNR_CORES=1``, the last runs of ``knp_perc`` and
 ``knp_align`` with ``PNR_CORES=3`` and every other unit with
 ``PNR_CORES=2``, on a machine shared with a whole-design synthesis and test
 builds. A run is
 stopped when the router still has more than 1,000 violations after its fifth
-iteration or when the run passes 100 minutes (75 minutes for the BPU). The
-newest run is also stopped when the available memory of the machine falls
-below 3 GB (2.5 GB for the runs with ``PNR_CORES=3``). For a run stopped in clock tree synthesis, the figures that the
+iteration or when the run passes 100 minutes (75 minutes for the BPU, no
+time limit for the last run of the ITLB). A run is also stopped when the
+available memory of the machine falls below 3 GB (2.5 GB for the runs with
+``PNR_CORES=3`` and the last run of the ITLB). For a run stopped in clock tree synthesis, the figures that the
 timing repair printed last are given beside those of the placed database.
 
 .. list-table::
@@ -1635,16 +1633,14 @@ timing repair printed last are given beside those of the placed database.
      - 83 min
      - Pass
    * - ``knp_itlb``
-     - ``make pnr-knp_itlb``, ``make pnr-stopped-knp_itlb``
-     - 40,612 after global routing
+     - ``make pnr-knp_itlb``
+     - not read
      - 40%
-     - 0.1 ps after global routing
-     - 44.0 ps after global routing
-     - 5,030 at 60% of the first pass, 2,642 at 50% and at 40% of the first
-       pass in the two runs from global routing
-     - 13 min, then 55 min from clock tree synthesis, then 22 min and 19 min
-       from global routing, each stopped
-     - Fail, stopped in detailed routing for memory
+     - -378.6 ps after global routing
+     - no violation after global routing
+     - 8,997 after the first pass, 1,291 after the second
+     - 116 min, stopped
+     - Fail, setup on a joined path, stopped in detailed routing for memory
    * - ``knp_ftq``
      - ``make pnr-knp_ftq``, ``make pnr-stopped-knp_ftq PNR_STAGE=3_place``
      - 123,880 after placement
@@ -1801,33 +1797,25 @@ the fast corner runs from the row register of the clear sweep to the
 address pins of the macro. The same run prints a setup slack at the fast
 corner of 473.3 ps and a hold slack at the slow corner of 28.1 ps.
 
-``knp_itlb`` first stopped after 13 minutes in clock tree synthesis at the
-cap on hold buffers described above. It was then run again from its placed
-database with the cap raised. Clock tree synthesis added 8,373 hold buffers
-and fixed hold, and after global routing (no overflow, 21.7% of the routing
-resources used) the unit met setup and hold at both corners. The worst setup
-path runs from the translation flag of C2 (``c2_paged_r``) to ``o_resp``, a
-port facing the I-cache, with 0.1 ps to spare. The worst hold paths start at
-``i_csr`` (44.0 ps at the fast corner) and ``i_ptw_resp`` (46.0 ps at the
-slow corner), and the setup slack at the fast corner is 346.4 ps. The
-router's first pass had reached 60% with 5,030 violations after 16 minutes,
-using about 10 GB, when the available memory of the machine fell below
-2 GB and the run was stopped to leave room for the other jobs.
+The ITLB row is the run with the SDC of Unit constraints and the flow's
+default cap on repair buffers, with the budget table derived from the
+revision before the I-cache split (the ITLB's RTL has not changed since).
+Its repair after clock tree synthesis (19 minutes) found no hold violation
+and left setup failing by 323.8 ps at the multi-hit register of C2
+(``c2_multi_r``). That input's budget comes from the back-end redirect
+through the FTQ, the micro-op cache handshake and the I-cache request, a
+path that fails in ``make synth`` as well. After global routing the worst
+setup slack was -378.6 ps over 253 endpoints, with no hold violation. The
+router left 8,997 violations after its first pass and 1,291 after its
+second, at a peak of 11.8 GB, and the run was stopped in the third pass when
+the available memory of the machine fell below 2.5 GB beside a whole-design
+synthesis and test builds.
 
-On the current revision the ITLB synthesizes to the same netlist, byte for
-byte, as in that run, and the floorplan, placement and clock tree settings
-of the unit are unchanged. The layout was therefore continued twice from
-the global-routed database of that run (``5_1_grt``), with ``make
-pnr-knp_itlb`` in a build folder holding its results. Each time the router
-spent 10 minutes on pin access and grew to about 10.5 GB, and each time
-the available memory of the machine fell below 2.5 GB while another job
-used 9 GB to 10 GB (a Yosys run and then a Verilator build), so the run was
-stopped. The first run was stopped after 22 minutes at 50% of the first
-pass with 2,642 violations, the second after 19 minutes at 40% of the first
-pass with 2,642 violations. Neither reached the end of a pass, so its
-violation count says nothing yet about how the router would end. Detailed
-routing of the ITLB needs more than the 10.5 GB it had reached, beside the
-other jobs of the machine.
+Earlier runs of ``knp_itlb``, with inputs timed against the clock at the
+port, stopped in clock tree synthesis at the default cap after 6,793 hold
+buffers, then met setup (0.1 ps) and hold after global routing with the cap
+raised and 8,373 hold buffers, and were stopped three times in detailed
+routing for memory at about 10.5 GB.
 
 ``knp_ftq`` was stopped at 100 minutes, 63 minutes into clock tree
 synthesis, so it has neither global routes nor a routed database. Placed

@@ -92,16 +92,6 @@ ifneq ($(KNP_MACRO_ROWS),)
 export MACRO_PLACEMENT_TCL = $(KNP_ROOT)/syn/pnr_macro_grid.tcl
 endif
 
-# The layouts so far timed unit inputs against the clock at the port, while
-# the clock tree of a unit reaches its flops 190 ps to 330 ps later. An input
-# that fed a flop without logic, with its minimum delay of 130.2 ps, then
-# failed hold. The ITLB stopped in clock tree synthesis at the repair's cap
-# of 20% new buffers, after 6,793 hold buffers and with hold still failing,
-# so the cap is raised for every unit. The SDC now delays the partner flops
-# by 260 ps, but no layout has been run with it, so the cap stays raised.
-export PRE_CTS_TCL = $(KNP_ROOT)/syn/pnr_hold.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(KNP_ROOT)/syn/pnr_hold.tcl
-
 # The router's last iterations rarely clear a violation left by then and take
 # minutes each, so it stops after ten. A violation left at the end fails
 # make pnr.
