@@ -278,12 +278,14 @@ redirects through the same kind of cases. Its findings are listed below.
      - The row is the XOR of an address byte (``start[12:5]`` and S-boxes of
        the fold of ``start[47:13]``) and a history byte that spreads the
        table's segment and path bits over all 8 bits. The column is the
-       branch's 16-byte step, chosen in S2
+       branch's 16-byte step, chosen in S2. The bimodal hint is the input
+       of table 0, and inside a margin of the sum a hint that table 0
+       trusts stands
      - ``top_copy40`` (0.986 to 0.994 at seeds 1 to 5, below the limit at
        seeds 2, 3 and 5, a known issue) and ``top_copy40_fixed`` (1.000).
        ``top_large`` and ``top_large_bim`` (predictable branches of a
        2,048-branch program in 70 KiB, 0.7121 with the perceptron against
-       0.7033 with the bimodal hint, a known issue).
+       0.7033 with the bimodal hint alone).
        Every lookup index is checked against the perceptron model in each
        top-level test
    * - DR-18
@@ -300,5 +302,6 @@ redirects through the same kind of cases. Its findings are listed below.
        copy), ``ftq_random`` and ``ftq_uq`` (forwards reached), the
        perceptron model of ``top_copy40_fixed``, ``top_perc_theta``,
        ``top_perc_toggle`` and ``top_perc_flush``, and ``make synth
-       SYN_TOP=knp_ftq`` (11 register file macros). No test commits in the
+       SYN_TOP=knp_ftq`` (15 register file macros, 11 of them for
+       commit-only fields). No test commits in the
        cycle after S3
