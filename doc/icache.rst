@@ -522,20 +522,22 @@ the pass with prefetch must not be slower.
      - 5 and 0
 
 Both passes meet the limit at seed 1, but on the default back end no
-prefetch is used, so ``top_stream_pf_fast`` fails its check that
-prefetches are issued and used (a known failure). The revision before the
-L1 BTB forced its training accesses issued and used 9. On the default back
-end the FTQ holds 32 blocks, which span 16 lines of this code, against 8
-MSHRs. Demand misses therefore keep every MSHR busy while further demand
-misses wait, and the probe slot is open in 10 of the first 8,000 cycles
-after ``PF_EN`` is set. In the first 1,000 of them the prefetcher takes 282
-blocks, lists 6 lines and probes 3. The list then stays full, because no probe
-slot opens, so it takes no further block and lists no further run-ahead
-line, although the FTQ is full with no block beyond the prefetch pointer in
-2,099 of those cycles. Why the revision before found more open
-slots was not determined. The gap between the two passes is within the
-spread across seeds, and the revision before the micro-op cache timing
-changes missed the limit at seeds 1 and 2.
+prefetch is used, so ``top_stream_pf_fast`` fails its check that prefetches
+are issued and used (a known failure). The revision before the L1 BTB forced
+its training accesses issued and used 9. On the default back end the FTQ
+holds 32 blocks, which span 16 lines of this code, against 8 MSHRs. Demand
+misses therefore keep every MSHR busy while further demand misses wait, and
+the probe slot is open in 10 of the first 8,000 cycles after ``PF_EN`` is
+set. In the first 1,000 of them the prefetcher takes 282 blocks, lists 6
+lines and probes 3. The list then stays full, because no probe slot opens,
+so it takes no further block and lists no further run-ahead line, although
+the FTQ is full with no block beyond the prefetch pointer in 2,099 of those
+cycles. The revision before behaves the same way after its first 300 cycles.
+It found 32 open slots in them and made 10 MSHR requests, against 10 slots
+and 2 requests now, and that start alone passed the check. Why the start of
+the pass offers fewer slots now was not determined. The gap between the two
+passes is within the spread across seeds, and the revision before the
+micro-op cache timing changes missed the limit at seeds 1 and 2.
 
 A use may belong to a prefetch issued just before the pass began, so uses can
 exceed bursts.

@@ -216,8 +216,8 @@ checks are listed in `dv/known_failures`.
 |---|---|
 | Training still dropped on cold code | Commit is never held for training. The L1 BTB forces every queued training access except in a back-end redirect cycle, and a change that still finds the 4-entry queue full is dropped and counted in `DROP_BTB`. The engine finishes at most one change in four cycles (three when nothing is written), so commits that change the BTB in consecutive cycles still overflow the queue. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 113 of 3,006 commits dropped their change, 808 conditional branches were mispredicted and the run took 17,297 cycles. Before the accesses were forced (one forced access after 8 refused cycles), the same program dropped 1,503 changes with 1,455 mispredicts in 20,295 cycles, and the revision where a full queue held the commit gave 751 mispredicts in 17,217 cycles |
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
-| No prefetch used on the fast stream | `top_stream_pf_fast` issues 5 prefetch bursts in its measured pass and none is used (9 and 9 before the L1 BTB forced its queued training accesses), so its check that prefetches are issued and used fails, and it is listed in `dv/known_failures`. The FTQ spans 16 lines of this code against 8 MSHRs, so demand misses keep every MSHR busy with more waiting, and the probe slot is open in 10 of the first 8,000 cycles after `PF_EN` is set. Why the revision before found more open slots was not determined. The pass with prefetch on still takes fewer cycles than the pass without (8,303 against 8,436) |
-| Prefetch list kept full by lines demand fetch has taken | The prefetcher drops a listed line only after its probe or on a flush. When demand holds the probe slot, the four list entries stay taken by lines that demand fetch reaches first, and the prefetcher takes no block and lists no run-ahead line until the next flush (in `top_stream_pf_fast` from about 300 cycles after `PF_EN` is set to the end of the pass). Dropping a line from the head once demand fetch has taken its block, or for a run-ahead line a block ending at or after it in its page, let the same pass list 1,345 run-ahead lines, but the probe slot stayed as rarely open, the pass again issued 5 bursts with no use, and `icache_stream` then fetched 656 beats for its 160 lines and missed one block per cycle on hits, so the change was not kept |
+| No prefetch used on the fast stream | `top_stream_pf_fast` issues 5 prefetch bursts in its measured pass and none is used (9 and 9 before the L1 BTB forced its queued training accesses), so its check that prefetches are issued and used fails, and it is listed in `dv/known_failures`. The FTQ spans 16 lines of this code against 8 MSHRs, so demand misses keep every MSHR busy with more waiting, and the probe slot is open in 10 of the first 8,000 cycles after `PF_EN` is set. The revision before also made every prefetch request in the first 300 cycles after `PF_EN` is set and none after (32 open slots and 10 MSHR requests there, against 10 and 2 now), so the check passed on that start alone. Why the start offers fewer slots now was not determined. The pass with prefetch on still takes fewer cycles than the pass without (8,303 against 8,436) |
+| Prefetch list kept full by lines demand fetch has taken | The prefetcher drops a listed line only after its probe or on a flush. When demand holds the probe slot, the four list entries stay taken by lines that demand fetch reaches first, and the prefetcher takes no block and lists no run-ahead line until the next flush (in `top_stream_pf_fast` from about 300 cycles after `PF_EN` is set to the end of the pass, on this revision and on the one before the L1 BTB forced its training accesses). Dropping a line from the head once demand fetch has taken its block, or for a run-ahead line a block ending at or after it in its page, let the same pass list 1,345 run-ahead lines, but the probe slot stayed as rarely open, the pass again issued 5 bursts with no use, and `icache_stream` then fetched 656 beats for its 160 lines and missed one block per cycle on hits, so the change was not kept |
 | Copy-40 accuracy below the limit at seeds 2, 3 and 5 | `top_copy40` measures 0.990, 0.988, 0.986, 0.994 and 0.986 at seeds 1 to 5 (5, 6, 7, 3 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), so seeds 2, 3 and 5 miss the limit. `make check` runs seed 1, which meets it exactly. The L1 BTB forces every queued training access and drops 123 to 130 changes a run, where the rule that forced one access after 8 refused cycles dropped about 6,000. The main line before this change, with the bimodal hint input and commits held by a full training queue, measured 0.996, 0.996, 0.990, 0.990 and 0.986. Before the hint input and the trim of started blocks were merged, the forced rule gave 0.986, 0.994, 0.994, 0.990 and 0.990, the 8-cycle rule 0.990, 0.994, 0.988, 0.988 and 0.986, and a probe build in which a full BTB queue held the commit 0.990, 0.992, 0.996, 0.992 and 0.988. Each change in fetch timing moves a seed by a few predictions, so the BTB drops are not the whole loss |
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 7,131 of 24,768 predictable executions after warm-up wrong (0.7121) and the bimodal hint alone 7,349 (0.7033, `top_large_bim`), a lead of 218 predictions. Before the trim of started blocks the same perceptron measured 0.715. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.335 against 4.266, so on is not below off (it fails on another check, see the item above). The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
