@@ -91,9 +91,12 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in six
-runs, each beside other jobs on an 8-core machine. The sixth run is of the
-revision that this text describes. The fifth run is of the
+printed by ``make synth`` with the settings of ``syn/config.mk`` in seven
+runs, each beside other jobs on an 8-core machine. The seventh run is of the
+revision that this text describes, with the trim of started blocks, training
+that never holds commit, the bimodal hint as a perceptron input and the FTQ
+history rings and start files. The sixth run is of the revision before those
+changes. The fifth run is of the
 revision with the S3 override off the fetch offer, the S2 rewrite that the
 micro-op cache takes without the restart, the FTQ register files, the split
 I-cache, the registered line write of the micro-op cache and the queue flush
@@ -108,6 +111,7 @@ micro-op cache timing changes.
    :header-rows: 1
 
    * - Figure
+     - Seventh run
      - Sixth run
      - Fifth run
      - Fourth run
@@ -117,6 +121,7 @@ micro-op cache timing changes.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - -358.6 ps
      - -156.7 ps
      - -424.0 ps
      - -312.7 ps
@@ -126,6 +131,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - -245,033.0 ps
      - -66,213.5 ps
      - -446,248.1 ps
      - -129,193.6 ps
@@ -135,6 +141,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Failing endpoints
+     - 2,787
      - 2,065
      - 3,159
      - 1,099
@@ -144,6 +151,7 @@ micro-op cache timing changes.
      - 0
      - ``make synth``
    * - Standard cells
+     - 644,505
      - 666,454
      - 660,454
      - 698,146
@@ -153,6 +161,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Flops
+     - 75,109
      - 77,726
      - 77,505
      - 83,263
@@ -162,6 +171,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Macros
+     - 360
      - 356
      - 356
      - 345
@@ -171,6 +181,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Macro bits
+     - 2,018,880
      - 2,012,992
      - 2,012,992
      - 1,996,800
@@ -180,6 +191,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 170,866.8 um2
      - 173,021.6 um2
      - 172,329.3 um2
      - 176,016.5 um2
@@ -189,6 +201,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 47 minutes, 2.0 GB
      - 43 minutes, 2.0 GB
      - 35 minutes, 2.0 GB
      - 44 minutes, 2.1 GB
@@ -210,6 +223,45 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the seventh run 2,787 endpoints fail, in four groups. A run of the
+revision with the trim of started blocks alone gave -212.9 ps and
+-59,960.9 ps in total, with the first group at 320 endpoints and -212.9 ps,
+the second at 47 endpoints and -187.8 ps (from the back-end redirect, as in
+the sixth run), the redirect into the I-cache at 5 and -57.9 ps and the C3
+override group at 1,600 and -3.7 ps. The changes that followed it lengthened
+the BPU's S2 prediction (from 612 ps to 672 ps on the worst path) and the
+micro-op cache hit decision (from 380 ps to 425 ps), and the I-cache part of
+the path takes about 1,200 ps in both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing endpoints
+     - Worst slack
+     - Worst path
+   * - ``u_btb``, ``u_bpu``, ``u_uc``, ``u_icache``
+     - 2,677
+     - -358.6 ps
+     - The L1 BTB's registered PC through the BPU's S2 prediction, which the
+       micro-op cache takes for the block in its C2, into the hit decision
+       and the I-cache wait queue (``u_icache.u_queue.queue_r``)
+   * - ``u_btb``, ``u_bpu``, ``u_uc``, ``u_icache``, ``u_itlb``
+     - 85
+     - -281.8 ps
+     - The same path through the I-cache request into the ITLB C2 registers
+       (``u_itlb.c2_multi_r``)
+   * - port, ``u_ftq``, ``u_bpu``, ``u_perc``
+     - 24
+     - -78.2 ps
+     - ``i_redirect`` through the FTQ and the BPU into the perceptron (the
+       endpoints of this group were not listed by the run)
+   * - ``u_uc``, ``u_uq``, ``u_uc``, ``u_icache``
+     - 1
+     - -72.9 ps
+     - From the micro-op cache through the queue and back through the
+       micro-op cache into the I-cache (not listed by the run)
 
 In the sixth run 2,065 endpoints fail, in four groups.
 

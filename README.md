@@ -107,9 +107,9 @@ its row, with seed 1. Limits are the specification's.
 | The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.266 and 4.335 | on not below off | `make test-top_stream_pf_fast` |
 | Demand misses of those passes, prefetch off and on | 2,272 and 2,314 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
-| Worst setup slack after synthesis, slow corner, 384 MHz | -156.7 ps | 0 ps | `make synth` |
-| Total negative slack after synthesis, slow corner | -66,213.5 ps | 0 ps | `make synth` |
-| Standard cells after synthesis, and macros | 666,454 and 356 | | `make synth` |
+| Worst setup slack after synthesis, slow corner, 384 MHz | -358.6 ps | 0 ps | `make synth` |
+| Total negative slack after synthesis, slow corner | -245,033.0 ps | 0 ps | `make synth` |
+| Standard cells after synthesis, and macros | 644,505 and 360 | | `make synth` |
 | Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
@@ -221,8 +221,8 @@ checks are listed in `dv/known_failures`.
 | Copy-40 accuracy below the limit at seeds 2, 3 and 5 | `top_copy40` measures 0.990, 0.988, 0.986, 0.994 and 0.986 at seeds 1 to 5 (5, 6, 7, 3 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), so seeds 2, 3 and 5 miss the limit. `make check` runs seed 1, which meets it exactly. The L1 BTB forces every queued training access and drops 123 to 130 changes a run, where the rule that forced one access after 8 refused cycles dropped about 6,000. The main line before this change, with the bimodal hint input and commits held by a full training queue, measured 0.996, 0.996, 0.990, 0.990 and 0.986. Before the hint input and the trim of started blocks were merged, the forced rule gave 0.986, 0.994, 0.994, 0.990 and 0.990, the 8-cycle rule 0.990, 0.994, 0.988, 0.988 and 0.986, and a probe build in which a full BTB queue held the commit 0.990, 0.992, 0.996, 0.992 and 0.988. Each change in fetch timing moves a seed by a few predictions, so the BTB drops are not the whole loss |
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 7,131 of 24,768 predictable executions after warm-up wrong (0.7121) and the bimodal hint alone 7,349 (0.7033, `top_large_bim`), a lead of 218 predictions. Before the trim of started blocks the same perceptron measured 0.715. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.335 against 4.266, so on is not below off (it fails on another check, see the item above). The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
-| Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -312.7 ps over 1,099, -424.0 ps over 3,159 (with the FTQ register files and the I-cache split) and -156.7 ps and -66,213.5 ps in total over 2,065. Remaining groups: `i_redirect` through the FTQ, the micro-op cache fetch handshake and the I-cache request into the ITLB C2 registers (51 endpoints, -156.7 ps) and the I-cache (14, -70.5 ps); the L1 BTB's registered PC through the S2 prediction into the micro-op cache hit decision and the I-cache wait queue (320, -124.3 ps); the micro-op cache's C3 override through the FTQ predecode restart and the next-PC mux into the L1 BTB row select (1,680, -16.1 ps) |
-| Synthesis and layout figures predate the training change | `make synth`, the unit syntheses and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ and the perceptron began to force every queued access. The figures above and in `doc/synthesis.rst` are those of the revision before, and the FTQ fetch offer and the perceptron's S0 block now have logic of their own on paths that the earlier runs timed |
+| Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -156.7 ps and -66,213.5 ps in total over 2,065. The trim of started blocks then gave -212.9 ps (-59,960.9 ps in total), and this revision, with training that never holds commit, the bimodal hint as a perceptron input and the FTQ history rings, gives -358.6 ps and -245,033.0 ps in total over 2,787 endpoints. Remaining groups (`doc/synthesis.rst`, seventh run): the L1 BTB's registered PC through the BPU's S2 prediction and the micro-op cache hit decision into the I-cache wait queue (2,677 endpoints, -358.6 ps, about 1,200 ps of it in the I-cache) and on into the ITLB C2 registers (85, -281.8 ps); `i_redirect` through the FTQ and the BPU into the perceptron (24, -78.2 ps); the micro-op cache through the queue into the I-cache (1, -72.9 ps) |
+| Unit syntheses and layouts predate the training change | `make synth` of the whole design was run on this revision (seventh run in `doc/synthesis.rst`). The unit syntheses other than `knp_ftq` and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ, the perceptron and the BTB began to force every queued access and the trim of started blocks was added |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ alone misses its unit budgets | `make synth SYN_TOP=knp_ftq` maps 56,603 cells and 7,317 flops against a budget of 60,000 cells (93,294 and 10,985 before the history rings, the fetch and prefetch start files and the shared restart read) and then stops at the SDC, because the unit budget table has no row for nine ports that later changes added (`i_s3_full`, `i_s3_trim`, `i_wr_fetch_valid`, `i_trim_fail`, `i_trim_pred`, `o_s3_started`, `o_trim_valid`, `o_trim`, `o_trim_fail`), and `make synth-budgets` needs a whole-design run. With those nine ports at the earlier 40% in a copy of the table, before the merge of the perceptron hint, the unit gives -238.6 ps worst (`i_commit` to `o_btb_train`) and -4,237.8 ps in total over 70 endpoints, against -238.6 ps and -4,255.1 ps over 85 on the revision before, all in groups that failed before. `i_redirect_valid` to `o_restart_valid` (-107.2 ps, -227.8 ps before) moved by up to 94 ps between variants of the change that differ only in the select of the restart read |
