@@ -1269,19 +1269,15 @@ the worst bit of each port (``find_timing_paths -through``), and the unit
 outputs that reach an input through logic in ``knp_ifu``. ``syn/budgets``
 applies the rules above to these figures.
 
-The table was derived from the netlist of a whole-design ``make synth`` of
-the revision before the I-cache split and the FTQ register files, which gave
-the figures of the third run under Results again (-566.7 ps). ``make
-synth-budgets`` was run again on the results of that synthesis and gave the
-same table in every row but one. ``i_l1_en`` of ``knp_btb`` now takes 764 ps
-(``regs btb``, slack 2,239 ps) instead of the 178 ps of ``i_l0_en``, because
-the first derivation read every bit of ``ctrl`` for each enable of the BTB,
-which synthesis dissolved, and not the one bit that it is connected to.
-``knp_btb`` has not been synthesized again with the new time. The joined
-timing will move as the S3 override and the paths into the micro-op cache and
-the I-cache are restructured, and the table must then be derived again. Its
-reasons give the units on the worst path through each port and that path's
-slack.
+The table was derived by ``make synth-budgets`` from the seventh run under
+Results, which is of the revision that this text describes, so every port
+of every unit has a row. The first derivation, from the revision before the
+I-cache split and the FTQ register files, gave the budgets of the unit runs
+and layouts that are described below as made with the present SDC. No unit
+has been synthesized or laid out with the table of the seventh run. The
+joined timing will move as the groups of the seventh run are restructured,
+and the table must then be derived again. Its reasons give the units on the
+worst path through each port and that path's slack.
 
 The launching or capturing flop of a unit's partner sits on the same clock
 tree as the unit's own flops once the units are joined. The SDC of a unit
@@ -1298,9 +1294,12 @@ that the tree reaches before 260 ps loses the difference. The trees of a
 joined layout may be longer than those of the units, and the latency must
 then be estimated again.
 
-The budgets by port are listed below as time in ps, an input delay for an
-input and a required time for an output. ``syn/knp_budgets.tcl`` gives the
-same figures with their reasons.
+The budgets of the first derivation, with which the units under Units
+measured with the budgets were timed, are listed below by port as time in
+ps, an input delay for an input and a required time for an output.
+``syn/knp_budgets.tcl`` now holds the table derived from the seventh run,
+with its reasons. Of the 353 ports in both tables, 318 moved by less
+than 300 ps, and ten of the others by 636 ps to 2,259 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1520,7 +1519,8 @@ same figures with their reasons.
      - ``o_count`` 2,604 (no path), ``o_dec_ready`` 1,775, ``o_lane_valid``
        1,421, ``o_uc_ready`` 1,271, ``o_uop`` 650, ``o_valid`` 1,395
 
-The boundaries of the paths named under Paths across units get these times.
+In the first derivation the boundaries of the paths named under Paths
+across units got these times.
 
 .. list-table::
    :header-rows: 1

@@ -223,7 +223,7 @@ checks are listed in `dv/known_failures`.
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.335 against 4.266, so on is not below off (it fails on another check, see the item above). The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -156.7 ps and -66,213.5 ps in total over 2,065. The trim of started blocks then gave -212.9 ps (-59,960.9 ps in total), and this revision, with training that never holds commit, the bimodal hint as a perceptron input and the FTQ history rings, gives -358.6 ps and -245,033.0 ps in total over 2,787 endpoints. Remaining groups (`doc/synthesis.rst`, seventh run): the L1 BTB's registered PC through the BPU's S2 prediction and the micro-op cache hit decision into the I-cache wait queue (2,677 endpoints, -358.6 ps, about 1,200 ps of it in the I-cache) and on into the ITLB C2 registers (85, -281.8 ps); `i_redirect` through the FTQ and the BPU into the perceptron (24, -78.2 ps); the micro-op cache through the queue into the I-cache (1, -72.9 ps) |
 | Unit syntheses and layouts predate the training change | `make synth` of the whole design was run on this revision (seventh run in `doc/synthesis.rst`). The unit syntheses other than `knp_ftq` and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ, the perceptron and the BTB began to force every queued access and the trim of started blocks was added |
-| Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. The table was derived from the revision before the I-cache split and the FTQ register files, `make synth-budgets` derives it again from the last `make synth`, and the other nine units were not synthesized with it |
+| Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. These unit figures were taken with the table derived from the revision before the I-cache split and the FTQ register files. The table now in the SDC was derived by `make synth-budgets` from the `make synth` run of this revision, and no unit has been synthesized or laid out with it |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ alone misses its unit budgets | `make synth SYN_TOP=knp_ftq` maps 56,603 cells and 7,317 flops against a budget of 60,000 cells (93,294 and 10,985 before the history rings, the fetch and prefetch start files and the shared restart read) and then stops at the SDC, because the unit budget table has no row for nine ports that later changes added (`i_s3_full`, `i_s3_trim`, `i_wr_fetch_valid`, `i_trim_fail`, `i_trim_pred`, `o_s3_started`, `o_trim_valid`, `o_trim`, `o_trim_fail`), and `make synth-budgets` needs a whole-design run. With those nine ports at the earlier 40% in a copy of the table, before the merge of the perceptron hint, the unit gives -238.6 ps worst (`i_commit` to `o_btb_train`) and -4,237.8 ps in total over 70 endpoints, against -238.6 ps and -4,255.1 ps over 85 on the revision before, all in groups that failed before. `i_redirect_valid` to `o_restart_valid` (-107.2 ps, -227.8 ps before) moved by up to 94 ps between variants of the change that differ only in the select of the restart read |
 | FTQ sums forward not reached in simulation | A commit in the cycle after its block's S3 takes the perceptron sums from their write register. No test commits that early (`c_sums_in_register` stays at 0 in `ftq_random` and `ftq_uq`), so that forward is checked by reading the design only |
@@ -232,7 +232,7 @@ checks are listed in `dv/known_failures`.
 | Micro-op cache served flags miss the unit budget | `make synth SYN_TOP=knp_uc` gives -12.7 ps worst setup slack and -263.1 ps in total, on 28 bits of `o_served`, whose path runs from a tag macro through the lookup and the hit gate and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another unit. The RTL of that path did not change since the run before, where it met the budget by 24.4 ps. The line write, which missed by 239.6 ps through the round-robin way choice in that run, is now decided a cycle ahead and no longer fails |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 9.3% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
-| History checks after redirects fall inside the reset sweep | `top_noncanon`, `top_noncanon_nouc` and `top_sv39_ooo` miss the perceptron model's cover points for histories checked after a redirect (28, 32 and 3 where 40, 40 and 10 are asked, and 14 and 15 at an entry without a lookup where 20 are asked). The perceptron makes no lookup during its 1,024-cycle sweep after reset, so a redirect in that time leaves no lookup to check and the entries predicted then have no histories in the model. Since commit is no longer held for training, these programs run through the sweep instead of waiting for it. `top_noncanon` now ends at cycle 1,620 (2,093 with commits held) and at least 97 of its 112 unchecked redirects come before the sweep ends at cycle 1,032, and `top_sv39_ooo` ends at cycle 1,089 with 116 of its 117 unchecked redirects in the sweep. The design restores the histories of every redirect checked after the sweep, and the revision before the L1 BTB forced its training accesses gives the same counts. Meeting the cover points needs programs that run past the sweep or a model that follows the histories of blocks without a lookup, and neither the stimulus nor the minimums were changed. The three targets are not in `dv/known_failures` |
+| History checks after redirects fall inside the reset sweep | `top_noncanon`, `top_noncanon_nouc` and `top_sv39_ooo` miss the perceptron model's cover points for histories checked after a redirect (28, 32 and 3 where 40, 40 and 10 are asked, and 14 and 15 at an entry without a lookup where 20 are asked). The perceptron makes no lookup during its 1,024-cycle sweep after reset, so a redirect in that time leaves no lookup to check and the entries predicted then have no histories in the model. Since commit is no longer held for training, these programs run through the sweep instead of waiting for it. `top_noncanon` now ends at cycle 1,620 (2,093 with commits held) and at least 97 of its 112 unchecked redirects come before the sweep ends at cycle 1,032, and `top_sv39_ooo` ends at cycle 1,089 with 116 of its 117 unchecked redirects in the sweep. The design restores the histories of every redirect checked after the sweep, and the revision before the L1 BTB forced its training accesses gives the same counts. Meeting the cover points needs programs that run past the sweep or a model that follows the histories of blocks without a lookup, and neither the stimulus nor the minimums were changed. The three targets are listed in `dv/known_failures` |
 | Conditional mispredicts up on six programs | With the start-window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3), `top_vm_perm`, `top_illegal`, `top_noncanon`, `top_alu_fp` and `top_alu_fp_nouc`. The byte row hash kept `top_vm_perm`, `top_noncanon` and `top_alu_fp` level and lowered `top_vm_switch` and `top_illegal` (`top_alu_fp_nouc` was not run). Two branches less than 16 bytes apart that both start blocks in the same window still share their weights in tables 1 to 15 |
 | Conditional mispredicts up on three programs with the hint input | Against the same revision without the hint input, mispredicts per 1,000 conditional branches rose on `top_vm_switch` (151.1 to 171.0), `top_illegal` (597.8 to 630.4, 3 mispredicts) and `top_far_targets` (14.2 to 15.0, 3 mispredicts). How the rise divides between the hint input, the reset weight of table 0 and the margin was not measured |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
