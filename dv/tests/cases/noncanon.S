@@ -1,10 +1,19 @@
   .equ TARGETS, 13
+  .equ WARM_PASSES, 1200
 
   .text
   .globl main
 main:
   addi sp, sp, -16
   sd ra, 8(sp)
+
+  # a pass takes at least one cycle, so the jumps below come after the
+  # 1,024-cycle predictor sweep, when the perceptron looks blocks up again
+  li t0, WARM_PASSES
+warm:
+  addi t0, t0, -1
+  bnez t0, warm
+
   csrr s6, mtvec
   la t0, wide_trap
   csrw mtvec, t0

@@ -6,6 +6,7 @@
   .equ PTE_BRANCH, 0x01
   .equ PTE_GIGA, 0xcf
   .equ PTE_CODE, 0x4b
+  .equ WARM_PASSES, 1200
 
   .text
   .globl main
@@ -31,6 +32,13 @@ main:
 
   # supervisor mode from here on
 s_main:
+  # a pass takes at least one cycle, so the calls below come after the
+  # 1,024-cycle predictor sweep, when the perceptron looks blocks up again
+  li s1, WARM_PASSES
+warm:
+  addi s1, s1, -1
+  bnez s1, warm
+
   li s1, 4
 1:
   li t0, 0x40000000
