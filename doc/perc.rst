@@ -581,7 +581,9 @@ before the trim. How the rise divides between the hint input, the reset
 weight and the margin was not measured. ``top_illegal`` (55 to 58
 mispredicts) and ``top_far_targets`` (58 to 61) rose by 3 mispredicts each.
 Before the trim, ``top_random`` (293.4 to 319.4) and ``top_regs`` (380.7 to
-401.3) had also risen, and on this revision they do not.
+401.3) had also risen, and on this revision they do not. The ``top_noncanon``
+row was measured before its program began with a warm-up loop, which adds
+1,200 conditional branches.
 
 Known limits
 ------------

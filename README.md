@@ -232,7 +232,6 @@ checks are listed in `dv/known_failures`.
 | Micro-op cache served flags miss the unit budget | `make synth SYN_TOP=knp_uc` gives -12.7 ps worst setup slack and -263.1 ps in total, on 28 bits of `o_served`, whose path runs from a tag macro through the lookup and the hit gate and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another unit. The RTL of that path did not change since the run before, where it met the budget by 24.4 ps. The line write, which missed by 239.6 ps through the round-robin way choice in that run, is now decided a cycle ahead and no longer fails |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
 | Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 9.3% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes |
-| History checks after redirects fall inside the reset sweep | `top_noncanon`, `top_noncanon_nouc` and `top_sv39_ooo` miss the perceptron model's cover points for histories checked after a redirect (28, 32 and 3 where 40, 40 and 10 are asked, and 14 and 15 at an entry without a lookup where 20 are asked). The perceptron makes no lookup during its 1,024-cycle sweep after reset, so a redirect in that time leaves no lookup to check and the entries predicted then have no histories in the model. Since commit is no longer held for training, these programs run through the sweep instead of waiting for it. `top_noncanon` now ends at cycle 1,620 (2,093 with commits held) and at least 97 of its 112 unchecked redirects come before the sweep ends at cycle 1,032, and `top_sv39_ooo` ends at cycle 1,089 with 116 of its 117 unchecked redirects in the sweep. The design restores the histories of every redirect checked after the sweep, and the revision before the L1 BTB forced its training accesses gives the same counts. Meeting the cover points needs programs that run past the sweep or a model that follows the histories of blocks without a lookup, and neither the stimulus nor the minimums were changed. The three targets are listed in `dv/known_failures` |
 | Conditional mispredicts up on six programs | With the start-window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3), `top_vm_perm`, `top_illegal`, `top_noncanon`, `top_alu_fp` and `top_alu_fp_nouc`. The byte row hash kept `top_vm_perm`, `top_noncanon` and `top_alu_fp` level and lowered `top_vm_switch` and `top_illegal` (`top_alu_fp_nouc` was not run). Two branches less than 16 bytes apart that both start blocks in the same window still share their weights in tables 1 to 15 |
 | Conditional mispredicts up on three programs with the hint input | Against the same revision without the hint input, mispredicts per 1,000 conditional branches rose on `top_vm_switch` (151.1 to 171.0), `top_illegal` (597.8 to 630.4, 3 mispredicts) and `top_far_targets` (14.2 to 15.0, 3 mispredicts). How the rise divides between the hint input, the reset weight of table 0 and the margin was not measured |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
