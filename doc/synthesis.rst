@@ -79,10 +79,34 @@ given as a fraction of the period.
 Timing exceptions
 -----------------
 
-The SDC has no timing exception. The post-synthesis report adds one, a false
-path from ``i_rst_n``. Before placement the reset is a single unbuffered net
-that reaches every control flop, so its delay is meaningless until the placed
-design buffers it. The reset paths are timed by the placed design.
+The post-synthesis report adds a false path from ``i_rst_n``. Before
+placement the reset is a single unbuffered net that reaches every control
+flop, so its delay is meaningless until the placed design buffers it. The
+reset paths are timed by the placed design.
+
+The SDC has one exception of its own, for the unit layouts. The valid
+outputs in the table are a flop that resets to zero, ANDed with ``i_rst_n``
+so that they are low in the first cycle of a reset. The unit that takes one
+of them is reset by the same ``i_rst_n`` in that cycle, and when the reset
+ends the flop is already low, so an edge of ``i_rst_n`` never passes the gate
+into a flop that is out of reset. The path from ``i_rst_n`` to these outputs
+is false. The layout of ``knp_align`` failed on it by 450.5 ps before the
+exception, because the reset arrives at 20% of the period and the
+predecode redirect must leave the aligner 140 ps after the clock. Ready
+outputs gated by ``i_rst_n`` rise when the reset ends, and their paths stay
+timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs
+   * - ``knp_align``
+     - ``o_grp_valid``, ``o_pd_redirect_valid``
+   * - ``knp_icache``
+     - ``o_blk_valid``, ``o_miss``
+   * - ``knp_uc``
+     - ``o_valid``, ``o_redirect_valid``, ``o_miss``
 
 Results
 -------

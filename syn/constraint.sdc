@@ -149,4 +149,20 @@ if {$::env(DESIGN_NAME) == "knp_ifu"} {
     }
     error "no budget for ports of $::env(DESIGN_NAME): [lsort -unique $names]"
   }
+
+  # reset-gated valid outputs
+  # Each of these outputs is a flop that resets to zero, ANDed with i_rst_n
+  # only to hold it low in the first cycle of a reset. The unit that takes it
+  # is reset by the same i_rst_n in that cycle, and when the reset ends the
+  # flop is already low, so no edge of i_rst_n passes the gate into a flop
+  # that is out of reset. These ports feed other units only.
+  set reset_gated {
+    knp_align {o_grp_valid o_pd_redirect_valid}
+    knp_icache {o_blk_valid o_miss}
+    knp_uc {o_valid o_redirect_valid o_miss}
+  }
+  if {[dict exists $reset_gated $::env(DESIGN_NAME)]} {
+    set_false_path -from [get_ports i_rst_n] \
+      -to [get_ports [dict get $reset_gated $::env(DESIGN_NAME)]]
+  }
 }
