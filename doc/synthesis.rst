@@ -1737,13 +1737,13 @@ timing repair printed last are given beside those of the placed database.
      - Fail, setup on paths that cross the unit, hold at macro write data
    * - ``knp_align``
      - ``make pnr-knp_align``
-     - 14,168 instances after global routing, tap and end cells included
+     - 15,564
      - 30%
-     - 170.8 ps after global routing
-     - no violation after global routing
-     - 8 after the fifth pass
-     - 14 min, then 40 min from global routing, stopped
-     - Fail, stopped in detailed routing
+     - -450.5 ps, -42.8 ps without the reset path
+     - 16.4 ps
+     - 0
+     - 75 min
+     - Fail, setup on the prediction read
    * - ``knp_icache``
      - ``make pnr-knp_icache``
      - 109,488 after synthesis
@@ -1762,6 +1762,20 @@ timing repair printed last are given beside those of the placed database.
      - not routed
      - stopped at 21 min
      - Fail, stopped in macro placement
+
+The ``knp_align`` row is the run with the budget table of the seventh
+whole-design run, before the reset exception of Timing exceptions was added.
+The router left 7,274 violations after its first pass, 183 after its fourth
+and none after its eighth, at a peak of 6.7 GB, and detailed routing took 46
+minutes. A first detailed routing of the same placement was stopped in its
+second pass when the available memory of the machine fell below 2.5 GB, and
+the 75 minutes leave it out. The worst path runs from ``i_rst_n`` to
+``o_pd_redirect_valid`` (-450.5 ps), and the run was timed again with the
+exception (``set_false_path`` read on the final database), which leaves 40
+endpoints failing, every one from ``i_pred_rd`` into the group register
+(``grp_r``), worst -42.8 ps. That input arrives at 1,175 ps and its path
+passes 23 cells. The fast corner gives -413.7 ps setup on the reset path and
+none on the others, and the slow corner a hold slack of 95.7 ps.
 
 ``knp_regs`` and ``knp_dec`` pass. The same runs print a setup slack at the
 fast corner of 966.0 ps for ``knp_regs`` and 309.4 ps for ``knp_dec``, and
