@@ -246,10 +246,10 @@ Prefetch requests enter ``knp_icache_mshr`` on a fourth request port, after
 the three demand ports, so demand allocates first in every cycle. A demand
 miss waits for an MSHR while the retry list holds a line or a queued block
 waits for any completion, and in that state the prefetch port may merge but
-never allocate. The rule also follows from the retry list, which takes every
-freed MSHR in the cycle it frees, together with the probe condition of a free
-MSHR, so the allocation input is a second guard. The assertion
-``a_no_prefetch_alloc_while_demand_waits`` checks the rule itself.
+never allocate. The allocation input of the prefetch port enforces the rule,
+because a prefetched line that missed asks again in every cycle, also while
+demand waits. The assertion ``a_no_prefetch_alloc_while_demand_waits`` checks
+it.
 
 Prefetch
 --------
@@ -261,7 +261,16 @@ room for two lines and turns it into line addresses: the start line, and the
 following line when the block starts in an upper half and that line lies in
 the same page. Blocks with ``bad`` set yield nothing, and a block that demand
 fetch takes in the same cycle yields nothing either, because its own lookup
-follows at once. The lines wait in a list of four.
+follows at once. The lines wait in a list of four, oldest first.
+
+A line leaves the list without a probe once demand fetch has passed it. A
+line of a block is passed when demand fetch takes that block or a younger one,
+and a run-ahead line (see below) when it no longer lies between the anchor and
+the end of the reach. Demand fetch looks these lines up itself, so they never
+keep the list full, and the prefetcher goes on taking blocks and listing
+run-ahead lines while demand misses wait. The check uses registered copies of
+the demand block and the anchor, so a line leaves one cycle after it is
+passed.
 
 The prefetcher keeps an anchor and a reach. The anchor is the last line of
 the youngest block taken so far, by the prefetcher or by demand fetch (FTQ
@@ -282,12 +291,14 @@ commit leaves the FTQ with fewer lines ahead of delivery than there are
 MSHRs. The run-ahead stops at the page end because the next page may not be
 mapped, and the line is still checked by the ITLB without a walk.
 
-The oldest line that has not been probed is sent into C1 in a cycle that
-demand leaves free: no fill, no hold, no replay and no new block, no demand
-miss waiting for an MSHR, and at least one MSHR free. The probe sends a
-translation request for the line and reads the tags of its set, but no data
-or predecode array. In C2 ``o_tlb_walk_ok`` stays low, so a prefetch never
-starts a walk.
+The oldest waiting line is sent into C1 in a cycle that demand leaves free
+(no fill, no hold, no replay and no new block), unless a missed line is
+waiting for an MSHR. A run-ahead line is probed only while the FTQ is full.
+Once the FTQ has room, the BPU writes the blocks that follow and demand fetch
+looks them up, and after the last block of a stream the line would only cost
+a burst. The probe sends a translation request for the line and reads the
+tags of its set, but no data or predecode array. In C2 ``o_tlb_walk_ok``
+stays low, so a prefetch never starts a walk.
 
 .. list-table::
    :header-rows: 1
@@ -304,7 +315,16 @@ starts a walk.
    * - Tag miss, MSHR allocated
      - Line done, the burst is issued as for demand with beat 0 first
    * - Tag miss, no allocation (all busy, or a demand miss waits)
-     - The line and any probe behind it are sent again
+     - The line keeps its physical address and asks again in every cycle,
+       and the probe behind it is sent again later
+
+A missed line waits in its list entry and is the only prefetch request. It
+asks the MSHRs in every cycle, so the probe needs no free MSHR and demand
+misses never hold the probe slot. Because it also asks in the RLAST cycle and
+the write cycle of every fill, a line that demand fetches meanwhile merges as
+a completed line and is never fetched twice. It leaves the list when it
+merges or is allocated, or when demand fetch passes it. A missed run-ahead
+line stops asking and goes back to wait while the FTQ has room.
 
 A prefetch allocation marks the MSHR as a prefetch. The mark is cleared when
 a demand request merges, which counts one use, and otherwise travels with
@@ -312,7 +332,7 @@ the fill into a per-line bit in flops beside the valid bits. The first demand
 hit on such a line counts one use and clears the bit. A line is therefore
 counted at most once. A flush, FENCE.I, the APB I-cache flush or a clear of
 ``i_pf_en`` empties the line list, forgets the anchor and cancels a probe in
-C2. MSHRs already allocated are kept.
+C2 and a missed line. MSHRs already allocated are kept.
 
 AXI use
 -------

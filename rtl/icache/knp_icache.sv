@@ -459,8 +459,9 @@ module knp_icache
   logic pf_req_ok;
   logic [1:0] pf_used_mshr;
 
-  // probes take the c1 cycles that demand leaves free, and only while an mshr is free for them
-  assign pf_probe_ok = i_rst_n && !fill_stall && !c1_valid && !demand_waiting && (mshr_busy != '1);
+  // Probes take the c1 cycles that demand leaves free. The prefetcher keeps a missed line until
+  // the mshrs take it, and they allocate none for it while a demand miss waits.
+  assign pf_probe_ok = i_rst_n && !fill_stall && !c1_valid;
 
   knp_icache_pf u_pf (
       .i_clk        (i_clk),
@@ -639,9 +640,11 @@ module knp_icache
   assign o_pf_used = pf_used_r;
 
   /* verilator lint_off UNUSED */
-  // offset bits repeat the set, and the prefetcher needs only the outcome of its request
+  // offset bits repeat the set, the prefetcher needs only the outcome of its request, and the
+  // mshrs alone decide whether it may allocate
   logic unused;
   assign unused = ^{
+    mshr_busy,
     pf_req_id,
     pf_req_new,
     pf_req_done,
