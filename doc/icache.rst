@@ -486,11 +486,11 @@ Measured results (seed 1, ``make test-icache`` and ``make test-icache_stream``):
    * - R beats per cycle, streaming misses, prefetch on
      - 0.915 (644 beats in 704 cycles), limit 1.0
    * - Prefetch in ``icache``
-     - 7,861 blocks walked, 1,313 prefetch bursts (551 of them for lines
-       that no fetched block had needed yet, 186 for lines that no fetched or
-       walked block had needed, from the run-ahead), 677 uses
+     - 34,596 blocks walked, 1,905 prefetch bursts (721 of them for lines
+       that no fetched block had needed yet, 220 for lines that no fetched or
+       walked block had needed, from the run-ahead), 1,007 uses
    * - Prefetch in ``icache_stream``
-     - 7 blocks walked, no prefetch burst
+     - 597 blocks walked, no prefetch burst
    * - Beats in flight, streaming misses
      - peak 32, mean 29.0
    * - Blocks per cycle, streaming hits
@@ -506,7 +506,10 @@ RLAST cycle. One beat per cycle would need an ID to be held for no more than
 32 cycles. C1 is no longer the limit, because every line costs it one fill
 cycle, two replays and one first lookup, which is 4 cycles per 4 beats.
 Prefetch does not change the figure, because it competes for the same
-8 IDs, and in this stream demand misses keep them all busy.
+8 IDs, and in this stream demand misses keep them all busy. The prefetcher
+walks the blocks ahead of fetch but issues no burst, because demand misses
+hold every MSHR until demand fetch has passed the listed lines, and a missed
+run-ahead line stops asking once the FTQ has room after the last block.
 
 At the top level, prefetch is measured on the straight-line code of
 ``stream.S``, which is larger than the cache and runs three times. The second
@@ -523,41 +526,35 @@ the pass with prefetch must not be slower.
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
      - 2.778
-     - 3.028
+     - 3.024
    * - Demand misses, same run
      - 2,639
-     - 2,616
+     - 2,540
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 985 and 985
+     - 1,097 and 1,095
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
      - 4.266
-     - 4.335
+     - 4.319
    * - Demand misses, same run
      - 2,272
-     - 2,314
+     - 2,282
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 5 and 0
+     - 5 and 5
 
-Both passes meet the limit at seed 1, but on the default back end no
-prefetch is used, so ``top_stream_pf_fast`` fails its check that prefetches
-are issued and used (a known failure). The revision before the L1 BTB forced
-its training accesses issued and used 9. On the default back end the FTQ
-holds 32 blocks, which span 16 lines of this code, against 8 MSHRs. Demand
-misses therefore keep every MSHR busy while further demand misses wait, and
-the probe slot is open in 10 of the first 8,000 cycles after ``PF_EN`` is
-set. In the first 1,000 of them the prefetcher takes 282 blocks, lists 6
-lines and probes 3. The list then stays full, because no probe slot opens,
-so it takes no further block and lists no further run-ahead line, although
-the FTQ is full with no block beyond the prefetch pointer in 2,099 of those
-cycles. The revision before behaves the same way after its first 300 cycles.
-It found 32 open slots in them and made 10 MSHR requests, against 10 slots
-and 2 requests now, and that start alone passed the check. Why the start of
-the pass offers fewer slots now was not determined. The gap between the two
-passes is within the spread across seeds, and the revision before the
-micro-op cache timing changes missed the limit at seeds 1 and 2.
+Both passes meet the limit at seed 1. On the default back end the
+FTQ holds 32 blocks, which span 16 lines of this code, against 8 MSHRs, so
+demand misses keep every MSHR busy while further demand misses wait, and a
+prefetched line gets an MSHR only in the few cycles in which no demand miss
+waits. The prefetcher nevertheless keeps taking blocks and listing run-ahead
+lines through the pass, because demand fetch passes the listed lines, and the
+line that waits for an MSHR is usually the next one that demand needs past
+the FTQ. Before the list dropped passed lines and a missed line kept asking,
+the list stayed full from about 300 cycles after ``PF_EN`` was set, and the
+pass issued its 5 bursts at its end, for the lines that follow the hot loop
+after the stream, and none of them was used.
 
 A use may belong to a prefetch issued just before the pass began, so uses can
 exceed bursts.
@@ -595,17 +592,19 @@ the FTQ holds into the wait queue, so demand misses already cover the FTQ,
 and only the run-ahead reaches lines beyond it. Behind the default back end
 of the top-level testbench, which commits a block 1 to 8 cycles after
 delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues
-about 9 bursts per pass, all near its start, so the gain is 0.5% at seed 1.
-On the revision before the registered override squash the same pass was
-1.9% slower with prefetch at seed 1 (4.196 against 4.275) and 0.1% to 0.5%
-faster at seeds 2 to 5, and the cause of that loss was not found. Every
-later random latency and backpressure decision of the testbench changes with
-the first burst, so a small change can move the result either way.
+5 bursts in the pass, so the gain is 1.2% at seed 1. On the revision before
+the registered override squash the same pass was 1.9% slower with prefetch at
+seed 1 (4.196 against 4.275) and 0.1% to 0.5% faster at seeds 2 to 5, and the
+cause of that loss was not found. Every later random latency and
+backpressure decision of the testbench changes with the first burst, so a
+small change can move the result either way. Only seed 1 was run on this
+revision.
 
 Behind a back end that commits 40 to 80 cycles after delivery, about half of
 the FTQ holds blocks that are delivered and not yet committed, and the
-run-ahead gains 6% to 9% at seeds 1 to 5. The gain is capped by C1, which
-demand keeps busy in most cycles with a fill, the first lookups and the
+run-ahead gains 8.9% at seed 1 (6% to 9% at seeds 1 to 5 on the revision
+before the probe stopped waiting for a free MSHR). The gain is capped by C1,
+which demand keeps busy in most cycles with a fill, the first lookups and the
 replays of every line, so prefetch probes wait behind it. A temporary
 monitor, not kept in the testbench, showed this in ``top_stream_pf``.
 
@@ -617,4 +616,6 @@ the tests compare micro-ops per cycle only.
 
 In a hot loop with the FTQ full, every new anchor at the loop head starts
 the run-ahead again, and its probes hit in the tags and are dropped. They use
-only cycles that demand leaves free, but they cost tag and ITLB reads.
+only cycles that demand leaves free, but they cost tag and ITLB reads. A line
+past the loop that is no longer cached is fetched, and it is used only when
+the code after the loop runs.
