@@ -263,15 +263,6 @@ the same page. Blocks with ``bad`` set yield nothing, and a block that demand
 fetch takes in the same cycle yields nothing either, because its own lookup
 follows at once. The lines wait in a list of four, oldest first.
 
-A line leaves the list without a probe once demand fetch has passed it. A
-line of a block is passed when demand fetch takes that block or a younger one,
-and a run-ahead line (see below) when it no longer lies between the anchor and
-the end of the reach. Demand fetch looks these lines up itself, so they never
-keep the list full, and the prefetcher goes on taking blocks and listing
-run-ahead lines while demand misses wait. The check uses registered copies of
-the demand block and the anchor, so a line leaves one cycle after it is
-passed.
-
 The prefetcher keeps an anchor and a reach. The anchor is the last line of
 the youngest block taken so far, by the prefetcher or by demand fetch (FTQ
 pointers decide which block is younger). The reach is the number of lines
@@ -290,6 +281,15 @@ demand misses cover the FTQ, and a back end that keeps many blocks before
 commit leaves the FTQ with fewer lines ahead of delivery than there are
 MSHRs. The run-ahead stops at the page end because the next page may not be
 mapped, and the line is still checked by the ITLB without a walk.
+
+A line leaves the list without a probe once demand fetch has passed it. A
+line of a block is passed when demand fetch takes that block or a younger one,
+and a run-ahead line when it no longer lies between the anchor and
+the end of the reach. Demand fetch looks these lines up itself, so they never
+keep the list full, and the prefetcher goes on taking blocks and listing
+run-ahead lines while demand misses wait. The check uses registered copies of
+the demand block and the anchor, so a line leaves one cycle after it is
+passed.
 
 The oldest waiting line is sent into C1 in a cycle that demand leaves free
 (no fill, no hold, no replay and no new block), unless a missed line is
@@ -591,18 +591,18 @@ Prefetch adds little in a miss stream. Demand fetch takes every block that
 the FTQ holds into the wait queue, so demand misses already cover the FTQ,
 and only the run-ahead reaches lines beyond it. Behind the default back end
 of the top-level testbench, which commits a block 1 to 8 cycles after
-delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues
-5 bursts in the pass, so the gain is 1.2% at seed 1. On the revision before
+delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 5
+bursts in the pass at seed 1 and 2 to 6 at seeds 2 to 5, with 2 to 6 uses,
+so the gain is 0.8% to 1.6% at seeds 1 to 5. On the revision before
 the registered override squash the same pass was 1.9% slower with prefetch at
 seed 1 (4.196 against 4.275) and 0.1% to 0.5% faster at seeds 2 to 5, and the
 cause of that loss was not found. Every later random latency and
 backpressure decision of the testbench changes with the first burst, so a
-small change can move the result either way. Only seed 1 was run on this
-revision.
+small change can move the result either way.
 
 Behind a back end that commits 40 to 80 cycles after delivery, about half of
 the FTQ holds blocks that are delivered and not yet committed, and the
-run-ahead gains 8.9% at seed 1 (6% to 9% at seeds 1 to 5 on the revision
+run-ahead gains 7.3% to 9.3% at seeds 1 to 5 (6% to 9% on the revision
 before the probe stopped waiting for a free MSHR). The gain is capped by C1,
 which demand keeps busy in most cycles with a fill, the first lookups and the
 replays of every line, so prefetch probes wait behind it. A temporary

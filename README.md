@@ -218,7 +218,7 @@ checks are listed in `dv/known_failures`.
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
 | Copy-40 accuracy below the limit at seeds 2, 3 and 5 | `top_copy40` measures 0.990, 0.988, 0.986, 0.994 and 0.986 at seeds 1 to 5 (5, 6, 7, 3 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), so seeds 2, 3 and 5 miss the limit. `make check` runs seed 1, which meets it exactly. The L1 BTB forces every queued training access and drops 123 to 130 changes a run, where the rule that forced one access after 8 refused cycles dropped about 6,000. The main line before this change, with the bimodal hint input and commits held by a full training queue, measured 0.996, 0.996, 0.990, 0.990 and 0.986. Before the hint input and the trim of started blocks were merged, the forced rule gave 0.986, 0.994, 0.994, 0.990 and 0.990, the 8-cycle rule 0.990, 0.994, 0.988, 0.988 and 0.986, and a probe build in which a full BTB queue held the commit 0.990, 0.992, 0.996, 0.992 and 0.988. Each change in fetch timing moves a seed by a few predictions, so the BTB drops are not the whole loss |
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 7,131 of 24,768 predictable executions after warm-up wrong (0.7121) and the bimodal hint alone 7,349 (0.7033, `top_large_bim`), a lead of 218 predictions. Before the trim of started blocks the same perceptron measured 0.715. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
-| Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.319 against 4.266, so on is not below off. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
+| Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.319 against 4.266, so on is not below off. On this revision the pass with prefetch is 0.8% to 1.6% faster at seeds 1 to 5. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -156.7 ps and -66,213.5 ps in total over 2,065. The trim of started blocks then gave -212.9 ps (-59,960.9 ps in total), and this revision, with training that never holds commit, the bimodal hint as a perceptron input and the FTQ history rings, gives -358.6 ps and -245,033.0 ps in total over 2,787 endpoints. Remaining groups (`doc/synthesis.rst`, seventh run): the L1 BTB's registered PC through the BPU's S2 prediction and the micro-op cache hit decision into the I-cache wait queue (2,677 endpoints, -358.6 ps, about 1,200 ps of it in the I-cache) and on into the ITLB C2 registers (85, -281.8 ps); `i_redirect` through the FTQ and the BPU into the perceptron (24, -78.2 ps); the micro-op cache through the queue into the I-cache (1, -72.9 ps) |
 | Unit syntheses and layouts predate the training change | `make synth` of the whole design was run on this revision (seventh run in `doc/synthesis.rst`). The unit syntheses other than `knp_ftq` and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ, the perceptron and the BTB began to force every queued access and the trim of started blocks was added |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. These unit figures were taken with the table derived from the revision before the I-cache split and the FTQ register files. The table now in the SDC was derived by `make synth-budgets` from the `make synth` run of this revision, and no unit has been synthesized or laid out with it |
@@ -229,9 +229,9 @@ checks are listed in `dv/known_failures`.
 | Every unit above four cells per flop | Synthesized alone, the units have 4.8 (ITLB) to 13.7 (aligner) cells per flop, the queue 8.5 and the micro-op cache 10.0 (`doc/synthesis.rst`, Units alone). The queue and the micro-op cache were restructured to cut wide selects (banks, per-block records, per-position compaction, masked row selects, tags on macros) and every unit now maps alone within an hour. The other units were not restructured, and which of their selects could move behind banking or into RAM has not been analysed |
 | Micro-op cache served flags miss the unit budget | `make synth SYN_TOP=knp_uc` gives -12.7 ps worst setup slack and -263.1 ps in total, on 28 bits of `o_served`, whose path runs from a tag macro through the lookup and the hit gate and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another unit. The RTL of that path did not change since the run before, where it met the budget by 24.4 ps. The line write, which missed by 239.6 ps through the round-robin way choice in that run, is now decided a cycle ahead and no longer fails |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
-| Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.9% (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes. Behind the default back end demand misses keep every MSHR busy, and `top_stream_pf_fast` issues 5 prefetch bursts in its pass (all used) for a gain of 1.2% |
+| Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.8% at seed 1 and 7.3% to 9.3% at seeds 1 to 5 (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes. Behind the default back end demand misses keep every MSHR busy, and `top_stream_pf_fast` issues 2 to 6 prefetch bursts in its pass at seeds 1 to 5, with 2 to 6 uses, for a gain of 0.8% to 1.6% |
 | Missed prefetch line kept between cycles | A prefetched line that misses in the tags and gets no MSHR keeps its physical line and asks the MSHRs in every cycle, and no other line is probed meanwhile. It is never fetched twice only because it also asks in the RLAST cycle and the write cycle of any fill of the same line, where the MSHRs merge it as completed. This rests on reading the design and on the simulation assertions (`a_no_duplicate`, `a_one_way_per_line`). The MSHR proof treats the prefetch port as a free input and does not model the held line |
-| History checks after redirects fall inside the reset sweep | `top_noncanon`, `top_noncanon_nouc` and `top_sv39_ooo` miss the perceptron model's cover points for histories checked after a redirect (28, 32 and 3 where 40, 40 and 10 are asked, and 14 and 15 at an entry without a lookup where 20 are asked). The perceptron makes no lookup during its 1,024-cycle sweep after reset, so a redirect in that time leaves no lookup to check and the entries predicted then have no histories in the model. Since commit is no longer held for training, these programs run through the sweep instead of waiting for it. `top_noncanon` now ends at cycle 1,620 (2,093 with commits held) and at least 97 of its 112 unchecked redirects come before the sweep ends at cycle 1,032, and `top_sv39_ooo` ends at cycle 1,089 with 116 of its 117 unchecked redirects in the sweep. The design restores the histories of every redirect checked after the sweep, and the revision before the L1 BTB forced its training accesses gives the same counts. Meeting the cover points needs programs that run past the sweep or a model that follows the histories of blocks without a lookup, and neither the stimulus nor the minimums were changed. The three targets are listed in `dv/known_failures` |
+| History checks after redirects fall inside the reset sweep | `top_noncanon`, `top_noncanon_nouc` and `top_sv39_ooo` miss the perceptron model's cover points for histories checked after a redirect (28, 32 and 4 where 40, 40 and 10 are asked, and 14 and 15 at an entry without a lookup where 20 are asked). The perceptron makes no lookup during its 1,024-cycle sweep after reset, so a redirect in that time leaves no lookup to check and the entries predicted then have no histories in the model. Since commit is no longer held for training, these programs run through the sweep instead of waiting for it. `top_noncanon` now ends at cycle 1,620 (2,093 with commits held) and at least 97 of its 112 unchecked redirects come before the sweep ends at cycle 1,032, and `top_sv39_ooo` ends at cycle 1,080 with 110 unchecked redirects. On the revision before the prefetch list change it ended at cycle 1,089 with 116 of its 117 unchecked redirects in the sweep, and how many of the 110 fall in the sweep was not counted. The design restores the histories of every redirect checked after the sweep, and the revision before the L1 BTB forced its training accesses gives the same counts. Meeting the cover points needs programs that run past the sweep or a model that follows the histories of blocks without a lookup, and neither the stimulus nor the minimums were changed. The three targets are listed in `dv/known_failures` |
 | Conditional mispredicts up on six programs | With the start-window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3), `top_vm_perm`, `top_illegal`, `top_noncanon`, `top_alu_fp` and `top_alu_fp_nouc`. The byte row hash kept `top_vm_perm`, `top_noncanon` and `top_alu_fp` level and lowered `top_vm_switch` and `top_illegal` (`top_alu_fp_nouc` was not run). Two branches less than 16 bytes apart that both start blocks in the same window still share their weights in tables 1 to 15 |
 | Conditional mispredicts up on three programs with the hint input | Against the same revision without the hint input, mispredicts per 1,000 conditional branches rose on `top_vm_switch` (151.1 to 171.0), `top_illegal` (597.8 to 630.4, 3 mispredicts) and `top_far_targets` (14.2 to 15.0, 3 mispredicts). How the rise divides between the hint input, the reset weight of table 0 and the margin was not measured |
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
