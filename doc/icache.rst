@@ -246,10 +246,10 @@ Prefetch requests enter ``knp_icache_mshr`` on a fourth request port, after
 the three demand ports, so demand allocates first in every cycle. A demand
 miss waits for an MSHR while the retry list holds a line or a queued block
 waits for any completion, and in that state the prefetch port may merge but
-never allocate. The rule also follows from the retry list, which takes every
-freed MSHR in the cycle it frees, together with the probe condition of a free
-MSHR, so the allocation input is a second guard. The assertion
-``a_no_prefetch_alloc_while_demand_waits`` checks the rule itself.
+never allocate. The allocation input of the prefetch port enforces the rule,
+because a prefetched line that missed asks again in every cycle, also while
+demand waits. The assertion ``a_no_prefetch_alloc_while_demand_waits`` checks
+it.
 
 Prefetch
 --------
@@ -261,7 +261,7 @@ room for two lines and turns it into line addresses: the start line, and the
 following line when the block starts in an upper half and that line lies in
 the same page. Blocks with ``bad`` set yield nothing, and a block that demand
 fetch takes in the same cycle yields nothing either, because its own lookup
-follows at once. The lines wait in a list of four.
+follows at once. The lines wait in a list of four, oldest first.
 
 The prefetcher keeps an anchor and a reach. The anchor is the last line of
 the youngest block taken so far, by the prefetcher or by demand fetch (FTQ
@@ -282,12 +282,23 @@ commit leaves the FTQ with fewer lines ahead of delivery than there are
 MSHRs. The run-ahead stops at the page end because the next page may not be
 mapped, and the line is still checked by the ITLB without a walk.
 
-The oldest line that has not been probed is sent into C1 in a cycle that
-demand leaves free: no fill, no hold, no replay and no new block, no demand
-miss waiting for an MSHR, and at least one MSHR free. The probe sends a
-translation request for the line and reads the tags of its set, but no data
-or predecode array. In C2 ``o_tlb_walk_ok`` stays low, so a prefetch never
-starts a walk.
+A line leaves the list without a probe once demand fetch has passed it. A
+line of a block is passed when demand fetch takes that block or a younger one,
+and a run-ahead line when it no longer lies between the anchor and
+the end of the reach. Demand fetch looks these lines up itself, so they never
+keep the list full, and the prefetcher goes on taking blocks and listing
+run-ahead lines while demand misses wait. The check uses registered copies of
+the demand block and the anchor, so a line leaves one cycle after it is
+passed.
+
+The oldest waiting line is sent into C1 in a cycle that demand leaves free
+(no fill, no hold, no replay and no new block), unless a missed line is
+waiting for an MSHR. A run-ahead line is probed only while the FTQ is full.
+Once the FTQ has room, the BPU writes the blocks that follow and demand fetch
+looks them up, and after the last block of a stream the line would only cost
+a burst. The probe sends a translation request for the line and reads the
+tags of its set, but no data or predecode array. In C2 ``o_tlb_walk_ok``
+stays low, so a prefetch never starts a walk.
 
 .. list-table::
    :header-rows: 1
@@ -304,7 +315,16 @@ starts a walk.
    * - Tag miss, MSHR allocated
      - Line done, the burst is issued as for demand with beat 0 first
    * - Tag miss, no allocation (all busy, or a demand miss waits)
-     - The line and any probe behind it are sent again
+     - The line keeps its physical address and asks again in every cycle,
+       and the probe behind it is sent again later
+
+A missed line waits in its list entry and is the only prefetch request. It
+asks the MSHRs in every cycle, so the probe needs no free MSHR and demand
+misses never hold the probe slot. Because it also asks in the RLAST cycle and
+the write cycle of every fill, a line that demand fetches meanwhile merges as
+a completed line and is never fetched twice. It leaves the list when it
+merges or is allocated, or when demand fetch passes it. A missed run-ahead
+line stops asking and goes back to wait while the FTQ has room.
 
 A prefetch allocation marks the MSHR as a prefetch. The mark is cleared when
 a demand request merges, which counts one use, and otherwise travels with
@@ -312,7 +332,7 @@ the fill into a per-line bit in flops beside the valid bits. The first demand
 hit on such a line counts one use and clears the bit. A line is therefore
 counted at most once. A flush, FENCE.I, the APB I-cache flush or a clear of
 ``i_pf_en`` empties the line list, forgets the anchor and cancels a probe in
-C2. MSHRs already allocated are kept.
+C2 and a missed line. MSHRs already allocated are kept.
 
 AXI use
 -------
@@ -466,11 +486,11 @@ Measured results (seed 1, ``make test-icache`` and ``make test-icache_stream``):
    * - R beats per cycle, streaming misses, prefetch on
      - 0.915 (644 beats in 704 cycles), limit 1.0
    * - Prefetch in ``icache``
-     - 7,861 blocks walked, 1,313 prefetch bursts (551 of them for lines
-       that no fetched block had needed yet, 186 for lines that no fetched or
-       walked block had needed, from the run-ahead), 677 uses
+     - 34,596 blocks walked, 1,905 prefetch bursts (721 of them for lines
+       that no fetched block had needed yet, 220 for lines that no fetched or
+       walked block had needed, from the run-ahead), 1,007 uses
    * - Prefetch in ``icache_stream``
-     - 7 blocks walked, no prefetch burst
+     - 597 blocks walked, no prefetch burst
    * - Beats in flight, streaming misses
      - peak 32, mean 29.0
    * - Blocks per cycle, streaming hits
@@ -486,7 +506,10 @@ RLAST cycle. One beat per cycle would need an ID to be held for no more than
 32 cycles. C1 is no longer the limit, because every line costs it one fill
 cycle, two replays and one first lookup, which is 4 cycles per 4 beats.
 Prefetch does not change the figure, because it competes for the same
-8 IDs, and in this stream demand misses keep them all busy.
+8 IDs, and in this stream demand misses keep them all busy. The prefetcher
+walks the blocks ahead of fetch but issues no burst, because demand misses
+hold every MSHR until demand fetch has passed the listed lines, and a missed
+run-ahead line stops asking once the FTQ has room after the last block.
 
 At the top level, prefetch is measured on the straight-line code of
 ``stream.S``, which is larger than the cache and runs three times. The second
@@ -503,41 +526,35 @@ the pass with prefetch must not be slower.
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
      - 2.778
-     - 3.028
+     - 3.024
    * - Demand misses, same run
      - 2,639
-     - 2,616
+     - 2,540
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 985 and 985
+     - 1,097 and 1,095
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
      - 4.266
-     - 4.335
+     - 4.319
    * - Demand misses, same run
      - 2,272
-     - 2,314
+     - 2,282
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 5 and 0
+     - 5 and 5
 
-Both passes meet the limit at seed 1, but on the default back end no
-prefetch is used, so ``top_stream_pf_fast`` fails its check that prefetches
-are issued and used (a known failure). The revision before the L1 BTB forced
-its training accesses issued and used 9. On the default back end the FTQ
-holds 32 blocks, which span 16 lines of this code, against 8 MSHRs. Demand
-misses therefore keep every MSHR busy while further demand misses wait, and
-the probe slot is open in 10 of the first 8,000 cycles after ``PF_EN`` is
-set. In the first 1,000 of them the prefetcher takes 282 blocks, lists 6
-lines and probes 3. The list then stays full, because no probe slot opens,
-so it takes no further block and lists no further run-ahead line, although
-the FTQ is full with no block beyond the prefetch pointer in 2,099 of those
-cycles. The revision before behaves the same way after its first 300 cycles.
-It found 32 open slots in them and made 10 MSHR requests, against 10 slots
-and 2 requests now, and that start alone passed the check. Why the start of
-the pass offers fewer slots now was not determined. The gap between the two
-passes is within the spread across seeds, and the revision before the
-micro-op cache timing changes missed the limit at seeds 1 and 2.
+Both passes meet the limit at seed 1. On the default back end the
+FTQ holds 32 blocks, which span 16 lines of this code, against 8 MSHRs, so
+demand misses keep every MSHR busy while further demand misses wait, and a
+prefetched line gets an MSHR only in the few cycles in which no demand miss
+waits. The prefetcher nevertheless keeps taking blocks and listing run-ahead
+lines through the pass, because demand fetch passes the listed lines, and the
+line that waits for an MSHR is usually the next one that demand needs past
+the FTQ. Before the list dropped passed lines and a missed line kept asking,
+the list stayed full from about 300 cycles after ``PF_EN`` was set, and the
+pass issued its 5 bursts at its end, for the lines that follow the hot loop
+after the stream, and none of them was used.
 
 A use may belong to a prefetch issued just before the pass began, so uses can
 exceed bursts.
@@ -574,18 +591,20 @@ Prefetch adds little in a miss stream. Demand fetch takes every block that
 the FTQ holds into the wait queue, so demand misses already cover the FTQ,
 and only the run-ahead reaches lines beyond it. Behind the default back end
 of the top-level testbench, which commits a block 1 to 8 cycles after
-delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues
-about 9 bursts per pass, all near its start, so the gain is 0.5% at seed 1.
-On the revision before the registered override squash the same pass was
-1.9% slower with prefetch at seed 1 (4.196 against 4.275) and 0.1% to 0.5%
-faster at seeds 2 to 5, and the cause of that loss was not found. Every
-later random latency and backpressure decision of the testbench changes with
-the first burst, so a small change can move the result either way.
+delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 5
+bursts in the pass at seed 1 and 2 to 6 at seeds 2 to 5, with 2 to 6 uses,
+so the gain is 0.8% to 1.6% at seeds 1 to 5. On the revision before
+the registered override squash the same pass was 1.9% slower with prefetch at
+seed 1 (4.196 against 4.275) and 0.1% to 0.5% faster at seeds 2 to 5, and the
+cause of that loss was not found. Every later random latency and
+backpressure decision of the testbench changes with the first burst, so a
+small change can move the result either way.
 
 Behind a back end that commits 40 to 80 cycles after delivery, about half of
 the FTQ holds blocks that are delivered and not yet committed, and the
-run-ahead gains 6% to 9% at seeds 1 to 5. The gain is capped by C1, which
-demand keeps busy in most cycles with a fill, the first lookups and the
+run-ahead gains 7.3% to 9.3% at seeds 1 to 5 (6% to 9% on the revision
+before the probe stopped waiting for a free MSHR). The gain is capped by C1,
+which demand keeps busy in most cycles with a fill, the first lookups and the
 replays of every line, so prefetch probes wait behind it. A temporary
 monitor, not kept in the testbench, showed this in ``top_stream_pf``.
 
@@ -597,4 +616,6 @@ the tests compare micro-ops per cycle only.
 
 In a hot loop with the FTQ full, every new anchor at the loop head starts
 the run-ahead again, and its probes hit in the tags and are dropped. They use
-only cycles that demand leaves free, but they cost tag and ITLB reads.
+only cycles that demand leaves free, but they cost tag and ITLB reads. A line
+past the loop that is no longer cached is fetched, and it is used only when
+the code after the loop runs.
