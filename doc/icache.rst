@@ -68,7 +68,17 @@ Ports
      - Meaning
    * - ``i_fetch_valid``, ``i_fetch``, ``o_fetch_ready``
      - in, in, out
-     - Fetch block (``knp_fetch_req_t``), accepted in C1
+     - Fetch block (``knp_fetch_req_t``), accepted in C1 when ``i_uc_ready``
+       is high as well
+   * - ``i_uc_ready``
+     - in
+     - The micro-op cache's ``o_fetch_ready``, which completes the fetch
+       handshake
+   * - ``i_uc_served``, ``i_uc_served_past``
+     - in
+     - Bit *i* set: the block with FTQ index *i* is served by the micro-op
+       cache. ``i_uc_served`` includes the hit decided in this cycle and
+       ``i_uc_served_past`` does not
    * - ``i_pf_en``
      - in
      - ``CTRL.PF_EN``. When low the prefetcher takes no block and drops the
@@ -111,8 +121,9 @@ Ports
      - A valid line was replaced by a fill in this cycle
    * - ``o_miss``
      - out
-     - One pulse when a block first misses (and again when its second access
-       into the next page misses)
+     - One pulse, one cycle after C2, when a block that the micro-op cache
+       does not serve first misses (and again when its second access into
+       the next page misses)
    * - ``o_pf_issued``
      - out
      - AR handshake of an MSHR that a prefetch allocated
@@ -141,6 +152,12 @@ array ports, so nothing is read in that cycle), the hold register, a replay
 from the wait queue, a new block from the FTQ, and a prefetch probe. A block
 from the FTQ that arrives while C1 replays is placed in the hold register and
 enters C1 in the next cycle ahead of further replays.
+
+The source is chosen without ``i_uc_ready``, which the micro-op cache derives
+from its own hit decision late in the cycle. A block offered by the FTQ
+therefore sends its translation request and reads the arrays even when the
+micro-op cache is not ready. The fetch is then not taken, C2 stays empty in
+the next cycle, and no prefetch probe uses that C1 cycle.
 
 A block from the FTQ that arrives during a fill write is also placed in the
 hold register, because the micro-op cache shares the fetch handshake and
@@ -217,6 +234,46 @@ pulse ``o_miss`` for that line. The copied wait only delays the replay, and
 the replay checks the block in full. In a sequential stream this removes one
 of the two first lookups of every line.
 
+Blocks served by the micro-op cache
+-----------------------------------
+
+The micro-op cache looks a block up in the same cycles as the cache, and it
+decides its hit in C2 of a block taken directly from the FTQ. A block whose
+``i_uc_served_past`` bit is set in C2 is dropped there. It starts no fill and
+no walk, is not delivered, and leaves the wait queue if it was replayed from
+there. A block that passed the hold register or the wait queue always finds
+its decision in ``i_uc_served_past``.
+
+The hit of a block taken directly from the FTQ is present only on
+``i_uc_served`` in C2, too late for the wait queue and the MSHR requests.
+It cancels the walk (``o_tlb_walk_ok`` stays low). Otherwise the block passes
+C2 as if it were not served, and the hit is acted on in the next cycle, when
+``i_uc_served_past`` holds it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the block is after C2
+     - Action in the next cycle
+   * - Output register, complete or as the first part of a page straddler
+     - ``o_blk_valid`` stays low and the register is emptied. C2 may write
+       the register in the same cycle
+   * - Tail of the wait queue, also as the second part of a straddler
+     - The entry is removed and never replayed. A block written into the
+       queue in that cycle takes its place. When the removed entry is the
+       only one, a block in C2 of that cycle may leave directly
+   * - MSHRs, for its missed lines
+     - Nothing. The requests stand and the lines are installed as any other
+       fill. A line in the retry list takes an MSHR in its turn
+   * - Replacement state
+     - Nothing. Its hits have updated the pseudo-LRU bits
+   * - ``o_miss``
+     - The pulse, which leaves a register one cycle after C2, is suppressed
+
+A block that the hold register writes into the queue without a lookup can be
+decided by the micro-op cache in the cycle of that write, and it is removed
+from the tail in the same way.
+
 Miss handling
 -------------
 
@@ -259,13 +316,14 @@ write pointer. It is never older than the fetch pointer and returns to it on
 every flush. ``knp_icache_pf`` takes the block at that pointer when it has
 room for two lines and turns it into line addresses: the start line, and the
 following line when the block starts in an upper half and that line lies in
-the same page. Blocks with ``bad`` set yield nothing, and a block that demand
-fetch takes in the same cycle yields nothing either, because its own lookup
-follows at once. The lines wait in a list of four.
+the same page. Blocks with ``bad`` set yield nothing, and a block that the FTQ
+offers to demand fetch in the same cycle yields nothing either, because its
+own lookup follows as soon as the fetch handshake completes. The lines wait in
+a list of four.
 
 The prefetcher keeps an anchor and a reach. The anchor is the last line of
-the youngest block taken so far, by the prefetcher or by demand fetch (FTQ
-pointers decide which block is younger). The reach is the number of lines
+the youngest block taken so far by the prefetcher or offered to demand fetch
+(FTQ pointers decide which block is younger). The reach is the number of lines
 after the anchor that are already in the list. A line of a new block that
 lies between the anchor and the end of the reach is not listed again, so
 sequential code yields one line per two blocks. When a younger block moves

@@ -79,6 +79,9 @@ Ports
    * - ``o_served``
      - out
      - Bit *i* set: the block with FTQ index *i* is served by this cache
+   * - ``o_served_past``
+     - out
+     - ``o_served`` without the decision of this cycle, from registers
    * - ``i_trim_valid``, ``i_trim``
      - in
      - Trim of a started block overridden in S3, one cycle after the
@@ -123,11 +126,12 @@ Ports
      - One pulse per window line written, with its contents
        (``knp_uc_line_t``)
 
-At the top level the fetch handshake is joint: the I-cache sees
-``i_fetch_valid`` only while this cache is ready, this cache sees it only
-while the I-cache is ready, and the FTQ sees the AND of both ready signals.
-``o_served`` drives the I-cache's ``i_uc_served``. ``o_redirect`` is merged
-with the aligner's override in front of the FTQ, and when both are valid the
+At the top level the fetch handshake is joint: the I-cache takes a block only
+while this cache is ready (its ``i_uc_ready``), this cache sees
+``i_fetch_valid`` only while the I-cache is ready, and the FTQ sees the AND of
+both ready signals. ``o_served`` and ``o_served_past`` drive the I-cache's
+``i_uc_served`` and ``i_uc_served_past``. ``o_redirect`` is merged with the
+aligner's override in front of the FTQ, and when both are valid the
 override of the older block is taken, because it squashes the younger one.
 
 Line format
@@ -198,7 +202,8 @@ and a served block is delivered unless a flush removes it. A block that a
 flush removes in cycle *t* + 1 is not served, but its ``o_served`` bit may be
 set in that cycle if the lines hit, because the flush pointer is kept off the
 flag to keep the back-end redirect out of the I-cache's wait queue. The
-I-cache drops a flushed block whatever the flag says. A hit that cannot enter C3
+I-cache drops a flushed block whatever the flag says. ``o_served_past`` shows
+the bit from *t* + 2, and never for a flushed block. A hit that cannot enter C3
 waits in C2 with its decision, and ``o_fetch_ready`` stays low until it
 moves. Array read data is valid only in the cycle after a read, so in each
 cycle of the wait the arrays read the block's two rows again, and the chain

@@ -5,10 +5,12 @@ module knp_icache
     input logic i_clk,
     input logic i_rst_n,
 
-    // fetch requests
+    // fetch requests, taken only while the micro-op cache is ready too
     input  logic           i_fetch_valid,
     input  knp_fetch_req_t i_fetch,
     output logic           o_fetch_ready,
+    input  logic           i_uc_open,
+    input  logic           i_uc_ready,
 
     // blocks ahead of the fetch pointer, for the prefetcher
     input  logic           i_pf_en,
@@ -21,8 +23,9 @@ module knp_icache
     input logic       i_fence_i,
     input logic       i_invalidate,
 
-    // blocks served by the micro-op cache, by ftq index
+    // blocks served by the micro-op cache, by ftq index, with and without this cycle's hit
     input logic [FTQ_DEPTH-1:0] i_uc_served,
+    input logic [FTQ_DEPTH-1:0] i_uc_served_past,
 
     // itlb
     output logic          o_tlb_req_valid,
@@ -95,6 +98,7 @@ module knp_icache
   knp_icache_wait_t replay_entry;
   logic replay_ready;
   logic head_part;
+  logic young_dead;
   logic retry_room;
 
   // fetch held while c1 replays
@@ -117,7 +121,10 @@ module knp_icache
   // c1
   logic fill_stall;
   logic replay_go;
+  logic fetch_offer;
   logic fetch_go;
+  logic fetch_direct;
+  logic c1_claim;
   logic c1_valid;
   knp_icache_wait_t c1_entry;
   logic c1_from_queue;
@@ -132,6 +139,7 @@ module knp_icache
   knp_vaddr_t c2_va_r;
   logic c2_replay;
   logic c2_served;
+  logic c2_hit_now;
   logic c2_drop;
   logic c2_early;
   logic c2_live;
@@ -183,6 +191,7 @@ module knp_icache
   // output register
   logic out_valid_r;
   logic out_pending_r;
+  logic out_dead;
   knp_fetch_blk_t out_r;
 
   // mshr requests: a retried miss, then lines a and b of c2
@@ -225,10 +234,17 @@ module knp_icache
   assign replay_go = i_rst_n && !fill_stall && !hold_go && replay_ready;
   assign o_fetch_ready = i_rst_n && !(hold_valid_r && (fill_stall || hold_fill_r)) && space_ok &&
       retry_room;
-  assign fetch_go = i_fetch_valid && o_fetch_ready;
+  assign fetch_offer = i_fetch_valid && o_fetch_ready && i_uc_open;
+  assign fetch_go = fetch_offer && i_uc_ready;
   assign fetch_hold = fetch_go && (fill_stall || hold_go || replay_ready);
-  assign c1_valid = replay_go || hold_go || (fetch_go && !fetch_hold);
+  assign fetch_direct = fetch_offer && !(fill_stall || hold_go || replay_ready);
+  assign c1_valid = replay_go || hold_go || (fetch_direct && i_uc_ready);
   assign c1_from_queue = replay_go;
+
+  // The micro-op cache ready comes from its hit decision and arrives late, so the itlb and the
+  // arrays are read for an offered block whether or not the fetch completes. Only the terms of
+  // that ready which come from registers (i_uc_open) are waited for.
+  assign c1_claim = replay_go || hold_go || fetch_direct;
 
   always_comb begin
     fetch_entry = '0;
@@ -288,9 +304,9 @@ module knp_icache
   knp_vaddr_t pf_probe_va;
   logic [1:0] pf_used_line;
 
-  assign o_tlb_req_valid = c1_valid || pf_probe;
-  assign o_tlb_req.vaddr = c1_valid ? c1_va : pf_probe_va;
-  assign o_tlb_req.bad   = c1_valid && c1_entry.bad;
+  assign o_tlb_req_valid = c1_claim || pf_probe;
+  assign o_tlb_req.vaddr = c1_claim ? c1_va : pf_probe_va;
+  assign o_tlb_req.bad   = c1_claim && c1_entry.bad;
 
   knp_icache_data #(
       .WAYS(WAYS),
@@ -298,10 +314,10 @@ module knp_icache
   ) u_data (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_rd_valid   ((c1_valid && !c1_entry.bad) || pf_probe),
-      .i_rd_set     (c1_valid ? c1_va[13:6] : pf_probe_va[13:6]),
-      .i_rd_upper   (c1_valid && c1_va[5]),
-      .i_rd_data    (c1_valid),
+      .i_rd_valid   ((c1_claim && !c1_entry.bad) || pf_probe),
+      .i_rd_set     (c1_claim ? c1_va[13:6] : pf_probe_va[13:6]),
+      .i_rd_upper   (c1_claim && c1_va[5]),
+      .i_rd_data    (c1_claim),
       .o_tag_a      (tag_a),
       .o_tag_b      (tag_b),
       .o_valid_a    (valid_a),
@@ -343,7 +359,7 @@ module knp_icache
   end
 
   always_ff @(posedge i_clk) begin
-    if (c1_valid) begin
+    if (c1_claim) begin
       c2_r <= c1_entry;
       c2_va_r <= c1_va;
     end
@@ -351,9 +367,14 @@ module knp_icache
 
   // c2 lookup; a block that the micro-op cache serves is dropped here, and leaves the queue if it
   // came from there
-  // The served flags and the flush arrive late, so a miss goes to the mshrs
-  // without them and is killed there at the end of the cycle.
-  assign c2_served = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
+  // Only flags registered before this cycle are used. The hit that the micro-op cache decides in
+  // this cycle for a new block arrives too late for the queue, so such a block is looked up,
+  // delivered or queued as usual and is removed from the output register or the queue tail in the
+  // next cycle. Its misses are not killed, and their lines are installed like prefetched ones.
+  // The flush arrives late too, so a miss goes to the mshrs without it and is killed there at the
+  // end of the cycle.
+  assign c2_served = i_uc_served_past[c2_r.ptr[FTQ_IDX_W-1:0]];
+  assign c2_hit_now = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
   assign c2_drop = c2_served || flush_hits(i_flush, c2_r.ptr);
   assign c2_early = c2_valid_r && !(c2_from_queue_r && c2_kill_r);
   assign c2_live = c2_early && !c2_drop;
@@ -372,7 +393,8 @@ module knp_icache
 
   assign lookup_early = c2_early && tlb_ok && (tlb_fault == FAULT_NONE);
   assign lookup = lookup_early && !c2_drop;
-  assign o_tlb_walk_ok = c2_live;
+  // a hit of this cycle still cancels the walk, which waits for no other decision
+  assign o_tlb_walk_ok = c2_live && !c2_hit_now;
   assign pa_tag = i_tlb_resp.paddr[PA_W-1:12];
   assign pa_line_a = i_tlb_resp.paddr[PA_W-1:6];
 
@@ -416,6 +438,7 @@ module knp_icache
       .i_c2_from_queue (c2_from_queue_r),
       .i_c2_live       (c2_live),
       .i_c2_served     (c2_served),
+      .i_served        (i_uc_served_past),
       .i_c2            (c2_r),
       .i_c2_miss       (miss_a || miss_b),
       .i_deliver_full  (deliver_full),
@@ -448,6 +471,7 @@ module knp_icache
       .o_replay        (replay_entry),
       .o_replay_ready  (replay_ready),
       .o_head_part     (head_part),
+      .o_young_dead    (young_dead),
       .o_demand_waiting(demand_waiting)
   );
 
@@ -459,8 +483,9 @@ module knp_icache
   logic pf_req_ok;
   logic [1:0] pf_used_mshr;
 
-  // probes take the c1 cycles that demand leaves free, and only while an mshr is free for them
-  assign pf_probe_ok = i_rst_n && !fill_stall && !c1_valid && !demand_waiting && (mshr_busy != '1);
+  // Probes take the c1 cycles that demand leaves free, and only while an mshr is free for them.
+  // A block offered to demand fetch counts as taken there, because the ftq offers it until it is.
+  assign pf_probe_ok = i_rst_n && !fill_stall && !c1_claim && !demand_waiting && (mshr_busy != '1);
 
   knp_icache_pf u_pf (
       .i_clk        (i_clk),
@@ -472,7 +497,7 @@ module knp_icache
       .i_blk_start  (i_pf.start),
       .i_blk_bad    (i_pf.bad),
       .o_blk_ready  (o_pf_ready),
-      .i_seen_valid (fetch_go && !i_fetch.bad),
+      .i_seen_valid (fetch_offer && !i_fetch.bad),
       .i_seen_ptr   (i_fetch.ptr),
       .i_seen_start (i_fetch.start),
       .i_ftq_full   (i_ftq_full),
@@ -571,11 +596,12 @@ module knp_icache
   );
 
   // a straddler at the page end needs the next page
-  assign straddle   = !c2_r.part && c2_cross && lookup && hit_a && !c2_r.err[0] && last_len32;
+  assign straddle = !c2_r.part && c2_cross && lookup && hit_a && !c2_r.err[0] && last_len32;
 
-  // c2 outcome
-  assign order_ok   = c2_from_queue_r || (count == '0);
-  assign out_accept = !out_valid_r || (o_blk_valid && i_blk_ready);
+  // c2 outcome; a served block left at the queue tail does not hold younger blocks back
+  assign order_ok = c2_from_queue_r || (count == '0) ||
+      ((count == ICACHE_QUEUE_CNT_W'(1)) && young_dead);
+  assign out_accept = !out_valid_r || out_dead || (o_blk_valid && i_blk_ready);
   always_comb begin
     deliver_full = 1'b0;
     deliver_part = 1'b0;
@@ -592,7 +618,9 @@ module knp_icache
 
   assign hold_push = hold_valid_r && hold_follow_r && !hold_fill_r;
 
-  // output register
+  // output register; a block that the micro-op cache served in its c2 cycle never leaves it
+  assign out_dead = out_valid_r && i_uc_served_past[out_r.ptr[FTQ_IDX_W-1:0]];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r   <= 1'b0;
@@ -605,6 +633,9 @@ module knp_icache
     end else if (deliver_full || deliver_part) begin
       out_valid_r   <= 1'b1;
       out_pending_r <= deliver_part;
+    end else if (out_dead) begin
+      out_valid_r   <= 1'b0;
+      out_pending_r <= 1'b0;
     end else if (o_blk_valid && i_blk_ready) begin
       out_valid_r <= 1'b0;
     end
@@ -618,11 +649,12 @@ module knp_icache
     end
   end
 
-  assign o_blk_valid = i_rst_n && out_valid_r && !out_pending_r;
+  assign o_blk_valid = i_rst_n && out_valid_r && !out_pending_r && !out_dead;
   assign o_blk = out_r;
   // event outputs leave from registers, a cycle late, to keep the lookup off
   // the counters
   logic miss_r;
+  knp_ftq_idx_t miss_idx_r;
   logic [1:0] pf_used_r;
 
   always_ff @(posedge i_clk) begin
@@ -635,7 +667,11 @@ module knp_icache
     end
   end
 
-  assign o_miss = i_rst_n && miss_r;
+  always_ff @(posedge i_clk) begin
+    miss_idx_r <= c2_r.ptr[FTQ_IDX_W-1:0];
+  end
+
+  assign o_miss = i_rst_n && miss_r && !i_uc_served_past[miss_idx_r];
   assign o_pf_used = pf_used_r;
 
   /* verilator lint_off UNUSED */

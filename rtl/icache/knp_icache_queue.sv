@@ -9,14 +9,15 @@ module knp_icache_queue
     input logic       i_fence_i,
 
     // block in c2 and its outcome
-    input logic             i_c2_replay,
-    input logic             i_c2_from_queue,
-    input logic             i_c2_live,
-    input logic             i_c2_served,
-    input knp_icache_wait_t i_c2,
-    input logic             i_c2_miss,
-    input logic             i_deliver_full,
-    input logic             i_deliver_part,
+    input logic                             i_c2_replay,
+    input logic                             i_c2_from_queue,
+    input logic                             i_c2_live,
+    input logic                             i_c2_served,
+    input logic             [FTQ_DEPTH-1:0] i_served,
+    input knp_icache_wait_t                 i_c2,
+    input logic                             i_c2_miss,
+    input logic                             i_deliver_full,
+    input logic                             i_deliver_part,
 
     // lines a and b of the c2 block at the mshrs
     input logic           [1:0]                         i_line_valid,
@@ -54,6 +55,7 @@ module knp_icache_queue
     output knp_icache_wait_t                          o_replay,
     output logic                                      o_replay_ready,
     output logic                                      o_head_part,
+    output logic                                      o_young_dead,
     output logic                                      o_demand_waiting
 );
 
@@ -73,8 +75,16 @@ module knp_icache_queue
   logic [Q_CNT_W-1:0] count_r;
   logic [Q_CNT_W-1:0] count_nxt;
   logic [Q_PTR_W-1:0] tail;
+  logic [Q_PTR_W-1:0] push_idx;
   logic [Q_PTR_W-1:0] replay_idx;
   knp_icache_wait_t c2_entry;
+
+  // entry written at the tail in the previous cycle
+  logic young_r;
+  knp_ftq_idx_t young_idx_r;
+  logic young_dead;
+  logic push_c2;
+  logic push_hold;
 
   // retry list
   logic [RETRY_DEPTH-1:0][RETRY_W-1:0] retry_r;
@@ -89,12 +99,20 @@ module knp_icache_queue
   logic [1:0] repeated;
   logic [1:0][RETRY_PTR_W-1:0] repeated_slot;
 
+  // A block written in the cycle of its micro-op cache hit learns of the hit one cycle later.
+  // It is then still the youngest entry and is removed, and a block written in that cycle takes
+  // its place. It is never replayed.
+  assign young_dead = young_r && i_served[young_idx_r];
+  assign o_young_dead = young_dead;
+
   // replay of the head, or of the entry behind it while the head replays in c2
   assign tail = head_r + Q_PTR_W'(count_r);
+  assign push_idx = tail - Q_PTR_W'(young_dead);
   assign replay_idx = head_r + Q_PTR_W'(i_c2_replay);
   assign o_replay = queue_r[replay_idx];
   assign o_replay_ready = (32'(count_r) > 32'(i_c2_replay)) && (o_replay.wait_line == '0) &&
-      (o_replay.wait_slot == '0) && !o_replay.wait_any;
+      (o_replay.wait_slot == '0) && !o_replay.wait_any &&
+      !(young_dead && (replay_idx == tail - 1'b1));
   assign o_count = count_r;
   assign o_head_part = (count_r != '0) && queue_r[head_r].part;
 
@@ -251,8 +269,11 @@ module knp_icache_queue
       end
     end
 
+    // a flush that removes any entry removes the youngest too
     if (gone != '0) begin
       count_nxt = gone_left;
+    end else if (young_dead) begin
+      count_nxt = count_r - 1'b1;
     end
 
     if (i_c2_replay && i_c2_served && !flush_hits(i_flush, i_c2.ptr)) begin
@@ -265,8 +286,8 @@ module knp_icache_queue
       end else begin
         queue_nxt[head_r] = c2_entry;
       end
-    end else if (i_c2_live && !i_deliver_full) begin
-      queue_nxt[tail] = c2_entry;
+    end else if (push_c2) begin
+      queue_nxt[push_idx] = c2_entry;
       count_nxt = count_nxt + 1'b1;
     end
 
@@ -281,10 +302,26 @@ module knp_icache_queue
       held.wait_any     = queue_nxt[prev].wait_any;
       held.err[0]       = queue_nxt[prev].err[1];
     end
-    if (i_hold_push && !flush_hits(i_flush, i_hold.ptr)) begin
-      queue_nxt[tail] = held;
+    if (push_hold) begin
+      queue_nxt[push_idx] = held;
       count_nxt = count_nxt + 1'b1;
     end
+  end
+
+  assign push_c2   = !i_c2_from_queue && i_c2_live && !i_deliver_full;
+  assign push_hold = i_hold_push && !flush_hits(i_flush, i_hold.ptr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      young_r <= 1'b0;
+    end else begin
+      young_r <= push_c2 || push_hold;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push_c2) young_idx_r <= i_c2.ptr[FTQ_IDX_W-1:0];
+    else if (push_hold) young_idx_r <= i_hold.ptr[FTQ_IDX_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -340,5 +377,13 @@ module knp_icache_queue
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_hold_push |-> !(i_c2_live && !i_c2_from_queue));
+
+  a_young_is_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      young_r |-> ((count_r != '0) && (queue_r[tail-1'b1].ptr[FTQ_IDX_W-1:0] == young_idx_r)));
+
+  a_dead_not_replayed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (young_dead && i_c2_replay) |-> (queue_r[head_r].ptr[FTQ_IDX_W-1:0] != young_idx_r));
 
 endmodule

@@ -68,6 +68,7 @@ module knp_ifu
   logic                                           uc_pd_valid;
   knp_pd_redirect_t                               uc_pd;
   logic                [           FTQ_DEPTH-1:0] uc_served;
+  logic                [           FTQ_DEPTH-1:0] uc_served_past;
   logic                                           uc_valid;
   logic                [            UC_WIDTH-1:0] uc_lane_valid;
   knp_uop_t            [            UC_WIDTH-1:0] uc_uop;
@@ -198,6 +199,7 @@ module knp_ifu
   logic                                           fetch_ready;
   logic                                           ic_fetch_ready;
   logic                                           uc_fetch_ready;
+  logic                                           uc_fetch_open;
   knp_ftq_ptr_t                                   final_ptr_nxt;
   knp_ftq_ptr_t                                   pred_rd_ptr;
   knp_pred_t                                      pred_rd;
@@ -580,47 +582,50 @@ module knp_ifu
   );
 
   knp_icache u_icache (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_fetch_valid  (fetch_valid && uc_fetch_ready),
-      .i_fetch        (fetch),
-      .o_fetch_ready  (ic_fetch_ready),
-      .i_pf_en        (ctrl[CTRL_PF_EN]),
-      .i_pf_valid     (pf_valid),
-      .i_pf           (pf),
-      .o_pf_ready     (pf_ready),
-      .i_ftq_full     (!ftq_room),
-      .i_flush        (flush),
-      .i_fence_i      (fence_i),
-      .i_invalidate   (flush_ic),
-      .i_uc_served    (uc_served),
-      .o_tlb_req_valid(tlb_req_valid),
-      .o_tlb_req      (tlb_req),
-      .i_tlb_resp     (tlb_resp),
-      .o_tlb_walk_ok  (tlb_walk_ok),
-      .o_blk_valid    (blk_valid),
-      .o_blk          (blk),
-      .i_blk_ready    (blk_ready),
-      .o_axi_arvalid  (arvalid),
-      .i_axi_arready  (i_axi_arready),
-      .o_axi_araddr   (o_axi_araddr),
-      .o_axi_arid     (o_axi_arid),
-      .o_axi_arlen    (o_axi_arlen),
-      .o_axi_arsize   (o_axi_arsize),
-      .o_axi_arburst  (o_axi_arburst),
-      .o_axi_arprot   (o_axi_arprot),
-      .i_axi_rvalid   (i_axi_rvalid),
-      .o_axi_rready   (o_axi_rready),
-      .i_axi_rdata    (i_axi_rdata),
-      .i_axi_rid      (i_axi_rid),
-      .i_axi_rresp    (i_axi_rresp),
-      .i_axi_rlast    (i_axi_rlast),
-      .o_evict_valid  (evict_valid),
-      .o_evict_set    (evict_set),
-      .o_evict_way    (evict_way),
-      .o_miss         (icache_miss),
-      .o_pf_issued    (pf_issued),
-      .o_pf_used      (pf_used)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fetch_valid   (fetch_valid),
+      .i_fetch         (fetch),
+      .o_fetch_ready   (ic_fetch_ready),
+      .i_uc_open       (uc_fetch_open),
+      .i_uc_ready      (uc_fetch_ready),
+      .i_pf_en         (ctrl[CTRL_PF_EN]),
+      .i_pf_valid      (pf_valid),
+      .i_pf            (pf),
+      .o_pf_ready      (pf_ready),
+      .i_ftq_full      (!ftq_room),
+      .i_flush         (flush),
+      .i_fence_i       (fence_i),
+      .i_invalidate    (flush_ic),
+      .i_uc_served     (uc_served),
+      .i_uc_served_past(uc_served_past),
+      .o_tlb_req_valid (tlb_req_valid),
+      .o_tlb_req       (tlb_req),
+      .i_tlb_resp      (tlb_resp),
+      .o_tlb_walk_ok   (tlb_walk_ok),
+      .o_blk_valid     (blk_valid),
+      .o_blk           (blk),
+      .i_blk_ready     (blk_ready),
+      .o_axi_arvalid   (arvalid),
+      .i_axi_arready   (i_axi_arready),
+      .o_axi_araddr    (o_axi_araddr),
+      .o_axi_arid      (o_axi_arid),
+      .o_axi_arlen     (o_axi_arlen),
+      .o_axi_arsize    (o_axi_arsize),
+      .o_axi_arburst   (o_axi_arburst),
+      .o_axi_arprot    (o_axi_arprot),
+      .i_axi_rvalid    (i_axi_rvalid),
+      .o_axi_rready    (o_axi_rready),
+      .i_axi_rdata     (i_axi_rdata),
+      .i_axi_rid       (i_axi_rid),
+      .i_axi_rresp     (i_axi_rresp),
+      .i_axi_rlast     (i_axi_rlast),
+      .o_evict_valid   (evict_valid),
+      .o_evict_set     (evict_set),
+      .o_evict_way     (evict_way),
+      .o_miss          (icache_miss),
+      .o_pf_issued     (pf_issued),
+      .o_pf_used       (pf_used)
   );
 
   knp_align u_align (
@@ -669,6 +674,7 @@ module knp_ifu
       .i_fetch_valid      (fetch_valid && ic_fetch_ready),
       .i_fetch            (fetch),
       .o_fetch_ready      (uc_fetch_ready),
+      .o_fetch_open       (uc_fetch_open),
       .i_flush            (flush),
       .o_pred_rd_ptr      (uc_pred_rd_ptr),
       .i_pred_rd          (uc_pred_rd),
@@ -676,6 +682,7 @@ module knp_ifu
       .i_s2_ptr           (s2_ptr),
       .i_s2_pred          (s2_pred),
       .o_served           (uc_served),
+      .o_served_past      (uc_served_past),
       .i_trim_valid       (trim_valid),
       .i_trim             (trim),
       .o_trim_fail        (uc_trim_fail),

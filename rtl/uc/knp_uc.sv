@@ -16,6 +16,7 @@ module knp_uc
     input  logic           i_fetch_valid,
     input  knp_fetch_req_t i_fetch,
     output logic           o_fetch_ready,
+    output logic           o_fetch_open,
     input  knp_flush_t     i_flush,
 
     // prediction of the block in c2
@@ -26,6 +27,7 @@ module knp_uc
     input  knp_pred_t    i_s2_pred,
 
     output logic [FTQ_DEPTH-1:0] o_served,
+    output logic [FTQ_DEPTH-1:0] o_served_past,
 
     // s3 override of a started block
     input  logic      i_trim_valid,
@@ -238,7 +240,8 @@ module knp_uc
   end
 
   // new lookups wait while c2 holds array data, and while a line write is due
-  assign o_fetch_ready = i_rst_n && !c2_stall && !(wb_pending && !sweep_busy);
+  assign o_fetch_open  = i_rst_n && !(wb_pending && !sweep_busy);
+  assign o_fetch_ready = o_fetch_open && !c2_stall;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -396,6 +399,9 @@ module knp_uc
     if (c2_hit_any) o_served[c2_ptr_r[FTQ_IDX_W-1:0]] = 1'b1;
     if (!i_rst_n) o_served = '0;
   end
+
+  // the same flags without the decision of this cycle, for paths that cannot wait for it
+  assign o_served_past = i_rst_n ? served_r : '0;
 
   assign o_miss = i_rst_n && c2_valid_r && c2_first_r && c2_enable_r && !c2_hit_new && !c2_flushed;
 
