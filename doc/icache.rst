@@ -70,10 +70,11 @@ Ports
      - in, in, out
      - Fetch block (``knp_fetch_req_t``), accepted in C1 when ``i_uc_ready``
        is high as well
-   * - ``i_uc_ready``
+   * - ``i_uc_open``, ``i_uc_ready``
      - in
-     - The micro-op cache's ``o_fetch_ready``, which completes the fetch
-       handshake
+     - The micro-op cache's ``o_fetch_open`` and ``o_fetch_ready``. A block
+       is offered to C1 only while ``i_uc_open`` is high, and
+       ``i_uc_ready`` completes the fetch handshake
    * - ``i_uc_served``, ``i_uc_served_past``
      - in
      - Bit *i* set: the block with FTQ index *i* is served by the micro-op
@@ -157,7 +158,11 @@ The source is chosen without ``i_uc_ready``, which the micro-op cache derives
 from its own hit decision late in the cycle. A block offered by the FTQ
 therefore sends its translation request and reads the arrays even when the
 micro-op cache is not ready. The fetch is then not taken, C2 stays empty in
-the next cycle, and no prefetch probe uses that C1 cycle.
+the next cycle, and no prefetch probe uses that C1 cycle. ``i_fetch_valid``
+arrives late too, so it only chooses between the FTQ block and a prefetch
+probe at the end of the address select. The arrays are read in every cycle
+without a fill write, except for a ``bad`` block from the hold register or
+the queue, and what C2 does not need is ignored.
 
 A block from the FTQ that arrives during a fill write is also placed in the
 hold register, because the micro-op cache shares the fetch handshake and
@@ -201,7 +206,7 @@ Faulted parcels carry data 0 and predecode 0.
      - all 17 parcels
      - ``FAULT_PAGE`` in a paged mode, else ``FAULT_ACCESS``
 
-A block with ``bad`` set reads no array and starts no fill. The ITLB
+A block with ``bad`` set uses no array data and starts no fill. The ITLB
 supplies its fault code, because only the ITLB knows the translation mode.
 
 Wait queue and replay
@@ -343,9 +348,8 @@ mapped, and the line is still checked by the ITLB without a walk.
 The oldest line that has not been probed is sent into C1 in a cycle that
 demand leaves free: no fill, no hold, no replay and no new block, no demand
 miss waiting for an MSHR, and at least one MSHR free. The probe sends a
-translation request for the line and reads the tags of its set, but no data
-or predecode array. In C2 ``o_tlb_walk_ok`` stays low, so a prefetch never
-starts a walk.
+translation request for the line and uses the tags of its set. In C2
+``o_tlb_walk_ok`` stays low, so a prefetch never starts a walk.
 
 .. list-table::
    :header-rows: 1

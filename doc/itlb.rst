@@ -247,12 +247,16 @@ Timing
 The named timing risks are the 48-entry CAM with its AND-OR read in C1, and
 the I-cache tag compare in C2. The CAM compares 36 bits per entry under a
 size mask and feeds 41 bits of leaf fields through the mux. The CAM input
-comes from the I-cache C1 source mux, which is the start of C1. C2 starts
-from registers: the physical address is a size-controlled mux of the stored
-PPN and the virtual address, and the PMP check is 16 magnitude compares and
-16 masked equality compares of 50 bits per line, followed by a 16-way
-priority select. The multiple-hit test in C2 is a 48-bit subtract. No
-synthesis or timing run of ``knp_itlb`` has been made.
+comes from the I-cache C1 source mux. The FTQ's fetch valid reaches that mux
+late, after the BPU's S2 check, so in the I-cache it only chooses between the
+fetch block and a prefetch probe at the end of the mux. For the same reason
+every C2 register except ``c2_valid_r`` takes the lookup of every cycle
+instead of waiting for ``i_req_valid``. The test for more than one match is
+taken in C1 from a balanced tree over the match vector. C2 starts from
+registers: the physical address is a size-controlled mux of the stored PPN
+and the virtual address, and the PMP check is 16 magnitude compares and 16
+masked equality compares of 50 bits per line, followed by a 16-way priority
+select. No synthesis or timing run of ``knp_itlb`` has been made.
 
 Assertions
 ----------

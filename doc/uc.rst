@@ -66,6 +66,11 @@ Ports
      - in, in, out
      - Fetch request (``knp_fetch_req_t``). ``o_fetch_ready`` does not depend
        on ``i_fetch_valid``
+   * - ``o_fetch_open``
+     - out
+     - The terms of ``o_fetch_ready`` that come from registers. It is low
+       while a line waits for its write outside a sweep, and
+       ``o_fetch_ready`` is ``o_fetch_open`` unless a hit waits in C2
    * - ``i_flush``
      - in
      - Squash from the FTQ (``knp_flush_t``)
@@ -127,7 +132,8 @@ Ports
        (``knp_uc_line_t``)
 
 At the top level the fetch handshake is joint: the I-cache takes a block only
-while this cache is ready (its ``i_uc_ready``), this cache sees
+while this cache is ready (its ``i_uc_ready``, with ``o_fetch_open`` on its
+``i_uc_open``), this cache sees
 ``i_fetch_valid`` only while the I-cache is ready, and the FTQ sees the AND of
 both ready signals. ``o_served`` and ``o_served_past`` drive the I-cache's
 ``i_uc_served`` and ``i_uc_served_past``. ``o_redirect`` is merged with the
@@ -513,8 +519,10 @@ Timing
 ------
 
 The C2 path runs from the tag array outputs through the key compare, the
-head select and the end checks to ``o_served`` and the I-cache's C2 drop.
-Every other operand of the hit is registered at the fetch handshake:
+head select and the end checks to ``o_served`` and ``o_fetch_ready``. In the
+I-cache these reach only the walk request and the registers of its fetch
+handshake, and every other use there waits for ``o_served_past`` and
+``o_fetch_open``. Every other operand of the hit is registered at the fetch handshake:
 
 * the key of each array parity, which is the window of the set that the
   parity reads with the ASID, privilege and mode of ``i_csr``,

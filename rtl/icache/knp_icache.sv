@@ -123,9 +123,14 @@ module knp_icache
   logic replay_go;
   logic fetch_offer;
   logic fetch_go;
+  logic fetch_room;
   logic fetch_direct;
   logic c1_claim;
+  logic c1_inner;
   logic c1_valid;
+  knp_icache_wait_t inner_entry;
+  knp_vaddr_t inner_va;
+  knp_vaddr_t outer_va;
   knp_icache_wait_t c1_entry;
   logic c1_from_queue;
   knp_vaddr_t c1_va;
@@ -237,14 +242,17 @@ module knp_icache
   assign fetch_offer = i_fetch_valid && o_fetch_ready && i_uc_open;
   assign fetch_go = fetch_offer && i_uc_ready;
   assign fetch_hold = fetch_go && (fill_stall || hold_go || replay_ready);
-  assign fetch_direct = fetch_offer && !(fill_stall || hold_go || replay_ready);
-  assign c1_valid = replay_go || hold_go || (fetch_direct && i_uc_ready);
+  assign fetch_room = o_fetch_ready && i_uc_open && !(fill_stall || hold_go || replay_ready);
+  assign fetch_direct = i_fetch_valid && fetch_room;
+  assign c1_inner = replay_go || hold_go;
+  assign c1_valid = c1_inner || (fetch_direct && i_uc_ready);
   assign c1_from_queue = replay_go;
 
-  // The micro-op cache ready comes from its hit decision and arrives late, so the itlb and the
-  // arrays are read for an offered block whether or not the fetch completes. Only the terms of
-  // that ready which come from registers (i_uc_open) are waited for.
-  assign c1_claim = replay_go || hold_go || fetch_direct;
+  // The micro-op cache ready comes from its hit decision, so the itlb and the arrays are read for
+  // an offered block whether or not the fetch completes. The ftq valid comes late as well, after
+  // the bpu's s2 check, so it only picks between the block and a prefetch probe at the end of the
+  // address select, and the array enables do not wait for it.
+  assign c1_claim = c1_inner || fetch_direct;
 
   always_comb begin
     fetch_entry = '0;
@@ -253,11 +261,9 @@ module knp_icache
     fetch_entry.bad = i_fetch.bad;
   end
 
-  always_comb begin
-    if (replay_go) c1_entry = replay_entry;
-    else if (hold_go) c1_entry = hold_r;
-    else c1_entry = fetch_entry;
-  end
+  assign inner_entry = replay_go ? replay_entry : hold_r;
+  assign inner_va = access_va(inner_entry.part, inner_entry.start);
+  assign c1_entry = c1_inner ? inner_entry : fetch_entry;
 
   // A block in the lower half of the line that the previous block waits on
   // as its second line is queued without a lookup and takes over that wait.
@@ -297,16 +303,17 @@ module knp_icache
     end
   end
 
-  assign c1_va = access_va(c1_entry.part, c1_entry.start);
+  assign c1_va = c1_inner ? inner_va : i_fetch.start;
 
   // prefetch probe in a free c1 cycle
   logic pf_probe;
   knp_vaddr_t pf_probe_va;
   logic [1:0] pf_used_line;
 
+  assign outer_va = fetch_direct ? i_fetch.start : pf_probe_va;
   assign o_tlb_req_valid = c1_claim || pf_probe;
-  assign o_tlb_req.vaddr = c1_claim ? c1_va : pf_probe_va;
-  assign o_tlb_req.bad   = c1_claim && c1_entry.bad;
+  assign o_tlb_req.vaddr = c1_inner ? inner_va : outer_va;
+  assign o_tlb_req.bad = c1_inner ? inner_entry.bad : (fetch_direct && i_fetch.bad);
 
   knp_icache_data #(
       .WAYS(WAYS),
@@ -314,10 +321,10 @@ module knp_icache
   ) u_data (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_rd_valid   ((c1_claim && !c1_entry.bad) || pf_probe),
-      .i_rd_set     (c1_claim ? c1_va[13:6] : pf_probe_va[13:6]),
-      .i_rd_upper   (c1_claim && c1_va[5]),
-      .i_rd_data    (c1_claim),
+      .i_rd_valid   (!fill_stall && !(c1_inner && inner_entry.bad)),
+      .i_rd_set     (c1_inner ? inner_va[13:6] : outer_va[13:6]),
+      .i_rd_upper   (c1_inner ? inner_va[5] : (fetch_direct && i_fetch.start[5])),
+      .i_rd_data    (c1_inner || fetch_room),
       .o_tag_a      (tag_a),
       .o_tag_b      (tag_b),
       .o_valid_a    (valid_a),
@@ -359,7 +366,7 @@ module knp_icache
   end
 
   always_ff @(posedge i_clk) begin
-    if (c1_claim) begin
+    if (c1_inner || fetch_room) begin
       c2_r <= c1_entry;
       c2_va_r <= c1_va;
     end

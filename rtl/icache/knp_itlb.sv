@@ -38,6 +38,7 @@ module knp_itlb
   localparam int unsigned PAGE_SHIFT = 12;
   localparam int unsigned PA_PPN_W = PA_W - PAGE_SHIFT;
   localparam int unsigned LINE_W = PA_W - $clog2(LINE_BYTES);
+  localparam int unsigned TREE_W = 1 << $clog2(ENTRIES);
 
   typedef struct packed {
     logic [VPN_W-1:0]    vpn;
@@ -144,6 +145,22 @@ module knp_itlb
     endcase
   endfunction
 
+  // more than one bit set, from a balanced tree rather than a borrow chain
+  function automatic logic several(logic [ENTRIES-1:0] bits);
+    logic [TREE_W-1:0] any;
+    logic [TREE_W-1:0] two;
+    any = '0;
+    two = '0;
+    any[ENTRIES-1:0] = bits;
+    for (int width = TREE_W; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i] = any[2*i] || any[2*i+1];
+      end
+    end
+    return two[0];
+  endfunction
+
   // c1: cam over every entry and the fault register
   assign c1_paged = (i_csr.priv != PRIV_M) && (i_csr.satp_mode != SATP_BARE);
   assign c1_sv48 = (i_csr.satp_mode == SATP_SV48);
@@ -162,7 +179,7 @@ module knp_itlb
   end
 
   // the count of matches is taken in c1, so c2 only checks that the entry stays
-  assign c1_multi = ((c1_match & (c1_match - 1'b1)) != '0);
+  assign c1_multi = several(c1_match);
 
   assign c1_fault_hit = fault_valid_r && (fault_vpn_r == i_req.vaddr[VA_W-1:PAGE_SHIFT]) &&
       (fault_sv48_r == c1_sv48) && (fault_asid_r == i_csr.asid);
@@ -175,21 +192,21 @@ module knp_itlb
     end
   end
 
+  // The request valid arrives late, so the c2 registers take every cycle's lookup and only
+  // c2_valid_r tells whether it was asked for.
   always_ff @(posedge i_clk) begin
-    if (i_req_valid) begin
-      c2_va_r <= i_req.vaddr;
-      c2_bad_r <= i_req.bad;
-      c2_paged_r <= c1_paged;
-      c2_noncanon_r <= c1_noncanon;
-      c2_priv_r <= i_csr.priv;
-      c2_match_r <= c1_match;
-      c2_any_r <= (c1_match != '0);
-      c2_multi_r <= c1_multi;
-      c2_leaf_r <= c1_leaf;
-      c2_fault_hit_r <= c1_fault_hit;
-      c2_fault_kind_r <= fault_kind_r;
-      c2_after_install_r <= install || walk_fault;
-    end
+    c2_va_r <= i_req.vaddr;
+    c2_bad_r <= i_req.bad;
+    c2_paged_r <= c1_paged;
+    c2_noncanon_r <= c1_noncanon;
+    c2_priv_r <= i_csr.priv;
+    c2_match_r <= c1_match;
+    c2_any_r <= (c1_match != '0);
+    c2_multi_r <= c1_multi;
+    c2_leaf_r <= c1_leaf;
+    c2_fault_hit_r <= c1_fault_hit;
+    c2_fault_kind_r <= fault_kind_r;
+    c2_after_install_r <= install || walk_fault;
   end
 
   // c2: one entry must still hold the translation read in c1
@@ -443,6 +460,9 @@ module knp_itlb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
       i_csr
   ) |=> !(c2_valid_r && i_walk_ok));
+
+  a_multi_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c1_multi == ($countones(c1_match) > 1));
 
   a_victim_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(install_idx) < ENTRIES);
