@@ -280,6 +280,8 @@ Assertions
      - A 512 GiB leaf comes only from an Sv48 walk
    * - ``a_csr_settled``
      - No live lookup in C2 in the cycle after a CSR change
+   * - ``a_multi_count``
+     - The several-match test agrees with a count of the match vector
    * - ``a_victim_in_range``
      - The install index names an entry
    * - ``a_machine_open`` (``knp_pmp``)

@@ -91,11 +91,14 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in seven
-runs, each beside other jobs on an 8-core machine. The seventh run is of the
-revision that this text describes, with the trim of started blocks, training
-that never holds commit, the bimodal hint as a perceptron input and the FTQ
-history rings and start files. The sixth run is of the revision before those
+printed by ``make synth`` with the settings of ``syn/config.mk`` in eight
+runs, each beside other jobs on an 8-core machine. The eighth run is of the
+revision that this text describes, in which the micro-op cache hit and the
+FTQ fetch valid were taken off the I-cache wait queue, the ITLB request and
+the array enables. The seventh run is of the revision before that change,
+with the trim of started blocks, training that never holds commit, the
+bimodal hint as a perceptron input and the FTQ history rings and start files.
+The sixth run is of the revision before those
 changes. The fifth run is of the
 revision with the S3 override off the fetch offer, the S2 rewrite that the
 micro-op cache takes without the restart, the FTQ register files, the split
@@ -111,6 +114,7 @@ micro-op cache timing changes.
    :header-rows: 1
 
    * - Figure
+     - Eighth run
      - Seventh run
      - Sixth run
      - Fifth run
@@ -121,6 +125,7 @@ micro-op cache timing changes.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - -128.8 ps
      - -358.6 ps
      - -156.7 ps
      - -424.0 ps
@@ -131,6 +136,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - -1,923.7 ps
      - -245,033.0 ps
      - -66,213.5 ps
      - -446,248.1 ps
@@ -141,6 +147,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Failing endpoints
+     - 25
      - 2,787
      - 2,065
      - 3,159
@@ -151,6 +158,7 @@ micro-op cache timing changes.
      - 0
      - ``make synth``
    * - Standard cells
+     - 643,767
      - 644,505
      - 666,454
      - 660,454
@@ -161,6 +169,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Flops
+     - 75,118
      - 75,109
      - 77,726
      - 77,505
@@ -172,6 +181,7 @@ micro-op cache timing changes.
      - ``make synth``
    * - Macros
      - 360
+     - 360
      - 356
      - 356
      - 345
@@ -182,6 +192,7 @@ micro-op cache timing changes.
      - ``make synth``
    * - Macro bits
      - 2,018,880
+     - 2,018,880
      - 2,012,992
      - 2,012,992
      - 1,996,800
@@ -191,6 +202,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 171,526.0 um2
      - 170,866.8 um2
      - 173,021.6 um2
      - 172,329.3 um2
@@ -201,6 +213,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 39 minutes, 2.0 GB
      - 47 minutes, 2.0 GB
      - 43 minutes, 2.0 GB
      - 35 minutes, 2.0 GB
@@ -223,6 +236,31 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the eighth run 25 endpoints fail, in one group. The three groups of the
+seventh run that ended in the I-cache and the ITLB no longer fail, and the
+worst endpoints of ``u_icache`` and ``u_itlb`` have 108.7 ps and 165.6 ps of
+slack, both now on paths from ``i_redirect`` or the L1 BTB that do not cross
+the micro-op cache hit. The remaining group has the same RTL as in the seventh
+run, but its worst path is 50.6 ps slower. On the endpoint that is worst in
+the eighth run, the same path of the seventh run's netlist arrives at
+2,632.2 ps and the eighth run's at 2,682.8 ps, and the difference lies in
+the mapping of ``u_ftq`` (the buffer trees of the redirect and the history
+select). Why that mapping moved was not analysed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing endpoints
+     - Worst slack
+     - Worst path
+   * - port, ``u_ftq``, ``u_bpu``, ``u_perc``
+     - 25
+     - -128.8 ps
+     - ``i_redirect`` through the FTQ's history select and the BPU into the
+       row address of perceptron tables 13 to 15 and one bit of table 2 (the
+       ``addr_in`` pins of their macros)
 
 In the seventh run 2,787 endpoints fail, in four groups. A run of the
 revision with the trim of started blocks alone gave -212.9 ps and
@@ -1270,8 +1308,11 @@ outputs that reach an input through logic in ``knp_ifu``. ``syn/budgets``
 applies the rules above to these figures.
 
 The table was derived by ``make synth-budgets`` from the seventh run under
-Results, which is of the revision that this text describes, so every port
-of every unit has a row. The first derivation, from the revision before the
+Results, the revision before the I-cache fetch path change. That change added
+``i_uc_open``, ``i_uc_ready`` and ``i_uc_served_past`` to ``knp_icache`` and
+``o_fetch_open`` and ``o_served_past`` to ``knp_uc``, which have no row, and
+moved the micro-op cache ready out of the ``i_fetch_valid`` of
+``knp_icache``, whose row still includes it. The first derivation, from the revision before the
 I-cache split and the FTQ register files, gave the budgets of the unit runs
 and layouts that are described below as made with the present SDC. No unit
 has been synthesized or laid out with the table of the seventh run. The
