@@ -374,12 +374,10 @@ module knp_icache
 
   // c2 lookup; a block that the micro-op cache serves is dropped here, and leaves the queue if it
   // came from there
-  // Only flags registered before this cycle are used. The hit that the micro-op cache decides in
-  // this cycle for a new block arrives too late for the queue, so such a block is looked up,
-  // delivered or queued as usual and is removed from the output register or the queue tail in the
-  // next cycle. Its misses are not killed, and their lines are installed like prefetched ones.
-  // The flush arrives late too, so a miss goes to the mshrs without it and is killed there at the
-  // end of the cycle.
+  // Only flags registered before this cycle are used, because the hit of a new block arrives too
+  // late for the queue. Such a block is removed from the output register or the queue tail in the
+  // next cycle, and its misses stand. The flush arrives late too, so a miss goes to the mshrs
+  // without it and is killed there at the end of the cycle.
   assign c2_served = i_uc_served_past[c2_r.ptr[FTQ_IDX_W-1:0]];
   assign c2_hit_now = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
   assign c2_drop = c2_served || flush_hits(i_flush, c2_r.ptr);
