@@ -15,6 +15,29 @@ by one parcel. A block that falls through continues at
 ``start + 2 * (end_ofs + 1)``, so at ``start + 32`` for a full block and at
 ``start + 34`` after a straddler.
 
+Structure
+---------
+
+``knp_bpu`` keeps the stage registers, the next-PC mux and the S3
+perceptron override. Two parts are placed in modules of their own, and the
+functions that several stages share are in ``knp_bpu_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``knp_bpu_s2``
+     - L1 check in S2: the slots of the L1 entry with RAS and indirect
+       targets, the direction of each slot, the S2 prediction, its next PC
+       and the compare with what S1 predicted
+   * - ``knp_bpu_repair``
+     - RAS repair registers, loaded from the checkpoint of the restarting
+       block
+   * - ``knp_bpu_pkg``
+     - Default prediction, next PC, history steps, and the call, return and
+       indirect tests of a prediction
+
 Pipeline
 --------
 
@@ -499,7 +522,7 @@ Ports
 Assertions
 ----------
 
-The module asserts that no L1 lookup is issued while ``i_s0_block`` is high,
+The modules assert that no L1 lookup is issued while ``i_s0_block`` is high,
 that the L1 answers every lookup of a live S2 block with its start, that a
 block leaves S0 only with room, that the hold register and S1 are never both
 valid, that S2 and S3 hold consecutive pointers, that nothing follows a bad block,
@@ -512,7 +535,7 @@ cut ends at a conditional branch predicted taken in S2 and restarts at the
 next start of the cut prediction, that any other trim ends taken no later
 than the S2 end, and that S2 and S3 never override in the
 same cycle. For the indirect table and the
-RAS it asserts that no indirect lookup is issued while ``i_ind_block`` is
+RAS they assert that no indirect lookup is issued while ``i_ind_block`` is
 high, that the table answers every looked-up live S2 block with the index
 and tag of its start and path history, that a block never pushes and pops
 at once, that the RAS repair meets no live S2 or S3 block and no push or

@@ -7,6 +7,40 @@ aligner each block's current prediction, turns overrides and back-end
 redirects into flushes and BPU restarts, and sends the training requests of
 each committed block to the BTB, the perceptron and the indirect table.
 
+Structure
+---------
+
+``knp_ftq`` keeps the pointer registers, the flop fields with their read
+ports and write selects, the flush and the fetch request. The rest is placed
+in modules of its own, each instantiated once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``knp_ftq_redirect``
+     - Cut of the entry that a back-end redirect names, and the direction
+       source of the named branch
+   * - ``knp_ftq_ckpt``
+     - History rings (``knp_ftq_hist``, one for each history) and RAS
+       checkpoints, with the restart read that both restarts share
+   * - ``knp_ftq_start``
+     - Block starts, with the fetch and prefetch files
+   * - ``knp_ftq_ptr``
+     - Next values of the write, fetch, final and commit pointers, the final
+       pointer of the micro-op queue, the room offered to the BPU, and the
+       prefetch pointer
+   * - ``knp_ftq_state``
+     - Written, final and fetch-started bits and the indirect mispredict bit
+       of every entry
+   * - ``knp_ftq_override``
+     - Registered squash of a predecode or S3 override, and the registered
+       trim of a started block with the wait for its refusal
+   * - ``knp_ftq_commit``
+     - Commit handshake, the training requests of the BTB, the perceptron
+       and the indirect table, and the commit-side files (``knp_ftq_meta``)
+
 Storage
 -------
 
@@ -158,9 +192,16 @@ valid off the position registers, and an S1 write cannot come earlier.
 Reset clears the rings, the position and the step, which matches the
 all-zero histories with which the BPU starts.
 
-The restart read takes the position at the index of the shared read port
-(Storage) and rotates the ring by it, largest step first, so that each stage
-keeps only the bits that later stages use. In simulation each ring has a
+The restart index arrives late in the cycle, so the read does not rotate the
+ring by the entry's position. The ring is rotated to the position of the
+youngest entry from registers, and the distance of every entry's position
+from that one is formed from registers as well. For a live entry the
+distance is below 64 (two bits for each of at most 31 older entries), so the
+restart index selects a 6-bit distance, which shifts the 191 ring bits that
+follow the youngest position (79 for the path ring). The back-end redirect
+and the predecode override each select their own distance, and the choice
+between them, by ``i_pd_redirect_valid`` without a back-end redirect, comes
+last. In simulation each ring has a
 flop copy of every entry's history, and assertions compare the history in
 the ring with the copy at every restart and with ``i_wr_ghist`` or
 ``i_wr_phist`` in the cycle after every write (``a_restart_hist``,
@@ -203,8 +244,8 @@ Commit-side files
 
 The commit-side files are placed in a module of their own, ``knp_ftq_meta``,
 together with their write registers, the read at the next commit index, the
-forwards and the assembly of the commit record. ``knp_ftq`` instantiates it
-once and keeps the pointers, the flop fields and the training requests.
+forwards and the assembly of the commit record. ``knp_ftq_commit``
+instantiates it once and forms the training requests from its record.
 
 Each stage that writes commit-only fields has register files of its own, so
 that no file takes more than one write in a cycle. In an L0 chain S1, S2 and
@@ -679,7 +720,7 @@ Ports
 Assertions
 ----------
 
-The module asserts the pointer order and the occupancy limit, that the BPU
+The modules assert the pointer order and the occupancy limit, that the BPU
 writes only with room, that a redirect names a live written entry, that a
 predecode override names a fetched entry, that a commit names the entry at
 the commit pointer and that entry is final, that no entry is written twice in
@@ -691,18 +732,22 @@ block write and names the youngest entry, that the registered squash never
 has ``all`` set, that ``o_final_ptr_nxt`` equals the final pointer's next
 value whenever no back-end redirect is valid, and that ``i_s3_valid`` is
 ``i_s3_full`` without a restart. A trim must name a started block and never
-move its end later, and a refused trim must name a live final entry. It also asserts that the RAS checkpoint is
+move its end later, and a refused trim must name a live final entry. They also assert that the RAS checkpoint is
 written only for the youngest entry and never in a restart or S3 override
 cycle, that every S2 rewrite is of a live block, that every restart names an
 entry whose RAS checkpoint has been written, that a refused indirect request
 is held stable, and that an indirect request is loaded only into a free
-register. It asserts that only a perceptron that is not ready holds a
+register. They assert that only a perceptron that is not ready holds a
 commit, that the BTB is ready for every request, that fetch offers an entry
 31 or more past the commit pointer only as the target of the latest
 redirect, and that a redirect naming a fetched entry finds room for its
 target unless it names that target. The room offered to the BPU is checked against the occupancy after
 the restart, and the port index of a redirect against its rebuilt pointer.
-For the commit-side files it asserts that a committed entry has left S2
+A back-end redirect's cut lists no branch after the named instruction, a
+cut drops only written entries, a refusal follows only a trim that ended
+taken, the restart read follows the restart that is taken, and the distance
+of a restarting entry from the youngest one fits the select
+(``a_restart_near``). For the commit-side files they assert that a committed entry has left S2
 alive, that no entry commits in the cycle after its S1 or S2 write, and that
 every commit record equals a flop copy of the same fields, which is kept in
 simulation only. The history rings and the fetch and prefetch files are

@@ -3,6 +3,7 @@ rtl/pkg/knp_uop_pkg.sv
 rtl/bpu/knp_btb_pkg.sv
 rtl/bpu/knp_perc_pkg.sv
 rtl/bpu/knp_ind_pkg.sv
+rtl/bpu/knp_bpu_pkg.sv
 rtl/align/knp_align_pkg.sv
 rtl/lib/knp_ram_sp.sv
 rtl/lib/knp_rf_1r1w.sv
@@ -16,10 +17,18 @@ rtl/bpu/knp_perc.sv
 rtl/bpu/knp_ind_table.sv
 rtl/bpu/knp_ras.sv
 rtl/bpu/knp_ind.sv
+rtl/bpu/knp_bpu_s2.sv
+rtl/bpu/knp_bpu_repair.sv
 rtl/bpu/knp_bpu.sv
 rtl/bpu/knp_ftq_meta.sv
 rtl/bpu/knp_ftq_hist.sv
+rtl/bpu/knp_ftq_ckpt.sv
 rtl/bpu/knp_ftq_start.sv
+rtl/bpu/knp_ftq_redirect.sv
+rtl/bpu/knp_ftq_override.sv
+rtl/bpu/knp_ftq_commit.sv
+rtl/bpu/knp_ftq_state.sv
+rtl/bpu/knp_ftq_ptr.sv
 rtl/bpu/knp_ftq.sv
 rtl/icache/knp_icache_pkg.sv
 rtl/icache/knp_pmp.sv

@@ -3,6 +3,7 @@ module knp_bpu
   import knp_btb_pkg::*;
   import knp_perc_pkg::*;
   import knp_ind_pkg::*;
+  import knp_bpu_pkg::*;
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -133,101 +134,6 @@ module knp_bpu
 );
 
   localparam int unsigned HI_W = XLEN - VA_W;
-  localparam int unsigned PAGE_PARCEL_W = 11;
-  localparam int unsigned LOW_W = 6;
-
-  // functions take whole packed types and read a few fields of them
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // fall-through end of a block that no predictor knows
-  function automatic knp_ofs_t default_end(knp_vaddr_t start);
-    logic [PAGE_PARCEL_W-1:0] page_parcel;
-    page_parcel = start[PAGE_PARCEL_W:1];
-    if (&page_parcel[PAGE_PARCEL_W-1:4]) return {1'b0, ~page_parcel[3:0]};
-    return knp_ofs_t'(WINDOW_PARCELS - 1);
-  endfunction
-
-  function automatic knp_pred_t default_pred(knp_vaddr_t start);
-    knp_pred_t p;
-    p = '0;
-    p.end_ofs = default_end(start);
-    p.cfi = CFI_NONE;
-    return p;
-  endfunction
-
-  // next block start, with the flag of an unrepresentable sequential pc
-  // The block length is known late, so it is added to the low six bits only and
-  // selects between the upper bits and their increment, which come from the start alone.
-  function automatic logic [VA_W:0] next_of(knp_vaddr_t start, knp_pred_t p, logic paged);
-    logic [     LOW_W:0] low;
-    logic [VA_W-LOW_W:0] high;
-    logic [      VA_W:0] sum;
-    logic                bad;
-    low  = {1'b0, start[LOW_W-1:0]} + (LOW_W + 1)'({p.end_ofs + 1'b1, 1'b0});
-    high = low[LOW_W] ? {1'b0, start[VA_W-1:LOW_W]} + 1'b1 : {1'b0, start[VA_W-1:LOW_W]};
-    sum  = {high, low[LOW_W-1:0]};
-    if (p.taken) return {1'b0, p.target};
-    bad = paged ? (!start[VA_W-1] && sum[VA_W-1]) : sum[VA_W];
-    return {bad, sum[VA_W-1:0]};
-  endfunction
-
-  // next block start of a block that falls through at the given end
-  function automatic logic [VA_W:0] fall_next(knp_vaddr_t start, knp_ofs_t end_ofs, logic paged);
-    knp_pred_t p;
-    p = '0;
-    p.end_ofs = end_ofs;
-    return next_of(start, p, paged);
-  endfunction
-
-  // what a prediction adds to the histories
-  function automatic logic [6:0] hist_effect(knp_vaddr_t start, knp_pred_t p);
-    logic [1:0] count;
-    logic [1:0] bits;
-    logic [1:0] path;
-    count = 2'(p.br_valid[0]) + 2'(p.br_valid[1]);
-    bits  = '0;
-    if (p.br_valid[0] && p.br_valid[1]) bits = p.br_taken;
-    else if (p.br_valid[0]) bits = {1'b0, p.br_taken[0]};
-    else if (p.br_valid[1]) bits = {1'b0, p.br_taken[1]};
-    path = p.taken ? start[2:1] + p.end_ofs[1:0] : 2'b00;
-    return {count, bits, p.taken, path};
-  endfunction
-
-  function automatic logic [GHIST_W-1:0] ghist_advance(logic [GHIST_W-1:0] g, knp_pred_t p);
-    logic [GHIST_W-1:0] h;
-    h = g;
-    for (int i = 0; i < 2; i++) begin
-      if (p.br_valid[i]) h = {h[GHIST_W-2:0], p.br_taken[i]};
-    end
-    return h;
-  endfunction
-
-  // path history takes bits 2:1 of the taken cfi's last parcel
-  function automatic logic [PHIST_W-1:0] phist_advance(logic [PHIST_W-1:0] h, knp_vaddr_t start,
-                                                       knp_pred_t p);
-    logic [1:0] path;
-    path = start[2:1] + p.end_ofs[1:0];
-    if (p.taken) return {h[PHIST_W-3:0], path};
-    return h;
-  endfunction
-
-  // a block passes at most one call or return, and only as its taken cfi
-  function automatic logic is_call(knp_pred_t p);
-    return p.taken && (p.cfi == CFI_CALL || p.cfi == CFI_CALL_IND);
-  endfunction
-
-  function automatic logic is_return(knp_pred_t p);
-    return p.taken && (p.cfi == CFI_RET);
-  endfunction
-
-  // address after the taken cfi, which for a fused call is the address after the jalr
-  function automatic knp_vaddr_t return_addr(knp_vaddr_t start, knp_pred_t p);
-    return start + VA_W'({p.end_ofs + 1'b1, 1'b0});
-  endfunction
-
-  function automatic logic is_indirect(knp_cfi_e cfi);
-    return (cfi == CFI_JUMP_IND) || (cfi == CFI_CALL_IND);
-  endfunction
 
   logic                            paged;
 
@@ -282,18 +188,6 @@ module knp_bpu
   logic                            s2_ind_r;
   knp_ras_ckpt_t                   s3_ras_ckpt_r;
 
-  // ras repair, applied one cycle after the restart
-  logic                            restore_r;
-  knp_ras_ckpt_t                   restore_ckpt_r;
-  logic                            restore_push_r;
-  logic                            restore_pop_r;
-  knp_vaddr_t                      restore_addr_r;
-  logic                            restore_undo_r;
-  logic                            s3_push_r;
-  logic                            restore_nxt;
-  knp_ras_ckpt_t                   restore_ckpt_nxt;
-  knp_pred_t                       restore_pred;
-  knp_vaddr_t                      restore_start;
 
   logic                            s1_l0_use;
   knp_pred_t                       s1_pred;
@@ -303,8 +197,6 @@ module knp_bpu
 
   logic                            s2_check;
   knp_slot_view_t                  s2_view;
-  logic           [PERC_BANKS-1:0] s2_dir;
-  knp_dir_src_e   [  L1_SLOTS-1:0] s2_slot_src;
   knp_pred_t                       s2_pred;
   logic           [        VA_W:0] s2_next;
   logic                            s2_differ;
@@ -314,9 +206,6 @@ module knp_bpu
   logic                            s2_qualify;
   logic                            s2_live;
   knp_pred_t                       s2_final;
-  logic                            s2_ras_hit;
-  logic                            s2_ind_hit;
-  logic           [  L1_SLOTS-1:0] s2_retarget;
 
   logic                            s3_use_perc;
   logic           [PERC_BANKS-1:0] s3_dir;
@@ -373,91 +262,36 @@ module knp_bpu
   assign o_wr_perc_valid = s1_perc_r;
   assign o_wr_perc_idx = i_perc_s1_idx;
 
-  // s2: slots of the l1 entry
-  always_comb begin
-    s2_view.fall_end = nominal_end(s2_start_r) + knp_ofs_t'(i_l1_hit && i_l1_meta.straddle);
-    for (int s = 0; s < L1_SLOTS; s++) begin
-      s2_view.branch[s] = i_l1_meta.slot_cfi[s] == CFI_BRANCH;
-      s2_view.hint[s] = i_l1_meta.slot_ctr[s][1];
-      s2_view.ofs[s] = i_l1_meta.slot_ofs[s];
-      s2_view.cfi[s] = i_l1_meta.slot_cfi[s];
-      s2_view.target[s] = i_l1_target[s];
-      s2_retarget[s] = 1'b0;
-
-      // return and indirect targets replace the l1 target
-      if (s2_ras_hit && i_l1_meta.slot_cfi[s] == CFI_RET) begin
-        s2_view.target[s] = i_ras_ckpt.top;
-        s2_retarget[s] = 1'b1;
-      end else if (s2_ind_hit && is_indirect(i_l1_meta.slot_cfi[s])) begin
-        s2_view.target[s] = i_ind_s2_target;
-        s2_retarget[s] = 1'b1;
-      end
-
-      // a slot without a target of its own falls through unless it is replaced
-      s2_view.live[s] = i_l1_hit && i_l1_meta.slot_valid[s] &&
-          (i_l1_meta.slot_ofs[s] <= s2_view.fall_end) &&
-          (!i_l1_meta.slot_no_target[s] || s2_retarget[s]);
-    end
-  end
-
-  // a branch that the l0 already holds keeps the l0 direction while the perceptron decides in s3,
-  // so that l0 and bimodal do not override each other in turn
-  always_comb begin
-    s2_dir = s2_view.hint;
-    for (int s = 0; s < L1_SLOTS; s++) begin
-      s2_slot_src[s] = DIR_BIM;
-      for (int i = 0; i < 2; i++) begin
-        if (i_perc_en && s2_l0_hit_r && s2_pred_r.br_valid[i] &&
-            (s2_pred_r.br_ofs[i] == s2_view.ofs[s])) begin
-          s2_dir[s] = s2_pred_r.br_taken[i];
-          s2_slot_src[s] = DIR_L0;
-        end
-      end
-    end
-  end
-
-  // direction source per branch of the list, which starts at slot 1 when slot 0 is no branch
-  assign o_s2_src[0] = (s2_view.live[0] && s2_view.branch[0]) ? s2_slot_src[0] : s2_slot_src[1];
-  assign o_s2_src[1] = s2_slot_src[1];
-
-  assign s2_ras_hit = i_ras_en && i_ras_ckpt.valid;
-  assign s2_ind_hit = i_ind_en && s2_ind_r && i_ind_s2_hit;
-
   // s2: l1 check and override
-  assign s2_pred = slot_pred(s2_view, s2_dir);
   assign s2_check = s2_valid_r && s2_lookup_r;
 
-  logic [L1_SLOTS-1:0] s2_taken;
-  logic s2_long;
-  logic [1:0][VA_W:0] s2_fall_next;
-  logic [1:0] s2_fall_differ;
-  logic [L1_SLOTS-1:0] s2_target_differ;
-  logic s2_next_differ;
+  knp_bpu_s2 u_s2 (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_paged     (paged),
+      .i_perc_en   (i_perc_en),
+      .i_ind_en    (i_ind_en),
+      .i_ras_en    (i_ras_en),
+      .i_check     (s2_check),
+      .i_start     (s2_start_r),
+      .i_s1_pred   (s2_pred_r),
+      .i_l0_hit    (s2_l0_hit_r),
+      .i_s1_next   (s2_next_r),
+      .i_s1_effect (s2_effect_r),
+      .i_ind_read  (s2_ind_r),
+      .i_l1_hit    (i_l1_hit),
+      .i_l1_meta   (i_l1_meta),
+      .i_l1_target (i_l1_target),
+      .i_ras_ckpt  (i_ras_ckpt),
+      .i_ind_hit   (i_ind_s2_hit),
+      .i_ind_target(i_ind_s2_target),
+      .o_view      (s2_view),
+      .o_pred      (s2_pred),
+      .o_next      (s2_next),
+      .o_differ    (s2_differ),
+      .o_src       (o_s2_src)
+  );
 
-  // The next pc is chosen from candidates compared with the s1 guess ahead of
-  // the direction, so neither the adder nor the 49-bit compare waits for the l1 hit.
-  assign s2_taken = s2_view.live & (~s2_view.branch | s2_dir);
-  assign s2_long  = i_l1_hit && i_l1_meta.straddle;
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      s2_fall_next[k]   = fall_next(s2_start_r, nominal_end(s2_start_r) + knp_ofs_t'(k), paged);
-      s2_fall_differ[k] = (s2_fall_next[k] != s2_next_r);
-    end
-    for (int s = 0; s < L1_SLOTS; s++) begin
-      s2_target_differ[s] = ({1'b0, s2_view.target[s]} != s2_next_r);
-    end
-    if (s2_taken[0]) begin
-      s2_next = {1'b0, s2_view.target[0]};
-      s2_next_differ = s2_target_differ[0];
-    end else if (s2_taken[1]) begin
-      s2_next = {1'b0, s2_view.target[1]};
-      s2_next_differ = s2_target_differ[1];
-    end else begin
-      s2_next = s2_fall_next[s2_long];
-      s2_next_differ = s2_fall_differ[s2_long];
-    end
-  end
-  assign s2_differ = s2_next_differ || (hist_effect(s2_start_r, s2_pred) != s2_effect_r);
   assign s2_offer = s2_check && !i_restart_valid && !i_trim_fail;
   assign s2_update = s2_offer && !s3_override;
   assign s2_override = s2_update && s2_differ;
@@ -560,36 +394,34 @@ module knp_bpu
   assign o_l0_wr_keep = s3_l0_keep_r;
   assign o_l0_wr_pred = s3_pred;
 
-  // ras repair from the restarting block's checkpoint, then its own push or pop
-  always_comb begin
-    restore_nxt = i_restart_valid || i_trim_fail || s3_override;
-    if (i_restart_valid && i_restart_redirect) begin
-      restore_ckpt_nxt = i_restart_ras_ckpt;
-      restore_pred = i_restart_pred;
-      restore_start = i_restart_start;
-    end else if (i_restart_valid) begin
-      restore_ckpt_nxt = i_pd_restart_ras;
-      restore_pred = i_pd_restart_pred;
-      restore_start = i_pd_restart_start;
-    end else if (i_trim_fail) begin
-      restore_ckpt_nxt = trim_ras_ckpt_r;
-      restore_pred = trim_pred_r;
-      restore_start = trim_start_r;
-    end else begin
-      restore_ckpt_nxt = s3_ras_ckpt_r;
-      restore_pred = s3_ftq_pred;
-      restore_start = s3_start_r;
-    end
-  end
-
-  // the blocks in s2 and s3 are squashed in the cycle after a restart, so the repair can wait a
-  // cycle and keep the redirect input off the ras flops
-  assign o_ras_restore = restore_r;
-  assign o_ras_restore_ckpt = restore_ckpt_r;
-  assign o_ras_restore_push = restore_push_r;
-  assign o_ras_restore_pop = restore_pop_r;
-  assign o_ras_restore_addr = restore_addr_r;
-  assign o_ras_restore_undo = restore_undo_r;
+  // ras repair
+  knp_bpu_repair u_repair (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_restart_valid   (i_restart_valid),
+      .i_restart_redirect(i_restart_redirect),
+      .i_restart_ras_ckpt(i_restart_ras_ckpt),
+      .i_restart_pred    (i_restart_pred),
+      .i_restart_start   (i_restart_start),
+      .i_pd_restart_ras  (i_pd_restart_ras),
+      .i_pd_restart_pred (i_pd_restart_pred),
+      .i_pd_restart_start(i_pd_restart_start),
+      .i_trim_fail       (i_trim_fail),
+      .i_trim_ras_ckpt   (trim_ras_ckpt_r),
+      .i_trim_pred       (trim_pred_r),
+      .i_trim_start      (trim_start_r),
+      .i_s3_override     (s3_override),
+      .i_s3_ras_ckpt     (s3_ras_ckpt_r),
+      .i_s3_pred         (s3_ftq_pred),
+      .i_s3_start        (s3_start_r),
+      .i_ras_push        (o_ras_push),
+      .o_restore         (o_ras_restore),
+      .o_restore_ckpt    (o_ras_restore_ckpt),
+      .o_restore_push    (o_ras_restore_push),
+      .o_restore_pop     (o_ras_restore_pop),
+      .o_restore_addr    (o_ras_restore_addr),
+      .o_restore_undo    (o_ras_restore_undo)
+  );
 
   // restart target
   always_comb begin
@@ -688,7 +520,6 @@ module knp_bpu
       s1_perc_r <= 1'b0;
       s1_ind_r <= 1'b0;
       s2_ind_r <= 1'b0;
-      restore_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s2_lookup_r <= 1'b0;
       s2_perc_r <= 1'b0;
@@ -707,7 +538,6 @@ module knp_bpu
       s1_perc_r   <= o_perc_s0_valid;
       s1_ind_r    <= o_ind_s0_valid;
       s2_ind_r    <= s1_keep && s1_ind_r;
-      restore_r   <= restore_nxt;
       s2_valid_r  <= s1_keep;
       s2_lookup_r <= s1_keep && s1_lookup_r;
       s2_perc_r   <= s1_keep && s1_perc_r;
@@ -740,12 +570,6 @@ module knp_bpu
     s3_ghist_r <= s2_ghist_r;
     s3_phist_r <= s2_phist_r;
     s3_ras_ckpt_r <= i_ras_ckpt;
-    s3_push_r <= o_ras_push;
-    restore_ckpt_r <= restore_ckpt_nxt;
-    restore_push_r <= is_call(restore_pred);
-    restore_pop_r <= is_return(restore_pred);
-    restore_addr_r <= return_addr(restore_start, restore_pred);
-    restore_undo_r <= !i_restart_valid && !i_trim_fail && s3_push_r;
   end
 
   // The trim keeps the S2 prediction and the history after it. When the fetch units find no
@@ -788,10 +612,6 @@ module knp_bpu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s2_check && !i_perc_en && !i_ind_en && !i_ras_en) |-> (s2_pred == i_l1_pred));
 
-  a_s2_retarget_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s2_check && |s2_retarget) |-> (i_ind_en || i_ras_en));
-
   a_no_perc_lookup_when_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_perc_s0_valid |-> (i_perc_ready && !i_perc_block));
@@ -799,11 +619,6 @@ module knp_bpu
   a_s3_override_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_override |-> (s3_check_r && s3_perc_r && i_perc_en));
-
-  a_s2_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_check |-> (s2_next == next_of(
-      s2_start_r, s2_pred, paged
-  )));
 
   a_s3_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_use_perc |-> (s3_next == next_of(
@@ -842,15 +657,11 @@ module knp_bpu
 
   a_ras_quiet_after_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restore_r |-> !(s2_valid_r || s3_valid_r || o_ras_push || o_ras_pop));
-
-  a_ras_restore_one_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restore_r |-> !(restore_push_r && restore_pop_r));
+      o_ras_restore |-> !(s2_valid_r || s3_valid_r || o_ras_push || o_ras_pop));
 
   a_ras_ckpt_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_ras_push || o_ras_pop || restore_r) |=> (i_ras_ckpt == $past(
+      !(o_ras_push || o_ras_pop || o_ras_restore) |=> (i_ras_ckpt == $past(
       i_ras_ckpt
   )));
 

@@ -134,9 +134,6 @@ module knp_ftq
     output knp_ras_ckpt_t               o_pd_restart_ras
 );
 
-  // all entries are used, as two extra pointer bits let ptr_younger read a distance of 32 correctly
-  localparam int unsigned FTQ_USABLE = FTQ_DEPTH;
-
   // Fetch stops one entry short of a full queue unless the block is the target of a back-end
   // redirect. The back end can then name only an entry with a free one behind it, so a redirect
   // never waits for a commit while commit stalls with the queue full.
@@ -150,111 +147,78 @@ module knp_ftq
   end
 
   // entry storage
-  knp_pred_t                       pred_r          [FTQ_DEPTH];
-  knp_dir_src_e   [           1:0] src_r           [FTQ_DEPTH];
-  logic           [ FTQ_DEPTH-1:0] perc_valid_r;
-  knp_ras_ckpt_t                   ras_ckpt_r      [FTQ_DEPTH];
-  logic           [ FTQ_DEPTH-1:0] ind_wrong_r;
-  logic           [ FTQ_DEPTH-1:0] ind_wrong_nxt;
-  logic           [ FTQ_DEPTH-1:0] ckpt_seen_r;
-  logic           [ FTQ_DEPTH-1:0] written_r;
-  logic           [ FTQ_DEPTH-1:0] final_r;
-  logic           [ FTQ_DEPTH-1:0] fetched_r;
+  knp_pred_t                     pred_r             [FTQ_DEPTH];
+  knp_dir_src_e  [          1:0] src_r              [FTQ_DEPTH];
+  logic          [FTQ_DEPTH-1:0] perc_valid_r;
+  logic          [FTQ_DEPTH-1:0] ind_wrong;
+  logic          [FTQ_DEPTH-1:0] ckpt_seen_r;
+  logic          [FTQ_DEPTH-1:0] written;
+  logic          [FTQ_DEPTH-1:0] is_final;
+  logic          [FTQ_DEPTH-1:0] fetched;
 
   // pointers
-  knp_ftq_ptr_t                    wr_ptr_r;
-  knp_ftq_ptr_t                    fetch_ptr_r;
-  knp_ftq_ptr_t                    commit_ptr_r;
-  knp_ftq_ptr_t                    final_ptr_r;
-  knp_ftq_ptr_t                    wr_ptr_nxt;
-  knp_ftq_ptr_t                    fetch_ptr_nxt;
-  knp_ftq_ptr_t                    commit_ptr_nxt;
-  knp_ftq_ptr_t                    final_ptr_nxt;
-  knp_ftq_ptr_t                    queue_final_nxt;
-  logic                            pd_live;
+  knp_ftq_ptr_t                  wr_ptr_r;
+  knp_ftq_ptr_t                  fetch_ptr_r;
+  knp_ftq_ptr_t                  commit_ptr_r;
+  knp_ftq_ptr_t                  final_ptr_r;
+  knp_ftq_ptr_t                  wr_ptr_nxt;
+  knp_ftq_ptr_t                  fetch_ptr_nxt;
+  knp_ftq_ptr_t                  commit_ptr_nxt;
+  knp_ftq_ptr_t                  final_ptr_nxt;
+  knp_ftq_ptr_t                  queue_final_nxt;
+  logic                          pd_live;
+  logic                          redirect_ind_wrong;
 
-  knp_ftq_ptr_t                    redirect_ptr;
-  idx_t                            redirect_idx;
-  knp_pred_t                       redirect_old;
-  logic                            pred_wr;
-  idx_t                            pred_wr_idx;
-  knp_pred_t                       pred_wr_data;
-  logic                            pred_s2_wr;
-  idx_t                            pred_s2_idx;
-  knp_pred_t                       pred_s2_data;
-  knp_pred_t                       redirect_pred;
-  logic           [           1:0] redirect_kept;
-  knp_dir_src_e   [           1:0] redirect_src;
-  logic                            pd_valid;
-  knp_ftq_ptr_t                    pd_ptr;
-  idx_t                            pd_idx;
-  idx_t                            commit_last_idx;
-  logic                            room_redirect;
-  logic                            room_pd;
-  logic                            room_seq;
-  logic                            restart_any;
-  knp_ftq_ptr_t                    restart_ptr;
-  idx_t                            restart_idx;
-  logic                            restore_pd;
-  idx_t                            restore_idx;
-  logic           [   GHIST_W-1:0] restore_ghist;
-  logic           [   PHIST_W-1:0] restore_phist;
-  knp_pred_t                       restore_pred;
-  logic                            s3_cut;
-  logic                            s3_override;
-  logic                            s3_trim;
-  logic                            trim_valid_r;
-  knp_trim_t                       trim_r;
-  logic                            trim_armed_r;
-  logic                            trim_fail_any;
-  logic                            trim_fail;
-  idx_t                            trim_idx;
-  logic                            wr_take;
-  idx_t                            s3_idx;
-  logic                            cut_any;
-  knp_flush_t                      squash_nxt;
-  knp_flush_t                      squash_r;
-  knp_ftq_ptr_t                    cut_ptr;
-  idx_t                            cut_idx;
-  logic                            perc_train_ok;
-  logic                            ind_free;
-  logic                            target_ok;
-  logic                            ind_need;
-  logic                            ind_pend_r;
-  knp_ind_train_t                  ind_req_r;
-  knp_ind_meta_t                   commit_ind_meta;
-  // the way, counters and straddle bit are for the btb
-  /* verilator lint_off UNUSEDSIGNAL */
-  knp_btb_meta_t                   commit_meta;
-  /* verilator lint_on UNUSEDSIGNAL */
-  knp_vaddr_t                      commit_start;
-  knp_perc_idxs_t                  commit_perc_idx;
-  knp_pred_t                       commit_pred;
-  knp_perc_sum_t  [PERC_BANKS-1:0] commit_sums;
-  knp_pred_t                       check_pred;
+  knp_ftq_ptr_t                  redirect_ptr;
+  idx_t                          redirect_idx;
+  logic                          pred_wr;
+  idx_t                          pred_wr_idx;
+  knp_pred_t                     pred_wr_data;
+  logic                          pred_s2_wr;
+  idx_t                          pred_s2_idx;
+  knp_pred_t                     pred_s2_data;
+  knp_pred_t                     redirect_pred;
+  knp_dir_src_e  [          1:0] redirect_src;
+  logic                          pd_valid;
+  knp_ftq_ptr_t                  pd_ptr;
+  idx_t                          pd_idx;
+  logic                          room_redirect;
+  logic                          restart_any;
+  knp_ftq_ptr_t                  restart_ptr;
+  idx_t                          restart_idx;
+  logic          [  GHIST_W-1:0] restore_ghist;
+  logic          [  PHIST_W-1:0] restore_phist;
+  knp_ras_ckpt_t                 restore_ras;
+  logic                          s3_cut;
+  logic                          s3_override;
+  logic                          s3_trim;
+  knp_trim_t                     trim;
+  logic                          trim_fail_any;
+  logic                          trim_fail;
+  idx_t                          trim_idx;
+  logic                          wr_take;
+  idx_t                          s3_idx;
+  logic                          cut_any;
+  knp_flush_t                    squash;
+  knp_ftq_ptr_t                  cut_ptr;
+  knp_pred_t                     check_pred;
 
-  logic                            bypass;
-  logic                            fetch_last;
-  logic                            fetch_lead;
-  logic                            lead_valid_r;
-  knp_ftq_ptr_t                    lead_ptr_r;
-  knp_ftq_ptr_t                    pf_ptr_r;
-  knp_ftq_ptr_t                    pf_base;
-  knp_vaddr_t                      fetch_start;
-  logic                            fetch_bad;
-  knp_vaddr_t                      pf_start;
-  logic                            pf_bad;
-  logic                            fetch_fire;
-  idx_t                            fetch_idx;
-  idx_t                            wr_idx;
-  idx_t                            commit_idx;
-  logic                            commit_fire;
-  logic                            paged;
-  logic           [ FTQ_DEPTH-1:0] drop;
-  logic           [ FTQ_DEPTH-1:0] written_nxt;
-  logic           [ FTQ_DEPTH-1:0] final_nxt;
-  logic           [ FTQ_DEPTH-1:0] fetched_nxt;
-  knp_ftq_ptr_t                    occupancy_nxt;
+  logic                          bypass;
+  logic                          fetch_last;
+  logic                          fetch_lead;
+  logic                          lead_valid_r;
+  knp_ftq_ptr_t                  lead_ptr_r;
+  knp_ftq_ptr_t                  pf_base;
+  knp_vaddr_t                    fetch_start;
+  logic                          fetch_bad;
+  knp_vaddr_t                    pf_start;
+  logic                          pf_bad;
+  logic                          fetch_fire;
+  idx_t                          fetch_idx;
+  idx_t                          wr_idx;
+  idx_t                          commit_idx;
+  logic                          commit_fire;
+  logic                          paged;
 
   assign wr_idx = wr_ptr_r[FTQ_IDX_W-1:0];
   assign fetch_idx = fetch_ptr_r[FTQ_IDX_W-1:0];
@@ -268,61 +232,23 @@ module knp_ftq
   // the entry is read at the port index, which equals the low bits of the full pointer, to keep
   // the pointer adder out of the restart reads
   assign redirect_idx = i_redirect.ftq_idx[FTQ_IDX_W-1:0];
-  assign redirect_old = pred_r[redirect_idx];
 
-  // Cut the entry at the named instruction. The target is the redirect's also when the cut block is
-  // not taken, where no unit reads it, so only the branch list of the entry is read.
-  always_comb begin
-    redirect_pred = redirect_old;
-    redirect_src  = src_r[redirect_idx];
-    for (int i = 0; i < 2; i++) begin
-      redirect_kept[i] = redirect_old.br_valid[i] && (redirect_old.br_ofs[i] < i_redirect.ofs);
-      if (!redirect_kept[i]) begin
-        redirect_pred.br_ofs[i]   = '0;
-        redirect_pred.br_taken[i] = 1'b0;
-      end
-    end
-    redirect_pred.br_valid = redirect_kept;
-    redirect_pred.end_ofs  = i_redirect.ofs;
-    redirect_pred.target   = i_redirect.target[VA_W-1:0];
-    if (i_redirect.keep) begin
-      redirect_pred.taken = i_redirect.taken;
-      redirect_pred.cfi   = i_redirect.cfi;
-
-      // the instruction's own history bit, dropped when two older branches fill the list
-      if (i_redirect.cfi == CFI_BRANCH && !redirect_kept[1]) begin
-        if (redirect_kept[0]) begin
-          redirect_pred.br_valid[1] = 1'b1;
-          redirect_pred.br_ofs[1]   = i_redirect.ofs;
-          redirect_pred.br_taken[1] = i_redirect.taken;
-          redirect_src[1]           = DIR_NONE;
-        end else begin
-          redirect_pred.br_valid[0] = 1'b1;
-          redirect_pred.br_ofs[0]   = i_redirect.ofs;
-          redirect_pred.br_taken[0] = i_redirect.taken;
-          redirect_src[0]           = DIR_NONE;
-        end
-      end
-    end else begin
-      redirect_pred.taken = 1'b0;
-      redirect_pred.cfi   = CFI_NONE;
-    end
-  end
-
-  // a branch missing from the list was predicted by no one
-  always_comb begin
-    o_redirect_src = DIR_NONE;
-    for (int i = 0; i < 2; i++) begin
-      if (redirect_old.br_valid[i] && (redirect_old.br_ofs[i] == i_redirect.ofs)) begin
-        o_redirect_src = src_r[redirect_idx][i];
-      end
-    end
-  end
+  knp_ftq_redirect u_redirect (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_redirect_valid),
+      .i_redirect  (i_redirect),
+      .i_old_pred  (pred_r[redirect_idx]),
+      .i_old_src   (src_r[redirect_idx]),
+      .o_pred      (redirect_pred),
+      .o_src       (redirect_src),
+      .o_branch_src(o_redirect_src)
+  );
 
   // predecode override, ignored under a back-end redirect
   // an override from a block that the pending squash removes is stale
   assign pd_valid = i_pd_redirect_valid && !i_redirect_valid && !flush_hits(
-      squash_r, i_pd_redirect.ptr
+      squash, i_pd_redirect.ptr
   );
   assign pd_ptr = i_pd_redirect.ptr;
   assign pd_idx = pd_ptr[FTQ_IDX_W-1:0];
@@ -342,45 +268,33 @@ module knp_ftq
   // a block fetched before its s3 cycle, from registers only, for the bpu's trim choice
   assign o_s3_started = ptr_younger(fetch_ptr_r, i_s3_ptr);
 
-  // The trim reaches the fetch units a cycle later, from a register, so the perceptron sums stay
-  // off their state.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) trim_valid_r <= 1'b0;
-    else trim_valid_r <= s3_trim;
-  end
+  // override squash, and the trim of a started block with its refusal
+  knp_ftq_override u_override (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_pd_valid  (pd_valid),
+      .i_pd_ptr    (pd_ptr),
+      .i_s3_cut    (s3_cut),
+      .i_s3_trim   (s3_trim),
+      .i_s3_ptr    (i_s3_ptr),
+      .i_s3_pred   (i_s3_pred),
+      .o_trim_valid(o_trim_valid),
+      .o_trim      (trim),
+      .i_restart   (restart_any),
+      .i_trim_fail (i_trim_fail),
+      .o_fail_any  (trim_fail_any),
+      .o_fail      (trim_fail),
+      .o_squash    (squash)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (s3_trim) begin
-      trim_r.ptr <= i_s3_ptr;
-      trim_r.end_ofs <= i_s3_pred.end_ofs;
-      trim_r.taken <= i_s3_pred.taken;
-      trim_r.target <= i_s3_pred.target;
-    end
-  end
-
-  assign o_trim_valid = trim_valid_r;
-  assign o_trim = trim_r;
-
-  // A taken end needs a conditional branch there, which only the fetch units can see. The failure
-  // comes from their registers, a cycle after they decide, and acts like a predecode override of
-  // the trimmed block back to its s2 prediction. A restart before it removes the block or replaces
-  // its prediction, so it ends the wait.
-  assign trim_idx = trim_r.ptr[FTQ_IDX_W-1:0];
-  assign trim_fail_any = trim_armed_r && i_trim_fail;
-  assign trim_fail = trim_fail_any && !restart_any;
+  assign trim_idx = trim.ptr[FTQ_IDX_W-1:0];
+  assign o_trim = trim;
   assign o_trim_fail = trim_fail_any;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) trim_armed_r <= 1'b0;
-    else if (s3_trim) trim_armed_r <= i_s3_pred.taken;
-    else if (restart_any || trim_fail_any) trim_armed_r <= 1'b0;
-  end
 
   // the younger block that s1 writes in an s3 override cycle is dropped with the others
   assign wr_take = i_wr_valid && !s3_cut && !trim_fail_any;
   assign cut_any = restart_any || s3_cut || trim_fail;
-  assign cut_ptr = restart_any ? restart_ptr : (trim_fail_any ? trim_r.ptr : i_s3_ptr);
-  assign cut_idx = cut_ptr[FTQ_IDX_W-1:0];
+  assign cut_ptr = restart_any ? restart_ptr : (trim_fail_any ? trim.ptr : i_s3_ptr);
 
   assign o_restart_valid = restart_any;
   assign o_restart_redirect = i_redirect_valid;
@@ -389,18 +303,12 @@ module knp_ftq
 
   assign o_pd_restart_pred = i_pd_redirect.pred;
 
-  // The histories and the ras checkpoint have one read port for both restarts, which are never
-  // taken together. The bpu reaches its perceptron and ras through them with time to spare. The
-  // port follows the raw override valid, which leaves the squash compare off the override's path.
-  assign restore_pd = i_pd_redirect_valid && !i_redirect_valid;
-  assign restore_idx = restore_pd ? pd_idx : redirect_idx;
-  assign restore_pred = restore_pd ? i_pd_redirect.pred : redirect_pred;
   assign o_restart_ghist = restore_ghist;
   assign o_restart_phist = restore_phist;
-  assign o_restart_ras_ckpt = ras_ckpt_r[restore_idx];
+  assign o_restart_ras_ckpt = restore_ras;
   assign o_pd_restart_ghist = restore_ghist;
   assign o_pd_restart_phist = restore_phist;
-  assign o_pd_restart_ras = o_restart_ras_ckpt;
+  assign o_pd_restart_ras = restore_ras;
 
   // block starts
   knp_ftq_start #(
@@ -427,81 +335,44 @@ module knp_ftq
       .i_pf_used       (o_pf_valid)
   );
 
-  // history checkpoints
-  knp_ftq_hist #(
-      .FTQ_DEPTH(FTQ_DEPTH),
-      .HIST_W   (GHIST_W)
-  ) u_ghist (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_wr_valid     (wr_take),
-      .i_wr_idx       (wr_idx),
-      .i_wr_hist      (i_wr_ghist),
-      .i_wr_step      (ghist_step(i_wr_pred)),
-      .i_s2_override  (i_s2_override),
-      .i_s2_step      (ghist_step(i_s2_pred)),
-      .i_s3_cut       (s3_cut || trim_fail),
-      .i_s3_idx       (trim_fail_any ? trim_idx : s3_idx),
-      .i_s3_step      (ghist_step(trim_fail_any ? i_trim_pred : i_s3_pred)),
-      .i_restart_valid(restart_any),
-      .i_restart_idx  (restore_idx),
-      .i_restart_step (ghist_step(restore_pred)),
-      .o_restart_hist (restore_ghist)
+  // history and ras checkpoints
+  knp_ftq_ckpt #(
+      .FTQ_DEPTH(FTQ_DEPTH)
+  ) u_ckpt (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wr_valid      (wr_take),
+      .i_wr_idx        (wr_idx),
+      .i_wr_pred       (i_wr_pred),
+      .i_wr_ghist      (i_wr_ghist),
+      .i_wr_phist      (i_wr_phist),
+      .i_s2_override   (i_s2_override),
+      .i_s2_pred       (i_s2_pred),
+      .i_s2_live       (i_s2_live),
+      .i_s2_idx        (i_s2_ptr[FTQ_IDX_W-1:0]),
+      .i_s2_ras_ckpt   (i_s2_ras_ckpt),
+      .i_s3_cut        (s3_cut || trim_fail),
+      .i_s3_idx        (trim_fail_any ? trim_idx : s3_idx),
+      .i_s3_pred       (trim_fail_any ? i_trim_pred : i_s3_pred),
+      .i_restart_valid (restart_any),
+      .i_redirect_valid(i_redirect_valid),
+      .i_redirect_idx  (redirect_idx),
+      .i_redirect_pred (redirect_pred),
+      .i_pd_valid      (i_pd_redirect_valid),
+      .i_pd_idx        (pd_idx),
+      .i_pd_pred       (i_pd_redirect.pred),
+      .o_ghist         (restore_ghist),
+      .o_phist         (restore_phist),
+      .o_ras_ckpt      (restore_ras)
   );
-
-  knp_ftq_hist #(
-      .FTQ_DEPTH(FTQ_DEPTH),
-      .HIST_W   (PHIST_W)
-  ) u_phist (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_wr_valid     (wr_take),
-      .i_wr_idx       (wr_idx),
-      .i_wr_hist      (i_wr_phist),
-      .i_wr_step      (phist_step(i_wr_pred)),
-      .i_s2_override  (i_s2_override),
-      .i_s2_step      (phist_step(i_s2_pred)),
-      .i_s3_cut       (s3_cut || trim_fail),
-      .i_s3_idx       (trim_fail_any ? trim_idx : s3_idx),
-      .i_s3_step      (phist_step(trim_fail_any ? i_trim_pred : i_s3_pred)),
-      .i_restart_valid(restart_any),
-      .i_restart_idx  (restore_idx),
-      .i_restart_step (phist_step(restore_pred)),
-      .o_restart_hist (restore_phist)
-  );
-
-  // The override squash (predecode or S3) reaches the fetch units one cycle late, from a register,
-  // to keep the prediction compare out of their flush logic. Fetch is held off in the squash cycle
-  // and in the cycle of a restart, so no block written after the squash meets it. An S3 override
-  // does not hold fetch, to keep the perceptron sums out of the fetch units, and the squash also
-  // covers a block that fetch takes in that cycle. An S2 override needs no squash, because its
-  // block is the youngest one written.
-  always_comb begin
-    squash_nxt = '0;
-    if (pd_valid) begin
-      squash_nxt.valid = 1'b1;
-      squash_nxt.ptr   = pd_ptr;
-    end else if (trim_fail) begin
-      squash_nxt.valid = 1'b1;
-      squash_nxt.ptr   = trim_r.ptr;
-    end else if (s3_cut) begin
-      squash_nxt.valid = 1'b1;
-      squash_nxt.ptr   = i_s3_ptr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) squash_r <= '0;
-    else squash_r <= squash_nxt;
-  end
 
   // The registered squash goes out on its own as well. A unit that tests its pointers against it and
   // takes the redirect from o_flush.all keeps the redirect pointer compare off its flush path.
-  assign o_squash = squash_r;
+  assign o_squash = squash;
 
   // the back-end redirect stays in the same cycle
   always_comb begin
-    o_flush = squash_r;
+    o_flush = squash;
     if (i_redirect_valid) begin
       o_flush.valid     = 1'b1;
       o_flush.all       = 1'b1;
@@ -514,7 +385,7 @@ module knp_ftq
   assign bypass = (fetch_ptr_r == wr_ptr_r);
   assign fetch_last = (FTQ_PTR_W'(fetch_ptr_r - commit_ptr_r) >= FTQ_PTR_W'(FETCH_AHEAD));
   assign fetch_lead = lead_valid_r && (fetch_ptr_r == lead_ptr_r);
-  assign o_fetch_valid = i_rst_n && !restart_any && !squash_r.valid &&
+  assign o_fetch_valid = i_rst_n && !restart_any && !squash.valid &&
       (!bypass || i_wr_fetch_valid) && (!fetch_last || fetch_lead);
   always_comb begin
     if (bypass) begin
@@ -535,94 +406,22 @@ module knp_ftq
   assign o_final_ptr_nxt = queue_final_nxt;
   assign o_wr_ptr = wr_ptr_r;
 
-  // Commit and training. The BTB takes every request and drops a change that finds its queue
-  // full. The perceptron does the same except during its clear sweep, when a full queue holds the
-  // commit. An indirect request that finds the register busy is dropped.
-  assign perc_train_ok = i_commit.empty || i_perc_train_ready;
-  assign o_commit_ready = i_rst_n && perc_train_ok;
-  assign commit_fire = i_commit_valid && o_commit_ready;
-  assign o_btb_train_valid = i_rst_n && i_commit_valid && !i_commit.empty && perc_train_ok;
-  assign o_perc_train_valid = i_rst_n && i_commit_valid && !i_commit.empty &&
-      perc_valid_r[commit_idx];
-
-  // the branches of the l1 slots that executed, as the bimodal counters see them
-  always_comb begin
-    o_perc_train.meta.valid = perc_valid_r[commit_idx];
-    o_perc_train.meta.idx   = commit_perc_idx;
-    o_perc_train.meta.sums  = commit_sums;
-    for (int s = 0; s < PERC_BANKS; s++) begin
-      o_perc_train.exec[s] = commit_meta.hit && commit_meta.slot_valid[s] &&
-          (commit_meta.slot_cfi[s] == CFI_BRANCH) && (commit_meta.slot_ofs[s] <= i_commit.last_ofs);
-      o_perc_train.taken[s] = i_commit.taken && (i_commit.taken_ofs == commit_meta.slot_ofs[s]);
-      o_perc_train.col[s] = perc_col(commit_start[4:1], commit_meta.slot_ofs[s]);
-      o_perc_train.bias_col[s] = perc_bias_col(commit_start[4:1], commit_meta.slot_ofs[s]);
-      o_perc_train.hint[s] = commit_meta.slot_ctr[s][1];
-    end
-  end
-
-  always_comb begin
-    o_btb_train.start = commit_start;
-    o_btb_train.meta = commit_meta;
-    o_btb_train.pred = commit_pred;
-    o_btb_train.taken = i_commit.taken;
-    o_btb_train.taken_ofs = i_commit.taken_ofs;
-    o_btb_train.cfi = i_commit.cfi;
-    o_btb_train.target = i_commit.target[VA_W-1:0];
-    o_btb_train.last_ofs = i_commit.last_ofs;
-    o_btb_train.target_ok = target_ok;
-  end
-
-  always_comb begin
-    if (paged)
-      target_ok = (&i_commit.target[XLEN-1:VA_W-1]) || (i_commit.target[XLEN-1:VA_W-1] == '0);
-    else target_ok = (i_commit.target[XLEN-1:VA_W] == '0);
-  end
-
-  // indirect training: a committed indirect jump or call that the table missed or that was
-  // redirected as a mispredict
-  assign ind_need = !i_commit.empty && i_commit.taken && (i_commit.cfi == CFI_JUMP_IND ||
-                                                           i_commit.cfi == CFI_CALL_IND) &&
-      (!commit_ind_meta.hit || ind_wrong_r[commit_idx]);
-
-  assign ind_free = !ind_pend_r || i_ind_train_ready;
-  assign o_ind_train_drop = commit_fire && ind_need && !ind_free;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ind_pend_r <= 1'b0;
-    end else if (commit_fire && ind_need && ind_free) begin
-      ind_pend_r <= 1'b1;
-    end else if (i_ind_train_ready) begin
-      ind_pend_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (commit_fire && ind_need && ind_free) begin
-      ind_req_r.meta <= commit_ind_meta;
-      ind_req_r.mispredict <= ind_wrong_r[commit_idx];
-      ind_req_r.target_ok <= target_ok;
-      ind_req_r.target <= i_commit.target[VA_W-1:0];
-    end
-  end
-
-  assign o_ind_train_valid = ind_pend_r;
-  assign o_ind_train = ind_req_r;
-
-  // commit-only fields
-  knp_ftq_meta #(
+  // commit-only fields and training
+  knp_ftq_commit #(
       .FTQ_DEPTH(FTQ_DEPTH)
-  ) u_meta (
+  ) u_commit (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_rd_idx          (commit_ptr_nxt[FTQ_IDX_W-1:0]),
+      .i_paged           (paged),
+      .i_commit_valid    (i_commit_valid),
+      .o_commit_ready    (o_commit_ready),
+      .i_commit          (i_commit),
+      .o_commit_fire     (commit_fire),
       .i_commit_idx      (commit_idx),
-      .o_commit_start    (commit_start),
-      .o_commit_perc_idx (commit_perc_idx),
-      .o_commit_meta     (commit_meta),
-      .o_commit_ind_meta (commit_ind_meta),
-      .o_commit_pred     (commit_pred),
-      .o_commit_sums     (commit_sums),
+      .i_rd_idx          (commit_ptr_nxt[FTQ_IDX_W-1:0]),
+      .i_perc_valid      (perc_valid_r[commit_idx]),
+      .i_ind_wrong       (ind_wrong[commit_idx]),
+      .i_check_pred      (check_pred),
       .i_wr_valid        (i_wr_valid),
       .i_wr_idx          (wr_idx),
       .i_wr_start        (i_wr_start),
@@ -642,9 +441,16 @@ module knp_ftq
       .i_trim_wr         (trim_fail),
       .i_trim_idx        (trim_idx),
       .i_trim_pred       (i_trim_pred),
-      .i_commit_valid    (i_commit_valid),
-      .i_check_pred      (check_pred),
-      .i_check_sums_valid(perc_valid_r[commit_idx])
+      .o_btb_train_valid (o_btb_train_valid),
+      .o_btb_train       (o_btb_train),
+      .i_btb_train_ready (i_btb_train_ready),
+      .o_perc_train_valid(o_perc_train_valid),
+      .o_perc_train      (o_perc_train),
+      .i_perc_train_ready(i_perc_train_ready),
+      .o_ind_train_valid (o_ind_train_valid),
+      .o_ind_train       (o_ind_train),
+      .i_ind_train_ready (i_ind_train_ready),
+      .o_ind_train_drop  (o_ind_train_drop)
   );
 
   // The flop prediction at the commit index feeds only the commit record check. It is tied off
@@ -655,89 +461,79 @@ module knp_ftq
   assign check_pred = pred_r[commit_idx];
 `endif
 
-  // pointers
-  always_comb begin
-    if (i_redirect_valid || pd_valid) begin
-      wr_ptr_nxt = restart_ptr + 1'b1;
-      fetch_ptr_nxt = restart_ptr + 1'b1;
-      final_ptr_nxt = restart_ptr + 1'b1;
-    end else if (trim_fail_any) begin
-      wr_ptr_nxt = trim_r.ptr + 1'b1;
-      fetch_ptr_nxt = trim_r.ptr + 1'b1;
-      final_ptr_nxt = trim_r.ptr + 1'b1;
-    end else if (s3_cut) begin
-      wr_ptr_nxt = i_s3_ptr + 1'b1;
-      if (s3_trim) fetch_ptr_nxt = i_s3_ptr + 1'b1;
-      else fetch_ptr_nxt = fetch_ptr_r + FTQ_PTR_W'(fetch_fire);
-      final_ptr_nxt = i_s3_ptr + 1'b1;
-    end else begin
-      wr_ptr_nxt = wr_ptr_r + FTQ_PTR_W'(i_wr_valid);
-      fetch_ptr_nxt = fetch_ptr_r + FTQ_PTR_W'(fetch_fire);
-      final_ptr_nxt = i_s3_valid ? i_s3_ptr + 1'b1 : final_ptr_r;
-    end
-    commit_ptr_nxt = commit_ptr_r + FTQ_PTR_W'(commit_fire);
-  end
+  // next pointers and room
+  assign pd_live = i_pd_redirect_valid && !flush_hits(squash, i_pd_redirect.ptr);
 
-  // The queue drops everything under a back-end redirect and ignores the final pointer then, so
-  // its copy leaves the redirect out. It takes the predecode override and the s3 block without
-  // the redirect gates, which the bpu would otherwise pass back into the queue's output head.
-  assign pd_live = i_pd_redirect_valid && !flush_hits(squash_r, i_pd_redirect.ptr);
+  knp_ftq_ptr #(
+      .FTQ_DEPTH(FTQ_DEPTH)
+  ) u_ptr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wr_ptr         (wr_ptr_r),
+      .i_fetch_ptr      (fetch_ptr_r),
+      .i_commit_ptr     (commit_ptr_r),
+      .i_final_ptr      (final_ptr_r),
+      .i_restart        (restart_any),
+      .i_restart_ptr    (restart_ptr),
+      .i_trim_fail      (trim_fail_any),
+      .i_trim_ptr       (trim.ptr),
+      .i_s3_cut         (s3_cut),
+      .i_s3_trim        (s3_trim),
+      .i_s3_ptr         (i_s3_ptr),
+      .i_wr_valid       (i_wr_valid),
+      .i_fetch_fire     (fetch_fire),
+      .i_s3_valid       (i_s3_valid),
+      .i_commit_fire    (commit_fire),
+      .i_pd_live        (pd_live),
+      .i_s3_full        (i_s3_full),
+      .i_redirect_valid (i_redirect_valid),
+      .i_redirect_idx   (redirect_idx),
+      .i_pd_valid       (pd_valid),
+      .i_pd_ptr         (pd_ptr),
+      .o_wr_ptr_nxt     (wr_ptr_nxt),
+      .o_fetch_ptr_nxt  (fetch_ptr_nxt),
+      .o_commit_ptr_nxt (commit_ptr_nxt),
+      .o_final_ptr_nxt  (final_ptr_nxt),
+      .o_queue_final_nxt(queue_final_nxt),
+      .o_room           (o_room),
+      .o_room_redirect  (room_redirect),
+      .i_cut            (cut_any),
+      .i_pf_fire        (o_pf_valid && i_pf_ready),
+      .o_pf_base        (pf_base)
+  );
 
-  always_comb begin
-    if (pd_live) queue_final_nxt = pd_ptr + 1'b1;
-    else if (trim_fail_any) queue_final_nxt = trim_r.ptr + 1'b1;
-    else if (i_s3_full) queue_final_nxt = i_s3_ptr + 1'b1;
-    else queue_final_nxt = final_ptr_r;
-  end
+  // entry state
+  assign redirect_ind_wrong = i_redirect_valid && i_redirect.keep &&
+      i_redirect.cause == CAUSE_MISPREDICT &&
+      (i_redirect.cfi == CFI_JUMP_IND || i_redirect.cfi == CFI_CALL_IND);
 
-  // the block in s1 counts as written even if s2 squashes it, which keeps the l1 compare out of
-  // the s0 enable at the cost of one entry in that cycle
-  assign room_seq = (FTQ_PTR_W'(wr_ptr_r + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE));
-  assign room_pd = (FTQ_PTR_W'(pd_ptr + 1'b1 - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE));
-
-  // A back-end redirect leaves no room only when it names the entry before the commit pointer.
-  // That is compared at the port index to keep the pointer adder out of the s0 enable.
-  assign commit_last_idx = commit_idx - 1'b1;
-  assign room_redirect = (redirect_idx != commit_last_idx);
-  assign o_room = i_redirect_valid ? room_redirect : (pd_valid ? room_pd : room_seq);
-
-  // checked by assertions only
-  assign occupancy_nxt = (restart_any ? restart_ptr : wr_ptr_r) + 1'b1 - commit_ptr_r;
-
-  // entries younger than the restarting one
-  always_comb begin
-    for (int i = 0; i < FTQ_DEPTH; i++) begin
-      drop[i] = cut_any &&
-          (FTQ_IDX_W'(i - cut_idx) != '0) &&
-          (FTQ_PTR_W'(FTQ_IDX_W'(i - cut_idx)) < FTQ_PTR_W'(wr_ptr_r - cut_ptr));
-    end
-  end
-
-  // state bits
-  always_comb begin
-    written_nxt = written_r & ~drop;
-    final_nxt   = final_r;
-    fetched_nxt = fetched_r;
-    if (wr_take) begin
-      written_nxt[wr_idx] = 1'b1;
-      final_nxt[wr_idx]   = 1'b0;
-      fetched_nxt[wr_idx] = bypass && fetch_fire;
-    end
-    if (fetch_fire && !bypass) fetched_nxt[fetch_idx] = 1'b1;
-    if (i_s3_valid) final_nxt[i_s3_ptr[FTQ_IDX_W-1:0]] = 1'b1;
-    if (restart_any) final_nxt[restart_idx] = 1'b1;
-    if (commit_fire) written_nxt[commit_idx] = 1'b0;
-  end
-
-  // an indirect jump or call redirected as a mispredict is trained at commit even on a hit
-  always_comb begin
-    ind_wrong_nxt = ind_wrong_r;
-    if (i_wr_valid) ind_wrong_nxt[wr_idx] = 1'b0;
-    if (i_redirect_valid && i_redirect.keep && i_redirect.cause == CAUSE_MISPREDICT &&
-        (i_redirect.cfi == CFI_JUMP_IND || i_redirect.cfi == CFI_CALL_IND)) begin
-      ind_wrong_nxt[redirect_idx] = 1'b1;
-    end
-  end
+  knp_ftq_state #(
+      .FTQ_DEPTH(FTQ_DEPTH)
+  ) u_state (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cut(cut_any),
+      .i_cut_ptr(cut_ptr),
+      .i_wr_ptr(wr_ptr_r),
+      .i_wr_take(wr_take),
+      .i_wr_valid(i_wr_valid),
+      .i_wr_idx(wr_idx),
+      .i_bypass(bypass),
+      .i_fetch_fire(fetch_fire),
+      .i_fetch_idx(fetch_idx),
+      .i_s3_valid(i_s3_valid),
+      .i_s3_idx(s3_idx),
+      .i_restart(restart_any),
+      .i_restart_idx(restart_idx),
+      .i_commit_fire(commit_fire),
+      .i_commit_idx(commit_idx),
+      .i_ind_wrong   (redirect_ind_wrong),
+      .i_redirect_idx(redirect_idx),
+      .o_written(written),
+      .o_final(is_final),
+      .o_fetched(fetched),
+      .o_ind_wrong(ind_wrong)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -745,21 +541,12 @@ module knp_ftq
       fetch_ptr_r <= '0;
       commit_ptr_r <= '0;
       final_ptr_r <= '0;
-      written_r <= '0;
-      final_r <= '0;
-      fetched_r <= '0;
-      ind_wrong_r <= '0;
       ckpt_seen_r <= '0;
     end else begin
       wr_ptr_r <= wr_ptr_nxt;
       fetch_ptr_r <= fetch_ptr_nxt;
       commit_ptr_r <= commit_ptr_nxt;
       final_ptr_r <= final_ptr_nxt;
-
-      written_r <= written_nxt;
-      final_r <= final_nxt;
-      fetched_r <= fetched_nxt;
-      ind_wrong_r <= ind_wrong_nxt;
 
       // checked by assertions only
       if (i_wr_valid) ckpt_seen_r[wr_idx] <= 1'b0;
@@ -822,24 +609,12 @@ module knp_ftq
     if (i_s3_valid && i_s3_perc) src_r[s3_idx] <= {DIR_PERC, DIR_PERC};
 
     // a predecode override before s3 leaves the block without sums
-    if (pd_valid && !final_r[pd_idx]) perc_valid_r[pd_idx] <= 1'b0;
-    if (i_s2_live) ras_ckpt_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_ras_ckpt;
+    if (pd_valid && !is_final[pd_idx]) perc_valid_r[pd_idx] <= 1'b0;
     if (i_s2_valid) src_r[i_s2_ptr[FTQ_IDX_W-1:0]] <= i_s2_src;
     if (pred_s2_wr) pred_r[pred_s2_idx] <= pred_s2_data;
     if (pred_wr) pred_r[pred_wr_idx] <= pred_wr_data;
     if (i_redirect_valid) src_r[redirect_idx] <= redirect_src;
   end
-
-  // history bits that a block adds, one per listed branch and two path bits for a taken block
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [1:0] ghist_step(knp_pred_t p);
-    return 2'(p.br_valid[0]) + 2'(p.br_valid[1]);
-  endfunction
-
-  function automatic logic [1:0] phist_step(knp_pred_t p);
-    return p.taken ? 2'd2 : 2'd0;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic ptr_le(knp_ftq_ptr_t a, knp_ftq_ptr_t b);
     return !ptr_younger(a, b);
@@ -849,18 +624,10 @@ module knp_ftq
     return ptr_le(oldest, p) && ptr_younger(next, p);
   endfunction
 
-  // prefetch pointer: from the fetch pointer to the write pointer, back to fetch on a flush
-  assign pf_base = ptr_younger(fetch_ptr_r, pf_ptr_r) ? fetch_ptr_r : pf_ptr_r;
-  assign o_pf_valid = i_rst_n && !restart_any && !squash_r.valid && (pf_base != wr_ptr_r);
-  assign o_pf.ptr = pf_base;
+  assign o_pf_valid = i_rst_n && !restart_any && !squash.valid && (pf_base != wr_ptr_r);
+  assign o_pf.ptr   = pf_base;
   assign o_pf.start = pf_start;
-  assign o_pf.bad = pf_bad;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pf_ptr_r <= '0;
-    else if (cut_any) pf_ptr_r <= fetch_ptr_nxt;
-    else pf_ptr_r <= pf_base + FTQ_PTR_W'(o_pf_valid && i_pf_ready);
-  end
+  assign o_pf.bad   = pf_bad;
 
 `ifndef FORMAL
   a_pf_in_window :
@@ -868,42 +635,23 @@ module knp_ftq
       fetch_ptr_r, pf_base
   ) && ptr_le(
       pf_base, wr_ptr_r
-  ) && (o_pf_valid -> written_r[pf_base[FTQ_IDX_W-1:0]]));
-
-  a_pointer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_le(
-      commit_ptr_r, fetch_ptr_r
-  ) && ptr_le(
-      fetch_ptr_r, wr_ptr_r
-  ) && ptr_le(
-      final_ptr_r, wr_ptr_r
-  ) && ptr_le(
-      commit_ptr_r, final_ptr_r
-  ));
-
-  a_occupancy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      FTQ_PTR_W'(wr_ptr_r - commit_ptr_r) <= FTQ_PTR_W'(FTQ_USABLE));
-
-  a_write_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_valid |-> (FTQ_PTR_W'(wr_ptr_r - commit_ptr_r) < FTQ_PTR_W'(FTQ_USABLE)));
+  ) && (o_pf_valid -> written[pf_base[FTQ_IDX_W-1:0]]));
 
   a_redirect_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_redirect_valid |-> (live(
       redirect_ptr, commit_ptr_r, wr_ptr_r
-  ) && written_r[redirect_idx]));
+  ) && written[redirect_idx]));
 
   a_pd_redirect_fetched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pd_valid |-> (live(
       pd_ptr, commit_ptr_r, fetch_ptr_r
-  ) && fetched_r[pd_idx]));
+  ) && fetched[pd_idx]));
 
   a_commit_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit_valid |-> ((FTQ_IDX_W'(i_commit.ftq_idx) == commit_idx) &&
-                          (commit_ptr_r != wr_ptr_r) && written_r[commit_idx] &&
-                          final_r[commit_idx]));
+                          (commit_ptr_r != wr_ptr_r) && written[commit_idx] &&
+                          is_final[commit_idx]));
 
   a_redirect_commit_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -929,19 +677,15 @@ module knp_ftq
 
   a_trim_fail_names_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_fail |-> (live(
-      trim_r.ptr, commit_ptr_r, wr_ptr_r
-  ) && final_r[trim_idx]));
+      trim.ptr, commit_ptr_r, wr_ptr_r
+  ) && is_final[trim_idx]));
 
   a_s3_override_is_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_override |-> i_s3_valid);
 
-  a_perc_train_follows_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_perc_train_valid && i_perc_train_ready |-> commit_fire);
-
   a_s2_names_youngest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_s2_valid |-> (i_s2_ptr + 1'b1 == wr_ptr_r && written_r[i_s2_ptr[FTQ_IDX_W-1:0]]));
+      i_s2_valid |-> (i_s2_ptr + 1'b1 == wr_ptr_r && written[i_s2_ptr[FTQ_IDX_W-1:0]]));
 
   a_branch_list_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -951,17 +695,13 @@ module knp_ftq
 
   a_fetch_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_fetch_valid && !bypass) |-> written_r[fetch_idx]);
+      (o_fetch_valid && !bypass) |-> written[fetch_idx]);
 
   a_fetch_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_fetch_valid && !i_fetch_ready) |=> (cut_any || o_flush.valid || (o_fetch_valid && $stable(
       o_fetch
   ))));
-
-  a_queue_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_redirect_valid |-> (o_final_ptr_nxt == final_ptr_nxt));
 
   a_s3_full_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -972,11 +712,7 @@ module knp_ftq
 
   a_final_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_s3_valid |-> (i_s3_ptr == final_ptr_r && written_r[i_s3_ptr[FTQ_IDX_W-1:0]]));
-
-  a_train_follows_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_btb_train_valid && i_btb_train_ready |-> commit_fire);
+      i_s3_valid |-> (i_s3_ptr == final_ptr_r && written[i_s3_ptr[FTQ_IDX_W-1:0]]));
 
   a_s2_live_names_youngest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -986,40 +722,15 @@ module knp_ftq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_override |-> (i_s2_valid && !i_wr_valid && (i_s2_ptr + 1'b1 == wr_ptr_r)));
 
-  a_squash_not_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !squash_r.all);
-
   a_s2_update_is_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_valid |-> (i_s2_live || s3_cut));
 
   a_restart_has_ckpt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_any |-> ckpt_seen_r[restart_idx]);
 
-  a_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_room == (occupancy_nxt < FTQ_PTR_W'(FTQ_USABLE)));
-
   a_redirect_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_redirect_valid |-> (redirect_idx == redirect_ptr[FTQ_IDX_W-1:0]));
-
-  a_ind_train_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_ind_train_valid && !i_ind_train_ready) |=> (o_ind_train_valid && $stable(
-      o_ind_train
-  )));
-
-  a_ind_train_one_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (commit_fire && ind_need && !o_ind_train_drop) |-> (!ind_pend_r || i_ind_train_ready));
-
-  // only the perceptron, in its clear sweep, may hold a commit
-  a_commit_held_by_perc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_commit_valid && !o_commit_ready) |-> (!i_commit.empty && !i_perc_train_ready));
-
-  a_btb_never_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_btb_train_valid |-> i_btb_train_ready);
 
   a_fetch_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1029,7 +740,7 @@ module knp_ftq
   // every redirect but one on a redirect target at the last entry leaves room for its target
   a_redirect_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_redirect_valid && fetched_r[redirect_idx]) |->
+      (i_redirect_valid && fetched[redirect_idx]) |->
       (room_redirect || redirect_ptr == lead_ptr_r));
 
   a_commit_s2_written :

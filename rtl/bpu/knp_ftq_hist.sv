@@ -26,9 +26,11 @@ module knp_ftq_hist
     input logic [FTQ_IDX_W-1:0] i_s3_idx,
     input logic [          1:0] i_s3_step,
 
-    // restart read
+    // restart read, at the predecode override's index when i_pd_sel is set
     input  logic                 i_restart_valid,
-    input  logic [FTQ_IDX_W-1:0] i_restart_idx,
+    input  logic [FTQ_IDX_W-1:0] i_redirect_idx,
+    input  logic [FTQ_IDX_W-1:0] i_pd_idx,
+    input  logic                 i_pd_sel,
     input  logic [          1:0] i_restart_step,
     output logic [   HIST_W-1:0] o_restart_hist
 );
@@ -40,12 +42,20 @@ module knp_ftq_hist
   localparam int unsigned RING_W = 2 ** $clog2(HIST_W + 2 * FTQ_DEPTH);
   localparam int unsigned POS_W = $clog2(RING_W);
 
+  // a live entry lies at most two bits per older entry from the youngest one
+  localparam int unsigned DIST_W = $clog2(2 * FTQ_DEPTH);
+  localparam int unsigned NEAR_W = HIST_W + 2 ** DIST_W - 1;
+
   typedef logic [POS_W-1:0] pos_t;
+  typedef logic [DIST_W-1:0] dist_t;
 
   if (HIST_W + 2 * (FTQ_DEPTH - 1) + 2 > RING_W) begin : g_ring_check
     $error("knp_ftq_hist: ring too short for the queue");
   end
 
+  if (NEAR_W > RING_W) begin : g_near_check
+    $error("knp_ftq_hist: ring too short for the restart read");
+  end
 
   logic [RING_W-1:0] ring_r;
   logic [RING_W-1:0] ring_nxt;
@@ -60,7 +70,10 @@ module knp_ftq_hist
   pos_t base_pos;
   logic [1:0] base_step;
   pos_t wr_pos;
-  pos_t restart_pos;
+  logic [FTQ_IDX_W-1:0] restart_idx;
+  logic [NEAR_W-1:0] near;
+  dist_t distance[FTQ_DEPTH];
+  dist_t restart_dist;
 
   // The entry written follows the youngest one by that block's step. A restart or an S3 cut makes
   // its entry the youngest, whose position is read in the next cycle to keep the restart valid
@@ -106,23 +119,37 @@ module knp_ftq_hist
   end
 
   always_ff @(posedge i_clk) begin
-    cut_idx_r  <= i_restart_valid ? i_restart_idx : i_s3_idx;
+    cut_idx_r  <= i_restart_valid ? restart_idx : i_s3_idx;
     cut_step_r <= i_restart_valid ? i_restart_step : i_s3_step;
     if (i_wr_valid) pos_r[i_wr_idx] <= wr_pos;
   end
 
-  // window read as a rotation, largest step first so that each step keeps only the bits it needs
-  function automatic logic [HIST_W-1:0] window_at(logic [RING_W-1:0] ring, pos_t pos);
+  // ring as a rotation, largest step first
+  function automatic logic [RING_W-1:0] rotate(logic [RING_W-1:0] ring, pos_t pos);
     logic [RING_W-1:0] rotated;
     rotated = ring;
     for (int step = POS_W - 1; step >= 0; step--) begin
       if (pos[step]) rotated = RING_W'({rotated, rotated} >> (2 ** step));
     end
-    return rotated[HIST_W-1:0];
+    return rotated;
   endfunction
 
-  assign restart_pos = pos_r[i_restart_idx];
-  assign o_restart_hist = window_at(ring_r, restart_pos);
+  function automatic logic [HIST_W-1:0] window_at(logic [RING_W-1:0] ring, pos_t pos);
+    return HIST_W'(rotate(ring, pos));
+  endfunction
+
+  // The restart index arrives late, so the ring is rotated to the youngest position from
+  // registers, and every entry's distance from there is formed ahead. The index then selects a
+  // distance of DIST_W bits, which shifts a window of NEAR_W bits, instead of a position that
+  // rotates the whole ring.
+  always_comb begin
+    near = NEAR_W'(rotate(ring_r, base_pos));
+    for (int e = 0; e < FTQ_DEPTH; e++) distance[e] = DIST_W'(pos_r[e] - base_pos);
+  end
+
+  assign restart_idx = i_pd_sel ? i_pd_idx : i_redirect_idx;
+  assign restart_dist = i_pd_sel ? distance[i_pd_idx] : distance[i_redirect_idx];
+  assign o_restart_hist = HIST_W'(near >> restart_dist);
 
 `ifndef FORMAL
 `ifndef SYNTHESIS
@@ -139,7 +166,11 @@ module knp_ftq_hist
 
   a_restart_hist :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restart_valid |-> (o_restart_hist == check_r[i_restart_idx]));
+      i_restart_valid |-> (o_restart_hist == check_r[restart_idx]));
+
+  a_restart_near :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart_valid |-> (POS_W'(restart_dist) == POS_W'(pos_r[restart_idx] - base_pos)));
 
   a_write_hist :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |=> (window_at(

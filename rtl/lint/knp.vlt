@@ -21,3 +21,11 @@ lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_hist.sv" -match "*'FTQ_DEPTH'*"
 lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_hist.sv" -match "*'FTQ_IDX_W'*"
 lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_start.sv" -match "*'FTQ_DEPTH'*"
 lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_start.sv" -match "*'FTQ_IDX_W'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_ckpt.sv" -match "*'FTQ_DEPTH'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_commit.sv" -match "*'FTQ_DEPTH'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_commit.sv" -match "*'FTQ_IDX_W'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_ckpt.sv" -match "*'FTQ_IDX_W'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_ptr.sv" -match "*'FTQ_DEPTH'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_ptr.sv" -match "*'FTQ_IDX_W'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_state.sv" -match "*'FTQ_DEPTH'*"
+lint_off -rule VARHIDDEN -file "*rtl/bpu/knp_ftq_state.sv" -match "*'FTQ_IDX_W'*"

@@ -512,15 +512,15 @@ module knp_ftq_uq_fv
   always_comb begin
     contract_ok = 1'b1;
     if (wr_valid && 32'(distance(wr_ptr, commit_ptr)) >= FTQ_ENTRIES) contract_ok = 1'b0;
-    if (redirect_valid && !u_ftq.written_r[entry(redirect_ptr)]) contract_ok = 1'b0;
+    if (redirect_valid && !u_ftq.u_state.written_r[entry(redirect_ptr)]) contract_ok = 1'b0;
     if (pd_taken && !live(pd_block, commit_ptr, fetch_ptr)) contract_ok = 1'b0;
-    if (pd_taken && !u_ftq.fetched_r[entry(pd_block)]) contract_ok = 1'b0;
+    if (pd_taken && !u_ftq.u_state.fetched_r[entry(pd_block)]) contract_ok = 1'b0;
     if (commit_valid && commit_ptr == wr_ptr) contract_ok = 1'b0;
-    if (commit_valid && !u_ftq.written_r[entry(commit_ptr)]) contract_ok = 1'b0;
-    if (commit_valid && !u_ftq.final_r[entry(commit_ptr)]) contract_ok = 1'b0;
-    if (s2_live && !u_ftq.written_r[entry(wr_ptr-1'b1)]) contract_ok = 1'b0;
-    if (s3_valid && !u_ftq.written_r[entry(final_ptr)]) contract_ok = 1'b0;
-    if (fetch_valid && fetch.ptr != wr_ptr && !u_ftq.written_r[entry(fetch.ptr)])
+    if (commit_valid && !u_ftq.u_state.written_r[entry(commit_ptr)]) contract_ok = 1'b0;
+    if (commit_valid && !u_ftq.u_state.final_r[entry(commit_ptr)]) contract_ok = 1'b0;
+    if (s2_live && !u_ftq.u_state.written_r[entry(wr_ptr-1'b1)]) contract_ok = 1'b0;
+    if (s3_valid && !u_ftq.u_state.written_r[entry(final_ptr)]) contract_ok = 1'b0;
+    if (fetch_valid && fetch.ptr != wr_ptr && !u_ftq.u_state.written_r[entry(fetch.ptr)])
       contract_ok = 1'b0;
     if (redirect_valid && !u_ftq.ckpt_seen_r[entry(redirect_ptr)]) contract_ok = 1'b0;
   end
@@ -538,7 +538,7 @@ module knp_ftq_uq_fv
     if (redirect_valid ? !(flush.valid && flush.all && !flush.inclusive && flush.ptr == redirect_ptr)
                        : flush != squash_r)
       ftq_ok = 1'b0;
-    if (u_ftq.squash_r != squash_r) ftq_ok = 1'b0;
+    if (u_ftq.u_override.squash_r != squash_r) ftq_ok = 1'b0;
     if (32'(distance(fetch_next_r, commit_ptr)) > FTQ_ENTRIES) ftq_ok = 1'b0;
     if (!between(write_block, deliver_block, fetch_next_r)) ftq_ok = 1'b0;
     if (squash_r.valid) begin
@@ -554,7 +554,7 @@ module knp_ftq_uq_fv
     if (fetch_ptr != fetch_expect || u_uq.expected_r != write_block) ftq_ok = 1'b0;
 
     // the trim names the last final block, which fetch has passed, and a refusal follows it
-    if (u_ftq.trim_valid_r || (u_uq.trim_fail_r && u_ftq.trim_armed_r)) begin
+    if (u_ftq.u_override.trim_valid_r || (u_uq.trim_fail_r && u_ftq.u_override.trim_armed_r)) begin
       if (!live(
               trim.ptr, commit_ptr, wr_ptr
           ) || final_ptr != trim.ptr + 1'b1 || !ptr_younger(
@@ -562,8 +562,8 @@ module knp_ftq_uq_fv
           ))
         ftq_ok = 1'b0;
     end
-    if (u_ftq.trim_valid_r) begin
-      if (trim_valid != u_ftq.trim_valid_r || u_ftq.trim_armed_r != trim.taken) ftq_ok = 1'b0;
+    if (u_ftq.u_override.trim_valid_r) begin
+      if (trim_valid != u_ftq.u_override.trim_valid_r || u_ftq.u_override.trim_armed_r != trim.taken) ftq_ok = 1'b0;
       if (!squash_r.valid || squash_r.all || squash_r.inclusive || squash_r.ptr != trim.ptr)
         ftq_ok = 1'b0;
       // a group written in the cycle before is not delivered yet
@@ -580,12 +580,12 @@ module knp_ftq_uq_fv
       knp_ftq_ptr_t p;
       p = commit_ptr + knp_ftq_ptr_t'(i);
       if (ptr_younger(wr_ptr, p)) begin
-        if (!u_ftq.written_r[entry(p)]) ftq_ok = 1'b0;
-        if (u_ftq.final_r[entry(p)] != ptr_younger(final_ptr, p)) ftq_ok = 1'b0;
-        if (u_ftq.fetched_r[entry(p)] != ptr_younger(fetch_ptr, p)) ftq_ok = 1'b0;
+        if (!u_ftq.u_state.written_r[entry(p)]) ftq_ok = 1'b0;
+        if (u_ftq.u_state.final_r[entry(p)] != ptr_younger(final_ptr, p)) ftq_ok = 1'b0;
+        if (u_ftq.u_state.fetched_r[entry(p)] != ptr_younger(fetch_ptr, p)) ftq_ok = 1'b0;
         if (u_ftq.ckpt_seen_r[entry(p)] == (s2_pending_r && p == wr_ptr - 1'b1)) ftq_ok = 1'b0;
         if (s2_pending_r && p == wr_ptr - 1'b1 && p == final_ptr - 1'b1) ftq_ok = 1'b0;
-      end else if (u_ftq.written_r[entry(p)]) begin
+      end else if (u_ftq.u_state.written_r[entry(p)]) begin
         ftq_ok = 1'b0;
       end
     end

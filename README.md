@@ -253,5 +253,4 @@ checks are listed in `dv/known_failures`.
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
-| FTQ and BPU files above the style's size | `rtl/bpu/knp_ftq.sv` has 802 lines of logic (704 after the trim record and its refusal, 677 before), where the style asks for a split past about 600. The commit-side files, the history rings and the start storage sit in modules of their own (`knp_ftq_meta`, `knp_ftq_hist`, `knp_ftq_start`), and their instances and the restart read selects added lines. `rtl/bpu/knp_bpu.sv` has 697 (663 before the trim registers). The training request assembly of the FTQ is the next part that could move |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
