@@ -91,12 +91,14 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in seven
-runs, each beside other jobs on an 8-core machine. The seventh run is of the
-revision that this text describes, with the trim of started blocks, training
-that never holds commit, the bimodal hint as a perceptron input and the FTQ
-history rings and start files. The sixth run is of the revision before those
-changes. The fifth run is of the
+printed by ``make synth`` with the settings of ``syn/config.mk`` in eight
+runs, each beside other jobs on an 8-core machine. The eighth run is of the
+revision that this text describes, with the shorter restart history read
+and the FTQ and the BPU split into submodules (Back-end redirect into the
+perceptron). The seventh run is of the revision before those changes, with
+the trim of started blocks, training that never holds commit, the bimodal
+hint as a perceptron input and the FTQ history rings and start files. The
+sixth run is of the revision before those changes. The fifth run is of the
 revision with the S3 override off the fetch offer, the S2 rewrite that the
 micro-op cache takes without the restart, the FTQ register files, the split
 I-cache, the registered line write of the micro-op cache and the queue flush
@@ -111,6 +113,7 @@ micro-op cache timing changes.
    :header-rows: 1
 
    * - Figure
+     - Eighth run
      - Seventh run
      - Sixth run
      - Fifth run
@@ -121,6 +124,7 @@ micro-op cache timing changes.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - -291.2 ps
      - -358.6 ps
      - -156.7 ps
      - -424.0 ps
@@ -131,6 +135,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - -147,865.7 ps
      - -245,033.0 ps
      - -66,213.5 ps
      - -446,248.1 ps
@@ -141,6 +146,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Failing endpoints
+     - 2,134
      - 2,787
      - 2,065
      - 3,159
@@ -151,6 +157,7 @@ micro-op cache timing changes.
      - 0
      - ``make synth``
    * - Standard cells
+     - 660,737
      - 644,505
      - 666,454
      - 660,454
@@ -161,6 +168,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Flops
+     - 75,173
      - 75,109
      - 77,726
      - 77,505
@@ -172,6 +180,7 @@ micro-op cache timing changes.
      - ``make synth``
    * - Macros
      - 360
+     - 360
      - 356
      - 356
      - 345
@@ -182,6 +191,7 @@ micro-op cache timing changes.
      - ``make synth``
    * - Macro bits
      - 2,018,880
+     - 2,018,880
      - 2,012,992
      - 2,012,992
      - 1,996,800
@@ -191,6 +201,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 173,132.5 um2
      - 170,866.8 um2
      - 173,021.6 um2
      - 172,329.3 um2
@@ -201,6 +212,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 42 minutes, 2.0 GB
      - 47 minutes, 2.0 GB
      - 43 minutes, 2.0 GB
      - 35 minutes, 2.0 GB
@@ -223,6 +235,45 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the eighth run 2,134 endpoints fail, in three groups. The redirect group
+into the perceptron is gone, and every row address of the perceptron has
+171.7 ps or more, the worst now on the S3 override into the next-PC mux.
+The two groups of the micro-op cache through the queue start at the
+register of its C3 override (``u_uc.c3_ptr_r``) and pass neither the FTQ
+nor the BPU, whose source is the only one that changed. Their modules were
+mapped differently all the same. ``report_checks`` from ``u_uc.c3_ptr_r``
+to ``u_icache.u_pf.reach_r[3]`` gives -82.4 ps on the seventh run's
+database and -273.1 ps on the eighth, with other cells in the prefetcher
+and 97 ps more in the micro-op cache and the queue. The same start into
+``u_itlb.c2_multi_r`` gives -250.7 ps and -227.6 ps, and those endpoints
+were counted in the second group of the seventh run behind a worse path
+from the L1 BTB. The spread of the mapping between runs is therefore about
+200 ps on these paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing endpoints
+     - Worst slack
+     - Worst path
+   * - ``u_btb``, ``u_bpu``, ``u_uc``, ``u_icache``
+     - 2,066
+     - -291.2 ps
+     - The L1 BTB's registered PC through the BPU's S2 prediction into the
+       micro-op cache hit decision and the I-cache wait queue
+       (``u_icache.u_queue.queue_r``)
+   * - ``u_uc``, ``u_uq``, ``u_uc``, ``u_icache``
+     - 12
+     - -273.1 ps
+     - The micro-op cache's C3 override through the queue and back through
+       the micro-op cache into the prefetcher (``u_icache.u_pf.reach_r``)
+   * - ``u_uc``, ``u_uq``, ``u_uc``, ``u_icache``, ``u_itlb``
+     - 56
+     - -227.6 ps
+     - The same start through the I-cache request into the ITLB C2
+       registers (``u_itlb.c2_multi_r``)
 
 In the seventh run 2,787 endpoints fail, in four groups. A run of the
 revision with the trim of started blocks alone gave -212.9 ps and
@@ -255,8 +306,8 @@ the path takes about 1,200 ps in both runs.
    * - port, ``u_ftq``, ``u_bpu``, ``u_perc``
      - 24
      - -78.2 ps
-     - ``i_redirect`` through the FTQ and the BPU into the perceptron (the
-       endpoints of this group were not listed by the run)
+     - ``i_redirect`` through the FTQ and the BPU into the row addresses of
+       perceptron tables 13 to 15 (Back-end redirect into the perceptron)
    * - ``u_uc``, ``u_uq``, ``u_uc``, ``u_icache``
      - 1
      - -72.9 ps
@@ -567,6 +618,107 @@ its bubbles (one for an S2 override, two for an S3 override), and fetch of
 the corrected block starts one cycle later after a predecode or S3 override.
 The redirect latencies and the L0 taken rate are unchanged (``make
 test-top_perf``, ``make test-top_perf_nouc``, ``make test-top_uc_redirect``).
+
+Back-end redirect into the perceptron
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 24 endpoints of the third group of the seventh run are the eight row
+address pins of perceptron tables 13 to 15, whose history bytes fold 27
+history bits each. A second ``make synth`` of the same revision gave the
+seventh run's figures again, and ``report_checks`` on its database gives the
+worst of them as follows. The back-end redirect index enters at 781.2 ps.
+The FTQ selects the entry's position in the global history ring and
+rotates the 256-bit ring by it, and the restart history leaves the FTQ at
+2,059 ps, of which 767 ps are spent in ``knp_ftq_hist``, most of it in
+buffer trees on the position bits. The BPU applies the history step of the
+cut block in the next-PC mux and passes the history to the perceptron at
+2,317 ps. The fold, four XOR levels, and the address select bring it to the
+macro at 2,632 ps, against 2,554 ps required (-78.2 ps). ``make synth
+SYN_TOP=knp_perc`` on this revision, whose perceptron is unchanged, gives
+-21.7 ps on the same pins against the unit budgets and -177.0 ps worst on
+the unit.
+
+The restart read of ``knp_ftq_hist`` now rotates the ring to the position
+of the youngest entry from registers, and forms the distance of every
+entry from it ahead, also from registers. The late index selects only a
+6-bit distance, which shifts 191 ring bits (FTQ, History rings). The
+perceptron, its hash and the cycle at which a redirect reaches it are
+unchanged.
+
+``make synth`` of this revision (eighth run) leaves 171.7 ps or more on
+every row address of the perceptron, where the worst path now starts at
+the S3 direction register and runs through the S3 override into the
+next-PC mux. The whole design has 16,232 more cells (2.5%) and 2,265.7 um2
+more area (1.3%) than in the seventh run. Of the area, the FTQ accounts for
+1,265 um2 in the unit runs below, of which 1,116 um2 are in the two history
+ring modules, with their early rotation and the distances of every entry.
+
+The FTQ alone was mapped as the whole design maps it, one module at a
+time, by the flow of ``make synth SYN_TOP=knp_ftq`` with
+``SYNTH_HIERARCHICAL=1``, and the slack of the ports below was read from
+the database with ``report_checks`` against the unit budgets. The restart
+history moved by 260 ps, and of the ports read none lost more than 12 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - Restart read
+     - Restart read and module split
+   * - ``o_restart_ghist``
+     - -67.3 ps
+     - 100.4 ps
+     - 193.0 ps
+   * - ``o_pd_restart_ghist``
+     - -20.9 ps
+     - 143.3 ps
+     - 237.0 ps
+   * - ``o_restart_phist``
+     - 83.6 ps
+     - 290.3 ps
+     - 290.3 ps
+   * - ``o_flush`` (worst of the unit)
+     - -168.6 ps
+     - -151.2 ps
+     - -169.7 ps
+   * - ``o_pd_restart_start``
+     - -0.3 ps
+     - -0.3 ps
+     - -12.3 ps
+   * - Total negative slack
+     - -7,538.3 ps
+     - -411.0 ps
+     - -1,022.2 ps
+   * - Area of ``knp_ftq``
+     - 8,551.1 um2
+     - 9,820.4 um2
+     - 9,816.2 um2
+
+The flat ``make synth SYN_TOP=knp_ftq`` of the restart read alone gave
+-705.7 ps worst (``i_redirect`` to ``o_flush``) and 67,996 cells, against
+-293.8 ps and 57,346 cells before, because the flat mapping drove the
+redirect index through a chain of 11 buffers to all of its loads. The flat
+run is not how the whole design is mapped, and it was not repeated on the
+split modules. The same hierarchical flow on ``knp_bpu`` gave
+-7.7 ps on ``o_perc_s0_ghist`` and -105.5 ps on ``o_s2_pred`` with the
+split BPU, against -53.9 ps and -226.4 ps before, all against the unit
+budgets.
+
+With these changes ``make lint``, ``make elab``, ``make formal-ftquq``,
+``make formal-delivery``, ``make formal-ras``, ``make test-ftq_random``,
+``make test-ftq_directed``, ``make test-ftq_uq``, ``make test-btb``, ``make
+test-ind`` and the top-level tests ``top_smoke``, ``top_branches``,
+``top_copy40``, ``top_copy40_fixed``, ``top_perc_theta``,
+``top_perc_toggle``, ``top_perc_flush``, ``top_large``, ``top_ras_nested``,
+``top_ras_backend_ooo``, ``top_random``, ``top_random_ooo``,
+``top_commit_stall``, ``top_cold_btb`` and ``top_s3_redirect`` pass. The
+copy-40 figures (0.990 at seed 1 and 1.000 with fixed branches) and the
+large-footprint figure (0.7121) are those of the revision before, and
+``make test-ftq_random`` prints the same counts as before. The mutants whose
+lines moved (M01 to M06) were run again with ``dv/mutants/run``, and five
+are killed and M02 stays waived. The rest of the suite was not run on these
+changes.
 
 Units alone
 -----------

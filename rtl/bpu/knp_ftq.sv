@@ -233,6 +233,7 @@ module knp_ftq
   // the pointer adder out of the restart reads
   assign redirect_idx = i_redirect.ftq_idx[FTQ_IDX_W-1:0];
 
+  // cut of the named entry
   knp_ftq_redirect u_redirect (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -221,7 +221,7 @@ checks are listed in `dv/known_failures`.
 | Copy-40 accuracy below the limit at seeds 2, 3 and 5 | `top_copy40` measures 0.990, 0.988, 0.986, 0.994 and 0.986 at seeds 1 to 5 (5, 6, 7, 3 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), so seeds 2, 3 and 5 miss the limit. `make check` runs seed 1, which meets it exactly. The L1 BTB forces every queued training access and drops 123 to 130 changes a run, where the rule that forced one access after 8 refused cycles dropped about 6,000. The main line before this change, with the bimodal hint input and commits held by a full training queue, measured 0.996, 0.996, 0.990, 0.990 and 0.986. Before the hint input and the trim of started blocks were merged, the forced rule gave 0.986, 0.994, 0.994, 0.990 and 0.990, the 8-cycle rule 0.990, 0.994, 0.988, 0.988 and 0.986, and a probe build in which a full BTB queue held the commit 0.990, 0.992, 0.996, 0.992 and 0.988. Each change in fetch timing moves a seed by a few predictions, so the BTB drops are not the whole loss |
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 7,131 of 24,768 predictable executions after warm-up wrong (0.7121) and the bimodal hint alone 7,349 (0.7033, `top_large_bim`), a lead of 218 predictions. Before the trim of started blocks the same perceptron measured 0.715. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.335 against 4.266, so on is not below off (it fails on another check, see the item above). The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
-| Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -156.7 ps and -66,213.5 ps in total over 2,065. The trim of started blocks then gave -212.9 ps (-59,960.9 ps in total), and this revision, with training that never holds commit, the bimodal hint as a perceptron input and the FTQ history rings, gives -358.6 ps and -245,033.0 ps in total over 2,787 endpoints. Remaining groups (`doc/synthesis.rst`, seventh run): the L1 BTB's registered PC through the BPU's S2 prediction and the micro-op cache hit decision into the I-cache wait queue (2,677 endpoints, -358.6 ps, about 1,200 ps of it in the I-cache) and on into the ITLB C2 registers (85, -281.8 ps); `i_redirect` through the FTQ and the BPU into the perceptron (24, -78.2 ps); the micro-op cache through the queue into the I-cache (1, -72.9 ps) |
+| Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -156.7 ps and -66,213.5 ps in total over 2,065. The trim of started blocks then gave -212.9 ps (-59,960.9 ps in total), and training that never holds commit, the bimodal hint as a perceptron input and the FTQ history rings gave -358.6 ps and -245,033.0 ps in total over 2,787 endpoints. This revision, with the shorter restart history read and the FTQ and BPU split into submodules, gives -291.2 ps and -147,865.7 ps in total over 2,134 endpoints, and the redirect path into the perceptron now meets the period. Remaining groups (`doc/synthesis.rst`, eighth run): the L1 BTB's registered PC through the BPU's S2 prediction and the micro-op cache hit decision into the I-cache wait queue (2,066 endpoints, -291.2 ps); the micro-op cache's C3 override through the queue and back through the micro-op cache into the prefetcher (12, -273.1 ps) and into the ITLB C2 registers (56, -227.6 ps) |
 | Unit syntheses and layouts predate the training change | `make synth` of the whole design was run on this revision (seventh run in `doc/synthesis.rst`). The unit syntheses other than `knp_ftq` and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ, the perceptron and the BTB began to force every queued access and the trim of started blocks was added |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. These unit figures were taken with the table derived from the revision before the I-cache split and the FTQ register files. The table now in the SDC was derived by `make synth-budgets` from the `make synth` run of this revision, and no unit has been synthesized or laid out with it |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
