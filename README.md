@@ -219,8 +219,8 @@ checks are listed in `dv/known_failures`.
 | Copy-40 accuracy below the limit at seeds 2, 3 and 5 | `top_copy40` measures 0.990, 0.988, 0.986, 0.994 and 0.986 at seeds 1 to 5 (5, 6, 7, 3 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), so seeds 2, 3 and 5 miss the limit. `make check` runs seed 1, which meets it exactly. The L1 BTB forces every queued training access and drops 123 to 130 changes a run, where the rule that forced one access after 8 refused cycles dropped about 6,000. The main line before this change, with the bimodal hint input and commits held by a full training queue, measured 0.996, 0.996, 0.990, 0.990 and 0.986. Before the hint input and the trim of started blocks were merged, the forced rule gave 0.986, 0.994, 0.994, 0.990 and 0.990, the 8-cycle rule 0.990, 0.994, 0.988, 0.988 and 0.986, and a probe build in which a full BTB queue held the commit 0.990, 0.992, 0.996, 0.992 and 0.988. Each change in fetch timing moves a seed by a few predictions, so the BTB drops are not the whole loss |
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 7,131 of 24,768 predictable executions after warm-up wrong (0.7121) and the bimodal hint alone 7,349 (0.7033, `top_large_bim`), a lead of 218 predictions. Before the trim of started blocks the same perceptron measured 0.715. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.319 against 4.266, so on is not below off. On this revision the pass with prefetch is 0.8% to 1.6% faster at seeds 1 to 5. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
-| Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -156.7 ps and -66,213.5 ps in total over 2,065. The trim of started blocks then gave -212.9 ps (-59,960.9 ps in total), and training that never holds commit, the bimodal hint as a perceptron input and the FTQ history rings gave -358.6 ps and -245,033.0 ps in total over 2,787 endpoints, most of them on the micro-op cache hit into the I-cache wait queue and the ITLB. This revision takes the hit and the FTQ fetch valid off those paths and gives -128.8 ps and -1,923.7 ps in total over 25 endpoints, all in one group (`doc/synthesis.rst`, eighth run): `i_redirect` through the FTQ's history select and the BPU into the row address of the perceptron macros. That group has the same RTL as in the seventh run, where it gave -78.2 ps, and the 50.6 ps lie in the mapping of the FTQ |
-| Unit syntheses and layouts predate the training change | `make synth` of the whole design was run on this revision (eighth run in `doc/synthesis.rst`). The unit syntheses other than `knp_ftq` and the unit layouts were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ, the perceptron and the BTB began to force every queued access and the trim of started blocks was added |
+| Whole design misses 384 MHz after synthesis | After three rounds of restructuring (the S3 override off the fetch offer; the micro-op cache line write decided a cycle ahead, the queue flush from the redirect port and the S2 rewrite without the restart; the served flags without the flush pointer and the fetch bypass without the restart) `make synth` went from -566.7 ps over 6,071 endpoints to -156.7 ps and -66,213.5 ps in total over 2,065. The trim of started blocks then gave -212.9 ps (-59,960.9 ps in total), and training that never holds commit, the bimodal hint as a perceptron input and the FTQ history rings gave -358.6 ps and -245,033.0 ps in total over 2,787 endpoints (`doc/synthesis.rst`, seventh run). Two changes followed, each run on its own: taking the micro-op cache hit and the FTQ fetch valid off the I-cache wait queue and the ITLB request gave -128.8 ps over 25 endpoints, all on the redirect into the perceptron (eighth run), and the shorter restart history read with the FTQ and BPU split gave -291.2 ps over 2,134 endpoints with the redirect path into the perceptron met and the I-cache groups left (ninth run). This revision joins both changes and has not been synthesized whole |
+| Unit syntheses and layouts predate the training change | The unit syntheses other than `knp_ftq` and the unit layouts other than `knp_align` were not run again after commit stopped waiting for training, fetch began to stop one entry short of a full FTQ, the perceptron and the BTB began to force every queued access and the trim of started blocks was added |
 | Unit port budgets fail where the joined design fails | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). On the same netlists, `knp_bpu` goes from -466.7 ps with the earlier 40% budgets to -175.0 ps and `knp_btb` from -312.0 ps to -196.9 ps, while `knp_ftq` goes from 10.6 ps to -238.6 ps. What still fails lies on paths that fail joined (the S2 and S3 overrides into the micro-op cache and the I-cache, the redirect flush), on paths with less joined slack than their wires (the predecode restart to the S0 valid, the S0 valid to the L1 BTB macros), and on ports whose bits have no common window, such as `o_btb_train` of the FTQ, which gets one time from its earliest need. These unit figures were taken with the table derived from the revision before the I-cache split and the FTQ register files. The table now in the SDC was derived by `make synth-budgets` from the `make synth` run of this revision, and no unit has been synthesized or laid out with it |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ alone misses its unit budgets | `make synth SYN_TOP=knp_ftq` maps 56,603 cells and 7,317 flops against a budget of 60,000 cells (93,294 and 10,985 before the history rings, the fetch and prefetch start files and the shared restart read) and then stops at the SDC, because the unit budget table has no row for nine ports that later changes added (`i_s3_full`, `i_s3_trim`, `i_wr_fetch_valid`, `i_trim_fail`, `i_trim_pred`, `o_s3_started`, `o_trim_valid`, `o_trim`, `o_trim_fail`), and `make synth-budgets` needs a whole-design run. With those nine ports at the earlier 40% in a copy of the table, before the merge of the perceptron hint, the unit gives -238.6 ps worst (`i_commit` to `o_btb_train`) and -4,237.8 ps in total over 70 endpoints, against -238.6 ps and -4,255.1 ps over 85 on the revision before, all in groups that failed before. `i_redirect_valid` to `o_restart_valid` (-107.2 ps, -227.8 ps before) moved by up to 94 ps between variants of the change that differ only in the select of the restart read |
@@ -253,5 +253,4 @@ checks are listed in `dv/known_failures`.
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
-| FTQ and BPU files above the style's size | `rtl/bpu/knp_ftq.sv` has 802 lines of logic (704 after the trim record and its refusal, 677 before), where the style asks for a split past about 600. The commit-side files, the history rings and the start storage sit in modules of their own (`knp_ftq_meta`, `knp_ftq_hist`, `knp_ftq_start`), and their instances and the restart read selects added lines. `rtl/bpu/knp_bpu.sv` has 697 (663 before the trim registers). The training request assembly of the FTQ is the next part that could move |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
