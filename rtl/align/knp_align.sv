@@ -33,6 +33,8 @@ module knp_align
 );
 
   knp_align_blk_t                                          scan_blk;
+  logic             [    ALIGN_LANES:0]                    scan_more;
+  logic             [  ALIGN_LANES-1:0]                    scan_lane_taken;
   logic                                                    scan_fault;
   logic                                                    scan_redirect;
   knp_pred_t                                               scan_redirect_pred;
@@ -76,7 +78,12 @@ module knp_align
   logic             [  ALIGN_LANES-1:0]                    lane_found;
   logic                                                    split_pair;
   logic             [  ALIGN_LANES-1:0]                    lane_valid;
-  logic             [   INST_IDX_W-1:0]                    remaining;
+  logic             [   INST_IDX_W-1:0]                    held_remaining;
+  logic             [  ALIGN_LANES-1:0]                    held_lane_taken;
+  logic             [    ALIGN_LANES:0]                    held_more;
+  logic             [    ALIGN_LANES:0]                    more;
+  logic             [  ALIGN_LANES-1:0]                    lane_taken;
+  logic             [  ALIGN_LANES-1:0]                    lane_fuse;
   logic             [   INST_IDX_W-1:0]                    base_step;
   logic                                                    grp_last;
   knp_inst_t        [  ALIGN_LANES-1:0]                    lane;
@@ -110,6 +117,8 @@ module knp_align
       .i_blk          (i_blk),
       .i_pred         (i_pred_rd),
       .o_blk          (scan_blk),
+      .o_more         (scan_more),
+      .o_lane_taken   (scan_lane_taken),
       .o_fault        (scan_fault),
       .o_redirect     (scan_redirect),
       .o_redirect_pred(scan_redirect_pred)
@@ -208,7 +217,7 @@ module knp_align
   assign cur_base = held_valid_r ? base_r : '0;
   assign cur_valid = held_valid_r ? !held_hit : blk_use;
   assign load = out_free && cur_valid;
-  assign remaining = cur.count - cur_base;
+  assign held_remaining = held_cut.count - base_r;
 
   for (genvar p = 0; p < FETCH_PARCELS; p++) begin : g_raw
     if (p + 1 < FETCH_PARCELS) begin : g_upper
@@ -226,7 +235,8 @@ module knp_align
     for (genvar p = 0; p < FETCH_PARCELS; p++) begin : g_parcel
       assign sel[k][p] = cur.bound[p] && (cur.idx[p] == lane_number);
     end
-    assign lane_found[k] = remaining > INST_IDX_W'(k);
+    assign held_lane_taken[k] = |(sel[k] & held_cut.taken);
+    assign lane_fuse[k] = |(sel[k] & cur.fuse);
 
     always_comb begin
       lane_ofs[k] = '0;
@@ -243,8 +253,8 @@ module knp_align
         lane[k].raw = lane[k].raw | ({32{sel[k][p] && !cur.fault_at[p]}} & cur_raw[p]);
       end
       lane[k].len32 = |(sel[k] & cur.len32 & ~cur.fault_at);
-      lane[k].pred_taken = |(sel[k] & cur.taken);
-      lane[k].fuse_next = |(sel[k] & cur.fuse) && (remaining > INST_IDX_W'(k + 1));
+      lane[k].pred_taken = lane_taken[k];
+      lane[k].fuse_next = lane_fuse[k] && more[k+1];
       if (|(sel[k] & cur.fault_at)) begin
         lane[k].fault = cur.fault;
         lane[k].fault_upper = cur.fault_upper;
@@ -252,11 +262,22 @@ module knp_align
     end
   end
 
+  // lane limits, from the held block or late from the scan
+  always_comb begin
+    for (int k = 0; k <= ALIGN_LANES; k++) begin
+      held_more[k] = held_remaining > INST_IDX_W'(k);
+    end
+  end
+
+  assign more = held_valid_r ? held_more : scan_more;
+  assign lane_taken = held_valid_r ? held_lane_taken : scan_lane_taken;
+  assign lane_found = more[ALIGN_LANES-1:0];
+
   // a pair that would start in the top lane waits for the next group
   assign split_pair = lane[ALIGN_LANES-1].fuse_next;
   assign lane_valid = lane_found & ~{split_pair, (ALIGN_LANES - 1)'(0)};
-  assign grp_last   = remaining <= INST_IDX_W'(ALIGN_LANES);
-  assign base_step  = split_pair ? INST_IDX_W'(ALIGN_LANES - 1) : INST_IDX_W'(ALIGN_LANES);
+  assign grp_last = !more[ALIGN_LANES];
+  assign base_step = split_pair ? INST_IDX_W'(ALIGN_LANES - 1) : INST_IDX_W'(ALIGN_LANES);
 
   always_comb begin
     grp_nxt.ptr = cur.ptr;

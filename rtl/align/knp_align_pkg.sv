@@ -23,4 +23,29 @@ package knp_align_pkg;
     logic [INST_IDX_W-1:0]                    count;
   } knp_align_blk_t;
 
+  // how a block ends, prepared for every predicted end offset
+  typedef struct packed {
+    logic [INST_IDX_W-1:0]  count;
+    logic [ALIGN_LANES:0]   more;
+    logic [ALIGN_LANES-1:0] lane_taken;
+    logic                   cut;
+    logic                   jump;
+    logic                   fault;
+  } knp_align_end_t;
+
+  // lane limits of a block of count instructions, the last one taken when cut
+  function automatic knp_align_end_t block_end(logic [INST_IDX_W-1:0] count, logic cut, logic bad);
+    knp_align_end_t result;
+    result = '0;
+    result.count = count;
+    result.cut = cut;
+    for (int k = 0; k <= ALIGN_LANES; k++) begin
+      result.more[k] = count > INST_IDX_W'(k);
+    end
+    for (int k = 0; k < ALIGN_LANES; k++) begin
+      result.lane_taken[k] = cut && !bad && (count == INST_IDX_W'(k + 1));
+    end
+    return result;
+  endfunction
+
 endpackage
