@@ -271,10 +271,33 @@ with its next instruction number, the drop state and the override register.
 Two paths set the cycle time. One starts at the block input and runs through
 the boundary segments, the instruction numbering, the lane selection and the
 raw-bit select into the group register. The other starts at the FTQ read data
-and runs through the event scan and the instruction count into the lane
-limits, ``last`` and the held-block valid bit. The jump target adder starts
-from the first direct jump in the block, which does not depend on the
-prediction, so it runs alongside the event scan.
+(``i_pred_rd``), which arrives late in the cycle, and ends in the lane limits,
+``last``, ``pred_target``, the held block and the override register.
+
+The prediction is therefore kept off the event scan. Faults and direct jumps
+do not depend on it, and they are scanned in program order as soon as the
+block arrives. For each of the 17 end offsets that a taken prediction can
+name, the block end that this offset would cause is then prepared: whether
+the instruction that holds the parcel comes before the first fault or jump,
+and the instruction count, lane limits, taken lane, override decision and
+jump flag that follow. One more entry holds the block end without a
+predicted end, which applies when the block is not predicted taken or its
+end offset lies past parcel 16. The end offset and the taken bit are decoded
+to one-hot once and pick one entry with an AND-OR select.
+
+The lane limits are kept as a thermometer (the count above each lane number
+from 0 to 6), so the valid lanes, ``last``, the split of a pair at lane 5
+and the held-block valid bit need no compare after the select. The limits of
+a held block come from its stored count, and the held valid bit picks the
+source after both are ready.
+
+The fault lane is marked without the prediction as well. A block that is cut
+at a taken end or a direct jump before its first fault never delivers the
+faulting instruction, so the mark changes no group. Only the drop after a
+fault waits for the selected block end. The jump target adder starts from the
+first direct jump in the block, which does not depend on the prediction, so
+it runs alongside the scan. The branch entries of the override are compared
+with both possible new ends before the jump decision is known.
 
 The flush comes from a register in the FTQ, except for a back-end redirect,
 which arrives from the port. The group register and the held block load
@@ -310,8 +333,12 @@ Assertions
    * - ``a_held_after_group``, ``a_no_use_while_dropping``,
        ``a_ready_in_reset``
      - Control invariants
-   * - ``a_stop_onehot``, ``a_keep_on_bound``, ``a_first_kept``,
-       ``a_one_check``, ``a_end_in_block``, ``a_pair_inside``
+   * - ``a_stop_first``, ``a_redirect``, ``a_block_end``
+     - The late choice in ``knp_align_scan`` matches a scan of all three
+       events in program order: the instruction that ends the block, the
+       override decision, and the count, lane limits, taken lane, jump and
+       fault of the block end
+   * - ``a_stop_onehot``, ``a_end_in_block``, ``a_fault_first``
      - Invariants of the block analysis in ``knp_align_scan``
 
 Testbench

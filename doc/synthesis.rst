@@ -683,6 +683,55 @@ well within an hour. The Yosys step took from 38 seconds (``knp_ind``) to
 42 minutes for the BTB, whose run shared the machine with several other
 syntheses and used the processor for 23 of those minutes.
 
+The aligner row above predates the present budgets. With them, the FTQ
+prediction read (``i_pred_rd``) arrives at 1,175 ps (915 ps of input delay
+on the I/O clock with 260 ps of latency), and ``make pnr-knp_align`` of the
+revision before the late choice of the block end (Aligner, Timing) failed
+setup at the slow corner on 40 endpoints of the group register, by up to
+42.8 ps, all reached from ``i_pred_rd``, as its slow-corner setup report
+gives. Its worst setup slack, -450.5 ps, is on the reset gate of an output
+(``i_rst_n`` to ``o_pd_redirect_valid``), which this change leaves as it
+was. The table gives ``make synth
+SYN_TOP=knp_align`` with the present budgets on that revision and on the
+present one. The arrival times were read with ``report_checks -from
+[get_ports i_pred_rd*]`` on the netlist of each run, with ideal clocks and
+no wires, so they are earlier than after layout. No layout of the present
+revision was run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - Present revision
+   * - Standard cells
+     - 15,592
+     - 16,367
+   * - Flops
+     - 1,017
+     - 1,017
+   * - Worst setup slack, slow corner
+     - 4.4 ps (clock to ``o_pd_redirect``)
+     - 4.6 ps (the same path)
+   * - Latest arrival from ``i_pred_rd``
+     - 2,315.6 ps (``grp_r``, a raw bit of lane 0)
+     - 1,984.3 ps (``grp_r``, ``pred_target``)
+   * - Latest arrival from ``i_pred_rd`` at a lane of ``grp_r``
+     - 2,315.6 ps
+     - 1,972.9 ps
+   * - Latest arrival from ``i_pred_rd`` at the valid lanes of ``grp_r``
+     - 2,238.1 ps
+     - 1,885.2 ps
+   * - Latest arrival from ``i_pred_rd`` at ``held_r``, ``base_r`` or the
+       override register
+     - 2,226.2 ps
+     - 1,962.5 ps
+
+The logic from ``i_pred_rd`` to the group register is 331.3 ps shorter at
+its worst endpoint and 342.7 ps shorter at the lanes. After the change the
+worst path from ``i_pred_rd`` ends in ``pred_target``, through the override
+decision and the target select.
+
 The FTQ row is of the revision that keeps the histories in rings, reads the
 starts of fetch and prefetch from register files and shares one restart read
 of the histories and the RAS checkpoint (Fetch target queue, Storage, History
