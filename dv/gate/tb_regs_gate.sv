@@ -16,7 +16,7 @@ module tb_regs_gate;
   localparam logic [APB_ADDR_W-1:0] ADDR_UNMAPPED = 'h020;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4B4E_5001;
   localparam logic [APB_DATA_W-1:0] CTRL_RESET = 32'h0000_007F;
-  localparam logic [APB_DATA_W-1:0] THETA_RESET = 32'h0000_0028;
+  localparam logic [APB_DATA_W-1:0] THETA_RESET = 32'h0000_000C;
   localparam logic [APB_DATA_W-1:0] THETA_WRITE = 32'h0000_0013;
 
   logic clk = 1'b0;
