@@ -3,11 +3,11 @@ Decoder
 
 The decoder ``knp_dec`` turns one aligner group of up to six instructions of
 one fetch block into up to six micro-ops per cycle. Each lane has its own
-``knp_dec_inst``, which expands a compressed instruction with ``knp_dec_rvc``
-and decodes the 32-bit result into a ``knp_op_t`` as described in the
-micro-op format. Fused pairs marked by the aligner are merged into one
-micro-op, the holes they leave are closed, and the group is written into a
-single output register.
+``knp_dec_inst``, which decodes the word as a 32-bit instruction and, in
+parallel, as a compressed one with ``knp_dec_rvc``, each into a ``knp_op_t`` as
+described in the micro-op format. Bits 1:0 of the word then select one of the
+two. Fused pairs marked by the aligner are merged into one micro-op, the holes
+they leave are closed, and the group is written into a single output register.
 
 Pipeline
 --------
@@ -89,16 +89,20 @@ Micro-op fields
    * - ``pred_target``
      - The group's ``pred_target`` when ``pred_taken`` is set, otherwise 0
 
-Compressed expansion
---------------------
+Compressed decode
+-----------------
 
-``knp_dec_rvc`` maps every RV64C encoding onto the 32-bit instruction that the
-ISA manual names as its expansion, and the expanded word is then decoded like
-any other. The result is therefore identical to the decode of the 32-bit
-form except for ``npar``. HINT encodings (C.NOP with a nonzero immediate,
-C.ADDI with a zero immediate, C.LI, C.LUI, C.MV and C.ADD with ``rd`` 0,
-C.SLLI with ``rd`` 0, and the shifts with a zero shift amount) are legal and
-expand like their base instruction, with ``x0`` kept as a register.
+``knp_dec_rvc`` decodes every RV64C encoding straight into the micro-op of the
+32-bit instruction that the ISA manual names as its expansion. The result is
+identical to the decode of that 32-bit form except for ``npar``. The compressed
+decoder sits beside the 32-bit decoder rather than in front of it, to shorten
+the path from the group, which arrives late in the cycle, into the output
+register. The 32-bit decoder reads opcode bits 6:2 only and takes bits 1:0 as 11,
+and its result is discarded for a compressed parcel. HINT encodings (C.NOP
+with a nonzero immediate, C.ADDI with a zero immediate, C.LI, C.LUI, C.MV and
+C.ADD with ``rd`` 0, C.SLLI with ``rd`` 0, and the shifts with a zero shift
+amount) are legal and decode like their base instruction, with ``x0`` kept as
+a register.
 
 A reserved compressed encoding gives ``CLS_ILLEGAL`` with the 16 bits of the
 parcel in ``imm`` and bits 31:16 zero, whatever the upper half of ``i_raw``

@@ -70,12 +70,9 @@ module knp_dec_inst
   localparam logic [31:0] INST_WFI = 32'h1050_0073;
 
   localparam logic [1:0] FMT_DOUBLE = 2'd1;
-  localparam logic [IMM_W-1:0] RAW_C_MASK = 32'h0000_ffff;
 
   logic           compressed;
-  logic    [31:0] expanded;
-  logic           rvc_illegal;
-  logic    [31:0] inst;
+  knp_op_t        rvc_op;
   knp_op_t        op;
   logic           legal;
 
@@ -95,35 +92,33 @@ module knp_dec_inst
   logic    [31:0] imm_u;
   logic    [31:0] imm_j;
 
-  // compressed expansion
+  // A compressed parcel has its own decoder beside this one and is selected last, so the
+  // 32-bit decode takes opcode bits 1:0 as 11 without reading them.
   assign compressed = (i_raw[1:0] != 2'b11);
 
   knp_dec_rvc u_rvc (
-      .i_parcel (i_raw[15:0]),
-      .o_inst   (expanded),
-      .o_illegal(rvc_illegal)
+      .i_parcel(i_raw[15:0]),
+      .o_op    (rvc_op)
   );
 
-  assign inst = compressed ? expanded : i_raw;
-
   // fields
-  assign opcode = inst[6:0];
-  assign rd = inst[11:7];
-  assign funct3 = inst[14:12];
-  assign rs1 = inst[19:15];
-  assign rs2 = inst[24:20];
-  assign rs3 = inst[31:27];
-  assign funct5 = inst[31:27];
-  assign funct7 = inst[31:25];
-  assign fmt = inst[26:25];
+  assign opcode = {i_raw[6:2], 2'b11};
+  assign rd = i_raw[11:7];
+  assign funct3 = i_raw[14:12];
+  assign rs1 = i_raw[19:15];
+  assign rs2 = i_raw[24:20];
+  assign rs3 = i_raw[31:27];
+  assign funct5 = i_raw[31:27];
+  assign funct7 = i_raw[31:25];
+  assign fmt = i_raw[26:25];
   assign rm_ok = (funct3 != 3'b101) && (funct3 != 3'b110);
 
   // immediates
-  assign imm_i = {{20{inst[31]}}, inst[31:20]};
-  assign imm_s = {{20{inst[31]}}, inst[31:25], inst[11:7]};
-  assign imm_b = {{20{inst[31]}}, inst[7], inst[30:25], inst[11:8], 1'b0};
-  assign imm_u = {inst[31:12], 12'd0};
-  assign imm_j = {{12{inst[31]}}, inst[19:12], inst[20], inst[30:21], 1'b0};
+  assign imm_i = {{20{i_raw[31]}}, i_raw[31:20]};
+  assign imm_s = {{20{i_raw[31]}}, i_raw[31:25], i_raw[11:7]};
+  assign imm_b = {{20{i_raw[31]}}, i_raw[7], i_raw[30:25], i_raw[11:8], 1'b0};
+  assign imm_u = {i_raw[31:12], 12'd0};
+  assign imm_j = {{12{i_raw[31]}}, i_raw[19:12], i_raw[20], i_raw[30:21], 1'b0};
 
   always_comb begin
     op = '0;
@@ -133,14 +128,14 @@ module knp_dec_inst
       // integer computation
       OPC_OP_IMM: begin
         unique case (funct3)
-          3'b001:  legal = (inst[31:26] == 6'b000000);
-          3'b101:  legal = (inst[31:26] == 6'b000000) || (inst[31:26] == 6'b010000);
+          3'b001:  legal = (i_raw[31:26] == 6'b000000);
+          3'b101:  legal = (i_raw[31:26] == 6'b000000) || (i_raw[31:26] == 6'b010000);
           default: legal = 1'b1;
         endcase
         op.cls = CLS_ALU;
-        op.op = {1'b0, (funct3 == 3'b101) && inst[30], funct3};
+        op.op = {1'b0, (funct3 == 3'b101) && i_raw[30], funct3};
         op.use_imm = 1'b1;
-        op.imm = (funct3[1:0] == 2'b01) ? {26'd0, inst[25:20]} : imm_i;
+        op.imm = (funct3[1:0] == 2'b01) ? {26'd0, i_raw[25:20]} : imm_i;
       end
       OPC_OP_IMM_32: begin
         unique case (funct3)
@@ -150,10 +145,10 @@ module knp_dec_inst
           default: legal = 1'b0;
         endcase
         op.cls = CLS_ALU;
-        op.op = {1'b0, (funct3 == 3'b101) && inst[30], funct3};
+        op.op = {1'b0, (funct3 == 3'b101) && i_raw[30], funct3};
         op.word = 1'b1;
         op.use_imm = 1'b1;
-        op.imm = (funct3 == 3'b000) ? imm_i : {26'd0, inst[25:20]};
+        op.imm = (funct3 == 3'b000) ? imm_i : {26'd0, i_raw[25:20]};
       end
       OPC_OP: begin
         unique case (funct7)
@@ -253,13 +248,13 @@ module knp_dec_inst
           op.rs2_rf = RF_INT;
           op.rs2 = rs2;
         end
-        op.imm = {30'd0, inst[26:25]};
+        op.imm = {30'd0, i_raw[26:25]};
       end
       OPC_MISC_MEM: begin
         legal  = (funct3 == 3'b000) || (funct3 == 3'b001);
         op.cls = CLS_FENCE;
         op.op  = funct3[0] ? OP_FENCE_I : OP_FENCE;
-        op.imm = funct3[0] ? 32'd0 : {20'd0, inst[31:20]};
+        op.imm = funct3[0] ? 32'd0 : {20'd0, i_raw[31:20]};
       end
 
       // system and csr
@@ -267,12 +262,12 @@ module knp_dec_inst
         op.cls = CLS_CSR;
         op.op  = {2'b00, funct3};
         legal  = (funct3[1:0] != 2'b00);
-        op.imm = {15'd0, funct3[2] ? rs1 : 5'd0, inst[31:20]};
+        op.imm = {15'd0, funct3[2] ? rs1 : 5'd0, i_raw[31:20]};
         if (funct3 == 3'b000) begin
           op.cls = CLS_SYSTEM;
           op.imm = '0;
           legal  = 1'b1;
-          unique case (inst)
+          unique case (i_raw)
             INST_ECALL: op.op = OP_ECALL;
             INST_EBREAK: op.op = OP_EBREAK;
             INST_SRET: op.op = OP_SRET;
@@ -372,15 +367,18 @@ module knp_dec_inst
     if (op.rs1_rf != RF_NONE) op.rs1 = rs1;
 
     // illegal encodings carry their raw bits
-    if (!legal || (compressed && rvc_illegal)) begin
+    if (!legal) begin
       op = '0;
       op.cls = CLS_ILLEGAL;
-      op.imm = compressed ? (i_raw & RAW_C_MASK) : i_raw;
+      op.imm = i_raw;
     end
-    op.fuse = FUSE_NONE;
-    op.npar = compressed ? 2'd0 : 2'd1;
   end
 
-  assign o_op = op;
+  // compressed or 32-bit result
+  always_comb begin
+    o_op = compressed ? rvc_op : op;
+    o_op.fuse = FUSE_NONE;
+    o_op.npar = compressed ? 2'd0 : 2'd1;
+  end
 
 endmodule
