@@ -231,9 +231,10 @@ an update that arrives while the queue holds 4 requests is dropped and
 ``o_train_drop`` is asserted in that cycle (``knp_regs`` counts it as
 ``DROP_PERC``). The count used for the decision is the one at the start of
 the cycle. During the sweep the queue does not drain, so ``o_train_ready`` is
-low for an update that finds the queue full, and that request must be held
-stable. ``o_train_ready`` therefore depends on ``i_train`` and ``i_theta`` in
-the same cycle only during the sweep. The queue holds a request until its
+low while the queue is full, and a request must then be held stable, whether
+it updates a slot or not. ``o_train_ready`` is thus taken from the sweep and
+queue registers alone and never depends on ``i_train`` or ``i_theta``, which
+keeps the update decision off the commit handshake. The queue holds a request until its
 read-modify-write: all 16
 rows at the stored indexes are read in one cycle, and in a later cycle all 16
 rows are written back with, for every updated slot *s*, the weight of bank
@@ -267,7 +268,7 @@ written with zero weights and table 0 with ``HINT_WEIGHT_RESET`` (+8) in
 every weight, so that a branch starts out trusting its hint, as the bimodal
 predictor alone would. During the sweep ``o_ready`` is low, no lookup is made (blocks predicted then carry
 ``meta.valid`` = 0 and are neither overridden nor trained), requests still
-enter the queue and wait, a full queue holds the next update and with it the
+enter the queue and wait, a full queue holds the next request and with it the
 commit, and a read-modify-write that was under way starts again from its read
 after the sweep. This is the only case in which the front end refuses a
 commit record.

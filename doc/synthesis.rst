@@ -84,7 +84,7 @@ placement the reset is a single unbuffered net that reaches every control
 flop, so its delay is meaningless until the placed design buffers it. The
 reset paths are timed by the placed design.
 
-The SDC has one exception of its own, for the unit layouts. The valid
+The SDC has two exceptions of its own, for the unit layouts. The valid
 outputs in the table are a flop that resets to zero, ANDed with ``i_rst_n``
 so that they are low in the first cycle of a reset. The unit that takes one
 of them is reset by the same ``i_rst_n`` in that cycle, and when the reset
@@ -107,6 +107,24 @@ timed.
      - ``o_blk_valid``, ``o_miss``
    * - ``knp_uc``
      - ``o_valid``, ``o_redirect_valid``, ``o_miss``
+
+The second exception covers monitor outputs, which testbenches read and
+``knp_ifu`` leaves open. No path of the joined design ends at them, and
+their budget rows give the whole cycle, which would time a path from a late
+input through the unit against a full period. Every path to them is false.
+The layout of ``knp_perc`` failed on them by up to 61.9 ps (``i_train`` to
+``o_mon_train_valid``, ``i_s0_pc`` to ``o_mon_read_idx``) before the
+exception.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs
+   * - ``knp_perc``
+     - ``o_mon_*``
+   * - ``knp_uc``
+     - ``o_line_wr_valid``, ``o_line_wr``
 
 Results
 -------

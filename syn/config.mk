@@ -92,6 +92,14 @@ ifneq ($(KNP_MACRO_ROWS),)
 export MACRO_PLACEMENT_TCL = $(KNP_ROOT)/syn/pnr_macro_grid.tcl
 endif
 
+# Hold is repaired after clock tree synthesis and after global routing, and
+# not after detailed routing. The routed wires of knp_perc left 67 macro
+# write-data pins 6.4 ps short of the 50 ps hold time of the macros, so the
+# units with macros repair hold to a margin of 20 ps.
+ifneq ($(filter $(KNP_UNIT),knp_icache knp_btb knp_perc knp_ind knp_uc),)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # The router's last iterations rarely clear a violation left by then and take
 # minutes each, so it stops after ten. A violation left at the end fails
 # make pnr.

@@ -165,4 +165,17 @@ if {$::env(DESIGN_NAME) == "knp_ifu"} {
     set_false_path -from [get_ports i_rst_n] \
       -to [get_ports [dict get $reset_gated $::env(DESIGN_NAME)]]
   }
+
+  # monitor outputs
+  # These ports are read by testbenches only and left open in knp_ifu, so no
+  # path of the joined design ends at them. Their budget row reads no path,
+  # which would time a path from a late input through the unit against the
+  # whole cycle.
+  set monitor_outputs {
+    knp_perc {o_mon_*}
+    knp_uc {o_line_wr*}
+  }
+  if {[dict exists $monitor_outputs $::env(DESIGN_NAME)]} {
+    set_false_path -to [get_ports [dict get $monitor_outputs $::env(DESIGN_NAME)]]
+  }
 }

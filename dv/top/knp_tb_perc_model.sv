@@ -653,25 +653,16 @@ module knp_tb_perc_model
     return wanted;
   endfunction
 
-  // a request may wait only during a sweep, while it updates a slot and the queue is full
+  // a request may wait only during a sweep while the queue is full
   task automatic hold_check();
-    bit update;
     bit expect_ready;
     if (!i_train_valid) return;
-    update = 0;
-    for (int s = 0; s < BANKS; s++) begin
-      int sum;
-      sum = as_signed(i_train.meta.sums[s]);
-      update |= i_train.meta.valid && i_train.exec[s] &&
-          (((sum >= 0) != i_train.taken[s]) || (((sum < 0) ? -sum : sum) <= theta));
-    end
-    expect_ready = !update || (work_q.size() < QUEUE_DEPTH) || !i_mon_sweep;
+    expect_ready = (work_q.size() < QUEUE_DEPTH) || !i_mon_sweep;
     if (i_train_ready != expect_ready)
       fail($sformatf(
-           "training ready %b, expected %b (update %b, %0d queued, sweep %b)",
+           "training ready %b, expected %b (%0d queued, sweep %b)",
            i_train_ready,
            expect_ready,
-           update,
            work_q.size(),
            i_mon_sweep
            ));

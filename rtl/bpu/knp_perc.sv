@@ -271,8 +271,9 @@ module knp_perc
   end
 
   // Outside the sweep every request is taken, and an update that finds the queue full is dropped
-  // and counted. During the sweep the queue does not drain, so a full queue holds an update there.
-  assign o_train_ready = i_rst_n && (!sweep_r || queue_ready || !(|in_update));
+  // and counted. During the sweep the queue does not drain, so a full queue holds every request
+  // there. The ready leaves out the update decision to keep i_train off the commit handshake.
+  assign o_train_ready = i_rst_n && (!sweep_r || queue_ready);
   assign queue_push = i_train_valid && queue_ready && (|in_update);
   assign o_train_drop = i_train_valid && o_train_ready && !queue_ready && (|in_update);
 
@@ -394,7 +395,7 @@ module knp_perc
 
   a_holds_only_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_train_ready |-> (sweep_r && !queue_ready && (|in_update)));
+      !o_train_ready |-> (sweep_r && !queue_ready));
 
   a_drop_only_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
