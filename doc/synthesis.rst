@@ -133,8 +133,11 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in nine
-runs, each beside other jobs on an 8-core machine. The eighth and ninth
+printed by ``make synth`` with the settings of ``syn/config.mk`` in ten
+runs, each beside other jobs on an 8-core machine. The tenth run is of the
+revision that joins the changes of the eighth and ninth runs and adds the
+aligner's block ends prepared for each end offset and chosen late by the
+prediction (``doc/align.rst``). The eighth and ninth
 runs are of two revisions that each hold one change on top of the seventh,
 and this text describes both changes joined. The ninth run is of the
 revision with the shorter restart history read and the FTQ and the BPU split
@@ -159,6 +162,7 @@ micro-op cache timing changes.
    :header-rows: 1
 
    * - Figure
+     - Tenth run
      - Ninth run
      - Eighth run
      - Seventh run
@@ -171,6 +175,7 @@ micro-op cache timing changes.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - 59.2 ps
      - -291.2 ps
      - -128.8 ps
      - -358.6 ps
@@ -183,6 +188,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - 0.0 ps
      - -147,865.7 ps
      - -1,923.7 ps
      - -245,033.0 ps
@@ -195,6 +201,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Failing endpoints
+     - 0
      - 2,134
      - 25
      - 2,787
@@ -207,6 +214,7 @@ micro-op cache timing changes.
      - 0
      - ``make synth``
    * - Standard cells
+     - 665,895
      - 660,737
      - 643,767
      - 644,505
@@ -219,6 +227,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Flops
+     - 75,278
      - 75,173
      - 75,118
      - 75,109
@@ -234,6 +243,7 @@ micro-op cache timing changes.
      - 360
      - 360
      - 360
+     - 360
      - 356
      - 356
      - 345
@@ -246,6 +256,7 @@ micro-op cache timing changes.
      - 2,018,880
      - 2,018,880
      - 2,018,880
+     - 2,018,880
      - 2,012,992
      - 2,012,992
      - 1,996,800
@@ -255,6 +266,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 173,347.8 um2
      - 173,132.5 um2
      - 171,526.0 um2
      - 170,866.8 um2
@@ -267,6 +279,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 31 minutes, 2.0 GB
      - 42 minutes, 2.0 GB
      - 39 minutes, 2.0 GB
      - 47 minutes, 2.0 GB
@@ -291,6 +304,71 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the tenth run no endpoint fails, so no path between units exceeds the
+period on the hierarchical netlist. The worst endpoint of each unit is
+listed below, with the start of its path. The eighth run met the groups
+through the I-cache that fail in the ninth, the ninth met the redirect
+group into the perceptron that fails in the eighth, and the tenth, which
+joins both changes, meets both. The
+spread of the mapping between runs (about 200 ps on the same paths, see the
+ninth run) is larger than the margin of 59.2 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst endpoint
+     - Start point
+     - Slack
+   * - ``u_icache``
+     - ``u_pf.reach_r[2]``
+     - ``u_btb.u_l1.o_l1_pc[36]``
+     - 59.2 ps
+   * - ``u_uc``
+     - ``c3_count1_r[2]``
+     - ``u_btb.u_l1.o_l1_pc[36]``
+     - 92.8 ps
+   * - ``u_itlb``
+     - ``c2_leaf_r[14]``
+     - ``u_btb.u_l1.o_l1_pc[36]``
+     - 104.9 ps
+   * - ``u_uq``
+     - ``head_out_r[5]``
+     - ``u_uc.c3_data_r[1619]``
+     - 212.7 ps
+   * - ``u_ftq``
+     - ``u_ckpt.u_ghist.last_pos_r[0]``
+     - ``u_btb.u_l1.o_l1_pc[36]``
+     - 265.6 ps
+   * - ``u_perc``
+     - ``o_s1_idx[121]``
+     - ``i_redirect[156]``
+     - 329.8 ps
+   * - ``u_ind``
+     - ``u_ras.entry_r[1102]``
+     - ``u_btb.u_l1.o_l1_pc[36]``
+     - 402.4 ps
+   * - ``u_btb``
+     - ``u_l1.g_way[0].u_ram.u_tile.g_macros.row_sel_r[0]``
+     - ``u_btb.u_l1.o_l1_pc[36]``
+     - 404.3 ps
+   * - ``u_dec``
+     - ``o_uop[308]``
+     - ``u_ftq.u_override.o_trim[53]``
+     - 424.2 ps
+   * - ``u_regs``
+     - ``inc_r[9][0]``
+     - ``u_btb.u_l1.o_l1_pc[36]``
+     - 443.7 ps
+   * - ``u_align``
+     - ``grp_r[305]``
+     - ``i_redirect[156]``
+     - 463.5 ps
+   * - ``u_bpu``
+     - ``o_wr_ghist[124]``
+     - ``i_redirect[156]``
+     - 491.7 ps
 
 In the ninth run 2,134 endpoints fail, in three groups. The redirect group
 into the perceptron is gone, and every row address of the perceptron has

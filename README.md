@@ -241,7 +241,6 @@ checks are listed in `dv/known_failures`.
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Micro-op cache hits decided in the I-cache's C2 start fills | The I-cache drops a block that the micro-op cache serves one cycle after the hit when the block was taken from the FTQ in the cycle of the hit decision, because the hit arrives too late for its wait queue and MSHR requests. Lines that such a block missed are fetched and installed like prefetched ones, and a refused line stays in the retry list until an MSHR takes it. The walk is still cancelled. A hit implies that the lines the micro-op cache line was built from are present, so these fills are rare, but how many the tests make was not counted |
-| Unit budgets lack the new fetch ports | `syn/knp_budgets.tcl` has no row for `i_uc_open`, `i_uc_ready` and `i_uc_served_past` of `knp_icache` or `o_fetch_open` and `o_served_past` of `knp_uc`, and its `i_fetch_valid` row of `knp_icache` still holds the arrival of the valid that included the micro-op cache ready. `make synth SYN_TOP=knp_icache` and `make synth SYN_TOP=knp_uc` were not run after the change, and the table must be derived again by `make synth-budgets` |
 | Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measured 8 on the revision before the training change, where two fill writes followed the held redirect, and a rerun of it with the S3 override monitor now puts every redirect that is not refetched at 6 or 7. No test counts fill writes in a row |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the checks that a training request waits only during the sweep while four updates are queued, and that a request is dropped exactly when it finds four queued, were written from `doc/perc.rst` together with the RTL changes they check. The BTB unit test's model of forced training accesses was likewise written from `doc/btb.rst` together with the RTL change it checks |
