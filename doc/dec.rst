@@ -28,10 +28,12 @@ incoming group that the flush hits is accepted and discarded. A held group
 that the flush hits is removed, and ``o_valid`` is already low in the flush
 cycle, so a flushed group is never handed on.
 
-``o_unmasked_valid`` and ``o_unmasked_lane_valid`` show the output register
-without the flush mask. They differ from ``o_valid`` and ``o_lane_valid`` only
-in a cycle in which the flush hits the held group, whose pointer is then on
-``o_uop[0].ptr``. The micro-op queue takes them, because it discards a group
+``o_lane_valid`` holds the lanes of the output register and is read only
+while ``o_valid`` is high, so it carries no flush mask and no path from
+``i_flush``. ``o_unmasked_valid`` and ``o_unmasked_lane_valid`` show the
+output register without the flush mask. ``o_unmasked_valid`` differs from
+``o_valid`` only in a cycle in which the flush hits the held group, whose
+pointer is then on ``o_uop[0].ptr``. The micro-op queue takes them, because it discards a group
 that the flush hits, and so the decoder's flush compare stays off the queue's
 write path.
 
@@ -52,7 +54,7 @@ write path.
      - A decoded group is presented
    * - ``o_lane_valid``
      - out
-     - Valid micro-op lanes, contiguous from lane 0
+     - Valid micro-op lanes, contiguous from lane 0, read while ``o_valid``
    * - ``o_uop``
      - out
      - Micro-ops (``knp_uop_t``), lane 0 first in program order
@@ -64,7 +66,7 @@ write path.
      - The micro-op queue takes the group
    * - ``o_unmasked_valid``, ``o_unmasked_lane_valid``
      - out
-     - ``o_valid`` and ``o_lane_valid`` before the flush mask
+     - ``o_valid`` before the flush mask, and the lanes while the register is full
 
 Micro-op fields
 ---------------

@@ -189,7 +189,9 @@ module knp_dec
   end
 
   assign o_valid = valid_r && !held_kill;
-  assign o_lane_valid = o_valid ? lane_valid_r : '0;
+  // Lane valids are read only with o_valid, so they skip the flush mask and keep i_flush off
+  // this output.
+  assign o_lane_valid = lane_valid_r;
   assign o_uop = uop_r;
   assign o_last = last_r;
 
