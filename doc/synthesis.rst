@@ -1660,7 +1660,7 @@ then be estimated again.
 The budgets of the first derivation, with which the units under Units
 measured with the budgets were timed, are listed below by port as time in
 ps, an input delay for an input and a required time for an output.
-``syn/knp_budgets.tcl`` now holds the table derived from the seventh run,
+``syn/knp_budgets.tcl`` now holds the table derived from the tenth run,
 with its reasons. Of the 353 ports in both tables, 318 moved by less
 than 300 ps, and ten of the others by 636 ps to 2,259 ps.
 
