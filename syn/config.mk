@@ -80,13 +80,22 @@ export MACRO_PLACE_HALO = 2 2
 # fence inside the core, and the pins of those edges are then left behind
 # the macros. In the perceptron, 28 hold buffers of such pins found no site
 # within reach of detailed placement. A lower utilization alone would give a
-# larger core with the macros still on its edges. The perceptron's 16 macros
-# are therefore placed by syn/pnr_macro_grid.tcl in 3 rows of 3 column
-# pairs, which at 40% leaves channels of about 18 um between the pairs and
-# beside the core edges and about 25 um above and below, and the halos stay
-# as they are.
+# larger core with the macros still on its edges. These units therefore have
+# their macros placed by syn/pnr_macro_grid.tcl in rows of column pairs,
+# and the halos stay as they are. The macros of one master form a block, and
+# the blocks are stacked up the core with the largest macro at the bottom.
+# A list of rows (2,1,1) gives the rows of each block in that order.
+# The perceptron's 16 macros stand in 3 rows of 3 pairs, which at 40%
+# leaves channels of about 18 um between the pairs and beside the core edges
+# and about 25 um above and below. The I-cache stacks its 256x256 data
+# macros in 2 rows of 2 pairs under one row of 4 pairs each of predecode and
+# tag macros. The micro-op cache's 288 macros of 32x46 stand in 16 rows of 9
+# pairs.
 KNP_MACRO_GRIDS = \
-    knp_perc:3
+    knp_perc:3 \
+    knp_btb:2 \
+    knp_icache:2,1,1 \
+    knp_uc:16
 export KNP_MACRO_ROWS = $(word 2,$(subst :, ,$(filter $(KNP_UNIT):%,$(KNP_MACRO_GRIDS))))
 ifneq ($(KNP_MACRO_ROWS),)
 export MACRO_PLACEMENT_TCL = $(KNP_ROOT)/syn/pnr_macro_grid.tcl
