@@ -1459,8 +1459,21 @@ pair stand back to back (R0 and MY), so the pins of each column face a
 channel. The pairs are spread evenly across the core and the rows are
 centred. Macros are spaced by the two halos plus 0.1 um, because
 ``place_macro`` moves each macro by up to one routing track to put its pins
-on the track grid. The perceptron is the only unit in the table, with its 16
-macros in 3 rows of 3 pairs.
+on the track grid. The perceptron has its 16 macros in 3 rows of 3 pairs,
+the BTB its 16 in 2 rows of 4 pairs, and the micro-op cache its 288 in 16
+rows of 9 pairs.
+
+A unit whose macros differ in size has them grouped by master, and each
+group is placed as a block of its own rows of column pairs. The blocks are
+stacked up the core with the largest macro at the bottom. The entry gives
+the rows of each block in that order (``knp_icache:2,1,1``), and a single
+count applies to every block. The pairs of each block are spread evenly
+across the core, and the channels above and below every block are of equal
+height. A unit with one master is placed exactly as before. The script
+fails with the space that a block needs when its pairs do not fit the core
+width, or the blocks the core height, with channels of at least the two
+halos plus 0.1 um. It then reads the placed macros back and fails if two
+halos overlap or a halo leaves the core.
 
 Timing repair after clock tree synthesis and after global routing uses the
 flow's default cap of 20% new buffers. The earlier layouts timed unit inputs
@@ -2231,6 +2244,56 @@ had spent 8 minutes in synthesis and 10 minutes in the macro placer with its
 24 macros on a die 334 um square. The BTB spent 14 minutes in synthesis,
 most of it in ABC, and was 2 minutes into placing its 16 macros on a die
 275 um square. Neither reached placement, so neither has been timed.
+
+Both were then run with the macro grid, one at a time, through the flow of
+``make pnr-knp_btb`` and ``make pnr-knp_icache`` as far as the floorplan,
+and the BTB on through placement. The macro positions were read back from
+``2_floorplan.odb``. The table gives the channels as placed, measured
+between macro edges. In both units the macros of a pair stand 4.1 um apart
+and the rows of a block 4.08 um apart, every pin edge faces a channel of at
+least the channel width given, and no two macros overlap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Die
+     - Macros
+     - Between pairs and at the side edges
+     - Above and below each block
+   * - ``knp_btb``
+     - 275.2 um square
+     - 16 ``fakeram_256x128``, 2 rows of 4 pairs
+     - 24.6 um
+     - 50.4 um
+   * - ``knp_icache``
+     - 335.0 um square
+     - 8 ``fakeram7_256x256``, 2 rows of 2 pairs
+     - 63.9 um
+     - 24.2 um
+   * - ``knp_icache``
+     - 335.0 um square
+     - 8 ``fakeram_256x64``, 1 row of 4 pairs
+     - 36.6 um
+     - 24.2 um
+   * - ``knp_icache``
+     - 335.0 um square
+     - 8 ``fakeram7_128x64``, 1 row of 4 pairs
+     - 36.6 um
+     - 24.2 um
+
+The BTB took 9 minutes in synthesis, 1 minute in the floorplan (5 seconds
+of it in macro placement) and 9 minutes in placement. Global placement
+stopped at an overflow of 0.098 at a target density raised from 0.55 to
+0.566 by its timing mode. Its routability mode kept the iteration of least
+congestion (1.081 weighted), which did not reach its own target, with 0.56%
+of the routing tiles overflowed. Detailed placement placed every cell, at
+most 20.3 um from its global position. With an ideal clock and wires
+estimated from placement, the worst setup slack was -351.0 ps. The I-cache
+stops in its synthesis step on this revision, because the port budget table
+has no budget for ``i_uc_open``, ``i_uc_ready`` and ``i_uc_served_past``.
+Its floorplan above was run with those three ports left unconstrained, and
+it was not timed.
 
 ``knp_align`` was started twice on an earlier configuration (40% and 0.60)
 and stopped in detailed routing both times. In the second of those runs

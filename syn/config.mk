@@ -87,10 +87,12 @@ export MACRO_PLACE_HALO = 2 2
 # A list of rows (2,1,1) gives the rows of each block in that order.
 # The perceptron's 16 macros stand in 3 rows of 3 pairs, which at 40%
 # leaves channels of about 18 um between the pairs and beside the core edges
-# and about 25 um above and below. The I-cache stacks its 256x256 data
-# macros in 2 rows of 2 pairs under one row of 4 pairs each of predecode and
-# tag macros. The micro-op cache's 288 macros of 32x46 stand in 16 rows of 9
-# pairs.
+# and about 25 um above and below. The BTB's 16 macros stand in 2 rows of 4
+# pairs, with channels of 24.6 um beside the pairs and 50.4 um above and
+# below. The I-cache stacks its 256x256 data macros in 2 rows of 2 pairs
+# (channels of 63.9 um) under one row of 4 pairs each of predecode and tag
+# macros (36.6 um), with 24.2 um above and below every block. The micro-op
+# cache's 288 macros of 32x46 stand in 16 rows of 9 pairs.
 KNP_MACRO_GRIDS = \
     knp_perc:3 \
     knp_btb:2 \

@@ -107,8 +107,8 @@ foreach entry $blocks {
     and at the core edges, bottom at [knp_microns [expr {$y_block - [$core yMin]}]] um"
   set y_block [expr {$y_block + $block_height + $margin_y}]
 }
-puts "knp macro grid: channels of [knp_microns $margin_y] um above, below and\
-  between the blocks"
+puts "knp macro grid: channels of [knp_microns $margin_y] um above and below\
+  every block"
 
 # check the placed macros, which place_macro may have moved to the track grid
 set halo_dbu_x [expr {round($halo_x * $dbu)}]
