@@ -1469,11 +1469,11 @@ stacked up the core with the largest macro at the bottom. The entry gives
 the rows of each block in that order (``knp_icache:2,1,1``), and a single
 count applies to every block. The pairs of each block are spread evenly
 across the core, and the channels above and below every block are of equal
-height. A unit with one master is placed exactly as before. The script
-fails with the space that a block needs when its pairs do not fit the core
-width, or the blocks the core height, with channels of at least the two
-halos plus 0.1 um. It then reads the placed macros back and fails if two
-halos overlap or a halo leaves the core.
+height. A unit with one master has a single block, centred as above. The
+script fails with the space that a block needs when its pairs do not fit
+the core width, or the blocks the core height, with channels of at least
+the two halos plus 0.1 um. It then reads the placed macros back and fails
+if two halos overlap or a halo leaves the core.
 
 Timing repair after clock tree synthesis and after global routing uses the
 flow's default cap of 20% new buffers. The earlier layouts timed unit inputs
