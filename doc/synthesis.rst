@@ -2245,13 +2245,13 @@ had spent 8 minutes in synthesis and 10 minutes in the macro placer with its
 most of it in ABC, and was 2 minutes into placing its 16 macros on a die
 275 um square. Neither reached placement, so neither has been timed.
 
-Both were then run with the macro grid, one at a time, through the flow of
-``make pnr-knp_btb`` and ``make pnr-knp_icache`` as far as the floorplan,
+With the macro grid, the BTB, the I-cache and the micro-op cache were each
+run alone through the flow of ``make pnr-UNIT`` as far as the floorplan,
 and the BTB on through placement. The macro positions were read back from
 ``2_floorplan.odb``. The table gives the channels as placed, measured
-between macro edges. In both units the macros of a pair stand 4.1 um apart
-and the rows of a block 4.08 um apart, every pin edge faces a channel of at
-least the channel width given, and no two macros overlap.
+between macro edges. In every unit the macros of a pair stand 4.1 um apart
+and the rows of a block 4.06 um to 4.11 um apart, every pin edge faces a
+channel of at least the width given, and no two macros overlap.
 
 .. list-table::
    :header-rows: 1
@@ -2281,6 +2281,11 @@ least the channel width given, and no two macros overlap.
      - 8 ``fakeram7_128x64``, 1 row of 4 pairs
      - 36.6 um
      - 24.2 um
+   * - ``knp_uc``
+     - 335.3 um square
+     - 288 ``fakeram_32x46``, 16 rows of 9 pairs
+     - 18.7 um
+     - 46.2 um
 
 The BTB took 9 minutes in synthesis, 1 minute in the floorplan (5 seconds
 of it in macro placement) and 9 minutes in placement. Global placement
@@ -2290,10 +2295,14 @@ congestion (1.081 weighted), which did not reach its own target, with 0.56%
 of the routing tiles overflowed. Detailed placement placed every cell, at
 most 20.3 um from its global position. With an ideal clock and wires
 estimated from placement, the worst setup slack was -351.0 ps. The I-cache
-stops in its synthesis step on this revision, because the port budget table
-has no budget for ``i_uc_open``, ``i_uc_ready`` and ``i_uc_served_past``.
-Its floorplan above was run with those three ports left unconstrained, and
-it was not timed.
+took 7 minutes in synthesis and 4 minutes in the floorplan, and the
+micro-op cache 7 minutes and 12 minutes. Macro placement took 5 seconds and
+9 seconds of these. The I-cache and the micro-op
+cache stop at the end of synthesis on this revision, because the port
+budget table has no budget for ``i_uc_open``, ``i_uc_ready`` and
+``i_uc_served_past`` of the I-cache nor for ``o_fetch_open`` and
+``o_served_past`` of the micro-op cache. Their floorplans above were run
+with those ports left unconstrained, and neither was timed.
 
 ``knp_align`` was started twice on an earlier configuration (40% and 0.60)
 and stopped in detailed routing both times. In the second of those runs

@@ -92,7 +92,8 @@ export MACRO_PLACE_HALO = 2 2
 # below. The I-cache stacks its 256x256 data macros in 2 rows of 2 pairs
 # (channels of 63.9 um) under one row of 4 pairs each of predecode and tag
 # macros (36.6 um), with 24.2 um above and below every block. The micro-op
-# cache's 288 macros of 32x46 stand in 16 rows of 9 pairs.
+# cache's 288 macros of 32x46 stand in 16 rows of 9 pairs, with channels of
+# 18.7 um beside the pairs and 46.2 um above and below.
 KNP_MACRO_GRIDS = \
     knp_perc:3 \
     knp_btb:2 \
