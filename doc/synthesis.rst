@@ -1674,8 +1674,9 @@ The budgets of the first derivation, with which the units under Units
 measured with the budgets were timed, are listed below by port as time in
 ps, an input delay for an input and a required time for an output.
 ``syn/knp_budgets.tcl`` now holds the table derived from the tenth run,
-with its reasons. Of the 353 ports in both tables, 318 moved by less
-than 300 ps, and ten of the others by 636 ps to 2,259 ps.
+with its reasons. Against the table derived from the seventh run, 318 of
+the 353 ports in both tables of the first derivation moved by less than
+300 ps, and ten of the others by 636 ps to 2,259 ps.
 
 .. list-table::
    :header-rows: 1
@@ -2393,12 +2394,12 @@ most 20.3 um from its global position. With an ideal clock and wires
 estimated from placement, the worst setup slack was -351.0 ps. The I-cache
 took 7 minutes in synthesis and 4 minutes in the floorplan, and the
 micro-op cache 7 minutes and 12 minutes. Macro placement took 5 seconds and
-9 seconds of these. The I-cache and the micro-op
-cache stop at the end of synthesis on this revision, because the port
-budget table has no budget for ``i_uc_open``, ``i_uc_ready`` and
-``i_uc_served_past`` of the I-cache nor for ``o_fetch_open`` and
-``o_served_past`` of the micro-op cache. Their floorplans above were run
-with those ports left unconstrained, and neither was timed.
+9 seconds of these. These floorplans were run on the budget table
+derived from the seventh run, which had no budget for ``i_uc_open``,
+``i_uc_ready`` and ``i_uc_served_past`` of the I-cache nor for
+``o_fetch_open`` and ``o_served_past`` of the micro-op cache, so those ports
+were left unconstrained there and neither unit was timed. The table of the
+tenth run has rows for them.
 
 ``knp_align`` was started twice on an earlier configuration (40% and 0.60)
 and stopped in detailed routing both times. In the second of those runs
