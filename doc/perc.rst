@@ -168,13 +168,15 @@ Prediction
    * - S2
      - Per bank and column, the sums of tables 1 to 7 and of tables 8 to 15
        (9 bits). The row of table 0 is registered together with the negated
-       weights and their compares with ``HINT_TRUST``. The columns of each slot are formed from
+       weights. The direction is formed for every column, bias column and
+       hint and registered. The columns of each slot are formed from
        the slot offsets of the L1 entry (``i_s2_ofs``) and registered with the
        slot hints (``i_s2_hint``)
    * - S3
      - Per bank, the two sums of the slot's column and the table-0 term
        ``h * w0`` of its bias column are added to the 10-bit sum ``y``
-       (``o_s3_sum``). The direction (``o_s3_dir``) follows the rule below
+       (``o_s3_sum``). The direction (``o_s3_dir``) is selected from the S2
+       directions by the column, the bias column and the hint
 
 Here ``w0`` is the table-0 weight and ``h`` is +1 when the slot's hint (bit
 1 of ``slot_ctr`` in the L1 meta) is taken and -1 otherwise. The sums of all
@@ -195,11 +197,13 @@ the reset value of the table-0 weights (see Sweep), so a sum near zero leaves
 the branch to its hint until the hint has been wrong in more of the branch's
 training steps than it has been right (saturation and shared entries aside).
 It is meant for branches whose weights have been trained only a few times,
-such as those of the large-footprint program (see Results). The two margin
-compares are separate adders of the three operands and the margin, so the
-direction waits for one adder as the sign does.
-``make synth SYN_TOP=knp_perc`` has not been run with the hint select and
-the margin adders, so their S3 timing is not measured. ``knp_bpu`` uses the directions
+such as those of the large-footprint program (see Results). The rule is
+evaluated in S2 for each of the 32 combinations of column, bias column and
+hint of a bank, where the rows are early, and S3 only selects one of the 32
+registered directions, so the direction does not wait for the S3 adder.
+``report_checks`` on the database of ``make synth SYN_TOP=knp_perc`` leaves
+217.4 ps on ``o_s3_dir`` against its unit budget of 844 ps. The layout has
+not been run with the directions formed in S2. ``knp_bpu`` uses the directions
 only for slots that hold a conditional branch that the block reaches, and
 only when ``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal hint stands and
 the perceptron is still read and trained.
@@ -631,4 +635,4 @@ held while it is not ready, that a request is refused only during the sweep
 when it updates a slot and the queue is full, that a drop happens only
 outside the sweep with the queue full, and that the direction of a slot
 whose sum lies outside the margin is the sign of the sum, which checks the
-margin adders against the sum.
+directions formed in S2 against the sum of S3.

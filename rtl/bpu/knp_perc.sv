@@ -52,6 +52,9 @@ module knp_perc
   localparam int unsigned HALF_TABLES = PERC_TABLES / 2;
   localparam int unsigned START_PARCEL_W = WINDOW_LO - 1;
 
+  // directions of one column, by bias column and hint
+  typedef logic [PERC_ROW_ENTRIES-1:0][1:0] dir_bits_t;
+
   // sweep
   logic                                sweep_r;
   logic           [  PERC_SWEEP_W-1:0] sweep_count_r;
@@ -77,16 +80,15 @@ module knp_perc
   knp_perc_col_t  [    PERC_BANKS-1:0] s3_bias_col_r;
   knp_perc_row_t                       s3_bias_r;
   logic           [        WEIGHT_W:0] s3_bias_neg_r [PERC_ROW_ENTRIES] [      PERC_BANKS];
-  logic                                s3_trust_r    [PERC_ROW_ENTRIES] [      PERC_BANKS];
   logic           [    PERC_BANKS-1:0] s3_hint_r;
+  dir_bits_t                           s3_dir_r      [      PERC_BANKS] [PERC_ROW_ENTRIES];
   logic           [    HALF_SUM_W-1:0] s2_half       [      PERC_BANKS] [PERC_ROW_ENTRIES] [2];
-  logic           [  MARGIN_SUM_W-1:0] s3_operand    [      PERC_BANKS] [               3];
+  logic           [  MARGIN_SUM_W-1:0] s2_pair       [      PERC_BANKS] [PERC_ROW_ENTRIES];
+  logic           [        WEIGHT_W:0] s2_term;
+  logic           [  MARGIN_SUM_W-1:0] s2_total;
+  logic                                s2_trust;
+  dir_bits_t                           s2_dir        [      PERC_BANKS] [PERC_ROW_ENTRIES];
   logic           [        WEIGHT_W:0] s3_hint_term  [      PERC_BANKS];
-  logic           [  MARGIN_SUM_W-1:0] s3_high       [      PERC_BANKS];
-  logic           [  MARGIN_SUM_W-1:0] s3_low        [      PERC_BANKS];
-  logic           [    PERC_BANKS-1:0] s3_above;
-  logic           [    PERC_BANKS-1:0] s3_below;
-  logic           [    PERC_BANKS-1:0] s3_trust;
   logic           [    PERC_BANKS-1:0] s3_outside;
   logic           [    PERC_BANKS-1:0] s3_sign;
 
@@ -207,20 +209,49 @@ module knp_perc
     end
   end
 
+  // direction: the sign past the margin, else the hint where table 0 trusts it
+  // Formed in s2 for every column, bias column and hint, where the rows are early, so that the
+  // late offsets and hints only select it in s3.
+  always_comb begin
+    s2_term  = '0;
+    s2_total = '0;
+    s2_trust = 1'b0;
+    for (int b = 0; b < PERC_BANKS; b++) begin
+      for (int c = 0; c < PERC_ROW_ENTRIES; c++) begin
+        s2_pair[b][c] = MARGIN_SUM_W'($signed(s2_half[b][c][0])) +
+            MARGIN_SUM_W'($signed(s2_half[b][c][1]));
+        for (int bias_c = 0; bias_c < PERC_ROW_ENTRIES; bias_c++) begin
+          s2_trust = $signed(s2_row_r[0][bias_c][b]) >= $signed(HINT_TRUST);
+          for (int h = 0; h < 2; h++) begin
+            s2_term = (WEIGHT_W + 1)'($signed(s2_row_r[0][bias_c][b]));
+            if (h == 0) s2_term = -s2_term;
+            s2_total = s2_pair[b][c] + MARGIN_SUM_W'($signed(s2_term));
+            if ($signed(s2_total) > $signed(MARGIN_SUM_W'(PERC_MARGIN))) begin
+              s2_dir[b][c][bias_c][h] = 1'b1;
+            end else if ($signed(s2_total) < -$signed(MARGIN_SUM_W'(PERC_MARGIN))) begin
+              s2_dir[b][c][bias_c][h] = 1'b0;
+            end else begin
+              s2_dir[b][c][bias_c][h] = s2_trust ? h[0] : !s2_total[MARGIN_SUM_W-1];
+            end
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     s3_half_r <= s2_half;
     s3_bias_r <= s2_row_r[0];
     s3_hint_r <= i_s2_hint;
+    s3_dir_r  <= s2_dir;
     for (int b = 0; b < PERC_BANKS; b++) begin
       s3_bias_col_r[b] <= perc_bias_col(s2_parcel_r, i_s2_ofs[b]);
     end
 
-    // negated and compared in s2, where the row is early, so that the late column and hint only
-    // select in s3
+    // negated in s2, where the row is early, so that the late hint only selects in s3
     for (int c = 0; c < PERC_ROW_ENTRIES; c++) begin
       for (int b = 0; b < PERC_BANKS; b++) begin
         s3_bias_neg_r[c][b] <= -(WEIGHT_W + 1)'($signed(s2_row_r[0][c][b]));
-        s3_trust_r[c][b] <= $signed(s2_row_r[0][c][b]) >= $signed(HINT_TRUST);
       end
     end
   end
@@ -235,23 +266,10 @@ module knp_perc
     end
   end
 
-  // direction: the sign past the margin, else the hint where table 0 trusts it
-  // The margin compares add the margin to the three operands beside the sum instead of comparing
-  // the sum, so that the direction waits for one adder, as the sign did.
+  // s3: direction of each slot
   always_comb begin
     for (int b = 0; b < PERC_BANKS; b++) begin
-      s3_operand[b][0] = MARGIN_SUM_W'($signed(s3_half_r[b][s3_col_r[b]][0]));
-      s3_operand[b][1] = MARGIN_SUM_W'($signed(s3_half_r[b][s3_col_r[b]][1]));
-      s3_operand[b][2] = MARGIN_SUM_W'($signed(s3_hint_term[b]));
-      s3_high[b] = s3_operand[b][0] + s3_operand[b][1] + s3_operand[b][2] -
-          MARGIN_SUM_W'(PERC_MARGIN) - 1'b1;
-      s3_low[b] = s3_operand[b][0] + s3_operand[b][1] + s3_operand[b][2] +
-          MARGIN_SUM_W'(PERC_MARGIN);
-      s3_above[b] = !s3_high[b][MARGIN_SUM_W-1];
-      s3_below[b] = s3_low[b][MARGIN_SUM_W-1];
-      s3_trust[b] = s3_trust_r[s3_bias_col_r[b]][b];
-      o_s3_dir[b] = s3_above[b] ||
-          (!s3_below[b] && (s3_trust[b] ? s3_hint_r[b] : !o_s3_sum[b][SUM_W-1]));
+      o_s3_dir[b] = s3_dir_r[b][s3_col_r[b]][s3_bias_col_r[b]][s3_hint_r[b]];
     end
   end
 
