@@ -169,14 +169,15 @@ Prediction
      - Per bank and column, the sums of tables 1 to 7 and of tables 8 to 15
        (9 bits). The row of table 0 is registered together with the negated
        weights. The direction is formed for every column, bias column and
-       hint and registered. The columns of each slot are formed from
+       hint, and the slot offsets select the two directions of the slot's
+       column and bias column into a register. The columns of each slot are formed from
        the slot offsets of the L1 entry (``i_s2_ofs``) and registered with the
        slot hints (``i_s2_hint``)
    * - S3
      - Per bank, the two sums of the slot's column and the table-0 term
        ``h * w0`` of its bias column are added to the 10-bit sum ``y``
-       (``o_s3_sum``). The direction (``o_s3_dir``) is selected from the S2
-       directions by the column, the bias column and the hint
+       (``o_s3_sum``). The direction (``o_s3_dir``) is selected from the two
+       registered directions by the hint
 
 Here ``w0`` is the table-0 weight and ``h`` is +1 when the slot's hint (bit
 1 of ``slot_ctr`` in the L1 meta) is taken and -1 otherwise. The sums of all
@@ -199,11 +200,10 @@ training steps than it has been right (saturation and shared entries aside).
 It is meant for branches whose weights have been trained only a few times,
 such as those of the large-footprint program (see Results). The rule is
 evaluated in S2 for each of the 32 combinations of column, bias column and
-hint of a bank, where the rows are early, and S3 only selects one of the 32
-registered directions, so the direction does not wait for the S3 adder.
-``report_checks`` on the database of ``make synth SYN_TOP=knp_perc`` leaves
-217.4 ps on ``o_s3_dir`` against its unit budget of 844 ps. The layout has
-not been run with the directions formed in S2. ``knp_bpu`` uses the directions
+hint of a bank, where the rows are early. The slot offsets, which arrive
+late in S2, select the pair for the slot's column and bias column before the
+S3 register, and the hint, which arrives later still, selects one of the two
+in S3, so the direction leaves S3 through a single multiplexer. ``knp_bpu`` uses the directions
 only for slots that hold a conditional branch that the block reaches, and
 only when ``CTRL.PERC_EN`` is set. With ``PERC_EN`` clear the bimodal hint stands and
 the perceptron is still read and trained.

@@ -81,7 +81,9 @@ module knp_perc
   knp_perc_row_t                       s3_bias_r;
   logic           [        WEIGHT_W:0] s3_bias_neg_r [PERC_ROW_ENTRIES] [      PERC_BANKS];
   logic           [    PERC_BANKS-1:0] s3_hint_r;
-  dir_bits_t                           s3_dir_r      [      PERC_BANKS] [PERC_ROW_ENTRIES];
+  logic           [               1:0] s3_dir_r      [      PERC_BANKS];
+  knp_perc_col_t  [    PERC_BANKS-1:0] s2_col;
+  knp_perc_col_t  [    PERC_BANKS-1:0] s2_bias_col;
   logic           [    HALF_SUM_W-1:0] s2_half       [      PERC_BANKS] [PERC_ROW_ENTRIES] [2];
   logic           [  MARGIN_SUM_W-1:0] s2_pair       [      PERC_BANKS] [PERC_ROW_ENTRIES];
   logic           [        WEIGHT_W:0] s2_term;
@@ -210,8 +212,8 @@ module knp_perc
   end
 
   // direction: the sign past the margin, else the hint where table 0 trusts it
-  // Formed in s2 for every column, bias column and hint, where the rows are early, so that the
-  // late offsets and hints only select it in s3.
+  // Formed in s2 for every column, bias column and hint, where the rows are early. The offsets
+  // select the column and bias column before the s3 register, and the late hint selects in s3.
   always_comb begin
     s2_term  = '0;
     s2_total = '0;
@@ -239,13 +241,20 @@ module knp_perc
     end
   end
 
+  always_comb begin
+    for (int b = 0; b < PERC_BANKS; b++) begin
+      s2_col[b] = perc_col(s2_parcel_r, i_s2_ofs[b]);
+      s2_bias_col[b] = perc_bias_col(s2_parcel_r, i_s2_ofs[b]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     s3_half_r <= s2_half;
     s3_bias_r <= s2_row_r[0];
     s3_hint_r <= i_s2_hint;
-    s3_dir_r  <= s2_dir;
     for (int b = 0; b < PERC_BANKS; b++) begin
       s3_bias_col_r[b] <= perc_bias_col(s2_parcel_r, i_s2_ofs[b]);
+      s3_dir_r[b] <= s2_dir[b][s2_col[b]][s2_bias_col[b]];
     end
 
     // negated in s2, where the row is early, so that the late hint only selects in s3
@@ -269,7 +278,7 @@ module knp_perc
   // s3: direction of each slot
   always_comb begin
     for (int b = 0; b < PERC_BANKS; b++) begin
-      o_s3_dir[b] = s3_dir_r[b][s3_col_r[b]][s3_bias_col_r[b]][s3_hint_r[b]];
+      o_s3_dir[b] = s3_dir_r[b][s3_hint_r[b]];
     end
   end
 
