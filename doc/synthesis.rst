@@ -133,8 +133,12 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in ten
-runs, each beside other jobs on an 8-core machine. The tenth run is of the
+printed by ``make synth`` with the settings of ``syn/config.mk`` in eleven
+runs, each beside other jobs on an 8-core machine. The eleventh run is of
+the revision with the budget table derived from the tenth run, the
+compressed parcels decoded beside the 32-bit decode (``doc/dec.rst``) and
+the perceptron's training ready taken from its registers alone
+(``doc/perc.rst``). The tenth run is of the
 revision that joins the changes of the eighth and ninth runs and adds the
 aligner's block ends prepared for each end offset and chosen late by the
 prediction (``doc/align.rst``). The eighth and ninth
@@ -162,6 +166,7 @@ micro-op cache timing changes.
    :header-rows: 1
 
    * - Figure
+     - Eleventh run
      - Tenth run
      - Ninth run
      - Eighth run
@@ -175,6 +180,7 @@ micro-op cache timing changes.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - 67.7 ps
      - 59.2 ps
      - -291.2 ps
      - -128.8 ps
@@ -189,6 +195,7 @@ micro-op cache timing changes.
      - ``make synth``
    * - Total negative slack, slow corner
      - 0.0 ps
+     - 0.0 ps
      - -147,865.7 ps
      - -1,923.7 ps
      - -245,033.0 ps
@@ -202,6 +209,7 @@ micro-op cache timing changes.
      - ``make synth``
    * - Failing endpoints
      - 0
+     - 0
      - 2,134
      - 25
      - 2,787
@@ -214,6 +222,7 @@ micro-op cache timing changes.
      - 0
      - ``make synth``
    * - Standard cells
+     - 663,516
      - 665,895
      - 660,737
      - 643,767
@@ -227,6 +236,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Flops
+     - 75,278
      - 75,278
      - 75,173
      - 75,118
@@ -244,6 +254,7 @@ micro-op cache timing changes.
      - 360
      - 360
      - 360
+     - 360
      - 356
      - 356
      - 345
@@ -257,6 +268,7 @@ micro-op cache timing changes.
      - 2,018,880
      - 2,018,880
      - 2,018,880
+     - 2,018,880
      - 2,012,992
      - 2,012,992
      - 1,996,800
@@ -266,6 +278,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 173,042.8 um2
      - 173,347.8 um2
      - 173,132.5 um2
      - 171,526.0 um2
@@ -279,6 +292,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 33 minutes, 2.0 GB
      - 31 minutes, 2.0 GB
      - 42 minutes, 2.0 GB
      - 39 minutes, 2.0 GB
@@ -304,6 +318,11 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the eleventh run no endpoint fails either. Its worst paths start at the
+L1 BTB's registered PC (``u_btb.u_l1.o_l1_pc[36]``), pass 39 cells and end
+at the write enables of the 16 perceptron macros (67.7 ps) and at the write
+data of the L1 BTB macros (71.6 ps).
 
 In the tenth run no endpoint fails, so no path between units exceeds the
 period on the hierarchical netlist. The worst endpoint of each unit is
