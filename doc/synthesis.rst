@@ -133,8 +133,11 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in eleven
-runs, each beside other jobs on an 8-core machine. The eleventh run is of
+printed by ``make synth`` with the settings of ``syn/config.mk`` in twelve
+runs, each beside other jobs on an 8-core machine. The twelfth run is of the
+revision that takes the decoder's lane valids off the flush and forms the
+perceptron direction in S2 (``doc/perc.rst``), whose RTL is that of this
+revision. The eleventh run is of
 the revision with the budget table derived from the tenth run, the
 compressed parcels decoded beside the 32-bit decode (``doc/dec.rst``) and
 the perceptron's training ready taken from its registers alone
@@ -166,6 +169,7 @@ micro-op cache timing changes.
    :header-rows: 1
 
    * - Figure
+     - Twelfth run
      - Eleventh run
      - Tenth run
      - Ninth run
@@ -180,6 +184,7 @@ micro-op cache timing changes.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - 52.5 ps
      - 67.7 ps
      - 59.2 ps
      - -291.2 ps
@@ -196,6 +201,7 @@ micro-op cache timing changes.
    * - Total negative slack, slow corner
      - 0.0 ps
      - 0.0 ps
+     - 0.0 ps
      - -147,865.7 ps
      - -1,923.7 ps
      - -245,033.0 ps
@@ -210,6 +216,7 @@ micro-op cache timing changes.
    * - Failing endpoints
      - 0
      - 0
+     - 0
      - 2,134
      - 25
      - 2,787
@@ -222,6 +229,7 @@ micro-op cache timing changes.
      - 0
      - ``make synth``
    * - Standard cells
+     - 670,861
      - 663,516
      - 665,895
      - 660,737
@@ -236,6 +244,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Flops
+     - 75,274
      - 75,278
      - 75,278
      - 75,173
@@ -255,6 +264,7 @@ micro-op cache timing changes.
      - 360
      - 360
      - 360
+     - 360
      - 356
      - 356
      - 345
@@ -269,6 +279,7 @@ micro-op cache timing changes.
      - 2,018,880
      - 2,018,880
      - 2,018,880
+     - 2,018,880
      - 2,012,992
      - 2,012,992
      - 1,996,800
@@ -278,6 +289,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 173,286.5 um2
      - 173,042.8 um2
      - 173,347.8 um2
      - 173,132.5 um2
@@ -292,6 +304,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 34 minutes, 2.0 GB
      - 33 minutes, 2.0 GB
      - 31 minutes, 2.0 GB
      - 42 minutes, 2.0 GB
@@ -318,6 +331,10 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the twelfth run no endpoint fails. Its worst path runs from the C3
+pointer register of the micro-op cache (``u_uc.c3_ptr_r``) to the end
+register of the queue (``u_uq.end_r``) with 52.5 ps.
 
 In the eleventh run no endpoint fails either. Its worst paths start at the
 L1 BTB's registered PC (``u_btb.u_l1.o_l1_pc[36]``), pass 39 cells and end
