@@ -2028,8 +2028,126 @@ layout was run with them.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives every unit whose layout has been started on the current
-configuration. Each figure of a finished run is printed by ``make
+The first table gives the layouts made with the SDC of this revision: the
+budget table derived from the tenth whole-design run, the monitor exception
+(Timing exceptions) and a hold margin of 20 ps in the units with macros
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). Each figure is printed by
+``make pnr-UNIT`` for the unit in its row, and cells are standard cells
+without tap and filler cells. The RTL of each unit in the table is that of
+this revision. The run time is the wall-clock time of ``make pnr-UNIT``,
+with ``PNR_CORES`` given in the row, on a machine shared with other layouts
+and a whole-design synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Utilization
+     - Setup slack, WC
+     - Hold slack, BC
+     - Setup slack, BC
+     - Hold slack, WC
+     - DRC violations
+     - Run time
+     - Result
+   * - ``knp_dec``
+     - 12,163
+     - 40%
+     - 32.3 ps
+     - 9.2 ps
+     - 147.8 ps
+     - 102.5 ps
+     - 0
+     - 52 min, 2 cores
+     - Pass
+   * - ``knp_regs``
+     - 7,423
+     - 40%
+     - -132.5 ps
+     - -0.7 ps
+     - -158.6 ps
+     - 84.7 ps
+     - 0
+     - 38 min, 1 core
+     - Fail, setup on an event input, hold by 0.7 ps
+   * - ``knp_align``
+     - 16,289
+     - 30%
+     - 23.3 ps
+     - 13.7 ps
+     - 69.3 ps
+     - 95.3 ps
+     - 0
+     - 58 min, 2 cores
+     - Pass
+   * - ``knp_perc``
+     - 25,361
+     - 40%
+     - -69.4 ps
+     - 10.4 ps
+     - -49.0 ps
+     - 56.9 ps
+     - 0
+     - 60 min, 3 cores
+     - Fail, setup on the row index from ``i_s0_ghist``
+
+``knp_dec`` passes. Compressed parcels are now decoded beside the 32-bit
+decode instead of being expanded in front of it (``doc/dec.rst``), and the
+lane valids leave the output register without the flush mask. A first run
+with the flush mask still on the lane valids failed setup after global
+routing by 4.4 ps on 6 endpoints, from ``i_flush`` to ``o_lane_valid``
+without a flop (344 ps between the two budgets), and was stopped. In the
+second run the router left 6,609 violations after its first pass, 1,373
+after its third, 70 after its fourth and none after its eighth, at a peak of
+4.7 GB, and detailed routing took 43 of the 52 minutes. Clock tree synthesis
+and the repair after global routing found no setup or hold violation.
+
+``knp_align`` passes with the block ends prepared for each end offset and
+chosen late by the prediction (``doc/align.rst``). Its worst setup path
+starts at ``i_flush``. Clock tree synthesis and the repair after global
+routing found no hold violation. The router left 8,961 violations after its
+first pass, 2,079 after its second, 75 after its fourth and none after its
+sixth, at a peak of 6.5 GB, in 47 of the 58 minutes. A run of the revision
+before the budget table of the tenth run, with the table of the seventh,
+passed as well (0.7 ps setup at the slow corner, 14.0 ps hold at the fast
+corner, 16,276 cells, 36 minutes with 3 cores).
+
+``knp_perc`` fails setup on its row index. The worst path runs from
+``i_s0_ghist[116]``, which the budget table gives an arrival of 2,230 ps,
+through the index hash and the address select to the address pins of the
+macros (-69.4 ps at the slow corner, -49.0 ps at the fast corner). The
+macros' clock pins are reached about 380 ps after the clock pin. Three
+changes went into this run. The training ready no longer depends on
+``i_train`` (``doc/perc.rst``), the monitor outputs are false paths, and
+hold is repaired to 20 ps. Together they cleared the earlier failures on
+paths through the unit and at the macro write data (hold now 10.4 ps at the
+fast corner). The direction is formed in S2 and selected by the hint in
+S3, which cleared a failure of up to 475.8 ps on ``o_s3_dir`` that a run
+with the budget table of the tenth run and the direction still formed in S3
+showed after clock tree synthesis. That run was stopped in detailed routing
+and a first run of this revision was stopped by the machine in the first
+pass of the router when memory ran out beside three other layouts. The
+layout was continued from its global routes. The router left 5,230
+violations after its first pass, 542 after its second and none after its
+seventh, at a peak of 13.7 GB, in 38 minutes. This is the second run of the
+unit against its setup failures, and the index path is listed as a known
+issue.
+
+``knp_regs`` fails as it did in its earlier run (-132.4 ps). Its one failing
+setup path runs from ``i_itlb_miss`` through a buffer and an AND gate into
+the event register (``inc_r``). The budget table gives that input an
+arrival of 2,547 ps, because the joined slack of its path (435 ps) is shared
+in proportion to arrival time and the event register is the last stage of
+the path. The register block's clock tree reaches its flops 126 ps after the
+clock pin, 134 ps earlier than the 260 ps of the I/O clock, and setup at
+those flops loses the difference. Hold at the fast corner fails by 0.7 ps,
+because the units without macros repair hold to no margin. The RTL was left
+unchanged, and this is the second run of the unit with the same setup
+result.
+
+The second table gives the earlier layouts, made with earlier budget tables
+and configurations. Each figure of a finished run is printed by ``make
 pnr-UNIT`` for the unit in its row, and cells are standard cells without
 tap and filler cells. A run that was stopped printed no figures. Its cells
 and slack are read from its last database by ``make pnr-stopped-UNIT
@@ -2166,7 +2284,7 @@ endpoints failing, every one from ``i_pred_rd`` into the group register
 passes 23 cells. The fast corner gives -413.7 ps setup on the reset path and
 none on the others, and the slow corner a hold slack of 95.7 ps.
 
-``knp_regs`` and ``knp_dec`` pass. The same runs print a setup slack at the
+In their earlier runs ``knp_regs`` and ``knp_dec`` passed. Those runs printed a setup slack at the
 fast corner of 966.0 ps for ``knp_regs`` and 309.4 ps for ``knp_dec``, and
 a hold slack at the slow corner of 30.3 ps and 23.4 ps. The router left
 5,788 violations on ``knp_dec`` after its first pass, 1,291 after its third

@@ -107,9 +107,9 @@ its row, with seed 1. Limits are the specification's.
 | The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.266 and 4.319 | on not below off | `make test-top_stream_pf_fast` |
 | Demand misses of those passes, prefetch off and on | 2,272 and 2,282 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
-| Worst setup slack after synthesis, slow corner, 384 MHz | -128.8 ps | 0 ps | `make synth` |
-| Total negative slack after synthesis, slow corner | -1,923.7 ps | 0 ps | `make synth` |
-| Standard cells after synthesis, and macros | 643,767 and 360 | | `make synth` |
+| Worst setup slack after synthesis, slow corner, 384 MHz | 52.5 ps | 0 ps | `make synth` |
+| Total negative slack after synthesis, slow corner | 0.0 ps | 0 ps | `make synth` |
+| Standard cells after synthesis, and macros | 670,861 and 360 | | `make synth` |
 | Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
@@ -122,10 +122,10 @@ its row, with seed 1. Limits are the specification's.
 
 `make synth` keeps the module hierarchy, maps one module at a time with
 the speed script and times the netlist as a whole. On this revision it took
-43 minutes and 2.0 GB beside other runs, and 2,065 endpoints fail.
-`doc/synthesis.rst` gives the failing paths grouped by the units they pass,
-the figures of each unit synthesized alone and the paths estimated across
-units.
+34 minutes and 2.0 GB beside other runs, and no endpoint fails.
+`doc/synthesis.rst` gives the worst paths, the earlier runs with their
+failing paths grouped by the units they pass, the figures of each unit
+synthesized alone and the paths estimated across units.
 
 `make gate-top` passed on the whole-design netlist of `make synth` of an
 earlier revision, before the S3 override was taken off the fetch offer. Every
