@@ -111,14 +111,14 @@ its row, with seed 1. Limits are the specification's.
 | Total negative slack after synthesis, slow corner | 0.0 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 670,861 and 360 | | `make synth` |
 | Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
-| `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 723.0 ps and 42.3 ps | 0 ps | `make pnr-knp_regs` |
-| `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
-| `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 57.1 ps and 50.6 ps | 0 ps | `make pnr-knp_dec` |
+| `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 32.3 ps and 9.2 ps | 0 ps | `make pnr-knp_dec` |
 | `knp_dec` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_dec` |
-| `knp_ind` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 414.5 ps and 32.5 ps | 0 ps | `make pnr-knp_ind` |
-| `knp_ind` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_ind` |
-| `knp_perc` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -62.3 ps and -6.4 ps | 0 ps | `make pnr-knp_perc` |
+| `knp_align` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 23.3 ps and 13.7 ps | 0 ps | `make pnr-knp_align` |
+| `knp_align` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_align` |
+| `knp_perc` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -69.4 ps and 10.4 ps | 0 ps | `make pnr-knp_perc` |
 | `knp_perc` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_perc` |
+| `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -132.5 ps and -0.7 ps | 0 ps | `make pnr-knp_regs` |
+| `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
 
 `make synth` keeps the module hierarchy, maps one module at a time with
 the speed script and times the netlist as a whole. On this revision it took
@@ -134,9 +134,11 @@ and `top_smoke` matched Spike's trace in Verilator after Yosys had flattened
 the cells into the unit modules. It has not been run on this revision.
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
-alone at its full size, from the configuration and SDC of `make synth`. Only
-`knp_regs`, `knp_dec`, `knp_ind` and `knp_perc` have been laid out to the
-end, and `knp_perc` fails timing.
+alone at its full size, from the configuration and SDC of `make synth`. On
+this revision `knp_dec`, `knp_align`, `knp_perc` and `knp_regs` have been
+laid out to the end, and `knp_perc` and `knp_regs` fail timing. `knp_ind`
+passed on an earlier revision and configuration, and the other units have
+not been laid out to the end (`doc/synthesis.rst`, Layout results).
 
 | Proof | Result | Target |
 |---|---|---|
@@ -236,9 +238,9 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | `knp_regs`, `knp_dec` and `knp_ind` have been laid out to the end, and all three pass. `knp_perc`, with its macros on a grid, is routed with no DRC violation and fails setup on paths that cross it without a flop (-62.3 ps, `i_train` to `o_train_ready`) and hold at the fast corner on 67 macro write-data pins (-6.4 ps). `knp_itlb`, laid out with the present SDC, fails setup by 378.6 ps after global routing on the input budget of a path that fails joined (the back-end redirect into its C2 registers), and was stopped in detailed routing for memory at 11.8 GB with 1,291 violations after the second pass. `knp_align` had 8 router violations after the fifth pass and was stopped at the time limit during the sixth. `knp_ftq` was stopped at 100 minutes in clock tree synthesis, failing setup on paths that cross it without a flop (-209.7 ps after placement, `i_pd_redirect` to `o_pd_restart_start`) and hold on 16,792 endpoints after clock tree synthesis. `knp_bpu` was stopped at 75 minutes in detailed routing and fails only on paths that cross it without a flop (-573.9 ps after global routing). `knp_icache` and `knp_btb` were stopped in macro placement when the machine ran short of memory. `knp_uq` was stopped in synthesis, and `knp_uc` has not been started. Figures are in `doc/synthesis.rst` |
-| Unit layouts made before the I/O clock latency | The layouts of `knp_regs`, `knp_dec`, `knp_ind`, `knp_perc` and `knp_align` timed unit inputs against the clock at the port, with the cap on hold buffers raised, so they carry hold buffers that the present SDC does not call for (8,373 in an earlier `knp_itlb` run). Only `knp_itlb` has been laid out with the present SDC and the default cap, and its repairs found no hold violation. The others have not been run again |
-| Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes (six groups, all crossing two to five units); no joined timing after layout exists. The worst path of `knp_dec` runs from `i_flush` to `o_lane_valid` without a flop and meets its budget by 57.1 ps |
+| `make pnr` not passed | On this revision `knp_dec` and `knp_align` pass. `knp_perc`, routed with no DRC violation, fails setup by 69.4 ps on its row index from `i_s0_ghist`, whose budget arrival is 2,230 ps, in its second run against setup failures. `knp_regs` fails setup by 132.5 ps on the event input `i_itlb_miss`, as in its earlier run, because the budget shares the joined slack of 435 ps in proportion to arrival and its clock tree is 134 ps shorter than the I/O clock latency, and hold at the fast corner by 0.7 ps. The other units were laid out only on earlier revisions and configurations: `knp_ind` passed, `knp_itlb` failed setup by 378.6 ps after global routing and was stopped in detailed routing for memory, `knp_ftq` was stopped in clock tree synthesis with 16,792 hold violations and -209.7 ps on a path through the unit, `knp_bpu` was stopped in detailed routing with -573.9 ps on paths through the unit, and `knp_icache` and `knp_btb` were stopped in macro placement. With the macro grid, `knp_btb`, `knp_icache` and `knp_uc` now pass the floorplan with no overlap and `knp_btb` passes placement, but none of the three has been routed. `knp_uq` has not been laid out to the end. `make gate` passes. Figures are in `doc/synthesis.rst` |
+| Unit layouts made before the I/O clock latency | The layout of `knp_ind` timed unit inputs against the clock at the port, with the cap on hold buffers raised, so it carries hold buffers that the present SDC does not call for. It has not been run again. The layouts of `knp_dec`, `knp_align`, `knp_perc` and `knp_regs` use the present SDC |
+| Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Micro-op cache hits decided in the I-cache's C2 start fills | The I-cache drops a block that the micro-op cache serves one cycle after the hit when the block was taken from the FTQ in the cycle of the hit decision, because the hit arrives too late for its wait queue and MSHR requests. Lines that such a block missed are fetched and installed like prefetched ones, and a refused line stays in the retry list until an MSHR takes it. The walk is still cancelled. A hit implies that the lines the micro-op cache line was built from are present, so these fills are rare, but how many the tests make was not counted |
 | Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measured 8 on the revision before the training change, where two fill writes followed the held redirect, and a rerun of it with the S3 override monitor now puts every redirect that is not refetched at 6 or 7. No test counts fill writes in a row |
