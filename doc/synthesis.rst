@@ -2091,6 +2091,16 @@ and a whole-design synthesis.
      - 0
      - 60 min, 3 cores
      - Fail, setup on the row index from ``i_s0_ghist``
+   * - ``knp_uq``
+     - 103,578 after clock tree synthesis
+     - 40%
+     - -985.0 ps after clock tree synthesis, -923.5 ps in the repair after global routing
+     - no violation after global routing
+     - not timed
+     - not timed
+     - not routed
+     - stopped at 85 min, 2 cores
+     - Fail, setup on ``o_uop``, stopped after global routing
 
 ``knp_dec`` passes. Compressed parcels are now decoded beside the 32-bit
 decode instead of being expanded in front of it (``doc/dec.rst``), and the
@@ -2133,6 +2143,21 @@ violations after its first pass, 542 after its second and none after its
 seventh, at a peak of 13.7 GB, in 38 minutes. This is the second run of the
 unit against its setup failures, and the index path is listed as a known
 issue.
+
+``knp_uq`` was laid out for the first time. Synthesis took 4 minutes and
+gave 102,982 cells. After clock tree synthesis and its repair, setup failed
+on 1,033 endpoints, the worst by 985.0 ps at ``o_uop[1465]``, and hold
+passed after 41 hold buffers. The failing paths leave the output register
+and pass a carry chain that forms the micro-op fields which the queue adds
+after its register, and they end at ``o_uop``. The budget table gives every
+bit of ``o_uop`` the required time of 575 ps of its worst joined path, which
+ends in the event counters of ``knp_regs`` (joined slack 2,036 ps), while
+the bits that the carry chain forms go to the back-end port only. The timing
+repair after global routing left 1,154 failing endpoints, the worst by
+923.5 ps at ``o_uop[1451]``, with no hold violation, and the run was stopped
+there when the time set for these runs ended, so its figures are those that
+the repair printed and the unit has no routed database. The RTL and the
+budget table were left unchanged.
 
 ``knp_regs`` fails as it did in its earlier run (-132.4 ps). Its one failing
 setup path runs from ``i_itlb_miss`` through a buffer and an AND gate into
@@ -2576,10 +2601,9 @@ and spacing on M2 in the early passes. The run was stopped at the end of
 the time set for these runs, 40 minutes after it was continued, during the
 sixth pass, so the aligner has no routed database and no final figures.
 
-``knp_uq`` was started once and stopped after 18 minutes while ABC was
-still mapping it. ``knp_uc`` has not been started, and ``knp_icache`` has
-not been started again. ``make pnr`` as a whole has therefore not been
-run.
+An earlier run of ``knp_uq`` was stopped after 18 minutes while ABC was
+still mapping it. ``knp_uc`` and ``knp_icache`` have been run only as far
+as the floorplan (above). ``make pnr`` as a whole has not been run.
 
 Gate-level simulation
 ---------------------

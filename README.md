@@ -223,7 +223,7 @@ checks are listed in `dv/known_failures`.
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.319 against 4.266, so on is not below off. On this revision the pass with prefetch is 0.8% to 1.6% faster at seeds 1 to 5. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole-design margin smaller than the mapping spread | `make synth` meets 384 MHz on this revision (`doc/synthesis.rst`, Results). The restructuring went from -566.7 ps over 6,071 failing endpoints (third run) through -358.6 ps (seventh), -128.8 ps (eighth) and -291.2 ps (ninth) to 59.2 ps with no failing endpoint in the tenth run and 67.7 ps in the eleventh. Runs of revisions that differ in one unit moved the slack of the same paths by about 200 ps (ninth run), so the margin lies within the spread of the mapping, and a change elsewhere in the design can bring failing endpoints back. The worst paths start at the L1 BTB's registered PC and end at the write enables of the perceptron macros and the write data of the L1 BTB macros |
 | Unit syntheses predate the present budget table | The unit syntheses (`make synth SYN_TOP=UNIT`, `doc/synthesis.rst`, Units alone and Units measured with the budgets) were run with earlier budget tables and earlier revisions, and none has been run again with the table derived from the tenth whole-design run |
-| Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). The table derived from the tenth run has no port with negative joined slack. A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time, 344 ps for `i_flush` to `o_lane_valid` of `knp_dec`, which failed by 4.4 ps after global routing before the lane valids were taken off the flush. The BPU, the FTQ and the ITLB, whose earlier layouts failed on such paths and on inputs of paths that then failed joined, have not been laid out with this table. Clock trees of units with macros reach their flops 380 ps to 530 ps after the clock pin, later than the 260 ps of the I/O clock, which the budgets do not model |
+| Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). The table derived from the tenth run has no port with negative joined slack. A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time, 344 ps for `i_flush` to `o_lane_valid` of `knp_dec`, which failed by 4.4 ps after global routing before the lane valids were taken off the flush. A port also gets one time for all its bits, so `o_uop` of `knp_uq` takes the 575 ps of its path into the event counters for the bits that go to the back-end port as well, and the queue's layout fails there by 985.0 ps after clock tree synthesis. The BPU, the FTQ and the ITLB, whose earlier layouts failed on such paths and on inputs of paths that then failed joined, have not been laid out with this table. Clock trees of units with macros reach their flops 380 ps to 530 ps after the clock pin, later than the 260 ps of the I/O clock, which the budgets do not model |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ alone misses its unit budgets | `make synth SYN_TOP=knp_ftq` maps 56,603 cells and 7,317 flops against a budget of 60,000 cells (93,294 and 10,985 before the history rings, the fetch and prefetch start files and the shared restart read) and then stopped at the SDC, because the budget table of the seventh run had no row for nine ports that later changes added (`i_s3_full`, `i_s3_trim`, `i_wr_fetch_valid`, `i_trim_fail`, `i_trim_pred`, `o_s3_started`, `o_trim_valid`, `o_trim`, `o_trim_fail`). The table derived from the tenth run has rows for them, and the unit has not been synthesized with it. With those nine ports at the earlier 40% in a copy of the table, before the merge of the perceptron hint, the unit gives -238.6 ps worst (`i_commit` to `o_btb_train`) and -4,237.8 ps in total over 70 endpoints, against -238.6 ps and -4,255.1 ps over 85 on the revision before, all in groups that failed before. `i_redirect_valid` to `o_restart_valid` (-107.2 ps, -227.8 ps before) moved by up to 94 ps between variants of the change that differ only in the select of the restart read |
 | FTQ sums forward not reached in simulation | A commit in the cycle after its block's S3 takes the perceptron sums from their write register. No test commits that early (`c_sums_in_register` stays at 0 in `ftq_random` and `ftq_uq`), so that forward is checked by reading the design only |
@@ -238,7 +238,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | On this revision `knp_dec` and `knp_align` pass. `knp_perc`, routed with no DRC violation, fails setup by 69.4 ps on its row index from `i_s0_ghist`, whose budget arrival is 2,230 ps, in its second run against setup failures. `knp_regs` fails setup by 132.5 ps on the event input `i_itlb_miss`, as in its earlier run, because the budget shares the joined slack of 435 ps in proportion to arrival and its clock tree is 134 ps shorter than the I/O clock latency, and hold at the fast corner by 0.7 ps. The other units were laid out only on earlier revisions and configurations: `knp_ind` passed, `knp_itlb` failed setup by 378.6 ps after global routing and was stopped in detailed routing for memory, `knp_ftq` was stopped in clock tree synthesis with 16,792 hold violations and -209.7 ps on a path through the unit, `knp_bpu` was stopped in detailed routing with -573.9 ps on paths through the unit, and `knp_icache` and `knp_btb` were stopped in macro placement. With the macro grid, `knp_btb`, `knp_icache` and `knp_uc` now pass the floorplan with no overlap and `knp_btb` passes placement, but none of the three has been routed. `knp_uq` has not been laid out to the end. `make gate` passes. Figures are in `doc/synthesis.rst` |
+| `make pnr` not passed | On this revision `knp_dec` and `knp_align` pass. `knp_perc`, routed with no DRC violation, fails setup by 69.4 ps on its row index from `i_s0_ghist`, whose budget arrival is 2,230 ps, in its second run against setup failures. `knp_regs` fails setup by 132.5 ps on the event input `i_itlb_miss`, as in its earlier run, because the budget shares the joined slack of 435 ps in proportion to arrival and its clock tree is 134 ps shorter than the I/O clock latency, and hold at the fast corner by 0.7 ps. The other units were laid out only on earlier revisions and configurations: `knp_ind` passed, `knp_itlb` failed setup by 378.6 ps after global routing and was stopped in detailed routing for memory, `knp_ftq` was stopped in clock tree synthesis with 16,792 hold violations and -209.7 ps on a path through the unit, `knp_bpu` was stopped in detailed routing with -573.9 ps on paths through the unit, and `knp_icache` and `knp_btb` were stopped in macro placement. With the macro grid, `knp_btb`, `knp_icache` and `knp_uc` now pass the floorplan with no overlap and `knp_btb` passes placement, but none of the three has been routed. `knp_uq`, laid out for the first time, failed setup by 985.0 ps after clock tree synthesis on `o_uop`, whose single budget of 575 ps comes from its path into the event counters while the bits formed after the output register go to the back-end port only, and by 923.5 ps after global routing, where it was stopped. `make gate` passes. Figures are in `doc/synthesis.rst` |
 | Unit layouts made before the I/O clock latency | The layout of `knp_ind` timed unit inputs against the clock at the port, with the cap on hold buffers raised, so it carries hold buffers that the present SDC does not call for. It has not been run again. The layouts of `knp_dec`, `knp_align`, `knp_perc` and `knp_regs` use the present SDC |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
