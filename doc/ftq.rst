@@ -567,15 +567,15 @@ Commit and training
 
 The back end commits one block per cycle, in order, at the commit pointer
 (``i_commit_valid``, ``o_commit_ready``). The entry is freed and, unless the
-record is ``empty``, a training request goes to the BTB and, when the
-entry's perceptron valid bit is set, one to the perceptron in the same cycle.
-Training never slows commit. The BTB takes every request and drops a change
-that finds its queue full, and the perceptron does the same outside its
-clear sweep. ``o_commit_ready`` is high when the record is ``empty`` or
-``i_perc_train_ready`` is high, which is low only for a perceptron update
-that finds the queue full during the sweep. The BTB request is offered only
-while the perceptron is ready, so both take the block in the same cycle or
-neither does. ``o_commit_ready`` depends on ``i_commit`` in the same cycle.
+record is ``empty``, a training request goes to the BTB and, when the entry's
+perceptron valid bit is set, one to the perceptron in the same cycle. Training
+never slows commit. The BTB takes every request and drops a change that finds
+its queue full, and the perceptron does the same outside its clear sweep.
+``o_commit_ready`` is high when the record is ``empty`` or
+``i_perc_train_ready`` is high, which is low for every record that is not
+``empty`` while the queue is full during the sweep. The BTB request is offered
+only while the perceptron is ready, so both take the block in the same cycle
+or neither does. ``o_commit_ready`` depends on ``i_commit`` in the same cycle.
 
 An indirect training request is formed for a non-empty record whose taken
 instruction is ``CFI_JUMP_IND`` or ``CFI_CALL_IND`` when the entry's indirect

@@ -245,12 +245,11 @@ and trains the predictors from the record.
 predictor sweep of 1,024 cycles that follows reset or ``FLUSH.PRED``, so the
 back end can commit one block in every cycle. Training that cannot be queued
 is dropped and counted (``DROP_BTB``, ``DROP_PERC`` and ``DROP_IND`` in the
-register map), never held. During the sweep ``o_commit_ready`` is low only
-for a record that updates a perceptron weight while the perceptron's
-training queue is full. Because that is computed from the record,
-``o_commit_ready`` depends on ``i_commit`` in the same cycle, and a back end
-must not wait for it before driving the record. The rule is checked by an
-assertion in ``knp_ifu``.
+register map), never held. During the sweep ``o_commit_ready`` is low for
+every record that is not ``empty`` while the perceptron's training queue is
+full. Because that is computed from the record, ``o_commit_ready`` depends on
+``i_commit`` in the same cycle, and a back end must not wait for it before
+driving the record. The rule is checked by an assertion in ``knp_ifu``.
 
 A commit stall does not delay a redirect. While commit has stalled with
 every FTQ entry live, a back-end redirect still finds an entry for its target
@@ -370,13 +369,16 @@ Micro-op output
      - The predicted target when ``pred_taken`` is set, otherwise 0
 
 Micro-ops leave in program order. A block's micro-ops carry one FTQ index and
-strictly increasing ``ofs``. The PC is a 48-bit address extended to 64 bits:
-sign-extended from bit 47 when translation applies, zero-extended otherwise,
-and for a fault micro-op raised at an unrepresentable redirect target, the
-target's own bits 63:48. A group is held stable while ``o_uop_valid`` is high
-and ``i_uop_ready`` is low, until a redirect arrives. The front end never
-offers a micro-op whose block prediction is not final, so no micro-op is taken
-back except by a back-end redirect.
+strictly increasing ``ofs``. A block ends at a predicted-taken control-flow
+instruction, at its fall-through end (parcel 15, 16 after a straddler, or the
+last parcel before a 4 KiB page end), at a fault micro-op, or, not taken,
+where the S3 override reversed its predicted-taken end. The PC is a 48-bit
+address extended to 64 bits: sign-extended from bit 47 when translation
+applies, zero-extended otherwise, and for a fault micro-op raised at an
+unrepresentable redirect target, the target's own bits 63:48. A group is held
+stable while ``o_uop_valid`` is high and ``i_uop_ready`` is low, until a
+redirect arrives. The front end never offers a micro-op whose block prediction
+is not final, so no micro-op is taken back except by a back-end redirect.
 
 The implied next PC of a micro-op is ``pred_target`` when ``pred_taken`` is
 set, otherwise the address after its last parcel. When the next micro-op on
@@ -386,7 +388,8 @@ control-flow instruction. A non-control-flow micro-op never has
 
 Fetch faults reach the back end as ``CLS_FAULT`` micro-ops. Nothing of the
 block after a fault micro-op is delivered, and the front end fetches nothing
-more until the next redirect.
+more until the next redirect. Blocks fetched before the fault may still be
+delivered after it, and the back end discards them with the fault's redirect.
 
 .. list-table:: Fetch faults
    :header-rows: 1

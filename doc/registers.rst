@@ -5,8 +5,8 @@ Register map
 on a 32-bit APB port with no wait states. Addresses are byte offsets and every
 register is 32 bits wide and 32-bit aligned. An access to an unmapped or
 unaligned address, and a write to a read-only register, completes with
-``PSLVERR`` and has no effect. Reads of an unmapped address return 0. The C
-header ``sw/knp_regs.h`` carries the same offsets and fields.
+``PSLVERR`` and has no effect. Reads of an unmapped or unaligned address
+return 0. The C header ``sw/knp_regs.h`` carries the same offsets and fields.
 
 .. list-table::
    :header-rows: 1
@@ -72,7 +72,8 @@ header ``sw/knp_regs.h`` carries the same offsets and fields.
      - Return-address stack supplies return targets
    * - 5
      - ``UC_EN``
-     - Micro-op cache lookups and line builds
+     - Micro-op cache lookups and line builds. Blocks looked up before a clear
+       may still be delivered from the micro-op cache
    * - 6
      - ``PF_EN``
      - Fetch-directed prefetch
@@ -116,7 +117,8 @@ word has been read since reset. A clear leaves the shadow unchanged.
 Counters wrap at 2^64.
 
 Events are sampled in every cycle out of reset, and an event sampled in
-cycle *t* is included in a counter read in cycle *t* + 2 or later. The cycle
+cycle *t* is included in a counter read in cycle *t* + 2 or later. A
+redirect and a micro-op handshake are sampled in their own cycle. The cycle
 of a write is its access phase. A write of ``EVCTL`` with bit 0 set in cycle
 *w* removes from every counter the events sampled up to and including cycle
 *w*. The counters are frozen from the cycle after a write that sets bit 1
