@@ -24,25 +24,152 @@ def span(text):
     return lines
 
 
-def read_exclusions(path):
+def flat(text):
+    return " ".join(text.split())
+
+
+def code_of(text):
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    return re.sub(r"//.*", "", text)
+
+
+# a reason starts with its kind, and the test of each kind returns what is wrong or None
+def check_package(name, root):
+    code = code_of((root / name).read_text())
+    if not re.match(r"\s*package\b", code) or not re.search(r"\bendpackage\b", code):
+        return "is not a package"
+    if re.search(r"\bmodule\b", code):
+        return "holds a module beside its package"
+    return None
+
+
+def check_no_procedural(name, root):
+    found = re.findall(r"\b(always\w*|initial|final|function|task)\b",
+                       code_of((root / name).read_text()))
+    return f"holds procedural code ({', '.join(sorted(set(found)))})" if found else None
+
+
+def check_synthesis_only(name, root):
+    if not any(name in path.read_text() for path in root.glob("syn/**/*.f")):
+        return "is in no synthesis file list"
+    sources = list(root.glob("rtl/**/*.f")) + list(root.glob("dv/**/*.mk")) + [root / "Makefile"]
+    users = [str(path.relative_to(root)) for path in sources if name in path.read_text()]
+    return f"is compiled for simulation by {', '.join(users)}" if users else None
+
+
+def check_synthesis_branch(held, reason, rest):
+    if flat(held[0]) != "`ifdef SYNTHESIS" or flat(held[-1]) not in ("`else", "`endif"):
+        return "are not an `ifdef SYNTHESIS branch up to its `else or `endif"
+    depth = 0
+    for text in held[1:-1]:
+        word = flat(text).split(" ")[0]
+        depth += word in ("`ifdef", "`ifndef")
+        depth -= word == "`endif"
+        if depth < 0 or (depth == 0 and word in ("`else", "`elsif")):
+            return "run past the `ifdef SYNTHESIS branch"
+    return "end inside a nested conditional" if depth else None
+
+
+def check_assertion_only(held, reason, rest):
+    labels = re.findall(r"\ba_\w+", reason)
+    if not labels:
+        return "have a reason that names no assertion"
+    for label in labels:
+        if not any(re.match(rf"\s*{label}\s*:", text) for text in held):
+            return f"do not hold {label}"
+
+    # what the range declares feeds nothing outside it
+    for text in held:
+        match = re.match(r"\s*logic\b(?:\s*\[[^]]*\])*\s*([\w\s,]+);", code_of(text))
+        for signal in match.group(1).split(",") if match else []:
+            if re.search(rf"\b{signal.strip()}\b", code_of(rest)):
+                return f"declare {signal.strip()}, which is also used outside them"
+    return None
+
+
+WHOLE_FILE = {
+    "package": check_package,
+    "no procedural code": check_no_procedural,
+    "synthesis only": check_synthesis_only,
+}
+RANGE = {
+    "assertion only": check_assertion_only,
+    "synthesis branch": check_synthesis_branch,
+}
+
+
+def kind_of(reason, kinds):
+    return next((kinds[kind] for kind in kinds if reason.startswith(kind)), None)
+
+
+def resolve(lines, first, last):
+    """first and last line numbers of the range, or what is wrong"""
+    starts = [n for n, text in enumerate(lines, 1) if flat(text) == first]
+    if not starts:
+        return f"'{first}' not found"
+    if len(starts) > 1:
+        return f"'{first}' found {len(starts)} times (lines {', '.join(map(str, starts))})"
+    ends = [n for n, text in enumerate(lines, 1) if n >= starts[0] and flat(text) == last]
+    if not ends:
+        return f"'{last}' not found from line {starts[0]} to the end of the file"
+    return starts[0], ends[0]
+
+
+WHOLE = re.compile(r"(\S+)\s+all\s+(\S.*)")
+ANCHORED = re.compile(r'(\S+)\s+"([^"]+)"\s+"([^"]+)"\s+(\S.*)')
+
+
+def read_exclusions(path, rtl, rtl_files):
+    """excluded lines per file (None for a whole file), after checking every reason"""
+    root = rtl.parent
     excluded = {}
+    problems = []
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        fields = text.split(None, 2)
-        if len(fields) < 3:
-            fail(f"{path}:{number}: needs a file, lines and a reason")
-        name, lines, _ = fields
-        if lines == "all":
+        where = f"{path.name}:{number}"
+        whole, anchored = WHOLE.fullmatch(text), ANCHORED.fullmatch(text)
+        if not whole and not anchored:
+            problems.append(f"{where}: needs a file, all or the text of the first and last "
+                            "lines in double quotes, and a reason")
+            continue
+        name = (whole or anchored).group(1)
+        if name not in rtl_files:
+            problems.append(f"{where}: {name} is not an RTL file")
+            continue
+
+        if whole:
+            reason = whole.group(2)
+            check = kind_of(reason, WHOLE_FILE)
+            problem = (check(name, root) if check else
+                       "has a reason whose kind the report cannot check for a whole file")
+            if problem:
+                problems.append(f"{where}: {name} {problem}")
             excluded[name] = None
-        elif re.fullmatch(r"\d+(-\d+)?(,\d+(-\d+)?)*", lines):
-            if name in excluded and excluded[name] is None:
-                continue
-            excluded.setdefault(name, set()).update(span(lines))
-        else:
-            fail(f"{path}:{number}: cannot read lines '{lines}'")
-    return excluded
+            print(f"EXCLUSION {name} all {reason}")
+            continue
+
+        first, last, reason = anchored.group(2, 3, 4)
+        check = kind_of(reason, RANGE)
+        lines = (root / name).read_text().splitlines()
+        found = resolve(lines, flat(first), flat(last))
+        if isinstance(found, str):
+            problems.append(f"{where}: {name} {found}")
+            continue
+        low, high = found
+        held = lines[low - 1:high]
+        problem = (check(held, reason, "\n".join(lines[:low - 1] + lines[high:])) if check else
+                   "have a reason whose kind the report cannot check for a range")
+        if problem:
+            problems.append(f"{where}: {name} lines {low}-{high} {problem}")
+        if excluded.get(name, set()) is not None:
+            excluded.setdefault(name, set()).update(range(low, high + 1))
+        print(f"EXCLUSION {name} {low}-{high} {reason}")
+
+    for problem in problems:
+        print(f"FAIL {problem}")
+    return excluded, not problems
 
 
 def read_points(path):
@@ -73,22 +200,27 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--data", required=True, type=pathlib.Path)
     parser.add_argument("--exclusions", required=True, type=pathlib.Path)
-    parser.add_argument("--logs", required=True, type=pathlib.Path)
     parser.add_argument("--rtl", required=True, type=pathlib.Path)
-    parser.add_argument("tests", nargs="+")
+    parser.add_argument("--check", action="store_true", help="check the exclusions only")
+    parser.add_argument("--data", type=pathlib.Path)
+    parser.add_argument("--logs", type=pathlib.Path)
+    parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
-    for path in (args.data, args.exclusions):
+    if not args.check and not (args.data and args.logs and args.tests):
+        fail("the report needs --data, --logs and the tests")
+    for path in (args.exclusions,) if args.check else (args.data, args.exclusions):
         if not path.is_file():
             fail(f"{path} not found")
-    excluded = read_exclusions(args.exclusions)
-    points = read_points(args.data)
     rtl_files = sorted(str(p) for p in args.rtl.rglob("*.sv"))
-    for name in excluded:
-        if name not in rtl_files:
-            fail(f"excluded file {name} is not in {args.rtl}")
+    excluded, sound = read_exclusions(args.exclusions, args.rtl, rtl_files)
+    if not sound:
+        fail("exclusions do not hold what their reasons name")
+    if args.check:
+        print("PASS exclusions")
+        return 0
+    points = read_points(args.data)
 
     # a line is reached when a block or branch arm that spans it ran
     per_file = {name: {"lines": {}, "branches": {}} for name in rtl_files}
@@ -112,7 +244,6 @@ def main():
     rows = []
     for name in rtl_files:
         if name in excluded and excluded[name] is None:
-            print(f"EXCLUDED {name}")
             continue
         figures = per_file[name]
         if not figures["lines"] and not figures["branches"]:
