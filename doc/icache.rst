@@ -179,11 +179,15 @@ A block always carries the 17 parcels from its start, except parcels beyond
 the end of the 4 KiB page that holds the start. When the last parcel of that
 page has predecode ``len32`` set, the block is a page straddler and a second
 access reads the first line of the next page with its own translation, fault
-check and miss handling. Its parcels are merged behind the parcels of the
-first page in the output register, and the block is shown to the aligner
-only when both parts are complete. Without a straddler, parcels past the page
-end carry data 0, predecode 0 and ``FAULT_NONE``. A straddler is not looked
-for when the parcels of the first page are faulted.
+check and miss handling. The next page is VA[47:12] of the start plus one.
+Its translation request carries ``next_page``, so the ITLB faults the access
+when the increment carried out of bit 47 untranslated or into bit 47 in a
+paged mode (Instruction TLB and PMP, Checks). The parcels of the second
+access are merged behind the parcels of the first page in the output
+register, and the block is shown to the aligner only when both parts are
+complete. Without a straddler, parcels past the page end carry data 0,
+predecode 0 and ``FAULT_NONE``. A straddler is not looked for when the
+parcels of the first page are faulted.
 
 Faulted parcels carry data 0 and predecode 0.
 
@@ -504,8 +508,11 @@ prefetch port offers the planned blocks from the fetch position on with
 their FTQ pointers, as the FTQ prefetch pointer does, and ``i_ftq_full`` is
 high while 32 blocks are planned or waiting for delivery. The expected block
 is computed from the memory model, the error ranges and ``predecode()``,
-never from the cache. Both tests run with assertions on and from a random
-initial state.
+never from the cache. ``icache_edge`` has a testbench of its own
+(``tb_icache_edge``) with a page-table walker model, and computes its
+expected blocks from 64-bit addresses, the canonical rule of the privileged
+ISA and the 48 physical address bits. Every test runs with assertions on and
+from a random initial state.
 
 .. list-table::
    :header-rows: 1
@@ -539,6 +546,15 @@ initial state.
      - every block, 32 beats in flight at the peak, the hit pass at one
        block per cycle, and with ``+pf_off`` no block walked and no prefetch
        burst. Prints ``FIGURE icache_stream_r_beats_per_cycle``
+   * - ``icache_edge``
+     - A 32-bit instruction in the last parcel of a page whose next page
+       lies beyond 48 bits (Bare in M-mode and S-mode, Sv48 in M-mode), at
+       2\ :sup:`47` (Bare, Sv48 with the upper-half page mapped and
+       unmapped), past the Sv39 lower half, and at the legal wrap to 0 (Sv48,
+       Sv39), each as the first and as the last instruction of a block,
+       fetched twice, with random ARREADY and aligner backpressure
+     - every delivered block (parcels, predecode, faults), no burst for a
+       line and no walk for a page that no parcel needs
 
 Measured results (seed 1, ``make test-icache`` and ``make test-icache_stream``):
 

@@ -30,8 +30,10 @@ Ports
        the cycle of a redirect
    * - ``i_req_valid``, ``i_req``
      - in
-     - C1 lookup: 48-bit virtual address and the ``bad`` flag of an
-       unrepresentable PC (``knp_tlb_req_t``)
+     - C1 lookup (``knp_tlb_req_t``): 48-bit virtual address, the ``bad``
+       flag of an unrepresentable PC, and ``next_page``, set on the second
+       access of a page straddler, whose address is the page after the block
+       start's page
    * - ``o_resp``
      - out
      - C2 answer (``knp_tlb_resp_t``): ``hit``, ``paddr``, ``fault`` and
@@ -189,10 +191,11 @@ The result of a lookup is the first row that applies.
 
    * - Condition
      - ``fault`` and ``fault_next``
-   * - Untranslated and ``bad`` (PC beyond 48 bits)
+   * - Untranslated and ``bad`` (PC beyond 48 bits), or ``next_page`` at
+       VA 0
      - Access fault
-   * - Translated and ``bad``, or an Sv39 address whose bits 47:38 are not
-       all equal
+   * - Translated and ``bad``, ``next_page`` at VA 2\ :sup:`47`, or an Sv39
+       address whose bits 47:38 are not all equal
      - Page fault
    * - Translated and the fault register matches
      - Its fault
@@ -210,6 +213,14 @@ The I-cache applies ``fault`` to the parcels of the addressed line and
 ``fault_next`` to the parcels of the next line, so a 32-bit instruction that
 crosses into a denied line faults in its upper half with the address of that
 half. The second access of a page straddler is a lookup of its own.
+
+The I-cache forms the page of a second access by adding one to VA[47:12],
+which can wrap. A ``next_page`` address of 0 has carried out of bit 47.
+Untranslated, that is a physical address beyond 48 bits. In a paged mode it
+is the step from the top of the upper half to address 0 and is translated as
+usual. A ``next_page`` address of 2\ :sup:`47` in a paged mode has carried
+into bit 47 from the lower half and is not canonical, although the same 48
+bits reached by a jump stand for the canonical address 0xFFFF_8000_0000_0000.
 
 PMP
 ---
@@ -247,9 +258,12 @@ Timing
 The named timing risks are the 48-entry CAM with its AND-OR read in C1, and
 the I-cache tag compare in C2. The CAM compares 36 bits per entry under a
 size mask and feeds 41 bits of leaf fields through the mux. The CAM input
-comes from the I-cache C1 source mux. The FTQ's fetch valid reaches that mux
-late, after the BPU's S2 check, so in the I-cache it only chooses between the
-fetch block and a prefetch probe at the end of the mux. For the same reason
+comes from the I-cache C1 source mux. The ``next_page`` check compares the
+same 36 address bits with two constants, in parallel with the CAM and
+shallower than it, and ends in the C2 register of ``bad``. The FTQ's fetch
+valid reaches that mux late, after the BPU's S2 check, so in the I-cache it
+only chooses between the fetch block and a prefetch probe at the end of the
+mux. For the same reason
 every C2 register except ``c2_valid_r`` takes the lookup of every cycle
 instead of waiting for ``i_req_valid``. The test for more than one match is
 taken in C1 from a balanced tree over the match vector. C2 starts from

@@ -314,6 +314,7 @@ module knp_icache
   assign o_tlb_req_valid = c1_claim || pf_probe;
   assign o_tlb_req.vaddr = c1_inner ? inner_va : outer_va;
   assign o_tlb_req.bad = c1_inner ? inner_entry.bad : (fetch_direct && i_fetch.bad);
+  assign o_tlb_req.next_page = c1_inner && inner_entry.part;
 
   knp_icache_data #(
       .WAYS(WAYS),

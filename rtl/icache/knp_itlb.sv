@@ -72,6 +72,7 @@ module knp_itlb
   logic c1_paged;
   logic c1_sv48;
   logic c1_noncanon;
+  logic c1_bad;
   logic [ENTRIES-1:0] c1_match;
   logic c1_multi;
   leaf_t c1_leaf;
@@ -166,6 +167,17 @@ module knp_itlb
   assign c1_sv48 = (i_csr.satp_mode == SATP_SV48);
   assign c1_noncanon = !c1_sv48 && (i_req.vaddr[VA_W-1:38] != '0) && (i_req.vaddr[VA_W-1:38] != '1);
 
+  // The page after the block start wraps to 0 when the increment carries out of bit 47, which is
+  // beyond the 48 physical address bits. In a paged mode that carry is the legal step from the
+  // upper half to 0, and a carry into bit 47 from the lower half is the non-canonical one.
+  always_comb begin
+    logic wrapped;
+    logic entered_upper;
+    wrapped = (i_req.vaddr[VA_W-1:PAGE_SHIFT] == '0);
+    entered_upper = (i_req.vaddr[VA_W-1:PAGE_SHIFT] == {1'b1, (VPN_W - 1)'(0)});
+    c1_bad = i_req.bad || (i_req.next_page && (c1_paged ? entered_upper : wrapped));
+  end
+
   always_comb begin
     c1_leaf = '0;
     for (int e = 0; e < ENTRIES; e++) begin
@@ -196,7 +208,7 @@ module knp_itlb
   // c2_valid_r tells whether it was asked for.
   always_ff @(posedge i_clk) begin
     c2_va_r <= i_req.vaddr;
-    c2_bad_r <= i_req.bad;
+    c2_bad_r <= c1_bad;
     c2_paged_r <= c1_paged;
     c2_noncanon_r <= c1_noncanon;
     c2_priv_r <= i_csr.priv;

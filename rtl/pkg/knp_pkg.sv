@@ -236,9 +236,12 @@ package knp_pkg;
   } knp_pd_redirect_t;
 
   // itlb port of the i-cache: request in c1, answer in c2
+  // next_page marks the page after the block start's page, whose increment may have carried out
+  // of bit 47 or into it
   typedef struct packed {
     knp_vaddr_t vaddr;
     logic       bad;
+    logic       next_page;
   } knp_tlb_req_t;
 
   // fault_next covers the line after the one addressed, in the same page
