@@ -51,6 +51,9 @@ module knp_tb_backend
   int unsigned redirect_repeat;
   int unsigned repeat_gap_max;
   int unsigned interrupt_permille;
+  logic [63:0] interrupt_pcs[$];
+  int unsigned interrupt_pcs_pos;
+  longint unsigned interrupts_at_pcs;
   longint unsigned watchdog_cycles;
   logic verbose;
 
@@ -212,6 +215,43 @@ module knp_tb_backend
   int unsigned copy_wrong;
   longint unsigned latency_uc_hits;
 
+  // Direct jumps on the correct path must arrive predicted taken to their own target, from the
+  // BTBs or from the predecode check of the aligner or the micro-op cache.
+  logic direct_jump_check;
+  longint unsigned direct_jumps;
+  longint unsigned direct_jumps_uc;
+  longint unsigned direct_jumps_wrong;
+
+  // Episodes of redirects after squashed misses: an interrupt from the loop head to cold code, an
+  // interrupt back to the loop head 4 to 20 cycles later, i_uop_ready low for 10 to 60 cycles,
+  // one group taken and a mispredict redirect at the loop branch 0 to 3 cycles later. The next
+  // episode starts at the next loop head, so lines of earlier episodes can still be waiting.
+  typedef enum int {
+    SQUASH_IDLE,
+    SQUASH_ARMED,
+    SQUASH_COLD_PENDING,
+    SQUASH_COLD,
+    SQUASH_HOLD,
+    SQUASH_GROUP
+  } knp_tb_squash_e;
+
+  localparam int unsigned SQUASH_COLD_MIN = 4;
+  localparam int unsigned SQUASH_COLD_MAX = 20;
+  localparam int unsigned SQUASH_HOLD_MIN = 10;
+  localparam int unsigned SQUASH_HOLD_MAX = 60;
+  localparam int unsigned SQUASH_MISP_MAX = 3;
+  int unsigned squash_episodes;
+  logic [63:0] squash_head;
+  logic [63:0] squash_cold;
+  logic [63:0] squash_cold_bytes;
+  knp_tb_squash_e squash_state;
+  int unsigned squash_done;
+  int unsigned squash_wait;
+  longint unsigned squash_next_at;
+  knp_redirect_t squash_rec;
+  logic squash_sent;
+  logic ready_draw;
+
   // conditional accuracy by branch class, the predictable branches listed by the generator
   string class_file;
   string class_figure;
@@ -264,6 +304,23 @@ module knp_tb_backend
     ooo_full_oldest = 0;
     foreach (ooo_by_gap[k]) ooo_by_gap[k] = 0;
     interrupt_permille = int'(plusarg_num("interrupt_permille", 0));
+    plusarg_list("interrupt_pcs", interrupt_pcs);
+    interrupt_pcs_pos = '1;
+    interrupts_at_pcs = 0;
+    direct_jump_check = $test$plusargs("direct_jump_check");
+    direct_jumps = 0;
+    direct_jumps_uc = 0;
+    direct_jumps_wrong = 0;
+    squash_episodes = int'(plusarg_num("squash_episodes", 0));
+    squash_head = plusarg_hex("squash_head", '0);
+    squash_cold = plusarg_hex("squash_cold", '0);
+    squash_cold_bytes = plusarg_hex("squash_cold_bytes", 64'h800);
+    squash_next_at = plusarg_num("squash_from", 0);
+    squash_state = SQUASH_IDLE;
+    squash_done = 0;
+    squash_sent = 1'b0;
+    if (squash_episodes != 0 && (squash_head == 0 || squash_cold == 0))
+      tb_fail("+squash_episodes needs +squash_head and +squash_cold");
     watchdog_cycles = plusarg_num("watchdog", 20000);
     verbose = $test$plusargs("verbose");
     chain_lo[0] = plusarg_hex("chain_lo", '0);
@@ -454,6 +511,8 @@ module knp_tb_backend
     latency_open = 1'b0;
     csr_now = csr_at(0);
     if (ras != null) ras.restart();
+    interrupt_pcs_pos = '1;
+    squash_state = SQUASH_IDLE;
   endtask
 
   // 1 to redirect_repeat copies of a mispredict redirect, each 0 to repeat_gap_max cycles after
@@ -676,6 +735,30 @@ module knp_tb_backend
     if (u.pred_taken && cfi == CFI_NONE)
       tb_fail($sformatf("predicted taken on an instruction that is not a jump: %s", uop_text(u)));
 
+    // an interrupt at a listed pc, once at each arrival there
+    if (trace_pos != interrupt_pcs_pos && trace_pos + covered < trace.size()) begin
+      foreach (interrupt_pcs[k]) begin
+        if (interrupt_pcs[k] != u.pc) continue;
+        interrupt_pcs_pos = trace_pos;
+        interrupts_at_pcs++;
+        schedule_redirect(CAUSE_INTERRUPT, u, 1'b0, u.pc, 1'b0, CFI_NONE, rec);
+        return;
+      end
+    end
+
+    // the interrupt of a squash episode sends fetch to cold code, and the loop head is fetched
+    // again after the second interrupt
+    if (squash_state == SQUASH_ARMED && u.pc == squash_head && trace_pos + covered < trace.size())
+    begin
+      schedule_redirect(CAUSE_INTERRUPT, u, 1'b0,
+                        squash_cold + 64'(squash_done) * squash_cold_bytes, 1'b0, CFI_NONE, rec);
+      redirect_wait = 0;
+      squash_rec = redirect_next;
+      squash_rec.target = u.pc;
+      squash_state = SQUASH_COLD_PENDING;
+      return;
+    end
+
     // an interrupt cuts the block before the micro-op, which is fetched again
     if (interrupt_permille != 0 && trace_pos + covered < trace.size() && $urandom_range(
             999
@@ -713,6 +796,26 @@ module knp_tb_backend
 
     implied = u.pred_taken ? u.pred_target : u.pc + 64'(2 * (int'(u.op.npar) + 1));
 
+    if (direct_jump_check && (cfi == CFI_JUMP || cfi == CFI_CALL)) begin
+      direct_jumps++;
+      if (u.src_uc) direct_jumps_uc++;
+      if (!u.pred_taken || u.pred_target != last.next_pc) begin
+        direct_jumps_wrong++;
+        if (direct_jumps_wrong <= 5)
+          $display(
+              "direct jump in cycle %0d: expected pred_taken 1 pred_target %h, seen pred_taken %0d pred_target %h src_uc %0d (%s)",
+              cycle,
+              last.next_pc,
+              u.pred_taken,
+              u.pred_target,
+              u.src_uc,
+              uop_text(
+                  u
+              )
+          );
+      end
+    end
+
     // prediction accuracy of one branch after its warm-up executions
     if (copy_pc != 0 && last.pc == copy_pc) begin
       copy_seen++;
@@ -728,7 +831,12 @@ module knp_tb_backend
     end
 
     // privilege, satp or pmp changed: the new state comes with the redirect
-    if (is_xret(last.raw) || csr_at(trace_pos) != csr_now) begin
+    if (squash_state == SQUASH_GROUP && cfi == CFI_BRANCH) begin
+      schedule_redirect(CAUSE_MISPREDICT, u, 1'b1, last.next_pc, taken, cfi, last);
+      redirect_wait = $urandom_range(SQUASH_MISP_MAX);
+      squash_state  = SQUASH_IDLE;
+      squash_done++;
+    end else if (is_xret(last.raw) || csr_at(trace_pos) != csr_now) begin
       schedule_redirect(CAUSE_CSR, u, 1'b1, last.next_pc, 1'b0, CFI_NONE, last);
     end else if (implied != last.next_pc) begin
       if (cfi == CFI_NONE)
@@ -1087,6 +1195,24 @@ module knp_tb_backend
         "min_uc_after_sfence"
     );
     pass &= cover_point("interrupt redirects", redirects_sent[CAUSE_INTERRUPT], "min_interrupts");
+    pass &= cover_point("interrupts at a listed pc", interrupts_at_pcs, "min_interrupts_at_pcs");
+    if (squash_episodes != 0) begin
+      $display("squash episodes: %0d of %0d", squash_done, squash_episodes);
+      pass &= cover_point("squash episodes", squash_done, "squash_episodes");
+    end
+    if (direct_jump_check) begin
+      $display(
+          "direct jumps on the correct path: %0d, %0d from the micro-op cache, %0d not predicted taken to their target",
+          direct_jumps, direct_jumps_uc, direct_jumps_wrong);
+      if (direct_jumps_wrong != 0) begin
+        $display("FAIL %0d direct jumps delivered without the predecode redirect",
+                 direct_jumps_wrong);
+        pass = 1'b0;
+      end
+      pass &= cover_point(
+          "direct jumps from the micro-op cache", direct_jumps_uc, "min_direct_jumps_uc"
+      );
+    end
     pass &= cover_point(
         "interrupts at a block start", interrupts_at_block_start, "min_block_start_interrupts"
     );
@@ -1300,8 +1426,29 @@ module knp_tb_backend
           redirect_cycle = cycle + 1;
           for (int k = 0; k < CHAINS; k++) chain_closed[k] = chain_closed[k] || chain_open[k];
           if (redirect_next.cause == CAUSE_MISPREDICT) arm_repeat(redirect_next);
+
+          // nothing of the cold code is on the trace
+          if (squash_state == SQUASH_COLD_PENDING) begin
+            path = PATH_WRONG;
+            squash_state = SQUASH_COLD;
+            squash_wait = $urandom_range(SQUASH_COLD_MAX, SQUASH_COLD_MIN) - 1;
+          end
         end else begin
           redirect_wait--;
+        end
+      end else if (squash_state == SQUASH_COLD && !i_hold) begin
+        // the second interrupt names the same micro-op, so its block's record waits for it
+        if (squash_wait == 0) begin
+          o_redirect_valid <= 1'b1;
+          o_redirect <= squash_rec;
+          redirects_sent[CAUSE_INTERRUPT]++;
+          squash_sent = 1'b1;
+          path = PATH_AWAIT;
+          redirect_cycle = cycle + 1;
+          squash_state = SQUASH_HOLD;
+          squash_wait = $urandom_range(SQUASH_HOLD_MAX, SQUASH_HOLD_MIN) - 1;
+        end else begin
+          squash_wait--;
         end
       end else if (repeat_left != 0 && !i_hold) begin
         if (repeat_wait == 0) begin
@@ -1320,7 +1467,8 @@ module knp_tb_backend
       // commit records in order, none while a copy of the redirect may still name its block
       if (!(o_commit_valid && !i_commit_ready)) begin
         if (commits.size() != 0 && commits[0].ready_at <= cycle && repeat_left == 0
-            && !repeat_sent && cycle + 1 >= stall_until) begin
+            && !repeat_sent && cycle + 1 >= stall_until && squash_state != SQUASH_COLD
+            && !squash_sent) begin
           o_commit_valid <= 1'b1;
           o_commit <= commits[0].rec;
         end else begin
@@ -1328,7 +1476,17 @@ module knp_tb_backend
         end
       end
 
-      o_uop_ready <= ($urandom_range(99) < ready_pct) && !i_hold;
+      // a squash episode holds the output, then takes one group
+      squash_sent = 1'b0;
+      if (squash_state == SQUASH_HOLD) begin
+        if (squash_wait == 0) squash_state = SQUASH_GROUP;
+        else squash_wait--;
+      end
+      if (squash_state == SQUASH_IDLE && squash_done < squash_episodes && cycle >= squash_next_at)
+        squash_state = SQUASH_ARMED;
+      ready_draw = $urandom_range(99) < ready_pct;
+      o_uop_ready <= (squash_state == SQUASH_GROUP || (squash_state != SQUASH_HOLD && ready_draw))
+          && !i_hold;
 
       if (cycle - last_progress > watchdog_cycles)
         tb_fail($sformatf(

@@ -3,16 +3,19 @@ module knp_tb_figures
   import knp_uop_pkg::*;
   import knp_tb_pkg::*;
 (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input logic                          i_redirect_valid,
-    input knp_redirect_t                 i_redirect,
-    input logic                          i_redirect_younger,
-    input logic          [          7:0] i_redirect_gap,
-    input logic                          i_uop_valid,
-    input logic          [OUT_WIDTH-1:0] i_uop_lane_valid,
-    input knp_uop_out_t  [OUT_WIDTH-1:0] i_uop,
-    input logic                          i_uop_ready
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_redirect_valid,
+    input knp_redirect_t                  i_redirect,
+    input logic                           i_redirect_younger,
+    input logic          [           7:0] i_redirect_gap,
+    input logic                           i_uop_valid,
+    input logic          [ OUT_WIDTH-1:0] i_uop_lane_valid,
+    input knp_uop_out_t  [ OUT_WIDTH-1:0] i_uop,
+    input logic                           i_uop_ready,
+    input logic                           i_arvalid,
+    input logic                           i_arready,
+    input logic          [AXI_ADDR_W-1:0] i_araddr
 );
 
   localparam int unsigned LOOPS = 4;
@@ -66,6 +69,14 @@ module knp_tb_figures
   int unsigned latency_slow_shown;
   logic latency_uc_only;
 
+  // With latency_all_causes every redirect into the range is measured, not only mispredicts. With
+  // latency_hits_only a decoder-served redirect whose target line was requested on AXI before its
+  // first micro-op was offered is an I-cache miss, which has no limit, and is counted apart.
+  logic latency_all_causes;
+  logic latency_hits_only;
+  logic latency_line_requested;
+  longint unsigned latency_misses;
+
   // with latency_ooo only an older redirect that follows a younger one is measured, by its gap
   localparam int unsigned GAPS = 16;
   logic latency_ooo;
@@ -91,7 +102,10 @@ module knp_tb_figures
     latency_slow_shown = 0;
     if (!$value$plusargs("latency_suffix=%s", latency_suffix)) latency_suffix = "";
     latency_warm = int'(plusarg_num("warm_redirects", 20));
-    latency_ooo  = $test$plusargs("latency_ooo");
+    latency_ooo = $test$plusargs("latency_ooo");
+    latency_all_causes = $test$plusargs("latency_all_causes");
+    latency_hits_only = $test$plusargs("latency_hits_only");
+    latency_misses = 0;
     foreach (latency_by_gap[s, g]) latency_by_gap[s][g] = 0;
     latency_seen = 0;
     latency_open = 1'b0;
@@ -139,11 +153,12 @@ module knp_tb_figures
     latency_open = 1'b0;
     latency_gap  = gap;
     if (latency_ooo && (younger || gap == 0)) return;
-    if (r.cause == CAUSE_MISPREDICT && latency_hi != 0 && r.target >= latency_lo
-        && r.target < latency_hi) begin
+    if ((r.cause == CAUSE_MISPREDICT || latency_all_causes) && latency_hi != 0
+        && r.target >= latency_lo && r.target < latency_hi) begin
       latency_seen++;
       if (latency_seen > latency_warm && cycle >= measure_from) begin
         latency_open   = 1'b1;
+        latency_line_requested = 1'b0;
         latency_start  = cycle;
         latency_target = r.target;
         latency_idx    = knp_ftq_idx_t'(r.ftq_idx + 1);
@@ -160,6 +175,10 @@ module knp_tb_figures
       if (i_uop[lane].ftq_idx != latency_idx) continue;
       source = int'(i_uop[lane].src_uc);
       latency_open = 1'b0;
+      if (latency_hits_only && source == 0 && latency_line_requested) begin
+        latency_misses++;
+        return;
+      end
       latency_count[source]++;
       latency_sum[source] += cycle - latency_start;
       if (latency_gap < GAPS) latency_by_gap[source][latency_gap]++;
@@ -184,6 +203,9 @@ module knp_tb_figures
       latency_open = 1'b0;
       measure_from = cycle + SWEEP_CYCLES;
     end else begin
+      // code is untranslated where this is used, so the target is its physical address
+      if (latency_open && i_arvalid && i_arready && 64'(i_araddr) >> 6 == latency_target >> 6)
+        latency_line_requested = 1'b1;
       watch_latency();
       if (i_uop_valid && i_uop_ready)
         for (int lane = 0; lane < OUT_WIDTH; lane++)
@@ -291,6 +313,11 @@ module knp_tb_figures
                latency_count[1], plusarg_num("min_latency_uc", 0));
       pass = 1'b0;
     end
+    if (latency_hits_only)
+      $display(
+          "redirect latency: %0d decoder-served redirects met an I-cache miss", latency_misses
+      );
+    pass &= cover_point("redirects measured on i-cache hits", latency_count[0], "min_latency_ic");
     return pass;
   endfunction
 

@@ -53,10 +53,70 @@ package knp_tb_pkg;
 
   knp_tb_rec_t trace[$];
 
+  // 4 KiB pages outside the image at fixed addresses (+mem_pages), for fetches at the ends of the
+  // address space, and 16-bit values placed in them at load (+mem_halves, address:value)
+  bit extra_page[logic [63:0]];
+  logic [7:0] extra_mem[logic [63:0]];
+
   function automatic void tb_fail(string message);
     fail_count++;
     $display("FAIL cycle %0d: %s", cycle, message);
     $fatal(1, "stopping at the first mismatch");
+  endfunction
+
+  function automatic logic [63:0] hex_value(string text);
+    logic [63:0] value;
+    if ($sscanf(text, "%h", value) != 1) tb_fail($sformatf("%s is not a hex number", text));
+    return value;
+  endfunction
+
+  // comma-separated hex fields of a plusarg
+  function automatic void plusarg_list(string name, ref logic [63:0] values[$]);
+    string text;
+    int unsigned first;
+    values.delete();
+    if (!$value$plusargs({name, "=%s"}, text)) return;
+    first = 0;
+    for (int unsigned i = 0; i <= text.len(); i++) begin
+      if (i < text.len() && text[i] != ",") continue;
+      if (i == first) tb_fail($sformatf("empty field in +%s=%s", name, text));
+      values.push_back(hex_value(text.substr(first, i - 1)));
+      first = i + 1;
+    end
+  endfunction
+
+  function automatic void extra_load();
+    logic [63:0] pages[$];
+    string text;
+    string field;
+    int unsigned first;
+    int colon;
+    logic [63:0] addr;
+    logic [15:0] value;
+    extra_page.delete();
+    extra_mem.delete();
+    plusarg_list("mem_pages", pages);
+    foreach (pages[k]) begin
+      if (pages[k][11:0] != 12'h000) tb_fail($sformatf("+mem_pages: %h is not a page", pages[k]));
+      extra_page[pages[k]>>12] = 1'b1;
+    end
+    if (!$value$plusargs("mem_halves=%s", text)) return;
+    first = 0;
+    for (int unsigned i = 0; i <= text.len(); i++) begin
+      if (i < text.len() && text[i] != ",") continue;
+      field = text.substr(first, i - 1);
+      first = i + 1;
+      colon = -1;
+      for (int j = 0; j < field.len(); j++) if (field[j] == ":") colon = j;
+      if (colon < 1 || colon == field.len() - 1)
+        tb_fail($sformatf("+mem_halves: field %s is not address:value", field));
+      addr  = hex_value(field.substr(0, colon - 1));
+      value = 16'(hex_value(field.substr(colon + 1, field.len() - 1)));
+      if (!extra_page.exists(addr >> 12) || addr[0])
+        tb_fail($sformatf("+mem_halves: %h lies outside +mem_pages or is odd", addr));
+      extra_mem[addr]   = value[7:0];
+      extra_mem[addr+1] = value[15:8];
+    end
   endfunction
 
   function automatic void mem_load(string path);
@@ -66,13 +126,19 @@ package knp_tb_pkg;
     if (fd == 0) tb_fail($sformatf("cannot open image %s", path));
     $fclose(fd);
     $readmemh(path, mem);
+    extra_load();
+  endfunction
+
+  function automatic logic in_extra(logic [63:0] addr);
+    return extra_page.exists(addr >> 12);
   endfunction
 
   function automatic logic in_image(logic [63:0] addr);
-    return addr >= MEM_BASE && addr < MEM_BASE + mem_size;
+    return (addr >= MEM_BASE && addr < MEM_BASE + mem_size) || in_extra(addr);
   endfunction
 
   function automatic logic [7:0] mem_byte(logic [63:0] addr);
+    if (in_extra(addr)) return extra_mem.exists(addr) ? extra_mem[addr] : 8'h00;
     if (!in_image(addr)) return 8'h00;
     return mem[int'(addr-MEM_BASE)];
   endfunction
@@ -91,7 +157,8 @@ package knp_tb_pkg;
 
   function automatic void mem_write(logic [63:0] addr, int unsigned bytes, logic [63:0] data);
     for (int unsigned i = 0; i < bytes; i++) begin
-      if (in_image(addr + 64'(i))) mem[int'(addr+64'(i)-MEM_BASE)] = data[8*i+:8];
+      if (in_extra(addr + 64'(i))) extra_mem[addr+64'(i)] = data[8*i+:8];
+      else if (in_image(addr + 64'(i))) mem[int'(addr+64'(i)-MEM_BASE)] = data[8*i+:8];
     end
   endfunction
 

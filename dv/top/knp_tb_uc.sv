@@ -516,7 +516,8 @@ module knp_tb_uc
     v.spill_way = records[r].way[1];
     v.ways = line_ways(l);
     v.crowded = 1'b0;
-    if (v.spill && spill_va[VA_W-1:6] != (64'(records[r].start) >> 6) + 1)
+    // the line after the block's first wraps at the top of the 48-bit space
+    if (v.spill && spill_va[VA_W-1:6] != (VA_W - 6)'((64'(records[r].start) >> 6) + 1))
       tb_fail($sformatf("straddling line beyond its block's two i-cache lines: %s", line_text(l)));
 
     // a squashed block is never built, so some candidate must have survived

@@ -85,7 +85,7 @@ def length_of(raw):
     return 4 if raw & 3 == 3 else 2
 
 
-def parse(log_path, tohost, start):
+def parse(log_path, tohost, start, cut=False):
     regs = [0] * 32
     records = []
     # privilege, satp, pmpcfg0, pmpcfg2 and pmpaddr0 to 15, after reset
@@ -195,6 +195,10 @@ def parse(log_path, tohost, start):
                 set_next(pc)
                 last_fetch = (pc, raw if raw & 3 == 3 else raw & 0xFFFF)
 
+    # a program that never ends is stopped by an instruction count, and its last record, whose
+    # next pc is unknown, is left out
+    if cut and records and pending_trap is None:
+        return records[:-1], states[:-1]
     fail("the log ends before the store to tohost")
 
 
@@ -205,9 +209,12 @@ def main():
     parser.add_argument("--tohost", required=True, type=lambda text: int(text, 16))
     parser.add_argument("--start", default="", help="first pc of the trace, hex")
     parser.add_argument("--csr", default="", help="output file of the csr state changes")
+    parser.add_argument("--cut", action="store_true",
+                        help="the log may end before the store to tohost (spike --instructions)")
     args = parser.parse_args()
 
-    records, states = parse(args.log, args.tohost, int(args.start, 16) if args.start else None)
+    records, states = parse(args.log, args.tohost, int(args.start, 16) if args.start else None,
+                            args.cut)
     with open(args.trace, "w") as out:
         for record in records:
             out.write(" ".join(f"{field:x}" for field in record) + "\n")

@@ -566,7 +566,10 @@ module tb_top;
       .i_uop_valid(uop_valid),
       .i_uop_lane_valid(uop_lane_valid),
       .i_uop(uop),
-      .i_uop_ready(uop_ready)
+      .i_uop_ready(uop_ready),
+      .i_arvalid(axi_arvalid),
+      .i_arready(axi_arready),
+      .i_araddr(axi_araddr)
   );
 
   // clock and cycle count

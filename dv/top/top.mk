@@ -237,8 +237,8 @@ $(PROG_BUILD)/%/trace.txt: $(PROG_BUILD)/%/prog.elf dv/top/spike_trace.py
 	@test -x "$(SPIKE)" || { echo "FAIL spike not found (PyPI package spike)"; exit 1; }
 	@command -v dtc > /dev/null || { echo "FAIL dtc not found (Debian package device-tree-compiler)"; exit 1; }
 	timeout 120 $(SPIKE) --isa=rv64gc --pmpgranularity=64 -m$(or $(MEM_$*),$(SPIKE_MEM)) -l --log-commits \
-		--log=$(@D)/spike.log $< > $(@D)/spike.out 2>&1
-	python3 dv/top/spike_trace.py $(@D)/spike.log $@ --csr $(@D)/csr.txt \
+		$(SPIKE_ARGS_$*) --log=$(@D)/spike.log $< > $(@D)/spike.out 2>&1
+	python3 dv/top/spike_trace.py $(@D)/spike.log $@ --csr $(@D)/csr.txt $(TRACE_ARGS_$*) \
 		--tohost $$($(RV_PREFIX)nm $< | awk '$$3 == "tohost" {print $$1}') \
 		--start=$$($(RV_PREFIX)nm $< | awk '$$3 == "s_main" {print $$1}')
 
@@ -418,3 +418,50 @@ test-$(1): build-$(1) $(PROG_BUILD)/$(2)/image.hex $(PROG_BUILD)/$(2)/trace.txt 
 endef
 $(foreach t,$(filter-out $(RANDOM_TESTS),$(TOP_TESTS)),$(eval $(call TOP_TEST,$(t),$(or $(SHARED_$(t)),$(t)))))
 $(foreach t,$(RANDOM_ALL),$(eval $(call TOP_TEST,$(t),$(call random_prog,$(t)))))
+
+# Fetch at the top of the address space, redirect latency after redirects away from lines that
+# missed, and direct jumps at the end of a micro-op cache hit. The code below 2^48 is written by
+# the program, and the testbench alone places 0x1111 at physical address 0.
+EDGE_TESTS := top_space_end top_space_end_sv48 top_squash_latency top_squash_latency_nouc \
+	top_uc_pd_jump top_uc_pd_jump_jal top_uc_pd_jump_straddle
+TOP_TESTS += $(EDGE_TESTS)
+TESTS += $(EDGE_TESTS)
+
+PROG_top_space_end := space_end
+PROG_top_space_end_sv48 := space_end_sv48
+PROG_top_squash_latency := squash_latency
+SHARED_top_squash_latency_nouc := top_squash_latency
+MEM_top_space_end := 0x80000000:0x100000,0xfffffffff000:0x1000
+
+ARGS_top_space_end := +mem_pages=fffffffff000,0 +mem_halves=0:1111 \
+	+interrupt_pcs=fffffffffffe,ffffffffffe0 +min_interrupts_at_pcs=6 +min_faults=6 +min_upper_faults=6
+ARGS_top_space_end_sv48 := +interrupt_pcs=7ffffffffffe,7fffffffffe0,fffffffffffffffe,ffffffffffffffe0 \
+	+min_interrupts_at_pcs=12 +min_faults=6 +min_upper_faults=6 +min_page_straddlers=6 +min_walks=4
+
+# 60 episodes from cycle 3000 on, with fills 30 to 70 cycles after the AR handshake
+SQUASH_BACKEND := +ready_pct=100 +axi_arready_pct=100 +axi_latency=30 +axi_jitter=40 \
+	+redirect_delay_max=0 +commit_delay_min=4 +commit_delay_max=8 +squash_episodes=60 \
+	+squash_from=3000 +squash_head=800046ba +squash_cold=80009000 +squash_cold_bytes=800 \
+	+latency_all_causes +latency_hits_only +warm_redirects=0 +latency_suffix=_squash
+ARGS_top_squash_latency := $(SQUASH_BACKEND) +min_latency_uc=100
+ARGS_top_squash_latency_nouc := $(SQUASH_BACKEND) +apb_ctrl=5f +theta=94 +min_latency_ic=100
+
+# L0 and L1 BTB off, so every jump is found at predecode; the loops never end and Spike stops them
+UC_JUMP_TESTS := top_uc_pd_jump top_uc_pd_jump_jal top_uc_pd_jump_straddle
+UC_JUMP_VARIANT_top_uc_pd_jump := cj
+UC_JUMP_VARIANT_top_uc_pd_jump_jal := jal
+UC_JUMP_VARIANT_top_uc_pd_jump_straddle := straddle
+$(foreach t,$(UC_JUMP_TESTS),$(eval SPIKE_ARGS_$(t) := --instructions=12000))
+$(foreach t,$(UC_JUMP_TESTS),$(eval TRACE_ARGS_$(t) := --cut))
+$(foreach t,$(UC_JUMP_TESTS),$(eval ARGS_$(t) := +ready_pct=100 +apb_ctrl=7c +direct_jump_check \
+	+min_direct_jumps_uc=300 +min_uc_lines=1 +min_uc_uops=1))
+
+$(PROG_BUILD)/%/uc_jump.S: $(CASES)/gen_uc_jump.py
+	@mkdir -p $(@D)
+	python3 $< --variant $(UC_JUMP_VARIANT_$*) > $@
+
+$(foreach t,$(UC_JUMP_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/uc_jump.S))
+$(foreach t,$(EDGE_TESTS),$(if $(PROG_$(t)),$(eval $(call TOP_PROG,$(t)))))
+$(foreach t,$(EDGE_TESTS),$(eval $(call TOP_TEST,$(t),$(or $(SHARED_$(t)),$(t)))))
+
+.PHONY: $(addprefix build-,$(EDGE_TESTS)) $(addprefix test-,$(EDGE_TESTS))
