@@ -255,7 +255,9 @@ module knp_tb_uc
   end
 
   // memory as fetch sees it
+  // pages outside the image have no copy from before the last fence
   function automatic logic [7:0] image_byte(logic [63:0] pa, logic old);
+    if (in_extra(pa)) return mem_byte(pa);
     if (!in_image(pa)) return 8'h00;
     return old ? fence_image[int'(pa-MEM_BASE)] : mem[int'(pa-MEM_BASE)];
   endfunction
@@ -266,7 +268,7 @@ module knp_tb_uc
 
   function automatic logic [63:0] pte_read(logic [63:0] pa, logic old_tables);
     logic [63:0] pte;
-    if (!old_tables) return mem_read8(pa);
+    if (!old_tables || in_extra(pa)) return mem_read8(pa);
     for (int k = 0; k < 8; k++)
     pte[8*k+:8] = in_image(pa + 64'(k)) ? sfence_image[int'(pa+64'(k)-MEM_BASE)] : 8'h00;
     return pte;
@@ -299,6 +301,19 @@ module knp_tb_uc
     return 1'b0;
   endfunction
 
+  // The spill parcel of the last window below 2^48 untranslated, or of the last window of the
+  // lower half in Sv39 or Sv48, lies outside the address space and has no contents.
+  function automatic logic spill_outside(knp_tb_window_t window, knp_csr_t c);
+    knp_vaddr_t start;
+    knp_vaddr_t next;
+    int top;
+    start = {window, 5'd0};
+    next  = start + knp_vaddr_t'(WINDOW_BYTES);
+    if (!translated(c)) return next < start;
+    top = (c.satp_mode == SATP_SV48) ? VA_W - 1 : 38;
+    return !start[top] && next[top];
+  endfunction
+
   // the window's parcels and the straddler's spill parcel as fetch sees them
   function automatic logic window_parcels(knp_tb_window_t window, int last, logic old,
                                           logic old_tables, knp_csr_t c,
@@ -307,8 +322,10 @@ module knp_tb_uc
     for (int parcel = 0; parcel <= WINDOW_PARCELS; parcel++) begin
       knp_vaddr_t va;
       logic [63:0] pa;
+      logic outside;
       va = {window, 5'd0} + knp_vaddr_t'(2 * parcel);
-      if (!va_to_pa(va, c, old_tables, pa)) begin
+      outside = parcel == WINDOW_PARCELS && spill_outside(window, c);
+      if (outside || !va_to_pa(va, c, old_tables, pa)) begin
         if (parcel <= last) return 1'b0;
         continue;
       end
