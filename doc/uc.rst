@@ -168,6 +168,11 @@ A way holds one tag and ``SLOTS`` data slots.
    * - ``cfi``
      - Bit *p*: a branch or jump micro-op (``CLS_BRANCH``, ``CLS_JUMP``) ends
        at parcel *p*
+   * - ``jump``
+     - The last micro-op of the line is a direct jump (JAL or C.J, a
+       ``CLS_JUMP`` micro-op with ``use_pc`` set that is not fused)
+   * - ``jump_first``, ``jump_index``
+     - First parcel of that jump, and its micro-op number in the line
 
 A slot (``knp_uc_data_t``) holds one micro-op: the op as the decoder
 delivered it and its first parcel. Its last parcel is the first plus
@@ -254,10 +259,11 @@ the first window's chain is whole and covers the window (``last`` at least
 Hit checks
 ----------
 
-The cache stands in for the aligner, which a hit bypasses. With *N* the
-nominal end (parcel 15 in the last window of a 4 KiB page, the start parcel
-plus 15 otherwise) and *E* the block's predicted end (start parcel plus
-``end_ofs``), all in first-window parcels:
+The cache stands in for the aligner, which a hit bypasses, and applies the
+aligner's predecode checks to the covered micro-ops. With *N* the nominal end
+(parcel 15 in the last window of a 4 KiB page, the start parcel plus 15
+otherwise) and *E* the block's predicted end (start parcel plus ``end_ofs``),
+all in first-window parcels:
 
 * The fall-through end *F* is *N* when a micro-op ends at *N*, and *N* + 1
   when an unfused 32-bit instruction starts at *N*. Otherwise, or when *N* is
@@ -265,33 +271,71 @@ plus 15 otherwise) and *E* the block's predicted end (start parcel plus
   micro-op therefore misses.
 * A predicted-taken end is correct when *E* is covered, a branch or jump
   micro-op ends at *E*, and *E* is at most *N*, or equal to *F* = *N* + 1.
-  The block then ends at *E*.
-* Otherwise the block ends at *F*, and the prediction is overridden when it
-  was taken or when *E* differs from *F*. Without *F* the block misses.
+* The block's jump *J* is its first direct jump that starts at or before
+  *N*. A line ends at its first direct jump (Building), so *J* can only be
+  the last micro-op of the first window's line, or, when the first window's
+  line has no jump and the second window is used, the last micro-op of the
+  second window's line.
 
-The block hits when its first window's chain is whole and it has an end by
-these rules. Micro-ops that end after the block's end are dropped.
+The block hits when its first window's chain is whole and it has *F* or a
+correct predicted-taken end. The first event in program order then decides
+how it ends, as in the aligner:
+
+.. list-table:: End of a hit block
+   :header-rows: 1
+
+   * - Case
+     - Block ends at
+     - Override
+   * - Correct predicted-taken end, with no *J* or at or before the last
+       parcel of *J*
+     - *E*
+     - none
+   * - *J*, and the prediction is not taken, or *E* is at or after the first
+       parcel of *J* without being a correct end at its last parcel
+     - The last parcel of *J*
+     - Taken at *J*
+   * - Wrong predicted-taken end, with no *J* or before the first parcel of
+       *J*
+     - *F*
+     - Not taken at *F*
+   * - Not predicted taken, no *J*, *E* equal to *F*
+     - *F*
+     - none
+   * - Not predicted taken, no *J*, *E* different from *F*
+     - *F*
+     - Not taken at *F*
+
+As in the aligner, a jump after a wrong predicted-taken end is passed over,
+and the back end redirects at it. Micro-ops that end after the block's end
+are dropped.
 
 .. list-table:: Override at a hit
    :header-rows: 1
 
    * - Field
-     - Value
+     - Taken at *J*
+     - Not taken at *F*
    * - ``end_ofs``
+     - The last parcel of *J* minus the start parcel
      - *F* minus the start parcel
-   * - ``taken``, ``cfi``
-     - 0, ``CFI_NONE``
+   * - ``taken``
+     - 1
+     - 0
+   * - ``cfi``
+     - ``CFI_CALL`` for a 32-bit JAL whose ``rd`` is x1 or x5, ``CFI_JUMP``
+       otherwise
+     - ``CFI_NONE``
    * - ``target``
+     - The PC of *J* plus its immediate (48-bit wrap)
      - Start plus twice ``end_ofs`` plus two (the fall-through address)
    * - ``br_valid``, ``br_ofs``, ``br_taken``
      - Each entry kept when valid with its offset at or before the new end,
        otherwise zero
+     - The same
 
-A direct jump inside a hit block that was not predicted taken is not
-checked. A line built by the decoder stream ends at every such jump, because
-the aligner ends its block there, so the case needs a line that covers the
-whole window and ends at a jump in its last parcel. The back end then
-redirects at the jump.
+The predicted CFI type and the predicted target of a correct taken end are
+not checked, as in the aligner.
 
 Output
 ------
@@ -300,8 +344,9 @@ The group carries the block's micro-ops in program order. Each carries its PC
 (window address plus twice its first parcel), the block's pointer,
 ``ofs`` (the start-relative offset of its last parcel), ``src_uc`` set and
 ``pc_bad`` clear. The micro-op that ends a block with a correct taken end
-carries ``pred_taken`` and the prediction's ``target`` in ``pred_target``.
-Every other ``pred_target`` is zero.
+carries ``pred_taken`` and the prediction's ``target`` in ``pred_target``,
+and a direct jump overridden to taken carries ``pred_taken`` and the
+override's target. Every other ``pred_target`` is zero.
 
 S3 trim
 -------
@@ -377,10 +422,12 @@ waits in the buffer or the register before its write it is checked against
 the flush, kill, eviction and ``i_enable`` conditions above, and it is
 dropped when one fails. ``o_fetch_ready`` is low while the buffer or the
 register holds a line outside a sweep. A line holds
-the micro-ops of its window in order until its slots run out, so it ends at a
-predicted-taken control transfer, the window end, the block end or the last
-micro-op that fits. ``o_line_wr`` shows the line as written, with the ops as
-the decoder delivered them.
+the micro-ops of its window in order until its slots run out or up to its
+first direct jump, so it ends at a predicted-taken control transfer, a direct
+jump, the window end, the block end or the last micro-op that fits. A block
+whose wrong predicted-taken end made the aligner pass over a direct jump
+therefore leaves the rest of that window unbuilt. ``o_line_wr`` shows the line
+as written, with the ops as the decoder delivered them.
 
 Write timing
 ------------
@@ -544,6 +591,23 @@ prediction and the S2 rewrite each select one of these, and the bypass
 compare then picks one bit, so the ports that arrive late pass through a few
 gates only.
 
+The jump checks are decided from values that the builder stores in the tag
+(``jump``, ``jump_first``, ``jump_index``), so the lookup counts and searches
+nothing. Each way takes the immediate and link register of its line's jump
+from the slot that ``jump_index`` names, in parallel with the key compare, and
+the match flags of each window then select one way, the same AND-OR select as
+the other flags. For every end offset the lookup prepares from the head tags
+whether a taken end there is overridden at *J*, and the prediction picks one
+of these bits like the taken end check, so the late ports pass only that
+select and an OR into the override flag. The micro-op counts keep the end of
+the taken end check and only drop the second window when *J* ends the first,
+because *J* never lies after that end. The jump target adds the 21 bits of
+the immediate to the low PC bits after the way select, and the carry and the
+sign then pick the upper bits from the window, its increment or its
+decrement, all three formed from the registered keys. The override and the
+target reach only the C2 result and C3 registers, so ``o_redirect`` and the
+group still start at flops. None of this is on the hit path.
+
 The chain data select runs in parallel from the same way selects. Each array
 parity selects by way number the ways of the chain positions that hold
 micro-ops in its window, and a swap then puts the two results in window
@@ -600,9 +664,11 @@ valid way names a valid head), no write during a sweep, a waiting C2 block
 that is served and holds fetch, a C2 hit whose rows were read in the cycle
 before, a write only in a cycle with no read, no C2 block and no sweep read,
 a write only of a held line that requested it in the cycle before, as many
-distinct chosen ways as the chain length, a stable stream group under
-backpressure, contiguous decoder and output lanes, and no ready, valid,
-served, miss or line write output in reset. Those of ``knp_uc`` itself are left out under ``FORMAL``.
+distinct chosen ways as the chain length, jump fields of a new line that
+name its last micro-op, a direct jump whose immediate fits 21 bits, a stable
+stream group under backpressure, contiguous decoder and output lanes, and no
+ready, valid, served, miss or line write output in reset. Those of ``knp_uc``
+itself are left out under ``FORMAL``.
 
 Verification
 ------------
@@ -635,6 +701,17 @@ in the cycle that squashes its block, and a squash of a held line in its
 request cycle, within 10 cycles of reset. The figures of this
 cache are printed by the top-level tests ``top_uc_perf``, ``top_uc_redirect``
 and ``top_uc_redirect_l0off``.
+
+The model of the aligner ends a block at its first event in program order, so
+a hit must give the jump override wherever that event is a direct jump. Lines
+end at their first direct jump in the line model as in the cache. A directed
+phase at the end of the run places three loops of 16-bit ALU instructions at
+aligned windows, closed by a jump back to the start: a C.J in parcel 15, a JAL
+with ``rd`` x1 in parcels 14 and 15, and a JAL with ``rd`` x0 in parcels 15
+and 16. With the BTBs off every block of the loops is predicted not taken at
+its fall-through end, and the test fails unless each loop is served and
+overridden to taken at its jump, with the jump's target on the override and on
+its micro-op.
 
 In three of its random mixes the unit testbench trims a served block without
 an override of its own while C3 holds it, or C2 holds it after its decision.

@@ -5,10 +5,13 @@ package knp_uc_pkg;
 
   // a window line chains up to this many ways of its set
   localparam int unsigned UC_CHAIN = 3;
+  // a JAL or C.J offset has 21 bits
+  localparam int unsigned UC_JUMP_IMM_W = 21;
   localparam int unsigned UC_WINDOW_W = VA_W - 5;
 
   // tag of one way: the line's key, its place in the chain and, per parcel of the window, where
-  // micro-ops end, where an unfused 32-bit micro-op starts and where a control transfer ends
+  // micro-ops end, where an unfused 32-bit micro-op starts and where a control transfer ends. A
+  // line ends at its first direct jump, whose first parcel and micro-op number are kept as well.
   typedef struct packed {
     logic [UC_WINDOW_W-1:0]    window;
     logic [3:0]                entry;
@@ -21,6 +24,9 @@ package knp_uc_pkg;
     logic [WINDOW_PARCELS:0]   ends;
     logic [WINDOW_PARCELS-1:0] wide;
     logic [WINDOW_PARCELS:0]   cfi;
+    logic                      jump;
+    logic [3:0]                jump_first;
+    logic [3:0]                jump_index;
   } knp_uc_tag_t;
 
   // one micro-op of a line in a data slot: the op and its first parcel in the window
@@ -70,6 +76,11 @@ package knp_uc_pkg;
 
   function automatic logic is_cfi(knp_op_t o);
     return (o.cls == CLS_BRANCH) || (o.cls == CLS_JUMP);
+  endfunction
+
+  // JAL and C.J, which a fused AUIPC+JALR is not
+  function automatic logic is_direct_jump(knp_op_t o);
+    return (o.cls == CLS_JUMP) && o.use_pc && (o.fuse == FUSE_NONE);
   endfunction
 
 endpackage

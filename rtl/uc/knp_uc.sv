@@ -295,7 +295,8 @@ module knp_uc
   end
 
   knp_uc_lookup #(
-      .WAYS(WAYS)
+      .WAYS (WAYS),
+      .SLOTS(SLOTS)
   ) u_lookup (
       .i_start   (c2_start_r),
       .i_reach   (c2_reach_r),
@@ -306,6 +307,7 @@ module knp_uc
       .i_use_s2  (c2_use_s2),
       .i_tag     (tag),
       .i_valid   (c2_valid_ways_r),
+      .i_data    (data),
       .o_fall_hit(fall_hit),
       .o_ofs_hit (ofs_hit),
       .o_sel     (lookup.sel),
@@ -455,7 +457,9 @@ module knp_uc
       c3_count0_r <= c2_result.count0;
       c3_count1_r <= c2_result.count1;
       c3_taken_r <= c2_result.taken;
-      c3_target_r <= c2_target;
+      // a taken fix is a jump override, whose target replaces the prediction's
+      c3_target_r <= (c2_result.fix && c2_result.fix_pred.taken) ? c2_result.fix_pred.target :
+          c2_target;
       c3_fix_pred_r <= c2_result.fix_pred;
       c3_fixed_r <= c2_result.fix;
       c3_data_r <= c2_data;

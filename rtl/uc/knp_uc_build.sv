@@ -262,6 +262,7 @@ module knp_uc_build
   logic                                      wb_last_phase;
   logic         [   MAX_UOPS-1:0]            member;
   logic         [   MAX_UOPS-1:0]            longer;
+  logic         [   MAX_UOPS-1:0]            past_jump;
   logic         [   MAX_UOPS-1:0]            included;
   logic         [   MAX_UOPS-1:0][POS_W-1:0] pos;
   logic         [    COUNT_W-1:0]            line_count;
@@ -346,16 +347,21 @@ module knp_uc_build
   end
 
   // The micro-ops of the line being written are items 0 on, in order. Each takes one slot, and
-  // one more for a long immediate.
+  // one more for a long immediate. A line ends at its first direct jump, so that a hit finds the
+  // jump from the tag alone.
   always_comb begin
+    logic seen;
+    seen = 1'b0;
     for (int j = 0; j < MAX_UOPS; j++) begin
       member[j] = (j < 32'(wb_count_r)) && (wb_item_r[j].in1 == wb_phase_r);
       longer[j] = member[j] && !imm_is_short(wb_item_r[j].op);
+      past_jump[j] = seen;
+      seen = seen || (member[j] && is_direct_jump(wb_item_r[j].op));
     end
     for (int j = 0; j < MAX_UOPS; j++) begin
       pos[j] = POS_W'(j);
       for (int i = 0; i < j; i++) pos[j] = pos[j] + POS_W'(longer[i]);
-      included[j] = member[j] && ((32'(pos[j]) + 32'(longer[j])) < LINE_SLOTS);
+      included[j] = member[j] && !past_jump[j] && ((32'(pos[j]) + 32'(longer[j])) < LINE_SLOTS);
     end
   end
 
@@ -385,6 +391,11 @@ module knp_uc_build
           line_tag.wide[wb_item_r[j].first] = 1'b1;
         end
         if (is_cfi(wb_item_r[j].op)) line_tag.cfi[wb_item_r[j].last] = 1'b1;
+        if (is_direct_jump(wb_item_r[j].op)) begin
+          line_tag.jump = 1'b1;
+          line_tag.jump_first = wb_item_r[j].first;
+          line_tag.jump_index = 4'(j);
+        end
       end
     end
     if (32'(used) > 2 * SLOTS) line_len = 2'd3;
@@ -500,6 +511,21 @@ module knp_uc_build
 
   a_line_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ln_load |-> (line_count != '0));
+
+  a_jump_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ln_load && line_tag.jump) |-> ((COUNT_W'(line_tag.jump_index) + 1'b1 == line_count) &&
+      is_direct_jump(
+      wb_item_r[line_tag.jump_index].op
+  )));
+
+  // the lookup adds only the low bits of a jump's immediate
+  a_jump_imm_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ln_load && line_tag.jump) |-> (wb_item_r[line_tag.jump_index].op.imm ==
+      IMM_W'($signed(
+      wb_item_r[line_tag.jump_index].op.imm[UC_JUMP_IMM_W-1:0]
+  ))));
 
   a_second_window_no_straddle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

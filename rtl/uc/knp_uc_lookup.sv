@@ -2,20 +2,23 @@ module knp_uc_lookup
   import knp_pkg::*;
   import knp_uc_pkg::*;
 #(
-    parameter int unsigned WAYS = 8
+    parameter int unsigned WAYS  = 8,
+    parameter int unsigned SLOTS = 8
 ) (
-    input knp_vaddr_t                    i_start,
-    input knp_uc_reach_t                 i_reach,
+    input knp_vaddr_t                               i_start,
+    input knp_uc_reach_t                            i_reach,
     // key of each array parity, and which parity holds the first window
-    input knp_uc_key_t   [1:0]           i_key,
-    input logic          [1:0]           i_first,
+    input knp_uc_key_t   [1:0]                      i_key,
+    input logic          [1:0]                      i_first,
     // prediction from the ftq entry, or the s2 rewrite of this cycle when i_use_s2 is set
-    input knp_pred_t                     i_pred_rd,
-    input knp_pred_t                     i_pred_s2,
-    input logic                          i_use_s2,
+    input knp_pred_t                                i_pred_rd,
+    input knp_pred_t                                i_pred_s2,
+    input logic                                     i_use_s2,
     // tags and valid bits by array parity
-    input knp_uc_tag_t   [1:0][WAYS-1:0] i_tag,
-    input logic          [1:0][WAYS-1:0] i_valid,
+    input knp_uc_tag_t   [1:0][WAYS-1:0]            i_tag,
+    input logic          [1:0][WAYS-1:0]            i_valid,
+    // data of every way, for the immediate of a direct jump
+    input knp_uc_data_t  [1:0][WAYS-1:0][SLOTS-1:0] i_data,
 
     // hit terms: the fall-through end, and a predicted-taken end by end offset
     output logic                                                 o_fall_hit,
@@ -31,6 +34,9 @@ module knp_uc_lookup
 
   localparam int unsigned REACH = WINDOW_PARCELS + 1;
   localparam int unsigned END_OFS = 1 << OFS_W;
+  localparam int unsigned LINE_UOPS = (UC_CHAIN * SLOTS < WINDOW_PARCELS) ? UC_CHAIN * SLOTS :
+                                      WINDOW_PARCELS;
+  localparam int unsigned JUMP_IMM_W = UC_JUMP_IMM_W;
 
   // what one way would give as the head of the first or of the second window
   typedef struct packed {
@@ -151,7 +157,8 @@ module knp_uc_lookup
       assign way[a][w] = flags;
 
       logic unused;
-      assign unused = ^{t.window, t.entry, t.asid, t.priv, t.mode, t.pos};
+      assign unused = ^{t.window, t.entry, t.asid, t.priv, t.mode, t.pos, t.jump, t.jump_first,
+                        t.jump_index};
     end
   end
 
@@ -256,22 +263,108 @@ module knp_uc_lookup
     end
   end
 
+  // direct jump of the block
+  typedef struct packed {
+    logic [JUMP_IMM_W-1:0] imm;
+    logic                  call;
+  } jump_t;
+
+  logic       [              1:0][         WAYS-1:0] holds;
+  jump_t      [              1:0][         WAYS-1:0] held;
+  jump_t                                             held0;
+  jump_t      [              1:0]                    held1_at;
+  jump_t                                             jump_held;
+  logic                                              jump;
+  logic                                              jump_second;
+  logic       [              5:0]                    jump_first;
+  logic       [              5:0]                    jump_last;
+  logic       [              5:0]                    jump_first_ofs;
+  logic       [              5:0]                    jump_last_ofs;
+  logic       [      END_OFS-1:0]                    jump_at;
+  logic                                              jump_fix;
+  logic                                              jump_parity;
+  logic       [   JUMP_IMM_W-1:0]                    jump_pc;
+  logic       [     JUMP_IMM_W:0]                    jump_low;
+  logic       [VA_W-1:JUMP_IMM_W]                    jump_high;
+  logic       [              1:0][VA_W-1:JUMP_IMM_W] high_same;
+  logic       [              1:0][VA_W-1:JUMP_IMM_W] high_up;
+  logic       [              1:0][VA_W-1:JUMP_IMM_W] high_down;
+  knp_vaddr_t                                        jump_target;
+
+  // Micro-op r of a line sits in slot r mod SLOTS of chain position r / SLOTS. Each way reads its
+  // line's jump from its own tag and data, beside the key compare.
+  for (genvar a = 0; a < 2; a++) begin : g_jump_parity
+    for (genvar w = 0; w < WAYS; w++) begin : g_jump_way
+      always_comb begin
+        holds[a][w] = 1'b0;
+        held[a][w]  = '0;
+        for (int r = 0; r < LINE_UOPS; r++) begin
+          if ((i_tag[a][w].jump_index == 4'(r)) && (i_tag[a][w].pos == 2'(r / SLOTS))) begin
+            holds[a][w] = i_tag[a][w].jump;
+            held[a][w].imm = i_data[a][w][r%SLOTS].op.imm[JUMP_IMM_W-1:0];
+            held[a][w].call = (i_data[a][w][r%SLOTS].op.npar == 2'd1) &&
+                is_link(i_data[a][w][r%SLOTS].op.rd);
+          end
+        end
+      end
+    end
+  end
+
+  // the jump of each window's chain, the second at either entry
+  always_comb begin
+    held0 = '0;
+    held1_at = '0;
+    for (int a = 0; a < 2; a++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (match0[a][w] && holds[a][w]) held0 = held0 | held[a][w];
+        for (int j = 0; j < 2; j++) begin
+          if (match1[j][a][w] && holds[a][w]) held1_at[j] = held1_at[j] | held[a][w];
+        end
+      end
+    end
+  end
+
+  // A line ends at its first direct jump, so the block's first one ends the first window's line,
+  // or else the second's when it starts at or before N.
+  assign jump_second = !head[0].jump;
+  assign jump_first = jump_second ? (6'd16 + 6'(head[1].jump_first)) : 6'(head[0].jump_first);
+  assign jump_last = jump_second ? (6'd16 + 6'(head[1].last)) : 6'(head[0].last);
+  assign jump = (head[0].jump || (use1 && head[1].jump)) && (jump_first <= nominal);
+  assign jump_first_ofs = jump_first - 6'(i_reach.entry);
+  assign jump_last_ofs = jump_last - 6'(i_reach.entry);
+
+  // As in the aligner, the first event in program order decides: a correct taken end at or
+  // before the jump keeps the prediction, a wrong taken end before the jump falls through past
+  // it, and any other prediction is overridden at the jump. These terms come from the tags only,
+  // and the prediction selects one of them like the taken end check.
+  always_comb begin
+    for (int o = 0; o < END_OFS; o++) begin
+      jump_at[o] = jump && !(ofs_ok[o] && (6'(o) <= jump_last_ofs)) && (6'(o) >= jump_first_ofs);
+    end
+  end
+
+  assign jump_fix = jump && (i_use_s2 ? (!i_pred_s2.taken || jump_at[i_pred_s2.end_ofs]) :
+      (!i_pred_rd.taken || jump_at[i_pred_rd.end_ofs]));
+
   // The registered results take the end check of the prediction here. The unit makes the same
   // select for the hit itself, at the end of its path.
   assign taken_ok = i_use_s2 ? (i_pred_s2.taken && ofs_ok[i_pred_s2.end_ofs]) :
       (i_pred_rd.taken && ofs_ok[i_pred_rd.end_ofs]);
   assign o_fall_hit = chain0 && fall_ok;
   assign o_ofs_hit = {REACH{chain0}} & ofs_ok[REACH-1:0];
-  assign o_taken = taken_ok;
+  assign o_taken = taken_ok || jump_fix;
 
   // end of a hit block, counts and override
+  // A jump override ends the block at or before the end that taken_ok gives, so the counts use
+  // that end and only drop the second window when the jump ends the first. This keeps the jump
+  // decision off the end compares.
   assign pred = i_use_s2 ? i_pred_s2 : i_pred_rd;
   assign nominal = (i_start[11:5] == '1) ? 6'd15 : (6'(i_reach.entry) + 6'd15);
   assign fall = term_end ? nominal : (nominal + 6'd1);
   assign pred_end = 6'(i_reach.entry) + 6'(pred.end_ofs);
   assign block_end = taken_ok ? pred_end : fall;
-  assign o_end = block_end[4:0];
-  assign o_fix = !taken_ok && (pred.taken || (pred_end != fall));
+  assign o_end = jump_fix ? jump_last[4:0] : block_end[4:0];
+  assign o_fix = jump_fix || (!taken_ok && (pred.taken || (pred_end != fall)));
 
   // micro-ops up to the end in each window
   always_comb begin
@@ -281,23 +374,62 @@ module knp_uc_lookup
       if ((6'(p) <= block_end) && head[0].ends[p]) o_count0 = o_count0 + 1'b1;
     end
     for (int p = 0; p < WINDOW_PARCELS; p++) begin
-      if (use1 && (6'(p + WINDOW_PARCELS) <= block_end) && head[1].ends[p]) begin
+      if (use1 && !(jump_fix && !jump_second) && (6'(p + WINDOW_PARCELS) <= block_end) &&
+          head[1].ends[p]) begin
         o_count1 = o_count1 + 1'b1;
       end
     end
   end
 
-  // override to the fall-through, as the aligner corrects it
+  // Jump target, the pc plus the immediate. Only the low 21 bits are added behind the way
+  // select. The upper bits of both windows are incremented and decremented from the registered
+  // keys, and the carry and the sign of the immediate pick one of them.
   always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      high_same[k] = i_key[k].window[UC_WINDOW_W-1:JUMP_IMM_W-5];
+      high_up[k]   = high_same[k] + 1'b1;
+      high_down[k] = high_same[k] - 1'b1;
+    end
+  end
+
+  assign jump_held = jump_second ? (head0.straddle ? held1_at[1] : held1_at[0]) : held0;
+  assign jump_parity = i_first[0] == jump_second;
+  assign jump_pc = {
+    i_key[jump_parity].window[JUMP_IMM_W-6:0],
+    jump_second ? head[1].jump_first : head[0].jump_first,
+    1'b0
+  };
+  assign jump_low = {1'b0, jump_pc} + {1'b0, jump_held.imm};
+
+  always_comb begin
+    jump_high = high_same[jump_parity];
+    if (jump_low[JUMP_IMM_W] && !jump_held.imm[JUMP_IMM_W-1]) jump_high = high_up[jump_parity];
+    if (!jump_low[JUMP_IMM_W] && jump_held.imm[JUMP_IMM_W-1]) jump_high = high_down[jump_parity];
+  end
+
+  assign jump_target = {jump_high, jump_low[JUMP_IMM_W-1:0]};
+
+  // override to the jump or to the fall-through, as the aligner corrects it
+  always_comb begin
+    knp_ofs_t fall_end;
+    knp_ofs_t jump_end;
     knp_ofs_t new_end;
-    new_end = OFS_W'(fall - 6'(i_reach.entry));
+    fall_end = OFS_W'(fall - 6'(i_reach.entry));
+    jump_end = OFS_W'(jump_last_ofs);
+    new_end = jump_fix ? jump_end : fall_end;
     o_fix_pred = '0;
     o_fix_pred.end_ofs = new_end;
-    o_fix_pred.taken = 1'b0;
+    o_fix_pred.taken = jump_fix;
     o_fix_pred.cfi = CFI_NONE;
-    o_fix_pred.target = i_start + VA_W'({new_end + 1'b1, 1'b0});
+    o_fix_pred.target = i_start + VA_W'({fall_end + 1'b1, 1'b0});
+    if (jump_fix) begin
+      o_fix_pred.cfi = jump_held.call ? CFI_CALL : CFI_JUMP;
+      o_fix_pred.target = jump_target;
+    end
+    // both end compares are made before the jump decision
     for (int j = 0; j < 2; j++) begin
-      if (pred.br_valid[j] && (pred.br_ofs[j] <= new_end)) begin
+      if (pred.br_valid[j] &&
+          (jump_fix ? (pred.br_ofs[j] <= jump_end) : (pred.br_ofs[j] <= fall_end))) begin
         o_fix_pred.br_valid[j] = 1'b1;
         o_fix_pred.br_ofs[j]   = pred.br_ofs[j];
         o_fix_pred.br_taken[j] = pred.br_taken[j];
@@ -310,6 +442,6 @@ module knp_uc_lookup
   assign unused = ^{pred.target, pred.cfi, i_start[0], head, head1.straddle, head1.past15,
                     head1.end15, head1.wide15, head1.end16, head1.cfi16, head1.full, head1.len2,
                     head1.len3, head0.end_next, head0.wide_next, head0.cfi0, head0.cfi_hi, head1.cfi_lo, head1.cfi16, any0[0], any1[0][0],
-                    any1[1][0]};
+                    any1[1][0], i_data};
 
 endmodule

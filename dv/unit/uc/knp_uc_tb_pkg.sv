@@ -46,7 +46,6 @@ package knp_uc_tb_pkg;
     override_e override;
     knp_pred_t fixed;
     int        fall_end;
-    bit        jal_last;
     bit        split_pair;
   endclass
 
@@ -93,11 +92,15 @@ package knp_uc_tb_pkg;
     return o;
   endfunction
 
+  // parcels that a directed phase places, in every address space
+  parcel_t placed[knp_vaddr_t];
+
   function automatic parcel_t parcel_at(space_t s, knp_vaddr_t addr);
     parcel_t p;
     longint unsigned h;
     int roll;
     bit dense;
+    if (placed.exists(addr)) return placed[addr];
     h = mix(space_key(s) ^ 64'(addr) * 64'h1000_0001);
     dense = dense_window(s, addr);
     p.len32 = dense ? (h % 8 == 0) : (h % 8 < 5);
@@ -118,11 +121,16 @@ package knp_uc_tb_pkg;
     unique case (p.kind)
       K_BRANCH: p.op.cls = CLS_BRANCH;
       K_JAL: begin
+        logic [20:0] offset;
         p.op.cls = CLS_JUMP;
         p.op.use_pc = 1'b1;
         p.op.rs1_rf = RF_NONE;
         p.op.rs1 = '0;
         p.op.rd = p.len32 ? 5'((h >> 28) % 3) : 5'd0;
+        // the J-immediate of a JAL, or the 12-bit offset of a C.J, sign-extended
+        offset = 21'(mix(h ^ 11)) & ~21'd1;
+        if (!p.len32) offset = 21'($signed(offset[11:0]));
+        p.op.imm = 32'($signed(offset));
       end
       K_JALR: begin
         p.op.cls = CLS_JUMP;
@@ -249,10 +257,10 @@ package knp_uc_tb_pkg;
     end
   endfunction
 
-  // the block the aligner and decoder deliver for a prediction, and the override they send
-  // a hit may skip the direct-jump check, which the cache does not stand in for
+  // the block the aligner and decoder deliver for a prediction, and the override they send, which
+  // a hit gives as well
   function automatic outcome_t align_block(space_t s, knp_vaddr_t start, knp_ftq_ptr_t ptr,
-                                           knp_pred_t pred, bit jump_check = 1'b1);
+                                           knp_pred_t pred);
     outcome_t r;
     inst_t insts[$];
     int end_idx;
@@ -262,24 +270,26 @@ package knp_uc_tb_pkg;
     fall_block(s, start, insts);
     r.fall_end = insts[insts.size()-1].last;
     r.override = OVR_NONE;
-    r.jal_last = 1'b0;
     r.split_pair = 1'b0;
     e = int'(pred.end_ofs);
     end_idx = -1;
+    // the first event in program order decides, and at one instruction a correct taken end
+    // comes before a direct jump, and a direct jump before a wrong taken end
     foreach (insts[i]) begin
-      if (pred.taken && e >= insts[i].first && e <= insts[i].last) begin
-        if (e == insts[i].last && pd_class(insts[i].desc) != PD_NONE) begin
-          end_idx = i;
-        end else begin
-          end_idx = insts.size() - 1;
-          r.override = OVR_FALL;
-        end
+      bit covers_end;
+      covers_end = pred.taken && e >= insts[i].first && e <= insts[i].last;
+      if (covers_end && e == insts[i].last && pd_class(insts[i].desc) != PD_NONE) begin
+        end_idx = i;
         break;
       end
-      if (jump_check && pd_class(insts[i].desc) == PD_JAL) begin
+      if (pd_class(insts[i].desc) == PD_JAL) begin
         end_idx = i;
         r.override = OVR_JAL;
-        r.jal_last = (!pred.taken && e == r.fall_end && i == insts.size() - 1);
+        break;
+      end
+      if (covers_end) begin
+        end_idx = insts.size() - 1;
+        r.override = OVR_FALL;
         break;
       end
     end
@@ -342,6 +352,11 @@ package knp_uc_tb_pkg;
       r.uop[r.uop.size()-1].pred_target = fin.target;
     end
     return r;
+  endfunction
+
+  // JAL or C.J, from the micro-op format: CLS_JUMP with no rs1 and no fusion
+  function automatic bit direct_jump(knp_op_t o);
+    return o.cls == CLS_JUMP && o.rs1_rf == RF_NONE && o.fuse == FUSE_NONE;
   endfunction
 
   function automatic int slots_of(knp_op_t o);

@@ -265,11 +265,11 @@ module tb_uc;
     bit                 enable_fetch;
     knp_pred_t          pred;
     outcome_t           out;
-    outcome_t           alt;
     // delivery from the cache
     int                 delivered;
     bit                 closed;
     bit                 override_seen;
+    bit                 trimmed;
     longint             close_cycle;
     bit                 lines_checked;
     // the miss path
@@ -454,6 +454,11 @@ module tb_uc;
   int                  p_gap;
   bit                  fault_first;
   bit                  enable_on;
+  bit                  btb_off;
+
+  // directed loops that end at a direct jump in the last parcels of a window
+  knp_vaddr_t          jump_starts         [        $];
+  int                  cnt_jump_end        [        3];
 
   // bookkeeping
   longint              cycle;
@@ -471,7 +476,6 @@ module tb_uc;
   int                  cnt_override_fall;
   int                  cnt_override_jal;
   int                  cnt_split_pair;
-  int                  cnt_jump_pass;
   int                  cnt_evict_written;
   int                  cnt_skip_blk;
   int                  cnt_fused;
@@ -569,8 +573,16 @@ module tb_uc;
     int fe;
     int kind;
     fall_block(s, start, insts);
-    n = nominal_last(start);
+    n  = nominal_last(start);
     fe = insts[insts.size()-1].last;
+
+    // with the btbs off every block is predicted to fall through
+    if (btb_off) begin
+      p = '0;
+      p.end_ofs = knp_ofs_t'(fe);
+      p.target = fall_target(start, fe);
+      return p;
+    end
     h = mix(space_key(s) ^ 64'(start) ^ 64'h77);
     end_idx = -1;
     foreach (insts[i]) begin
@@ -640,13 +652,15 @@ module tb_uc;
     return w + knp_vaddr_t'(2 * entry);
   endfunction
 
-  // window-relative line of one window of a delivered stream
+  // window-relative line of one window of a delivered stream, which ends at its first direct jump
   function automatic int window_lines(block_c b, knp_uop_t stream[$], ref knp_uc_line_t out[$],
                                       ref int slots[$]);
     knp_vaddr_t base;
+    bit ended[2];
     out.delete();
     slots.delete();
-    base = b.start & ~knp_vaddr_t'(31);
+    ended = '{default: 1'b0};
+    base  = b.start & ~knp_vaddr_t'(31);
     foreach (stream[i]) begin
       int first_abs;
       int last_abs;
@@ -654,6 +668,8 @@ module tb_uc;
       first_abs = int'(b.start[4:1]) + int'(stream[i].ofs) - int'(stream[i].op.npar);
       last_abs = int'(b.start[4:1]) + int'(stream[i].ofs);
       w = first_abs / 16;
+      if (ended[w]) continue;
+      ended[w] = direct_jump(stream[i].op);
       if (out.size() <= w) begin
         knp_uc_line_t l;
         l = '0;
@@ -913,7 +929,6 @@ module tb_uc;
     track_value[idx] = hit;
     b.pred = (s2_valid && s2_ptr == b.ptr) ? s2_pred : ftq_pred[idx];
     b.out = align_block(b.space, b.start, b.ptr, b.pred);
-    b.alt = (b.out.override == OVR_JAL) ? align_block(b.space, b.start, b.ptr, b.pred, 1'b0) : null;
     if (b.out.split_pair) cnt_split_pair++;
 
     // a pulse in the fetch or decision cycle stops the lookup
@@ -1001,10 +1016,6 @@ module tb_uc;
     end
     if (b.override_seen) fail($sformatf("second override for block %0d", b.ptr));
     b.override_seen = 1'b1;
-    // a served block past a direct jump follows the prediction, and may still need SR-1 or DR-1
-    if (b.alt != null && b.alt.override != OVR_NONE && redirect.pred == b.alt.fixed &&
-        b.delivered == 0)
-      b.out = b.alt;
     if (b.out.override == OVR_NONE) begin
       fail($sformatf(
            "override for block %0d at %h whose prediction (end %0d taken %0b) is right",
@@ -1027,6 +1038,8 @@ module tb_uc;
     end
     if (b.out.override == OVR_FALL) cnt_override_fall++;
     else cnt_override_jal++;
+    foreach (jump_starts[k])
+      if (b.start == jump_starts[k] && b.out.override == OVR_JAL) cnt_jump_end[k]++;
   endtask
 
   // A trim moves the end of a decided block earlier to a conditional branch, which the group then
@@ -1044,7 +1057,8 @@ module tb_uc;
     foreach (served_q[k]) begin
       block_c c;
       c = served_q[k];
-      if (c.closed || c.delivered != 0 || c.out.override != OVR_NONE || c.alt != null) continue;
+      // the s3 override trims a block once
+      if (c.closed || c.delivered != 0 || c.out.override != OVR_NONE || c.trimmed) continue;
       if (u_dut.c3_valid_r && u_dut.c3_ptr_r == c.ptr) begin
         b = c;
         in_c2 = 1'b0;
@@ -1091,6 +1105,7 @@ module tb_uc;
         trim_watch = b;
       end
     end
+    b.trimmed = 1'b1;
     cnt_trim_kind[kind]++;
     if (in_c2) cnt_trim_c2++;
   endtask
@@ -1138,19 +1153,6 @@ module tb_uc;
       want = b.out.uop[b.delivered];
       want.src_uc = 1'b1;
       if (!want.pred_taken) want.pred_target = seen.pred_target;
-      // without a jump override the hit follows the prediction past the jump
-      if (seen != want && b.alt != null && !b.override_seen && b.delivered < b.alt.uop.size()) begin
-        knp_uop_t other;
-        other = b.alt.uop[b.delivered];
-        other.src_uc = 1'b1;
-        if (!other.pred_taken) other.pred_target = seen.pred_target;
-        if (seen == other) begin
-          b.out = b.alt;
-          b.alt = null;
-          want  = other;
-          cnt_jump_pass++;
-        end
-      end
       if (seen != want && $test$plusargs("debug")) begin
         $display("debug: block %0d created %0d fetched %0d, lines of its windows:", b.ptr,
                  b.create_cycle, b.fetch_cycle);
@@ -2274,7 +2276,7 @@ module tb_uc;
         (sfence_valid && cycle != sweep_pulse))
       last_disturb = cycle;
     foreach (served_q[i]) begin
-      if (served_q[i].closed && served_q[i].out.override == OVR_FALL &&
+      if (served_q[i].closed && served_q[i].out.override != OVR_NONE &&
           !served_q[i].override_seen && cycle == served_q[i].close_cycle + OVERRIDE_WAIT)
         fail($sformatf(
              "block %0d at %h: no override of end %0d taken %0b",
@@ -2552,6 +2554,83 @@ module tb_uc;
         cnt_squash_request - request_seen, cnt_squash_write - write_seen);
   endtask
 
+  function automatic parcel_t blank_parcel();
+    parcel_t p;
+    p.len32 = 1'b0;
+    p.kind = K_OTHER;
+    p.rd = '0;
+    p.rs1 = '0;
+    p.op = '0;
+    p.raw = '0;
+    return p;
+  endfunction
+
+  // A loop of 16-bit ALU instructions closed by a direct jump back to its start in the last
+  // parcels of an aligned window: C.J in parcel 15, a JAL with rd x1 in parcels 14 and 15, and a
+  // JAL with rd x0 in parcels 15 and 16. With the btbs off each block is predicted to fall through
+  // to its fall-through end, so every hit must turn into the jump override.
+  task automatic jump_ends();
+    knp_vaddr_t saved[$];
+    int seen[3];
+    saved = loop_starts;
+    jump_starts.delete();
+    for (int k = 0; k < 3; k++) begin
+      knp_vaddr_t base;
+      parcel_t p;
+      int at;
+      base = 48'h0000_8003_0040 + 48'(k) * 48'h1040;
+      at   = (k == 1) ? 14 : 15;
+      for (int i = 0; i < at; i++) begin
+        p = blank_parcel();
+        p.rd = 5'(8 + i % 4);
+        p.rs1 = p.rd;
+        p.op.cls = CLS_ALU;
+        p.op.use_imm = 1'b1;
+        p.op.rd_rf = RF_INT;
+        p.op.rd = p.rd;
+        p.op.rs1_rf = RF_INT;
+        p.op.rs1 = p.rd;
+        p.op.imm = 32'd1;
+        p.raw = {3'b000, 1'b0, p.rd, 5'd1, 2'b01};
+        placed[base+knp_vaddr_t'(2*i)] = p;
+      end
+      p = blank_parcel();
+      p.kind = K_JAL;
+      p.len32 = (k != 0);
+      p.rd = (k == 1) ? 5'd1 : 5'd0;
+      p.op.cls = CLS_JUMP;
+      p.op.use_pc = 1'b1;
+      p.op.rd_rf = (k == 1) ? RF_INT : RF_NONE;
+      p.op.rd = p.rd;
+      p.op.imm = -32'(2 * at);
+      p.op.npar = p.len32 ? 2'd1 : 2'd0;
+      p.raw = p.len32 ? {4'b0000, p.rd, 7'b1101111} : {3'b101, 11'd0, 2'b01};
+      placed[base+knp_vaddr_t'(2*at)] = p;
+      if (p.len32) begin
+        p = blank_parcel();
+        placed[base+knp_vaddr_t'(2*at+2)] = p;
+      end
+      jump_starts.push_back(base);
+    end
+    foreach (seen[k]) seen[k] = cnt_jump_end[k];
+
+    sweep_knobs();
+    btb_off = 1'b1;
+    loop_starts = jump_starts;
+    run_mix("jumps at the window end", 1500);
+    btb_off = 1'b0;
+    $display(
+        "jumps at the window end: overrides at a hit of C.J in parcel 15 %0d, JAL in 14-15 %0d, JAL in 15-16 %0d",
+        cnt_jump_end[0] - seen[0], cnt_jump_end[1] - seen[1], cnt_jump_end[2] - seen[2]);
+    foreach (seen[k]) begin
+      if (cnt_jump_end[k] == seen[k])
+        fail($sformatf(
+             "jumps at the window end: no jump override at a hit of the block at %h", jump_starts[k]
+             ));
+    end
+    loop_starts = saved;
+  endtask
+
   // a new i_csr with a flush of every block, and the old key's lines found again on return
   task automatic csr_round(knp_csr_t to, bit pulse, int cycles);
     string name;
@@ -2658,6 +2737,8 @@ module tb_uc;
     aim_squash = SQUASH_NONE;
     aim_block = null;
     strict_hits = 1'b0;
+    btb_off = 1'b0;
+    foreach (cnt_jump_end[k]) cnt_jump_end[k] = 0;
     trim_valid = 1'b0;
     trim = '0;
     trim_watch = null;
@@ -2769,6 +2850,7 @@ module tb_uc;
     evict_timing();
     csr_timing();
     squash_timing();
+    jump_ends();
 
     // probe only: decoder groups with a hole below their lanes, which the design's own input
     // assertion on contiguous lanes rejects
@@ -2791,8 +2873,8 @@ module tb_uc;
         "coverage: blocks %0d, hits %0d (two windows %0d, fused micro-ops %0d), misses %0d (o_miss %0d)",
         cnt_blocks, cnt_hit, cnt_hit_two, cnt_hit_fused, unserved, misses_seen);
     $display(
-        "coverage: overrides fall-through %0d jump %0d, hits past a jump %0d, fused %0d, blocks splitting a pair %0d, s2 %0d",
-        cnt_override_fall, cnt_override_jal, cnt_jump_pass, cnt_fused, cnt_split_pair, cnt_s2);
+        "coverage: overrides fall-through %0d jump %0d, fused %0d, blocks splitting a pair %0d, s2 %0d",
+        cnt_override_fall, cnt_override_jal, cnt_fused, cnt_split_pair, cnt_s2);
     $display("coverage: lines %0d (three ways %0d, straddle %0d), builds cancelled %0d, faults %0d",
              cnt_line_wr, cnt_chain3, cnt_straddle, cnt_cancel, cnt_fault);
     $display(
