@@ -11,8 +11,8 @@ module knp_ram_tile #(
     output logic [WIDTH-1:0]  o_rdata
 );
 
-  // arrays below this size stay in flops. The micro-op cache tag arrays are exactly 4,096 bits,
-  // and sixteen of them in flops would outweigh the rest of the unit.
+  // arrays below this size stay in flops. The sixteen micro-op cache tag arrays lie just above it
+  // and go onto macros, because in flops they would outweigh the rest of the unit.
   localparam int unsigned FLOP_LIMIT = 4096;
 
   // macro geometry
