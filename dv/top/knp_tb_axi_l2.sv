@@ -37,6 +37,8 @@ module knp_tb_axi_l2
   int unsigned arready_pct;
   int unsigned latency;
   int unsigned jitter;
+  int unsigned r_idle_pct;
+  logic r_in_order;
   logic [63:0] error_lo;
   logic [63:0] error_hi;
   logic [63:0] slow_lo;
@@ -74,6 +76,8 @@ module knp_tb_axi_l2
     arready_pct = int'(plusarg_num("axi_arready_pct", 70));
     latency = int'(plusarg_num("axi_latency", 30));
     jitter = int'(plusarg_num("axi_jitter", 8));
+    r_idle_pct = int'(plusarg_num("axi_r_idle_pct", 10));
+    r_in_order = $test$plusargs("axi_r_in_order");
     error_lo = plusarg_hex("axi_err_lo", '0);
     error_hi = plusarg_hex("axi_err_hi", '0);
     slow_lo = plusarg_hex("slow_lo", '0);
@@ -141,11 +145,11 @@ module knp_tb_axi_l2
     int candidates[$];
     int pick;
     foreach (bursts[k]) if (bursts[k].ready_at <= cycle) candidates.push_back(k);
-    if (candidates.size() == 0 || $urandom_range(99) < 10) begin
+    if (candidates.size() == 0 || $urandom_range(99) < r_idle_pct) begin
       o_rvalid <= 1'b0;
       return;
     end
-    pick = candidates[$urandom_range(candidates.size()-1)];
+    pick = r_in_order ? candidates[0] : candidates[$urandom_range(candidates.size()-1)];
     o_rvalid <= 1'b1;
     o_rid <= bursts[pick].id;
     o_rdata <= bursts[pick].data[bursts[pick].beat];
@@ -201,6 +205,7 @@ module knp_tb_axi_l2
         first_ar_cycle = cycles_out_of_reset;
       end
 
+      miss_sample();
       if (o_rvalid && i_rready) retire_beat();
       if (i_arvalid && o_arready) accept_ar();
 
@@ -213,5 +218,65 @@ module knp_tb_axi_l2
       o_arready <= ($urandom_range(99) < arready_pct);
     end
   end
+
+  // miss stream window: r beats, bursts in flight, and cycles with an id free and no arvalid,
+  // from miss_warm cycles after the first ar on for miss_window cycles
+  localparam real MISS_BEATS_PER_CYCLE_LIMIT = 1.0;
+
+  string miss_figure;
+  longint unsigned miss_warm;
+  longint unsigned miss_window;
+  longint unsigned miss_from;
+  longint unsigned miss_cycles;
+  longint unsigned miss_beats;
+  longint unsigned miss_in_flight;
+  longint unsigned miss_all_busy;
+  longint unsigned miss_idle_id;
+
+  initial begin
+    if (!$value$plusargs("miss_figure=%s", miss_figure)) miss_figure = "";
+    miss_warm = plusarg_num("miss_warm", 2000);
+    miss_window = plusarg_num("miss_window", 12000);
+    miss_cycles = 0;
+    miss_beats = 0;
+    miss_in_flight = 0;
+    miss_all_busy = 0;
+    miss_idle_id = 0;
+  end
+
+  // called before the updates of an edge, so each count describes the cycle that ends there
+  task automatic miss_sample();
+    if (miss_figure == "" || !first_ar_seen || cycles_out_of_reset < first_ar_cycle + miss_warm ||
+        miss_cycles >= miss_window)
+      return;
+    if (miss_cycles == 0) miss_from = cycle;
+    miss_cycles++;
+    if (o_rvalid && i_rready) miss_beats++;
+    miss_in_flight += bursts.size();
+    if (busy == '1) miss_all_busy++;
+    else if (!i_arvalid) miss_idle_id++;
+  endtask
+
+  function automatic logic miss_report();
+    real per_cycle;
+    if (miss_figure == "") return 1'b1;
+    if (miss_cycles < miss_window) begin
+      $display("FAIL miss stream window: %0d of %0d cycles measured before the end of the run",
+               miss_cycles, miss_window);
+      return 1'b0;
+    end
+    per_cycle = real'(miss_beats) / real'(miss_cycles);
+    $display(
+        "miss stream: %0d r beats in cycles %0d to %0d, %.2f bursts in flight on average, all %0d ids busy in %.3f of cycles, an id free with no arvalid in %.3f",
+        miss_beats, miss_from, miss_from + miss_cycles - 1,
+        real'(miss_in_flight) / real'(miss_cycles), IDS, real'(miss_all_busy) / real'(miss_cycles),
+        real'(miss_idle_id) / real'(miss_cycles));
+    $display("FIGURE %s %.3f %.1f", miss_figure, per_cycle, MISS_BEATS_PER_CYCLE_LIMIT);
+    if (per_cycle < MISS_BEATS_PER_CYCLE_LIMIT) begin
+      $display("FAIL miss stream below %.1f r beats per cycle", MISS_BEATS_PER_CYCLE_LIMIT);
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
 endmodule

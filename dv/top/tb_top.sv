@@ -810,6 +810,7 @@ module tb_top;
       if (!s3_monitor.report()) covers_met = 1'b0;
 `endif
       if (!figures.report()) covers_met = 1'b0;
+      if (!l2.miss_report()) covers_met = 1'b0;
       if (backend.report() && covers_met) $display("PASS");
       else $display("FAIL");
       $finish;

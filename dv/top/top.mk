@@ -18,7 +18,7 @@ RANDOM_SWEEP_TESTS := top_random_predoff top_random_pflush top_random_regs top_r
 # redirects out of age order from the back-end model, on shared programs
 OOO_TESTS := top_ras_nested_ooo top_ras_backend_ooo top_indirect_ooo top_sv39_ooo top_uc_redirect_ooo \
 	top_uc_ooo_latency top_uc_ooo_latency_nouc top_uc_ooo_build top_uc_ooo_fill top_uc_ooo_full
-TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf top_stream_pf_fast $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS) \
+TOP_TESTS := $(TOP_BASE_TESTS) top_stream_pf top_stream_pf_fast top_stream_miss $(PRED_TESTS) $(VM_TESTS) $(UC_TESTS) $(NOUC_TESTS) \
 	$(OOO_TESTS) $(S3_TESTS) $(RANDOM_TESTS)
 TESTS += $(TOP_TESTS)
 
@@ -132,6 +132,12 @@ ARGS_top_sv39       := +min_faults=12 +min_walks=2 \
 ARGS_top_stream     := +min_repeated_lines=1000
 ARGS_top_stream_pf  := +pf_compare +commit_delay_min=40 +commit_delay_max=80
 ARGS_top_stream_pf_fast := +pf_compare +pf_figure=stream_fast
+# UC_EN clear and PF_EN set, the back end always ready, and an l2 that sends the bursts in ar
+# order, each with its first beat 31 cycles after the ar handshake and one beat per cycle
+ARGS_top_stream_miss := +apb_ctrl=5f +ready_pct=100 +redirect_delay_max=0 +commit_delay_min=4 \
+	+commit_delay_max=8 +axi_arready_pct=100 +axi_latency=30 +axi_jitter=0 +axi_r_idle_pct=0 \
+	+axi_r_in_order +miss_figure=top_stream_miss_r_beats_per_cycle +miss_warm=2000 \
+	+miss_window=12000
 ARGS_top_branches   := +min_mispredicts=100 +min_fused=100
 ARGS_top_interrupts := +interrupt_permille=20 +min_interrupts=200 +min_block_start_interrupts=20 \
 	+min_fused=100
@@ -261,6 +267,13 @@ $(PROG_BUILD)/top_cold_btb/cold.S: $(CASES)/gen_cold.py
 	python3 $< --blocks 1500 --passes 2 > $@
 
 $(PROG_BUILD)/top_cold_btb/prog.elf: $(PROG_BUILD)/top_cold_btb/cold.S
+
+# straight-line code four times the i-cache, every line a miss
+$(PROG_BUILD)/top_stream_miss/stream_long.S: $(CASES)/gen_stream_long.py
+	@mkdir -p $(@D)
+	python3 $< --kib 256 --passes 2 > $@
+
+$(PROG_BUILD)/top_stream_miss/prog.elf: $(PROG_BUILD)/top_stream_miss/stream_long.S
 
 # copy-40 program of each test
 COPY_VARIANT_top_copy40 := random
