@@ -230,14 +230,18 @@ A replayed block looks up the arrays again, so a line replaced in the
 meantime is simply fetched again.
 
 A block that starts in the lower half of the line following the previous block
-is not looked up when the previous block has already passed C1 and starts in
-an upper half of the same page. Such a block is taken into the hold register
-during a replay and written into the queue in the next cycle with the wait and
-the line error of the previous block on its second line, which is the line
-this block needs. It reads no array, sends no translation request and does not
-pulse ``o_miss`` for that line. The copied wait only delays the replay, and
-the replay checks the block in full. In a sequential stream this removes one
-of the two first lookups of every line.
+is not looked up when the previous block starts in an upper half of the same
+page and has already passed C1 or enters C1 from the hold register in the
+same cycle. Such a block is taken into the hold register and written into the
+queue, after the previous block, with the wait and the line error of the
+previous block on its second line, which is the line this block needs. It is
+written in the cycle after it is taken, or, when it was taken as the previous
+block left the hold register, one cycle later, so that the previous block has
+left C2. ``o_fetch_ready`` is low in that extra cycle. The block reads no
+array, sends no translation request and does not pulse ``o_miss`` for that
+line. The copied wait only delays the replay, and the replay checks the block
+in full. In a sequential stream this removes one of the two first lookups of
+every line.
 
 Blocks served by the micro-op cache
 -----------------------------------
@@ -549,6 +553,11 @@ Measured results (seed 1, ``make test-icache`` and ``make test-icache_stream``):
      - Result
    * - R beats per cycle, streaming misses, prefetch on
      - 0.915 (644 beats in 704 cycles), limit 1.0
+   * - R beats per cycle, streaming misses at the top level
+       (``make test-top_stream_miss``)
+     - 0.914 (10,971 beats in 12,000 cycles, 7.77 bursts in flight on
+       average, all 8 IDs busy in 77% of cycles, no cycle with an ID free
+       and ARVALID low), limit 1.0
    * - Prefetch in ``icache``
      - 34,596 blocks walked, 1,905 prefetch bursts (721 of them for lines
        that no fetched block had needed yet, 220 for lines that no fetched or
@@ -575,6 +584,20 @@ walks the blocks ahead of fetch but issues no burst, because demand misses
 hold every MSHR until demand fetch has passed the listed lines, and a missed
 run-ahead line stops asking once the FTQ has room after the last block.
 
+``top_stream_miss`` measures the same stream at the top level, where the
+blocks come from the BPU and the FTQ and leave through the aligner and the
+decoder. Its program is 256 KiB of straight-line 32-bit ALU instructions,
+run twice, so every line misses. ``UC_EN`` is clear, ``PF_EN`` is set, the
+back end is always ready, and the L2 model sends the bursts whole in AR
+order, each with its first beat 31 cycles after the AR handshake and one beat
+per cycle, with ARREADY always high. The figure is the number of R beats per cycle over 12,000 cycles,
+counted from 2,000 cycles after the first AR. Every 32-byte block of this code
+holds eight instructions, which the 6-wide decoder takes in two cycles, so
+delivery allows one line per 4 cycles, and C1 must spend those 4 cycles on
+the fill, the first lookup and the two replays of the line, as above. The
+lower-half block therefore has to follow its predecessor without a lookup
+also when it arrives while the predecessor leaves the hold register.
+
 At the top level, prefetch is measured on the straight-line code of
 ``stream.S``, which is larger than the cache and runs three times. The second
 pass runs with ``PF_EN`` clear and the third with it set, so both find the
@@ -589,24 +612,24 @@ the pass with prefetch must not be slower.
      - Prefetch on
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
-     - 2.778
-     - 3.024
+     - 2.802
+     - 3.155
    * - Demand misses, same run
-     - 2,639
-     - 2,540
+     - 2,333
+     - 2,018
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 1,097 and 1,095
+     - 1,242 and 1,236
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
-     - 4.266
-     - 4.319
+     - 4.282
+     - 4.370
    * - Demand misses, same run
-     - 2,272
-     - 2,282
+     - 1,861
+     - 1,888
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 5 and 5
+     - 6 and 4
 
 Both passes meet the limit at seed 1. On the default back end the
 FTQ holds 32 blocks, which span 16 lines of this code, against 8 MSHRs, so
@@ -646,18 +669,21 @@ and the arrays, which the simulation tests cover.
 Limitations
 -----------
 
-Streaming misses
-reach 0.915 beats per cycle rather than one, because 8 IDs with one burst
-each cannot cover the 35 cycles for which a burst holds its ID against the
-testbench slave.
+Streaming misses reach 0.915 beats per cycle in ``icache_stream`` and 0.914
+in ``top_stream_miss`` rather than one, because 8 IDs with one burst each
+cannot cover the 35 cycles for which a burst holds its ID against the
+testbench slave. ``top_stream_miss`` checks the limit of 1.0 and is listed as
+a known failure.
 
 Prefetch adds little in a miss stream. Demand fetch takes every block that
 the FTQ holds into the wait queue, so demand misses already cover the FTQ,
 and only the run-ahead reaches lines beyond it. Behind the default back end
 of the top-level testbench, which commits a block 1 to 8 cycles after
-delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 5
-bursts in the pass at seed 1 and 2 to 6 at seeds 2 to 5, with 2 to 6 uses,
-so the gain is 0.8% to 1.6% at seeds 1 to 5. On the revision before
+delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 6
+bursts in the pass at seed 1 and 2 to 10 at seeds 2 to 5, with 2 to 7 uses,
+so the gain is -0.5% to 2.0% at seeds 1 to 5 and -0.3% to 2.1% at seeds 6
+to 10. At seeds 4 and 10 the pass with prefetch is slower, and
+``top_stream_pf_fast`` fails at those seeds. On the revision before
 the registered override squash the same pass was 1.9% slower with prefetch at
 seed 1 (4.196 against 4.275) and 0.1% to 0.5% faster at seeds 2 to 5, and the
 cause of that loss was not found. Every later random latency and
@@ -666,17 +692,17 @@ small change can move the result either way.
 
 Behind a back end that commits 40 to 80 cycles after delivery, about half of
 the FTQ holds blocks that are delivered and not yet committed, and the
-run-ahead gains 7.3% to 9.3% at seeds 1 to 5 (6% to 9% on the revision
+run-ahead gains 9.9% to 12.6% at seeds 1 to 5 (6% to 9% on the revision
 before the probe stopped waiting for a free MSHR). The gain is capped by C1,
 which demand keeps busy in most cycles with a fill, the first lookups and the
 replays of every line, so prefetch probes wait behind it. A temporary
 monitor, not kept in the testbench, showed this in ``top_stream_pf``.
 
 ``IC_MISS`` counts a demand lookup that merges into a prefetch MSHR still in
-flight, so a late prefetch saves time without saving a miss. The two counts
-of ``top_stream_pf`` are close (2,722 with prefetch against 2,736 without at
-seed 1), and at seeds 2 and 4 the pass with prefetch counts more misses, so
-the tests compare micro-ops per cycle only.
+flight, so a late prefetch saves time without saving a miss. In
+``top_stream_pf`` the pass with prefetch counts 2,018 misses against 2,333
+without at seed 1, and 11% to 14% fewer at seeds 1 to 5, but the tests
+compare micro-ops per cycle only.
 
 In a hot loop with the FTQ full, every new anchor at the loop head starts
 the run-ahead again, and its probes hit in the tags and are dropped. They use

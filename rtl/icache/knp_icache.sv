@@ -107,6 +107,9 @@ module knp_icache
   logic hold_follow_r;
   knp_icache_wait_t hold_r;
   knp_ftq_ptr_t hold_prev_r;
+  logic hold_lead_r;
+  logic [VA_LINE_W-1:0] hold_next_r;
+  logic hold_late_r;
   logic hold_go;
   logic hold_push;
   logic hold_keep;
@@ -237,8 +240,8 @@ module knp_icache
   assign hold_go = i_rst_n && !fill_stall && hold_valid_r &&
       !(hold_fill_r ? replay_ready : hold_follow_r);
   assign replay_go = i_rst_n && !fill_stall && !hold_go && replay_ready;
-  assign o_fetch_ready = i_rst_n && !(hold_valid_r && (fill_stall || hold_fill_r)) && space_ok &&
-      retry_room;
+  assign o_fetch_ready = i_rst_n && !(hold_valid_r && (fill_stall || hold_fill_r || hold_late_r)) &&
+      space_ok && retry_room;
   assign fetch_offer = i_fetch_valid && o_fetch_ready && i_uc_open;
   assign fetch_go = fetch_offer && i_uc_ready;
   assign fetch_hold = fetch_go && (fill_stall || hold_go || replay_ready);
@@ -267,10 +270,13 @@ module knp_icache
 
   // A block in the lower half of the line that the previous block waits on
   // as its second line is queued without a lookup and takes over that wait.
-  // The previous block must have left c1 already, so it is in the queue when
-  // this one is written. The replay still looks the block up in full.
-  assign fetch_follows = follow_ok_r && !hold_go && !i_fetch.bad && !i_fetch.start[5] &&
-      (i_fetch.start[VA_W-1:6] == follow_line_r);
+  // The previous block must be in the queue when this one is written. A block
+  // taken while the previous one leaves the hold register for c1 therefore
+  // stays held one cycle longer, and fetch waits for that cycle. The replay
+  // still looks the block up in full.
+  assign fetch_follows = !i_fetch.bad && !i_fetch.start[5] &&
+      (hold_go ? (hold_lead_r && (i_fetch.start[VA_W-1:6] == hold_next_r)) :
+                 (follow_ok_r && (i_fetch.start[VA_W-1:6] == follow_line_r)));
 
   assign hold_keep = hold_valid_r && !hold_go && !hold_push && !flush_hits(i_flush, hold_r.ptr);
   assign hold_load = fetch_hold && !flush_hits(i_flush, i_fetch.ptr);
@@ -279,10 +285,12 @@ module knp_icache
     if (!i_rst_n) begin
       hold_valid_r <= 1'b0;
       hold_fill_r  <= 1'b0;
+      hold_late_r  <= 1'b0;
       follow_ok_r  <= 1'b0;
     end else begin
       hold_valid_r <= hold_keep || hold_load;
       hold_fill_r  <= hold_load ? fill_stall : (hold_fill_r && fill_stall);
+      hold_late_r  <= hold_load && hold_go && fetch_follows;
       if (i_flush.valid || fetch_hold) begin
         follow_ok_r <= 1'b0;
       end else if (c1_valid && !c1_from_queue) begin
@@ -295,7 +303,9 @@ module knp_icache
     if (fetch_hold) begin
       hold_r <= fetch_entry;
       hold_follow_r <= fetch_follows;
-      hold_prev_r <= follow_ptr_r;
+      hold_prev_r <= hold_go ? hold_r.ptr : follow_ptr_r;
+      hold_lead_r <= i_fetch.start[5] && (i_fetch.start[11:6] != '1) && !i_fetch.bad;
+      hold_next_r <= i_fetch.start[VA_W-1:6] + 1'b1;
     end
     if (c1_valid && !c1_from_queue) begin
       follow_line_r <= c1_entry.start[VA_W-1:6] + 1'b1;
@@ -622,7 +632,7 @@ module knp_icache
   end
   assign fail = c2_live && !deliver_full && !deliver_part;
 
-  assign hold_push = hold_valid_r && hold_follow_r && !hold_fill_r;
+  assign hold_push = hold_valid_r && hold_follow_r && !hold_fill_r && !hold_late_r;
 
   // output register; a block that the micro-op cache served in its c2 cycle never leaves it
   assign out_dead = out_valid_r && i_uc_served_past[out_r.ptr[FTQ_IDX_W-1:0]];
