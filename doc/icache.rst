@@ -152,7 +152,9 @@ C1 has five sources, in this priority: a line fill (the write takes the
 array ports, so nothing is read in that cycle), the hold register, a replay
 from the wait queue, a new block from the FTQ, and a prefetch probe. A block
 from the FTQ that arrives while C1 replays is placed in the hold register and
-enters C1 in the next cycle ahead of further replays.
+enters C1 in the next cycle ahead of further replays. The one exception to
+this order is the first block taken after a flush, described below, which
+goes ahead of a line fill.
 
 The source is chosen without ``i_uc_ready``, which the micro-op cache derives
 from its own hit decision late in the cycle. A block offered by the FTQ
@@ -168,9 +170,35 @@ A block from the FTQ that arrives during a fill write is also placed in the
 hold register, because the micro-op cache shares the fetch handshake and
 would otherwise lose the cycle for its own lookup. The block enters C1 in the
 first cycle without a fill, behind a replay that is ready in that cycle, as
-it would have had it been accepted then. ``o_fetch_ready`` is low while such
-a block waits, and during a fill write only when the hold register is full.
-It depends only on registers of the cache.
+it would have had it been accepted then.
+
+The first block taken after a flush is treated differently when it has to
+wait in the hold register, whether for a fill write or behind a replay. It
+enters C1 in the next cycle, ahead of a ready replay and of a fill write, and
+the line of that fill waits in the fill register (see Fill). This is not done
+in two cycles in a row, and a block held without a lookup as the follower of
+the previous block is queued as usual. Any number of fill writes in a row
+therefore delays the first block of a redirect by one cycle at most.
+
+Fetch is open (``o_fetch_ready`` high) unless one of these holds:
+
+* a block waits in the hold register and a fill write is due, or the block
+  met a fill write when it was taken,
+* the wait queue, the block in C2 and the held block leave no free queue
+  entry,
+* fewer than three retry slots are free (see Miss handling).
+
+``o_fetch_ready`` depends only on registers of the cache.
+
+The following timing holds for a block that hits, counted from the cycle in
+which the fetch handshake completes. The block is shown to the aligner two
+cycles later when it enters C1 at once and leaves C2 directly. The first
+block taken after a flush is shown at most three cycles later, provided no
+block older than it is left in the cache. After a flush that leaves no block
+waiting on the retry list, at most ``ICACHE_RETRY_DEPTH`` - 3 lines stay
+listed, so after a back-end redirect fetch is open in the cycle after the
+flush, and the target block is taken in the first cycle in which the FTQ
+offers it and the micro-op cache is ready.
 
 Block contents
 --------------
@@ -269,7 +297,8 @@ C2 as if it were not served, and the hit is acted on in the next cycle, when
        only one, a block in C2 of that cycle may leave directly
    * - MSHRs, for its missed lines
      - Nothing. The requests stand and the lines are installed as any other
-       fill. A line in the retry list takes an MSHR in its turn
+       fill. A line in the retry list takes an MSHR in its turn, unless a
+       flush drops it first
    * - Replacement state
      - Nothing. Its hits have updated the pseudo-LRU bits
    * - ``o_miss``
@@ -291,18 +320,30 @@ The oldest listed line takes the next free MSHR, and while the list holds a
 line, new misses may only merge and never allocate, so MSHRs are given out in
 program order. A line is listed at most once, because a second entry would
 fetch it again after the first fill and place it in a second way. A block
-waiting on a retry slot learns its MSHR when the slot is served. The FTQ is held off (``o_fetch_ready`` low) while fewer than three
-retry slots are free. A line that finds the list full leaves its block
-waiting for the next completion of any MSHR, after which it is replayed and
-looked up again.
+waiting on a retry slot learns its MSHR when the slot is served. The FTQ is
+held off (``o_fetch_ready`` low) while fewer than three retry slots are free.
+A line that finds the list full leaves its block waiting for the next
+completion of any MSHR, after which it is replayed and looked up again.
+
+A flush shortens the retry list from its young end until three slots are
+free, but it keeps every line up to the youngest one that a block left in the
+wait queue waits on. The lines dropped were listed for squashed blocks only,
+and they would keep fetch refused until MSHRs took them. When no block is
+left waiting on the list, as after every back-end redirect, fetch is open in
+the next cycle. Listed lines that leave three slots free stay and are fetched
+as before, because in sequential code the correct path often needs them
+soon. The list is not shortened in a cycle in which the surviving block in C2
+lists a line or waits on a listed one. A dropped line that a later block
+misses on is looked up in the MSHRs and listed again like any other.
 
 An MSHR is free again in the cycle in which RLAST arrives, and it can be
 allocated in that same cycle. Its line, set, error and fence mark are kept
 aside for the write in the next cycle. In both cycles a request for that line
 merges as a completed line and takes its error, so a line being written is
-never requested again. Blocks waiting on the MSHR are released in the RLAST
-cycle too, so that a wait recorded for a new line of the same MSHR is not
-released by the old one.
+never requested again. A line whose write waits in the fill register merges in
+the same way until it is written (see Fill). Blocks waiting on the MSHR are
+released in the RLAST cycle too, so that a wait recorded for a new line of the
+same MSHR is not released by the old one.
 
 Prefetch requests enter ``knp_icache_mshr`` on a fourth request port, after
 the three demand ports, so demand allocates first in every cycle. A demand
@@ -445,8 +486,31 @@ chosen at write time: the lowest invalid way, else the pseudo-LRU way. When
 the victim was valid, ``o_evict_valid`` is asserted in the same cycle with its
 set and way. Blocks waiting on the line are replayed from cycle t+2.
 
+In a cycle in which the first block after a flush takes the arrays from the
+hold register, the line due for writing is placed in the fill register of
+``knp_icache_data`` instead (one line with its set, tag and prefetch mark).
+The fill register is written in the next cycle, which is never such a cycle,
+ahead of any line that completes then, which takes the register in turn. A
+line is therefore written one, two or three cycles after its RLAST, or
+dropped as described below, and ``o_evict_valid`` follows the write. While a
+line is in the fill register,
+a request for it from C2, the retry list or the prefetcher merges as a
+completed line and does not reach the MSHRs, which have already let the line
+go. The compare uses the tag (PA[47:12]) and the set, because bits 11:6 of the
+physical line and of the set are equal in every request. Together with the two
+cycles in which the MSHRs themselves merge it, a line is thus never requested
+again from its RLAST cycle until it is in the arrays.
+
+When the first block after a flush takes the arrays while the fill register
+holds a line and another line completes, the held line is dropped and the new
+one is kept. This needs two such blocks within one run of completions in
+consecutive cycles, which takes two flushes a few cycles apart. Blocks that
+merged with the dropped line replay, miss and fetch it again. FENCE.I and
+``i_invalidate`` empty the fill register, and it is never written in reset.
+
 A redirect never cancels an MSHR. Its line is installed, and the blocks that
-waited on it have been dropped by the flush.
+waited on it have been dropped by the flush. Lines in the retry list that
+only squashed blocks needed are dropped by the flush (see Miss handling).
 
 A line with an error beat is not written. Every block waiting on it records
 the error and is delivered with ``FAULT_ACCESS`` on the parcels of that
@@ -457,10 +521,11 @@ FENCE.I
 
 ``i_fence_i`` clears every valid bit in one cycle and marks every busy MSHR,
 including one allocated in the same cycle. A marked MSHR keeps its ID busy
-until RLAST but never writes its line, because the data may predate the
-stores that FENCE.I orders. A fill due in the same cycle as the fence is
-dropped as well. The retry list is emptied. FENCE.I must come together with
-a flush with ``all`` set, which removes every waiting block.
+until RLAST but never writes its line, because the data may predate the stores
+that FENCE.I orders. A fill due in the same cycle as the fence is dropped as
+well, and so is a line in the fill register. The retry list is emptied.
+FENCE.I must come together with a flush with ``all`` set, which removes every
+waiting block.
 
 ``i_invalidate`` (the ``FLUSH.IC`` register command) clears the valid bits and
 marks the MSHRs in the same way but comes without a flush, so the retry list
@@ -473,17 +538,19 @@ Flush
 
 A flush drops the block accepted in C1, the block in C2, the block in the
 output register and every waiting block for which ``flush_hits`` is true.
-Those blocks are always the youngest entries of the wait queue. MSHRs, fills
-and the retry list are not affected.
+Those blocks are always the youngest entries of the wait queue. MSHRs and
+fills are not affected. The retry list is shortened as described under Miss
+handling.
 
 Reset
 -----
 
 During reset no fetch is accepted, no block or translation request is
 presented, ARVALID and RREADY are low, and no line is written. Reset clears
-the valid bits, the replacement state, the MSHRs, the wait queue and the
-retry list. The AXI slave must be reset with the cache, because bursts in
-flight are forgotten. A fetch is accepted in the first cycle after reset.
+the valid bits, the replacement state, the MSHRs, the fill register, the wait
+queue and the retry list. The AXI slave must be reset with the cache, because
+bursts in flight are forgotten. A fetch is accepted in the first cycle after
+reset.
 
 Translation (knp_itlb)
 ----------------------
@@ -524,8 +591,9 @@ initial state.
        RLAST), 4 resets with bursts in flight, ``i_pf_en`` high for three
        12,000-cycle phases out of four
      - every delivered block (parcels, predecode, faults) in FTQ order, AR
-       attributes and stability, one burst per ID, RREADY, eviction only in a
-       fill of its set, nothing during reset, fetch accepted in the first
+       attributes and stability, one burst per ID, RREADY, eviction only one to
+       three cycles after the RLAST of a line of its set, nothing during
+       reset, fetch accepted in the first
        cycle after reset, no burst for a line that neither a fetched nor a
        walked block needs and that does not lie in the same page within 8
        lines after the last line of such a block, ``o_pf_issued`` pulses at
@@ -539,8 +607,22 @@ initial state.
      - every block, 32 beats in flight at the peak, the hit pass at one
        block per cycle, and with ``+pf_off`` no block walked and no prefetch
        burst. Prints ``FIGURE icache_stream_r_beats_per_cycle``
+   * - ``icache_redirect``
+     - A warm block, then cold blocks on one line each (8 to 20, enough to
+       fill the MSHRs and the retry list until fetch is refused), three
+       beats of every burst, and the last beats of 1 to 8 bursts in
+       consecutive cycles from 2 cycles before to 2 cycles after a flush
+       that squashes every cold block. The warm block is offered in the
+       cycle after the flush, and in 18 runs a second flush squashes it
+       and it is offered again two cycles later
+     - the warm block taken in the cycle it is offered and shown to the
+       aligner at most three cycles later, at most ``ICACHE_RETRY_DEPTH`` - 3
+       bursts for lines of squashed blocks after the cycle of the flush,
+       every completed line installed once (read again without a burst,
+       except after a second flush), and every block's contents
 
-Measured results (seed 1, ``make test-icache`` and ``make test-icache_stream``):
+Measured results (seed 1, ``make test-icache``, ``make test-icache_stream``
+and ``make test-icache_redirect``):
 
 .. list-table::
    :header-rows: 1
@@ -550,15 +632,19 @@ Measured results (seed 1, ``make test-icache`` and ``make test-icache_stream``):
    * - R beats per cycle, streaming misses, prefetch on
      - 0.915 (644 beats in 704 cycles), limit 1.0
    * - Prefetch in ``icache``
-     - 34,596 blocks walked, 1,905 prefetch bursts (721 of them for lines
-       that no fetched block had needed yet, 220 for lines that no fetched or
-       walked block had needed, from the run-ahead), 1,007 uses
+     - 35,578 blocks walked, 1,851 prefetch bursts (661 of them for lines
+       that no fetched block had needed yet, 221 for lines that no fetched or
+       walked block had needed, from the run-ahead), 1,014 uses
    * - Prefetch in ``icache_stream``
      - 597 blocks walked, no prefetch burst
    * - Beats in flight, streaming misses
      - peak 32, mean 29.0
    * - Blocks per cycle, streaming hits
      - 1.0 (320 blocks in 320 cycles)
+   * - First block after a flush, ``icache_redirect``
+     - 110 redirects, every block taken in the cycle it was offered, shown
+       2 cycles after being taken without a fill write in that cycle and 3
+       cycles with one (limit 3)
 
 Streaming misses reach the limit of the ID count, not one beat per cycle.
 An ID carries one burst at a time. The testbench slave returns the first

@@ -93,6 +93,13 @@ module knp_icache
   logic [2*HALF_W-1:0] done_data;
   logic done_pf;
 
+  // line waiting in the fill register
+  logic fill_yield;
+  logic yield_r;
+  logic held_valid;
+  logic [SET_W-1:0] held_set;
+  logic [TAG_W-1:0] held_tag;
+
   // wait queue
   logic [ICACHE_QUEUE_CNT_W-1:0] count;
   knp_icache_wait_t replay_entry;
@@ -105,6 +112,8 @@ module knp_icache
   logic hold_valid_r;
   logic hold_fill_r;
   logic hold_follow_r;
+  logic hold_first_r;
+  logic redirected_r;
   knp_icache_wait_t hold_r;
   knp_ftq_ptr_t hold_prev_r;
   logic hold_go;
@@ -209,6 +218,10 @@ module knp_icache
   logic [2:0] req_new;
   logic [2:0] req_done;
   logic [2:0] req_err;
+  logic [2:0] held_match;
+  logic [2:0] mshr_ok;
+  logic [2:0] mshr_done;
+  logic [2:0] mshr_err;
   logic retry_valid;
   logic [1:0] refused;
   logic demand_alloc;
@@ -218,6 +231,8 @@ module knp_icache
   logic pf_req_new;
   logic pf_req_done;
   logic pf_req_err;
+  logic pf_held_match;
+  logic pf_mshr_ok;
 
   // the next page starts where a straddler's upper parcel lies
   function automatic knp_vaddr_t access_va(logic part, knp_vaddr_t start);
@@ -225,7 +240,12 @@ module knp_icache
   endfunction
 
   // c1 source: fills first, then replays, then new blocks
-  assign fill_stall = done_valid;
+  // The first block taken after a flush that waits in the hold register takes the arrays in its
+  // next cycle, and the fill of that cycle waits in the fill register. Fill writes in a row then
+  // delay the first block of a redirect by one cycle at most. Two such cycles never follow each
+  // other, so a line waits at most two cycles for its write.
+  assign fill_yield = hold_valid_r && hold_first_r && (hold_fill_r || !hold_follow_r) && !yield_r;
+  assign fill_stall = !fill_yield && (held_valid || done_valid);
   assign c2_replay = c2_valid_r && c2_from_queue_r && !c2_kill_r;
   assign space_ok = (32'(count) + 32'(c2_valid_r && !c2_from_queue_r) + 32'(hold_valid_r)) <
       ICACHE_QUEUE_DEPTH;
@@ -233,9 +253,9 @@ module knp_icache
   // A block offered during a fill write is taken into the hold register, so that the micro-op
   // cache can look it up in that cycle. In the first cycle without a fill it takes c1 as a new
   // block would have, behind a ready replay, and the ftq waits until then. Any other held block
-  // that needs a lookup goes ahead of replays.
+  // that needs a lookup, and the first block after a flush, goes ahead of replays.
   assign hold_go = i_rst_n && !fill_stall && hold_valid_r &&
-      !(hold_fill_r ? replay_ready : hold_follow_r);
+      !(hold_fill_r ? (replay_ready && !hold_first_r) : hold_follow_r);
   assign replay_go = i_rst_n && !fill_stall && !hold_go && replay_ready;
   assign o_fetch_ready = i_rst_n && !(hold_valid_r && (fill_stall || hold_fill_r)) && space_ok &&
       retry_room;
@@ -279,10 +299,16 @@ module knp_icache
     if (!i_rst_n) begin
       hold_valid_r <= 1'b0;
       hold_fill_r  <= 1'b0;
+      hold_first_r <= 1'b0;
+      redirected_r <= 1'b0;
+      yield_r      <= 1'b0;
       follow_ok_r  <= 1'b0;
     end else begin
+      yield_r      <= fill_yield;
       hold_valid_r <= hold_keep || hold_load;
       hold_fill_r  <= hold_load ? fill_stall : (hold_fill_r && fill_stall);
+      if (hold_load) hold_first_r <= redirected_r;
+      redirected_r <= i_flush.valid || (redirected_r && !fetch_go);
       if (i_flush.valid || fetch_hold) begin
         follow_ok_r <= 1'b0;
       end else if (c1_valid && !c1_from_queue) begin
@@ -342,6 +368,10 @@ module knp_icache
       .i_fill_tag   (done_line[LINE_ADDR_W-1:6]),
       .i_fill_line  (done_data),
       .i_fill_pf    (done_pf),
+      .i_fill_defer (fill_yield),
+      .o_held_valid (held_valid),
+      .o_held_set   (held_set),
+      .o_held_tag   (held_tag),
       .i_fence      (invalidate),
       .o_evict_valid(o_evict_valid),
       .o_evict_set  (o_evict_set),
@@ -429,6 +459,19 @@ module knp_icache
   assign req_set[2] = c2_va_r[13:6] + 1'b1;
   assign req_beat[1] = c2_va_r[5:4];
   assign req_beat[2] = 2'd0;
+
+  // A line in the fill register merges as a done line and is never asked of the mshrs, which
+  // have let it go. Request lines and sets agree in bits 5:0, so the tag and set decide.
+  always_comb begin
+    for (int r = 0; r < 3; r++) begin
+      held_match[r] = held_valid && (req_line[r][LINE_ADDR_W-1:6] == held_tag) &&
+          (req_set[r] == held_set);
+    end
+  end
+
+  assign req_ok = mshr_ok | held_match;
+  assign req_done = mshr_done | held_match;
+  assign req_err = mshr_err & ~held_match;
 
   assign demand_alloc = !retry_valid;
   assign refused = req_valid[2:1] & ~req_ok[2:1] & {2{!c2_drop}};
@@ -518,6 +561,11 @@ module knp_icache
       .i_req_ok     (pf_req_ok)
   );
 
+  // a prefetched line in the fill register merges like a demand line
+  assign pf_held_match = held_valid && (pf_req_line[LINE_ADDR_W-1:6] == held_tag) &&
+      (pf_req_set == held_set);
+  assign pf_req_ok = pf_mshr_ok || pf_held_match;
+
   // the prefetch request comes last, so demand allocates first
   knp_icache_mshr #(
       .COUNT (MSHR_COUNT),
@@ -529,18 +577,18 @@ module knp_icache
   ) u_mshr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_req_valid ({pf_req_valid, req_valid}),
+      .i_req_valid ({pf_req_valid && !pf_held_match, req_valid & ~held_match}),
       .i_req_alloc ({!demand_waiting, demand_alloc, demand_alloc, 1'b1}),
       .i_req_kill  ({1'b0, c2_drop, c2_drop, 1'b0}),
       .i_req_pf    (4'b1000),
       .i_req_line  ({pf_req_line, req_line}),
       .i_req_set   ({pf_req_set, req_set}),
       .i_req_beat  ({2'd0, req_beat}),
-      .o_req_ok    ({pf_req_ok, req_ok}),
+      .o_req_ok    ({pf_mshr_ok, mshr_ok}),
       .o_req_id    ({pf_req_id, req_id}),
       .o_req_new   ({pf_req_new, req_new}),
-      .o_req_done  ({pf_req_done, req_done}),
-      .o_req_err   ({pf_req_err, req_err}),
+      .o_req_done  ({pf_req_done, mshr_done}),
+      .o_req_err   ({pf_req_err, mshr_err}),
       .i_fence     (invalidate),
       .o_ar_valid  (o_axi_arvalid),
       .i_ar_ready  (i_axi_arready),
@@ -728,7 +776,17 @@ module knp_icache
       (out_valid_r && out_pending_r) |-> head_part);
 
   a_no_read_during_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> !c1_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_stall |-> !c1_valid);
+
+  a_yield_takes_c1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_yield |-> hold_go);
+
+  a_request_set_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((!req_valid[0] || (req_line[0][5:0] == req_set[0][5:0])) &&
+       (!req_valid[1] || (req_line[1][5:0] == req_set[1][5:0])) &&
+       (!req_valid[2] || (req_line[2][5:0] == req_set[2][5:0])) &&
+       (!pf_req_valid || (pf_req_line[5:0] == pf_req_set[5:0]))));
 
   a_hold_loaded_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

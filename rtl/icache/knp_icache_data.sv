@@ -36,12 +36,16 @@ module knp_icache_data
     input  logic [1:0][WAY_W-1:0] i_touch_way,
     output logic [1:0]            o_touch_pf,
 
-    // line fill
-    input logic              i_fill_valid,
-    input logic [ SET_W-1:0] i_fill_set,
-    input logic [ TAG_W-1:0] i_fill_tag,
-    input logic [LINE_W-1:0] i_fill_line,
-    input logic              i_fill_pf,
+    // line fill, kept in the fill register while a read has the arrays
+    input  logic              i_fill_valid,
+    input  logic [ SET_W-1:0] i_fill_set,
+    input  logic [ TAG_W-1:0] i_fill_tag,
+    input  logic [LINE_W-1:0] i_fill_line,
+    input  logic              i_fill_pf,
+    input  logic              i_fill_defer,
+    output logic              o_held_valid,
+    output logic [ SET_W-1:0] o_held_set,
+    output logic [ TAG_W-1:0] o_held_tag,
 
     input logic i_fence,
 
@@ -70,6 +74,19 @@ module knp_icache_data
   logic rd_odd_r;
   logic [WAYS-1:0] valid_a_r;
   logic [WAYS-1:0] valid_b_r;
+
+  // fill register
+  logic held_valid_r;
+  logic [SET_W-1:0] held_set_r;
+  logic [TAG_W-1:0] held_tag_r;
+  logic [LINE_W-1:0] held_line_r;
+  logic held_pf_r;
+  logic held_load;
+  logic write;
+  logic [SET_W-1:0] write_set;
+  logic [TAG_W-1:0] write_tag;
+  logic [LINE_W-1:0] write_line;
+  logic write_pf;
 
   logic [WAY_W-1:0] victim;
   logic [WAYS-1:0] fill_valid_ways;
@@ -113,11 +130,42 @@ module knp_icache_data
     end
   end
 
+  // The held line is written first. A line that arrives while a read has the arrays, or while
+  // the register is written, takes the register. When a deferred cycle meets a held line and a
+  // new one, the held line is dropped, and blocks that need it miss and fetch it again.
+  assign write = i_rst_n && !i_fill_defer && !i_fence && (held_valid_r || i_fill_valid);
+  assign held_load = i_fill_valid && (i_fill_defer || held_valid_r);
+  assign write_set = held_valid_r ? held_set_r : i_fill_set;
+  assign write_tag = held_valid_r ? held_tag_r : i_fill_tag;
+  assign write_line = held_valid_r ? held_line_r : i_fill_line;
+  assign write_pf = held_valid_r ? held_pf_r : i_fill_pf;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_fence) begin
+      held_valid_r <= 1'b0;
+    end else begin
+      held_valid_r <= held_load || (held_valid_r && i_fill_defer);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (held_load) begin
+      held_set_r  <= i_fill_set;
+      held_tag_r  <= i_fill_tag;
+      held_line_r <= i_fill_line;
+      held_pf_r   <= i_fill_pf;
+    end
+  end
+
+  assign o_held_valid = held_valid_r;
+  assign o_held_set = held_set_r;
+  assign o_held_tag = held_tag_r;
+
   // victim: invalid ways first
-  assign fill_valid_ways = valid_r[i_fill_set];
+  assign fill_valid_ways = valid_r[write_set];
 
   always_comb begin
-    victim = plru_victim(plru_r[i_fill_set]);
+    victim = plru_victim(plru_r[write_set]);
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (!fill_valid_ways[w]) victim = WAY_W'(w);
     end
@@ -126,8 +174,8 @@ module knp_icache_data
   // predecode at fill
   always_comb begin
     for (int p = 0; p < HALF_PARCELS; p++) begin
-      fill_pd_lo[p*3+:3] = predecode(i_fill_line[p*PARCEL_W+:PARCEL_W]);
-      fill_pd_hi[p*3+:3] = predecode(i_fill_line[HALF_W+p*PARCEL_W+:PARCEL_W]);
+      fill_pd_lo[p*3+:3] = predecode(write_line[p*PARCEL_W+:PARCEL_W]);
+      fill_pd_hi[p*3+:3] = predecode(write_line[HALF_W+p*PARCEL_W+:PARCEL_W]);
     end
   end
 
@@ -136,7 +184,7 @@ module knp_icache_data
 
   for (genvar w = 0; w < WAYS; w++) begin : g_way
     logic wr;
-    assign wr = i_fill_valid && (victim == WAY_W'(w));
+    assign wr = write && (victim == WAY_W'(w));
 
     knp_ram_sp #(
         .DEPTH(SETS),
@@ -145,8 +193,8 @@ module knp_icache_data
         .i_clk  (i_clk),
         .i_req  (wr || rd_data),
         .i_we   (wr),
-        .i_addr (wr ? i_fill_set : lo_set),
-        .i_wdata(i_fill_line[HALF_W-1:0]),
+        .i_addr (wr ? write_set : lo_set),
+        .i_wdata(write_line[HALF_W-1:0]),
         .o_rdata(data_lo[w])
     );
 
@@ -157,8 +205,8 @@ module knp_icache_data
         .i_clk  (i_clk),
         .i_req  (wr || rd_data),
         .i_we   (wr),
-        .i_addr (wr ? i_fill_set : i_rd_set),
-        .i_wdata(i_fill_line[LINE_W-1:HALF_W]),
+        .i_addr (wr ? write_set : i_rd_set),
+        .i_wdata(write_line[LINE_W-1:HALF_W]),
         .o_rdata(data_hi[w])
     );
 
@@ -169,7 +217,7 @@ module knp_icache_data
         .i_clk  (i_clk),
         .i_req  (wr || rd_data),
         .i_we   (wr),
-        .i_addr (wr ? i_fill_set : lo_set),
+        .i_addr (wr ? write_set : lo_set),
         .i_wdata(fill_pd_lo),
         .o_rdata(pd_lo[w])
     );
@@ -181,7 +229,7 @@ module knp_icache_data
         .i_clk  (i_clk),
         .i_req  (wr || rd_data),
         .i_we   (wr),
-        .i_addr (wr ? i_fill_set : i_rd_set),
+        .i_addr (wr ? write_set : i_rd_set),
         .i_wdata(fill_pd_hi),
         .o_rdata(pd_hi[w])
     );
@@ -191,10 +239,10 @@ module knp_icache_data
         .WIDTH(TAG_W)
     ) u_tag_even (
         .i_clk  (i_clk),
-        .i_req  ((wr && !i_fill_set[0]) || i_rd_valid),
+        .i_req  ((wr && !write_set[0]) || i_rd_valid),
         .i_we   (wr),
-        .i_addr (wr ? i_fill_set[SET_W-1:1] : even_row),
-        .i_wdata(i_fill_tag),
+        .i_addr (wr ? write_set[SET_W-1:1] : even_row),
+        .i_wdata(write_tag),
         .o_rdata(tag_even[w])
     );
 
@@ -203,10 +251,10 @@ module knp_icache_data
         .WIDTH(TAG_W)
     ) u_tag_odd (
         .i_clk  (i_clk),
-        .i_req  ((wr && i_fill_set[0]) || i_rd_valid),
+        .i_req  ((wr && write_set[0]) || i_rd_valid),
         .i_we   (wr),
-        .i_addr (wr ? i_fill_set[SET_W-1:1] : odd_row),
-        .i_wdata(i_fill_tag),
+        .i_addr (wr ? write_set[SET_W-1:1] : odd_row),
+        .i_wdata(write_tag),
         .o_rdata(tag_odd[w])
     );
   end
@@ -235,9 +283,9 @@ module knp_icache_data
         plru_nxt[i_touch_set[t]] = plru_touch(plru_r[i_touch_set[t]], i_touch_way[t]);
       end
     end
-    if (i_fill_valid) begin
-      valid_nxt[i_fill_set][victim] = 1'b1;
-      plru_nxt[i_fill_set] = plru_touch(plru_r[i_fill_set], victim);
+    if (write) begin
+      valid_nxt[write_set][victim] = 1'b1;
+      plru_nxt[write_set] = plru_touch(plru_r[write_set], victim);
     end
     if (i_fence) valid_nxt = '0;
   end
@@ -249,7 +297,7 @@ module knp_icache_data
       o_touch_pf[t] = i_touch_valid[t] && prefetched_r[i_touch_set[t]][i_touch_way[t]];
       if (i_touch_valid[t]) prefetched_nxt[i_touch_set[t]][i_touch_way[t]] = 1'b0;
     end
-    if (i_fill_valid) prefetched_nxt[i_fill_set][victim] = i_fill_pf;
+    if (write) prefetched_nxt[write_set][victim] = write_pf;
   end
 
   always_ff @(posedge i_clk) begin
@@ -267,12 +315,19 @@ module knp_icache_data
     end
   end
 
-  assign o_evict_valid = i_fill_valid && fill_valid_ways[victim];
-  assign o_evict_set   = i_fill_set;
+  assign o_evict_valid = write && fill_valid_ways[victim];
+  assign o_evict_set   = write_set;
   assign o_evict_way   = victim;
 
   a_fill_not_with_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fill_valid && i_rd_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write && i_rd_valid));
+
+  a_defer_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_defer |=> !i_fill_defer);
+
+  c_held_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_defer && held_valid_r && i_fill_valid);
 
   a_touch_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -61,6 +61,8 @@ module knp_icache_queue
 
   localparam int unsigned QUEUE_DEPTH = ICACHE_QUEUE_DEPTH;
   localparam int unsigned RETRY_DEPTH = ICACHE_RETRY_DEPTH;
+  // most lines listed with fetch open, which leaves room for a new block and one in flight
+  localparam int unsigned RETRY_OPEN = RETRY_DEPTH - 3;
   localparam int unsigned Q_PTR_W = ICACHE_QUEUE_PTR_W;
   localparam int unsigned Q_CNT_W = ICACHE_QUEUE_CNT_W;
   localparam int unsigned RETRY_W = ICACHE_LINE_ADDR_W + ICACHE_SET_W + 2;
@@ -78,6 +80,8 @@ module knp_icache_queue
   logic [Q_PTR_W-1:0] push_idx;
   logic [Q_PTR_W-1:0] replay_idx;
   knp_icache_wait_t c2_entry;
+  logic [QUEUE_DEPTH-1:0] present;
+  logic [QUEUE_DEPTH-1:0] gone;
 
   // entry written at the tail in the previous cycle
   logic young_r;
@@ -98,6 +102,10 @@ module knp_icache_queue
   logic [RETRY_W-1:0] retry_push_data;
   logic [1:0] repeated;
   logic [1:0][RETRY_PTR_W-1:0] repeated_slot;
+  logic retry_trim;
+  logic [RETRY_DEPTH-1:RETRY_OPEN] kept_late;
+  logic [RETRY_CNT_W-1:0] kept_count;
+  logic [RETRY_CNT_W-1:0] trim_count;
 
   // A block written in the cycle of its micro-op cache hit learns of the hit one cycle later.
   // It is then still the youngest entry and is removed, and a block written in that cycle takes
@@ -125,7 +133,7 @@ module knp_icache_queue
   assign retry_tail = retry_head_r + RETRY_PTR_W'(retry_count_r);
   assign o_retry_valid = retry_valid;
   assign {o_retry_line, o_retry_set, o_retry_beat} = retry_r[retry_head_r];
-  assign o_retry_room = (32'(retry_count_r) + 2 < RETRY_DEPTH);
+  assign o_retry_room = (32'(retry_count_r) <= RETRY_OPEN);
 
   // a line is listed once, so it is never fetched twice
   always_comb begin
@@ -148,13 +156,43 @@ module knp_icache_queue
   assign retry_push_data = retry_push_line ? {i_line_addr[1], i_line_set[1], i_line_beat[1]} :
       {i_line_addr[0], i_line_set[0], i_line_beat[0]};
 
+  // A flush shortens the list from its young end until fetch is open, but never below the
+  // youngest line that a block left in the queue waits on. The lines dropped were listed for
+  // squashed blocks only, and they would hold fetch off until mshrs took them. Lines that leave
+  // fetch open stay and are fetched as before. Only waits past the open length matter, and their
+  // positions come from registers, so the flush passes one or-tree and a short priority pick.
+  always_comb begin
+    logic [RETRY_PTR_W-1:0] position;
+    kept_late = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int l = 0; l < 2; l++) begin
+        position = queue_r[i].slot[l] - retry_head_r;
+        if (present[i] && !gone[i] && queue_r[i].wait_slot[l] && (32'(position) >= RETRY_OPEN)) begin
+          kept_late[position] = 1'b1;
+        end
+      end
+    end
+    kept_count = (32'(retry_count_r) > RETRY_OPEN) ? RETRY_CNT_W'(RETRY_OPEN) : retry_count_r;
+    for (int p = RETRY_OPEN; p < RETRY_DEPTH; p++) begin
+      if (kept_late[p]) kept_count = RETRY_CNT_W'(p + 1);
+    end
+  end
+
+  // not while the block in c2 that the flush leaves lists a line or waits on one
+  assign retry_trim = i_flush.valid && (i_line_refused == '0);
+  assign trim_count = kept_count - RETRY_CNT_W'(retry_pop);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_fence_i) begin
       retry_head_r  <= '0;
       retry_count_r <= '0;
     end else begin
-      retry_head_r  <= retry_head_r + RETRY_PTR_W'(retry_pop);
-      retry_count_r <= retry_count_r + RETRY_CNT_W'(retry_push) - RETRY_CNT_W'(retry_pop);
+      retry_head_r <= retry_head_r + RETRY_PTR_W'(retry_pop);
+      if (retry_trim) begin
+        retry_count_r <= trim_count;
+      end else begin
+        retry_count_r <= retry_count_r + RETRY_CNT_W'(retry_push) - RETRY_CNT_W'(retry_pop);
+      end
     end
   end
 
@@ -216,15 +254,14 @@ module knp_icache_queue
   // Flushed entries form the young end of the queue, so the survivors are
   // counted from the head to the first flushed entry instead of adding up the
   // flushed ones, which takes a long adder tree behind the flush.
-  logic [QUEUE_DEPTH-1:0] gone;
   logic [QUEUE_DEPTH-1:0] gone_first;
   logic [Q_PTR_W-1:0] gone_idx;
   logic [Q_CNT_W-1:0] gone_left;
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      gone[i] = (32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r)) &&
-          flush_hits(i_flush, queue_r[i].ptr);
+      present[i] = (32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r));
+      gone[i] = present[i] && flush_hits(i_flush, queue_r[i].ptr);
     end
     gone_idx = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
@@ -359,6 +396,26 @@ module knp_icache_queue
 
   a_retry_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !retry_twice);
+
+  // every slot that a queued block waits on is listed
+  logic slot_unlisted;
+  always_comb begin
+    slot_unlisted = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int l = 0; l < 2; l++) begin
+        if (present[i] && queue_r[i].wait_slot[l] &&
+            (32'(RETRY_PTR_W'(queue_r[i].slot[l] - retry_head_r)) >= 32'(retry_count_r))) begin
+          slot_unlisted = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_slot_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_unlisted);
+
+  a_retry_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(retry_count_r) <= RETRY_DEPTH);
 
   // the survivor count agrees with the flushed entries counted one by one
   a_flush_young_end :

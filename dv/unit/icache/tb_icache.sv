@@ -296,10 +296,12 @@ module tb_icache;
 
   // fill and reset tracking
   bit first_after_reset = 1'b0;
-  bit fill_q = 1'b0;
   bit fill_now = 1'b0;
   longint unsigned fill_now_line = 0;
-  longint unsigned fill_line_q = 0;
+  // lines whose last beat came one, two and three cycles ago: a line is written in the cycle
+  // after its last beat, or up to two cycles later when it waits in the fill register
+  bit fill_q[3] = '{default: 1'b0};
+  longint unsigned fill_line_q[3];
   longint unsigned last_line_q = 0;
   int unsigned resets_in_burst = 0;
 
@@ -471,7 +473,7 @@ module tb_icache;
       if (bursts.size() > 0 && cycle > 8) resets_in_burst++;
       reset_model();
       first_after_reset = 1'b1;
-      fill_q = 1'b0;
+      fill_q = '{default: 1'b0};
       fetch_valid <= 1'b1;
       fetch.ptr   <= '0;
       fetch.start <= next_start;
@@ -682,11 +684,17 @@ module tb_icache;
       end
       if (evict_valid) begin
         evictions++;
-        if (!fill_q || evict_set != 8'(fill_line_q >> 6))
+        if (!((fill_q[0] && evict_set == 8'(fill_line_q[0] >> 6)) ||
+              (fill_q[1] && evict_set == 8'(fill_line_q[1] >> 6)) ||
+              (fill_q[2] && evict_set == 8'(fill_line_q[2] >> 6))))
           fail("eviction outside a fill of its set");
       end
-      fill_q = fill_now;
-      fill_line_q = fill_now_line;
+      for (int k = 2; k > 0; k--) begin
+        fill_q[k] = fill_q[k-1];
+        fill_line_q[k] = fill_line_q[k-1];
+      end
+      fill_q[0] = fill_now;
+      fill_line_q[0] = fill_now_line;
       if (miss) misses++;
 
       // next flush, redirect or fence
