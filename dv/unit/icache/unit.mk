@@ -20,3 +20,17 @@ test-icache: build-icache
 
 test-icache_stream: build-icache_stream
 	$(BUILD)/icache_stream/tb_icache $(RUN_ARGS)
+
+# first block after a flush that squashed blocks waiting on misses and fills
+ICACHE_REDIRECT_TB := dv/unit/icache/tb_icache_redirect.sv
+
+TESTS += icache_redirect
+
+.PHONY: build-icache_redirect test-icache_redirect
+
+build-icache_redirect:
+	$(VSIM) --top-module tb_icache_redirect --Mdir $(BUILD)/icache_redirect -o tb_icache_redirect \
+		$(ICACHE_RTL) $(ICACHE_REDIRECT_TB)
+
+test-icache_redirect: build-icache_redirect
+	$(BUILD)/icache_redirect/tb_icache_redirect $(RUN_ARGS)
