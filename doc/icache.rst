@@ -675,24 +675,24 @@ the pass with prefetch must not be slower.
      - Prefetch on
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
-     - 2.778
-     - 3.024
+     - 2.797
+     - 3.029
    * - Demand misses, same run
-     - 2,639
-     - 2,540
+     - 2,604
+     - 2,496
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 1,097 and 1,095
+     - 1,098 and 1,092
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
-     - 4.266
-     - 4.319
+     - 4.303
+     - 4.332
    * - Demand misses, same run
-     - 2,272
-     - 2,282
+     - 2,275
+     - 2,310
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 5 and 5
+     - 4 and 4
 
 Both passes meet the limit at seed 1. On the default back end the
 FTQ holds 32 blocks, which span 16 lines of this code, against 8 MSHRs, so
@@ -741,9 +741,9 @@ Prefetch adds little in a miss stream. Demand fetch takes every block that
 the FTQ holds into the wait queue, so demand misses already cover the FTQ,
 and only the run-ahead reaches lines beyond it. Behind the default back end
 of the top-level testbench, which commits a block 1 to 8 cycles after
-delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 5
-bursts in the pass at seed 1 and 2 to 6 at seeds 2 to 5, with 2 to 6 uses,
-so the gain is 0.8% to 1.6% at seeds 1 to 5. On the revision before
+delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 4
+bursts in the pass at seed 1 and 2 to 5 at seeds 2 to 5, with 1 to 4 uses,
+so the gain is 0.6% to 1.6% at seeds 1 to 5. On the revision before
 the registered override squash the same pass was 1.9% slower with prefetch at
 seed 1 (4.196 against 4.275) and 0.1% to 0.5% faster at seeds 2 to 5, and the
 cause of that loss was not found. Every later random latency and
@@ -752,7 +752,7 @@ small change can move the result either way.
 
 Behind a back end that commits 40 to 80 cycles after delivery, about half of
 the FTQ holds blocks that are delivered and not yet committed, and the
-run-ahead gains 7.3% to 9.3% at seeds 1 to 5 (6% to 9% on the revision
+run-ahead gains 6.6% to 8.5% at seeds 1 to 5 (6% to 9% on the revision
 before the probe stopped waiting for a free MSHR). The gain is capped by C1,
 which demand keeps busy in most cycles with a fill, the first lookups and the
 replays of every line, so prefetch probes wait behind it. A temporary
