@@ -28,3 +28,17 @@ test-icache_stream: build-icache_stream
 
 test-icache_edge: build-icache_edge
 	$(BUILD)/icache_edge/tb_icache_edge $(RUN_ARGS)
+
+# first block after a flush that squashed blocks waiting on misses and fills
+ICACHE_REDIRECT_TB := dv/unit/icache/tb_icache_redirect.sv
+
+TESTS += icache_redirect
+
+.PHONY: build-icache_redirect test-icache_redirect
+
+build-icache_redirect:
+	$(VSIM) --top-module tb_icache_redirect --Mdir $(BUILD)/icache_redirect -o tb_icache_redirect \
+		$(ICACHE_RTL) $(ICACHE_REDIRECT_TB)
+
+test-icache_redirect: build-icache_redirect
+	$(BUILD)/icache_redirect/tb_icache_redirect $(RUN_ARGS)
