@@ -46,8 +46,22 @@ Constraints
 -----------
 
 One clock, ``core_clock`` on ``i_clk``, has a period of 2,604 ps (384 MHz).
-Every port other than the clock has its own maximum and minimum delay,
-given as a fraction of the period.
+Its setup uncertainty is 50 ps, made of 25 ps of cycle jitter (about 1% of
+the period) and 25 ps of skew for the clock tree that a synthesis netlist
+does not yet have. After clock tree synthesis the skew is propagated, and
+the same 25 ps then stands for on-chip variation, which the flow does not
+derate. The hold uncertainty is the 25 ps skew margin alone, because a hold
+check launches and captures on the same edge and sees no jitter.
+
+Every input other than the clock is driven by the platform's
+``BUFx2_ASAP7_75t_R`` with a 20 ps edge at its input, the edge of a lightly
+loaded flop output at the slow corner. Every output drives 2.5 fF, the data
+inputs of four ``DFFHQNx1`` flops at the 0.62 fF of the fast-corner
+liberty (0.52 fF at the slow corner). The wire beyond the port is covered by
+the port budgets below.
+
+Every port other than the clock has its own maximum and minimum delay. The
+maximum is a fraction of the period.
 
 .. list-table::
    :header-rows: 1
@@ -59,22 +73,31 @@ given as a fraction of the period.
    * - ``i_redirect*``, ``i_commit*``, ``i_csr``, ``i_uop_ready``,
        ``i_boot_addr``
      - 30% input
-     - 5% input
+     - 30 ps input
      - Back-end budget of the architecture. The boot address is static but
        enters the next-PC mux beside the redirect target
    * - ``o_uop*``, ``o_commit_ready``
      - 30% output
-     - 5% output
+     - -25 ps output
      - Back-end budget of the architecture
    * - ``i_axi_*``, ``i_ptw_*``, ``i_apb_*``, ``i_rst_n``
      - 20% input
-     - 5% input
+     - 30 ps input
      - The partner registers its side of the link, and the reset comes from a
        synchronizer flop
    * - ``o_axi_*``, ``o_ptw_*``, ``o_apb_*``
      - 20% output
-     - 5% output
+     - -25 ps output
      - The partner registers its side of the link
+
+Every partner registers its side of the link. An input therefore changes no
+earlier than the shortest clock-to-output of the partner flop, 32 ps for
+``DFFHQNx1`` at the fast corner with its smallest load, and the wire is
+taken as zero. An output must hold only until the hold time of the partner
+flop has passed, so its minimum delay is the wire, taken as zero, less that
+hold time, which is 24.1 ps for ``DFFHQNx1`` at the slow corner with a
+falling 20 ps data edge and a 40 ps clock edge. One SDC serves both corners,
+so each figure is taken at the corner where it is the harder one.
 
 Timing exceptions
 -----------------
@@ -90,11 +113,13 @@ so that they are low in the first cycle of a reset. The unit that takes one
 of them is reset by the same ``i_rst_n`` in that cycle, and when the reset
 ends the flop is already low, so an edge of ``i_rst_n`` never passes the gate
 into a flop that is out of reset. The path from ``i_rst_n`` to these outputs
-is false. The layout of ``knp_align`` failed on it by 450.5 ps before the
-exception, because the reset arrives at 20% of the period and the
-predecode redirect must leave the aligner 140 ps after the clock. Ready
-outputs gated by ``i_rst_n`` rise when the reset ends, and their paths stay
-timed.
+is false. The reset arrives at 20% of the period, and the predecode redirect
+must leave the aligner about 150 ps after the clock. The list is kept in
+``syn/budgets``, which writes it into the budget table for the SDC, because
+the derivation of the budgets must pass over these outputs too. Every other
+output formed with ``i_rst_n`` keeps its reset path timed, among them the
+ready outputs, which rise when the reset ends. Its budget is no earlier
+than the arrival of the reset through its gate (Unit constraints).
 
 .. list-table::
    :header-rows: 1
@@ -1610,8 +1635,8 @@ if two halos overlap or a halo leaves the core.
 Timing repair after clock tree synthesis and after global routing uses the
 flow's default cap of 20% new buffers. The earlier layouts timed unit inputs
 against the clock at the port, while the clock tree of a unit reaches its
-flops 190 ps to 330 ps later at the slow corner, so every input that feeds a
-flop without logic needed hold buffers. The ITLB, whose 16 PMP region
+flops later, so every input that feeds a flop without logic needed hold
+buffers. The ITLB, whose 16 PMP region
 registers load every cycle from ``i_csr``, needed 6,793 of them and stopped
 at the cap with hold still failing by 95.2 ps, and the cap was raised to
 100% for those layouts. With the partner flops on the unit's clock tree
@@ -1643,27 +1668,46 @@ For each port the worst path through it in the joined netlist gives the
 arrival at the port (*a*), the slack of the path (*s*), the number of unit
 boundaries that the path crosses (*k*) and the position of this boundary on
 it (*j*). Every boundary is given 50 ps (*m*) for the wire between the units,
-and the slack left after the wires is shared along the path in proportion to
-the delay before each boundary. The boundary time is
+and every unit that the path passes is given the 50 ps setup uncertainty of
+the clock (*u*), because each unit applies it to its part of the path. The
+slack left after the wires and the uncertainties is shared along the path in
+proportion to the delay before each boundary. The boundary time is
 
-    *t* = *a* + (*j* - 1) *m* + (*s* - *k* *m*) *a* / (2,604 - *s*)
+    *t* = *a* + *j* *u* + (*j* - 1) *m* + (*s* - *k* *m* - (*k* + 1) *u*) *a* / (2,604 - *s*)
 
 The driving unit must deliver the port by *t*, which is its output's required
 time (the output delay is 2,604 ps less *t*), and the receiving unit sees the
 port at *t* + *m*, which is its input delay. The two budgets of a boundary
 therefore leave exactly the wire's 50 ps of the period, and a path that meets
 the budgets of every unit that it passes meets the period when the units are
-joined. A path with less slack than its wires fails in at least one of the
-units, as it fails joined. One time serves all bits of a port. It is moved,
-where it can be, into the window from the latest arrival of any bit to the
-earliest required time of any bit less the wire. An input fed by several
-outputs, or through logic in ``knp_ifu``, takes the latest of their times plus
-the wire and the delay of that logic. Input times are rounded up and required
-times down to 1 ps. A port that no path crosses is read by no other unit or
-reads nothing. Such an output has no output delay and such an input has its
-minimum delay as its maximum. Every minimum delay stays at 5% (130.2 ps), and
-the SDC stops with an error when a unit has a port without a budget, so a port
-added to a unit needs a row.
+joined. A path with less slack than its wires and uncertainties fails in at
+least one of the units. One time serves all bits of a port. It is moved,
+where it can be, into the window from the latest arrival of any bit plus *u*
+to the earliest required time of any bit less the wire and *u*. An input fed
+by several outputs, or through logic in ``knp_ifu``, takes the latest of
+their times plus the wire and the delay of that logic. Input times are
+rounded up and required times down to 1 ps. A port that no path crosses is
+read by no other unit or reads nothing. Such an output has no output delay
+and such an input has its minimum delay as its maximum. The minimum delays
+are those of the top level (30 ps on an input, -25 ps on an output), and
+the SDC stops with an error when a unit has a port without a budget, so a
+port added to a unit needs a row.
+
+An output formed with ``i_rst_n`` (``o_fetch_open = i_rst_n && ...``,
+``o_served_past = i_rst_n ? served_r : '0``) is also budgeted on its path from
+the reset, except the valid outputs whose reset path is false (Timing
+exceptions). The reset enters every unit at its own budget of 20%
+(520.8 ps), so its arrival at such an output is 520.8 ps plus the delay of
+the gate in the joined netlist (*r*). With the slack *s*\ :sub:`r` that the
+joined required time leaves after *r*, and the *k*\ :sub:`r` boundaries
+from this one onwards, the output takes the later of *t* and
+
+    *r* + *u* + (*s*\ :sub:`r` - *k*\ :sub:`r` *m* - (*k*\ :sub:`r` + 1) *u*) *r* / (2,604 - *s*\ :sub:`r`)
+
+and the latest arrival of the window includes *r*. ``syn/budgets`` fails when
+such an output would still be due before *r*, and the reason of its row
+gives *r* and *s*\ :sub:`r`. The joined design itself times no reset path
+before placement, so these paths are checked only in the unit layouts.
 
 The table is ``syn/knp_budgets.tcl``, which ``syn/constraint.sdc`` reads
 for a unit, and ``make synth-budgets`` writes it from the results of the last
@@ -1678,294 +1722,59 @@ the worst bit of each port (``find_timing_paths -through``), and the unit
 outputs that reach an input through logic in ``knp_ifu``. ``syn/budgets``
 applies the rules above to these figures.
 
-The table was derived by ``make synth-budgets`` from the seventh run under
-Results, the revision before the I-cache fetch path change. That change added
-``i_uc_open``, ``i_uc_ready`` and ``i_uc_served_past`` to ``knp_icache`` and
-``o_fetch_open`` and ``o_served_past`` to ``knp_uc``, which have no row, and
-moved the micro-op cache ready out of the ``i_fetch_valid`` of
-``knp_icache``, whose row still includes it. The first derivation, from the revision before the
-I-cache split and the FTQ register files, gave the budgets of the unit runs
-and layouts that are described below as made with the present SDC. No unit
-has been synthesized or laid out with the table of the seventh run. The
-joined timing will move as the groups of the seventh run are restructured,
-and the table must then be derived again. Its reasons give the units on the
-worst path through each port and that path's slack.
+The table was derived by ``make synth-budgets`` from the twelfth run under
+Results, whose SDC had no clock uncertainty and no port drive or load. Its
+reasons give the units on the worst path through each port and that path's
+slack, and for an output formed with ``i_rst_n`` the reset's arrival and
+slack. 48 of its 392 rows lie on paths whose joined slack is less than their
+wires and uncertainties, and 18 on paths whose slack is less than their
+wires alone, so the units that these paths pass cannot all meet their
+budgets. The table must be derived again from the whole-design run of the
+revision that is laid out.
 
 The launching or capturing flop of a unit's partner sits on the same clock
-tree as the unit's own flops once the units are joined. The SDC of a unit
-therefore times its ports against a virtual clock (``io_clock``) with a source
-latency of 260 ps, the middle of the 190 ps to 330 ps at which the trees of
-the unit layouts reach their flops at the slow corner. Before clock tree
-synthesis the core clock carries the same ideal latency, so the synthesis
-timing of every port is unchanged by the latency. Once the core clock is
-propagated, an input arrives no earlier than 390.2 ps (260 ps and the minimum
-delay of 130.2 ps), after every flop of those trees has been clocked, so an
-input that feeds a flop without logic needs no hold buffer, which the layout
-of ``knp_itlb`` confirmed (Layout results). Setup at a flop
-that the tree reaches before 260 ps loses the difference. The trees of a
-joined layout may be longer than those of the units, and the latency must
-then be estimated again.
-
-The budgets of the first derivation, with which the units under Units
-measured with the budgets were timed, are listed below by port as time in
-ps, an input delay for an input and a required time for an output.
-``syn/knp_budgets.tcl`` now holds the table derived from the tenth run,
-with its reasons. Against the table derived from the seventh run, 318 of
-the 353 ports in both tables of the first derivation moved by less than
-300 ps, and ten of the others by 636 ps to 2,259 ps.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 10 78
-
-   * - Unit
-     - Ports
-     - Time (ps)
-
-   * - ``knp_align``
-     - Inputs
-     - ``i_blk`` 260, ``i_blk_valid`` 636, ``i_flush`` 1,681, ``i_grp_ready``
-       2,053, ``i_pred_rd`` 958
-
-   * - ``knp_align``
-     - Outputs
-     - ``o_blk_ready`` 952, ``o_grp`` 216, ``o_grp_valid`` 776,
-       ``o_pd_redirect`` 86, ``o_pd_redirect_valid`` 113, ``o_pred_rd_ptr``
-       308
-
-   * - ``knp_bpu``
-     - Inputs
-     - ``i_btb_ready`` 473, ``i_ind_block`` 1,221, ``i_ind_en`` 167,
-       ``i_ind_s2_hit`` 300, ``i_ind_s2_meta`` 131 (no path),
-       ``i_ind_s2_target`` 176, ``i_ind_s2_valid`` 131 (no path),
-       ``i_l0_hit`` 944, ``i_l0_pred`` 965, ``i_l1_hit`` 570, ``i_l1_meta``
-       544, ``i_l1_pc`` 131 (no path), ``i_l1_pred`` 131 (no path),
-       ``i_l1_target`` 758, ``i_l1_valid`` 131 (no path),
-       ``i_pd_restart_ghist`` 1,784, ``i_pd_restart_phist`` 1,797,
-       ``i_pd_restart_pred`` 728, ``i_pd_restart_ras`` 2,437,
-       ``i_pd_restart_start`` 1,096, ``i_perc_block`` 1,226, ``i_perc_en``
-       161, ``i_perc_ready`` 429, ``i_perc_s1_idx`` 1,261, ``i_perc_s3_sum``
-       710, ``i_ras_ckpt`` 571, ``i_ras_en`` 161, ``i_restart_ghist`` 1,952,
-       ``i_restart_phist`` 1,974, ``i_restart_pred`` 1,741,
-       ``i_restart_ras_ckpt`` 2,443, ``i_restart_redirect`` 965,
-       ``i_restart_start`` 1,698, ``i_restart_target`` 1,091,
-       ``i_restart_valid`` 886, ``i_room`` 1,523, ``i_s0_block`` 1,253,
-       ``i_wr_ptr`` 2,166
-
-   * - ``knp_bpu``
-     - Outputs
-     - ``o_ind_s0_phist`` 2,200, ``o_ind_s0_valid`` 2,139, ``o_l0_wr_keep``
-       521, ``o_l0_wr_pc`` 387, ``o_l0_wr_pred`` 2,248, ``o_l0_wr_valid``
-       2,029, ``o_pc_hi`` 1,762, ``o_perc_s0_ghist`` 2,188,
-       ``o_perc_s0_phist`` 2,334, ``o_perc_s0_valid`` 1,793,
-       ``o_perc_s3_valid`` 2,604 (no path), ``o_ras_pop`` 2,239,
-       ``o_ras_push`` 2,025, ``o_ras_push_addr`` 2,347, ``o_ras_restore``
-       422, ``o_ras_restore_addr`` 954, ``o_ras_restore_ckpt`` 413,
-       ``o_ras_restore_pop`` 715, ``o_ras_restore_push`` 520,
-       ``o_ras_restore_undo`` 502, ``o_s0_pc`` 1,854, ``o_s0_valid`` 1,741,
-       ``o_s1_pc`` 113, ``o_s2_ind_meta`` 1,795, ``o_s2_live`` 2,158,
-       ``o_s2_meta`` 2,240, ``o_s2_override`` 2,604 (no path), ``o_s2_pred``
-       1,112, ``o_s2_ptr`` 157, ``o_s2_ras_ckpt`` 2,129, ``o_s2_src`` 2,292,
-       ``o_s2_valid`` 1,287, ``o_s3_override`` 1,392, ``o_s3_perc`` 1,453,
-       ``o_s3_pred`` 2,087, ``o_s3_ptr`` 209, ``o_s3_sum`` 2,236,
-       ``o_s3_valid`` 1,330, ``o_wr_bad`` 245, ``o_wr_ghist`` 1,163,
-       ``o_wr_perc_idx`` 1,507, ``o_wr_perc_valid`` 1,025, ``o_wr_phist``
-       1,157, ``o_wr_pred`` 2,057, ``o_wr_start`` 244, ``o_wr_valid`` 1,410
-
-   * - ``knp_btb``
-     - Inputs
-     - ``i_flush`` 941, ``i_l0_en`` 178, ``i_l0_wr_keep`` 572, ``i_l0_wr_pc``
-       438, ``i_l0_wr_pred`` 2,299, ``i_l0_wr_valid`` 2,080, ``i_l1_en`` 764,
-       ``i_s0_pc`` 1,905, ``i_s0_redirect`` 782, ``i_s0_valid`` 1,792,
-       ``i_s1_pc`` 164, ``i_train`` 801, ``i_train_valid`` 2,117
-
-   * - ``knp_btb``
-     - Outputs
-     - ``o_l0_hit`` 893, ``o_l0_pred`` 914, ``o_l1_hit`` 519, ``o_l1_meta``
-       493, ``o_l1_pc`` 2,604 (no path), ``o_l1_pred`` 2,604 (no path),
-       ``o_l1_target`` 707, ``o_l1_valid`` 2,604 (no path), ``o_ready`` 422,
-       ``o_s0_block`` 1,202, ``o_train_ready`` 1,738
-
-   * - ``knp_dec``
-     - Inputs
-     - ``i_flush`` 1,383, ``i_grp`` 267, ``i_grp_valid`` 827, ``i_ready``
-       1,826
-
-   * - ``knp_dec``
-     - Outputs
-     - ``o_grp_ready`` 2,002, ``o_lane_valid`` 1,754, ``o_last`` 297,
-       ``o_unmasked_lane_valid`` 249, ``o_unmasked_valid`` 210, ``o_uop``
-       171, ``o_valid`` 1,913
-
-   * - ``knp_ftq``
-     - Inputs
-     - ``i_btb_train_ready`` 1,789, ``i_fetch_ready`` 2,243,
-       ``i_ind_train_ready`` 546, ``i_pd_redirect`` 524,
-       ``i_pd_redirect_valid`` 235, ``i_perc_train_ready`` 1,608,
-       ``i_pf_ready`` 2,193, ``i_pred_rd_ptr`` 359, ``i_s2_ind_meta`` 1,846,
-       ``i_s2_live`` 2,209, ``i_s2_meta`` 2,291, ``i_s2_override`` 131 (no
-       path), ``i_s2_pred`` 2,319, ``i_s2_ptr`` 440, ``i_s2_ras_ckpt`` 2,180,
-       ``i_s2_src`` 2,343, ``i_s2_valid`` 2,112, ``i_s3_override`` 1,443,
-       ``i_s3_perc`` 1,504, ``i_s3_pred`` 2,138, ``i_s3_ptr`` 260,
-       ``i_s3_sum`` 2,287, ``i_s3_valid`` 1,381, ``i_uc_pred_rd_ptr`` 168,
-       ``i_wr_bad`` 296, ``i_wr_ghist`` 1,214, ``i_wr_perc_idx`` 1,558,
-       ``i_wr_perc_valid`` 1,076, ``i_wr_phist`` 1,208, ``i_wr_pred`` 2,208,
-       ``i_wr_start`` 295, ``i_wr_valid`` 1,461
-
-   * - ``knp_ftq``
-     - Outputs
-     - ``o_btb_train`` 750, ``o_btb_train_valid`` 1,966, ``o_fetch`` 878,
-       ``o_fetch_valid`` 1,577, ``o_final_ptr`` 2,604 (no path),
-       ``o_final_ptr_nxt`` 1,595, ``o_flush`` 1,114, ``o_ind_train`` 939,
-       ``o_ind_train_valid`` 904, ``o_pd_restart_ghist`` 1,733,
-       ``o_pd_restart_phist`` 1,746, ``o_pd_restart_pred`` 677,
-       ``o_pd_restart_ras`` 2,386, ``o_pd_restart_start`` 1,045,
-       ``o_perc_train`` 1,020, ``o_perc_train_valid`` 2,124, ``o_pf`` 1,141,
-       ``o_pf_valid`` 1,762, ``o_pred_rd`` 907, ``o_redirect_src`` 2,413,
-       ``o_restart_ghist`` 1,901, ``o_restart_phist`` 1,923,
-       ``o_restart_pred`` 1,690, ``o_restart_ras_ckpt`` 2,392,
-       ``o_restart_redirect`` 914, ``o_restart_start`` 1,647,
-       ``o_restart_target`` 1,040, ``o_restart_valid`` 835, ``o_room`` 1,472,
-       ``o_squash`` 131, ``o_uc_pred_rd`` 659, ``o_wr_ptr`` 2,115
-
-   * - ``knp_icache``
-     - Inputs
-     - ``i_blk_ready`` 1,003, ``i_fence_i`` 921, ``i_fetch`` 929,
-       ``i_fetch_valid`` 1,723, ``i_flush`` 1,390, ``i_ftq_full`` 2,522,
-       ``i_invalidate`` 198, ``i_pf`` 1,192, ``i_pf_en`` 317, ``i_pf_valid``
-       1,813, ``i_tlb_resp`` 1,205, ``i_uc_served`` 1,681
-
-   * - ``knp_icache``
-     - Outputs
-     - ``o_axi_arvalid`` 500, ``o_blk`` 209, ``o_blk_valid`` 585,
-       ``o_evict_set`` 322, ``o_evict_valid`` 1,311, ``o_evict_way`` 1,207,
-       ``o_fetch_ready`` 710, ``o_miss`` 1,872, ``o_pf_issued`` 2,373,
-       ``o_pf_ready`` 2,142, ``o_pf_used`` 1,736, ``o_tlb_req`` 1,997,
-       ``o_tlb_req_valid`` 2,259, ``o_tlb_walk_ok`` 2,308
-
-   * - ``knp_ind``
-     - Inputs
-     - ``i_clear`` 950, ``i_en`` 732, ``i_ras_pop`` 2,290, ``i_ras_push``
-       2,076, ``i_ras_push_addr`` 2,398, ``i_ras_restore`` 473,
-       ``i_ras_restore_addr`` 1,005, ``i_ras_restore_ckpt`` 464,
-       ``i_ras_restore_pop`` 766, ``i_ras_restore_push`` 571,
-       ``i_ras_restore_undo`` 553, ``i_s0_pc`` 2,254, ``i_s0_phist`` 2,251,
-       ``i_s0_redirect`` 782, ``i_s0_valid`` 2,190, ``i_train`` 990,
-       ``i_train_valid`` 955
-
-   * - ``knp_ind``
-     - Outputs
-     - ``o_ras_ckpt`` 520, ``o_ready`` 684, ``o_s0_block`` 1,170,
-       ``o_s2_hit`` 249, ``o_s2_meta`` 2,604 (no path), ``o_s2_target`` 125,
-       ``o_s2_valid`` 2,604 (no path), ``o_train_ready`` 495
-
-   * - ``knp_itlb``
-     - Inputs
-     - ``i_req`` 2,048, ``i_req_valid`` 2,310, ``i_sfence_addr`` 782,
-       ``i_sfence_addr_valid`` 782, ``i_sfence_asid`` 782,
-       ``i_sfence_asid_valid`` 782, ``i_sfence_valid`` 1,561, ``i_walk_ok``
-       2,359
-
-   * - ``knp_itlb``
-     - Outputs
-     - ``o_miss`` 2,500, ``o_ptw_req_valid`` 396, ``o_resp`` 1,154
-
-   * - ``knp_perc``
-     - Inputs
-     - ``i_flush`` 970, ``i_s0_ghist`` 2,239, ``i_s0_pc`` 1,908,
-       ``i_s0_phist`` 2,385, ``i_s0_redirect`` 782, ``i_s0_valid`` 1,844,
-       ``i_s2_ofs`` 1,680, ``i_s3_ptr`` 131 (no path), ``i_s3_valid`` 131 (no
-       path), ``i_theta`` 242, ``i_train`` 1,071, ``i_train_valid`` 2,275
-
-   * - ``knp_perc``
-     - Outputs
-     - ``o_mon_pred`` 2,604 (no path), ``o_mon_pred_valid`` 2,604 (no path),
-       ``o_mon_read_idx`` 2,604 (no path), ``o_mon_read_valid`` 2,604 (no
-       path), ``o_mon_sweep`` 2,604 (no path), ``o_mon_train`` 2,604 (no
-       path), ``o_mon_train_valid`` 2,604 (no path), ``o_mon_write`` 2,604
-       (no path), ``o_mon_write_valid`` 2,604 (no path), ``o_ready`` 378,
-       ``o_s0_block`` 1,175, ``o_s1_idx`` 1,210, ``o_s3_sum`` 659,
-       ``o_train_ready`` 1,557
-
-   * - ``knp_regs``
-     - Inputs
-     - ``i_flush_pred_busy`` 995, ``i_ic_miss`` 1,923, ``i_itlb_miss`` 2,551,
-       ``i_pf_issued`` 2,424, ``i_pf_used`` 1,787, ``i_redirect_src`` 2,464,
-       ``i_uc_miss`` 2,544, ``i_uop_fire`` 2,342, ``i_uop_lane_valid`` 1,948,
-       ``i_uop_src_uc`` 701
-
-   * - ``knp_regs``
-     - Outputs
-     - ``o_ctrl`` 110, ``o_flush_ic`` 147, ``o_flush_pred`` 890,
-       ``o_flush_uc`` 146, ``o_theta`` 191
-
-   * - ``knp_uc``
-     - Inputs
-     - ``i_blk`` 1,049, ``i_blk_ready`` 1,632, ``i_blk_valid`` 1,014,
-       ``i_dec_lane_valid`` 1,805, ``i_dec_last`` 481, ``i_dec_ready`` 1,883,
-       ``i_dec_uop`` 290, ``i_dec_valid`` 1,964, ``i_enable`` 243,
-       ``i_evict_set`` 373, ``i_evict_valid`` 1,362, ``i_evict_way`` 1,258,
-       ``i_fence_i`` 952, ``i_fetch`` 1,228, ``i_fetch_valid`` 1,840,
-       ``i_flush`` 1,165, ``i_flush_all`` 247, ``i_pred_rd`` 710, ``i_ready``
-       1,322, ``i_s2_pred`` 1,163, ``i_s2_ptr`` 208, ``i_s2_valid`` 1,338,
-       ``i_sfence_asid`` 782, ``i_sfence_asid_valid`` 782, ``i_sfence_valid``
-       951
-
-   * - ``knp_uc``
-     - Outputs
-     - ``o_fetch_ready`` 1,642, ``o_lane_valid`` 560, ``o_last`` 2,604 (no
-       path), ``o_line_wr`` 2,604 (no path), ``o_line_wr_valid`` 2,604 (no
-       path), ``o_miss`` 2,493, ``o_pred_rd_ptr`` 117, ``o_redirect`` 100,
-       ``o_redirect_valid`` 126, ``o_served`` 1,630, ``o_uop`` 693,
-       ``o_valid`` 235
-
-   * - ``knp_uq``
-     - Inputs
-     - ``i_dec_lane_valid`` 300, ``i_dec_last`` 348, ``i_dec_uop`` 222,
-       ``i_dec_valid`` 261, ``i_final_ptr`` 1,746, ``i_flush`` 1,165,
-       ``i_pc_hi`` 1,813, ``i_ready`` 782, ``i_squash`` 182,
-       ``i_uc_lane_valid`` 611, ``i_uc_last`` 131 (no path), ``i_uc_uop``
-       744, ``i_uc_valid`` 286
-
-   * - ``knp_uq``
-     - Outputs
-     - ``o_count`` 2,604 (no path), ``o_dec_ready`` 1,775, ``o_lane_valid``
-       1,421, ``o_uc_ready`` 1,271, ``o_uop`` 650, ``o_valid`` 1,395
-
-In the first derivation the boundaries of the paths named under Paths
-across units got these times.
+tree as the unit's own flops once the units are joined. The trees of the
+unit layouts reach their flops from about 50 ps (``knp_regs``, 53 ps to
+117 ps at the slow corner) to over 500 ps (units with macros) after the
+clock port, and every tree is faster at the fast corner. No fixed latency
+of a virtual clock therefore stands for the partner in every unit and at
+both corners. The SDC of a unit times every port against ``core_clock`` at
+the clock pin of one of the unit's own flops, the first in name order
+(``-reference_pin``), so the partner is clocked with the unit's tree at each
+corner. The clock uncertainty then places the partner late for setup and
+early for hold by its skew margin.
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
-     - Joined slack
-     - Budgets (ps)
-   * - S1 loop: S1 PC through the L0 lookup and the next-PC select
-     - 282.8 ps, three boundaries
-     - BPU ``o_s1_pc`` 113, BTB ``i_s1_pc`` 164, BTB ``o_l0_hit`` 893 and
-       ``o_l0_pred`` 914, BPU ``i_l0_hit`` 944 and ``i_l0_pred`` 965
-   * - Next PC to the L1 BTB macro address and enable
-     - 200.3 ps (address) and 76.5 ps (enable), two boundaries
-     - BPU ``o_s0_pc`` 1,854 and ``o_s0_valid`` 1,741, BTB ``i_s0_pc`` 1,905
-       and ``i_s0_valid`` 1,792
-   * - Predecode override through the FTQ to the next PC
-     - 96.6 ps, three boundaries
-     - FTQ ``o_pd_restart_start`` 1,045, BPU ``i_pd_restart_start`` 1,096
-   * - Back-end redirect through the FTQ room flag to the next PC
-     - 261.3 ps, two boundaries
-     - FTQ ``o_room`` 1,472, BPU ``i_room`` 1,523
-   * - S3 sum through the override into the micro-op cache and the I-cache
-     - -566.7 ps, three boundaries
-     - perceptron ``o_s3_sum`` 659, BPU ``i_perc_s3_sum`` 710, BPU
-       ``o_s2_valid`` 1,287, micro-op cache ``i_s2_valid`` 1,338,
-       ``o_served`` 1,630, I-cache ``i_uc_served`` 1,681
+   * - Check
+     - Input
+     - Output
+   * - Setup
+     - Launched at the reference flop, captured 50 ps early
+     - Launched at the unit's flop, captured 50 ps before the reference
+       flop
+   * - Hold
+     - Launched at the reference flop with 30 ps, captured 25 ps late
+     - Held until 25 ps after the reference flop plus the 25 ps hold time
+       of the partner
+
+Before clock tree synthesis every clock pin is at the clock edge, so a port
+meets its budget exactly in the synthesis timing. After clock tree synthesis
+the skew of the unit's flops to the reference flop is propagated. A path
+between two units is checked in both, each with the whole uncertainty,
+which the budgets allow for. The output hold check of the driving unit keeps
+its outputs until 50 ps after the reference flop, more than the 30 ps that
+the receiving unit assumes. The trees of a joined layout may differ from
+those of the units, and the budgets must then be derived again from its
+timing.
 
 Units measured with the budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three units were timed with the budgets of the table and with the earlier
-budgets of 40% on every port that faces another unit. Each pair of runs
+Three units were timed with the budgets of an earlier derivation of the
+table and with the still earlier budgets of 40% on every port that faces
+another unit. Each pair of runs
 times the same netlist, because Yosys and ABC read no port delay (the flow
 passes ABC no clock period from this SDC). The run with the new budgets is
 ``make synth SYN_TOP=knp_bpu SYN_CORES=2`` and the same for the BTB and the

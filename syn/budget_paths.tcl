@@ -222,3 +222,55 @@ dict for {group value} $worst {
   puts $out [join [list path {*}[split $group /] {*}$units] "\t"]
 }
 close $out
+
+# delay from i_rst_n to every unit output that it reaches through the
+# unit's own logic
+# The reset is timed again with an input delay far beyond any other
+# arrival, so a pin whose latest arrival exceeds it lies in its fanout.
+# Every net between units is cut at its loads, because a reset that reaches
+# an output through another unit enters the unit at a budgeted input.
+set reset_offset 100000
+set reset_port [get_ports i_rst_n]
+set cut {}
+dict for {net rows} $pins {
+  if {[lsearch -exact -index 0 $rows i_rst_n] >= 0} {
+    continue
+  }
+  set sources {}
+  foreach row $rows {
+    if {[lindex $row 2] == "output"} {
+      lappend sources [lindex $row 1]
+    }
+  }
+  foreach row $rows {
+    lassign $row name unit pin_direction arrival required pin
+    if {$unit != "port" && $pin_direction == "input" && $unit ni $sources} {
+      lappend cut $pin
+    }
+  }
+}
+set_disable_timing $cut
+unset_path_exceptions -from $reset_port
+set_input_delay $reset_offset -clock [get_clocks core_clock] $reset_port
+set out [open $::env(KNP_BUDGET_PATHS) a]
+foreach entry $ports {
+  lassign $entry inst port direction net
+  if {$direction != "output" || ![dict exists $pins $net]} {
+    continue
+  }
+  set delay ""
+  foreach row [dict get $pins $net] {
+    lassign $row name unit pin_direction arrival required pin
+    if {$unit != $inst || $pin_direction != "output"} {
+      continue
+    }
+    set time [worst_arrival $pin]
+    if {$time != "" && $time >= $reset_offset && ($delay == "" || $time - $reset_offset > $delay)} {
+      set delay [expr {$time - $reset_offset}]
+    }
+  }
+  if {$delay != ""} {
+    puts $out [join [list reset $inst $port $delay] "\t"]
+  }
+}
+close $out
