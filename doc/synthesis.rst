@@ -1639,10 +1639,13 @@ flops later, so every input that feeds a flop without logic needed hold
 buffers. The ITLB, whose 16 PMP region
 registers load every cycle from ``i_csr``, needed 6,793 of them and stopped
 at the cap with hold still failing by 95.2 ps, and the cap was raised to
-100% for those layouts. With the partner flops on the unit's clock tree
-(Unit constraints, below), ``make pnr-knp_itlb`` at the default cap found no
-hold violation to repair after clock tree synthesis nor after global
-routing, so the raised cap was removed.
+100% for those layouts. With the partner flops on a virtual clock 260 ps
+late and a minimum input delay of 130.2 ps, ``make pnr-knp_itlb`` at the
+default cap found no hold violation to repair after clock tree synthesis nor
+after global routing, so the raised cap was removed. The present SDC
+(Unit constraints, below) launches an input 30 ps after a flop of the unit's
+own tree, so every input that feeds a flop without logic again needs a hold
+buffer of about the flop's hold time and its skew to that flop.
 
 Detailed routing stops after ten iterations (``DETAILED_ROUTE_END_ITERATION``)
 instead of the flow's 64. A violation still open at that point fails the
@@ -1837,10 +1840,13 @@ layout was run with them.
 Layout results
 ~~~~~~~~~~~~~~
 
-The first table gives the layouts made with the SDC of this revision: the
-budget table derived from the tenth whole-design run, the monitor exception
-(Timing exceptions) and a hold margin of 20 ps in the units with macros
-(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). Each figure is printed by
+The first table gives the layouts made with the SDC of the revision before
+the present constraints: the budget table derived from the tenth
+whole-design run, ports timed against a virtual clock 260 ps late with
+minimum delays of 130.2 ps, no clock uncertainty and no port drive or load,
+the monitor exception (Timing exceptions) and a hold margin of 20 ps in the
+units with macros (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). Only
+``knp_regs`` has been laid out with the present SDC, in the table after it. Each figure is printed by
 ``make pnr-UNIT`` for the unit in its row, and cells are standard cells
 without tap and filler cells. The RTL of each unit in the table is that of
 this revision. The run time is the wall-clock time of ``make pnr-UNIT``,
@@ -1910,6 +1916,43 @@ and a whole-design synthesis.
      - not routed
      - stopped at 85 min, 2 cores
      - Fail, setup on ``o_uop``, stopped after global routing
+
+The table below gives the layout made with the present SDC, with the budget
+table derived from the twelfth whole-design run, by ``make pnr-knp_regs
+PNR_CORES=2``, whose RTL is that of this revision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Utilization
+     - Setup slack, WC
+     - Hold slack, BC
+     - Setup slack, BC
+     - Hold slack, WC
+     - DRC violations
+     - Run time
+     - Result
+   * - ``knp_regs``
+     - 7,419
+     - 40%
+     - -23.3 ps
+     - 8.1 ps
+     - 17.8 ps
+     - 15.4 ps
+     - 0
+     - 20 min, 2 cores
+     - Fail, setup on the event input ``i_itlb_miss``
+
+``knp_regs`` fails setup at the slow corner on ``i_itlb_miss`` into its
+event counter (``inc_r[9]``). The input's budget of 2,502 ps leaves 102 ps
+for the input buffer, one gate, the setup time and the 50 ps uncertainty,
+because its joined path (``btb bpu uc icache itlb regs``) has 481 ps of
+slack, less than the 550 ps of its five wires and six uncertainties. The
+reference flop of the SDC is reached 135.4 ps after the clock port and the
+counter flop 126.1 ps after it. Clock tree synthesis and the repair after
+global routing found no hold violation, and the peak memory was 3.3 GB.
 
 ``knp_dec`` passes. Compressed parcels are now decoded beside the 32-bit
 decode instead of being expanded in front of it (``doc/dec.rst``), and the
