@@ -1722,8 +1722,11 @@ elaborated design for one that it dissolved (``u_btb`` and ``u_ind``).
 OpenROAD and writes, for every port bit, the worst arrival of its drivers and
 the earliest required time of its loads, the units on the worst path through
 the worst bit of each port (``find_timing_paths -through``), and the unit
-outputs that reach an input through logic in ``knp_ifu``. ``syn/budgets``
-applies the rules above to these figures.
+outputs that reach an input through logic in ``knp_ifu``. It then times the
+reset again, with every net between units cut at its loads, and writes the
+delay from ``i_rst_n`` to every unit output that the reset reaches through
+the unit's own logic. ``syn/budgets`` applies the rules above to these
+figures.
 
 The table was derived by ``make synth-budgets`` from the twelfth run under
 Results, whose SDC had no clock uncertainty and no port drive or load. Its
@@ -1762,8 +1765,8 @@ early for hold by its skew margin.
      - Held until 25 ps after the reference flop plus the 25 ps hold time
        of the partner
 
-Before clock tree synthesis every clock pin is at the clock edge, so a port
-meets its budget exactly in the synthesis timing. After clock tree synthesis
+Before clock tree synthesis every clock pin is at the clock edge, so the
+synthesis timing of a port path is its budget less the uncertainty. After clock tree synthesis
 the skew of the unit's flops to the reference flop is propagated. A path
 between two units is checked in both, each with the whole uncertainty,
 which the budgets allow for. The output hold check of the driving unit keeps
