@@ -1715,7 +1715,9 @@ before placement, so these paths are checked only in the unit layouts.
 The table is ``syn/knp_budgets.tcl``, which ``syn/constraint.sdc`` reads
 for a unit, and ``make synth-budgets`` writes it from the results of the last
 whole-design ``make synth`` in the same build folder. The target fails when
-those results are missing. ``syn/budgets`` lists every unit port bit with its
+those results are missing. The flow rebuilds a unit's synthesized database
+when the SDC changes but not when the table does, so ``make synth`` of a unit
+and ``make pnr-UNIT`` remove a database that is older than the table. ``syn/budgets`` lists every unit port bit with its
 net, from the netlist for a unit that synthesis kept as a module and from the
 elaborated design for one that it dissolved (``u_btb`` and ``u_ind``).
 ``syn/budget_paths.tcl`` then loads the netlist and SDC of the run in

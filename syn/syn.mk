@@ -13,8 +13,19 @@ synth-flow-home:
 
 # synthesis and slow-corner timing of the full-size design, or of one unit
 # at full size with SYN_TOP (make synth SYN_TOP=knp_icache)
+# The flow rebuilds a netlist's database when the SDC changes but not when
+# the budget table that the SDC reads does, so a unit's database older than
+# the table is removed first.
+BUDGET_TABLE = syn/knp_budgets.tcl
+stale-budgets = for db in $(1)/1_synth.odb $(1)/1_synth.sdc; do \
+	  if [ -f $$db ] && [ $(BUDGET_TABLE) -nt $$db ]; then rm -f $(1)/1_synth.odb $(1)/1_synth.sdc; fi; \
+	done
+
 synth: synth-flow-home
 	mkdir -p $(SYN_WORK)
+	@if [ "$(SYN_TOP)" != knp_ifu ]; then \
+	  $(call stale-budgets,$(SYN_WORK)/results/asap7/$(SYN_TOP)/base); \
+	fi
 	TMPDIR=/tmp $(ORFS) synth
 	TMPDIR=/tmp $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=knp_synth_timing
 	syn/figures $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base/knp_synth_timing.rpt
@@ -64,6 +75,7 @@ pnr: synth-flow-home
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: synth-flow-home
 	mkdir -p $(PNR_WORK)/logs
+	@$(call stale-budgets,$(PNR_WORK)/results/asap7/$*/base)
 	TMPDIR=/tmp $(PNR_FLOW) KNP_UNIT=$* finish >$(PNR_WORK)/logs/$*.log 2>&1 || \
 	  { echo "FAIL pnr $*: flow stopped, see $(PNR_WORK)/logs/$*.log"; exit 1; }
 	TMPDIR=/tmp $(PNR_FLOW) KNP_UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
