@@ -657,9 +657,9 @@ and ``make test-icache_redirect``):
        average, all 8 IDs busy in 77% of cycles, no cycle with an ID free
        and ARVALID low), limit 1.0
    * - Prefetch in ``icache``
-     - 35,578 blocks walked, 1,851 prefetch bursts (661 of them for lines
-       that no fetched block had needed yet, 221 for lines that no fetched or
-       walked block had needed, from the run-ahead), 1,014 uses
+     - 35,914 blocks walked, 2,032 prefetch bursts (670 of them for lines
+       that no fetched block had needed yet, 181 for lines that no fetched or
+       walked block had needed, from the run-ahead), 1,215 uses
    * - Prefetch in ``icache_stream``
      - 597 blocks walked, no prefetch burst
    * - Beats in flight, streaming misses
@@ -714,24 +714,24 @@ the pass with prefetch must not be slower.
      - Prefetch on
    * - Micro-ops per cycle, back end committing 40 to 80 cycles after
        delivery (``make test-top_stream_pf``)
-     - 2.802
-     - 3.155
+     - 2.806
+     - 3.131
    * - Demand misses, same run
-     - 2,333
-     - 2,018
+     - 2,286
+     - 2,014
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 1,242 and 1,236
+     - 1,192 and 1,191
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
-     - 4.282
-     - 4.370
+     - 4.258
+     - 4.258
    * - Demand misses, same run
-     - 1,861
-     - 1,888
+     - 1,885
+     - 1,909
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 6 and 4
+     - 9 and 9
 
 Both passes meet the limit at seed 1. On the default back end the
 FTQ holds 32 blocks, which span 16 lines of this code, against 8 MSHRs, so
@@ -781,11 +781,9 @@ Prefetch adds little in a miss stream. Demand fetch takes every block that
 the FTQ holds into the wait queue, so demand misses already cover the FTQ,
 and only the run-ahead reaches lines beyond it. Behind the default back end
 of the top-level testbench, which commits a block 1 to 8 cycles after
-delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 6
-bursts in the pass at seed 1 and 2 to 10 at seeds 2 to 5, with 2 to 7 uses,
-so the gain is -0.5% to 2.0% at seeds 1 to 5 and -0.3% to 2.1% at seeds 6
-to 10. At seeds 4 and 10 the pass with prefetch is slower, and
-``top_stream_pf_fast`` fails at those seeds. On the revision before
+delivery, demand misses keep the 8 MSHRs busy and the prefetcher issues 9
+bursts in the pass at seed 1, so the gain is 0% at seed 1 and 1.0% to 2.5% at
+seeds 2 to 5. On the revision before
 the registered override squash the same pass was 1.9% slower with prefetch at
 seed 1 (4.196 against 4.275) and 0.1% to 0.5% faster at seeds 2 to 5, and the
 cause of that loss was not found. Every later random latency and
@@ -794,7 +792,7 @@ small change can move the result either way.
 
 Behind a back end that commits 40 to 80 cycles after delivery, about half of
 the FTQ holds blocks that are delivered and not yet committed, and the
-run-ahead gains 9.9% to 12.6% at seeds 1 to 5 (6% to 9% on the revision
+run-ahead gains 11.6% at seed 1 (6% to 9% on the revision
 before the probe stopped waiting for a free MSHR). The gain is capped by C1,
 which demand keeps busy in most cycles with a fill, the first lookups and the
 replays of every line, so prefetch probes wait behind it. A temporary
@@ -802,8 +800,8 @@ monitor, not kept in the testbench, showed this in ``top_stream_pf``.
 
 ``IC_MISS`` counts a demand lookup that merges into a prefetch MSHR still in
 flight, so a late prefetch saves time without saving a miss. In
-``top_stream_pf`` the pass with prefetch counts 2,018 misses against 2,333
-without at seed 1, and 11% to 14% fewer at seeds 1 to 5, but the tests
+``top_stream_pf`` the pass with prefetch counts 2,014 misses against 2,286
+without at seed 1, but the tests
 compare micro-ops per cycle only.
 
 In a hot loop with the FTQ full, every new anchor at the loop head starts

@@ -81,7 +81,10 @@ its row, with seed 1. Limits are the specification's.
 | The same for a redirect to the oldest entry of a full FTQ after a younger one | 4 cycles | 4 | `make test-top_uc_ooo_full` |
 | Back-end redirect to first micro-op, micro-op cache hit, miss loop | 4 cycles | 4 | `make test-top_perf` |
 | Back-end redirect to first micro-op, I-cache hit, worst case | 6 cycles | 8 | `make test-top_perf_nouc` |
-| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 8 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
+| The same for a redirect to an older entry 1 to 4 cycles after a younger one | 7 cycles | 8 | `make test-top_uc_ooo_latency_nouc` |
+| Redirect back to a hot loop after redirects away from code that missed on every MSHR, micro-op cache hit, worst of 120 | 4 cycles | 4 | `make test-top_squash_latency` |
+| The same with `UC_EN` clear, I-cache hit | 7 cycles | 8 | `make test-top_squash_latency_nouc` |
+| Direct jumps at the end of a micro-op cache hit with the BTBs off, delivered not taken (C.J in parcel 15, JAL in parcels 14 and 15, JAL in parcels 15 and 16) | 0, 0 and 0 | 0 | `make test-top_uc_pd_jump`, `make test-top_uc_pd_jump_jal`, `make test-top_uc_pd_jump_straddle` |
 | Redirect on the youngest fetched block while commit has stalled 200 cycles with the FTQ full, micro-op cache hit | 4 cycles | 4 | `make test-top_commit_stall` |
 | The same on an I-cache hit | 6 cycles | 8 | `make test-top_commit_stall_nouc` |
 | Cycles in which a commit record was refused, in those runs and on cold code with a full-rate back end | 0, 0 and 0 | 0 | `make test-top_commit_stall`, `make test-top_commit_stall_nouc`, `make test-top_cold_btb` |
@@ -101,11 +104,12 @@ its row, with seed 1. Limits are the specification's.
 | Return mispredicts after warm-up, calls and returns between code 4 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
 | Indirect jumps to code 4 MiB away, wrong targets after warm-up (the target model expects 0) | 0 | | `make test-top_far_targets` |
 | Jumps, calls and branches across a 2 MiB boundary, overrides at predecode and mispredicts after warm-up | 0 and 0 | | `make test-top_far_targets` |
-| Demand-miss stream, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
-| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.778 and 3.024 | on not below off | `make test-top_stream_pf` |
-| Demand misses of those passes, prefetch off and on | 2,639 and 2,540 | | `make test-top_stream_pf` |
-| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.266 and 4.319 | on not below off | `make test-top_stream_pf_fast` |
-| Demand misses of those passes, prefetch off and on | 2,272 and 2,282 | | `make test-top_stream_pf_fast` |
+| Demand-miss stream into the I-cache alone, R beats per cycle, 32 beats in flight at peak | 0.915 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-icache_stream` |
+| Demand-miss stream at the top level, 256 KiB of straight-line 32-bit code, `UC_EN` clear, `PF_EN` set, first beat 30 cycles after AR, R beats per cycle over 12,000 cycles | 0.914 | 1.0 (8 fills cover a 30-cycle L2 hit) | `make test-top_stream_miss` |
+| Code larger than the I-cache, back end committing 40 to 80 cycles after delivery, micro-ops per cycle with prefetch off and on | 2.806 and 3.131 | on not below off | `make test-top_stream_pf` |
+| Demand misses of those passes, prefetch off and on | 2,286 and 2,014 | | `make test-top_stream_pf` |
+| The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.258 and 4.258 | on not below off | `make test-top_stream_pf_fast` |
+| Demand misses of those passes, prefetch off and on | 1,885 and 1,909 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
 | Worst setup slack after synthesis, slow corner, 384 MHz | 52.5 ps | 0 ps | `make synth` |
 | Total negative slack after synthesis, slow corner | 0.0 ps | 0 ps | `make synth` |
@@ -220,7 +224,7 @@ checks are listed in `dv/known_failures`.
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
 | Copy-40 accuracy below the limit at seeds 2, 3 and 5 | `top_copy40` measures 0.990, 0.988, 0.986, 0.994 and 0.986 at seeds 1 to 5 (5, 6, 7, 3 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), so seeds 2, 3 and 5 miss the limit. `make check` runs seed 1, which meets it exactly. The L1 BTB forces every queued training access and drops 123 to 130 changes a run, where the rule that forced one access after 8 refused cycles dropped about 6,000. The main line before this change, with the bimodal hint input and commits held by a full training queue, measured 0.996, 0.996, 0.990, 0.990 and 0.986. Before the hint input and the trim of started blocks were merged, the forced rule gave 0.986, 0.994, 0.994, 0.990 and 0.990, the 8-cycle rule 0.990, 0.994, 0.988, 0.988 and 0.986, and a probe build in which a full BTB queue held the commit 0.990, 0.992, 0.996, 0.992 and 0.988. Each change in fetch timing moves a seed by a few predictions, so the BTB drops are not the whole loss |
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 7,131 of 24,768 predictable executions after warm-up wrong (0.7121) and the bimodal hint alone 7,349 (0.7033, `top_large_bim`), a lead of 218 predictions. Before the trim of started blocks the same perceptron measured 0.715. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
-| Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.319 against 4.266, so on is not below off. On this revision the pass with prefetch is 0.8% to 1.6% faster at seeds 1 to 5. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
+| Prefetch not always faster on the fast stream | `top_stream_pf_fast` measures 4.258 micro-ops per cycle with prefetch on and off at seed 1, so on is not below off only by equality, and the pass with prefetch is 1.0% to 2.5% faster at seeds 2 to 5. With the follower rule of the hold register alone, before the retry list was shortened on a flush, the check failed at seeds 4 and 10 of 1 to 10 (0.5% and 0.3% slower). Earlier revisions failed it at seeds 1 and 2 or at seed 9, so the gap lies within the spread across seeds |
 | Whole-design margin smaller than the mapping spread | `make synth` meets 384 MHz on this revision (`doc/synthesis.rst`, Results). The restructuring went from -566.7 ps over 6,071 failing endpoints (third run) through -358.6 ps (seventh), -128.8 ps (eighth) and -291.2 ps (ninth) to 59.2 ps with no failing endpoint in the tenth run and 67.7 ps in the eleventh. Runs of revisions that differ in one unit moved the slack of the same paths by about 200 ps (ninth run), so the margin lies within the spread of the mapping, and a change elsewhere in the design can bring failing endpoints back. The worst paths start at the L1 BTB's registered PC and end at the write enables of the perceptron macros and the write data of the L1 BTB macros |
 | Unit syntheses predate the present budget table | The unit syntheses (`make synth SYN_TOP=UNIT`, `doc/synthesis.rst`, Units alone and Units measured with the budgets) were run with earlier budget tables and earlier revisions, and none has been run again with the table derived from the tenth whole-design run |
 | Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). The table derived from the tenth run has no port with negative joined slack. A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time, 344 ps for `i_flush` to `o_lane_valid` of `knp_dec`, which failed by 4.4 ps after global routing before the lane valids were taken off the flush. A port also gets one time for all its bits, so `o_uop` of `knp_uq` takes the 575 ps of its path into the event counters for the bits that go to the back-end port as well, and the queue's layout fails there by 985.0 ps after clock tree synthesis. The BPU, the FTQ and the ITLB, whose earlier layouts failed on such paths and on inputs of paths that then failed joined, have not been laid out with this table. Clock trees of units with macros reach their flops 380 ps to 530 ps after the clock pin, later than the 260 ps of the I/O clock, which the budgets do not model |
@@ -231,7 +235,7 @@ checks are listed in `dv/known_failures`.
 | Every unit above four cells per flop | Synthesized alone, the units have 4.8 (ITLB) to 13.7 (aligner) cells per flop, the queue 8.5 and the micro-op cache 10.0 (`doc/synthesis.rst`, Units alone). The queue and the micro-op cache were restructured to cut wide selects (banks, per-block records, per-position compaction, masked row selects, tags on macros) and every unit now maps alone within an hour. The other units were not restructured, and which of their selects could move behind banking or into RAM has not been analysed |
 | Micro-op cache served flags miss the unit budget | `make synth SYN_TOP=knp_uc` gives -12.7 ps worst setup slack and -263.1 ps in total, on 28 bits of `o_served`, whose path runs from a tag macro through the lookup and the hit gate and arrives at 1,575.1 ps against the 1,562.4 ps of an output facing another unit. The RTL of that path did not change since the run before, where it met the budget by 24.4 ps. The line write, which missed by 239.6 ps through the round-robin way choice in that run, is now decided a cycle ahead and no longer fails |
 | Micro-op cache proof fixes the I-cache way of each line | The proof's I-cache places each line in a way fixed by its address, so a line refilled into another way, for instance while a block built from it is in flight, is checked only in simulation (`make test-uc`). The proof also takes the aligner's bounds on decoder offsets as assumptions |
-| Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 8.8% at seed 1 and 7.3% to 9.3% at seeds 1 to 5 (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes. Behind the default back end demand misses keep every MSHR busy, and `top_stream_pf_fast` issues 2 to 6 prefetch bursts in its pass at seeds 1 to 5, with 2 to 6 uses, for a gain of 0.8% to 1.6% |
+| Prefetch gains little on a miss stream | Demand fetch already looks up every FTQ block, so only the run-ahead past the youngest block adds fills. Behind a back end that commits 40 to 80 cycles after delivery the gain is 11.6% at seed 1 (`top_stream_pf`), capped by the C1 cycles that demand leaves free for probes. Behind the default back end demand misses keep every MSHR busy, and `top_stream_pf_fast` gains 0% to 2.5% at seeds 1 to 5 |
 | Missed prefetch line kept between cycles | A prefetched line that misses in the tags and gets no MSHR keeps its physical line and asks the MSHRs in every cycle, and no other line is probed meanwhile. It is never fetched twice only because it also asks in the RLAST cycle and the write cycle of any fill of the same line, where the MSHRs merge it as completed. This rests on reading the design and on the simulation assertions (`a_no_duplicate`, `a_one_way_per_line`). The MSHR proof treats the prefetch port as a free input and does not model the held line |
 | Conditional mispredicts up on six programs | With the start-window index, mispredicts per 1,000 conditional branches rose by more than 5% on `top_vm_switch` (113.1 to 138.3), `top_vm_perm`, `top_illegal`, `top_noncanon`, `top_alu_fp` and `top_alu_fp_nouc`. The byte row hash kept `top_vm_perm`, `top_noncanon` and `top_alu_fp` level and lowered `top_vm_switch` and `top_illegal` (`top_alu_fp_nouc` was not run). Two branches less than 16 bytes apart that both start blocks in the same window still share their weights in tables 1 to 15 |
 | Conditional mispredicts up on three programs with the hint input | Against the same revision without the hint input, mispredicts per 1,000 conditional branches rose on `top_vm_switch` (151.1 to 171.0), `top_illegal` (597.8 to 630.4, 3 mispredicts) and `top_far_targets` (14.2 to 15.0, 3 mispredicts). How the rise divides between the hint input, the reset weight of table 0 and the margin was not measured |
@@ -242,8 +246,7 @@ checks are listed in `dv/known_failures`.
 | Unit layouts made before the I/O clock latency | The layout of `knp_ind` timed unit inputs against the clock at the port, with the cap on hold buffers raised, so it carries hold buffers that the present SDC does not call for. It has not been run again. The layouts of `knp_dec`, `knp_align`, `knp_perc` and `knp_regs` use the present SDC |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
-| Micro-op cache hits decided in the I-cache's C2 start fills | The I-cache drops a block that the micro-op cache serves one cycle after the hit when the block was taken from the FTQ in the cycle of the hit decision, because the hit arrives too late for its wait queue and MSHR requests. Lines that such a block missed are fetched and installed like prefetched ones, and a refused line stays in the retry list until an MSHR takes it. The walk is still cancelled. A hit implies that the lines the micro-op cache line was built from are present, so these fills are rare, but how many the tests make was not counted |
-| Fill writes delay the first block on an I-cache hit | A line fill write takes the I-cache arrays for one cycle. A block that the FTQ offers in that cycle is held in the I-cache and looked up by the micro-op cache at once, so a micro-op cache hit keeps 4 cycles, but on the I-cache path the block enters C1 only after the fill. Lines that a squashed wrong path missed on are often written in the first cycles after a redirect, most of all after a younger redirect that an older one follows. Each fill write there adds a cycle to the 6 of `top_perf_nouc`, and interleaved bursts can end in consecutive cycles, so three fill writes in a row after a redirect would exceed the limit of 8. `top_uc_ooo_latency_nouc` measured 8 on the revision before the training change, where two fill writes followed the held redirect, and a rerun of it with the S3 override monitor now puts every redirect that is not refetched at 6 or 7. No test counts fill writes in a row |
+| Micro-op cache hits decided in the I-cache's C2 start fills | The I-cache drops a block that the micro-op cache serves one cycle after the hit when the block was taken from the FTQ in the cycle of the hit decision, because the hit arrives too late for its wait queue and MSHR requests. Lines that such a block missed are fetched and installed like prefetched ones, and a refused line stays in the retry list until an MSHR takes it or a flush shortens the list. The walk is still cancelled. A hit implies that the lines the micro-op cache line was built from are present, so these fills are rare, but how many the tests make was not counted |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the checks that a training request waits only during the sweep while four updates are queued, and that a request is dropped exactly when it finds four queued, were written from `doc/perc.rst` together with the RTL changes they check. The BTB unit test's model of forced training accesses was likewise written from `doc/btb.rst` together with the RTL change it checks |
 | Refused trim not reached at the top level | A trim whose taken end lies on no conditional branch is refused, and the FTQ then restores the S2 prediction and restarts the BPU from its trim registers. The refusal is driven and checked in `make test-uq`, `make test-align` and `make test-uc`, and the FTQ's squash and pointers after a refusal from the queue run in `ftq_uq` and the FTQ and queue proofs, but no top-level run counted one (`top_s3_redirect`, `top_s3_redirect_nouc` and `top_copy40` report 0 in the S3 monitor). The BPU restart from the trim registers, the RAS repair and the prediction written back are therefore checked by their assertions and by reading only. The entry keeps the perceptron as the direction source of its branches after a refusal, so a later mispredict there is counted as the perceptron's |
