@@ -37,9 +37,16 @@ TOP_TB_FILES := dv/model/knp_ref_pkg.sv dv/model/knp_ref_ras_pkg.sv dv/top/knp_t
 	dv/top/knp_tb_figures.sv dv/top/knp_tb_dir_src.sv dv/top/knp_tb_s3.sv dv/top/tb_top.sv
 
 # copy-40 programs: iterations, and executions of the copy branch left out as warm-up
-COPY_TESTS := top_copy40 top_copy40_fixed
+COPY_TESTS := top_copy40 top_copy40_fixed top_copy40_window
 COPY_ITERATIONS := 1500
 COPY_WARM := 1000
+PRED_TESTS += top_copy40_window
+TOP_TESTS += top_copy40_window
+TESTS += top_copy40_window
+
+# one branch at the start of every 32-byte window, 500 executions of the copy branch counted
+COPY_ITERATIONS_top_copy40_window := 900
+COPY_WARM_top_copy40_window := 400
 
 # large-footprint program: passes, and executions of each branch left out as warm-up
 LARGE_TESTS := top_large
@@ -72,6 +79,7 @@ PROG_top_sv48       := sv48
 PROG_top_vm_switch  := vm_switch
 PROG_top_copy40     := copy
 PROG_top_copy40_fixed := copy
+PROG_top_copy40_window := copy
 PROG_top_perc_theta := branches
 PROG_top_pred_off   := indirect
 PROG_top_ras_overflow := ras_overflow
@@ -148,6 +156,8 @@ ARGS_top_vm_switch  := +min_csr_redirects=20 +min_sfence_vma=4 +min_walks=8 \
 ARGS_top_copy40     := +copy_figure=copy40_random_accuracy +copy_warm=$(COPY_WARM) \
 	+copy_limit_permille=990 +apb_final
 ARGS_top_copy40_fixed := +copy_figure=copy40_fixed_accuracy +copy_warm=$(COPY_WARM)
+ARGS_top_copy40_window := +copy_figure=copy40_window_accuracy \
+	+copy_warm=$(COPY_WARM_top_copy40_window) +copy_limit_permille=990 +apb_final
 LARGE_ARGS := +branch_classes=$(PROG_BUILD)/top_large/predictable.txt +class_warm=$(LARGE_WARM)
 ARGS_top_large      := $(LARGE_ARGS) +class_figure=large_perc
 # PERC_EN cleared from the first cycle out of reset, so the bimodal hint decides
@@ -265,10 +275,12 @@ $(PROG_BUILD)/top_cold_btb/prog.elf: $(PROG_BUILD)/top_cold_btb/cold.S
 # copy-40 program of each test
 COPY_VARIANT_top_copy40 := random
 COPY_VARIANT_top_copy40_fixed := fixed
+COPY_VARIANT_top_copy40_window := window
 
 $(PROG_BUILD)/%/copy.S: $(CASES)/gen_copy.py
 	@mkdir -p $(@D)
-	python3 $< --seed 1 --iterations $(COPY_ITERATIONS) --variant $(COPY_VARIANT_$*) > $@
+	python3 $< --seed 1 --iterations $(or $(COPY_ITERATIONS_$*),$(COPY_ITERATIONS)) \
+		--variant $(COPY_VARIANT_$*) > $@
 
 $(foreach t,$(COPY_TESTS),$(eval $(PROG_BUILD)/$(t)/prog.elf: $(PROG_BUILD)/$(t)/copy.S))
 

@@ -5,17 +5,14 @@ import argparse
 import random
 
 DISTANCE = 40
+WINDOW_LOOP = 0x80004000
+WINDOW_SLOTS = 6
+XORSHIFT_WINDOW = DISTANCE - 4
+COUNT_WINDOW = DISTANCE - 10
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--iterations", type=int, default=1500)
-    parser.add_argument("--variant", choices=["random", "fixed"], default="random")
-    args = parser.parse_args()
-    rng = random.Random(args.seed)
-
-    out = ["  .option norelax", "  .option norvc", "  .text", "  .globl main", "main:",
+def sixteen_byte_sites(args, rng):
+    out = ["  .text", "  .globl main", "main:",
            f"  li s1, {args.iterations}", f"  li s2, {rng.randrange(1, 1 << 30)}",
            "  li s3, 6364136223846793005", "  li s4, 1442695040888963407", "loop:",
            "  mul s2, s2, s3", "  add s2, s2, s4", "  srli t1, s2, 16",
@@ -36,6 +33,52 @@ def main():
     # the loop branch stays out of any 32-byte block that holds the last two sites
     out += ["  .globl copy_branch", "copy_branch:", "  beqz s6, copy_skip", "  addi a2, a2, 1",
             "copy_skip:", "  addi s1, s1, -1", "  nop", "  nop", "  bnez s1, loop", "  ret"]
+    return out
+
+
+def window_sites(args, rng):
+    # Every 32-byte window of the loop starts with a branch that skips one instruction, and its
+    # other six slots are ALU instructions that draw the next outcome from a xorshift state.
+    slots = [[] for _ in range(DISTANCE + 1)]
+    for index in range(DISTANCE):
+        slots[index] += ["  andi t0, t1, 1", "  srli t1, t1, 1"]
+    slots[COUNT_WINDOW] += ["  addi s1, s1, -1", "  seqz t2, s1", "  neg t2, t2",
+                            "  and t2, t2, s9"]
+    slots[COUNT_WINDOW + 1] += ["  add s7, s8, t2"]
+    for shift, window in ((13, 0), (-7, 1), (17, 2)):
+        op = "slli" if shift > 0 else "srli"
+        slots[XORSHIFT_WINDOW + window] += [f"  {op} t3, s2, {abs(shift)}", "  xor s2, s2, t3"]
+    slots[DISTANCE] += ["  mv t1, s2", "  andi t0, t1, 1", "  srli t1, t1, 1", "  mv s6, t0"]
+
+    out = ["  .text", "  .balign 16384", "loop:"]
+    for index in range(DISTANCE + 1):
+        condition = "s6" if index == DISTANCE else "t0"
+        if index == DISTANCE:
+            out += ["  .globl copy_branch", "copy_branch:"]
+        out += [f"  beqz {condition}, skip{index}", "  addi a1, a1, 1", f"skip{index}:"]
+        fill = slots[index] + ["  addi a3, a3, 1"] * (WINDOW_SLOTS - len(slots[index]))
+        assert len(fill) == WINDOW_SLOTS
+        out += fill
+
+    # an indirect jump closes the loop, so that no conditional branch is added to it, and takes
+    # the exit after the last iteration
+    out += ["  jalr zero, 0(s7)", "  .balign 32", "  .globl main", "main:",
+            f"  li s1, {args.iterations}", f"  li s2, {rng.randrange(1, 1 << 62)}",
+            "  la s8, loop", "  la t2, exit", "  sub s9, t2, s8", "  mv s7, s8", "  mv t1, s2",
+            "  andi t0, t1, 1", "  srli t1, t1, 1", "  mv s6, t0", "  j loop", "exit:", "  ret"]
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--iterations", type=int, default=1500)
+    parser.add_argument("--variant", choices=["random", "fixed", "window"], default="random")
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    out = ["  .option norelax", "  .option norvc"]
+    out += window_sites(args, rng) if args.variant == "window" else sixteen_byte_sites(args, rng)
     print("\n".join(out))
 
 
