@@ -32,9 +32,10 @@ Each table is read with one 8-bit row index per block, formed in S0 from
 block B's start PC and from the global and path histories that already hold
 every branch of block B-1 as S1 predicted it. Bit 0 of each history is the
 newest. A row holds four columns of both banks, and the column of each slot
-is chosen later from the position of the slot's branch. ``perc_rows``,
-``perc_col`` and ``perc_bias_col`` in ``knp_perc_pkg`` are the normative
-definitions.
+is chosen later from the position of the slot's branch and, in tables 1 to
+15, from the table's segment. ``perc_rows``, ``perc_col``,
+``perc_bias_col`` and ``perc_col_offset`` in ``knp_perc_pkg`` are the
+normative definitions.
 
 The branch addresses of a block are not known in S0, because the L1 BTB
 entry arrives in S2. The row is therefore formed from the 32-byte window
@@ -83,16 +84,30 @@ random branches of its loop.
 Columns of slot *s*, with ``ofs[s]`` the slot's offset in the L1 entry (the
 last parcel of its CFI) and ``p`` the 5-bit sum ``start[4:1] + ofs[s]``:
 
-* ``col[s]`` is ``p[4:3]``, for tables 1 to 15,
+* ``col[s]`` is ``p[4:3]``, the 16-byte step of the branch,
 * ``bias_col[s]`` is ``p[4:3] ^ p[2:1]``, for table 0.
 
-The weight of slot *s* in table *t* is the bank-*s* weight of column
-``col[s]`` (``bias_col[s]`` in table 0) of row ``idx[t]``. The bias table
-has no history to tell apart two branches less than 16 bytes apart that
-are both the first branch of blocks starting in the same window, so its
-column also takes the 4-byte step within the 16 bytes. The other tables
-keep the 16-byte column, because the finer step made the copy-40 branch
-share the correlated table with the branch 16 bytes before it.
+The weight of slot *s* is the bank-*s* weight of column ``bias_col[s]`` of
+row ``idx[0]`` in table 0, and of column ``col[s] ^ off[t]`` of row
+``idx[t]`` in table *t* from 1 to 15. The column offset ``off[t]`` is
+``{seg[3], seg[0]}`` of the table's segment nibble. The bias table has no
+history to tell apart two branches less than 16 bytes apart that are both
+the first branch of blocks starting in the same window, so its column also
+takes the 4-byte step within the 16 bytes. The other tables keep the
+16-byte step, because the finer step made the copy-40 branch share the
+correlated table with the branch 16 bytes before it.
+
+The column offset spreads the 16 patterns of a branch over all four
+columns. Branches at the same 16-byte step of their start windows would
+otherwise share the 256 rows of one column, and two windows whose address
+bytes differ by ``{{d[2:0], d[3]}, d}`` would share all 16 entries of every
+table, the patterns shifted by *d*. A loop that spans three 512-byte regions
+has such a partner for each of its windows in each other region. With the
+offset, two branches at the same step share an entry of tables 3 to 15 only
+when *d* is 2, 4 or 6, where the address bytes differ by 0x42, 0x84 or 0xC6
+and the windows are at least 58 windows (1,856 bytes) apart. Branches at
+different steps of windows in different 512-byte regions can still meet
+where the step difference equals the offset difference.
 
 .. list-table::
    :header-rows: 1
@@ -143,6 +158,15 @@ derived them again, ``make synth SYN_TOP=knp_perc`` leaves
 ``o_mon_read_idx`` (11 logic levels), and 6.1 ps on the latest input, the
 path history, into the macro addresses of tables 1 and 2.
 
+The column offsets leave the S0 index path as it is. The low nibble of
+``idx[t] ^ idx[0]`` is the segment nibble of table *t*, because the address
+byte is the row of table 0 and the low nibble of a history byte is the
+segment, so ``off[t]`` is taken from the registered indexes in S1 and from
+the stored indexes of a training request. In S1 one XOR of two index bits
+selects a 4-to-1 multiplexer on the read data of each table in front of the
+row register. At training the same XOR moves the column select of the
+modified row.
+
 Storage
 -------
 
@@ -164,7 +188,8 @@ Prediction
    * - S0
      - Row indexes formed, rows read (``i_s0_valid``)
    * - S1
-     - Whole rows registered, indexes written to the FTQ with the block
+     - Whole rows registered, the columns of tables 1 to 15 reordered by the
+       column offsets. Indexes written to the FTQ with the block
    * - S2
      - Per bank and column, the sums of tables 1 to 7 and of tables 8 to 15
        (9 bits). The row of table 0 is registered together with the negated
@@ -242,8 +267,8 @@ keeps the update decision off the commit handshake. The queue holds a request un
 read-modify-write: all 16
 rows at the stored indexes are read in one cycle, and in a later cycle all 16
 rows are written back with, for every updated slot *s*, the weight of bank
-*s* in column ``col[s]`` of each table's row (``bias_col[s]`` in table 0)
-replaced by ``w + t * x``, where the input ``x`` is ``h`` for table 0 and +1
+*s* in column ``col[s] ^ off[t]`` of each table's row (``bias_col[s]`` in
+table 0) replaced by ``w + t * x``, where the input ``x`` is ``h`` for table 0 and +1
 for the others. A step that would change the sign bit in the direction of
 ``t * x`` keeps ``w`` instead, so weights stay in [-32, +31]. The hint ``h``
 of a request (``hint[s]``) is bit 1 of the slot's ``slot_ctr`` in the L1
@@ -367,9 +392,10 @@ design.
 Each pred report comes exactly three cycles after the read report with the
 same indexes. Its columns are ``perc_col`` and ``perc_bias_col`` of the
 block start and the ``i_s2_ofs`` of the block's S2 cycle, and its sums are
-those of the weights of those columns as they stood in the read cycle, that
-is after every write reported in an earlier cycle, with the table-0 weight
-signed by the ``i_s2_hint`` of the S2 cycle. A read whose
+those of the weights of those columns, moved by ``off[t]`` in tables 1 to
+15, as they stood in the read cycle, that is after every write reported in
+an earlier cycle, with the table-0 weight signed by the ``i_s2_hint`` of the
+S2 cycle. Write reports carry whole rows in RAM column order. A read whose
 block is squashed in S1 or S2 has no pred report. A block squashed by a
 restart in its S3 cycle is still reported. Write reports come in the order of
 the requests that caused them, after the request's own train report.
@@ -384,44 +410,59 @@ Results
      - Measured
      - Limit
      - Target
-   * - Copy-40 branch with 39 random branches between, correct predictions
-       after 1,000 warm-up executions of 1,500, simulation seeds 1 to 5
-     - 0.990, 0.988, 0.986, 0.994, 0.986
+   * - Copy-40 branch with 39 random branches between, branch sites 16 bytes
+       apart, correct predictions after 1,000 warm-up executions of 1,500,
+       simulation seeds 1 to 5
+     - 0.990, 0.980, 0.992, 0.992, 0.988
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
-     - 1.000
+     - 1.000 at seeds 1 to 5
      - none
-     - ``make test-top_copy40_fixed``
+     - ``make test-top_copy40_fixed SEED=n``
+   * - Copy-40 branch with one branch at the start of every 32-byte window,
+       correct predictions after 400 warm-up executions of 900, simulation
+       seeds 1 to 5
+     - 0.984, 0.990, 0.988, 0.994, 0.984
+     - 0.99
+     - ``make test-top_copy40_window SEED=n``
    * - Large-footprint program, predictable branches, correct predictions
-       after 16 executions of each branch, perceptron on
-     - 0.7121
+       after 16 executions of each branch, perceptron on, seeds 1 to 5
+     - 0.7184, 0.7138, 0.7086, 0.7114, 0.7104
      - above the bimodal hint
-     - ``make test-top_large``
+     - ``make test-top_large SEED=n``
    * - The same with ``PERC_EN`` clear (bimodal hint)
-     - 0.7033
+     - 0.7033, 0.7018, 0.7018, 0.7033, 0.7026
      - none
-     - ``make test-top_large_bim``
-   * - Large-footprint program, other branches, perceptron on and off
-     - 0.678 and 0.699
+     - ``make test-top_large_bim SEED=n``
+   * - Large-footprint program, other branches, perceptron on and off, seed 1
+     - 0.681 and 0.699
      - none
      - ``make test-top_large``, ``make test-top_large_bim``
 
 The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
 large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
 the reset value of ``THETA`` (12), ``MARGIN`` at 8, ``HINT_TRUST`` at +8
-and ``HINT_WEIGHT_RESET`` at +8. The copy-40 branch misses the limit at
-seeds 2, 3 and 5 with 6, 7 and 7 wrong predictions of 500, where the limit
-allows 5, and seed 1 meets it with 5. The perceptron leaves 7,131 of the
-24,768 counted executions of predictable branches wrong and the bimodal hint
-7,349, so it is ahead by 218 predictions. The L1 BTB forces every queued
-training access and drops 123 to 130 changes a copy-40 run. With commits
-held by a full training queue instead, the same perceptron measured 0.996,
-0.996, 0.990, 0.990 and 0.986 for the copy-40 branch and 0.7034 for the
-large-footprint program, and before the hint input, the BTB rule that forced
-one access after 8 refused cycles dropped about 6,000 changes a run.
+and ``HINT_WEIGHT_RESET`` at +8. The branch of ``top_copy40`` misses the
+limit at seeds 2 and 5 with 10 and 6 wrong predictions of 500, where the
+limit allows 5, and the branch of ``top_copy40_window`` at seeds 1, 3 and 5
+with 8, 6 and 8. At seed 1 the perceptron model finds no entry of either
+copy branch in tables 1 to 15 that another branch wrote.
+At seed 1 the perceptron leaves 6,974 of the 24,768 counted executions of
+predictable branches wrong and the bimodal hint 7,349, so it is ahead by 375
+predictions. With ``MARGIN`` at 4 the copy-40 branches measured 0.988,
+0.992, 0.990, 0.982 and 0.980 (``top_copy40``) and 0.988, 0.986, 0.990,
+0.990 and 0.990 (``top_copy40_window``), which is no better, and the
+large-footprint program was not run with it.
 
-On the same revision without the hint input, where the sign of the sum alone
+The measurements below were made before the column offset. The L1 BTB forces
+every queued training access and dropped 123 to 130 changes a copy-40 run.
+With commits held by a full training queue instead, the perceptron measured
+0.996, 0.996, 0.990, 0.990 and 0.986 for the copy-40 branch and 0.7034 for
+the large-footprint program, and before the hint input, the BTB rule that
+forced one access after 8 refused cycles dropped about 6,000 changes a run.
+
+On the revision without the hint input, where the sign of the sum alone
 decided and table 0 was a plain bias reset to zero, the copy-40 branch
 measured 0.988, 0.986, 0.994, 0.996 and 0.990 and the predictable branches
 of the large-footprint program 0.685. Before the trim of a started block
@@ -462,15 +503,17 @@ per seed on average, which is enough to put one or two of the five seeds
 below the limit. Changes of fetch timing move the copy-40 figures by a
 similar amount.
 
-The perceptron model reports, for the copy branch of ``top_copy40``, how
+The perceptron model reports, for the copy branch of each copy-40 test, how
 often its entry in each table was last written by another branch. At seed 1
-it finds no such entry in tables 1 to 15 and shares its table-0 entry with
-one other branch in 1.2% of its executions after warm-up, so other branches
-writing its entries do not explain its remaining wrong predictions.
+it finds no such entry in tables 1 to 15 for either test. The branch of
+``top_copy40`` shares its table-0 entry with one other branch in 0.8% of its
+executions after warm-up, and the branch of ``top_copy40_window`` shares
+none.
 
 Mispredict redirects (every cause of a mispredict redirect that the back-end
-model sends) per 1,000 conditional branches at seed 1. The first column is
-this revision without the hint input, and the second is this revision. The
+model sends) per 1,000 conditional branches at seed 1, both measured before
+the column offset. The first column is without the hint input, and the
+second is with it. The
 branch count is that of Spike's committed trace of the test's program
 (B-type and compressed conditional branches). The other top-level tests were
 not run for this table.
@@ -593,12 +636,21 @@ row was measured before its program began with a warm-up loop, which adds
 Known limits
 ------------
 
-The copy-40 branch misses the specification's limit of 0.99 at seeds 2, 3
-and 5 (see Results). The settings measured trade it against the large-footprint figure,
-and none met both at every seed.
+The copy-40 branches miss the specification's limit of 0.99 at some seeds
+(see Results), by 1 to 5 wrong predictions of 500. The source branch reaches
+the lookup of the copy branch at a fixed history position (39 in the window
+program, and 39 or 38 for banks 0 and 1 in the other), inside the 4-bit
+segment of table 10, and no other branch writes the copy branch's entries.
+Its correlated weight is therefore learned in the 16 entries of that table,
+one for each pattern of the segment, while the entries of the 14 tables that
+hold only random branches and the table-0 term move with every training. In
+the window program each entry has been trained only a few times when the
+400 warm-up executions end, and the wrong predictions fall with the
+execution count. The settings measured trade the copy-40 figures against the
+large-footprint figure, and none met both at every seed.
 
 On the large-footprint program the perceptron is ahead of the bimodal hint
-alone by 218 of 24,768 predictions. Three causes limit it, as the counts of ``make test-top_large`` and
+alone by 375 of 24,768 predictions at seed 1. Three causes limit it, as the counts of ``make test-top_large`` and
 ``make test-top_large_bim`` show:
 
 * About 8,400 (perceptron on) and 8,200 (off) of about 20,900 conditional
@@ -616,12 +668,11 @@ its own bias as the bimodal hint has, moved the figure by less than 0.002
 and cost the copy-40 branch its limit at two seeds on an earlier revision,
 so it is not used.
 
-The copy-40 branch misses the specification's 0.99 at simulation seed 2.
-The perceptron drops too few updates to explain it, and queues of 8
-entries for the perceptron or the BTB did not restore the figure on the
-revision before the BTB forced its accesses. A probe build of that revision
-in which a full BTB queue held the commit dropped no BTB change and gave
-0.990, 0.992, 0.996, 0.992 and 0.988 at seeds 1 to 5, so the remaining
+The perceptron drops too few updates to explain the copy-40 misses, and
+queues of 8 entries for the perceptron or the BTB did not restore the figure
+on the revision before the BTB forced its accesses. A probe build of that
+revision in which a full BTB queue held the commit dropped no BTB change and
+gave 0.990, 0.992, 0.996, 0.992 and 0.988 at seeds 1 to 5, so the remaining
 wrong predictions do not come from BTB drops alone.
 
 Assertions

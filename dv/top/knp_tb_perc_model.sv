@@ -92,13 +92,15 @@ module knp_tb_perc_model
   };
 
   typedef int sums_t[BANKS];
+  typedef int col_offsets_t[TABLES];
 
-  // columns of both slots, the bias column for table 0 and the branch column for the others, and
-  // the hint that signs the table-0 weight
+  // columns of both slots, the bias column for table 0 and the branch column for the others, the
+  // column offset of each table, and the hint that signs the table-0 weight
   typedef struct {
-    int branch[BANKS];
-    int bias[BANKS];
-    bit hint[BANKS];
+    int           branch[BANKS];
+    int           bias[BANKS];
+    col_offsets_t offset;
+    bit           hint[BANKS];
   } cols_t;
 
   typedef knp_vaddr_t branches_t[BANKS];
@@ -116,6 +118,7 @@ module knp_tb_perc_model
   typedef struct {
     bit                 valid;
     knp_perc_idxs_t     idx;
+    col_offsets_t       offset;
     int                 sums[COLUMNS][BANKS];
     int                 bias[COLUMNS][BANKS];
     knp_vaddr_t         pc;
@@ -153,7 +156,7 @@ module knp_tb_perc_model
 
   read_t         reads        [READ_DELAY+1];
   work_t         work_q       [           $];
-  int            predicted    [string];
+  col_offsets_t  predicted    [string];
   bit            sweep_seen;
   bit            s2_seen;
   knp_ftq_ptr_t  s2_seen_ptr;
@@ -274,6 +277,21 @@ module knp_tb_perc_model
     return int'(address ^ history);
   endfunction
 
+  // column offset of every table: bits 3 and 0 of its segment nibble, none in table 0
+  function automatic col_offsets_t offsets_of(logic [GHIST_W-1:0] g);
+    col_offsets_t off;
+    for (int t = 0; t < TABLES; t++) begin
+      bit [3:0] seg;
+      int       seg_lo;
+      int       seg_w;
+      seg = '0;
+      segment_of(t, seg_lo, seg_w);
+      for (int b = 0; b < seg_w; b++) seg[b%4] ^= g[seg_lo+b];
+      off[t] = t == 0 ? 0 : int'({seg[3], seg[0]});
+    end
+    return off;
+  endfunction
+
   // columns of a slot: the 16-byte step of its last parcel from the start's window, and for the
   // bias table that step XORed with the 4-byte step within it
   function automatic void columns_of(knp_vaddr_t pc, logic [OFS_W-1:0] ofs, output int branch,
@@ -285,7 +303,7 @@ module knp_tb_perc_model
   endfunction
 
   function automatic int column_in(int t, cols_t col, int bank);
-    return t == 0 ? col.bias[bank] : col.branch[bank];
+    return t == 0 ? col.bias[bank] : col.branch[bank] ^ col.offset[t];
   endfunction
 
   // the history bits that enter the index of table t, unfolded
@@ -315,11 +333,11 @@ module knp_tb_perc_model
     end
   endfunction
 
-  // sum of tables 1 to 15 in one column
-  function automatic int sum_of(knp_perc_idxs_t idx, int col, int bank);
+  // sum of tables 1 to 15 for one branch column
+  function automatic int sum_of(knp_perc_idxs_t idx, col_offsets_t off, int col, int bank);
     int s;
     s = 0;
-    for (int t = 1; t < TABLES; t++) s += weight[t][int'(idx[t])*COLUMNS+col][bank];
+    for (int t = 1; t < TABLES; t++) s += weight[t][int'(idx[t])*COLUMNS+(col^off[t])][bank];
     return s;
   endfunction
 
@@ -389,9 +407,10 @@ module knp_tb_perc_model
         end
       end
       r.idx = i_mon_read_idx;
+      r.offset = offsets_of(i_s0_ghist);
       for (int c = 0; c < COLUMNS; c++) begin
         for (int b = 0; b < BANKS; b++) begin
-          r.sums[c][b] = sum_of(i_mon_read_idx, c, b);
+          r.sums[c][b] = sum_of(i_mon_read_idx, r.offset, c, b);
           r.bias[c][b] = weight[0][int'(i_mon_read_idx[0])*COLUMNS+c][b];
         end
       end
@@ -401,9 +420,11 @@ module knp_tb_perc_model
       if (copy_on) begin
         foreach (r.seen[t, c, b]) begin
           knp_vaddr_t last;
-          last = owner[t][int'(i_mon_read_idx[t])*COLUMNS+c][b];
+          int         e;
+          e = int'(i_mon_read_idx[t]) * COLUMNS + (t == 0 ? c : c ^ r.offset[t]);
+          last = owner[t][e][b];
           r.seen[t][c][b].other = last != '0 && !is_copy(last);
-          r.seen[t][c][b].since = foreign[t][int'(i_mon_read_idx[t])*COLUMNS+c][b];
+          r.seen[t][c][b].since = foreign[t][e][b];
         end
       end
     end
@@ -422,7 +443,8 @@ module knp_tb_perc_model
       if (s2_seen_meta.slot_valid[s] && s2_seen_meta.slot_cfi[s] == CFI_BRANCH)
         blk.branch[s] = r.pc + knp_vaddr_t'(2 * int'(s2_seen_meta.slot_ofs[s]));
       if (is_copy(blk.branch[s])) begin
-        for (int t = 0; t < TABLES; t++) blk.seen[t] = r.seen[t][column_in(t, col, s)][s];
+        for (int t = 0; t < TABLES; t++)
+        blk.seen[t] = r.seen[t][t==0?col.bias[s] : col.branch[s]][s];
       end
     end
     blocks[key_of(r.idx, col, sums_at(r, col))] = blk;
@@ -481,6 +503,7 @@ module knp_tb_perc_model
            s2_seen_hint,
            s2_seen_meta.slot_ctr
            ));
+    col.offset = r.offset;
     for (int b = 0; b < BANKS; b++) begin
       columns_of(r.pc, s2_seen_ofs[b], col.branch[b], col.bias[b]);
       col.hint[b] = s2_seen_hint[b];
@@ -497,7 +520,7 @@ module knp_tb_perc_model
         fail($sformatf("bank %0d sum %0d, expected %0d", b, seen[b], expect_sums[b]));
       n_sums++;
     end
-    predicted[key_of(r.idx, col, expect_sums)] = 1;
+    predicted[key_of(r.idx, col, expect_sums)] = r.offset;
     ckpt[int'(i_mon_pred.ptr[FTQ_IDX_W-1:0])] = '{i_mon_pred.ptr, r.pc, r.ghist, r.phist};
     ckpt_valid[int'(i_mon_pred.ptr[FTQ_IDX_W-1:0])] = 1;
     ckpt_chained[int'(i_mon_pred.ptr[FTQ_IDX_W-1:0])] = 0;
@@ -687,6 +710,7 @@ module knp_tb_perc_model
     key = key_of(i_mon_train.idx, col, sums);
     if (!predicted.exists(key))
       fail("training request with indexes, columns and sums that no prediction reported");
+    else col.offset = predicted[key];
     for (int s = 0; s < BANKS; s++) begin
       bit wrong;
       bit unsure;

@@ -71,6 +71,8 @@ module knp_perc
   logic                                s1_lookup_r;
   knp_perc_idxs_t                      s1_idx_r;
   logic           [START_PARCEL_W-1:0] s1_parcel_r;
+  knp_perc_col_t  [   PERC_TABLES-1:0] s1_offset;
+  knp_perc_row_t  [   PERC_TABLES-1:0] s1_row;
   knp_perc_row_t  [   PERC_TABLES-1:0] s2_row_r;
   knp_perc_idxs_t                      s2_idx_r;
   logic           [START_PARCEL_W-1:0] s2_parcel_r;
@@ -114,6 +116,7 @@ module knp_perc
   logic                                train_req;
   logic                                train_force;
   logic                                train_grant;
+  knp_perc_col_t  [   PERC_TABLES-1:0] work_offset;
   knp_perc_row_t  [   PERC_TABLES-1:0] new_row;
   knp_perc_row_t  [   PERC_TABLES-1:0] wr_row_r;
 
@@ -174,6 +177,18 @@ module knp_perc
     );
   end
 
+  // s1: columns of tables 1 to 15 in branch-step order
+  // The offsets come from the registered indexes, so the s0 index path stays as it is and the s2
+  // adder tree sees the same columns as before.
+  always_comb begin
+    for (int t = 0; t < PERC_TABLES; t++) begin
+      s1_offset[t] = t == 0 ? '0 : row_col_offset(s1_idx_r[t], s1_idx_r[0]);
+      for (int c = 0; c < PERC_ROW_ENTRIES; c++) begin
+        s1_row[t][c] = ram_rdata[t][knp_perc_col_t'(c)^s1_offset[t]];
+      end
+    end
+  end
+
   // s1: whole rows, because the columns are known only in s2
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,7 +201,7 @@ module knp_perc
   always_ff @(posedge i_clk) begin
     s1_idx_r <= s0_idx;
     s1_parcel_r <= i_s0_pc[START_PARCEL_W:1];
-    if (s1_lookup_r) s2_row_r <= ram_rdata;
+    if (s1_lookup_r) s2_row_r <= s1_row;
     s2_idx_r <= s1_idx_r;
     s2_parcel_r <= s1_parcel_r;
     s3_idx_r <= s2_idx_r;
@@ -326,6 +341,7 @@ module knp_perc
   // upwards when the branch went the hint's way
   always_comb begin
     for (int t = 0; t < PERC_TABLES; t++) begin
+      work_offset[t] = t == 0 ? '0 : row_col_offset(work.idx[t], work.idx[0]);
       new_row[t] = ram_rdata[t];
       for (int b = 0; b < PERC_BANKS; b++) begin
         if (work.update[b]) begin
@@ -333,7 +349,8 @@ module knp_perc
             new_row[t][work.bias_col[b]][b] =
                 weight_step(ram_rdata[t][work.bias_col[b]][b], work.taken[b] == work.hint[b]);
           end else begin
-            new_row[t][work.col[b]][b] = weight_step(ram_rdata[t][work.col[b]][b], work.taken[b]);
+            new_row[t][work.col[b]^work_offset[t]][b] =
+                weight_step(ram_rdata[t][work.col[b]^work_offset[t]][b], work.taken[b]);
           end
         end
       end

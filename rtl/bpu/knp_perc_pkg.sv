@@ -186,6 +186,19 @@ package knp_perc_pkg;
     return idxs;
   endfunction
 
+  // column offset of tables 1 to 15, two bits of the segment nibble
+  function automatic knp_perc_col_t perc_col_offset(knp_perc_nibble_t segment);
+    return {segment[PERC_NIBBLE_W-1], segment[0]};
+  endfunction
+
+  // The low nibble of a history byte is the segment nibble and table 0 has none, so the segment
+  // is recovered from the stored rows, which spares the ftq a copy of the history.
+  function automatic knp_perc_col_t row_col_offset(knp_perc_idx_t row, knp_perc_idx_t bias_row);
+    knp_perc_idx_t history;
+    history = row ^ bias_row;
+    return perc_col_offset(history[PERC_NIBBLE_W-1:0]);
+  endfunction
+
   // 16-byte step of a slot's branch from the start window, from start bits 4:1
   function automatic knp_perc_col_t perc_col(logic [3:0] start_parcel, knp_ofs_t ofs);
     knp_ofs_t parcel;
