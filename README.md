@@ -92,10 +92,11 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, first block trimmed at S3 (end moved earlier), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 0.988, 0.986, 0.994, 0.986 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 0.980, 0.992, 0.992, 0.988 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, one branch at the start of every 32-byte window, simulation seeds 1 to 5 | 0.984, 0.990, 0.988, 0.994, 0.984 | at least 0.99 | `make test-top_copy40_window SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
-| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.7121 | above the bimodal hint | `make test-top_large` |
-| The same with the bimodal hint alone (`PERC_EN` clear) | 0.7033 | | `make test-top_large_bim` |
+| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron, seeds 1 to 5 | 0.7184, 0.7138, 0.7086, 0.7114, 0.7104 | above the bimodal hint | `make test-top_large SEED=n` |
+| The same with the bimodal hint alone (`PERC_EN` clear), seeds 1 to 5 | 0.7033, 0.7018, 0.7018, 0.7033, 0.7026 | | `make test-top_large_bim SEED=n` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Return mispredicts after warm-up, calls and returns between code 4 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
@@ -218,8 +219,8 @@ checks are listed in `dv/known_failures`.
 |---|---|
 | Training still dropped on cold code | Commit is never held for training. The L1 BTB forces every queued training access except in a back-end redirect cycle, and a change that still finds the 4-entry queue full is dropped and counted in `DROP_BTB`. The engine finishes at most one change in four cycles (three when nothing is written), so commits that change the BTB in consecutive cycles still overflow the queue. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 113 of 3,006 commits dropped their change, 808 conditional branches were mispredicted and the run took 17,297 cycles. Before the accesses were forced (one forced access after 8 refused cycles), the same program dropped 1,503 changes with 1,455 mispredicts in 20,295 cycles, and the revision where a full queue held the commit gave 751 mispredicts in 17,217 cycles |
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
-| Copy-40 accuracy below the limit at seeds 2, 3 and 5 | `top_copy40` measures 0.990, 0.988, 0.986, 0.994 and 0.986 at seeds 1 to 5 (5, 6, 7, 3 and 7 wrong predictions of 500 after warm-up, where the limit allows 5), so seeds 2, 3 and 5 miss the limit. `make check` runs seed 1, which meets it exactly. The L1 BTB forces every queued training access and drops 123 to 130 changes a run, where the rule that forced one access after 8 refused cycles dropped about 6,000. The main line before this change, with the bimodal hint input and commits held by a full training queue, measured 0.996, 0.996, 0.990, 0.990 and 0.986. Before the hint input and the trim of started blocks were merged, the forced rule gave 0.986, 0.994, 0.994, 0.990 and 0.990, the 8-cycle rule 0.990, 0.994, 0.988, 0.988 and 0.986, and a probe build in which a full BTB queue held the commit 0.990, 0.992, 0.996, 0.992 and 0.988. Each change in fetch timing moves a seed by a few predictions, so the BTB drops are not the whole loss |
-| Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 7,131 of 24,768 predictable executions after warm-up wrong (0.7121) and the bimodal hint alone 7,349 (0.7033, `top_large_bim`), a lead of 218 predictions. Before the trim of started blocks the same perceptron measured 0.715. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
+| Copy-40 accuracy below the limit at some seeds | `top_copy40` measures 0.990, 0.980, 0.992, 0.992 and 0.988 at seeds 1 to 5 (5, 10, 4, 4 and 6 wrong predictions of 500 after warm-up, where the limit allows 5), so seeds 2 and 5 miss the limit, and `top_copy40_window` (one branch per 32-byte window, 400 warm-up executions) measures 0.984, 0.990, 0.988, 0.994 and 0.984 (8, 5, 6, 3 and 8), so seeds 1, 3 and 5 miss it. `make check` runs seed 1, where `top_copy40` meets the limit exactly and `top_copy40_window` misses it. No other branch writes the copy branches' entries in tables 1 to 15. The correlated weight is learned in 16 entries, one for each pattern of its 4-bit segment, while the weights of the tables that hold only random branches and the table-0 term move with every training, and the wrong predictions fall with the execution count. Before the column offset of the perceptron, the window program measured 0.740 to 0.788, because its copy branch shared every entry with two random branches, and `top_copy40` 0.990, 0.988, 0.986, 0.994 and 0.986. `doc/perc.rst` gives the figures |
+| Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 6,974 of 24,768 predictable executions after warm-up wrong at seed 1 (0.7184) and the bimodal hint alone 7,349 (0.7033, `top_large_bim`), a lead of 375 predictions, and 0.7086 to 0.7184 at seeds 1 to 5 against 0.7018 to 0.7033. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measured 4.295 micro-ops per cycle with prefetch on against 4.234 off at seed 1 on the revision before the BTB forced its training accesses, and now 4.319 against 4.266, so on is not below off. On this revision the pass with prefetch is 0.8% to 1.6% faster at seeds 1 to 5. The revision before the micro-op cache timing changes failed the same check at seeds 1 and 2 (4.246 against 4.261, 4.260 against 4.271) and passed at seed 3, so the gap lies within the spread across seeds |
 | Whole-design margin smaller than the mapping spread | `make synth` meets 384 MHz on this revision (`doc/synthesis.rst`, Results). The restructuring went from -566.7 ps over 6,071 failing endpoints (third run) through -358.6 ps (seventh), -128.8 ps (eighth) and -291.2 ps (ninth) to 59.2 ps with no failing endpoint in the tenth run and 67.7 ps in the eleventh. Runs of revisions that differ in one unit moved the slack of the same paths by about 200 ps (ninth run), so the margin lies within the spread of the mapping, and a change elsewhere in the design can bring failing endpoints back. The worst paths start at the L1 BTB's registered PC and end at the write enables of the perceptron macros and the write data of the L1 BTB macros |
 | Unit syntheses predate the present budget table | The unit syntheses (`make synth SYN_TOP=UNIT`, `doc/synthesis.rst`, Units alone and Units measured with the budgets) were run with earlier budget tables and earlier revisions, and none has been run again with the table derived from the tenth whole-design run |
