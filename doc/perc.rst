@@ -441,19 +441,22 @@ Results
      - ``make test-top_large``, ``make test-top_large_bim``
 
 The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
-large-footprint program from ``dv/tests/cases/gen_large.py``. All run with
-the reset value of ``THETA`` (12), ``MARGIN`` at 8, ``HINT_TRUST`` at +8
-and ``HINT_WEIGHT_RESET`` at +8. The branch of ``top_copy40`` misses the
-limit at seeds 2 and 5 with 10 and 6 wrong predictions of 500, where the
-limit allows 5, and the branch of ``top_copy40_window`` at seeds 1, 3 and 5
-with 8, 6 and 8. At seed 1 the perceptron model finds no entry of either
-copy branch in tables 1 to 15 that another branch wrote.
-At seed 1 the perceptron leaves 6,974 of the 24,768 counted executions of
-predictable branches wrong and the bimodal hint 7,349, so it is ahead by 375
-predictions. With ``MARGIN`` at 4 the copy-40 branches measured 0.988,
-0.992, 0.990, 0.982 and 0.980 (``top_copy40``) and 0.988, 0.986, 0.990,
-0.990 and 0.990 (``top_copy40_window``), which is no better, and the
-large-footprint program was not run with it.
+large-footprint program from ``dv/tests/cases/gen_large.py``. All run with the
+reset value of ``THETA`` (12), ``MARGIN`` at 8, ``HINT_TRUST`` at +8 and
+``HINT_WEIGHT_RESET`` at +8. The branch of ``top_copy40`` measures 0.986,
+0.980, 0.984, 0.986 and 0.988 at seeds 1 to 5 and misses the limit at every
+one of them, and the branch of ``top_copy40_window`` measures 0.988, 0.984,
+0.992, 0.984 and 0.992 and misses it at seeds 1, 2 and 4. Before the I-cache
+changes of the same revision, the column offset alone gave 0.990, 0.980,
+0.992, 0.992 and 0.988 and 0.984, 0.990, 0.988, 0.994 and 0.984. At seed 1 the
+perceptron model finds no entry of either copy branch in tables 1 to 15 that
+another branch wrote. At seed 1 the perceptron leaves 0.7102 of the counted
+executions of predictable branches right and the bimodal hint 0.7047.
+``THETA`` at 20 gave 0.976 to 0.986 and at 28 gave 0.944 to 0.978 on the two
+copy branches at seeds 1 to 3. With ``MARGIN`` at 4 the copy-40 branches
+measured 0.988, 0.992, 0.990, 0.982 and 0.980 (``top_copy40``) and 0.988,
+0.986, 0.990, 0.990 and 0.990 (``top_copy40_window``), which is no better, and
+the large-footprint program was not run with it.
 
 The measurements below were made before the column offset. The L1 BTB forces
 every queued training access and dropped 123 to 130 changes a copy-40 run.

@@ -95,11 +95,11 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, first block trimmed at S3 (end moved earlier), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.990, 0.980, 0.992, 0.992, 0.988 | at least 0.99 | `make test-top_copy40 SEED=n` |
-| Copy-40 branch accuracy after warm-up, one branch at the start of every 32-byte window, simulation seeds 1 to 5 | 0.984, 0.990, 0.988, 0.994, 0.984 | at least 0.99 | `make test-top_copy40_window SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.986, 0.980, 0.984, 0.986, 0.988 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, one branch at the start of every 32-byte window, simulation seeds 1 to 5 | 0.988, 0.984, 0.992, 0.984, 0.992 | at least 0.99 | `make test-top_copy40_window SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
-| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron, seeds 1 to 5 | 0.7184, 0.7138, 0.7086, 0.7114, 0.7104 | above the bimodal hint | `make test-top_large SEED=n` |
-| The same with the bimodal hint alone (`PERC_EN` clear), seeds 1 to 5 | 0.7033, 0.7018, 0.7018, 0.7033, 0.7026 | | `make test-top_large_bim SEED=n` |
+| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.7102 | above the bimodal hint | `make test-top_large` |
+| The same with the bimodal hint alone (`PERC_EN` clear) | 0.7047 | | `make test-top_large_bim` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Return mispredicts after warm-up, calls and returns between code 4 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
@@ -223,12 +223,12 @@ checks are listed in `dv/known_failures`.
 |---|---|
 | Training still dropped on cold code | Commit is never held for training. The L1 BTB forces every queued training access except in a back-end redirect cycle, and a change that still finds the 4-entry queue full is dropped and counted in `DROP_BTB`. The engine finishes at most one change in four cycles (three when nothing is written), so commits that change the BTB in consecutive cycles still overflow the queue. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 113 of 3,006 commits dropped their change, 808 conditional branches were mispredicted and the run took 17,297 cycles. Before the accesses were forced (one forced access after 8 refused cycles), the same program dropped 1,503 changes with 1,455 mispredicts in 20,295 cycles, and the revision where a full queue held the commit gave 751 mispredicts in 17,217 cycles |
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
-| Copy-40 accuracy below the limit at some seeds | `top_copy40` measures 0.990, 0.980, 0.992, 0.992 and 0.988 at seeds 1 to 5 (5, 10, 4, 4 and 6 wrong predictions of 500 after warm-up, where the limit allows 5), so seeds 2 and 5 miss the limit, and `top_copy40_window` (one branch per 32-byte window, 400 warm-up executions) measures 0.984, 0.990, 0.988, 0.994 and 0.984 (8, 5, 6, 3 and 8), so seeds 1, 3 and 5 miss it. `make check` runs seed 1, where `top_copy40` meets the limit exactly and `top_copy40_window` misses it. No other branch writes the copy branches' entries in tables 1 to 15. The correlated weight is learned in 16 entries, one for each pattern of its 4-bit segment, while the weights of the tables that hold only random branches and the table-0 term move with every training, and the wrong predictions fall with the execution count. Before the column offset of the perceptron, the window program measured 0.740 to 0.788, because its copy branch shared every entry with two random branches, and `top_copy40` 0.990, 0.988, 0.986, 0.994 and 0.986. `doc/perc.rst` gives the figures |
-| Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron leaves 6,974 of 24,768 predictable executions after warm-up wrong at seed 1 (0.7184) and the bimodal hint alone 7,349 (0.7033, `top_large_bim`), a lead of 375 predictions, and 0.7086 to 0.7184 at seeds 1 to 5 against 0.7018 to 0.7033. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
+| Copy-40 accuracy below the limit | `top_copy40` measures 0.986, 0.980, 0.984, 0.986 and 0.988 at seeds 1 to 5 (7, 10, 8, 7 and 6 wrong predictions of 500 after warm-up, where the limit allows 5), and `top_copy40_window` (one branch at the start of every 32-byte window, 400 warm-up executions) 0.988, 0.984, 0.992, 0.984 and 0.992. Both are listed in `dv/known_failures`, because `top_copy40` no longer meets the limit at seed 1, which `make check` runs, where it measured 0.990 before this revision. No other branch writes the copy branches' entries in tables 1 to 15. The correlated weight is learned in 16 entries, one for each pattern of its 4-bit segment, while the weights of the tables that hold only random branches and the table-0 term move with every training, and the wrong predictions fall with the execution count. Each change in fetch timing moves a seed by a few predictions: the column offset alone gave 0.990, 0.980, 0.992, 0.992 and 0.988 for `top_copy40`, and the I-cache changes alone 0.994 at seed 1. Before the column offset the window program measured 0.740 to 0.788, because its copy branch shared every entry with two random branches. `MARGIN` at 4, and `THETA` at 20 and 28 (0.972 to 0.986 at seeds 1 to 3), did no better. `doc/perc.rst` gives the figures |
+| Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron measures 0.7102 on predictable executions after warm-up at seed 1 and the bimodal hint alone 0.7047 (`top_large_bim`), a lead of about 136 of 24,768 predictions. With the column offset alone it measured 0.7086 to 0.7184 at seeds 1 to 5 against 0.7018 to 0.7033. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measures 4.258 micro-ops per cycle with prefetch on and off at seed 1, so on is not below off only by equality, and the pass with prefetch is 1.0% to 2.5% faster at seeds 2 to 5. With the follower rule of the hold register alone, before the retry list was shortened on a flush, the check failed at seeds 4 and 10 of 1 to 10 (0.5% and 0.3% slower). Earlier revisions failed it at seeds 1 and 2 or at seed 9, so the gap lies within the spread across seeds |
 | Whole-design margin smaller than the mapping spread | `make synth` meets 384 MHz on this revision (`doc/synthesis.rst`, Results). The restructuring went from -566.7 ps over 6,071 failing endpoints (third run) through -358.6 ps (seventh), -128.8 ps (eighth) and -291.2 ps (ninth) to 59.2 ps with no failing endpoint in the tenth run and 67.7 ps in the eleventh. Runs of revisions that differ in one unit moved the slack of the same paths by about 200 ps (ninth run), so the margin lies within the spread of the mapping, and a change elsewhere in the design can bring failing endpoints back. The worst paths start at the L1 BTB's registered PC and end at the write enables of the perceptron macros and the write data of the L1 BTB macros |
-| Unit syntheses predate the present budget table | The unit syntheses (`make synth SYN_TOP=UNIT`, `doc/synthesis.rst`, Units alone and Units measured with the budgets) were run with earlier budget tables and earlier revisions, and none has been run again with the table derived from the tenth whole-design run |
-| Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units, and every I/O path of a unit is timed against a clock 260 ps late (`doc/synthesis.rst`, Unit constraints). The table derived from the tenth run has no port with negative joined slack. A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time, 344 ps for `i_flush` to `o_lane_valid` of `knp_dec`, which failed by 4.4 ps after global routing before the lane valids were taken off the flush. A port also gets one time for all its bits, so `o_uop` of `knp_uq` takes the 575 ps of its path into the event counters for the bits that go to the back-end port as well, and the queue's layout fails there by 985.0 ps after clock tree synthesis. The BPU, the FTQ and the ITLB, whose earlier layouts failed on such paths and on inputs of paths that then failed joined, have not been laid out with this table. Clock trees of units with macros reach their flops 380 ps to 530 ps after the clock pin, later than the 260 ps of the I/O clock, which the budgets do not model |
+| Unit syntheses predate the present budget table | The budget table was derived by `make synth-budgets` from `make synth` of the revision before the mends of the fetch faults at the top of the address space, the retry list and fill writes after a redirect, the direct jump at a micro-op cache hit, the follower rule and the perceptron column offset, whose figures equal those of the twelfth run. Of the unit syntheses only `knp_regs` (5.2 ps) and `knp_align` (-2.6 ps) were run with it. The others (`doc/synthesis.rst`, Units alone and Units measured with the budgets) were run with earlier tables and revisions |
+| Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units and 50 ps of clock uncertainty for each unit on the path, and every I/O path of a unit is timed against a flop of the unit's own clock tree (`doc/synthesis.rst`, Unit constraints). Outputs that `i_rst_n` reaches through a unit's own logic are budgeted no earlier than the reset's arrival through its gate. 48 of the 392 rows lie on joined paths with less slack than their wires and uncertainties, 18 of them with less than the wires alone, so some unit on each of these paths must fail its layout. `knp_regs` fails by 23.3 ps on such a path (`i_itlb_miss`, through six units with 481 ps of joined slack). A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time. A port also gets one time for all its bits, so `o_uop` of `knp_uq` takes the time of its path into the event counters for the bits that go to the back-end port as well, and the queue's layout with an earlier table failed there by 985.0 ps after clock tree synthesis. The BPU, the FTQ and the ITLB, whose earlier layouts failed on paths through the unit, have not been laid out with this table |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ alone misses its unit budgets | `make synth SYN_TOP=knp_ftq` maps 56,603 cells and 7,317 flops against a budget of 60,000 cells (93,294 and 10,985 before the history rings, the fetch and prefetch start files and the shared restart read) and then stopped at the SDC, because the budget table of the seventh run had no row for nine ports that later changes added (`i_s3_full`, `i_s3_trim`, `i_wr_fetch_valid`, `i_trim_fail`, `i_trim_pred`, `o_s3_started`, `o_trim_valid`, `o_trim`, `o_trim_fail`). The table derived from the tenth run has rows for them, and the unit has not been synthesized with it. With those nine ports at the earlier 40% in a copy of the table, before the merge of the perceptron hint, the unit gives -238.6 ps worst (`i_commit` to `o_btb_train`) and -4,237.8 ps in total over 70 endpoints, against -238.6 ps and -4,255.1 ps over 85 on the revision before, all in groups that failed before. `i_redirect_valid` to `o_restart_valid` (-107.2 ps, -227.8 ps before) moved by up to 94 ps between variants of the change that differ only in the select of the restart read |
 | FTQ sums forward not reached in simulation | A commit in the cycle after its block's S3 takes the perceptron sums from their write register. No test commits that early (`c_sums_in_register` stays at 0 in `ftq_random` and `ftq_uq`), so that forward is checked by reading the design only |
@@ -244,12 +244,12 @@ checks are listed in `dv/known_failures`.
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
 | `make pnr` not passed | On this revision `knp_dec` and `knp_align` pass. `knp_perc`, routed with no DRC violation, fails setup by 69.4 ps on its row index from `i_s0_ghist`, whose budget arrival is 2,230 ps, in its second run against setup failures. `knp_regs` fails setup by 132.5 ps on the event input `i_itlb_miss`, as in its earlier run, because the budget shares the joined slack of 435 ps in proportion to arrival and its clock tree is 134 ps shorter than the I/O clock latency, and hold at the fast corner by 0.7 ps. The other units were laid out only on earlier revisions and configurations: `knp_ind` passed, `knp_itlb` failed setup by 378.6 ps after global routing and was stopped in detailed routing for memory, `knp_ftq` was stopped in clock tree synthesis with 16,792 hold violations and -209.7 ps on a path through the unit, `knp_bpu` was stopped in detailed routing with -573.9 ps on paths through the unit, and `knp_icache` and `knp_btb` were stopped in macro placement. With the macro grid, `knp_btb`, `knp_icache` and `knp_uc` now pass the floorplan with no overlap and `knp_btb` passes placement, but none of the three has been routed. `knp_uq`, laid out for the first time, failed setup by 985.0 ps after clock tree synthesis on `o_uop`, whose single budget of 575 ps comes from its path into the event counters while the bits formed after the output register go to the back-end port only, and by 923.5 ps after global routing, where it was stopped. `make gate` passes. Figures are in `doc/synthesis.rst` |
-| Unit layouts made before the I/O clock latency | The layout of `knp_ind` timed unit inputs against the clock at the port, with the cap on hold buffers raised, so it carries hold buffers that the present SDC does not call for. It has not been run again. The layouts of `knp_dec`, `knp_align`, `knp_perc` and `knp_regs` use the present SDC |
+| Unit layouts made with the earlier SDC | The SDC now sets a clock uncertainty, a driving cell, an input transition and a load on the ports, minimum delays of 30 ps on inputs and -25 ps on outputs, and times unit ports against the unit's own clock tree. `knp_regs`, `knp_dec` and `knp_align` were laid out with it. The layouts of `knp_perc`, `knp_ind` and `knp_uq` and the stopped layouts of the other units were made with the earlier SDC (a virtual I/O clock 260 ps late, minimum delays of 130.2 ps on every port, no uncertainty, drive or load), and their figures in `doc/synthesis.rst` are of that SDC |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Micro-op cache hits decided in the I-cache's C2 start fills | The I-cache drops a block that the micro-op cache serves one cycle after the hit when the block was taken from the FTQ in the cycle of the hit decision, because the hit arrives too late for its wait queue and MSHR requests. Lines that such a block missed are fetched and installed like prefetched ones, and a refused line stays in the retry list until an MSHR takes it or a flush shortens the list. The walk is still cancelled. A hit implies that the lines the micro-op cache line was built from are present, so these fills are rare, but how many the tests make was not counted |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
-| Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the checks that a training request waits only during the sweep while four updates are queued, and that a request is dropped exactly when it finds four queued, were written from `doc/perc.rst` together with the RTL changes they check. The BTB unit test's model of forced training accesses was likewise written from `doc/btb.rst` together with the RTL change it checks |
+| Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the checks that a training request waits only during the sweep while four updates are queued, and that a request is dropped exactly when it finds four queued, were written from `doc/perc.rst` together with the RTL changes they check. The BTB unit test's model of forced training accesses was likewise written from `doc/btb.rst` together with the RTL change it checks. The I-cache tests `icache_edge` and `icache_redirect` were written by the designers of the changes they check, after reading the RTL |
 | Refused trim not reached at the top level | A trim whose taken end lies on no conditional branch is refused, and the FTQ then restores the S2 prediction and restarts the BPU from its trim registers. The refusal is driven and checked in `make test-uq`, `make test-align` and `make test-uc`, and the FTQ's squash and pointers after a refusal from the queue run in `ftq_uq` and the FTQ and queue proofs, but no top-level run counted one (`top_s3_redirect`, `top_s3_redirect_nouc` and `top_copy40` report 0 in the S3 monitor). The BPU restart from the trim registers, the RAS repair and the prediction written back are therefore checked by their assertions and by reading only. The entry keeps the perceptron as the direction source of its branches after a refusal, so a later mispredict there is counted as the perceptron's |
 | Trim proofs keep the end | `make formal-ftquq` and `make formal-delivery` model every trim as one that keeps the block's end, because their micro-ops carry no branch, and refusals only from the queue. Trims that hide lanes and refusals from the aligner and the micro-op cache are checked in simulation only |
 | Micro-op cache refusal can come late | A decision that C2 holds in the trim cycle is checked when it reaches C3, so its refusal reaches the FTQ later than the cycle after the trim cycle. The FTQ waits for it until the next restart. Fetch is held while C2 holds the block, so no younger block can be trimmed meanwhile. This was found by reading the design and is not covered by a proof |
@@ -257,4 +257,9 @@ checks are listed in `dv/known_failures`.
 | Cut blocks are new blocks to the predictors | The block that continues after an S3 cut starts in the middle of a window, so its first visits miss the L0 and L1 BTB and the micro-op cache, and a taken branch after the cut point is mispredicted until the BTB has learned the new start. The L0 keeps the uncut prediction, so a block is cut only when S3 overrides it again. No run measures the accuracy lost |
 | BTB training reads a cut as a fall-through | A cut block commits with a not-taken end before its nominal last parcel. The L1 BTB trainer learns the straddle bit from any committed block that ends not taken, so a cut of a block whose fall-through holds a straddler clears that bit, as a back-end redirect at a not-taken branch already does. This was found by reading the trainer and is not covered by a test |
 | Aligner overrides a cut block | The aligner's fall-through check rejects a not-taken end before the nominal last parcel. A started block that is cut and then reaches the aligner after its S3 cycle is therefore overridden at predecode to its fall-through end, which squashes the block that continues the cut. The result is correct, and the cut gains nothing on that path |
+| Miss stream below one R beat per cycle | `top_stream_miss` measures 0.914 R beats per cycle at seed 1 against the limit of 1.0 and is listed in `dv/known_failures`, and `icache_stream` measures 0.915. Against the testbench L2 a burst holds its ID for 35 cycles (first beat 31 cycles after the AR handshake, RLAST 3 cycles later, the next AR one cycle after RLAST), so 8 IDs carry at most 32 beats in 35 cycles, and the stream keeps all 8 IDs busy in 77% of cycles with no cycle in which an ID is free and ARVALID low. Before the follower rule of the hold register the top level measured 0.787 |
+| Fill register drops a line | The first block after a flush takes C1 ahead of a fill write, and the line due in that cycle waits one cycle in a one-line fill register. When two such blocks fall into one run of back-to-back completions, the held line is dropped, and the blocks that merged with it miss and fetch it again. Nothing is lost but a refetch. `icache_redirect` made this 9 times at seed 1 (counted with a probe that was not kept), and no top-level test counts it |
+| Squash-latency tests seldom reach the slow case | `top_squash_latency` and `top_squash_latency_nouc` follow the redirect pattern of the defect they check, but on the revision before the mend only 1 to 5 of their 120 redirects a seed exceeded the limit, and the I-cache variant passed at seeds 2, 4 and 6. `icache_redirect` drives the case directly at the unit |
+| Top block below 2^48 may be prefetched past | `top_space_end` does not forbid an AXI read of line 0 after the block at the top of the Bare address space, because the specification does not say whether the fall-through successor of that block may be prefetched |
+| Two modules above the split guideline | `rtl/icache/knp_icache.sv` and `rtl/uq/knp_uq.sv` hold 678 and 680 lines that are neither blank nor comments, ports and assertions included, against the style's guide of about 600 lines of logic. Neither was split in this revision |
 | Interrupts return to the interrupted instruction | There is no handler, so the interrupt path is exercised only as a redirect |
