@@ -158,8 +158,18 @@ Results
 endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
-printed by ``make synth`` with the settings of ``syn/config.mk`` in twelve
-runs, each beside other jobs on an 8-core machine. The twelfth run is of the
+printed by ``make synth`` with the settings of ``syn/config.mk`` in
+thirteen runs, each beside other jobs on an 8-core machine. The thirteenth
+run is of this revision, the first with the present SDC (clock uncertainty,
+driving cell, input transition and load on the ports, Constraints), and it
+adds to the RTL of the twelfth run the fault of a page straddler's second
+access across bit 47, the retry list shortened on a flush, the first block
+after a flush ahead of fill writes, the follower rule of the hold register,
+the direct-jump override at a micro-op cache hit and the perceptron column
+offset. Its worst path runs from ``i_redirect`` through the FTQ's flush
+decode and the I-cache's retry-list trim into the wait queue (logic depth
+33, 5.3 ps with the 50 ps uncertainty). The same SDC applied to the netlist of
+the twelfth run gives 2.5 ps. The twelfth run is of the
 revision that takes the decoder's lane valids off the flush and forms the
 perceptron direction in S2 (``doc/perc.rst``), whose RTL is that of this
 revision. The eleventh run is of
@@ -194,6 +204,7 @@ micro-op cache timing changes.
    :header-rows: 1
 
    * - Figure
+     - Thirteenth run
      - Twelfth run
      - Eleventh run
      - Tenth run
@@ -209,6 +220,7 @@ micro-op cache timing changes.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - 5.3 ps
      - 52.5 ps
      - 67.7 ps
      - 59.2 ps
@@ -227,6 +239,7 @@ micro-op cache timing changes.
      - 0.0 ps
      - 0.0 ps
      - 0.0 ps
+     - 0.0 ps
      - -147,865.7 ps
      - -1,923.7 ps
      - -245,033.0 ps
@@ -242,6 +255,7 @@ micro-op cache timing changes.
      - 0
      - 0
      - 0
+     - 0
      - 2,134
      - 25
      - 2,787
@@ -254,6 +268,7 @@ micro-op cache timing changes.
      - 0
      - ``make synth``
    * - Standard cells
+     - 691,893
      - 670,861
      - 663,516
      - 665,895
@@ -269,6 +284,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Flops
+     - 75,888
      - 75,274
      - 75,278
      - 75,278
@@ -290,6 +306,7 @@ micro-op cache timing changes.
      - 360
      - 360
      - 360
+     - 360
      - 356
      - 356
      - 345
@@ -305,6 +322,7 @@ micro-op cache timing changes.
      - 2,018,880
      - 2,018,880
      - 2,018,880
+     - 2,018,880
      - 2,012,992
      - 2,012,992
      - 1,996,800
@@ -314,6 +332,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 175,692.6 um2
      - 173,286.5 um2
      - 173,042.8 um2
      - 173,347.8 um2
@@ -329,6 +348,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 61 minutes, 2.1 GB
      - 34 minutes, 2.0 GB
      - 33 minutes, 2.0 GB
      - 31 minutes, 2.0 GB
@@ -1850,11 +1870,12 @@ the present constraints: the budget table derived from the tenth
 whole-design run, ports timed against a virtual clock 260 ps late with
 minimum delays of 130.2 ps, no clock uncertainty and no port drive or load,
 the monitor exception (Timing exceptions) and a hold margin of 20 ps in the
-units with macros (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). Only
-``knp_regs`` has been laid out with the present SDC, in the table after it. Each figure is printed by
+units with macros (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). ``knp_regs``
+and ``knp_dec`` have been laid out with the present SDC, in the table after
+it. Each figure is printed by
 ``make pnr-UNIT`` for the unit in its row, and cells are standard cells
 without tap and filler cells. The RTL of each unit in the table is that of
-this revision. The run time is the wall-clock time of ``make pnr-UNIT``,
+this revision, except ``knp_perc``, whose column offset came later. The run time is the wall-clock time of ``make pnr-UNIT``,
 with ``PNR_CORES`` given in the row, on a machine shared with other layouts
 and a whole-design synthesis.
 
@@ -1922,9 +1943,10 @@ and a whole-design synthesis.
      - stopped at 85 min, 2 cores
      - Fail, setup on ``o_uop``, stopped after global routing
 
-The table below gives the layout made with the present SDC, with the budget
-table derived from the twelfth whole-design run, by ``make pnr-knp_regs
-PNR_CORES=2``, whose RTL is that of this revision.
+The table below gives the layouts made with the present SDC, with the budget
+table derived from a repeat of the twelfth whole-design run (same RTL, same
+figures), by ``make pnr-UNIT PNR_CORES=2``. The RTL of both units is that of
+this revision.
 
 .. list-table::
    :header-rows: 1
@@ -1949,6 +1971,16 @@ PNR_CORES=2``, whose RTL is that of this revision.
      - 0
      - 20 min, 2 cores
      - Fail, setup on the event input ``i_itlb_miss``
+   * - ``knp_dec``
+     - 12,316
+     - 40%
+     - -17.4 ps
+     - 11.8 ps
+     - 72.6 ps
+     - 31.5 ps
+     - 0
+     - 70 min, 2 cores, global routing run twice
+     - Fail, setup on the registered output ``o_uop``
 
 ``knp_regs`` fails setup at the slow corner on ``i_itlb_miss`` into its
 event counter (``inc_r[9]``). The input's budget of 2,502 ps leaves 102 ps
@@ -1958,6 +1990,15 @@ slack, less than the 550 ps of its five wires and six uncertainties. The
 reference flop of the SDC is reached 135.4 ps after the clock port and the
 counter flop 126.1 ps after it. Clock tree synthesis and the repair after
 global routing found no hold violation, and the peak memory was 3.3 GB.
+
+``knp_dec`` fails setup at the slow corner on ``o_uop``, which leaves a flop.
+The table gives the port a required time of 205 ps after the clock, because
+the derivation shares the 909 ps of slack of its joined path (``dec uq``) in
+proportion to arrival and the output arrives early. The flop is reached
+165.0 ps after the clock port and its clock-to-output delay into the 2.5 fF
+load brings the data to 328.3 ps, against 310.8 ps once the uncertainty and
+the later clock of the reference flop are counted. The peak memory was
+4.6 GB.
 
 ``knp_dec`` passes. Compressed parcels are now decoded beside the 32-bit
 decode instead of being expanded in front of it (``doc/dec.rst``), and the

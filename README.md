@@ -112,22 +112,27 @@ its row, with seed 1. Limits are the specification's.
 | The same code behind the default back end, micro-ops per cycle with prefetch off and on | 4.258 and 4.258 | on not below off | `make test-top_stream_pf_fast` |
 | Demand misses of those passes, prefetch off and on | 1,885 and 1,909 | | `make test-top_stream_pf_fast` |
 | Micro-op queue, 16-micro-op blocks on the cache stream, micro-ops per cycle | 8.000 | 8 peak | `make test-uq` |
-| Worst setup slack after synthesis, slow corner, 384 MHz | 52.5 ps | 0 ps | `make synth` |
+| Worst setup slack after synthesis, slow corner, 384 MHz, 50 ps clock uncertainty, loaded ports | 5.3 ps | 0 ps | `make synth` |
 | Total negative slack after synthesis, slow corner | 0.0 ps | 0 ps | `make synth` |
-| Standard cells after synthesis, and macros | 670,861 and 360 | | `make synth` |
-| Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
-| `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 32.3 ps and 9.2 ps | 0 ps | `make pnr-knp_dec` |
+| Standard cells after synthesis, and macros | 691,893 and 360 | | `make synth` |
+| Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets of an earlier table and SDC | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
+| `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -17.4 ps and 11.8 ps | 0 ps | `make pnr-knp_dec` |
 | `knp_dec` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_dec` |
 | `knp_align` laid out alone, setup slack at the slow corner and hold slack at the fast corner | 23.3 ps and 13.7 ps | 0 ps | `make pnr-knp_align` |
 | `knp_align` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_align` |
-| `knp_perc` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -69.4 ps and 10.4 ps | 0 ps | `make pnr-knp_perc` |
-| `knp_perc` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_perc` |
-| `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -132.5 ps and -0.7 ps | 0 ps | `make pnr-knp_regs` |
+| `knp_perc` laid out alone on an earlier revision with the earlier SDC, setup slack at the slow corner and hold slack at the fast corner | -69.4 ps and 10.4 ps | 0 ps | `make pnr-knp_perc` |
+| `knp_perc` laid out alone on an earlier revision with the earlier SDC, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_perc` |
+| `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -23.3 ps and 8.1 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
 
 `make synth` keeps the module hierarchy, maps one module at a time with
-the speed script and times the netlist as a whole. On this revision it took
-34 minutes and 2.0 GB beside other runs, and no endpoint fails.
+the speed script and times the netlist as a whole. The SDC gives the clock
+50 ps of setup and 25 ps of hold uncertainty, drives every input from an
+ASAP7 BUFx2 with a 20 ps edge and loads every output with 2.5 fF
+(`doc/synthesis.rst`, Constraints). On this revision `make synth` took 61
+minutes and 2.1 GB beside other runs, and no endpoint fails. The worst path
+runs from the redirect port through the FTQ's flush decode and the I-cache's
+retry-list trim into its wait queue.
 `doc/synthesis.rst` gives the worst paths, the earlier runs with their
 failing paths grouped by the units they pass, the figures of each unit
 synthesized alone and the paths estimated across units.
@@ -140,10 +145,10 @@ the cells into the unit modules. It has not been run on this revision.
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
 alone at its full size, from the configuration and SDC of `make synth`. On
-this revision `knp_dec`, `knp_align`, `knp_perc` and `knp_regs` have been
-laid out to the end, and `knp_perc` and `knp_regs` fail timing. `knp_ind`
-passed on an earlier revision and configuration, and the other units have
-not been laid out to the end (`doc/synthesis.rst`, Layout results).
+this revision `knp_regs` and `knp_dec` have been laid out to the end with the
+present SDC, and both fail setup on a port budget. ALIGN_PARA The other units
+were laid out only on earlier revisions or with the earlier SDC, or not to
+the end (`doc/synthesis.rst`, Layout results).
 
 | Proof | Result | Target |
 |---|---|---|
@@ -226,7 +231,7 @@ checks are listed in `dv/known_failures`.
 | Copy-40 accuracy below the limit | `top_copy40` measures 0.986, 0.980, 0.984, 0.986 and 0.988 at seeds 1 to 5 (7, 10, 8, 7 and 6 wrong predictions of 500 after warm-up, where the limit allows 5), and `top_copy40_window` (one branch at the start of every 32-byte window, 400 warm-up executions) 0.988, 0.984, 0.992, 0.984 and 0.992. Both are listed in `dv/known_failures`, because `top_copy40` no longer meets the limit at seed 1, which `make check` runs, where it measured 0.990 before this revision. No other branch writes the copy branches' entries in tables 1 to 15. The correlated weight is learned in 16 entries, one for each pattern of its 4-bit segment, while the weights of the tables that hold only random branches and the table-0 term move with every training, and the wrong predictions fall with the execution count. Each change in fetch timing moves a seed by a few predictions: the column offset alone gave 0.990, 0.980, 0.992, 0.992 and 0.988 for `top_copy40`, and the I-cache changes alone 0.994 at seed 1. Before the column offset the window program measured 0.740 to 0.788, because its copy branch shared every entry with two random branches. `MARGIN` at 4, and `THETA` at 20 and 28 (0.972 to 0.986 at seeds 1 to 3), did no better. `doc/perc.rst` gives the figures |
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron measures 0.7102 on predictable executions after warm-up at seed 1 and the bimodal hint alone 0.7047 (`top_large_bim`), a lead of about 136 of 24,768 predictions. With the column offset alone it measured 0.7086 to 0.7184 at seeds 1 to 5 against 0.7018 to 0.7033. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measures 4.258 micro-ops per cycle with prefetch on and off at seed 1, so on is not below off only by equality, and the pass with prefetch is 1.0% to 2.5% faster at seeds 2 to 5. With the follower rule of the hold register alone, before the retry list was shortened on a flush, the check failed at seeds 4 and 10 of 1 to 10 (0.5% and 0.3% slower). Earlier revisions failed it at seeds 1 and 2 or at seed 9, so the gap lies within the spread across seeds |
-| Whole-design margin smaller than the mapping spread | `make synth` meets 384 MHz on this revision (`doc/synthesis.rst`, Results). The restructuring went from -566.7 ps over 6,071 failing endpoints (third run) through -358.6 ps (seventh), -128.8 ps (eighth) and -291.2 ps (ninth) to 59.2 ps with no failing endpoint in the tenth run and 67.7 ps in the eleventh. Runs of revisions that differ in one unit moved the slack of the same paths by about 200 ps (ninth run), so the margin lies within the spread of the mapping, and a change elsewhere in the design can bring failing endpoints back. The worst paths start at the L1 BTB's registered PC and end at the write enables of the perceptron macros and the write data of the L1 BTB macros |
+| Whole-design margin smaller than the mapping spread | `make synth` meets 384 MHz on this revision by 5.3 ps with the present SDC, whose 50 ps setup uncertainty takes most of the 52.5 ps of the twelfth run (`doc/synthesis.rst`, Results). The restructuring went from -566.7 ps over 6,071 failing endpoints (third run) to 59.2 ps with no failing endpoint in the tenth run, and runs of revisions that differ in one unit moved the slack of the same paths by about 200 ps (ninth run), so the margin lies within the spread of the mapping, and a change elsewhere in the design can bring failing endpoints back. The worst path of this run starts at `i_redirect` and ends in the I-cache wait queue through the retry-list trim added in this revision |
 | Unit syntheses predate the present budget table | The budget table was derived by `make synth-budgets` from `make synth` of the revision before the mends of the fetch faults at the top of the address space, the retry list and fill writes after a redirect, the direct jump at a micro-op cache hit, the follower rule and the perceptron column offset, whose figures equal those of the twelfth run. Of the unit syntheses only `knp_regs` (5.2 ps) and `knp_align` (-2.6 ps) were run with it. The others (`doc/synthesis.rst`, Units alone and Units measured with the budgets) were run with earlier tables and revisions |
 | Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units and 50 ps of clock uncertainty for each unit on the path, and every I/O path of a unit is timed against a flop of the unit's own clock tree (`doc/synthesis.rst`, Unit constraints). Outputs that `i_rst_n` reaches through a unit's own logic are budgeted no earlier than the reset's arrival through its gate. 48 of the 392 rows lie on joined paths with less slack than their wires and uncertainties, 18 of them with less than the wires alone, so some unit on each of these paths must fail its layout. `knp_regs` fails by 23.3 ps on such a path (`i_itlb_miss`, through six units with 481 ps of joined slack). A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time. A port also gets one time for all its bits, so `o_uop` of `knp_uq` takes the time of its path into the event counters for the bits that go to the back-end port as well, and the queue's layout with an earlier table failed there by 985.0 ps after clock tree synthesis. The BPU, the FTQ and the ITLB, whose earlier layouts failed on paths through the unit, have not been laid out with this table |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
@@ -243,7 +248,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | On this revision `knp_dec` and `knp_align` pass. `knp_perc`, routed with no DRC violation, fails setup by 69.4 ps on its row index from `i_s0_ghist`, whose budget arrival is 2,230 ps, in its second run against setup failures. `knp_regs` fails setup by 132.5 ps on the event input `i_itlb_miss`, as in its earlier run, because the budget shares the joined slack of 435 ps in proportion to arrival and its clock tree is 134 ps shorter than the I/O clock latency, and hold at the fast corner by 0.7 ps. The other units were laid out only on earlier revisions and configurations: `knp_ind` passed, `knp_itlb` failed setup by 378.6 ps after global routing and was stopped in detailed routing for memory, `knp_ftq` was stopped in clock tree synthesis with 16,792 hold violations and -209.7 ps on a path through the unit, `knp_bpu` was stopped in detailed routing with -573.9 ps on paths through the unit, and `knp_icache` and `knp_btb` were stopped in macro placement. With the macro grid, `knp_btb`, `knp_icache` and `knp_uc` now pass the floorplan with no overlap and `knp_btb` passes placement, but none of the three has been routed. `knp_uq`, laid out for the first time, failed setup by 985.0 ps after clock tree synthesis on `o_uop`, whose single budget of 575 ps comes from its path into the event counters while the bits formed after the output register go to the back-end port only, and by 923.5 ps after global routing, where it was stopped. `make gate` passes. Figures are in `doc/synthesis.rst` |
+| `make pnr` not passed | On this revision and with the present SDC, `knp_regs` fails setup by 23.3 ps on the event input `i_itlb_miss`, whose joined path through six units has less slack than its wires and uncertainties, and `knp_dec` fails setup by 17.4 ps on its registered output `o_uop`, whose budget of 205 ps after the clock the derivation gives because it shares a path's slack in proportion to arrival. Both route with no DRC violation and meet hold. ALIGN_RESULT The other units were laid out only on earlier revisions and with the earlier SDC: `knp_perc` failed setup by 69.4 ps on its row index from `i_s0_ghist`, `knp_ind` passed, `knp_itlb` failed setup by 378.6 ps after global routing and was stopped in detailed routing for memory, `knp_ftq` was stopped in clock tree synthesis with 16,792 hold violations, `knp_bpu` was stopped in detailed routing with -573.9 ps on paths through the unit, `knp_uq` failed setup by 985.0 ps after clock tree synthesis on `o_uop`, and `knp_btb`, `knp_icache` and `knp_uc` pass the floorplan with the macro grid but have not been routed. `make gate` passes. Figures are in `doc/synthesis.rst` |
 | Unit layouts made with the earlier SDC | The SDC now sets a clock uncertainty, a driving cell, an input transition and a load on the ports, minimum delays of 30 ps on inputs and -25 ps on outputs, and times unit ports against the unit's own clock tree. `knp_regs`, `knp_dec` and `knp_align` were laid out with it. The layouts of `knp_perc`, `knp_ind` and `knp_uq` and the stopped layouts of the other units were made with the earlier SDC (a virtual I/O clock 260 ps late, minimum delays of 130.2 ps on every port, no uncertainty, drive or load), and their figures in `doc/synthesis.rst` are of that SDC |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
