@@ -249,7 +249,7 @@ checks are listed in `dv/known_failures`.
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
 | `make pnr` not passed | On this revision and with the present SDC, `knp_regs` fails setup by 23.3 ps on the event input `i_itlb_miss`, whose joined path through six units has less slack than its wires and uncertainties, and `knp_dec` fails setup by 17.4 ps on its registered output `o_uop`, whose budget of 205 ps after the clock the derivation gives because it shares a path's slack in proportion to arrival. Both route with no DRC violation and meet hold. The layout of `knp_align` with the present SDC was stopped twice in detailed routing when the machine ran out of memory beside the check run, and its third run had not finished when these figures were recorded. The other units were laid out only on earlier revisions and with the earlier SDC: `knp_perc` failed setup by 69.4 ps on its row index from `i_s0_ghist`, `knp_ind` passed, `knp_itlb` failed setup by 378.6 ps after global routing and was stopped in detailed routing for memory, `knp_ftq` was stopped in clock tree synthesis with 16,792 hold violations, `knp_bpu` was stopped in detailed routing with -573.9 ps on paths through the unit, `knp_uq` failed setup by 985.0 ps after clock tree synthesis on `o_uop`, and `knp_btb`, `knp_icache` and `knp_uc` pass the floorplan with the macro grid but have not been routed. `make gate` passes. Figures are in `doc/synthesis.rst` |
-| Unit layouts made with the earlier SDC | The SDC now sets a clock uncertainty, a driving cell, an input transition and a load on the ports, minimum delays of 30 ps on inputs and -25 ps on outputs, and times unit ports against the unit's own clock tree. `knp_regs` and `knp_dec` were laid out with it. The layouts of `knp_perc`, `knp_ind` and `knp_uq` and the stopped layouts of the other units were made with the earlier SDC (a virtual I/O clock 260 ps late, minimum delays of 130.2 ps on every port, no uncertainty, drive or load), and their figures in `doc/synthesis.rst` are of that SDC |
+| Unit layouts made with the earlier SDC | The SDC now sets a clock uncertainty, a driving cell, an input transition and a load on the ports, minimum delays of 30 ps on inputs and -25 ps on outputs, and times unit ports against the unit's own clock tree. `knp_regs` and `knp_dec` were laid out with it. The layouts of `knp_align`, `knp_perc`, `knp_ind` and `knp_uq` and the stopped layouts of the other units were made with the earlier SDC (a virtual I/O clock 260 ps late, minimum delays of 130.2 ps on every port, no uncertainty, drive or load), and their figures in `doc/synthesis.rst` are of that SDC |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
 | Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Micro-op cache hits decided in the I-cache's C2 start fills | The I-cache drops a block that the micro-op cache serves one cycle after the hit when the block was taken from the FTQ in the cycle of the hit decision, because the hit arrives too late for its wait queue and MSHR requests. Lines that such a block missed are fetched and installed like prefetched ones, and a refused line stays in the retry list until an MSHR takes it or a flush shortens the list. The walk is still cancelled. A hit implies that the lines the micro-op cache line was built from are present, so these fills are rare, but how many the tests make was not counted |
