@@ -88,7 +88,7 @@ its row, with seed 1. Limits are the specification's.
 | Redirect on the youngest fetched block while commit has stalled 200 cycles with the FTQ full, micro-op cache hit | 4 cycles | 4 | `make test-top_commit_stall` |
 | The same on an I-cache hit | 6 cycles | 8 | `make test-top_commit_stall_nouc` |
 | Cycles in which a commit record was refused, in those runs and on cold code with a full-rate back end | 0, 0 and 0 | 0 | `make test-top_commit_stall`, `make test-top_commit_stall_nouc`, `make test-top_cold_btb` |
-| Cold code, 1,500 new blocks run twice, micro-ops per cycle | 0.525 | | `make test-top_cold_btb` |
+| Cold code, 1,500 new blocks run twice, micro-ops per cycle | 0.526 | | `make test-top_cold_btb` |
 | Back-end redirect to first micro-op, first block cut at S3 (end moved later), micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_s3_redirect` |
 | Back-end redirect to first micro-op, first block trimmed at S3 (end moved earlier), micro-op cache hit, worst case | 4 cycles | 4 | `make test-top_s3_redirect` |
 | Back-end redirect to first micro-op, first block cut at S3 (end moved later), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
@@ -226,8 +226,8 @@ checks are listed in `dv/known_failures`.
 
 | Item | Reason |
 |---|---|
-| Training still dropped on cold code | Commit is never held for training. The L1 BTB forces every queued training access except in a back-end redirect cycle, and a change that still finds the 4-entry queue full is dropped and counted in `DROP_BTB`. The engine finishes at most one change in four cycles (three when nothing is written), so commits that change the BTB in consecutive cycles still overflow the queue. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 113 of 3,006 commits dropped their change, 808 conditional branches were mispredicted and the run took 17,297 cycles. Before the accesses were forced (one forced access after 8 refused cycles), the same program dropped 1,503 changes with 1,455 mispredicts in 20,295 cycles, and the revision where a full queue held the commit gave 751 mispredicts in 17,217 cycles |
-| Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. `top_commit_stall` measures it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit |
+| Training still dropped on cold code | Commit is never held for training. The L1 BTB forces every queued training access except in a back-end redirect cycle, and a change that still finds the 4-entry queue full is dropped and counted in `DROP_BTB`. The engine finishes at most one change in four cycles (three when nothing is written), so commits that change the BTB in consecutive cycles still overflow the queue. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 113 of 3,006 commits dropped their change, 808 conditional branches were mispredicted and the run took 17,276 cycles. Before the accesses were forced (one forced access after 8 refused cycles), the same program dropped 1,503 changes with 1,455 mispredicts in 20,295 cycles, and the revision where a full queue held the commit gave 751 mispredicts in 17,217 cycles |
+| Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. On the revision before this one `top_commit_stall` measured it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit. On this revision neither run meets the case at seed 1 (0 redirects on the last entry) |
 | Copy-40 accuracy below the limit | `top_copy40` measures 0.986, 0.980, 0.984, 0.986 and 0.988 at seeds 1 to 5 (7, 10, 8, 7 and 6 wrong predictions of 500 after warm-up, where the limit allows 5), and `top_copy40_window` (one branch at the start of every 32-byte window, 400 warm-up executions) 0.988, 0.984, 0.992, 0.984 and 0.992. Both are listed in `dv/known_failures`, because `top_copy40` no longer meets the limit at seed 1, which `make check` runs, where it measured 0.990 before this revision. No other branch writes the copy branches' entries in tables 1 to 15. The correlated weight is learned in 16 entries, one for each pattern of its 4-bit segment, while the weights of the tables that hold only random branches and the table-0 term move with every training, and the wrong predictions fall with the execution count. Each change in fetch timing moves a seed by a few predictions: the column offset alone gave 0.990, 0.980, 0.992, 0.992 and 0.988 for `top_copy40`, and the I-cache changes alone 0.994 at seed 1. Before the column offset the window program measured 0.740 to 0.788, because its copy branch shared every entry with two random branches. `MARGIN` at 4, and `THETA` at 20 and 28 (0.972 to 0.986 at seeds 1 to 3), did no better. `doc/perc.rst` gives the figures |
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron measures 0.7102 on predictable executions after warm-up at seed 1 and the bimodal hint alone 0.7047 (`top_large_bim`), a lead of about 136 of 24,768 predictions. With the column offset alone it measured 0.7086 to 0.7184 at seeds 1 to 5 against 0.7018 to 0.7033. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measures 4.258 micro-ops per cycle with prefetch on and off at seed 1, so on is not below off only by equality, and the pass with prefetch is 1.0% to 2.5% faster at seeds 2 to 5. With the follower rule of the hold register alone, before the retry list was shortened on a flush, the check failed at seeds 4 and 10 of 1 to 10 (0.5% and 0.3% slower). Earlier revisions failed it at seeds 1 and 2 or at seed 9, so the gap lies within the spread across seeds |
