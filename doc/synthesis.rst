@@ -2000,6 +2000,11 @@ load brings the data to 328.3 ps, against 310.8 ps once the uncertainty and
 the later clock of the reference flop are counted. The peak memory was
 4.6 GB.
 
+``knp_align`` has not been laid out to the end with the present SDC. Two
+runs were stopped in detailed routing when the machine ran out of memory
+beside the check run (about 6 GB each at the time), and the third had 2,010
+router violations after its first pass when these figures were recorded.
+
 ``knp_dec`` passes. Compressed parcels are now decoded beside the 32-bit
 decode instead of being expanded in front of it (``doc/dec.rst``), and the
 lane valids leave the output register without the flush mask. A first run
