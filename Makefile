@@ -94,7 +94,7 @@ mutants:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -p "script syn/elab.ys; tee -o $(BUILD)/elab/stat.txt stat"
 	@echo PASS elab
 
 formal:

@@ -107,8 +107,8 @@ placement the reset is a single unbuffered net that reaches every control
 flop, so its delay is meaningless until the placed design buffers it. The
 reset paths are timed by the placed design.
 
-The SDC has two exceptions of its own, for the unit layouts. The valid
-outputs in the table are a flop that resets to zero, ANDed with ``i_rst_n``
+The SDC has two exceptions of its own, for the unit layouts. The outputs in
+the table are a flop that resets to zero, ANDed with ``i_rst_n``
 so that they are low in the first cycle of a reset. The unit that takes one
 of them is reset by the same ``i_rst_n`` in that cycle, and when the reset
 ends the flop is already low, so an edge of ``i_rst_n`` never passes the gate
@@ -118,7 +118,10 @@ must leave the aligner about 150 ps after the clock. The list is kept in
 ``syn/budgets``, which writes it into the budget table for the SDC, because
 the derivation of the budgets must pass over these outputs too. Every other
 output formed with ``i_rst_n`` keeps its reset path timed, among them the
-ready outputs, which rise when the reset ends. Its budget is no earlier
+ready outputs and ``o_fetch_open`` of the micro-op cache, which rise when
+the reset ends. ``o_served_past`` of the micro-op cache
+(``i_rst_n ? served_r : '0``, with ``served_r`` reset to zero) is on the
+list by the same reasoning as the valid outputs. Its budget is no earlier
 than the arrival of the reset through its gate (Unit constraints).
 
 .. list-table::
@@ -131,7 +134,7 @@ than the arrival of the reset through its gate (Unit constraints).
    * - ``knp_icache``
      - ``o_blk_valid``, ``o_miss``
    * - ``knp_uc``
-     - ``o_valid``, ``o_redirect_valid``, ``o_miss``
+     - ``o_valid``, ``o_redirect_valid``, ``o_miss``, ``o_served_past``
 
 The second exception covers monitor outputs, which testbenches read and
 ``knp_ifu`` leaves open. No path of the joined design ends at them, and
@@ -1690,13 +1693,21 @@ and its constraints are those of the table above.
 For each port the worst path through it in the joined netlist gives the
 arrival at the port (*a*), the slack of the path (*s*), the number of unit
 boundaries that the path crosses (*k*) and the position of this boundary on
-it (*j*). Every boundary is given 50 ps (*m*) for the wire between the units,
-and every unit that the path passes is given the 50 ps setup uncertainty of
-the clock (*u*), because each unit applies it to its part of the path. The
-slack left after the wires and the uncertainties is shared along the path in
-proportion to the delay before each boundary. The boundary time is
+it (*j*). The joined slack already carries the setup uncertainty of the
+whole-design SDC once (*u*\ :sub:`j`, read from the SDC of the run, 50 ps),
+so the path has *s* + *u*\ :sub:`j` before any uncertainty. Every boundary is
+given 50 ps (*m*) for the wire between the units, and every unit that the
+path passes is given the 50 ps setup uncertainty of the clock (*u*), because
+each unit applies it to its part of the path. The slack left after the wires
+and the uncertainties is shared along the path in proportion to the delay
+before each boundary plus 150 ps (*g*) for each of the *k* + 1 unit segments
+of the path. *g* stands for what a layout adds to a segment that the joined
+netlist does not have: the clock-to-output delay into a placed load, the
+buffers and the wire between a flop and the unit's pin, so that a
+registered output, whose arrival is only its clock-to-output delay, gets a
+share of the slack. The boundary time is
 
-    *t* = *a* + *j* *u* + (*j* - 1) *m* + (*s* - *k* *m* - (*k* + 1) *u*) *a* / (2,604 - *s*)
+    *t* = *a* + *j* *u* + (*j* - 1) *m* + (*s* + *u*\ :sub:`j` - *k* *m* - (*k* + 1) *u*) (*a* + *j* *g*) / (2,604 - *s* - *u*\ :sub:`j` + (*k* + 1) *g*)
 
 The driving unit must deliver the port by *t*, which is its output's required
 time (the output delay is 2,604 ps less *t*), and the receiving unit sees the
@@ -1704,9 +1715,13 @@ port at *t* + *m*, which is its input delay. The two budgets of a boundary
 therefore leave exactly the wire's 50 ps of the period, and a path that meets
 the budgets of every unit that it passes meets the period when the units are
 joined. A path with less slack than its wires and uncertainties fails in at
-least one of the units. One time serves all bits of a port. It is moved,
+least one of the units. One time serves all bits of a port that face another
+unit, and the bits of an output that reach only ``knp_ifu`` ports take the
+budget of that port in a row of their own (``o_uop`` of the queue, whose
+valid bits also reach the event counters). The time is moved,
 where it can be, into the window from the latest arrival of any bit plus *u*
-to the earliest required time of any bit less the wire and *u*. An input fed
+to the earliest required time of any bit plus *u*\ :sub:`j` less the wire
+and *u*. An input fed
 by several outputs, or through logic in ``knp_ifu``, takes the latest of
 their times plus the wire and the delay of that logic. Input times are
 rounded up and required times down to 1 ps. A port that no path crosses is
@@ -1718,7 +1733,7 @@ port added to a unit needs a row.
 
 An output formed with ``i_rst_n`` (``o_fetch_open = i_rst_n && ...``,
 ``o_served_past = i_rst_n ? served_r : '0``) is also budgeted on its path from
-the reset, except the valid outputs whose reset path is false (Timing
+the reset, except the outputs whose reset path is false (Timing
 exceptions). The reset enters every unit at its own budget of 20%
 (520.8 ps), so its arrival at such an output is 520.8 ps plus the delay of
 the gate in the joined netlist (*r*). With the slack *s*\ :sub:`r` that the

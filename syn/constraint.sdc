@@ -202,7 +202,7 @@ if {$::env(DESIGN_NAME) == "knp_ifu"} {
     error "no budget for ports of $::env(DESIGN_NAME): [lsort -unique $names]"
   }
 
-  # reset-gated valid outputs
+  # reset-gated outputs
   # Each output of reset_gated in the table is a flop that resets to zero,
   # ANDed with i_rst_n only to hold it low in the first cycle of a reset. The
   # unit that takes it is reset by the same i_rst_n in that cycle, and when

@@ -4,4 +4,3 @@ proc
 flatten
 check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
-tee -o build/elab/stat.txt stat

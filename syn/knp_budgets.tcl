@@ -2,303 +2,303 @@
 set reset_gated {
   knp_align {o_grp_valid o_pd_redirect_valid}
   knp_icache {o_blk_valid o_miss}
-  knp_uc {o_valid o_redirect_valid o_miss}
+  knp_uc {o_valid o_redirect_valid o_miss o_served_past}
 }
 set unit_budgets {
-  {knp_align  i_blk                  261 {icache align, slack 1028}}
-  {knp_align  i_blk_valid           1105 {icache align, slack 1479}}
-  {knp_align  i_flush               1435 {port ftq align, slack 365}}
-  {knp_align  i_grp_ready           1995 {port uq dec align, slack 1109}}
-  {knp_align  i_pred_rd             1136 {icache align ftq align, slack 1086}}
-  {knp_align  i_trim                 252 {ftq align dec, slack 850}}
-  {knp_align  i_trim_valid           272 {ftq align dec, slack 1169}}
-  {knp_align  o_blk_ready           1059 {align icache, slack 818, reset 596 slack 956}}
-  {knp_align  o_grp                 1504 {ftq align dec, slack 846}}
-  {knp_align  o_grp_valid            677 {align dec, slack 2084}}
-  {knp_align  o_pd_redirect          156 {align ftq bpu btb, slack 276}}
-  {knp_align  o_pd_redirect_valid    186 {align ftq bpu btb, slack 364}}
-  {knp_align  o_pred_rd_ptr          367 {icache align ftq align, slack 1086}}
-  {knp_align  o_trim_fail            194 {align ftq bpu btb, slack 1057}}
-  {knp_bpu    i_btb_ready            532 {btb bpu btb, slack 915}}
-  {knp_bpu    i_ind_block           1215 {port ind bpu btb, slack 842}}
-  {knp_bpu    i_ind_en               229 {regs bpu uc, slack 625}}
-  {knp_bpu    i_ind_s2_hit           372 {ind bpu uc, slack 487}}
+  {knp_align  i_blk                  339 {icache align, slack 996}}
+  {knp_align  i_blk_valid           1173 {icache align, slack 1387}}
+  {knp_align  i_flush               1455 {port ftq align, slack 303}}
+  {knp_align  i_grp_ready           2048 {port uq dec align, slack 835}}
+  {knp_align  i_pred_rd             1243 {icache align ftq align, slack 1092}}
+  {knp_align  i_trim                 286 {ftq align dec, slack 828}}
+  {knp_align  i_trim_valid           329 {ftq align dec, slack 1120}}
+  {knp_align  o_blk_ready           1270 {align icache, slack 1012, reset 856 slack 834}}
+  {knp_align  o_grp                 1502 {ftq align dec, slack 826}}
+  {knp_align  o_grp_valid            966 {align dec, slack 2094}}
+  {knp_align  o_pd_redirect          156 {align ftq bpu perc, slack 215}}
+  {knp_align  o_pd_redirect_valid    185 {align ftq bpu perc, slack 304}}
+  {knp_align  o_pred_rd_ptr          467 {icache align ftq align, slack 1092}}
+  {knp_align  o_trim_fail            226 {align ftq bpu perc, slack 977}}
+  {knp_bpu    i_btb_ready            550 {btb bpu perc, slack 853}}
+  {knp_bpu    i_ind_block           1233 {port ind bpu perc, slack 742}}
+  {knp_bpu    i_ind_en               236 {regs bpu ftq icache, slack 566}}
+  {knp_bpu    i_ind_s2_hit           364 {ind bpu ftq icache, slack 428}}
   {knp_bpu    i_ind_s2_meta           30 {no path}}
-  {knp_bpu    i_ind_s2_target        233 {ind bpu btb, slack 801}}
+  {knp_bpu    i_ind_s2_target        243 {ind bpu ftq icache, slack 696}}
   {knp_bpu    i_ind_s2_valid          30 {no path}}
-  {knp_bpu    i_l0_hit              1035 {bpu btb bpu btb, slack 433}}
-  {knp_bpu    i_l0_pred             1031 {bpu btb bpu btb, slack 417}}
-  {knp_bpu    i_l1_hit               637 {btb bpu uc, slack 82}}
-  {knp_bpu    i_l1_meta              651 {btb bpu uc, slack 150}}
+  {knp_bpu    i_l0_hit              1013 {bpu btb bpu perc, slack 402}}
+  {knp_bpu    i_l0_pred             1005 {bpu btb bpu perc, slack 393}}
+  {knp_bpu    i_l1_hit               611 {btb bpu ftq icache, slack 22}}
+  {knp_bpu    i_l1_meta              626 {btb bpu ftq icache, slack 97}}
   {knp_bpu    i_l1_pc                 30 {no path}}
   {knp_bpu    i_l1_pred               30 {no path}}
-  {knp_bpu    i_l1_target            829 {btb bpu btb, slack 214}}
+  {knp_bpu    i_l1_target            829 {btb bpu ftq icache, slack 108}}
   {knp_bpu    i_l1_valid              30 {no path}}
-  {knp_bpu    i_pd_restart_ghist    1835 {port ftq bpu perc, slack 229}}
-  {knp_bpu    i_pd_restart_phist    1984 {port ftq bpu ind, slack 504}}
-  {knp_bpu    i_pd_restart_pred      803 {uc ftq bpu btb, slack 648}}
-  {knp_bpu    i_pd_restart_ras      2400 {port ftq bpu, slack 1397}}
-  {knp_bpu    i_pd_restart_start    1033 {uc ftq bpu btb, slack 252}}
-  {knp_bpu    i_perc_block          1184 {port perc bpu btb, slack 883}}
-  {knp_bpu    i_perc_en              232 {regs bpu uc, slack 674}}
-  {knp_bpu    i_perc_ready           589 {perc bpu perc, slack 1559}}
-  {knp_bpu    i_perc_s1_idx         1336 {perc bpu ftq, slack 2412}}
-  {knp_bpu    i_perc_s3_dir          338 {perc bpu btb, slack 809}}
-  {knp_bpu    i_perc_s3_sum         2237 {perc bpu ftq, slack 1582}}
-  {knp_bpu    i_ras_ckpt             603 {ind bpu uc, slack 208}}
-  {knp_bpu    i_ras_en               223 {regs bpu uc, slack 621}}
-  {knp_bpu    i_restart_ghist       1866 {port ftq bpu perc, slack 181}}
-  {knp_bpu    i_restart_phist       1998 {port ftq bpu ind, slack 471}}
-  {knp_bpu    i_restart_pred        1588 {port ftq bpu perc, slack 438}}
-  {knp_bpu    i_restart_ras_ckpt    2353 {port ftq bpu, slack 1342}}
-  {knp_bpu    i_restart_redirect    1132 {port ftq bpu btb, slack 733}}
-  {knp_bpu    i_restart_start       1772 {port ftq bpu perc, slack 979}}
-  {knp_bpu    i_restart_target      1086 {port ftq bpu btb, slack 675}}
-  {knp_bpu    i_restart_valid       1177 {port ftq bpu btb, slack 361}}
-  {knp_bpu    i_room                1466 {port ftq bpu btb, slack 376}}
-  {knp_bpu    i_s0_block            1234 {port btb bpu btb, slack 895}}
-  {knp_bpu    i_s3_started           812 {ftq bpu btb, slack 972}}
-  {knp_bpu    i_trim_fail            683 {uq ftq bpu btb, slack 1054}}
-  {knp_bpu    i_wr_ptr              2090 {ftq bpu, slack 2372}}
-  {knp_bpu    o_ind_s0_phist        2195 {port ftq bpu ind, slack 471}}
-  {knp_bpu    o_ind_s0_valid        2113 {btb bpu ind, slack 574}}
-  {knp_bpu    o_l0_wr_keep           452 {bpu btb, slack 1992}}
-  {knp_bpu    o_l0_wr_pc             435 {bpu btb, slack 1754}}
-  {knp_bpu    o_l0_wr_pred          1997 {perc bpu btb, slack 1834}}
-  {knp_bpu    o_l0_wr_valid         1950 {port ftq bpu btb, slack 919}}
-  {knp_bpu    o_pc_hi               1740 {bpu uq, slack 2458}}
-  {knp_bpu    o_perc_s0_ghist       2133 {port ftq bpu perc, slack 184}}
-  {knp_bpu    o_perc_s0_phist       2221 {port ftq bpu perc, slack 462}}
-  {knp_bpu    o_perc_s0_valid       1761 {btb bpu perc, slack 99}}
+  {knp_bpu    i_pd_restart_ghist    1843 {port ftq bpu perc, slack 114}}
+  {knp_bpu    i_pd_restart_phist    1989 {port ftq bpu perc, slack 365}}
+  {knp_bpu    i_pd_restart_pred      815 {uc ftq bpu perc, slack 585}}
+  {knp_bpu    i_pd_restart_ras      2311 {port ftq bpu, slack 1271}}
+  {knp_bpu    i_pd_restart_start    1026 {uc ftq bpu perc, slack 191}}
+  {knp_bpu    i_perc_block          1213 {port perc bpu btb, slack 764}}
+  {knp_bpu    i_perc_en              243 {regs bpu ftq icache, slack 627}}
+  {knp_bpu    i_perc_ready           754 {perc bpu perc, slack 1402}}
+  {knp_bpu    i_perc_s1_idx         1054 {perc bpu ftq, slack 2356}}
+  {knp_bpu    i_perc_s3_dir          362 {perc bpu perc, slack 747}}
+  {knp_bpu    i_perc_s3_sum         2029 {perc bpu ftq, slack 1480}}
+  {knp_bpu    i_ras_ckpt             643 {ind bpu ftq icache, slack 51}}
+  {knp_bpu    i_ras_en               229 {regs bpu ftq icache, slack 554}}
+  {knp_bpu    i_restart_ghist       1828 {port ftq bpu perc, slack 66}}
+  {knp_bpu    i_restart_phist       1998 {port ftq bpu perc, slack 336}}
+  {knp_bpu    i_restart_pred        1612 {port ftq bpu perc, slack 331}}
+  {knp_bpu    i_restart_ras_ckpt    2278 {port ftq bpu, slack 1216}}
+  {knp_bpu    i_restart_redirect    1164 {port ftq bpu perc, slack 600}}
+  {knp_bpu    i_restart_start       1744 {port ftq bpu perc, slack 878}}
+  {knp_bpu    i_restart_target      1082 {port ftq bpu btb, slack 619}}
+  {knp_bpu    i_restart_valid       1237 {port ftq bpu perc, slack 206}}
+  {knp_bpu    i_room                1477 {port ftq bpu perc, slack 294}}
+  {knp_bpu    i_s0_block            1261 {port btb bpu perc, slack 767}}
+  {knp_bpu    i_s3_started           852 {ftq bpu perc, slack 865}}
+  {knp_bpu    i_trim_fail            756 {uq ftq bpu perc, slack 984}}
+  {knp_bpu    i_wr_ptr              1702 {ftq bpu, slack 2321}}
+  {knp_bpu    o_ind_s0_phist        2197 {port ftq bpu ind, slack 354}}
+  {knp_bpu    o_ind_s0_valid        2101 {btb bpu ind, slack 535}}
+  {knp_bpu    o_l0_wr_keep           721 {bpu btb, slack 2010}}
+  {knp_bpu    o_l0_wr_pc             579 {bpu btb, slack 1705}}
+  {knp_bpu    o_l0_wr_pred          1888 {perc bpu btb, slack 1760}}
+  {knp_bpu    o_l0_wr_valid         2027 {port ftq bpu btb, slack 838}}
+  {knp_bpu    o_pc_hi               1447 {bpu uq, slack 2408}}
+  {knp_bpu    o_perc_s0_ghist       2169 {port ftq bpu perc, slack 68}}
+  {knp_bpu    o_perc_s0_phist       2224 {port ftq bpu perc, slack 349}}
+  {knp_bpu    o_perc_s0_valid       1750 {btb bpu perc, slack 47}}
   {knp_bpu    o_perc_s3_valid       2604 {no path}}
-  {knp_bpu    o_ras_pop             2163 {btb bpu ind, slack 943}}
-  {knp_bpu    o_ras_push            1969 {btb bpu ind, slack 706}}
-  {knp_bpu    o_ras_push_addr       2333 {btb bpu ind, slack 304}}
-  {knp_bpu    o_ras_restore          464 {bpu ind, slack 2000}}
-  {knp_bpu    o_ras_restore_addr     875 {bpu ind, slack 2309}}
-  {knp_bpu    o_ras_restore_ckpt     448 {bpu ind, slack 1992}}
-  {knp_bpu    o_ras_restore_pop      726 {bpu ind, slack 2244}}
-  {knp_bpu    o_ras_restore_push     559 {bpu ind, slack 2115}}
-  {knp_bpu    o_ras_restore_undo     542 {bpu ind, slack 2109}}
-  {knp_bpu    o_s0_pc               1837 {btb bpu btb, slack 140}}
-  {knp_bpu    o_s0_valid            1764 {btb bpu btb, slack 97}}
-  {knp_bpu    o_s1_pc                164 {bpu btb bpu btb, slack 436}}
-  {knp_bpu    o_s2_fetch_valid       397 {bpu uc, slack 922}}
-  {knp_bpu    o_s2_ind_meta         2157 {ind bpu ftq, slack 2265}}
-  {knp_bpu    o_s2_live             2088 {port ftq bpu ftq, slack 906}}
-  {knp_bpu    o_s2_meta             2200 {btb bpu ftq, slack 1884}}
-  {knp_bpu    o_s2_override         2295 {btb bpu ftq, slack 826}}
-  {knp_bpu    o_s2_pred             1344 {btb bpu uc, slack 71}}
-  {knp_bpu    o_s2_ptr               267 {bpu uc, slack 979}}
-  {knp_bpu    o_s2_ras_ckpt         2100 {ind bpu ftq, slack 1849}}
-  {knp_bpu    o_s2_src              2226 {btb bpu ftq, slack 1377}}
-  {knp_bpu    o_s2_valid            1885 {port ftq bpu ftq, slack 857}}
-  {knp_bpu    o_s3_full              237 {bpu ftq uq, slack 1309}}
-  {knp_bpu    o_s3_override         1710 {port bpu ftq, slack 578}}
-  {knp_bpu    o_s3_perc             1500 {regs bpu ftq, slack 1893}}
-  {knp_bpu    o_s3_pred             2228 {port bpu ftq, slack 913}}
-  {knp_bpu    o_s3_ptr               210 {bpu ftq bpu btb, slack 1039}}
-  {knp_bpu    o_s3_sum              2346 {perc bpu ftq, slack 1586}}
-  {knp_bpu    o_s3_trim             2016 {port ftq bpu ftq, slack 815}}
-  {knp_bpu    o_s3_valid            1659 {port ftq bpu ftq, slack 748}}
-  {knp_bpu    o_trim_pred            719 {bpu ftq, slack 2230}}
-  {knp_bpu    o_wr_bad               321 {bpu ftq icache, slack 1541}}
-  {knp_bpu    o_wr_fetch_valid      1515 {btb bpu ftq icache, slack 131}}
-  {knp_bpu    o_wr_ghist             845 {bpu ftq, slack 2260}}
-  {knp_bpu    o_wr_perc_idx         1889 {perc bpu ftq, slack 2412}}
-  {knp_bpu    o_wr_perc_valid        930 {bpu ftq, slack 2309}}
-  {knp_bpu    o_wr_phist             667 {bpu ftq, slack 2190}}
-  {knp_bpu    o_wr_pred             1882 {bpu btb bpu ftq, slack 1164}}
-  {knp_bpu    o_wr_start             447 {bpu ftq icache, slack 1426}}
-  {knp_bpu    o_wr_valid            1849 {btb bpu ftq, slack 286}}
-  {knp_btb    i_flush                968 {regs btb, slack 2310}}
-  {knp_btb    i_l0_en                226 {regs btb bpu btb, slack 632}}
-  {knp_btb    i_l0_wr_keep           503 {bpu btb, slack 1992}}
-  {knp_btb    i_l0_wr_pc             486 {bpu btb, slack 1754}}
-  {knp_btb    i_l0_wr_pred          2048 {perc bpu btb, slack 1834}}
-  {knp_btb    i_l0_wr_valid         2001 {port ftq bpu btb, slack 919}}
-  {knp_btb    i_l1_en                785 {regs btb, slack 2240}}
-  {knp_btb    i_s0_pc               1888 {btb bpu btb, slack 140}}
+  {knp_bpu    o_ras_pop             2146 {port ftq bpu ind, slack 800}}
+  {knp_bpu    o_ras_push            1954 {port ftq bpu ind, slack 591}}
+  {knp_bpu    o_ras_push_addr       2350 {btb bpu ind, slack 289}}
+  {knp_bpu    o_ras_restore          649 {bpu ind, slack 1933}}
+  {knp_bpu    o_ras_restore_addr    1113 {bpu ind, slack 2289}}
+  {knp_bpu    o_ras_restore_ckpt     651 {bpu ind, slack 1930}}
+  {knp_bpu    o_ras_restore_pop      926 {bpu ind, slack 2185}}
+  {knp_bpu    o_ras_restore_push     758 {bpu ind, slack 2047}}
+  {knp_bpu    o_ras_restore_undo     715 {bpu ind, slack 2012}}
+  {knp_bpu    o_s0_pc               1805 {btb bpu btb, slack 101}}
+  {knp_bpu    o_s0_valid            1761 {btb bpu btb, slack 58}}
+  {knp_bpu    o_s1_pc                169 {bpu btb bpu perc, slack 406}}
+  {knp_bpu    o_s2_fetch_valid       457 {bpu uc, slack 935}}
+  {knp_bpu    o_s2_ind_meta         1943 {ind bpu ftq, slack 2215}}
+  {knp_bpu    o_s2_live             2091 {port ftq bpu ftq, slack 762}}
+  {knp_bpu    o_s2_meta             2071 {btb bpu ftq, slack 1834}}
+  {knp_bpu    o_s2_override         2265 {btb bpu ftq, slack 786}}
+  {knp_bpu    o_s2_pred             1361 {btb bpu uc, slack 52}}
+  {knp_bpu    o_s2_ptr               338 {bpu uc, slack 988}}
+  {knp_bpu    o_s2_ras_ckpt         2021 {ind bpu ftq, slack 1766}}
+  {knp_bpu    o_s2_src              2161 {btb bpu ftq, slack 1328}}
+  {knp_bpu    o_s2_valid            1920 {port ftq bpu ftq, slack 707}}
+  {knp_bpu    o_s3_full              308 {bpu ftq uq, slack 1250}}
+  {knp_bpu    o_s3_override         1709 {port bpu ftq, slack 483}}
+  {knp_bpu    o_s3_perc             1581 {regs bpu ftq, slack 1857}}
+  {knp_bpu    o_s3_pred             2125 {port ftq bpu ftq, slack 734}}
+  {knp_bpu    o_s3_ptr               238 {bpu ftq bpu perc, slack 977}}
+  {knp_bpu    o_s3_sum              2253 {perc bpu ftq, slack 1480}}
+  {knp_bpu    o_s3_trim             2135 {port ftq bpu ftq, slack 784}}
+  {knp_bpu    o_s3_valid            1666 {port ftq bpu ftq, slack 551}}
+  {knp_bpu    o_trim_pred            917 {bpu ftq, slack 2172}}
+  {knp_bpu    o_wr_bad               383 {bpu ftq icache, slack 1423}}
+  {knp_bpu    o_wr_fetch_valid      1483 {btb bpu ftq icache, slack 31}}
+  {knp_bpu    o_wr_ghist            1018 {bpu ftq, slack 2210}}
+  {knp_bpu    o_wr_perc_idx         1788 {perc bpu ftq, slack 2356}}
+  {knp_bpu    o_wr_perc_valid       1096 {bpu ftq, slack 2271}}
+  {knp_bpu    o_wr_phist            1019 {bpu ftq, slack 2215}}
+  {knp_bpu    o_wr_pred             1732 {bpu btb bpu ftq, slack 1145}}
+  {knp_bpu    o_wr_start             474 {bpu ftq icache, slack 1338}}
+  {knp_bpu    o_wr_valid            1836 {btb bpu ftq, slack 233}}
+  {knp_btb    i_flush               1025 {regs btb, slack 2203}}
+  {knp_btb    i_l0_en                241 {regs btb bpu perc, slack 596}}
+  {knp_btb    i_l0_wr_keep           772 {bpu btb, slack 2010}}
+  {knp_btb    i_l0_wr_pc             630 {bpu btb, slack 1705}}
+  {knp_btb    i_l0_wr_pred          1939 {perc bpu btb, slack 1760}}
+  {knp_btb    i_l0_wr_valid         2078 {port ftq bpu btb, slack 838}}
+  {knp_btb    i_l1_en                995 {regs btb, slack 2189}}
+  {knp_btb    i_s0_pc               1856 {btb bpu btb, slack 101}}
   {knp_btb    i_s0_redirect          782 {from i_redirect_valid}}
-  {knp_btb    i_s0_valid            1815 {btb bpu btb, slack 97}}
-  {knp_btb    i_s1_pc                215 {bpu btb bpu btb, slack 436}}
-  {knp_btb    i_train               1120 {port ftq btb, slack 669}}
-  {knp_btb    i_train_valid         1813 {port ftq btb, slack 1405}}
-  {knp_btb    o_l0_hit               984 {bpu btb bpu btb, slack 433}}
-  {knp_btb    o_l0_pred              980 {bpu btb bpu btb, slack 417}}
-  {knp_btb    o_l1_hit               586 {btb bpu uc, slack 82}}
-  {knp_btb    o_l1_meta              600 {btb bpu uc, slack 150}}
+  {knp_btb    i_s0_valid            1812 {btb bpu btb, slack 58}}
+  {knp_btb    i_s1_pc                220 {bpu btb bpu perc, slack 406}}
+  {knp_btb    i_train               1129 {port ftq btb, slack 589}}
+  {knp_btb    i_train_valid         1857 {port ftq btb, slack 1347}}
+  {knp_btb    o_l0_hit               962 {bpu btb bpu perc, slack 402}}
+  {knp_btb    o_l0_pred              954 {bpu btb bpu perc, slack 393}}
+  {knp_btb    o_l1_hit               560 {btb bpu ftq icache, slack 22}}
+  {knp_btb    o_l1_meta              575 {btb bpu ftq icache, slack 97}}
   {knp_btb    o_l1_pc               2604 {no path}}
   {knp_btb    o_l1_pred             2604 {no path}}
-  {knp_btb    o_l1_target            778 {btb bpu btb, slack 214}}
+  {knp_btb    o_l1_target            778 {btb bpu ftq icache, slack 108}}
   {knp_btb    o_l1_valid            2604 {no path}}
-  {knp_btb    o_ready                481 {btb bpu btb, slack 915}}
-  {knp_btb    o_s0_block            1183 {port btb bpu btb, slack 895, reset 617 slack 1101}}
-  {knp_btb    o_train_drop          2442 {port ftq btb regs, slack 855, reset 634 slack 1924}}
+  {knp_btb    o_ready                499 {btb bpu perc, slack 853}}
+  {knp_btb    o_s0_block            1210 {port btb bpu perc, slack 767, reset 873 slack 782}}
+  {knp_btb    o_train_drop          2399 {port ftq btb regs, slack 817, reset 891 slack 1614}}
   {knp_btb    o_train_ready         2604 {no path}}
-  {knp_dec    i_flush               1526 {port ftq dec uc, slack 495}}
-  {knp_dec    i_grp                 1555 {ftq align dec, slack 846}}
-  {knp_dec    i_grp_valid            728 {align dec, slack 2084}}
-  {knp_dec    i_ready               1616 {port uq dec align, slack 1111}}
-  {knp_dec    o_grp_ready           1944 {port uq dec align, slack 1109, reset 693 slack 1556}}
-  {knp_dec    o_lane_valid           340 {dec uc, slack 1679}}
-  {knp_dec    o_last                 314 {dec uq, slack 1645}}
-  {knp_dec    o_unmasked_lane_valid  286 {dec uq, slack 1147}}
-  {knp_dec    o_unmasked_valid       238 {dec uq, slack 1204}}
-  {knp_dec    o_uop                  205 {dec uq, slack 909}}
-  {knp_dec    o_valid               1917 {port ftq dec uc, slack 500}}
+  {knp_dec    i_flush               1507 {port ftq dec uc, slack 421}}
+  {knp_dec    i_grp                 1553 {ftq align dec, slack 826}}
+  {knp_dec    i_grp_valid           1017 {align dec, slack 2094}}
+  {knp_dec    i_ready               1771 {port uq dec align, slack 835}}
+  {knp_dec    o_grp_ready           1997 {port uq dec align, slack 835, reset 908 slack 1288}}
+  {knp_dec    o_lane_valid           434 {dec uc, slack 1556}}
+  {knp_dec    o_last                 502 {dec uq, slack 1697}}
+  {knp_dec    o_unmasked_lane_valid  348 {dec uq, slack 1038}}
+  {knp_dec    o_unmasked_valid       344 {dec uq, slack 1229}}
+  {knp_dec    o_uop                  273 {dec uq, slack 916}}
+  {knp_dec    o_valid               1897 {port ftq dec uc, slack 421}}
   {knp_ftq    i_btb_train_ready       30 {no path}}
-  {knp_ftq    i_fetch_ready         2170 {port ftq uc ftq, slack 484}}
-  {knp_ftq    i_ind_train_ready     1862 {ind ftq, slack 2130}}
-  {knp_ftq    i_pd_redirect          615 {uc ftq bpu btb, slack 249}}
-  {knp_ftq    i_pd_redirect_valid    352 {uc ftq bpu perc, slack 747}}
-  {knp_ftq    i_perc_train_ready    1163 {perc ftq port, slack 1545}}
-  {knp_ftq    i_pf_ready            2177 {port ftq icache ftq, slack 1141}}
-  {knp_ftq    i_pred_rd_ptr          418 {icache align ftq align, slack 1086}}
-  {knp_ftq    i_s2_ind_meta         2208 {ind bpu ftq, slack 2265}}
-  {knp_ftq    i_s2_live             2139 {port ftq bpu ftq, slack 906}}
-  {knp_ftq    i_s2_meta             2251 {btb bpu ftq, slack 1884}}
-  {knp_ftq    i_s2_override         2346 {btb bpu ftq, slack 826}}
-  {knp_ftq    i_s2_pred             2168 {btb bpu ftq, slack 1032}}
-  {knp_ftq    i_s2_ptr               679 {bpu ftq, slack 1987}}
-  {knp_ftq    i_s2_ras_ckpt         2151 {ind bpu ftq, slack 1849}}
-  {knp_ftq    i_s2_src              2277 {btb bpu ftq, slack 1377}}
-  {knp_ftq    i_s2_valid            1936 {port ftq bpu ftq, slack 857}}
-  {knp_ftq    i_s3_full              288 {bpu ftq uq, slack 1309}}
-  {knp_ftq    i_s3_override         1761 {port bpu ftq, slack 578}}
-  {knp_ftq    i_s3_perc             1551 {regs bpu ftq, slack 1893}}
-  {knp_ftq    i_s3_pred             2279 {port bpu ftq, slack 913}}
-  {knp_ftq    i_s3_ptr               261 {bpu ftq bpu btb, slack 1039}}
-  {knp_ftq    i_s3_sum              2397 {perc bpu ftq, slack 1586}}
-  {knp_ftq    i_s3_trim             2067 {port ftq bpu ftq, slack 815}}
-  {knp_ftq    i_s3_valid            1710 {port ftq bpu ftq, slack 748}}
-  {knp_ftq    i_trim_fail            321 {uq ftq bpu btb, slack 1064}}
-  {knp_ftq    i_trim_pred            770 {bpu ftq, slack 2230}}
-  {knp_ftq    i_uc_pred_rd_ptr       248 {uc ftq uc, slack 899}}
-  {knp_ftq    i_wr_bad               372 {bpu ftq icache, slack 1541}}
-  {knp_ftq    i_wr_fetch_valid      1566 {btb bpu ftq icache, slack 131}}
-  {knp_ftq    i_wr_ghist             896 {bpu ftq, slack 2260}}
-  {knp_ftq    i_wr_perc_idx         1940 {perc bpu ftq, slack 2412}}
-  {knp_ftq    i_wr_perc_valid        981 {bpu ftq, slack 2309}}
-  {knp_ftq    i_wr_phist             718 {bpu ftq, slack 2190}}
-  {knp_ftq    i_wr_pred             2133 {bpu btb bpu ftq, slack 1164}}
-  {knp_ftq    i_wr_start             498 {bpu ftq icache, slack 1426}}
-  {knp_ftq    i_wr_valid            1900 {btb bpu ftq, slack 286}}
-  {knp_ftq    o_btb_train           1069 {port ftq btb, slack 669}}
-  {knp_ftq    o_btb_train_valid     1762 {port ftq btb, slack 1405, reset 653 slack 1589}}
-  {knp_ftq    o_fetch               1128 {ftq icache, slack 1107}}
-  {knp_ftq    o_fetch_valid         1683 {btb bpu ftq icache, slack 131, reset 648 slack 1056}}
+  {knp_ftq    i_fetch_ready         2182 {btb bpu uc ftq, slack 472}}
+  {knp_ftq    i_ind_train_ready     2006 {ind ftq, slack 2088}}
+  {knp_ftq    i_pd_redirect          612 {uc ftq bpu perc, slack 183}}
+  {knp_ftq    i_pd_redirect_valid    365 {uc ftq bpu perc, slack 693}}
+  {knp_ftq    i_perc_train_ready    1368 {perc ftq port, slack 1444}}
+  {knp_ftq    i_pf_ready            2143 {port ftq icache ftq, slack 1007}}
+  {knp_ftq    i_pred_rd_ptr          518 {icache align ftq align, slack 1092}}
+  {knp_ftq    i_s2_ind_meta         1994 {ind bpu ftq, slack 2215}}
+  {knp_ftq    i_s2_live             2142 {port ftq bpu ftq, slack 762}}
+  {knp_ftq    i_s2_meta             2122 {btb bpu ftq, slack 1834}}
+  {knp_ftq    i_s2_override         2316 {btb bpu ftq, slack 786}}
+  {knp_ftq    i_s2_pred             2149 {ind bpu ftq, slack 1004}}
+  {knp_ftq    i_s2_ptr               825 {bpu ftq, slack 1914}}
+  {knp_ftq    i_s2_ras_ckpt         2072 {ind bpu ftq, slack 1766}}
+  {knp_ftq    i_s2_src              2212 {btb bpu ftq, slack 1328}}
+  {knp_ftq    i_s2_valid            1971 {port ftq bpu ftq, slack 707}}
+  {knp_ftq    i_s3_full              359 {bpu ftq uq, slack 1250}}
+  {knp_ftq    i_s3_override         1760 {port bpu ftq, slack 483}}
+  {knp_ftq    i_s3_perc             1632 {regs bpu ftq, slack 1857}}
+  {knp_ftq    i_s3_pred             2176 {port ftq bpu ftq, slack 734}}
+  {knp_ftq    i_s3_ptr               289 {bpu ftq bpu perc, slack 977}}
+  {knp_ftq    i_s3_sum              2304 {perc bpu ftq, slack 1480}}
+  {knp_ftq    i_s3_trim             2186 {port ftq bpu ftq, slack 784}}
+  {knp_ftq    i_s3_valid            1717 {port ftq bpu ftq, slack 551}}
+  {knp_ftq    i_trim_fail            346 {uq ftq bpu perc, slack 984}}
+  {knp_ftq    i_trim_pred            968 {bpu ftq, slack 2172}}
+  {knp_ftq    i_uc_pred_rd_ptr       279 {uc ftq uc, slack 800}}
+  {knp_ftq    i_wr_bad               434 {bpu ftq icache, slack 1423}}
+  {knp_ftq    i_wr_fetch_valid      1534 {btb bpu ftq icache, slack 31}}
+  {knp_ftq    i_wr_ghist            1069 {bpu ftq, slack 2210}}
+  {knp_ftq    i_wr_perc_idx         1839 {perc bpu ftq, slack 2356}}
+  {knp_ftq    i_wr_perc_valid       1147 {bpu ftq, slack 2271}}
+  {knp_ftq    i_wr_phist            1070 {bpu ftq, slack 2215}}
+  {knp_ftq    i_wr_pred             2109 {bpu btb bpu ftq, slack 1145}}
+  {knp_ftq    i_wr_start             525 {bpu ftq icache, slack 1338}}
+  {knp_ftq    i_wr_valid            1887 {btb bpu ftq, slack 233}}
+  {knp_ftq    o_btb_train           1078 {port ftq btb, slack 589}}
+  {knp_ftq    o_btb_train_valid     1806 {port ftq btb, slack 1347, reset 907 slack 1287}}
+  {knp_ftq    o_fetch               1053 {ftq icache, slack 1076}}
+  {knp_ftq    o_fetch_valid         1609 {btb bpu ftq icache, slack 31, reset 994 slack 566}}
   {knp_ftq    o_final_ptr           2604 {no path}}
-  {knp_ftq    o_final_ptr_nxt       1325 {uc ftq uq, slack 540}}
-  {knp_ftq    o_flush               1347 {port ftq icache, slack 189}}
-  {knp_ftq    o_ind_train            952 {ftq ind, slack 2320}}
-  {knp_ftq    o_ind_train_drop      2399 {port ftq regs, slack 1530, reset 768 slack 1790}}
-  {knp_ftq    o_ind_train_valid      899 {ftq ind, slack 2300}}
-  {knp_ftq    o_pd_restart_ghist    1784 {port ftq bpu perc, slack 229}}
-  {knp_ftq    o_pd_restart_phist    1933 {port ftq bpu ind, slack 504}}
-  {knp_ftq    o_pd_restart_pred      752 {uc ftq bpu btb, slack 648}}
-  {knp_ftq    o_pd_restart_ras      2349 {port ftq bpu, slack 1397}}
-  {knp_ftq    o_pd_restart_start     982 {uc ftq bpu btb, slack 252}}
-  {knp_ftq    o_perc_train          1569 {port ftq perc, slack 1103}}
-  {knp_ftq    o_perc_train_valid    1739 {port ftq perc, slack 1386, reset 655 slack 1570}}
-  {knp_ftq    o_pf                  1194 {ftq icache, slack 773}}
-  {knp_ftq    o_pf_valid            1326 {port ftq icache, slack 777, reset 616 slack 1111}}
-  {knp_ftq    o_pred_rd             1085 {icache align ftq align, slack 1086}}
-  {knp_ftq    o_redirect_src        2367 {port ftq regs, slack 1172}}
-  {knp_ftq    o_restart_ghist       1815 {port ftq bpu perc, slack 181}}
-  {knp_ftq    o_restart_phist       1947 {port ftq bpu ind, slack 471}}
-  {knp_ftq    o_restart_pred        1537 {port ftq bpu perc, slack 438}}
-  {knp_ftq    o_restart_ras_ckpt    2302 {port ftq bpu, slack 1342}}
-  {knp_ftq    o_restart_redirect    1081 {port ftq bpu btb, slack 733}}
-  {knp_ftq    o_restart_start       1721 {port ftq bpu perc, slack 979}}
-  {knp_ftq    o_restart_target      1035 {port ftq bpu btb, slack 675}}
-  {knp_ftq    o_restart_valid       1126 {port ftq bpu btb, slack 361}}
-  {knp_ftq    o_room                1415 {port ftq bpu btb, slack 376}}
-  {knp_ftq    o_s3_started           761 {ftq bpu btb, slack 972}}
-  {knp_ftq    o_squash               218 {ftq uq, slack 1090}}
-  {knp_ftq    o_trim                 162 {ftq uc uq, slack 60}}
-  {knp_ftq    o_trim_fail            632 {uq ftq bpu btb, slack 1054}}
-  {knp_ftq    o_trim_valid           148 {ftq uc uq, slack 116}}
-  {knp_ftq    o_uc_pred_rd           931 {uc ftq uc, slack 879}}
-  {knp_ftq    o_wr_ptr              2039 {ftq bpu, slack 2372}}
-  {knp_icache i_blk_ready           1110 {align icache, slack 818}}
-  {knp_icache i_fence_i             1119 {port icache uc, slack 563}}
-  {knp_icache i_fetch               1179 {ftq icache, slack 1107}}
-  {knp_icache i_fetch_valid         1734 {btb bpu ftq icache, slack 131}}
-  {knp_icache i_flush               1398 {port ftq icache, slack 189}}
-  {knp_icache i_ftq_full            2471 {port ftq icache, slack 1254}}
-  {knp_icache i_invalidate           286 {regs icache uc, slack 1313}}
-  {knp_icache i_pf                  1245 {ftq icache, slack 773}}
-  {knp_icache i_pf_en                361 {regs icache, slack 1605}}
-  {knp_icache i_pf_valid            1377 {port ftq icache, slack 777}}
-  {knp_icache i_tlb_resp            1180 {itlb icache, slack 450}}
-  {knp_icache i_uc_open             1106 {uc icache, slack 1434}}
-  {knp_icache i_uc_ready            2221 {uc uq uc icache, slack 569}}
-  {knp_icache i_uc_served           2015 {btb bpu uc icache itlb, slack 452}}
-  {knp_icache i_uc_served_past       872 {uc icache itlb, slack 1011}}
-  {knp_icache o_axi_arvalid         1373 {icache port, slack 1921, reset 640 slack 1417}}
-  {knp_icache o_blk                  210 {icache align, slack 1028}}
-  {knp_icache o_blk_valid           1054 {icache align, slack 1479}}
-  {knp_icache o_evict_set            343 {icache uc, slack 1365}}
-  {knp_icache o_evict_valid         1512 {port icache uc, slack 591, reset 877 slack 913}}
-  {knp_icache o_evict_way           1146 {icache uc, slack 937}}
-  {knp_icache o_fetch_ready         1240 {icache uc, slack 1443, reset 803 slack 950}}
-  {knp_icache o_miss                2226 {icache regs, slack 2183}}
-  {knp_icache o_pf_issued           2324 {port icache regs, slack 1997, reset 602 slack 1954}}
-  {knp_icache o_pf_ready            2126 {port ftq icache ftq, slack 1141, reset 566 slack 1804}}
-  {knp_icache o_pf_used             1721 {icache regs, slack 2459}}
-  {knp_icache o_tlb_req             1977 {btb bpu ftq icache itlb, slack 148, reset 1211 slack 789}}
-  {knp_icache o_tlb_req_valid       2453 {btb bpu ftq icache itlb, slack 617, reset 1277 slack 1280}}
-  {knp_icache o_tlb_walk_ok         2240 {btb bpu uc icache itlb, slack 446}}
-  {knp_ind    i_clear                965 {regs ind, slack 2309}}
-  {knp_ind    i_en                   755 {regs ind, slack 2199}}
-  {knp_ind    i_ras_pop             2214 {btb bpu ind, slack 943}}
-  {knp_ind    i_ras_push            2020 {btb bpu ind, slack 706}}
-  {knp_ind    i_ras_push_addr       2384 {btb bpu ind, slack 304}}
-  {knp_ind    i_ras_restore          515 {bpu ind, slack 2000}}
-  {knp_ind    i_ras_restore_addr     926 {bpu ind, slack 2309}}
-  {knp_ind    i_ras_restore_ckpt     499 {bpu ind, slack 1992}}
-  {knp_ind    i_ras_restore_pop      777 {bpu ind, slack 2244}}
-  {knp_ind    i_ras_restore_push     610 {bpu ind, slack 2115}}
-  {knp_ind    i_ras_restore_undo     593 {bpu ind, slack 2109}}
-  {knp_ind    i_s0_pc               2226 {btb bpu ind, slack 632}}
-  {knp_ind    i_s0_phist            2246 {port ftq bpu ind, slack 471}}
+  {knp_ftq    o_final_ptr_nxt       1333 {uc ftq uq, slack 558}}
+  {knp_ftq    o_flush               1242 {port ftq icache, slack 5}}
+  {knp_ftq    o_ind_train           1099 {ftq ind, slack 2270}}
+  {knp_ftq    o_ind_train_drop      2397 {port ftq regs, slack 1465, reset 1002 slack 1506}}
+  {knp_ftq    o_ind_train_valid     1076 {ftq ind, slack 2256}}
+  {knp_ftq    o_pd_restart_ghist    1792 {port ftq bpu perc, slack 114}}
+  {knp_ftq    o_pd_restart_phist    1938 {port ftq bpu perc, slack 365}}
+  {knp_ftq    o_pd_restart_pred      764 {uc ftq bpu perc, slack 585}}
+  {knp_ftq    o_pd_restart_ras      2260 {port ftq bpu, slack 1271}}
+  {knp_ftq    o_pd_restart_start     975 {uc ftq bpu perc, slack 191}}
+  {knp_ftq    o_perc_train          1634 {port ftq perc, slack 1045}}
+  {knp_ftq    o_perc_train_valid    1816 {port ftq perc, slack 1342, reset 915 slack 1283}}
+  {knp_ftq    o_pf                  1179 {ftq icache, slack 770}}
+  {knp_ftq    o_pf_valid            1306 {port ftq icache, slack 651, reset 886 slack 740}}
+  {knp_ftq    o_pred_rd             1192 {icache align ftq align, slack 1092}}
+  {knp_ftq    o_redirect_src        2293 {port ftq regs, slack 1104}}
+  {knp_ftq    o_restart_ghist       1777 {port ftq bpu perc, slack 66}}
+  {knp_ftq    o_restart_phist       1947 {port ftq bpu perc, slack 336}}
+  {knp_ftq    o_restart_pred        1561 {port ftq bpu perc, slack 331}}
+  {knp_ftq    o_restart_ras_ckpt    2227 {port ftq bpu, slack 1216}}
+  {knp_ftq    o_restart_redirect    1113 {port ftq bpu perc, slack 600}}
+  {knp_ftq    o_restart_start       1693 {port ftq bpu perc, slack 878}}
+  {knp_ftq    o_restart_target      1031 {port ftq bpu btb, slack 619}}
+  {knp_ftq    o_restart_valid       1186 {port ftq bpu perc, slack 206}}
+  {knp_ftq    o_room                1426 {port ftq bpu perc, slack 294}}
+  {knp_ftq    o_s3_started           801 {ftq bpu perc, slack 865}}
+  {knp_ftq    o_squash               276 {ftq uq, slack 980}}
+  {knp_ftq    o_trim                 155 {ftq uc uq, slack 42}}
+  {knp_ftq    o_trim_fail            705 {uq ftq bpu perc, slack 984}}
+  {knp_ftq    o_trim_valid           145 {ftq uc uq, slack 97}}
+  {knp_ftq    o_uc_pred_rd           928 {uc ftq uc, slack 800}}
+  {knp_ftq    o_wr_ptr              1651 {ftq bpu, slack 2321}}
+  {knp_icache i_blk_ready           1321 {align icache, slack 1012}}
+  {knp_icache i_fence_i             1107 {port icache uc, slack 354}}
+  {knp_icache i_fetch               1104 {ftq icache, slack 1076}}
+  {knp_icache i_fetch_valid         1660 {btb bpu ftq icache, slack 31}}
+  {knp_icache i_flush               1293 {port ftq icache, slack 5}}
+  {knp_icache i_ftq_full            2380 {port ftq icache, slack 1170}}
+  {knp_icache i_invalidate           333 {regs icache uc, slack 1158}}
+  {knp_icache i_pf                  1230 {ftq icache, slack 770}}
+  {knp_icache i_pf_en                455 {regs icache, slack 1461}}
+  {knp_icache i_pf_valid            1357 {port ftq icache, slack 651}}
+  {knp_icache i_tlb_resp            1194 {itlb icache, slack 329}}
+  {knp_icache i_uc_open             1184 {uc icache, slack 1281}}
+  {knp_icache i_uc_ready            2219 {btb bpu uc icache, slack 549}}
+  {knp_icache i_uc_served           2036 {btb bpu uc icache itlb, slack 342}}
+  {knp_icache i_uc_served_past       330 {uc icache itlb, slack 845}}
+  {knp_icache o_axi_arvalid         1569 {icache port, slack 1862, reset 904 slack 1095}}
+  {knp_icache o_blk                  288 {icache align, slack 996}}
+  {knp_icache o_blk_valid           1122 {icache align, slack 1387}}
+  {knp_icache o_evict_set            772 {icache uc, slack 955}}
+  {knp_icache o_evict_valid         1608 {port icache uc, slack 382, reset 1301 slack 465}}
+  {knp_icache o_evict_way           1289 {icache uc, slack 774}}
+  {knp_icache o_fetch_ready         1437 {icache uc, slack 1465, reset 1029 slack 735}}
+  {knp_icache o_miss                1899 {icache regs, slack 2133}}
+  {knp_icache o_pf_issued           2375 {port icache regs, slack 1934, reset 866 slack 1640}}
+  {knp_icache o_pf_ready            2092 {port ftq icache ftq, slack 1007, reset 922 slack 1383}}
+  {knp_icache o_pf_used             1440 {icache regs, slack 2409}}
+  {knp_icache o_tlb_req             1933 {btb bpu ftq icache itlb, slack 53, reset 1505 slack 392}}
+  {knp_icache o_tlb_req_valid       2448 {btb bpu ftq icache itlb, slack 533, reset 1524 slack 984}}
+  {knp_icache o_tlb_walk_ok         2240 {btb bpu uc icache itlb, slack 317}}
+  {knp_ind    i_clear               1126 {regs ind, slack 2259}}
+  {knp_ind    i_en                   959 {regs ind, slack 2148}}
+  {knp_ind    i_ras_pop             2197 {port ftq bpu ind, slack 800}}
+  {knp_ind    i_ras_push            2005 {port ftq bpu ind, slack 591}}
+  {knp_ind    i_ras_push_addr       2401 {btb bpu ind, slack 289}}
+  {knp_ind    i_ras_restore          700 {bpu ind, slack 1933}}
+  {knp_ind    i_ras_restore_addr    1164 {bpu ind, slack 2289}}
+  {knp_ind    i_ras_restore_ckpt     702 {bpu ind, slack 1930}}
+  {knp_ind    i_ras_restore_pop      977 {bpu ind, slack 2185}}
+  {knp_ind    i_ras_restore_push     809 {bpu ind, slack 2047}}
+  {knp_ind    i_ras_restore_undo     766 {bpu ind, slack 2012}}
+  {knp_ind    i_s0_pc               2210 {btb bpu ind, slack 593}}
+  {knp_ind    i_s0_phist            2248 {port ftq bpu ind, slack 354}}
   {knp_ind    i_s0_redirect          782 {from i_redirect_valid}}
-  {knp_ind    i_s0_valid            2164 {btb bpu ind, slack 574}}
-  {knp_ind    i_train               1003 {ftq ind, slack 2320}}
-  {knp_ind    i_train_valid          950 {ftq ind, slack 2300}}
-  {knp_ind    o_ras_ckpt             552 {ind bpu uc, slack 208}}
-  {knp_ind    o_ready                700 {ind regs port, slack 1662}}
-  {knp_ind    o_s0_block            1164 {port ind bpu btb, slack 842}}
-  {knp_ind    o_s2_hit               321 {ind bpu uc, slack 487}}
+  {knp_ind    i_s0_valid            2152 {btb bpu ind, slack 535}}
+  {knp_ind    i_train               1150 {ftq ind, slack 2270}}
+  {knp_ind    i_train_valid         1127 {ftq ind, slack 2256}}
+  {knp_ind    o_ras_ckpt             592 {ind bpu ftq icache, slack 51}}
+  {knp_ind    o_ready                789 {ind regs port, slack 1616}}
+  {knp_ind    o_s0_block            1182 {port ind bpu perc, slack 742}}
+  {knp_ind    o_s2_hit               313 {ind bpu ftq icache, slack 428}}
   {knp_ind    o_s2_meta             2604 {no path}}
-  {knp_ind    o_s2_target            182 {ind bpu btb, slack 801}}
+  {knp_ind    o_s2_target            192 {ind bpu ftq icache, slack 696}}
   {knp_ind    o_s2_valid            2604 {no path}}
-  {knp_ind    o_train_ready         1811 {ind ftq, slack 2130, reset 664 slack 1679}}
-  {knp_itlb   i_req                 2028 {btb bpu ftq icache itlb, slack 148}}
-  {knp_itlb   i_req_valid           2504 {btb bpu ftq icache itlb, slack 617}}
+  {knp_ind    o_train_ready         1955 {ind ftq, slack 2088, reset 906 slack 1388}}
+  {knp_itlb   i_req                 1984 {btb bpu ftq icache itlb, slack 53}}
+  {knp_itlb   i_req_valid           2499 {btb bpu ftq icache itlb, slack 533}}
   {knp_itlb   i_sfence_addr          782 {from i_redirect}}
   {knp_itlb   i_sfence_addr_valid    782 {from i_redirect}}
   {knp_itlb   i_sfence_asid          782 {from i_redirect}}
   {knp_itlb   i_sfence_asid_valid    782 {from i_redirect}}
-  {knp_itlb   i_sfence_valid        1629 {port itlb, slack 1247}}
-  {knp_itlb   i_walk_ok             2291 {btb bpu uc icache itlb, slack 446}}
-  {knp_itlb   o_miss                2451 {btb bpu uc icache itlb regs, slack 481}}
-  {knp_itlb   o_ptw_req_valid        434 {itlb port, slack 1955}}
-  {knp_itlb   o_resp                1129 {itlb icache, slack 450}}
-  {knp_perc   i_flush               1058 {regs perc, slack 2338}}
-  {knp_perc   i_s0_ghist            2184 {port ftq bpu perc, slack 184}}
-  {knp_perc   i_s0_pc               1898 {btb bpu perc, slack 206}}
-  {knp_perc   i_s0_phist            2272 {port ftq bpu perc, slack 462}}
+  {knp_itlb   i_sfence_valid        1674 {port itlb, slack 1186}}
+  {knp_itlb   i_walk_ok             2291 {btb bpu uc icache itlb, slack 317}}
+  {knp_itlb   o_miss                2451 {btb bpu uc icache itlb regs, slack 365}}
+  {knp_itlb   o_ptw_req_valid        621 {itlb port, slack 1897}}
+  {knp_itlb   o_resp                1143 {itlb icache, slack 329}}
+  {knp_perc   i_flush               1145 {regs perc, slack 2268}}
+  {knp_perc   i_s0_ghist            2220 {port ftq bpu perc, slack 68}}
+  {knp_perc   i_s0_pc               1898 {btb bpu perc, slack 188}}
+  {knp_perc   i_s0_phist            2275 {port ftq bpu perc, slack 349}}
   {knp_perc   i_s0_redirect          782 {from i_redirect_valid}}
-  {knp_perc   i_s0_valid            1812 {btb bpu perc, slack 99}}
-  {knp_perc   i_s2_hint             2471 {btb perc, slack 1997}}
-  {knp_perc   i_s2_ofs              1326 {btb perc, slack 1587}}
+  {knp_perc   i_s0_valid            1801 {btb bpu perc, slack 47}}
+  {knp_perc   i_s2_hint             2186 {btb perc, slack 1947}}
+  {knp_perc   i_s2_ofs              1291 {btb perc, slack 1503}}
   {knp_perc   i_s3_ptr                30 {no path}}
   {knp_perc   i_s3_valid              30 {no path}}
-  {knp_perc   i_theta                347 {regs perc, slack 1589}}
-  {knp_perc   i_train               1620 {port ftq perc, slack 1103}}
-  {knp_perc   i_train_valid         1790 {port ftq perc, slack 1386}}
+  {knp_perc   i_theta                513 {regs perc, slack 1596}}
+  {knp_perc   i_train               1685 {port ftq perc, slack 1045}}
+  {knp_perc   i_train_valid         1867 {port ftq perc, slack 1342}}
   {knp_perc   o_mon_pred            2604 {no path}}
   {knp_perc   o_mon_pred_valid      2604 {no path}}
   {knp_perc   o_mon_read_idx        2604 {no path}}
@@ -308,93 +308,94 @@ set unit_budgets {
   {knp_perc   o_mon_train_valid     2604 {no path}}
   {knp_perc   o_mon_write           2604 {no path}}
   {knp_perc   o_mon_write_valid     2604 {no path}}
-  {knp_perc   o_ready                538 {perc bpu perc, slack 1559}}
-  {knp_perc   o_s0_block            1133 {port perc bpu btb, slack 883}}
-  {knp_perc   o_s1_idx              1285 {perc bpu ftq, slack 2412}}
-  {knp_perc   o_s3_dir               287 {perc bpu btb, slack 809}}
-  {knp_perc   o_s3_sum              2186 {perc bpu ftq, slack 1582}}
-  {knp_perc   o_train_drop          2413 {port ftq perc regs, slack 1382, reset 660 slack 1898}}
-  {knp_perc   o_train_ready         1112 {perc ftq port, slack 1545, reset 624 slack 1164}}
-  {knp_regs   i_btb_train_drop      2493 {port ftq btb regs, slack 855}}
-  {knp_regs   i_flush_pred_busy     1000 {btb regs port, slack 1593}}
-  {knp_regs   i_ic_miss             2277 {icache regs, slack 2183}}
-  {knp_regs   i_ind_train_drop      2450 {port ftq regs, slack 1530}}
-  {knp_regs   i_itlb_miss           2502 {btb bpu uc icache itlb regs, slack 481}}
-  {knp_regs   i_perc_train_drop     2464 {port ftq perc regs, slack 1382}}
-  {knp_regs   i_pf_issued           2375 {port icache regs, slack 1997}}
-  {knp_regs   i_pf_used             1772 {icache regs, slack 2459}}
-  {knp_regs   i_redirect_src        2418 {port ftq regs, slack 1172}}
-  {knp_regs   i_uc_miss             2491 {btb bpu uc regs, slack 889}}
-  {knp_regs   i_uop_fire            2297 {port uq regs, slack 1319}}
-  {knp_regs   i_uop_lane_valid      1896 {port uq regs, slack 974}}
-  {knp_regs   i_uop_src_uc           653 {uq regs, slack 2036}}
-  {knp_regs   o_ctrl                 172 {regs bpu uc, slack 621}}
-  {knp_regs   o_flush_ic             235 {regs icache uc, slack 1313}}
-  {knp_regs   o_flush_pred           914 {regs ind, slack 2309}}
-  {knp_regs   o_flush_uc             240 {regs uc, slack 1327}}
-  {knp_regs   o_theta                296 {regs perc, slack 1589}}
-  {knp_uc     i_blk                  873 {icache uc, slack 2240}}
-  {knp_uc     i_blk_ready           1916 {align uc, slack 1612}}
-  {knp_uc     i_blk_valid           1656 {icache uc, slack 1878}}
-  {knp_uc     i_dec_lane_valid       391 {dec uc, slack 1679}}
-  {knp_uc     i_dec_last             541 {dec uc, slack 2027}}
-  {knp_uc     i_dec_ready           1692 {port uq uc, slack 1121}}
-  {knp_uc     i_dec_uop              313 {dec uc, slack 1432}}
-  {knp_uc     i_dec_valid           1968 {port ftq dec uc, slack 500}}
-  {knp_uc     i_enable               399 {regs uc, slack 1737}}
-  {knp_uc     i_evict_set            394 {icache uc, slack 1365}}
-  {knp_uc     i_evict_valid         1563 {port icache uc, slack 591}}
-  {knp_uc     i_evict_way           1197 {icache uc, slack 937}}
-  {knp_uc     i_fence_i             1144 {port uc, slack 612}}
-  {knp_uc     i_fetch               1226 {ftq uc, slack 1170}}
-  {knp_uc     i_fetch_valid         1770 {btb bpu ftq uc, slack 188}}
-  {knp_uc     i_flush               1422 {port ftq uc, slack 196}}
-  {knp_uc     i_flush_all            352 {regs uc, slack 1331}}
-  {knp_uc     i_pred_rd              982 {uc ftq uc, slack 879}}
-  {knp_uc     i_ready               1678 {uc uq uc, slack 147}}
-  {knp_uc     i_s2_pred             1395 {btb bpu uc, slack 71}}
-  {knp_uc     i_s2_ptr               318 {bpu uc, slack 979}}
-  {knp_uc     i_s2_valid             448 {bpu uc, slack 922}}
+  {knp_perc   o_ready                703 {perc bpu perc, slack 1402}}
+  {knp_perc   o_s0_block            1162 {port perc bpu btb, slack 764}}
+  {knp_perc   o_s1_idx              1003 {perc bpu ftq, slack 2356}}
+  {knp_perc   o_s3_dir               311 {perc bpu perc, slack 747}}
+  {knp_perc   o_s3_sum              1978 {perc bpu ftq, slack 1480}}
+  {knp_perc   o_train_drop          2384 {port ftq perc regs, slack 1325, reset 927 slack 1580}}
+  {knp_perc   o_train_ready         1317 {perc ftq port, slack 1444, reset 882 slack 847}}
+  {knp_regs   i_btb_train_drop      2450 {port ftq btb regs, slack 817}}
+  {knp_regs   i_flush_pred_busy     1048 {btb regs port, slack 1547}}
+  {knp_regs   i_ic_miss             1950 {icache regs, slack 2133}}
+  {knp_regs   i_ind_train_drop      2448 {port ftq regs, slack 1465}}
+  {knp_regs   i_itlb_miss           2502 {btb bpu uc icache itlb regs, slack 365}}
+  {knp_regs   i_perc_train_drop     2435 {port ftq perc regs, slack 1325}}
+  {knp_regs   i_pf_issued           2426 {port icache regs, slack 1934}}
+  {knp_regs   i_pf_used             1491 {icache regs, slack 2409}}
+  {knp_regs   i_redirect_src        2344 {port ftq regs, slack 1104}}
+  {knp_regs   i_uc_miss             2464 {btb bpu uc regs, slack 813}}
+  {knp_regs   i_uop_fire            2249 {port uq regs, slack 1120}}
+  {knp_regs   i_uop_lane_valid      1956 {port uq regs, slack 817}}
+  {knp_regs   i_uop_src_uc           875 {uq regs, slack 2000}}
+  {knp_regs   o_ctrl                 178 {regs bpu ftq icache, slack 554}}
+  {knp_regs   o_flush_ic             282 {regs icache uc, slack 1158}}
+  {knp_regs   o_flush_pred           974 {regs btb, slack 2203}}
+  {knp_regs   o_flush_uc             342 {regs uc, slack 1303}}
+  {knp_regs   o_theta                462 {regs perc, slack 1596}}
+  {knp_uc     i_blk                 1048 {icache uc, slack 2189}}
+  {knp_uc     i_blk_ready           1795 {align uc, slack 1618}}
+  {knp_uc     i_blk_valid           1629 {icache uc, slack 1786}}
+  {knp_uc     i_dec_lane_valid       485 {dec uc, slack 1556}}
+  {knp_uc     i_dec_last             773 {dec uc, slack 2006}}
+  {knp_uc     i_dec_ready           1771 {port uq uc, slack 788}}
+  {knp_uc     i_dec_uop              423 {dec uc, slack 1345}}
+  {knp_uc     i_dec_valid           1948 {port ftq dec uc, slack 421}}
+  {knp_uc     i_enable               576 {regs uc, slack 1717}}
+  {knp_uc     i_evict_set            823 {icache uc, slack 955}}
+  {knp_uc     i_evict_valid         1659 {port icache uc, slack 382}}
+  {knp_uc     i_evict_way           1340 {icache uc, slack 774}}
+  {knp_uc     i_fence_i             1197 {port uc, slack 534}}
+  {knp_uc     i_fetch               1169 {ftq uc, slack 1171}}
+  {knp_uc     i_fetch_valid         1796 {btb bpu ftq uc, slack 236}}
+  {knp_uc     i_flush               1402 {port ftq uc, slack 211}}
+  {knp_uc     i_flush_all            449 {regs uc, slack 1307}}
+  {knp_uc     i_pred_rd              979 {uc ftq uc, slack 800}}
+  {knp_uc     i_ready               1655 {uc uq uc, slack 205}}
+  {knp_uc     i_s2_pred             1412 {btb bpu uc, slack 52}}
+  {knp_uc     i_s2_ptr               389 {bpu uc, slack 988}}
+  {knp_uc     i_s2_valid             508 {bpu uc, slack 935}}
   {knp_uc     i_sfence_asid          782 {from i_redirect}}
   {knp_uc     i_sfence_asid_valid    782 {from i_redirect}}
-  {knp_uc     i_sfence_valid        1144 {port uc, slack 615}}
-  {knp_uc     i_trim                 213 {ftq uc uq, slack 60}}
-  {knp_uc     i_trim_valid           199 {ftq uc uq, slack 116}}
-  {knp_uc     o_fetch_open          1055 {uc icache, slack 1434, reset 640 slack 1043}}
-  {knp_uc     o_fetch_ready         2075 {port ftq uc ftq, slack 483, reset 749 slack 1469}}
-  {knp_uc     o_lane_valid          1220 {uc uq, slack -17}}
+  {knp_uc     i_sfence_valid        1195 {port uc, slack 543}}
+  {knp_uc     i_trim                 206 {ftq uc uq, slack 42}}
+  {knp_uc     i_trim_valid           196 {ftq uc uq, slack 97}}
+  {knp_uc     o_fetch_open          1133 {uc icache, slack 1281, reset 822 slack 692}}
+  {knp_uc     o_fetch_ready         2100 {btb bpu uc ftq, slack 472, reset 853 slack 1331}}
+  {knp_uc     o_lane_valid          1225 {uc uq, slack 38}}
   {knp_uc     o_last                2604 {no path}}
   {knp_uc     o_line_wr             2604 {no path}}
   {knp_uc     o_line_wr_valid       2604 {no path}}
-  {knp_uc     o_miss                2440 {btb bpu uc regs, slack 889}}
-  {knp_uc     o_pred_rd_ptr          197 {uc ftq uc, slack 899}}
-  {knp_uc     o_redirect             177 {uc ftq bpu btb, slack 252}}
-  {knp_uc     o_redirect_valid       203 {uc ftq bpu btb, slack 319}}
-  {knp_uc     o_served              1964 {btb bpu uc icache itlb, slack 452, reset 731 slack 1434}}
-  {knp_uc     o_served_past          821 {uc icache itlb, slack 1011, reset 701 slack 465}}
-  {knp_uc     o_trim_fail            194 {uc ftq bpu btb, slack 1054}}
-  {knp_uc     o_uop                  669 {uc uq, slack 533}}
-  {knp_uc     o_valid                262 {uc uq, slack 993}}
-  {knp_uq     i_dec_lane_valid       337 {dec uq, slack 1147}}
-  {knp_uq     i_dec_last             365 {dec uq, slack 1645}}
-  {knp_uq     i_dec_uop              256 {dec uq, slack 909}}
-  {knp_uq     i_dec_valid            289 {dec uq, slack 1204}}
-  {knp_uq     i_final_ptr           1376 {uc ftq uq, slack 540}}
-  {knp_uq     i_flush               2193 {port ftq uq, slack 1054}}
-  {knp_uq     i_pc_hi               1791 {bpu uq, slack 2458}}
+  {knp_uc     o_miss                2413 {btb bpu uc regs, slack 813}}
+  {knp_uc     o_pred_rd_ptr          228 {uc ftq uc, slack 800}}
+  {knp_uc     o_redirect             175 {uc ftq bpu perc, slack 191}}
+  {knp_uc     o_redirect_valid       203 {uc ftq bpu perc, slack 258}}
+  {knp_uc     o_served              1985 {btb bpu uc icache itlb, slack 342, reset 946 slack 1166}}
+  {knp_uc     o_served_past          279 {uc icache itlb, slack 845}}
+  {knp_uc     o_trim_fail            226 {uc ftq bpu perc, slack 975}}
+  {knp_uc     o_uop                  807 {uc uq, slack 264}}
+  {knp_uc     o_valid                315 {uc uq, slack 902}}
+  {knp_uq     i_dec_lane_valid       399 {dec uq, slack 1038}}
+  {knp_uq     i_dec_last             553 {dec uq, slack 1697}}
+  {knp_uq     i_dec_uop              324 {dec uq, slack 916}}
+  {knp_uq     i_dec_valid            395 {dec uq, slack 1229}}
+  {knp_uq     i_final_ptr           1384 {uc ftq uq, slack 558}}
+  {knp_uq     i_flush               2042 {port ftq uq, slack 1020}}
+  {knp_uq     i_pc_hi               1498 {bpu uq, slack 2408}}
   {knp_uq     i_ready                782 {from i_uop_ready}}
-  {knp_uq     i_squash               269 {ftq uq, slack 1090}}
-  {knp_uq     i_trim                 244 {ftq uq port, slack 789}}
-  {knp_uq     i_trim_valid           277 {ftq uq port, slack 1148}}
-  {knp_uq     i_uc_lane_valid       1271 {uc uq, slack -17}}
+  {knp_uq     i_squash               327 {ftq uq, slack 980}}
+  {knp_uq     i_trim                 292 {ftq uq port, slack 752}}
+  {knp_uq     i_trim_valid           329 {ftq uq port, slack 1005}}
+  {knp_uq     i_uc_lane_valid       1276 {uc uq, slack 38}}
   {knp_uq     i_uc_last               30 {no path}}
-  {knp_uq     i_uc_uop               720 {uc uq, slack 533}}
-  {knp_uq     i_uc_valid             313 {uc uq, slack 993}}
+  {knp_uq     i_uc_uop               858 {uc uq, slack 264}}
+  {knp_uq     i_uc_valid             366 {uc uq, slack 902}}
   {knp_uq     o_count               2604 {no path}}
-  {knp_uq     o_dec_ready           1565 {port uq dec align, slack 1111, reset 595 slack 1477}}
-  {knp_uq     o_lane_valid          1513 {port uq port, slack 595, reset 737 slack 1054}}
-  {knp_uq     o_trim_fail            194 {uq ftq bpu btb, slack 1054}}
-  {knp_uq     o_uc_ready            1627 {uc uq uc, slack 147, reset 598 slack 1091}}
-  {knp_uq     o_uop                  602 {uq regs, slack 2036}}
-  {knp_uq     o_valid               1468 {port uq port, slack 667, reset 701 slack 1086}}
+  {knp_uq     o_dec_ready           1720 {port uq uc, slack 788, reset 947 slack 1056}}
+  {knp_uq     o_lane_valid          1549 {port uq port, slack 438, reset 927 slack 807}}
+  {knp_uq     o_trim_fail            226 {uq ftq bpu perc, slack 974}}
+  {knp_uq     o_uc_ready            1604 {uc uq uc, slack 205, reset 939 slack 717}}
+  {knp_uq     {o_uop[65] o_uop[286] o_uop[507] o_uop[728] o_uop[949] o_uop[1170] o_uop[1391] o_uop[1612]}  824 {uq regs, slack 2000}}
+  {knp_uq     o_uop                 1822 {to o_uop only}}
+  {knp_uq     o_valid               1526 {port uq port, slack 467, reset 886 slack 840}}
 }

@@ -48,7 +48,7 @@ synth-budgets: synth-flow-home
 	  KNP_BUDGET_PATHS=$(BUDGET_REPORTS)/knp_budget_paths.txt \
 	  $(BUDGET_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/budget_paths.tcl RUN_LOG_NAME_STEM=knp_budgets
 	syn/budgets table $(BUDGET_REPORTS)/knp_budget_ports.txt $(BUDGET_REPORTS)/knp_budget_paths.txt \
-	  >syn/knp_budgets.tcl.tmp
+	  $(BUDGET_RESULTS)/1_synth.sdc >syn/knp_budgets.tcl.tmp
 	mv syn/knp_budgets.tcl.tmp syn/knp_budgets.tcl
 
 # place and route, one unit at a time
