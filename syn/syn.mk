@@ -186,12 +186,15 @@ gate-top-reset: gate-top-netlist
 # Verilator inlines the cell instances of a netlist one at a time, which
 # takes most of its time on the whole design. Yosys therefore flattens the
 # cell models into the unit modules first, a part of the netlist at a time
-# to bound its memory. The unit modules and the RAM macros are kept.
+# to bound its memory. The unit modules and the RAM macros are kept. The
+# netlist lists its modules by name, so a part may hold a module without
+# its parent; the top attribute of knp_ifu is removed, or flatten would drop
+# every module of the part that knp_ifu does not reach.
 GATE_TOP_FLAT = $(GATE_TOP_WORK)/knp_ifu_flat.v
 GATE_TOP_PARTS = $(GATE_TOP_WORK)/parts
 GATE_TOP_PART_BYTES = 20000000
 GATE_TOP_FLATTEN = read_verilog -sv syn/knp_fakeram_stubs.sv; read_verilog $(GATE_CELL_MODELS); \
-	read_verilog $$part; proc; flatten; opt_clean -purge; select knp_*; \
+	read_verilog $$part; setattr -mod -unset top; proc; flatten; opt_clean -purge; select knp_*; \
 	write_verilog -noattr -selected $${part%.v}_flat.v
 
 # Verilator's preprocessor takes at most 40,000 tokens a line, and the
