@@ -1765,15 +1765,67 @@ delay from ``i_rst_n`` to every unit output that the reset reaches through
 the unit's own logic. ``syn/budgets`` applies the rules above to these
 figures.
 
-The table was derived by ``make synth-budgets`` from the twelfth run under
-Results, whose SDC had no clock uncertainty and no port drive or load. Its
-reasons give the units on the worst path through each port and that path's
-slack, and for an output formed with ``i_rst_n`` the reset's arrival and
-slack. 48 of its 392 rows lie on paths whose joined slack is less than their
-wires and uncertainties, and 18 on paths whose slack is less than their
-wires alone, so the units that these paths pass cannot all meet their
-budgets. The table must be derived again from the whole-design run of the
-revision that is laid out.
+The table was derived by ``make synth-budgets`` from the thirteenth run
+under Results, whose RTL and SDC are those of this revision. Its reasons
+give the units on the worst path through each port and that path's joined
+slack as the run reports it, and for an output formed with ``i_rst_n`` the
+reset's arrival and slack. 352 of its 393 rows are timed on a joined path.
+50 of these paths have less slack than their wires and uncertainties, and
+16 less than their wires alone, so the units that these paths pass cannot
+all meet their budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Joined path
+     - Slack
+     - Wires and uncertainties
+     - Rows on it
+   * - ``btb bpu ftq icache``, L1 hit to the fetch valid
+     - 22 ps to 108 ps
+     - 350 ps
+     - 10
+   * - ``btb bpu ftq uc``, fetch valid
+     - 236 ps
+     - 350 ps
+     - 1
+   * - ``btb bpu ftq icache itlb``, to the translation request
+     - 53 ps
+     - 450 ps
+     - 2
+   * - ``btb bpu uc icache itlb``, served flags and walk result
+     - 317 ps to 342 ps
+     - 450 ps
+     - 4
+   * - ``btb bpu uc icache itlb regs``, ITLB miss event
+     - 365 ps
+     - 550 ps
+     - 2
+   * - ``btb bpu btb``, ``btb bpu perc``, ``btb bpu uc``, S0 and S2
+     - 47 ps to 188 ps
+     - 250 ps
+     - 9
+   * - ``port ftq bpu perc``, ``uc ftq bpu perc``, ``align ftq bpu perc``, restart history
+     - 66 ps to 258 ps
+     - 250 ps to 350 ps
+     - 12
+   * - ``ind bpu ftq icache``, RAS checkpoint
+     - 51 ps
+     - 350 ps
+     - 2
+   * - ``ftq uc uq``, ``uc uq``, trim and lane valids
+     - 38 ps to 97 ps
+     - 150 ps to 250 ps
+     - 6
+   * - ``port ftq icache``, flush
+     - 5 ps
+     - 150 ps
+     - 2
+
+The first column names the units in the order the path passes them. The
+slack is the joined slack as the run reports it, after the 50 ps setup
+uncertainty of the whole-design SDC, and a path is short when that slack
+plus 50 ps is less than its wires and the uncertainties of its units.
 
 The launching or capturing flop of a unit's partner sits on the same clock
 tree as the unit's own flops once the units are joined. The trees of the
@@ -2721,7 +2773,10 @@ modules back. ``opt_clean`` removes only wires and cells that drive nothing,
 such as the second flop of each ``DFFHQx4`` model, which feeds the unused
 inverted output. No logic is remapped or optimized. To bound the memory of
 Yosys, the netlist is cut at module ends into parts of about 20 MB
-(``GATE_TOP_PART_BYTES``), and each part is flattened in its own run.
+(``GATE_TOP_PART_BYTES``), and each part is flattened in its own run. The
+netlist lists its modules by name, so a part may hold a module without its
+parent, and Yosys first removes the top attribute of ``knp_ifu``, because
+``flatten`` drops every module of a part that the top module does not reach.
 
 Verilator's preprocessor takes at most 40,000 tokens a line, and Yosys
 writes each wide port connection as one concatenation, so the target then
@@ -2849,11 +2904,12 @@ The table lists the runs made on the current revision.
    * - ``make gate-top``, ``top_smoke`` in Verilator
      - ``knp_ifu`` of the present revision
      - ``PASS``: the 858 committed instructions of Spike's trace matched
-       as micro-ops, 697 wrong-path micro-ops discarded, 49 mispredict
-       redirects, 1,642 cycles. The target ends with ``PASS gate_top``
+       as micro-ops, 151 blocks committed, 90 mispredict redirects,
+       1,041 cycles. The target ends with ``PASS gate_top``
 
 The netlist of the ``make gate-top`` runs is that of the whole-design ``make
-synth`` on the present revision. ``top_smoke`` also passed on the netlist
+synth`` on the present revision (thirteenth run), and ``make gate-top
+JOBS=2`` took 23 minutes. ``top_smoke`` also passed on the netlist
 of the second run under Results, above, which is of the revision before the
 registered hit operands and the line register of the micro-op cache. That
 netlist was flattened in one Yosys run and built with ``--build``.

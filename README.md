@@ -137,11 +137,11 @@ retry-list trim into its wait queue.
 failing paths grouped by the units they pass, the figures of each unit
 synthesized alone and the paths estimated across units.
 
-`make gate-top` passed on the whole-design netlist of `make synth` of an
-earlier revision, before the S3 override was taken off the fetch offer. Every
-control output was known after reset from unknown state in Icarus Verilog,
-and `top_smoke` matched Spike's trace in Verilator after Yosys had flattened
-the cells into the unit modules. It has not been run on this revision.
+`make gate-top JOBS=2` passes on the whole-design netlist of `make synth`
+of this revision, in 23 minutes: every control output is known after reset
+from unknown state in Icarus Verilog, and `top_smoke` matches Spike's trace
+(858 instructions, 90 mispredict redirects, 1,041 cycles) in Verilator after
+Yosys has flattened the cells into the unit modules.
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
 alone at its full size, from the configuration and SDC of `make synth`. On
@@ -251,7 +251,7 @@ checks are listed in `dv/known_failures`.
 | `make pnr` not passed | On this revision and with the present SDC, `knp_regs` fails setup by 23.3 ps on the event input `i_itlb_miss`, whose joined path through six units has less slack than its wires and uncertainties, and `knp_dec` fails setup by 17.4 ps on its registered output `o_uop`, whose budget of 205 ps after the clock the derivation gives because it shares a path's slack in proportion to arrival. Both route with no DRC violation and meet hold. The layout of `knp_align` with the present SDC was stopped twice in detailed routing when the machine ran out of memory beside the check run, and its third run had not finished when these figures were recorded. The other units were laid out only on earlier revisions and with the earlier SDC: `knp_perc` failed setup by 69.4 ps on its row index from `i_s0_ghist`, `knp_ind` passed, `knp_itlb` failed setup by 378.6 ps after global routing and was stopped in detailed routing for memory, `knp_ftq` was stopped in clock tree synthesis with 16,792 hold violations, `knp_bpu` was stopped in detailed routing with -573.9 ps on paths through the unit, `knp_uq` failed setup by 985.0 ps after clock tree synthesis on `o_uop`, and `knp_btb`, `knp_icache` and `knp_uc` pass the floorplan with the macro grid but have not been routed. `make gate` passes. Figures are in `doc/synthesis.rst` |
 | Unit layouts made with the earlier SDC | The SDC now sets a clock uncertainty, a driving cell, an input transition and a load on the ports, minimum delays of 30 ps on inputs and -25 ps on outputs, and times unit ports against the unit's own clock tree. `knp_regs` and `knp_dec` were laid out with it. The layouts of `knp_align`, `knp_perc`, `knp_ind` and `knp_uq` and the stopped layouts of the other units were made with the earlier SDC (a virtual I/O clock 260 ps late, minimum delays of 130.2 ps on every port, no uncertainty, drive or load), and their figures in `doc/synthesis.rst` are of that SDC |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
-| Netlist test checks at the ports only | `make gate-top` passed on the `knp_ifu` netlist of `make synth` of an earlier revision and has not been run on this one: reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
+| Netlist test checks at the ports only | `make gate-top` runs reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Micro-op cache hits decided in the I-cache's C2 start fills | The I-cache drops a block that the micro-op cache serves one cycle after the hit when the block was taken from the FTQ in the cycle of the hit decision, because the hit arrives too late for its wait queue and MSHR requests. Lines that such a block missed are fetched and installed like prefetched ones, and a refused line stays in the retry list until an MSHR takes it or a flush shortens the list. The walk is still cancelled. A hit implies that the lines the micro-op cache line was built from are present, so these fills are rare, but how many the tests make was not counted |
 | Translated random programs check less than the directed ones | For a micro-op cache line written between a page-table store and the next SFENCE.VMA, the model accepts either translation without checking which one the block was fetched with. Faults and remaps are made on 4 KiB pages only, and there is no PMP or accessed-bit fault |
 | Unit models not independent | The unit models of the BTB, FTQ, aligner, I-cache, queue and registers share their origin with the RTL. The decoder, the micro-op cache, the indirect predictor and RAS, and the top level are checked against independent models. In the top-level perceptron model, the checks that a training request waits only during the sweep while four updates are queued, and that a request is dropped exactly when it finds four queued, were written from `doc/perc.rst` together with the RTL changes they check. The BTB unit test's model of forced training accesses was likewise written from `doc/btb.rst` together with the RTL change it checks. The I-cache tests `icache_edge` and `icache_redirect` were written by the designers of the changes they check, after reading the RTL |
