@@ -49,6 +49,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # The aligner was stopped twice in detailed routing at 40% and 0.60, with
 # 5,955 violations at 90% of the router's first pass, and gets 30% and 0.50
 # so that its cells are spread over more routing tracks.
+# The ITLB's global routing ended congested at 40% and 0.60 after the
+# timing repair had buffered its lookup paths, and it gets 30% and 0.50 too.
 # The BPU has 3,727 port bits, which need a die perimeter of 358 um at the
 # pin spacing of the flow (two tracks on M4 and M5). Its utilization is set
 # by the pins instead of the cells, and the core comes out at 91 um square.
@@ -60,7 +62,7 @@ KNP_FLOORPLANS = \
     knp_uq:40:0.60 \
     knp_ftq:40:0.60 \
     knp_bpu:17:0.60 \
-    knp_itlb:40:0.60 \
+    knp_itlb:30:0.50 \
     knp_icache:40:0.55 \
     knp_btb:40:0.55 \
     knp_perc:40:0.55 \
