@@ -1937,9 +1937,9 @@ the present constraints: the budget table derived from the tenth
 whole-design run, ports timed against a virtual clock 260 ps late with
 minimum delays of 130.2 ps, no clock uncertainty and no port drive or load,
 the monitor exception (Timing exceptions) and a hold margin of 20 ps in the
-units with macros (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). ``knp_regs``
-and ``knp_dec`` have been laid out with the present SDC, in the table after
-it. Each figure is printed by
+units with macros (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The layouts
+of this revision with the present SDC are in the table after it. Each
+figure is printed by
 ``make pnr-UNIT`` for the unit in its row, and cells are standard cells
 without tap and filler cells. The RTL of each unit in the table is that of
 this revision, except ``knp_perc``, whose column offset came later. The run time is the wall-clock time of ``make pnr-UNIT``,
@@ -2010,10 +2010,11 @@ and a whole-design synthesis.
      - stopped at 85 min, 2 cores
      - Fail, setup on ``o_uop``, stopped after global routing
 
-The table below gives the layouts made with the present SDC, with the budget
-table derived from a repeat of the twelfth whole-design run (same RTL, same
-figures), by ``make pnr-UNIT PNR_CORES=2``. The RTL of both units is that of
-this revision.
+The table below gives the layouts of this revision, with the present SDC
+and the budget table derived from the thirteenth whole-design run, by
+``make pnr-UNIT PNR_CORES=2`` on a clone of the revision, with up to five
+layouts at once on the 8-core machine with 24 GB. A run that the machine
+stopped for memory is given as stopped.
 
 .. list-table::
    :header-rows: 1
@@ -2026,51 +2027,79 @@ this revision.
      - Setup slack, BC
      - Hold slack, WC
      - DRC violations
-     - Run time
+     - Run time, peak memory
      - Result
-   * - ``knp_regs``
-     - 7,419
-     - 40%
-     - -23.3 ps
-     - 8.1 ps
-     - 17.8 ps
-     - 15.4 ps
-     - 0
-     - 20 min, 2 cores
-     - Fail, setup on the event input ``i_itlb_miss``
    * - ``knp_dec``
-     - 12,316
+     - 12,308
      - 40%
-     - -17.4 ps
-     - 11.8 ps
-     - 72.6 ps
-     - 31.5 ps
+     - -4.4 ps
+     - 6.8 ps
+     - 118.1 ps
+     - 12.4 ps
      - 0
-     - 70 min, 2 cores, global routing run twice
-     - Fail, setup on the registered output ``o_uop``
+     - 42 min, 4.8 GB
+     - Fail, setup from ``i_flush`` to ``o_valid`` through the unit
+   * - ``knp_regs``
+     - 7,421
+     - 40%
+     - -23.5 ps
+     - 9.9 ps
+     - 17.7 ps
+     - 18.6 ps
+     - 0
+     - 18 min, 3.2 GB
+     - Fail, setup on the event input ``i_itlb_miss``
+   * - ``knp_align``
+     - 16,268
+     - 30%
+     - -39.7 ps
+     - 8.1 ps
+     - 36.7 ps
+     - 34.0 ps
+     - 0
+     - 46 min, 6.3 GB
+     - Fail, setup on the registered output ``o_pd_redirect``
+   * - ``knp_ind``
+     - 17,968 and 1 macro
+     - 40%
+     - -109.9 ps
+     - 6.1 ps
+     - 24.8 ps
+     - 55.3 ps
+     - 0
+     - 51 min, 7.5 GB
+     - Fail, setup from ``i_ras_push_addr`` into the return stack
 
-``knp_regs`` fails setup at the slow corner on ``i_itlb_miss`` into its
-event counter (``inc_r[9]``). The input's budget of 2,502 ps leaves 102 ps
-for the input buffer, one gate, the setup time and the 50 ps uncertainty,
-because its joined path (``btb bpu uc icache itlb regs``) has 481 ps of
-slack, less than the 550 ps of its five wires and six uncertainties. The
-reference flop of the SDC is reached 135.4 ps after the clock port and the
-counter flop 126.1 ps after it. Clock tree synthesis and the repair after
-global routing found no hold violation, and the peak memory was 3.3 GB.
+``knp_dec`` fails on the path from ``i_flush`` through the flush mask to
+``o_valid``, which crosses the unit without a flop. The budgets leave it
+340 ps between the input at 1,507 ps and the output at 1,897 ps less the
+uncertainty, on a joined path (``port ftq dec uc``) with 421 ps of slack,
+and the placed path takes 344 ps. Its registered ``o_uop`` meets its budget
+of 273 ps.
 
-``knp_dec`` fails setup at the slow corner on ``o_uop``, which leaves a flop.
-The table gives the port a required time of 205 ps after the clock, because
-the derivation shares the 909 ps of slack of its joined path (``dec uq``) in
-proportion to arrival and the output arrives early. The flop is reached
-165.0 ps after the clock port and its clock-to-output delay into the 2.5 fF
-load brings the data to 328.3 ps, against 310.8 ps once the uncertainty and
-the later clock of the reference flop are counted. The peak memory was
-4.6 GB.
+``knp_regs`` fails on ``i_itlb_miss`` into its event counter (``inc_r[9]``),
+whose joined path (``btb bpu uc icache itlb regs``) has 365 ps of slack,
+less than its five wires and six uncertainties, so the input arrives at
+2,502 ps.
 
-``knp_align`` has not been laid out to the end with the present SDC. Two
-runs were stopped in detailed routing when the machine ran out of memory
-beside the check run (about 6 GB each at the time), and the third had 2,010
-router violations after its first pass when these figures were recorded.
+``knp_align`` fails on ``o_pd_redirect``, which leaves a flop. Its joined
+path (``align ftq bpu perc``) has 215 ps of slack, less than its three wires
+and four uncertainties, and the row gives the output 156 ps after the clock.
+The flop's clock-to-output into its two loads takes 114 ps and the output
+buffer 28 ps, against 106 ps once the uncertainty is counted.
+
+``knp_ind`` fails on ``i_ras_push_addr`` into the return stack entries. The
+joined path (``btb bpu ind``) has 289 ps of slack, 89 ps more than its two
+wires and three uncertainties, so the input arrives at 2,401 ps. The stack
+part of the path, which the joined netlist times at about 140 ps, takes
+226 ps placed, with a buffer for the fan-out to the 32 entries.
+
+The paths of these failures have less joined slack than their wires, their
+uncertainties and what a layout adds to each segment, which the segment
+allowance of the derivation shares but does not reserve.
+
+The paragraphs below are of the layouts in the first table, with the
+earlier SDC.
 
 ``knp_dec`` passes. Compressed parcels are now decoded beside the 32-bit
 decode instead of being expanded in front of it (``doc/dec.rst``), and the

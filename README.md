@@ -116,13 +116,15 @@ its row, with seed 1. Limits are the specification's.
 | Total negative slack after synthesis, slow corner | 0.0 ps | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 691,893 and 360 | | `make synth` |
 | Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets of an earlier table and SDC | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
-| `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -17.4 ps and 11.8 ps | 0 ps | `make pnr-knp_dec` |
+| `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -4.4 ps and 6.8 ps | 0 ps | `make pnr-knp_dec` |
 | `knp_dec` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_dec` |
-| `knp_align` laid out alone with the earlier SDC, setup slack at the slow corner and hold slack at the fast corner | 23.3 ps and 13.7 ps | 0 ps | `make pnr-knp_align` |
-| `knp_align` laid out alone with the earlier SDC, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_align` |
+| `knp_align` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -39.7 ps and 8.1 ps | 0 ps | `make pnr-knp_align` |
+| `knp_align` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_align` |
+| `knp_ind` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -109.9 ps and 6.1 ps | 0 ps | `make pnr-knp_ind` |
+| `knp_ind` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_ind` |
 | `knp_perc` laid out alone on an earlier revision with the earlier SDC, setup slack at the slow corner and hold slack at the fast corner | -69.4 ps and 10.4 ps | 0 ps | `make pnr-knp_perc` |
 | `knp_perc` laid out alone on an earlier revision with the earlier SDC, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_perc` |
-| `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -23.3 ps and 8.1 ps | 0 ps | `make pnr-knp_regs` |
+| `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -23.5 ps and 9.9 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
 
 `make synth` keeps the module hierarchy, maps one module at a time with
@@ -145,10 +147,11 @@ Yosys has flattened the cells into the unit modules.
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
 alone at its full size, from the configuration and SDC of `make synth`. On
-this revision `knp_regs` and `knp_dec` have been laid out to the end with the
-present SDC, and both fail setup on a port budget. The other units
-were laid out only on earlier revisions or with the earlier SDC, or not to
-the end (`doc/synthesis.rst`, Layout results).
+this revision `knp_dec`, `knp_regs`, `knp_align` and `knp_ind` have been
+laid out to the end with the present SDC, and each fails setup on a port
+budget of a path between units. The other units were laid out only on
+earlier revisions or with the earlier SDC, or not to the end
+(`doc/synthesis.rst`, Layout results).
 
 | Proof | Result | Target |
 |---|---|---|
@@ -232,8 +235,8 @@ checks are listed in `dv/known_failures`.
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron measures 0.7102 on predictable executions after warm-up at seed 1 and the bimodal hint alone 0.7047 (`top_large_bim`), a lead of about 136 of 24,768 predictions. With the column offset alone it measured 0.7086 to 0.7184 at seeds 1 to 5 against 0.7018 to 0.7033. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measures 4.258 micro-ops per cycle with prefetch on and off at seed 1, so on is not below off only by equality, and the pass with prefetch is 1.0% to 2.5% faster at seeds 2 to 5. With the follower rule of the hold register alone, before the retry list was shortened on a flush, the check failed at seeds 4 and 10 of 1 to 10 (0.5% and 0.3% slower). Earlier revisions failed it at seeds 1 and 2 or at seed 9, so the gap lies within the spread across seeds |
 | Whole-design margin smaller than the mapping spread | `make synth` meets 384 MHz on this revision by 5.3 ps with the present SDC, whose 50 ps setup uncertainty takes most of the 52.5 ps of the twelfth run (`doc/synthesis.rst`, Results). The restructuring went from -566.7 ps over 6,071 failing endpoints (third run) to 59.2 ps with no failing endpoint in the tenth run, and runs of revisions that differ in one unit moved the slack of the same paths by about 200 ps (ninth run), so the margin lies within the spread of the mapping, and a change elsewhere in the design can bring failing endpoints back. The worst path of this run starts at `i_redirect` and ends in the I-cache wait queue through the retry-list trim added in this revision |
-| Unit syntheses predate the present budget table | The budget table was derived by `make synth-budgets` from `make synth` of the revision before the mends of the fetch faults at the top of the address space, the retry list and fill writes after a redirect, the direct jump at a micro-op cache hit, the follower rule and the perceptron column offset, whose figures equal those of the twelfth run. Of the unit syntheses only `knp_regs` (5.2 ps) and `knp_align` (-2.6 ps) were run with it. The others (`doc/synthesis.rst`, Units alone and Units measured with the budgets) were run with earlier tables and revisions |
-| Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units and 50 ps of clock uncertainty for each unit on the path, and every I/O path of a unit is timed against a flop of the unit's own clock tree (`doc/synthesis.rst`, Unit constraints). Outputs that `i_rst_n` reaches through a unit's own logic are budgeted no earlier than the reset's arrival through its gate. 48 of the 392 rows lie on joined paths with less slack than their wires and uncertainties, 18 of them with less than the wires alone, so some unit on each of these paths must fail its layout. `knp_regs` fails by 23.3 ps on such a path (`i_itlb_miss`, through six units with 481 ps of joined slack). A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time. A port also gets one time for all its bits, so `o_uop` of `knp_uq` takes the time of its path into the event counters for the bits that go to the back-end port as well, and the queue's layout with an earlier table failed there by 985.0 ps after clock tree synthesis. The BPU, the FTQ and the ITLB, whose earlier layouts failed on paths through the unit, have not been laid out with this table |
+| Unit syntheses alone predate the present budget table | The budget table was derived by `make synth-budgets` from the thirteenth `make synth`, of this revision. The unit syntheses of `doc/synthesis.rst` (Units alone and Units measured with the budgets) were run with earlier tables and revisions; the unit layouts of this revision synthesize each unit again with the present table |
+| Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units and 50 ps of clock uncertainty for each unit on the path, and every I/O path of a unit is timed against a flop of the unit's own clock tree (`doc/synthesis.rst`, Unit constraints). Outputs that `i_rst_n` reaches through a unit's own logic are budgeted no earlier than the reset's arrival through its gate. The slack left after them is shared in proportion to the delay before each boundary plus 150 ps for each unit segment, which is shared but not reserved. 50 of the 352 timed rows lie on joined paths with less slack than their wires and uncertainties, 16 of them with less than the wires alone, so some unit on each of these paths must fail its layout (`doc/synthesis.rst`, Unit constraints, lists them). `knp_regs` (-23.5 ps on `i_itlb_miss`) and `knp_align` (-39.7 ps on `o_pd_redirect`) fail on such paths, and `knp_ind` (-109.9 ps on `i_ras_push_addr`) on a path whose 89 ps beyond its wires and uncertainties is less than its layout adds. A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time, and `knp_dec` fails on one by 4.4 ps (`i_flush` to `o_valid`). All bits of a port that face another unit share one time |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ alone misses its unit budgets | `make synth SYN_TOP=knp_ftq` maps 56,603 cells and 7,317 flops against a budget of 60,000 cells (93,294 and 10,985 before the history rings, the fetch and prefetch start files and the shared restart read) and then stopped at the SDC, because the budget table of the seventh run had no row for nine ports that later changes added (`i_s3_full`, `i_s3_trim`, `i_wr_fetch_valid`, `i_trim_fail`, `i_trim_pred`, `o_s3_started`, `o_trim_valid`, `o_trim`, `o_trim_fail`). The table derived from the tenth run has rows for them, and the unit has not been synthesized with it. With those nine ports at the earlier 40% in a copy of the table, before the merge of the perceptron hint, the unit gives -238.6 ps worst (`i_commit` to `o_btb_train`) and -4,237.8 ps in total over 70 endpoints, against -238.6 ps and -4,255.1 ps over 85 on the revision before, all in groups that failed before. `i_redirect_valid` to `o_restart_valid` (-107.2 ps, -227.8 ps before) moved by up to 94 ps between variants of the change that differ only in the select of the restart read |
 | FTQ sums forward not reached in simulation | A commit in the cycle after its block's S3 takes the perceptron sums from their write register. No test commits that early (`c_sums_in_register` stays at 0 in `ftq_random` and `ftq_uq`), so that forward is checked by reading the design only |
@@ -248,8 +251,8 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | On this revision and with the present SDC, `knp_regs` fails setup by 23.3 ps on the event input `i_itlb_miss`, whose joined path through six units has less slack than its wires and uncertainties, and `knp_dec` fails setup by 17.4 ps on its registered output `o_uop`, whose budget of 205 ps after the clock the derivation gives because it shares a path's slack in proportion to arrival. Both route with no DRC violation and meet hold. The layout of `knp_align` with the present SDC was stopped twice in detailed routing when the machine ran out of memory beside the check run, and its third run had not finished when these figures were recorded. The other units were laid out only on earlier revisions and with the earlier SDC: `knp_perc` failed setup by 69.4 ps on its row index from `i_s0_ghist`, `knp_ind` passed, `knp_itlb` failed setup by 378.6 ps after global routing and was stopped in detailed routing for memory, `knp_ftq` was stopped in clock tree synthesis with 16,792 hold violations, `knp_bpu` was stopped in detailed routing with -573.9 ps on paths through the unit, `knp_uq` failed setup by 985.0 ps after clock tree synthesis on `o_uop`, and `knp_btb`, `knp_icache` and `knp_uc` pass the floorplan with the macro grid but have not been routed. `make gate` passes. Figures are in `doc/synthesis.rst` |
-| Unit layouts made with the earlier SDC | The SDC now sets a clock uncertainty, a driving cell, an input transition and a load on the ports, minimum delays of 30 ps on inputs and -25 ps on outputs, and times unit ports against the unit's own clock tree. `knp_regs` and `knp_dec` were laid out with it. The layouts of `knp_align`, `knp_perc`, `knp_ind` and `knp_uq` and the stopped layouts of the other units were made with the earlier SDC (a virtual I/O clock 260 ps late, minimum delays of 130.2 ps on every port, no uncertainty, drive or load), and their figures in `doc/synthesis.rst` are of that SDC |
+| `make pnr` not passed | On this revision and with the present SDC, `knp_dec` fails setup by 4.4 ps (`i_flush` to `o_valid` through the unit), `knp_regs` by 23.5 ps (`i_itlb_miss`), `knp_align` by 39.7 ps (registered `o_pd_redirect`) and `knp_ind` by 109.9 ps (`i_ras_push_addr` into the return stack), all on paths between units whose joined slack does not cover their wires, uncertainties and layout growth; all four route with no DRC violation and meet hold. For `knp_dec` and `knp_regs` this is the second layout with the present SDC (-17.4 ps and -23.3 ps before). The first layout of `knp_itlb` on this revision ended in congested global routing at 40% utilization after the timing repair (-224 ps), and `knp_btb` was stopped in detailed routing when it reached 16.9 GB beside four other layouts, after its repair after global routing showed -291 ps on the L1 answer outputs. The layouts of `knp_uc`, `knp_uq`, `knp_icache`, `knp_ftq` and `knp_itlb` at 30% were running when these figures were recorded, and `knp_perc` has not been laid out on this revision (it failed by 69.4 ps on an earlier one). `make gate` and `make gate-top` pass. Figures are in `doc/synthesis.rst` |
+| Unit layouts made with the earlier SDC | The SDC now sets a clock uncertainty, a driving cell, an input transition and a load on the ports, minimum delays of 30 ps on inputs and -25 ps on outputs, and times unit ports against the unit's own clock tree. The figures of `knp_perc`, `knp_uq`, `knp_btb`, `knp_icache`, `knp_uc`, `knp_ftq`, `knp_bpu` and `knp_itlb` in the first table of `doc/synthesis.rst`, Layout results, were made with the earlier SDC (a virtual I/O clock 260 ps late, minimum delays of 130.2 ps on every port, no uncertainty, drive or load) and earlier revisions |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
 | Netlist test checks at the ports only | `make gate-top` runs reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
 | Micro-op cache hits decided in the I-cache's C2 start fills | The I-cache drops a block that the micro-op cache serves one cycle after the hit when the block was taken from the FTQ in the cycle of the hit decision, because the hit arrives too late for its wait queue and MSHR requests. Lines that such a block missed are fetched and installed like prefetched ones, and a refused line stays in the retry list until an MSHR takes it or a flush shortens the list. The walk is still cancelled. A hit implies that the lines the micro-op cache line was built from are present, so these fills are rare, but how many the tests make was not counted |
