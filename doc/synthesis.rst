@@ -2069,6 +2069,62 @@ stopped for memory is given as stopped.
      - 0
      - 51 min, 7.5 GB
      - Fail, setup from ``i_ras_push_addr`` into the return stack
+   * - ``knp_bpu``
+     - 14,815
+     - 17%
+     - -209.9 ps
+     - -0.5 ps
+     - 22.7 ps
+     - 6.5 ps
+     - 0
+     - 38 min, 7.5 GB
+     - Fail, setup from ``i_pd_restart_start`` to ``o_s0_pc`` through the
+       unit, and hold by 0.5 ps
+   * - ``knp_itlb``
+     - 36,347 after clock tree synthesis
+     - 40%, then 30%
+     - -271.2 ps after clock tree synthesis
+     - -4.9 ps after clock tree synthesis
+     - 7.8 ps after clock tree synthesis
+     - 2.8 ps after clock tree synthesis
+     - not routed
+     - 24 min and 26 min, 1.3 GB
+     - Fail, global routing congested (``GRT-0116``) at 40% and 0.60 and
+       again at 30% and 0.50
+   * - ``knp_btb``
+     - 55,673 and 16 macros after global routing
+     - 40%
+     - -302.8 ps after global routing
+     - 11.1 ps after global routing
+     - 65.9 ps after global routing
+     - 77.4 ps after global routing
+     - not routed
+     - stopped at 101 min, 16.9 GB in detailed routing
+     - Fail, setup from the L1 answer register to ``o_l1_hit``, stopped for
+       memory
+   * - ``knp_uq``
+     - 102,793 after global routing
+     - 40%
+     - -252.4 ps after global routing
+     - 4.6 ps after global routing
+     - 0.3 ps after global routing
+     - 15.0 ps after global routing
+     - not routed
+     - stopped at 129 min and again at 17 min, 16.0 GB and 11.3 GB in
+       detailed routing
+     - Fail, setup from ``i_uc_lane_valid`` to ``o_uc_ready`` through the
+       unit, stopped for memory
+   * - ``knp_uc``
+     - 234,551 and 288 macros after clock tree synthesis
+     - 40%
+     - -908.6 ps after clock tree synthesis
+     - 20.0 ps after clock tree synthesis
+     - -250.0 ps after clock tree synthesis
+     - 41.8 ps after clock tree synthesis
+     - not routed
+     - stopped at 279 min in global routing, 7.2 GB
+     - Fail, setup from ``i_trim_valid`` to ``o_uop``, stopped after 15 of
+       30 congestion iterations of global routing
 
 ``knp_dec`` fails on the path from ``i_flush`` through the flush mask to
 ``o_valid``, which crosses the unit without a flop. The budgets leave it
@@ -2093,6 +2149,35 @@ joined path (``btb bpu ind``) has 289 ps of slack, 89 ps more than its two
 wires and three uncertainties, so the input arrives at 2,401 ps. The stack
 part of the path, which the joined netlist times at about 140 ps, takes
 226 ps placed, with a buffer for the fan-out to the 32 entries.
+
+``knp_bpu`` fails on ``i_pd_restart_start`` to ``o_s0_pc``, through the
+next-PC select without a flop, on a joined path (``uc ftq bpu perc``) with
+191 ps of slack, less than its three wires and four uncertainties. Hold at
+the fast corner fails by 0.5 ps, because the units without macros repair
+hold to no margin.
+
+The ITLB's global routing ended congested after the timing repair of that
+stage had buffered its lookup paths, first at 40% utilization and 0.60
+density and then at 30% and 0.50 (``syn/config.mk``), so it has no routed
+database. The figures are those of ``make pnr-stopped-knp_itlb
+PNR_STAGE=4_cts``. Its worst path runs from ``i_req`` into the lookup
+register (``c2_multi_r``), on the joined path ``btb bpu ftq icache itlb``
+with 53 ps of slack, less than its four wires.
+
+``knp_btb``, ``knp_uq`` and ``knp_uc`` were stopped when the machine ran
+short of memory or of time, and their figures are those of ``make
+pnr-stopped-UNIT`` at the stage named in the table. The BTB's worst path
+leaves the L1 answer register for ``o_l1_hit`` (joined ``btb bpu ftq
+icache``, 22 ps of slack). The queue's worst path runs from
+``i_uc_lane_valid`` to ``o_uc_ready`` through the unit (joined ``uc uq``,
+38 ps), and ``o_uop`` no longer fails, because its bits that reach only the
+back end take that port's budget. The micro-op cache's worst path runs
+from ``i_trim_valid`` at 196 ps through the lane mask to ``o_uop``, due at
+807 ps, on the joined path ``ftq uc uq`` with 97 ps of slack, and takes
+about 1,470 ps after clock tree synthesis. Its global routing had done the
+pin access of its 288 macros in 35 minutes and 15 of 30 iterations against
+overflow when it was stopped. ``knp_perc`` has not been laid out on this
+revision.
 
 The paths of these failures have less joined slack than their wires, their
 uncertainties and what a layout adds to each segment, which the segment
