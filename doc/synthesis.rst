@@ -2125,6 +2125,41 @@ stopped for memory is given as stopped.
      - stopped at 279 min in global routing, 7.2 GB
      - Fail, setup from ``i_trim_valid`` to ``o_uop``, stopped after 15 of
        30 congestion iterations of global routing
+   * - ``knp_ftq``
+     - 70,695 and 15 macros after global routing
+     - 40%
+     - -312.3 ps after global routing
+     - 7.3 ps after global routing
+     - -55.8 ps after global routing
+     - 11.8 ps after global routing
+     - 23,271 after the router's first pass
+     - stopped five times in detailed routing, the last at 49 min in its
+       second pass at 19.1 GB
+     - Fail, setup from ``i_pd_redirect`` to ``o_pd_restart_start`` through
+       the unit, stopped for memory and time
+   * - ``knp_icache``
+     - 122,072 and 24 macros after global routing
+     - 40%
+     - -490.8 ps after global routing
+     - -2.4 ps after global routing
+     - -139.7 ps after global routing
+     - 72.5 ps after global routing
+     - 8,210 at 30% of the router's first pass
+     - stopped three times in detailed routing, the last at 21.2 GB
+     - Fail, setup from ``i_fetch_valid`` into the prefetcher, stopped for
+       memory and time
+   * - ``knp_perc``
+     - 28,879 and 16 macros after global routing
+     - 40%
+     - -214.0 ps after global routing
+     - 16.3 ps after global routing
+     - 23.4 ps after global routing
+     - 38.5 ps after global routing
+     - not routed
+     - 20 min to detailed routing with 3 cores, stopped twice there at
+       11.9 GB
+     - Fail, setup from ``i_s0_ghist`` to the macro address, stopped for
+       memory
 
 ``knp_dec`` fails on the path from ``i_flush`` through the flush mask to
 ``o_valid``, which crosses the unit without a flop. The budgets leave it
@@ -2176,8 +2211,18 @@ from ``i_trim_valid`` at 196 ps through the lane mask to ``o_uop``, due at
 807 ps, on the joined path ``ftq uc uq`` with 97 ps of slack, and takes
 about 1,470 ps after clock tree synthesis. Its global routing had done the
 pin access of its 288 macros in 35 minutes and 15 of 30 iterations against
-overflow when it was stopped. ``knp_perc`` has not been laid out on this
-revision.
+overflow when it was stopped. The FTQ's worst path runs from
+``i_pd_redirect`` to ``o_pd_restart_start`` through the unit, on the joined
+path ``uc ftq bpu perc`` with 191 ps of slack, less than its three wires and
+four uncertainties. Its detailed routing took 28 minutes for the first pass
+and up to 19.1 GB. The I-cache's worst path runs from ``i_fetch_valid`` into
+the prefetcher's reach register, on the joined path ``btb bpu ftq icache``
+with 31 ps of slack, less than its three wires; its clock tree reaches the
+reference flop 650 ps after the clock port, and its detailed routing held
+21.2 GB at 30% of the first pass. The perceptron's worst path runs from
+``i_s0_ghist``, due at 2,220 ps on the joined path ``port ftq bpu perc``
+with 68 ps of slack, through the index hash to the address pins of a
+table macro.
 
 The paths of these failures have less joined slack than their wires, their
 uncertainties and what a layout adds to each segment, which the segment
