@@ -210,6 +210,7 @@ module knp_tb_backend
   string copy_figure;
   int unsigned copy_warm;
   int unsigned copy_limit_permille;
+  int unsigned copy_count;
   int unsigned copy_seen;
   int unsigned copy_counted;
   int unsigned copy_wrong;
@@ -340,6 +341,7 @@ module knp_tb_backend
     if (!$value$plusargs("copy_figure=%s", copy_figure)) copy_figure = "copy_accuracy";
     copy_warm = int'(plusarg_num("copy_warm", 0));
     copy_limit_permille = int'(plusarg_num("copy_limit_permille", 0));
+    copy_count = int'(plusarg_num("copy_count", 0));
     copy_seen = 0;
     copy_counted = 0;
     copy_wrong = 0;
@@ -819,7 +821,7 @@ module knp_tb_backend
     // prediction accuracy of one branch after its warm-up executions
     if (copy_pc != 0 && last.pc == copy_pc) begin
       copy_seen++;
-      if (copy_seen > copy_warm) begin
+      if (copy_seen > copy_warm && (copy_count == 0 || copy_counted < copy_count)) begin
         copy_counted++;
         if (implied != last.next_pc) copy_wrong++;
       end
@@ -1251,9 +1253,9 @@ module knp_tb_backend
       end
     end
     if (copy_pc != 0) begin
-      if (copy_counted == 0) begin
-        $display("FAIL %s: no execution of the branch at %h after %0d of warm-up", copy_figure,
-                 copy_pc, copy_warm);
+      if (copy_counted == 0 || copy_counted < copy_count) begin
+        $display("FAIL %s: %0d executions of the branch at %h after %0d of warm-up, %0d asked",
+                 copy_figure, copy_counted, copy_pc, copy_warm, copy_count);
         pass = 1'b0;
       end else begin
         $display("FIGURE %s %.4f %s", copy_figure,

@@ -490,3 +490,31 @@ $(foreach t,$(EDGE_TESTS),$(if $(PROG_$(t)),$(eval $(call TOP_PROG,$(t)))))
 $(foreach t,$(EDGE_TESTS),$(eval $(call TOP_TEST,$(t),$(or $(SHARED_$(t)),$(t)))))
 
 .PHONY: $(addprefix build-,$(EDGE_TESTS)) $(addprefix test-,$(EDGE_TESTS))
+
+# copy-40 loops closed by a JAL, the outcomes of the random branches drawn with generator seed
+# SEED: one branch at the start of every 32-byte window (400 executions of warm-up), and branch
+# sites 16 bytes apart (1,000); the loops never end, Spike stops them, and the 500 executions of
+# the copy branch after warm-up are counted
+COPY_JAL_TESTS := top_copy40_jal top_copy40_window_jal
+TOP_TESTS += $(COPY_JAL_TESTS)
+TESTS += $(COPY_JAL_TESTS)
+COPY_JAL_PROG_top_copy40_jal := copyjal_sites_$(SEED)
+COPY_JAL_PROG_top_copy40_window_jal := copyjal_window_$(SEED)
+SPIKE_ARGS_copyjal_sites_$(SEED) := --instructions=260000
+SPIKE_ARGS_copyjal_window_$(SEED) := --instructions=300000
+TRACE_ARGS_copyjal_sites_$(SEED) := --cut
+TRACE_ARGS_copyjal_window_$(SEED) := --cut
+COPY_JAL_ARGS := +copy_count=500 +copy_limit_permille=990 +ready_pct=100 +commit_delay_min=1 \
+	+commit_delay_max=1 +apb_final
+ARGS_top_copy40_jal := +copy_figure=copy40_jal_accuracy +copy_warm=1000 $(COPY_JAL_ARGS)
+ARGS_top_copy40_window_jal := +copy_figure=copy40_window_jal_accuracy +copy_warm=400 $(COPY_JAL_ARGS)
+
+$(PROG_BUILD)/copyjal_%/copy_jal.S: $(CASES)/gen_copy.py
+	@mkdir -p $(@D)
+	python3 $< --seed $(word 2,$(subst _, ,$*)) --variant $(word 1,$(subst _, ,$*))_jal > $@
+
+$(foreach t,$(COPY_JAL_TESTS),$(eval $(PROG_BUILD)/$(COPY_JAL_PROG_$(t))/prog.elf: \
+	$(PROG_BUILD)/$(COPY_JAL_PROG_$(t))/copy_jal.S))
+$(foreach t,$(COPY_JAL_TESTS),$(eval $(call TOP_TEST,$(t),$(COPY_JAL_PROG_$(t)))))
+
+.PHONY: $(addprefix build-,$(COPY_JAL_TESTS)) $(addprefix test-,$(COPY_JAL_TESTS))

@@ -69,16 +69,53 @@ def window_sites(args, rng):
     return out
 
 
+def jal_loop(rng, site_bytes):
+    # Branch k tests the sign of t0, which holds bit k of t1 shifted to bit 63, and branch 40
+    # tests s6, which holds bit 0. The xorshift state s2 steps in the last free slots before the
+    # last site, where t1 takes the new state. A JAL closes the loop, which never ends: Spike
+    # stops it.
+    slots = site_bytes // 4 - 2
+    fills = [[] for _ in range(DISTANCE + 1)]
+    for index in range(DISTANCE - 1):
+        fills[index].append(f"  slli t0, t1, {63 - index - 1}")
+    fills[0].append("  slli s6, t1, 63")
+    fills[DISTANCE] += ["  mv t1, s2", "  slli t0, t1, 63"]
+    free = [index for index in range(1, DISTANCE) for _ in range(slots - len(fills[index]))]
+    steps = [line for shift in (13, -7, 17) for line in (
+        f"  {'slli' if shift > 0 else 'srli'} t3, s2, {abs(shift)}", "  xor s2, s2, t3")]
+    for index, line in zip(free[-len(steps):], steps):
+        fills[index].append(line)
+
+    out = ["  .text", "  .balign 16384", "loop:"]
+    for index in range(DISTANCE + 1):
+        if index == DISTANCE:
+            out += ["  .globl copy_branch", "copy_branch:"]
+        out += [f"  bltz {'s6' if index == DISTANCE else 't0'}, skip{index}", "  addi a1, a1, 1",
+                f"skip{index}:"]
+        assert len(fills[index]) <= slots
+        out += fills[index] + ["  addi a3, a3, 1"] * (slots - len(fills[index]))
+    out += ["  j loop", "  .balign 32", "  .globl main", "main:",
+            f"  li s2, {rng.randrange(1, 1 << 62)}", "  mv t1, s2", "  slli t0, t1, 63", "  j loop"]
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--iterations", type=int, default=1500)
-    parser.add_argument("--variant", choices=["random", "fixed", "window"], default="random")
+    parser.add_argument("--variant", choices=["random", "fixed", "window", "sites_jal", "window_jal"], default="random")
     args = parser.parse_args()
     rng = random.Random(args.seed)
 
     out = ["  .option norelax", "  .option norvc"]
-    out += window_sites(args, rng) if args.variant == "window" else sixteen_byte_sites(args, rng)
+    if args.variant == "window":
+        out += window_sites(args, rng)
+    elif args.variant == "window_jal":
+        out += jal_loop(rng, 32)
+    elif args.variant == "sites_jal":
+        out += jal_loop(rng, 16)
+    else:
+        out += sixteen_byte_sites(args, rng)
     print("\n".join(out))
 
 
