@@ -77,10 +77,12 @@ covers a case yet, the row says so.
      - Target missed
      - Short disjoint history segments, path history only in the newest
        ones, rows indexed by the start window and columns by the branch
-       position
-     - ``top_copy40`` (random intervening branches, 0.986 to 0.994 over
-       simulation seeds 1 to 5, below 0.99 at seeds 2, 3 and 5) and
-       ``top_copy40_fixed`` (1.000)
+       position, and a step of 1 + |w| / 2 in tables 3 to 15
+     - ``top_copy40`` (random intervening branches, 0.996 to 1.000 over
+       seeds 1 to 5), ``top_copy40_window`` and ``top_copy40_window_jal``
+       (0.998 to 1.000), ``top_copy40_jal`` (0.984 to 0.998 over seeds 1
+       to 8, below 0.99 at seeds 2, 6 and 8) and ``top_copy40_fixed``
+       (1.000)
    * - DR-8
      - Prefetch kept two MSHRs for demand, so only six fills streamed
      - Minor
@@ -281,11 +283,11 @@ redirects through the same kind of cases. Its findings are listed below.
        branch's 16-byte step, chosen in S2. The bimodal hint is the input
        of table 0, and inside a margin of the sum a hint that table 0
        trusts stands
-     - ``top_copy40`` (0.986 to 0.994 at seeds 1 to 5, below the limit at
-       seeds 2, 3 and 5, a known issue) and ``top_copy40_fixed`` (1.000).
-       ``top_large`` and ``top_large_bim`` (predictable branches of a
-       2,048-branch program in 70 KiB, 0.7121 with the perceptron against
-       0.7033 with the bimodal hint alone).
+     - ``top_copy40`` (0.996 to 1.000 at seeds 1 to 5) and
+       ``top_copy40_fixed`` (1.000). ``top_large`` and ``top_large_bim``
+       (predictable branches of a 2,048-branch program in 70 KiB, 0.7098
+       with the perceptron against 0.7048 with the bimodal hint alone at
+       seed 1).
        Every lookup index is checked against the perceptron model in each
        top-level test
    * - DR-18

@@ -11,8 +11,9 @@ sum decides the direction of the slot's branch when it lies outside a small
 margin, and the hint stands inside it wherever the table-0 weight shows that
 the hint can be trusted. ``knp_bpu`` overrides the L1 prediction with these
 directions. Training happens at commit and touches the tables only when a
-sum was wrong or not confident. Types and the index hash are in
-``knp_perc_pkg``.
+sum was wrong or not confident. A weight of tables 0 to 2 steps by one, and a
+weight of tables 3 to 15 by a step that grows with its magnitude. Types, the
+index hash and the steps are in ``knp_perc_pkg``.
 
 The arithmetic is the single neuron of *Autonomously Reconfigurable
 Artificial Neural Network on a Chip* (section 3.1, Neural Network Theory and
@@ -23,7 +24,17 @@ branch follows the hint. The activation is the sign. The weights are
 fixed-point integers that saturate instead of wrapping (section 5.1.2, Fixed-Point Format), and they are updated on-line after every
 pattern, as in the per-pattern learning of *An Efficient and Scalable
 Architecture for Neural Networks with Backpropagation Learning* (section 2,
-The Backpropagation Algorithm), with a learning step of one.
+The Backpropagation Algorithm). The learning step is one in tables 0 to 2.
+In tables 3 to 15 it is ``1 + |w| / 2`` (see Training). For a weight that
+is not zero the step is never larger than ``|w|``, so a step against the
+sign of the weight never passes zero. A weight that training pushes one way
+every time grows about half again with each step, and a weight that it
+pushes both ways, as it does the weight of a table whose history segment
+does not bear on the branch, stays near zero, because a step against its
+sign takes away about half of it. This serves the aim of the
+weight-elimination penalty of *Autonomously Reconfigurable Artificial Neural
+Network on a Chip* (section 4.4.2, Neural Pruning), which drives the weights
+of connections with little influence on the output towards zero.
 
 Indexes
 -------
@@ -268,13 +279,32 @@ read-modify-write: all 16
 rows at the stored indexes are read in one cycle, and in a later cycle all 16
 rows are written back with, for every updated slot *s*, the weight of bank
 *s* in column ``col[s] ^ off[t]`` of each table's row (``bias_col[s]`` in
-table 0) replaced by ``w + t * x``, where the input ``x`` is ``h`` for table 0 and +1
-for the others. A step that would change the sign bit in the direction of
-``t * x`` keeps ``w`` instead, so weights stay in [-32, +31]. The hint ``h``
+table 0) replaced by its step (table below). Weights stay in [-32, +31]. The hint ``h``
 of a request (``hint[s]``) is bit 1 of the slot's ``slot_ctr`` in the L1
 meta that the FTQ kept for the block, so it is the hint that the sum used.
 Requests are processed one at a time in queue order, and the write of one request comes before the read of
 the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tables
+     - New weight
+   * - 0
+     - ``w + t * h``, or ``w`` where the step would change the sign bit in
+       the direction of ``t * h``
+   * - 1 and 2
+     - ``w + t``, or ``w`` where the step would change the sign bit in the
+       direction of ``t``
+   * - 3 to 15
+     - ``w + t * (1 + floor(|w| / 2))``, clamped to [-32, +31]
+
+In tables 3 to 15 a weight pushed the same way from zero takes the values 1,
+2, 4, 7, 11, 17, 26 and 31. Tables 1 and 2 step by one because they hold the
+newest 8 branches with the path history, where the correlations of the
+large-footprint program lie. A build with the grown step in tables 1 to 15
+measured 0.7001 on that program at seed 1, below the bimodal hint (see
+Results).
 
 Training takes S0 cycles by a bounded rule rather than waiting for idle
 ones. While the queue holds a request, its read and its write are each
@@ -403,6 +433,11 @@ the requests that caused them, after the request's own train report.
 Results
 -------
 
+All figures are of this revision, with the reset value of ``THETA`` (12),
+``MARGIN`` at 8, ``HINT_TRUST`` at +8 and ``HINT_WEIGHT_RESET`` at +8. In the
+tests whose target names ``SEED``, the seed is both the simulation seed and
+the generator seed of the random outcomes; the others keep generator seed 1.
+
 .. list-table::
    :header-rows: 1
 
@@ -411,9 +446,9 @@ Results
      - Limit
      - Target
    * - Copy-40 branch with 39 random branches between, branch sites 16 bytes
-       apart, correct predictions after 1,000 warm-up executions of 1,500,
-       simulation seeds 1 to 5
-     - 0.990, 0.980, 0.992, 0.992, 0.988
+       apart, loop closed by a conditional branch, correct predictions after
+       1,000 warm-up executions of 1,500, seeds 1 to 5
+     - 1.000, 1.000, 0.996, 1.000, 1.000
      - 0.99
      - ``make test-top_copy40 SEED=n``
    * - The same with the 39 branches fixed
@@ -421,262 +456,73 @@ Results
      - none
      - ``make test-top_copy40_fixed SEED=n``
    * - Copy-40 branch with one branch at the start of every 32-byte window,
-       correct predictions after 400 warm-up executions of 900, simulation
+       loop closed by an indirect jump, after 400 warm-up executions of 900,
        seeds 1 to 5
-     - 0.984, 0.990, 0.988, 0.994, 0.984
+     - 1.000, 1.000, 0.998, 0.998, 1.000
      - 0.99
      - ``make test-top_copy40_window SEED=n``
+   * - The window loop closed by a JAL, 500 predictions after 400 warm-up
+       executions, seeds 1 to 8
+     - 1.000, 1.000, 1.000, 1.000, 0.998, 1.000, 1.000, 1.000
+     - 0.99
+     - ``make test-top_copy40_window_jal SEED=n``
+   * - Branch sites 16 bytes apart, loop closed by a JAL, 500 predictions
+       after 1,000 warm-up executions, seeds 1 to 8
+     - 0.994, 0.984, 0.998, 0.990, 0.990, 0.986, 0.998, 0.988
+     - 0.99
+     - ``make test-top_copy40_jal SEED=n``
    * - Large-footprint program, predictable branches, correct predictions
        after 16 executions of each branch, perceptron on, seeds 1 to 5
-     - 0.7184, 0.7138, 0.7086, 0.7114, 0.7104
+     - 0.7098, 0.7081, 0.7039, 0.7075, 0.7068
      - above the bimodal hint
      - ``make test-top_large SEED=n``
    * - The same with ``PERC_EN`` clear (bimodal hint)
-     - 0.7033, 0.7018, 0.7018, 0.7033, 0.7026
+     - 0.7048, 0.7018, 0.7026, 0.7033, 0.7026
      - none
      - ``make test-top_large_bim SEED=n``
    * - Large-footprint program, other branches, perceptron on and off, seed 1
-     - 0.681 and 0.699
+     - 0.676 and 0.699
      - none
      - ``make test-top_large``, ``make test-top_large_bim``
 
 The copy programs come from ``dv/tests/cases/gen_copy.py`` and the
-large-footprint program from ``dv/tests/cases/gen_large.py``. All run with the
-reset value of ``THETA`` (12), ``MARGIN`` at 8, ``HINT_TRUST`` at +8 and
-``HINT_WEIGHT_RESET`` at +8. The branch of ``top_copy40`` measures 0.986,
-0.980, 0.984, 0.986 and 0.988 at seeds 1 to 5 and misses the limit at every
-one of them, and the branch of ``top_copy40_window`` measures 0.988, 0.984,
-0.992, 0.984 and 0.992 and misses it at seeds 1, 2 and 4. Before the I-cache
-changes of the same revision, the column offset alone gave 0.990, 0.980,
-0.992, 0.992 and 0.988 and 0.984, 0.990, 0.988, 0.994 and 0.984. At seed 1 the
-perceptron model finds no entry of either copy branch in tables 1 to 15 that
-another branch wrote. At seed 1 the perceptron leaves 0.7102 of the counted
-executions of predictable branches right and the bimodal hint 0.7047.
-``THETA`` at 20 gave 0.976 to 0.986 and at 28 gave 0.944 to 0.978 on the two
-copy branches at seeds 1 to 3. With ``MARGIN`` at 4 the copy-40 branches
-measured 0.988, 0.992, 0.990, 0.982 and 0.980 (``top_copy40``) and 0.988,
-0.986, 0.990, 0.990 and 0.990 (``top_copy40_window``), which is no better, and
-the large-footprint program was not run with it.
-
-The measurements below were made before the column offset. The L1 BTB forces
-every queued training access and dropped 123 to 130 changes a copy-40 run.
-With commits held by a full training queue instead, the perceptron measured
-0.996, 0.996, 0.990, 0.990 and 0.986 for the copy-40 branch and 0.7034 for
-the large-footprint program, and before the hint input, the BTB rule that
-forced one access after 8 refused cycles dropped about 6,000 changes a run.
-
-On the revision without the hint input, where the sign of the sum alone
-decided and table 0 was a plain bias reset to zero, the copy-40 branch
-measured 0.988, 0.986, 0.994, 0.996 and 0.990 and the predictable branches
-of the large-footprint program 0.685. Before the trim of a started block
-whose end moves earlier, the hint input measured 0.990, 0.986, 0.986, 0.994
-and 0.994 for the copy-40 branch and 0.715 for the large-footprint program,
-and the sign alone 0.992, 0.992, 0.990, 0.994, 0.992 and 0.681. The trim
-changes when blocks are fetched, which moves a few trainings of both
-programs against their predictions. The following settings were measured on that
-earlier revision, with the copy-40 branch at seed 1 unless more seeds are
-given:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Setting
-     - Large-footprint, predictable
-     - Copy-40
-   * - No hint input, the hint stands within ``MARGIN`` 8 (16)
-     - 0.702 (0.705)
-     - 0.980
-   * - Hint input, no reset weight, the hint stands within ``MARGIN`` 8 (16)
-     - 0.707 (0.713)
-     - 0.984
-   * - Hint input, reset weight +8, ``MARGIN`` 0 (the hint stands only at a
-       zero sum)
-     - 0.700
-     - 0.992
-   * - As the table, with ``HINT_TRUST`` +4
-     - 0.717
-     - 0.990, 0.984, 0.990, 0.988, 0.986
-   * - As the table, with ``HINT_TRUST`` +12
-     - 0.708
-     - 0.992, 0.990, 0.996, 0.988, 0.982
-
-On that revision every setting that brought the large-footprint figure
-above the bimodal hint cost the copy-40 branch one or two wrong predictions
-per seed on average, which is enough to put one or two of the five seeds
-below the limit. Changes of fetch timing move the copy-40 figures by a
-similar amount.
-
-The perceptron model reports, for the copy branch of each copy-40 test, how
-often its entry in each table was last written by another branch. At seed 1
-it finds no such entry in tables 1 to 15 for either test. The branch of
-``top_copy40`` shares its table-0 entry with one other branch in 0.8% of its
-executions after warm-up, and the branch of ``top_copy40_window`` shares
-none.
-
-Mispredict redirects (every cause of a mispredict redirect that the back-end
-model sends) per 1,000 conditional branches at seed 1, both measured before
-the column offset. The first column is without the hint input, and the
-second is with it. The
-branch count is that of Spike's committed trace of the test's program
-(B-type and compressed conditional branches). The other top-level tests were
-not run for this table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test (``make test-...``)
-     - Branches
-     - Sign only
-     - Hint input
-   * - ``top_smoke``
-     - 120
-     - 391.7
-     - 383.3
-   * - ``top_calls``
-     - 265
-     - 249.1
-     - 249.1
-   * - ``top_alu_fp``
-     - 40
-     - 250.0
-     - 250.0
-   * - ``top_illegal``
-     - 92
-     - 597.8
-     - 630.4
-   * - ``top_branches``
-     - 3,120
-     - 285.3
-     - 275.3
-   * - ``top_interrupts``
-     - 3,120
-     - 261.5
-     - 262.2
-   * - ``top_perf``
-     - 1,600
-     - 156.2
-     - 151.2
-   * - ``top_regs``
-     - 3,000
-     - 382.7
-     - 391.7
-   * - ``top_noncanon``
-     - 42
-     - 1714.3
-     - 1690.5
-   * - ``top_vm_perm``
-     - 47
-     - 893.6
-     - 766.0
-   * - ``top_vm_switch``
-     - 1,310
-     - 151.1
-     - 171.0
-   * - ``top_copy40``
-     - 63,000
-     - 478.4
-     - 480.9
-   * - ``top_copy40_fixed``
-     - 63,000
-     - 12.6
-     - 12.7
-   * - ``top_large``
-     - 65,568
-     - 338.4
-     - 319.7
-   * - ``top_large_bim``
-     - 65,568
-     - 317.6
-     - 317.6
-   * - ``top_perc_theta``
-     - 3,120
-     - 281.7
-     - 272.4
-   * - ``top_perc_toggle``
-     - 63,000
-     - 484.5
-     - 486.2
-   * - ``top_perc_flush``
-     - 3,120
-     - 499.0
-     - 499.4
-   * - ``top_pred_off``
-     - 200
-     - 3030.0
-     - 3030.0
-   * - ``top_far_targets``
-     - 4,080
-     - 14.2
-     - 15.0
-   * - ``top_ind_pattern``
-     - 3,000
-     - 12.0
-     - 12.0
-   * - ``top_uc_collide``
-     - 3,120
-     - 284.6
-     - 276.3
-   * - ``top_random``
-     - 6,196
-     - 310.4
-     - 302.5
-   * - ``top_random_s4``
-     - 4,280
-     - 183.4
-     - 173.6
-
-Three tests rose by more than 5%. ``top_vm_switch`` rose from 151.1 to
-171.0, and with ``PERC_EN`` clear (the test's run with ``+apb_ctrl=7b``
-added, as ``top_large_bim`` does) the hint alone gave 248.9 on the revision
-before the trim. How the rise divides between the hint input, the reset
-weight and the margin was not measured. ``top_illegal`` (55 to 58
-mispredicts) and ``top_far_targets`` (58 to 61) rose by 3 mispredicts each.
-Before the trim, ``top_random`` (293.4 to 319.4) and ``top_regs`` (380.7 to
-401.3) had also risen, and on this revision they do not. The ``top_noncanon``
-row was measured before its program began with a warm-up loop, which adds
-1,200 conditional branches.
+large-footprint program from ``dv/tests/cases/gen_large.py``. At seed 1 the
+perceptron model finds no entry of the copy branch of any of the four copy
+tests with random branches in tables 1 to 15 that another branch wrote. The
+copy branch of ``top_copy40`` shares its table-0 entry with the loop branch,
+which had written it last before 39.6% of its lookups.
 
 Known limits
 ------------
 
-The copy-40 branches miss the specification's limit of 0.99 at some seeds
-(see Results), by 1 to 5 wrong predictions of 500. The source branch reaches
-the lookup of the copy branch at a fixed history position (39 in the window
-program, and 39 or 38 for banks 0 and 1 in the other), inside the 4-bit
-segment of table 10, and no other branch writes the copy branch's entries.
-Its correlated weight is therefore learned in the 16 entries of that table,
-one for each pattern of the segment, while the entries of the 14 tables that
-hold only random branches and the table-0 term move with every training. In
-the window program each entry has been trained only a few times when the
-400 warm-up executions end, and the wrong predictions fall with the
-execution count. The settings measured trade the copy-40 figures against the
-large-footprint figure, and none met both at every seed.
+``top_copy40_jal`` misses the specification's limit of 0.99 at seeds 2, 6
+and 8, by 1 to 3 wrong predictions of 500. Its copy branch is looked up in
+two ways: as slot 0 of the block that starts after branch 39, in bank 0 with
+the source branch at history position 39, and as slot 1 of the block that
+starts after branch 38 and holds branch 39 not taken, in bank 1 with the
+source at position 38, because that block's history lacks branch 39. Each way
+has its own 16 entries in every table. A probe build that printed every
+committed lookup of the copy branch found, at seed 2, 157 of 1,797 lookups in
+bank 1 and all 8 wrong predictions after warm-up among its 50 lookups there,
+so the entries of that way had been trained only a few times each when the
+warm-up ended. The two ways cannot share entries: both slots of a block read
+one row per table, and the row depends on the block's history, which differs
+between the two ways by the bit of branch 39.
 
 On the large-footprint program the perceptron is ahead of the bimodal hint
-alone by 375 of 24,768 predictions at seed 1. Three causes limit it, as the counts of ``make test-top_large`` and
+alone by 124 of 24,768 predictions at seed 1 and by 0.0013 at seed 3. Three
+causes limit it, as the counts of ``make test-top_large`` and
 ``make test-top_large_bim`` show:
 
-* About 8,400 (perceptron on) and 8,200 (off) of about 20,900 conditional
+* 8,361 (perceptron on) and 8,071 (off) of 20,910 and 20,801 conditional
   mispredicts are of branches that the L1 BTB did not hold at prediction
-  (source ``NONE``). Such a branch also leaves no bit in the global history, which
-  shifts the patterns that the younger branches see.
+  (source ``NONE``). Such a branch also leaves no bit in the global history,
+  which shifts the patterns that the younger branches see.
 * Each table takes 2,048 branches with up to 16 patterns each into the
   1,024 weights of a bank, so most entries are shared, and the tables that
   do not hold a branch's correlated bit add noise to its sum.
 * Each branch runs 32 times, so a history pattern of a branch is trained
   only a few times before the measurement starts.
-
-Taking the start parcel into the table-0 row, which gives every block start
-its own bias as the bimodal hint has, moved the figure by less than 0.002
-and cost the copy-40 branch its limit at two seeds on an earlier revision,
-so it is not used.
-
-The perceptron drops too few updates to explain the copy-40 misses, and
-queues of 8 entries for the perceptron or the BTB did not restore the figure
-on the revision before the BTB forced its accesses. A probe build of that
-revision in which a full BTB queue held the commit dropped no BTB change and
-gave 0.990, 0.992, 0.996, 0.992 and 0.988 at seeds 1 to 5, so the remaining
-wrong predictions do not come from BTB drops alone.
 
 Assertions
 ----------

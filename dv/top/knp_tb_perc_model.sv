@@ -58,6 +58,8 @@ module knp_tb_perc_model
   localparam int BANKS = 2;
   localparam int WEIGHT_MIN = -32;
   localparam int WEIGHT_MAX = 31;
+  // tables 0 to 2 step by one
+  localparam int LINEAR_TABLES = 2;
   localparam int READ_DELAY = 3;
   localparam int QUEUE_DEPTH = 4;
   localparam int FLUSH_BOUND = 4;
@@ -352,6 +354,15 @@ module knp_tb_perc_model
   function automatic int sat_step(int w, bit taken);
     int n;
     n = taken ? w + 1 : w - 1;
+    if (n > WEIGHT_MAX) n = WEIGHT_MAX;
+    if (n < WEIGHT_MIN) n = WEIGHT_MIN;
+    return n;
+  endfunction
+
+  // tables 3 to 15: a step of 1 + |w| / 2 (rounded down) towards the outcome, saturated
+  function automatic int scaled_step(int w, bit taken);
+    int n;
+    n = taken ? w + 1 + (w < 0 ? -w : w) / 2 : w - 1 - (w < 0 ? -w : w) / 2;
     if (n > WEIGHT_MAX) n = WEIGHT_MAX;
     if (n < WEIGHT_MIN) n = WEIGHT_MIN;
     return n;
@@ -783,7 +794,7 @@ module knp_tb_perc_model
           up = t == 0 ? w.taken[b] == w.col.hint[b] : w.taken[b];
           if (e == column_in(t, w.col, b) && w.update[b]) begin
             if (sat_step(expect_w, up) == expect_w) n_saturated++;
-            expect_w = sat_step(expect_w, up);
+            expect_w = t <= LINEAR_TABLES ? sat_step(expect_w, up) : scaled_step(expect_w, up);
           end
           if (as_weight(i_mon_write.data[t][e][b]) != expect_w)
             fail($sformatf(

@@ -337,8 +337,8 @@ module knp_perc
 
   assign work = knp_perc_work_t'(queue_data);
 
-  // modify: every updated bank moves by one in its slot's column of each table's row, table 0
-  // upwards when the branch went the hint's way
+  // modify: every updated bank steps in its slot's column of each table's row, table 0 upwards
+  // when the branch went the hint's way
   always_comb begin
     for (int t = 0; t < PERC_TABLES; t++) begin
       work_offset[t] = t == 0 ? '0 : row_col_offset(work.idx[t], work.idx[0]);
@@ -348,9 +348,12 @@ module knp_perc
           if (t == 0) begin
             new_row[t][work.bias_col[b]][b] =
                 weight_step(ram_rdata[t][work.bias_col[b]][b], work.taken[b] == work.hint[b]);
-          end else begin
+          end else if (t <= PATH_TABLES) begin
             new_row[t][work.col[b]^work_offset[t]][b] =
                 weight_step(ram_rdata[t][work.col[b]^work_offset[t]][b], work.taken[b]);
+          end else begin
+            new_row[t][work.col[b]^work_offset[t]][b] =
+                scaled_step(ram_rdata[t][work.col[b]^work_offset[t]][b], work.taken[b]);
           end
         end
       end

@@ -18,6 +18,8 @@ package knp_perc_pkg;
   localparam int unsigned SUM_W = 10;
   localparam int unsigned THETA_W = 8;
   localparam int unsigned PERC_ROW_W = PERC_ROW_ENTRIES * PERC_BANKS * WEIGHT_W;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_MAX = {1'b0, {(WEIGHT_W - 1) {1'b1}}};
+  localparam logic [WEIGHT_W-1:0] WEIGHT_MIN = {1'b1, {(WEIGHT_W - 1) {1'b0}}};
 
   // s3 direction and the hint weight of table 0
   localparam int unsigned MARGIN_W = 8;
@@ -222,6 +224,19 @@ package knp_perc_pkg;
     if (taken && !w[WEIGHT_W-1] && next[WEIGHT_W-1]) return w;
     if (!taken && w[WEIGHT_W-1] && !next[WEIGHT_W-1]) return w;
     return next;
+  endfunction
+
+  // A weight of tables 3 to 15 moves by 1 + |w| / 2 towards the outcome and saturates. The step of
+  // a weight that is not zero is never larger than |w|, so a step against its sign never passes zero.
+  function automatic knp_perc_weight_t scaled_step(knp_perc_weight_t w, logic taken);
+    logic [WEIGHT_W-1:0] magnitude;
+    logic [  WEIGHT_W:0] step;
+    logic [  WEIGHT_W:0] next;
+    magnitude = w[WEIGHT_W-1] ? -w : w;
+    step = (WEIGHT_W + 1)'(magnitude >> 1) + 1'b1;
+    next = taken ? {w[WEIGHT_W-1], w} + step : {w[WEIGHT_W-1], w} - step;
+    if (next[WEIGHT_W] != next[WEIGHT_W-1]) return next[WEIGHT_W] ? WEIGHT_MIN : WEIGHT_MAX;
+    return next[WEIGHT_W-1:0];
   endfunction
 
   // |sum| <= theta, with -512 kept as 512

@@ -51,7 +51,7 @@ the back end in program order.
 |---|---|---|
 | `knp_bpu` | Next-PC select, S0 to S3, speculative 128-bit global and path history with per-block checkpoints, S2, S3 and predecode overrides | flops |
 | `knp_btb` | L0 BTB, 64 entries, fully associative, zero-bubble taken redirect. L1 BTB, 1,024 sets by 4 ways, two slots per block with targets in the block's own 2 MiB region or either neighbour, bimodal counters, trained by read-modify-write only when something changes with every queued access forced, a change that finds the 4-entry queue full dropped and counted | L0 flops, L1 `knp_ram_sp` |
-| `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, rows by start window and columns by branch position, bimodal hint as the input of table 0, two-cycle adder tree, S3 override outside a margin of the sum, commit-time training under `THETA`, clear sweep | `knp_ram_sp` |
+| `knp_perc` | Hashed perceptron, 16 tables by 2 banks by 1,024 signed 6-bit weights, short disjoint history segments over the newest 128 branches, rows by start window and columns by branch position, bimodal hint as the input of table 0, two-cycle adder tree, S3 override outside a margin of the sum, commit-time training under `THETA` with a step of one in tables 0 to 2 and of 1 + |w| / 2 in tables 3 to 15, clear sweep | `knp_ram_sp` |
 | `knp_ind` | Indirect target table, 1,024 entries indexed by PC and path history, trained at commit on a miss or mispredict. Return address stack, 32 entries, pushed and popped in S2, repaired from a per-block checkpoint | table `knp_ram_sp`, stack flops |
 | `knp_ftq` | 32-entry fetch target queue, fetch held one entry short of full except for a redirect target, fetch bypass, back-end redirect with the keep bit, in-order commit, training of every predictor, prefetch pointer | flops, history rings, commit-only fields and fetch and prefetch starts in `knp_rf_1r1w` |
 | `knp_itlb` | 48-entry fully associative ITLB with ASID, global, mode and split bits, 4 KiB, 2 MiB and 1 GiB pages, one walk at a time, execute permission checks, 16-entry PMP with a 64-byte granule | flops |
@@ -95,11 +95,13 @@ its row, with seed 1. Limits are the specification's.
 | Back-end redirect to first micro-op, first block trimmed at S3 (end moved earlier), I-cache hit, worst case | 6 cycles | 8 | `make test-top_s3_redirect_nouc` |
 | Taken branches hitting the L0, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
 | Taken branches hitting the L0 with a call and return in one window, blocks per cycle | 1.000 | 1.0 | `make test-top_perf` |
-| Copy-40 branch accuracy after warm-up, 39 random branches between, simulation seeds 1 to 5 | 0.986, 0.980, 0.984, 0.986, 0.988 | at least 0.99 | `make test-top_copy40 SEED=n` |
-| Copy-40 branch accuracy after warm-up, one branch at the start of every 32-byte window, simulation seeds 1 to 5 | 0.988, 0.984, 0.992, 0.984, 0.992 | at least 0.99 | `make test-top_copy40_window SEED=n` |
+| Copy-40 branch accuracy after warm-up, 39 random branches between, branch sites 16 bytes apart, seeds 1 to 5 | 1.000, 1.000, 0.996, 1.000, 1.000 | at least 0.99 | `make test-top_copy40 SEED=n` |
+| Copy-40 branch accuracy after warm-up, one branch at the start of every 32-byte window, seeds 1 to 5 | 1.000, 1.000, 0.998, 0.998, 1.000 | at least 0.99 | `make test-top_copy40_window SEED=n` |
+| The window loop closed by a JAL, random outcomes drawn with seed n, 500 predictions after 400 executions, seeds 1 to 8 | 1.000, 1.000, 1.000, 1.000, 0.998, 1.000, 1.000, 1.000 | at least 0.99 | `make test-top_copy40_window_jal SEED=n` |
+| Branch sites 16 bytes apart in a loop closed by a JAL, random outcomes drawn with seed n, 500 predictions after 1,000 executions, seeds 1 to 8 | 0.994, 0.984, 0.998, 0.990, 0.990, 0.986, 0.998, 0.988 | at least 0.99 | `make test-top_copy40_jal SEED=n` |
 | Copy-40 branch accuracy after warm-up, 39 fixed branches between | 1.000 | | `make test-top_copy40_fixed` |
-| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron | 0.7102 | above the bimodal hint | `make test-top_large` |
-| The same with the bimodal hint alone (`PERC_EN` clear) | 0.7047 | | `make test-top_large_bim` |
+| 2,048-branch program in 70 KiB, predictable branches after warm-up, accuracy with the perceptron, seeds 1 to 5 | 0.7098, 0.7081, 0.7039, 0.7075, 0.7068 | above the bimodal hint | `make test-top_large SEED=n` |
+| The same with the bimodal hint alone (`PERC_EN` clear), seeds 1 to 5 | 0.7048, 0.7018, 0.7026, 0.7033, 0.7026 | | `make test-top_large_bim SEED=n` |
 | Return mispredicts after warm-up, calls no deeper than 32 | 0 | 0 | `make test-top_ras_nested` |
 | Indirect jump through a table selected by a path pattern, accuracy | 1.000 | | `make test-top_ind_pattern` |
 | Return mispredicts after warm-up, calls and returns between code 4 MiB apart (the stack model expects 0) | 0 | | `make test-top_far_targets` |
@@ -166,7 +168,7 @@ reached (`doc/synthesis.rst`, Layout results).
 | The micro-op cache never serves a block from a line after its invalidation, in the first window of a block or the second, including the eviction of a straddler's spill line (4 sets, 3 ways, 2 slots) | proved, k-induction, unbounded | `make formal-uc` |
 
 `make coverage` and `make mutants` report line and branch coverage and the
-48-row mutant table; `doc/verification.rst` gives their results and what they
+50-row mutant table; `doc/verification.rst` gives their results and what they
 leave out.
 
 ## Building and testing
@@ -234,8 +236,8 @@ checks are listed in `dv/known_failures`.
 |---|---|
 | Training still dropped on cold code | Commit is never held for training. The L1 BTB forces every queued training access except in a back-end redirect cycle, and a change that still finds the 4-entry queue full is dropped and counted in `DROP_BTB`. The engine finishes at most one change in four cycles (three when nothing is written), so commits that change the BTB in consecutive cycles still overflow the queue. On `top_cold_btb` (1,500 new blocks run twice behind a back end that commits at full rate) 113 of 3,006 commits dropped their change, 808 conditional branches were mispredicted and the run took 17,276 cycles. Before the accesses were forced (one forced access after 8 refused cycles), the same program dropped 1,503 changes with 1,455 mispredicts in 20,295 cycles, and the revision where a full queue held the commit gave 751 mispredicts in 17,217 cycles |
 | Last FTQ entry taken by a redirect target | Fetch stops one entry short of a full FTQ except for the target of the latest back-end redirect. A redirect that names that target while it sits in the 32nd entry has no room for its own target until the next commit. On the revision before this one `top_commit_stall` measured it once at 58 cycles on a micro-op cache hit and `top_commit_stall_nouc` once at 101 cycles on an I-cache hit, printed without a limit. On this revision neither run meets the case at seed 1 (0 redirects on the last entry) |
-| Copy-40 accuracy below the limit | `top_copy40` measures 0.986, 0.980, 0.984, 0.986 and 0.988 at seeds 1 to 5 (7, 10, 8, 7 and 6 wrong predictions of 500 after warm-up, where the limit allows 5), and `top_copy40_window` (one branch at the start of every 32-byte window, 400 warm-up executions) 0.988, 0.984, 0.992, 0.984 and 0.992. Both are listed in `dv/known_failures`, because `top_copy40` no longer meets the limit at seed 1, which `make check` runs, where it measured 0.990 before this revision. No other branch writes the copy branches' entries in tables 1 to 15. The correlated weight is learned in 16 entries, one for each pattern of its 4-bit segment, while the weights of the tables that hold only random branches and the table-0 term move with every training, and the wrong predictions fall with the execution count. Each change in fetch timing moves a seed by a few predictions: the column offset alone gave 0.990, 0.980, 0.992, 0.992 and 0.988 for `top_copy40`, and the I-cache changes alone 0.994 at seed 1. Before the column offset the window program measured 0.740 to 0.788, because its copy branch shared every entry with two random branches. `MARGIN` at 4, and `THETA` at 20 and 28 (0.972 to 0.986 at seeds 1 to 3), did no better. `doc/perc.rst` gives the figures |
-| Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron measures 0.7102 on predictable executions after warm-up at seed 1 and the bimodal hint alone 0.7047 (`top_large_bim`), a lead of about 136 of 24,768 predictions. With the column offset alone it measured 0.7086 to 0.7184 at seeds 1 to 5 against 0.7018 to 0.7033. About 8,400 of the 20,900 conditional mispredicts are branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
+| Copy-40 accuracy below the limit with branch sites 16 bytes apart | `top_copy40_jal` (branch sites 16 bytes apart, a loop closed by a JAL, 1,000 warm-up executions) measures 0.984, 0.986 and 0.988 at seeds 2, 6 and 8, where the limit is 0.99, and 0.990 to 0.998 at seeds 1, 3, 4, 5 and 7; `make check` runs seed 1. The copy branch is looked up as slot 0 of the block after branch 39 and as slot 1 of the block after branch 38, with branch 39 not taken. The second way is taken in a small share of the executions (157 of 1,797 at seed 2), has its own bank and history alignment and so its own entries, and held every wrong prediction after warm-up at seed 2; the two slots of a block read one row per table, so the two ways cannot share entries. `doc/perc.rst` gives the figures |
+| Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron measures 0.7098 on predictable executions after warm-up at seed 1 and the bimodal hint alone 0.7048 (`top_large_bim`), a lead of 124 of 24,768 predictions, and at seed 3 the lead is 0.0013. 8,361 of the 20,910 conditional mispredicts are of branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measures 4.258 micro-ops per cycle with prefetch on and off at seed 1, so on is not below off only by equality, and the pass with prefetch is 1.0% to 2.5% faster at seeds 2 to 5. With the follower rule of the hold register alone, before the retry list was shortened on a flush, the check failed at seeds 4 and 10 of 1 to 10 (0.5% and 0.3% slower). Earlier revisions failed it at seeds 1 and 2 or at seed 9, so the gap lies within the spread across seeds |
 | Whole-design margin smaller than the mapping spread | `make synth` meets 384 MHz on this revision by 5.3 ps with the present SDC, whose 50 ps setup uncertainty takes most of the 52.5 ps of the twelfth run (`doc/synthesis.rst`, Results). The restructuring went from -566.7 ps over 6,071 failing endpoints (third run) to 59.2 ps with no failing endpoint in the tenth run, and runs of revisions that differ in one unit moved the slack of the same paths by about 200 ps (ninth run), so the margin lies within the spread of the mapping, and a change elsewhere in the design can bring failing endpoints back. The worst path of this run starts at `i_redirect` and ends in the I-cache wait queue through the retry-list trim added in this revision |
 | Unit syntheses alone predate the present budget table | The budget table was derived by `make synth-budgets` from the thirteenth `make synth`, of this revision. The unit syntheses of `doc/synthesis.rst` (Units alone and Units measured with the budgets) were run with earlier tables and revisions; the unit layouts of this revision synthesize each unit again with the present table |
