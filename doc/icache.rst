@@ -725,13 +725,13 @@ the pass with prefetch must not be slower.
    * - Micro-ops per cycle, default back end, committing 1 to 8 cycles after
        delivery (``make test-top_stream_pf_fast``)
      - 4.258
-     - 4.258
+     - 4.298
    * - Demand misses, same run
      - 1,885
-     - 1,909
+     - 1,873
    * - Prefetch bursts and uses, same run
      - 0 and 0
-     - 9 and 9
+     - 7 and 6
 
 Both passes meet the limit at seed 1. On the default back end the
 FTQ holds 32 blocks, which span 16 lines of this code, against 8 MSHRs, so

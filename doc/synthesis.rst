@@ -162,8 +162,24 @@ endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
 printed by ``make synth`` with the settings of ``syn/config.mk`` in
-thirteen runs, each beside other jobs on an 8-core machine. The thirteenth
-run is of this revision, the first with the present SDC (clock uncertainty,
+sixteen runs, each beside other jobs on an 8-core machine. The sixteenth
+run is of this revision, whose RTL differs from the thirteenth run's only in
+the training step of ``knp_perc`` (Hashed perceptron, Training). It fails
+on 71 endpoints in two chains that do not pass ``knp_perc``:
+``u_btb > u_bpu > u_uc`` (-73.5 ps, 9 endpoints, logic depth 54, from the
+L1 BTB PC register to the micro-op cache's C3 counts) and
+``top > u_ftq > u_icache`` (-55.1 ps, 62 endpoints, from ``i_redirect`` into
+the I-cache wait queue, logic depth 42). The RTL of every unit on those
+chains is unchanged, and the Yosys input of ``knp_uc_build`` differs from
+the thirteenth run's only in the numbers of generated names, which shift
+with the cells that the perceptron change adds earlier in the run. The
+mapping of the unchanged units moved with them (``knp_uc_build`` 42,629
+cells before and 41,909 now, ``knp_icache_queue`` 27,507 and 27,669), and
+their paths with it. The fourteenth and fifteenth runs are of the revision
+before, run again, the fifteenth on the machine of the sixteenth run, and
+both give the thirteenth run's figures again (5.3 ps, 0 failing endpoints,
+691,893 cells; the fifteenth took 42 minutes and 1.8 GB). The thirteenth
+run is of the revision before this one, the first with the present SDC (clock uncertainty,
 driving cell, input transition and load on the ports, Constraints), and it
 adds to the RTL of the twelfth run the fault of a page straddler's second
 access across bit 47, the retry list shortened on a flush, the first block
@@ -207,6 +223,7 @@ micro-op cache timing changes.
    :header-rows: 1
 
    * - Figure
+     - Sixteenth run
      - Thirteenth run
      - Twelfth run
      - Eleventh run
@@ -223,6 +240,7 @@ micro-op cache timing changes.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - -73.5 ps
      - 5.3 ps
      - 52.5 ps
      - 67.7 ps
@@ -239,6 +257,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - -2,614.5 ps
      - 0.0 ps
      - 0.0 ps
      - 0.0 ps
@@ -255,6 +274,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Failing endpoints
+     - 71
      - 0
      - 0
      - 0
@@ -271,6 +291,7 @@ micro-op cache timing changes.
      - 0
      - ``make synth``
    * - Standard cells
+     - 692,030
      - 691,893
      - 670,861
      - 663,516
@@ -287,6 +308,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Flops
+     - 75,888
      - 75,888
      - 75,274
      - 75,278
@@ -310,6 +332,7 @@ micro-op cache timing changes.
      - 360
      - 360
      - 360
+     - 360
      - 356
      - 356
      - 345
@@ -326,6 +349,7 @@ micro-op cache timing changes.
      - 2,018,880
      - 2,018,880
      - 2,018,880
+     - 2,018,880
      - 2,012,992
      - 2,012,992
      - 1,996,800
@@ -335,6 +359,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 175,557.6 um2
      - 175,692.6 um2
      - 173,286.5 um2
      - 173,042.8 um2
@@ -351,6 +376,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 42 minutes, 2.1 GB
      - 61 minutes, 2.1 GB
      - 34 minutes, 2.0 GB
      - 33 minutes, 2.0 GB
@@ -1942,7 +1968,7 @@ of this revision with the present SDC are in the table after it. Each
 figure is printed by
 ``make pnr-UNIT`` for the unit in its row, and cells are standard cells
 without tap and filler cells. The RTL of each unit in the table is that of
-this revision, except ``knp_perc``, whose column offset came later. The run time is the wall-clock time of ``make pnr-UNIT``,
+this revision, except ``knp_perc``, whose column offset and training step came later. The run time is the wall-clock time of ``make pnr-UNIT``,
 with ``PNR_CORES`` given in the row, on a machine shared with other layouts
 and a whole-design synthesis.
 
@@ -2010,11 +2036,15 @@ and a whole-design synthesis.
      - stopped at 85 min, 2 cores
      - Fail, setup on ``o_uop``, stopped after global routing
 
-The table below gives the layouts of this revision, with the present SDC
-and the budget table derived from the thirteenth whole-design run, by
-``make pnr-UNIT PNR_CORES=2`` on a clone of the revision, with up to five
-layouts at once on the 8-core machine with 24 GB. A run that the machine
-stopped for memory is given as stopped.
+The table below gives the layouts with the present SDC and the budget table
+derived from the thirteenth whole-design run, by ``make pnr-UNIT
+PNR_CORES=2`` on a clone of the revision. The ``knp_perc`` row is of this
+revision, laid out with nothing else beside it but a whole-design synthesis
+and tests. The other rows are of the revision before, with up to five
+layouts at once on the 8-core machine with 24 GB. The RTL, the budget table,
+the SDC and the configuration of those units are those of this revision,
+and they were not laid out again on it. A run that the machine stopped for
+memory is given as stopped.
 
 .. list-table::
    :header-rows: 1
@@ -2149,17 +2179,17 @@ stopped for memory is given as stopped.
      - Fail, setup from ``i_fetch_valid`` into the prefetcher, stopped for
        memory and time
    * - ``knp_perc``
-     - 28,879 and 16 macros after global routing
+     - 28,949 and 16 macros
      - 40%
-     - -214.0 ps after global routing
-     - 16.3 ps after global routing
-     - 23.4 ps after global routing
-     - 38.5 ps after global routing
-     - not routed
-     - 20 min to detailed routing with 3 cores, stopped twice there at
-       11.9 GB
-     - Fail, setup from ``i_s0_ghist`` to the macro address, stopped for
-       memory
+     - -186.4 ps
+     - -7.4 ps
+     - 39.0 ps
+     - 36.7 ps
+     - 0
+     - 97 min, 12.9 GB
+     - Fail, setup from ``i_s0_ghist`` to the macro address of table 15,
+       hold from the training write register to the data pins of the
+       table-10 macro
 
 ``knp_dec`` fails on the path from ``i_flush`` through the flush mask to
 ``o_valid``, which crosses the unit without a flop. The budgets leave it
@@ -2219,10 +2249,16 @@ and up to 19.1 GB. The I-cache's worst path runs from ``i_fetch_valid`` into
 the prefetcher's reach register, on the joined path ``btb bpu ftq icache``
 with 31 ps of slack, less than its three wires; its clock tree reaches the
 reference flop 650 ps after the clock port, and its detailed routing held
-21.2 GB at 30% of the first pass. The perceptron's worst path runs from
-``i_s0_ghist``, due at 2,220 ps on the joined path ``port ftq bpu perc``
-with 68 ps of slack, through the index hash to the address pins of a
-table macro.
+21.2 GB at 30% of the first pass.
+
+``knp_perc`` is the first unit with more than one macro routed to the end.
+Its router left 6,712 violations after the first pass, 649 after the
+second, 390 after the third and none after the fifth, in about 60 of its 97 minutes, at 12.9 GB
+with 2 threads. Its worst setup path runs from ``i_s0_ghist``, due at
+2,220 ps on the joined path ``port ftq bpu perc`` with 68 ps of slack,
+through the index hash to the address pins of the table-15 macro. Its worst
+hold path at the fast corner runs from the training write register to the
+data pins of the table-10 macro, which the hold repair left 7.4 ps short.
 
 The paths of these failures have less joined slack than their wires, their
 uncertainties and what a layout adds to each segment, which the segment
@@ -3058,17 +3094,29 @@ The table lists the runs made on the current revision.
      - ``PASS align``, the unit test passes on the netlist
    * - ``make gate-top``, reset in Icarus
      - ``knp_ifu`` of the present revision
-     - ``PASS ifu_gate``: every control output known in reset and for 1,200
-       cycles after it, 8 read requests accepted
+     - ``FAIL ifu_gate``: the 8 lane valids of the queue output
+       (``o_uop_lane_valid``) and one more control output are unknown from
+       the second cycle after reset to the end of the 1,200 checked cycles,
+       while ``o_uop_valid`` is known and low; 8 read requests accepted
    * - ``make gate-top``, ``top_smoke`` in Verilator
      - ``knp_ifu`` of the present revision
      - ``PASS``: the 858 committed instructions of Spike's trace matched
        as micro-ops, 151 blocks committed, 90 mispredict redirects,
-       1,041 cycles. The target ends with ``PASS gate_top``
+       1,041 cycles. The target ends with ``FAIL gate_top: reset``
 
 The netlist of the ``make gate-top`` runs is that of the whole-design ``make
-synth`` on the present revision (thirteenth run), and ``make gate-top
-JOBS=2`` took 23 minutes. ``top_smoke`` also passed on the netlist
+synth`` on the present revision (sixteenth run). On the netlist of the
+thirteenth run, of the revision before, the reset check passed with every
+control output known in reset and for 1,200 cycles after it, and
+``make gate-top JOBS=2`` took 23 minutes. ``knp_uq`` forms each lane valid
+as its output register's valid bit ANDed with terms of the entry's pointer,
+which is not reset (``o_lane_valid`` in ``knp_uq``). Its RTL is unchanged,
+and its mapping moved with the generated names (102,534 cells before and
+103,344 now), so the unknown value comes from a mapping in which the reset
+valid bit no longer masks the unknown pointer in Icarus' cell models; a
+probe build of the reset test that printed ``o_lane_valid`` of the queue
+instance found it unknown 40 cycles after reset. Verilator, which has two
+states, runs ``top_smoke`` on the same netlist to the end. ``top_smoke`` also passed on the netlist
 of the second run under Results, above, which is of the revision before the
 registered hit operands and the line register of the micro-op cache. That
 netlist was flattened in one Yosys run and built with ``--build``.
