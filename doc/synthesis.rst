@@ -2040,11 +2040,14 @@ The table below gives the layouts with the present SDC and the budget table
 derived from the thirteenth whole-design run, by ``make pnr-UNIT
 PNR_CORES=2`` on a clone of the revision. The ``knp_perc`` row is of this
 revision, laid out with nothing else beside it but a whole-design synthesis
-and tests. The other rows are of the revision before, with up to five
-layouts at once on the 8-core machine with 24 GB. The RTL, the budget table,
-the SDC and the configuration of those units are those of this revision,
-and they were not laid out again on it. A run that the machine stopped for
-memory is given as stopped.
+and tests. ``knp_regs``, ``knp_dec``, ``knp_ind``, ``knp_align`` and
+``knp_bpu`` were laid out on the revision before, with up to five layouts at
+once on the 8-core machine with 24 GB, and again on this revision, three or
+two at a time, and each gave the same figures in both. The other rows are of
+the revision before; the RTL, the budget table, the SDC and the
+configuration of those units are those of this revision, and they were not
+laid out again on it. A run that the machine stopped for memory is given as
+stopped.
 
 .. list-table::
    :header-rows: 1

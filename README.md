@@ -153,10 +153,9 @@ the cells into the unit modules.
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
 alone at its full size, from the configuration and SDC of `make synth`. With the
-present SDC `knp_perc` (on this revision), `knp_dec`, `knp_regs`,
-`knp_align`, `knp_ind` and `knp_bpu` (on the revision before, with the same
-unit RTL) have been laid out to the end, and each fails setup on a port
-budget of a path between units. The layouts of `knp_itlb`, `knp_btb`,
+present SDC `knp_perc`, `knp_dec`, `knp_regs`, `knp_align`, `knp_ind` and
+`knp_bpu` have been laid out to the end on this revision, and each fails
+setup on a port budget of a path between units. The layouts of `knp_itlb`, `knp_btb`,
 `knp_uq`, `knp_uc`, `knp_ftq` and `knp_icache` stopped before detailed
 routing had ended, and fail setup at the stage they reached
 (`doc/synthesis.rst`, Layout results).
@@ -259,7 +258,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | With the present SDC six units route with no DRC violation and fail setup. `knp_perc`, laid out on this revision, fails by 186.4 ps (`i_s0_ghist` through the index hash to a macro address) and hold by 7.4 ps at the fast corner (training write register to a macro's data pins), and is the first unit with more than one macro routed to the end (16 macros, 97 minutes, 12.9 GB). The other units were laid out on the revision before, whose RTL, budget table, SDC and configuration of those units are unchanged, and not again on this one: `knp_dec` fails by 4.4 ps (`i_flush` to `o_valid` through the unit), `knp_regs` by 23.5 ps (`i_itlb_miss`), `knp_align` by 39.7 ps (registered `o_pd_redirect`), `knp_ind` by 109.9 ps (`i_ras_push_addr` into the return stack) and `knp_bpu` by 209.9 ps (`i_pd_restart_start` to `o_s0_pc`, and hold by 0.5 ps), all on paths between units whose joined slack does not cover their wires, uncertainties and layout growth. `knp_itlb` ended in congested global routing at 40% and again at 30% utilization (-271.2 ps after clock tree synthesis). `knp_btb` (-302.8 ps after global routing) and `knp_uq` (-252.4 ps) were stopped in detailed routing when the machine ran out of memory beside other layouts (16.9 GB and 16.0 GB), and `knp_uc` (-908.6 ps after clock tree synthesis, `i_trim_valid` to `o_uop`) was stopped in global routing after 279 minutes. `knp_ftq` (-312.3 ps after global routing, up to 19.1 GB) and `knp_icache` (-490.8 ps, 21.2 GB at 30% of the first pass) were stopped in detailed routing for memory and time; on this 24 GB machine each must run alone. `make gate` passes on this revision. Figures are in `doc/synthesis.rst` |
+| `make pnr` not passed | With the present SDC six units route with no DRC violation and fail setup. `knp_perc`, laid out on this revision, fails by 186.4 ps (`i_s0_ghist` through the index hash to a macro address) and hold by 7.4 ps at the fast corner (training write register to a macro's data pins), and is the first unit with more than one macro routed to the end (16 macros, 97 minutes, 12.9 GB). `knp_dec`, `knp_regs`, `knp_align`, `knp_ind` and `knp_bpu`, laid out on the revision before and again on this one with the same figures, fail: `knp_dec` by 4.4 ps (`i_flush` to `o_valid` through the unit), `knp_regs` by 23.5 ps (`i_itlb_miss`), `knp_align` by 39.7 ps (registered `o_pd_redirect`), `knp_ind` by 109.9 ps (`i_ras_push_addr` into the return stack) and `knp_bpu` by 209.9 ps (`i_pd_restart_start` to `o_s0_pc`, and hold by 0.5 ps), all on paths between units whose joined slack does not cover their wires, uncertainties and layout growth. The other units were laid out on the revision before only; their RTL, budget table, SDC and configuration are unchanged. `knp_itlb` ended in congested global routing at 40% and again at 30% utilization (-271.2 ps after clock tree synthesis). `knp_btb` (-302.8 ps after global routing) and `knp_uq` (-252.4 ps) were stopped in detailed routing when the machine ran out of memory beside other layouts (16.9 GB and 16.0 GB), and `knp_uc` (-908.6 ps after clock tree synthesis, `i_trim_valid` to `o_uop`) was stopped in global routing after 279 minutes. `knp_ftq` (-312.3 ps after global routing, up to 19.1 GB) and `knp_icache` (-490.8 ps, 21.2 GB at 30% of the first pass) were stopped in detailed routing for memory and time; on this 24 GB machine each must run alone. `make gate` passes on this revision. Figures are in `doc/synthesis.rst` |
 | Unit layouts made with the earlier SDC | The SDC now sets a clock uncertainty, a driving cell, an input transition and a load on the ports, minimum delays of 30 ps on inputs and -25 ps on outputs, and times unit ports against the unit's own clock tree. The figures of `knp_perc`, `knp_uq`, `knp_btb`, `knp_icache`, `knp_uc`, `knp_ftq`, `knp_bpu` and `knp_itlb` in the first table of `doc/synthesis.rst`, Layout results, were made with the earlier SDC (a virtual I/O clock 260 ps late, minimum delays of 130.2 ps on every port, no uncertainty, drive or load) and earlier revisions |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
 | Netlist test checks at the ports only | `make gate-top` runs reset from unknown state in Icarus Verilog, then `top_smoke` in Verilator against Spike's trace. The perceptron, direction source and micro-op cache monitors read signals inside the design and are left out of the netlist run, and no other program runs on the netlist. The target takes 25 minutes and 8.3 GB with 4 jobs, most of it in Verilator |
