@@ -49,6 +49,13 @@ Ports
      - in
      - ``knp_flush_t``
      - Squash of the fetch pipeline
+   * - ``i_squash``
+     - in
+     - ``knp_flush_t``
+     - The FTQ's registered override squash. It must equal
+       ``i_flush`` unless ``i_flush`` is a valid flush with ``all`` set. The
+       pointer compares of the flush read it, so the back-end redirect
+       pointer stays off them
    * - ``i_trim_valid``, ``i_trim``
      - in
      - logic, ``knp_trim_t``
@@ -73,7 +80,8 @@ Ports
    * - ``o_grp``
      - out
      - ``knp_align_grp_t``
-     - One group, registered
+     - One group, registered. Its lane valids are zero while ``o_grp_valid``
+       is low
 
 ``o_blk_ready`` is asserted when no block is held, and it does not depend on
 ``i_grp_ready``, so the ready chain from the micro-op queue ends at the

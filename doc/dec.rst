@@ -23,7 +23,7 @@ high when the register is empty or is being emptied in the same cycle
 (``!valid || i_ready``), and never during reset. A held group and its payload
 stay unchanged until ``i_ready`` is seen.
 
-A flush drops every group for which ``flush_hits(i_flush, ptr)`` is true. An
+A flush drops every group for which ``flush_hits_split(i_flush, i_squash, ptr)`` is true. An
 incoming group that the flush hits is accepted and discarded. A held group
 that the flush hits is removed, and ``o_valid`` is already low in the flush
 cycle, so a flushed group is never handed on.
@@ -49,6 +49,12 @@ write path.
    * - ``i_flush``
      - in
      - Pipeline flush (``knp_flush_t``)
+   * - ``i_squash``
+     - in
+     - The FTQ's registered override squash (``knp_flush_t``). It must equal
+       ``i_flush`` unless ``i_flush`` is a valid flush with ``all`` set. The
+       pointer compares of the flush read it, so the back-end redirect
+       pointer stays off them
    * - ``o_valid``
      - out
      - A decoded group is presented

@@ -506,9 +506,11 @@ cycle of the override. Fetch offers no block in the flush cycle nor in the
 cycle of a predecode override, so every block in the fetch units that the
 flush hits was taken no later than the override cycle. A back-end redirect
 in the flush cycle replaces the pending flush on ``o_flush``, while
-``o_squash`` keeps showing the register. The micro-op queue tests its pointers against ``o_squash`` and
-takes the redirect from ``o_flush.all``, so the redirect pointer, which the
-FTQ forms from ``i_redirect``, stays off its flush compares. A predecode
+``o_squash`` keeps showing the register. The I-cache, the aligner, the
+decoder, the micro-op cache and the micro-op queue test their pointers
+against ``o_squash`` and take the redirect from ``o_flush.all``, so the
+redirect pointer, which the FTQ forms from ``i_redirect``, stays off their
+flush compares. A predecode
 override that the pending flush hits comes from a squashed block and is
 ignored. An S2 override drives no flush, because
 B is the youngest entry (S1 is not written in that cycle) and no fetch unit

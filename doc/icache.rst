@@ -94,7 +94,13 @@ Ports
        and runs ahead of the youngest block only while it is high
    * - ``i_flush``
      - in
-     - Drops every block with ``flush_hits(i_flush, ptr)``
+     - Drops every block with ``flush_hits_split(i_flush, i_squash, ptr)``
+   * - ``i_squash``
+     - in
+     - The FTQ's registered override squash (``knp_flush_t``). It must equal
+       ``i_flush`` unless ``i_flush`` is a valid flush with ``all`` set. The
+       pointer compares of the flush read it, so the back-end redirect
+       pointer stays off them
    * - ``i_fence_i``
      - in
      - One-cycle pulse with the FENCE.I redirect

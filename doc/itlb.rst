@@ -37,7 +37,8 @@ Ports
    * - ``o_resp``
      - out
      - C2 answer (``knp_tlb_resp_t``): ``hit``, ``paddr``, ``fault`` and
-       ``fault_next``. ``hit`` = 0 asks the I-cache to retry the access
+       ``fault_next``. ``hit`` = 0 asks the I-cache to retry the access. A
+       cycle without a request in C2 answers no hit and no fault
    * - ``i_walk_ok``
      - in
      - The C2 lookup belongs to a live demand block, so a miss may start a

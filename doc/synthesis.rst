@@ -162,10 +162,21 @@ endpoint of each unit, the failing endpoints grouped by the units that their
 worst path passes, and the worst failing paths with their slack and logic
 depth (every cell on the path, buffers included). The figures below were
 printed by ``make synth`` with the settings of ``syn/config.mk`` in
-sixteen runs, each beside other jobs on an 8-core machine. The sixteenth
-run is of this revision, whose RTL differs from the thirteenth run's only in
-the training step of ``knp_perc`` (Hashed perceptron, Training). It fails
-on 71 endpoints in two chains that do not pass ``knp_perc``:
+seventeen runs, each beside other jobs on an 8-core machine. The
+seventeenth run is of this revision, and no endpoint fails. The micro-op
+cache forms its C3 counts from prefix sums of the tag end flags at every end
+offset, so the prediction only selects a count (``doc/uc.rst``), and the
+I-cache, the aligner, the decoder and the micro-op cache compare pointers
+against the FTQ's registered squash and take the back-end redirect from the
+flush's ``all`` bit (``doc/ftq.rst``). Every flop input of the micro-op
+cache, the C3 counts among them, has 450.1 ps or more left, and every one
+of the I-cache, its wait queue among them, 170.3 ps or more (Worst paths).
+The run also
+holds the reset qualification of unit control outputs (Gate-level
+simulation, Reset check). The sixteenth run is of the revision before this
+one, whose RTL differs from the thirteenth run's only in the training step
+of ``knp_perc`` (Hashed perceptron, Training). It fails on 71 endpoints in
+two chains that do not pass ``knp_perc``:
 ``u_btb > u_bpu > u_uc`` (-73.5 ps, 9 endpoints, logic depth 54, from the
 L1 BTB PC register to the micro-op cache's C3 counts) and
 ``top > u_ftq > u_icache`` (-55.1 ps, 62 endpoints, from ``i_redirect`` into
@@ -176,10 +187,10 @@ with the cells that the perceptron change adds earlier in the run. The
 mapping of the unchanged units moved with them (``knp_uc_build`` 42,629
 cells before and 41,909 now, ``knp_icache_queue`` 27,507 and 27,669), and
 their paths with it. The fourteenth and fifteenth runs are of the revision
-before, run again, the fifteenth on the machine of the sixteenth run, and
+before the sixteenth run's, run again, the fifteenth on the machine of the sixteenth run, and
 both give the thirteenth run's figures again (5.3 ps, 0 failing endpoints,
 691,893 cells; the fifteenth took 42 minutes and 1.8 GB). The thirteenth
-run is of the revision before this one, the first with the present SDC (clock uncertainty,
+run is of that revision, the first with the present SDC (clock uncertainty,
 driving cell, input transition and load on the ports, Constraints), and it
 adds to the RTL of the twelfth run the fault of a page straddler's second
 access across bit 47, the retry list shortened on a flush, the first block
@@ -223,6 +234,7 @@ micro-op cache timing changes.
    :header-rows: 1
 
    * - Figure
+     - Seventeenth run
      - Sixteenth run
      - Thirteenth run
      - Twelfth run
@@ -240,6 +252,7 @@ micro-op cache timing changes.
      - Limit
      - Target
    * - Worst setup slack, slow corner
+     - 109.0 ps
      - -73.5 ps
      - 5.3 ps
      - 52.5 ps
@@ -257,6 +270,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Total negative slack, slow corner
+     - 0.0 ps
      - -2,614.5 ps
      - 0.0 ps
      - 0.0 ps
@@ -274,6 +288,7 @@ micro-op cache timing changes.
      - 0 ps
      - ``make synth``
    * - Failing endpoints
+     - 0
      - 71
      - 0
      - 0
@@ -291,6 +306,7 @@ micro-op cache timing changes.
      - 0
      - ``make synth``
    * - Standard cells
+     - 681,704
      - 692,030
      - 691,893
      - 670,861
@@ -308,6 +324,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Flops
+     - 75,889
      - 75,888
      - 75,888
      - 75,274
@@ -333,6 +350,7 @@ micro-op cache timing changes.
      - 360
      - 360
      - 360
+     - 360
      - 356
      - 356
      - 345
@@ -350,6 +368,7 @@ micro-op cache timing changes.
      - 2,018,880
      - 2,018,880
      - 2,018,880
+     - 2,018,880
      - 2,012,992
      - 2,012,992
      - 1,996,800
@@ -359,6 +378,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Area, cells and macros
+     - 175,960.1 um2
      - 175,557.6 um2
      - 175,692.6 um2
      - 173,286.5 um2
@@ -376,6 +396,7 @@ micro-op cache timing changes.
      -
      - ``make synth``
    * - Wall time and peak memory
+     - 38 minutes, 2.1 GB
      - 42 minutes, 2.1 GB
      - 61 minutes, 2.1 GB
      - 34 minutes, 2.0 GB
@@ -405,6 +426,70 @@ cells in a flat run with the area script.
 
 Worst paths
 -----------
+
+In the seventeenth run no endpoint fails. Its worst paths (109.0 ps, logic
+depth 44) start at the micro-op cache's C3 pointer register
+(``u_uc.c3_ptr_r``), pass the trim compare and the lane valids of the C3
+group, the queue's room check and its ready, and end at the chip enables of
+the micro-op cache's data macros through the C2 stall. The worst flop input
+of each unit and the start of its path are listed below. The rows take flop
+inputs only, so the macro enables of the worst paths are not among them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Start point
+     - End point
+   * - ``u_uq``
+     - 153.4 ps
+     - ``u_uc/c3_count0_r[0]``
+     - ``u_uq/out_start_r[143]``
+   * - ``u_icache``
+     - 170.3 ps
+     - ``u_btb.u_l1/o_l1_pc[36]``
+     - ``u_icache/u_pf/reach_r[3]``
+   * - ``u_ftq``
+     - 254.0 ps
+     - ``u_btb.u_l1/o_l1_pc[36]``
+     - ``u_ftq/u_ckpt/u_phist/ring_r[13]``
+   * - ``u_itlb``
+     - 255.5 ps
+     - ``u_btb.u_l1/o_l1_pc[36]``
+     - ``u_itlb/c2_multi_r``
+   * - ``u_perc``
+     - 318.6 ps
+     - ``i_redirect[157]``
+     - ``u_perc/o_s1_idx[122]``
+   * - ``u_ind``
+     - 328.5 ps
+     - ``u_btb.u_l1/o_l1_pc[36]``
+     - ``u_ind.u_ras/entry_r[1055]``
+   * - ``u_regs``
+     - 440.4 ps
+     - ``u_btb.u_l1/o_l1_pc[36]``
+     - ``u_regs/inc_r[9][0]``
+   * - ``u_bpu``
+     - 442.0 ps
+     - ``i_redirect[156]``
+     - ``u_bpu/o_wr_ghist[1]``
+   * - ``u_uc``
+     - 450.1 ps
+     - ``u_uc/c3_ptr_r[5]``
+     - ``u_uc/u_build/ok_r[11]``
+   * - ``u_btb``
+     - 472.8 ps
+     - ``u_btb.u_l1/o_l1_pc[36]``
+     - L1 macro row select register
+   * - ``u_dec``
+     - 781.5 ps
+     - ``u_ftq/u_override.o_trim[51]``
+     - ``u_dec/o_uop[312]``
+   * - ``u_align``
+     - 880.3 ps
+     - ``i_redirect_valid``
+     - ``u_align/grp_r[271]``
 
 In the twelfth run no endpoint fails. Its worst path runs from the C3
 pointer register of the micro-op cache (``u_uc.c3_ptr_r``) to the end
@@ -1792,7 +1877,11 @@ the unit's own logic. ``syn/budgets`` applies the rules above to these
 figures.
 
 The table was derived by ``make synth-budgets`` from the thirteenth run
-under Results, whose RTL and SDC are those of this revision. Its reasons
+under Results, whose SDC is that of this revision. The ``i_squash`` rows of
+``knp_align``, ``knp_dec``, ``knp_icache`` and ``knp_uc``, whose ports came
+later, are taken from ``make synth-budgets`` on the seventeenth run, and
+every other row is kept, so the budgets of the ports that both runs have
+are those of the thirteenth. Its reasons
 give the units on the worst path through each port and that path's joined
 slack as the run reports it, and for an output formed with ``i_rst_n`` the
 reset's arrival and slack. 352 of its 393 rows are timed on a joined path.
@@ -2937,6 +3026,48 @@ are the following.
    * - ``o_apb_pready``, ``o_apb_pslverr``
      -
 
+Every valid, lane valid, ready, hit or fault bit that leaves a unit is
+formed from reset flops or qualified by a reset valid inside the unit that
+drives it. The whole-design synthesis maps each unit apart, so a receiver
+that ignores a bit while its valid is low need not hold an unknown value of
+it back in its own mapping. The outputs below carry the qualification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output
+     - Known after reset through
+   * - ``knp_uc``
+     - ``o_lane_valid``
+     - ANDed with ``o_valid``, the C3 valid
+   * - ``knp_align``
+     - ``o_grp.lane_valid``
+     - ANDed with ``o_grp_valid``
+   * - ``knp_uq``
+     - ``o_dec_ready``, ``o_uc_ready``
+     - High while the stream's valid is low, so the pointer compare of an
+       empty group is not read
+   * - ``knp_itlb``
+     - ``o_resp.hit``, ``o_resp.fault``, ``o_resp.fault_next``
+     - No hit and no fault without a request in C2
+   * - ``knp_perc``
+     - ``o_s3_dir``
+     - Zero unless S2 held a lookup, from a reset flag
+   * - ``knp_bpu``
+     - ``o_ras_restore_push``, ``o_ras_restore_pop``, ``o_ras_restore_undo``
+     - ANDed with ``o_ras_restore``
+   * - ``knp_bpu``
+     - ``o_l0_wr_keep``
+     - ANDed with the S3 valid
+   * - ``knp_bpu``
+     - ``o_s2_ptr``, ``o_s3_ptr``
+     - Reset registers, which the FTQ's ``o_s3_started`` compares
+   * - ``knp_icache``
+     - ITLB request address and tag valid read of an idle cycle
+     - The prefetcher's line registers are reset, because an idle cycle
+       reads line 0
+
 The run fails if no read request is issued after reset, because fetch would
 then not have started. Icarus does not elaborate the packages, so the
 testbench gives the port widths of ``knp_ifu`` itself, and the build fails
@@ -3097,33 +3228,21 @@ The table lists the runs made on the current revision.
      - ``PASS align``, the unit test passes on the netlist
    * - ``make gate-top``, reset in Icarus
      - ``knp_ifu`` of the present revision
-     - ``FAIL ifu_gate``: the 8 lane valids of the queue output
-       (``o_uop_lane_valid``) and one more control output are unknown from
-       the second cycle after reset to the end of the 1,200 checked cycles,
-       while ``o_uop_valid`` is known and low; 8 read requests accepted
+     - ``PASS ifu_gate``: every control output known in reset and for the
+       1,200 checked cycles after it, 8 read requests and no walk accepted
    * - ``make gate-top``, ``top_smoke`` in Verilator
      - ``knp_ifu`` of the present revision
      - ``PASS``: the 858 committed instructions of Spike's trace matched
        as micro-ops, 151 blocks committed, 90 mispredict redirects,
-       1,041 cycles. The target ends with ``FAIL gate_top: reset``
+       1,041 cycles. The target ends with ``PASS gate_top``
 
 The netlist of the ``make gate-top`` runs is that of the whole-design ``make
-synth`` on the present revision (sixteenth run). On the netlist of the
-thirteenth run, of the revision before, the reset check passed with every
-control output known in reset and for 1,200 cycles after it, and
-``make gate-top JOBS=2`` took 23 minutes. ``knp_uq`` forms each lane valid
-as its output register's valid bit ANDed with terms of the entry's pointer,
-which is not reset (``o_lane_valid`` in ``knp_uq``). Its RTL is unchanged,
-and its mapping moved with the generated names (102,534 cells before and
-103,344 now), so the unknown value comes from a mapping in which the reset
-valid bit no longer masks the unknown pointer in Icarus' cell models; a
-probe build of the reset test that printed ``o_lane_valid`` of the queue
-instance found it unknown 40 cycles after reset. Verilator, which has two
-states, runs ``top_smoke`` on the same netlist to the end. ``top_smoke`` also passed on the netlist
-of the second run under Results, above, which is of the revision before the
-registered hit operands and the line register of the micro-op cache. That
-netlist was flattened in one Yosys run and built with ``--build``.
-The testbench of ``make gate-top`` was also built with ``KNP_NETLIST``
-defined and the RTL in place of the netlist, and ``top_smoke`` passes in
-that build, which shows that the testbench runs and passes without the
-monitors that it leaves out.
+synth`` on the present revision (seventeenth run). ``make gate-top JOBS=2``
+took 24 minutes beside two unit layouts. ``top_smoke`` also passed on the
+netlist of the second run under Results, above, which is of the revision
+before the registered hit operands and the line register of the micro-op
+cache. That netlist was flattened in one Yosys run and built with
+``--build``. The testbench of ``make gate-top`` was also built with
+``KNP_NETLIST`` defined and the RTL in place of the netlist, and
+``top_smoke`` passes in that build, which shows that the testbench runs and
+passes without the monitors that it leaves out.

@@ -74,6 +74,12 @@ Ports
    * - ``i_flush``
      - in
      - Squash from the FTQ (``knp_flush_t``)
+   * - ``i_squash``
+     - in
+     - The FTQ's registered override squash (``knp_flush_t``). It must equal
+       ``i_flush`` unless ``i_flush`` is a valid flush with ``all`` set. The
+       pointer compares of the flush read it, so the back-end redirect
+       pointer stays off them
    * - ``o_pred_rd_ptr``, ``i_pred_rd``
      - out, in
      - Prediction of the block in C2, read combinationally from its FTQ entry
@@ -102,7 +108,8 @@ Ports
    * - ``o_valid``, ``o_lane_valid``, ``o_uop``, ``o_last``, ``i_ready``
      - out, out, out, out, in
      - Stream into ``knp_uq``: one group per block, lanes contiguous from
-       lane 0, ``o_last`` always set
+       lane 0, ``o_last`` always set. ``o_lane_valid`` is zero while
+       ``o_valid`` is low
    * - ``i_dec_valid``, ``i_dec_lane_valid``, ``i_dec_uop``, ``i_dec_last``,
        ``i_dec_ready``
      - in
@@ -601,7 +608,11 @@ whether a taken end there is overridden at *J*, and the prediction picks one
 of these bits like the taken end check, so the late ports pass only that
 select and an OR into the override flag. The micro-op counts keep the end of
 the taken end check and only drop the second window when *J* ends the first,
-because *J* never lies after that end. The jump target adds the 21 bits of
+because *J* never lies after that end. Each window's count is a prefix sum
+of the head tag's end flags, formed in log steps and taken at every end
+offset and at the fall-through end before the prediction arrives, so the
+prediction selects a count and the bypass compare picks one, as for the
+hit. The jump target adds the 21 bits of
 the immediate to the low PC bits after the way select, and the carry and the
 sign then pick the upper bits from the window, its increment or its
 decrement, all three formed from the registered keys. The override and the
@@ -645,6 +656,9 @@ reaches an array write in its own cycle.
      - ``o_served``, ``o_miss``, ``o_fetch_ready``
      - The gate of the hit
    * - ``i_flush``
+     - ``o_served``, ``o_miss``, ``o_fetch_ready``
+     - Its valid and ``all`` bits, then the same gate
+   * - ``i_squash``
      - ``o_served``, ``o_miss``, ``o_fetch_ready``
      - A pointer age compare, then the same gate
    * - ``i_pred_rd``, ``i_s2_valid``, ``i_s2_ptr``, ``i_s2_pred``

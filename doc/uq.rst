@@ -125,13 +125,16 @@ Ports
        ``last`` on the block's final group
    * - ``o_dec_ready``
      - out
-     - The decoder group is taken this cycle (written or discarded)
+     - The decoder group is taken this cycle (written or discarded). High
+       while ``i_dec_valid`` is low, so that it never reads the pointer of an
+       empty group
    * - ``i_uc_valid``, ``i_uc_lane_valid``, ``i_uc_uop``, ``i_uc_last``
      - in
      - Micro-op cache group, same rules
    * - ``o_uc_ready``
      - out
-     - The micro-op cache group is taken this cycle
+     - The micro-op cache group is taken this cycle. High while
+       ``i_uc_valid`` is low
    * - ``i_redirect_valid``
      - in
      - Back-end redirect, taken from the port of ``knp_ifu``. It must equal

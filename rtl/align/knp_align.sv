@@ -16,6 +16,7 @@ module knp_align
     input  knp_pred_t    i_pred_rd,
 
     input knp_flush_t i_flush,
+    input knp_flush_t i_squash,
 
     // s3 override of a started block
     input  logic      i_trim_valid,
@@ -130,12 +131,12 @@ module knp_align
   assign out_free = !grp_valid_r || i_grp_ready;
   assign o_blk_ready = i_rst_n && (drop_r || !held_valid_r);
   assign blk_take = i_blk_valid && o_blk_ready;
-  assign blk_use = blk_take && !drop_r && !flush_hits(i_flush, i_blk.ptr);
+  assign blk_use = blk_take && !drop_r && !flush_hits_split(i_flush, i_squash, i_blk.ptr);
   // a held block goes when the trim ends it in the output group
-  assign held_hit = held_valid_r && (flush_hits(
-      i_flush, held_r.ptr
+  assign held_hit = held_valid_r && (flush_hits_split(
+      i_flush, i_squash, held_r.ptr
   ) || (held_trim && grp_trim && trim_ok && grp_cut.last));
-  assign grp_hit = grp_valid_r && flush_hits(i_flush, grp_r.ptr);
+  assign grp_hit = grp_valid_r && flush_hits_split(i_flush, i_squash, grp_r.ptr);
 
   // Trim of a block analysed with its s2 prediction, in the output group and the held block. A
   // block arriving in the trim cycle reads the final prediction, and one whose own predecode
@@ -207,7 +208,10 @@ module knp_align
   // refused once, in the trim cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) trim_fail_r <= 1'b0;
-    else trim_fail_r <= (grp_trim || held_trim) && !trim_ok && !flush_hits(i_flush, i_trim.ptr);
+    else
+      trim_fail_r <= (grp_trim || held_trim) && !trim_ok && !flush_hits_split(
+          i_flush, i_squash, i_trim.ptr
+      );
   end
 
   assign o_trim_fail = trim_fail_r;
@@ -324,7 +328,7 @@ module knp_align
   always_comb begin
     drop_nxt = drop_r;
     fault_ptr_nxt = fault_ptr_r;
-    if (drop_r && flush_hits(i_flush, fault_ptr_r)) drop_nxt = 1'b0;
+    if (drop_r && flush_hits_split(i_flush, i_squash, fault_ptr_r)) drop_nxt = 1'b0;
     if (blk_use && scan_fault) begin
       drop_nxt = 1'b1;
       fault_ptr_nxt = i_blk.ptr;
@@ -358,7 +362,11 @@ module knp_align
   end
 
   assign o_grp_valid = i_rst_n && grp_valid_r;
-  assign o_grp = grp_cut;
+
+  always_comb begin
+    o_grp = grp_cut;
+    o_grp.lane_valid = o_grp_valid ? grp_cut.lane_valid : '0;
+  end
   assign o_pd_redirect_valid = i_rst_n && pd_valid_r;
   assign o_pd_redirect = pd_r;
 
@@ -441,5 +449,10 @@ module knp_align
 
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> (!o_blk_ready && !o_grp_valid && !o_pd_redirect_valid));
+
+  // the flush carries the squash except under a back-end redirect
+  a_squash_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_flush.valid && i_flush.all) |-> (i_squash == i_flush));
 
 endmodule

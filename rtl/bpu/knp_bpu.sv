@@ -391,7 +391,7 @@ module knp_bpu
   assign o_perc_s3_valid = s3_valid_r && s3_perc_r;
   assign o_l0_wr_valid = s3_valid_r && s3_check_r && s3_l0_wr && !i_restart_valid && !i_trim_fail;
   assign o_l0_wr_pc = s3_start_r;
-  assign o_l0_wr_keep = s3_l0_keep_r;
+  assign o_l0_wr_keep = s3_valid_r && s3_l0_keep_r;
   assign o_l0_wr_pred = s3_pred;
 
   // ras repair
@@ -526,6 +526,8 @@ module knp_bpu
       s3_valid_r <= 1'b0;
       s3_check_r <= 1'b0;
       s3_perc_r <= 1'b0;
+      s2_ptr_r <= '0;
+      s3_ptr_r <= '0;
     end else begin
       s1_valid_r <= s0_fire;
       s1_lookup_r <= s0_lookup;
@@ -544,13 +546,14 @@ module knp_bpu
       s3_valid_r  <= s2_valid_r && !i_restart_valid && !i_trim_fail && !s3_override;
       s3_check_r  <= s2_update;
       s3_perc_r   <= s2_valid_r && s2_perc_r && !i_restart_valid && !i_trim_fail && !s3_override;
+      s2_ptr_r    <= i_wr_ptr;
+      s3_ptr_r    <= s2_ptr_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     s1_pc_r <= s0_pc;
     s1_bad_r <= s0_bad;
-    s2_ptr_r <= i_wr_ptr;
     s2_start_r <= s1_pc_r;
     s2_pred_r <= s1_pred;
     s2_l0_hit_r <= s1_l0_use;
@@ -558,7 +561,6 @@ module knp_bpu
     s2_effect_r <= hist_effect(s1_pc_r, s1_pred);
     s2_ghist_r <= ghist_r;
     s2_phist_r <= phist_r;
-    s3_ptr_r <= s2_ptr_r;
     s3_l0_hit_r <= s2_l0_hit_r;
     s3_l0_keep_r <= s2_qualify;
     s3_start_r <= s2_start_r;

@@ -91,10 +91,10 @@ module knp_bpu_repair
 
   assign o_restore = restore_r;
   assign o_restore_ckpt = restore_ckpt_r;
-  assign o_restore_push = restore_push_r;
-  assign o_restore_pop = restore_pop_r;
+  assign o_restore_push = restore_r && restore_push_r;
+  assign o_restore_pop = restore_r && restore_pop_r;
   assign o_restore_addr = restore_addr_r;
-  assign o_restore_undo = restore_undo_r;
+  assign o_restore_undo = restore_r && restore_undo_r;
 
   a_restore_one_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

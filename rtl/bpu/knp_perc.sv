@@ -69,6 +69,7 @@ module knp_perc
 
   // lookup pipeline
   logic                                s1_lookup_r;
+  logic                                s2_lookup_r;
   knp_perc_idxs_t                      s1_idx_r;
   logic           [START_PARCEL_W-1:0] s1_parcel_r;
   knp_perc_col_t  [   PERC_TABLES-1:0] s1_offset;
@@ -193,8 +194,10 @@ module knp_perc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_lookup_r <= 1'b0;
+      s2_lookup_r <= 1'b0;
     end else begin
       s1_lookup_r <= i_s0_valid && !sweep_r && !train_grant;
+      s2_lookup_r <= s1_lookup_r;
     end
   end
 
@@ -269,7 +272,7 @@ module knp_perc
     s3_hint_r <= i_s2_hint;
     for (int b = 0; b < PERC_BANKS; b++) begin
       s3_bias_col_r[b] <= perc_bias_col(s2_parcel_r, i_s2_ofs[b]);
-      s3_dir_r[b] <= s2_dir[b][s2_col[b]][s2_bias_col[b]];
+      s3_dir_r[b] <= s2_lookup_r ? s2_dir[b][s2_col[b]][s2_bias_col[b]] : '0;
     end
 
     // negated in s2, where the row is early, so that the late hint only selects in s3

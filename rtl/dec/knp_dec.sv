@@ -8,6 +8,7 @@ module knp_dec
     input  knp_align_grp_t                 i_grp,
     output logic                           o_grp_ready,
     input  knp_flush_t                     i_flush,
+    input  knp_flush_t                     i_squash,
     output logic                           o_valid,
     output logic           [DEC_WIDTH-1:0] o_lane_valid,
     output knp_uop_t       [DEC_WIDTH-1:0] o_uop,
@@ -157,8 +158,8 @@ module knp_dec
   end
 
   // output register
-  assign in_kill = flush_hits(i_flush, i_grp.ptr);
-  assign held_kill = flush_hits(i_flush, ptr_r);
+  assign in_kill = flush_hits_split(i_flush, i_squash, i_grp.ptr);
+  assign held_kill = flush_hits_split(i_flush, i_squash, ptr_r);
   assign o_grp_ready = i_rst_n && (!valid_r || i_ready);
   assign load = i_grp_valid && o_grp_ready;
 
@@ -215,8 +216,8 @@ module knp_dec
   // a masked group carries its block pointer on lane 0, where the queue tests it
   a_unmasked_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_unmasked_valid && !o_valid) |-> (o_unmasked_lane_valid[0] && flush_hits(
-      i_flush, o_uop[0].ptr
+      (o_unmasked_valid && !o_valid) |-> (o_unmasked_lane_valid[0] && flush_hits_split(
+      i_flush, i_squash, o_uop[0].ptr
   )));
 
   a_unmasked_same :
@@ -255,5 +256,10 @@ module knp_dec
           (i_grp_valid && i_grp.lane_valid[lane]) |-> !i_grp.lane[lane].fuse_next);
     end
   end
+
+  // the flush carries the squash except under a back-end redirect
+  a_squash_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_flush.valid && i_flush.all) |-> (i_squash == i_flush));
 
 endmodule

@@ -20,6 +20,7 @@ module knp_icache
     input  logic           i_ftq_full,
 
     input knp_flush_t i_flush,
+    input knp_flush_t i_squash,
     input logic       i_fence_i,
     input logic       i_invalidate,
 
@@ -298,8 +299,10 @@ module knp_icache
       (hold_go ? (hold_lead_r && (i_fetch.start[VA_W-1:6] == hold_next_r)) :
                  (follow_ok_r && (i_fetch.start[VA_W-1:6] == follow_line_r)));
 
-  assign hold_keep = hold_valid_r && !hold_go && !hold_push && !flush_hits(i_flush, hold_r.ptr);
-  assign hold_load = fetch_hold && !flush_hits(i_flush, i_fetch.ptr);
+  assign hold_keep = hold_valid_r && !hold_go && !hold_push && !flush_hits_split(
+      i_flush, i_squash, hold_r.ptr
+  );
+  assign hold_load = fetch_hold && !flush_hits_split(i_flush, i_squash, i_fetch.ptr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -400,7 +403,7 @@ module knp_icache
       c2_from_queue_r <= 1'b0;
       c2_kill_r <= 1'b0;
     end else begin
-      c2_valid_r <= c1_valid && !flush_hits(i_flush, c1_entry.ptr);
+      c2_valid_r <= c1_valid && !flush_hits_split(i_flush, i_squash, c1_entry.ptr);
       c2_from_queue_r <= c1_from_queue;
       c2_kill_r <= c2_replay && (fail || deliver_part);
     end
@@ -421,7 +424,7 @@ module knp_icache
   // without it and is killed there at the end of the cycle.
   assign c2_served = i_uc_served_past[c2_r.ptr[FTQ_IDX_W-1:0]];
   assign c2_hit_now = i_uc_served[c2_r.ptr[FTQ_IDX_W-1:0]];
-  assign c2_drop = c2_served || flush_hits(i_flush, c2_r.ptr);
+  assign c2_drop = c2_served || flush_hits_split(i_flush, i_squash, c2_r.ptr);
   assign c2_early = c2_valid_r && !(c2_from_queue_r && c2_kill_r);
   assign c2_live = c2_early && !c2_drop;
 
@@ -492,6 +495,7 @@ module knp_icache
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_flush         (i_flush),
+      .i_squash        (i_squash),
       .i_fence_i       (i_fence_i),
       .i_c2_replay     (c2_replay),
       .i_c2_from_queue (c2_from_queue_r),
@@ -690,7 +694,7 @@ module knp_icache
     if (!i_rst_n) begin
       out_valid_r   <= 1'b0;
       out_pending_r <= 1'b0;
-    end else if (out_valid_r && flush_hits(i_flush, out_r.ptr)) begin
+    end else if (out_valid_r && flush_hits_split(i_flush, i_squash, out_r.ptr)) begin
       out_valid_r   <= 1'b0;
       out_pending_r <= 1'b0;
     end else if (deliver_full && c2_r.part) begin
@@ -761,8 +765,8 @@ module knp_icache
 
   a_blk_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_blk_valid && !i_blk_ready && !flush_hits(
-      i_flush, o_blk.ptr
+      (o_blk_valid && !i_blk_ready && !flush_hits_split(
+      i_flush, i_squash, o_blk.ptr
   )) |=> (o_blk_valid && $stable(
       o_blk
   )));
@@ -828,5 +832,10 @@ module knp_icache
   a_line_b_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_valid[2] |-> (pa_line_a[PAGE_LINE_W-1:0] != '1));
+
+  // the flush carries the squash except under a back-end redirect
+  a_squash_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_flush.valid && i_flush.all) |-> (i_squash == i_flush));
 
 endmodule

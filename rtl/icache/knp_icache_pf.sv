@@ -338,8 +338,13 @@ module knp_icache_pf
     end
   end
 
+  // The lines are reset because the idle probe address reads line 0 and addresses the tag valids.
   always_ff @(posedge i_clk) begin
-    line_r  <= line_nxt;
+    if (!i_rst_n) line_r <= '0;
+    else line_r <= line_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
     ahead_r <= ahead_nxt;
     ptr_r   <= ptr_nxt;
   end

@@ -6,6 +6,7 @@ module knp_icache_queue
     input logic i_rst_n,
 
     input knp_flush_t i_flush,
+    input knp_flush_t i_squash,
     input logic       i_fence_i,
 
     // block in c2 and its outcome
@@ -261,7 +262,7 @@ module knp_icache_queue
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       present[i] = (32'(Q_PTR_W'(32'(i) - 32'(head_r))) < 32'(count_r));
-      gone[i] = present[i] && flush_hits(i_flush, queue_r[i].ptr);
+      gone[i] = present[i] && flush_hits_split(i_flush, i_squash, queue_r[i].ptr);
     end
     gone_idx = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
@@ -313,7 +314,7 @@ module knp_icache_queue
       count_nxt = count_r - 1'b1;
     end
 
-    if (i_c2_replay && i_c2_served && !flush_hits(i_flush, i_c2.ptr)) begin
+    if (i_c2_replay && i_c2_served && !flush_hits_split(i_flush, i_squash, i_c2.ptr)) begin
       head_nxt  = head_r + 1'b1;
       count_nxt = count_nxt - 1'b1;
     end else if (i_c2_from_queue && i_c2_live) begin
@@ -346,7 +347,7 @@ module knp_icache_queue
   end
 
   assign push_c2   = !i_c2_from_queue && i_c2_live && !i_deliver_full;
-  assign push_hold = i_hold_push && !flush_hits(i_flush, i_hold.ptr);
+  assign push_hold = i_hold_push && !flush_hits_split(i_flush, i_squash, i_hold.ptr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

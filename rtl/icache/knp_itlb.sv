@@ -271,14 +271,19 @@ module knp_itlb
       .o_allow  (pmp_allow)
   );
 
+  // a cycle without a request answers no hit and no fault
   always_comb begin
-    o_resp.hit = !c2_miss;
+    o_resp.hit = c2_valid_r && !c2_miss;
     o_resp.paddr = c2_pa;
-    o_resp.fault = c2_trans_fault;
-    o_resp.fault_next = c2_trans_fault;
-    if (c2_trans_fault == FAULT_NONE) begin
-      if (!pmp_allow[0]) o_resp.fault = FAULT_ACCESS;
-      if (!pmp_allow[0] || !pmp_allow[1]) o_resp.fault_next = FAULT_ACCESS;
+    o_resp.fault = FAULT_NONE;
+    o_resp.fault_next = FAULT_NONE;
+    if (c2_valid_r) begin
+      o_resp.fault = c2_trans_fault;
+      o_resp.fault_next = c2_trans_fault;
+      if (c2_trans_fault == FAULT_NONE) begin
+        if (!pmp_allow[0]) o_resp.fault = FAULT_ACCESS;
+        if (!pmp_allow[0] || !pmp_allow[1]) o_resp.fault_next = FAULT_ACCESS;
+      end
     end
   end
 

@@ -289,6 +289,13 @@ package knp_pkg;
     return f.valid && (f.all || ptr_younger(p, f.ptr) || (f.inclusive && p == f.ptr));
   endfunction
 
+  // The same test with the pointer compare on the registered override squash. The flush differs
+  // from the squash only under a back-end redirect, which removes every block, so its valid and
+  // all bits decide alone and the redirect pointer stays off the flush paths.
+  function automatic logic flush_hits_split(knp_flush_t f, knp_flush_t squash, knp_ftq_ptr_t p);
+    return (f.valid && f.all) || flush_hits(squash, p);
+  endfunction
+
   // predecode of one parcel
   function automatic knp_pd_t predecode(knp_parcel_t p);
     knp_pd_t pd;

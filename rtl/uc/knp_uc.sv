@@ -18,6 +18,7 @@ module knp_uc
     output logic           o_fetch_ready,
     output logic           o_fetch_open,
     input  knp_flush_t     i_flush,
+    input  knp_flush_t     i_squash,
 
     // prediction of the block in c2
     output knp_ftq_ptr_t o_pred_rd_ptr,
@@ -159,6 +160,7 @@ module knp_uc
   knp_uc_data_t  [             1:0][DATA_WAYS-1:0][SLOTS-1:0] c3_data_r;
   logic                                                       c3_accept;
   logic                                                       c3_fixed_r;
+  logic          [    UC_WIDTH-1:0]                           c3_lane_valid;
 
   // trim of a decision taken with the s2 prediction
   logic                                                       c2_trim_port;
@@ -251,7 +253,7 @@ module knp_uc
       c2_valid_r <= 1'b1;
       c2_first_r <= 1'b0;
     end else begin
-      c2_valid_r <= fetch_fire && !flush_hits(i_flush, i_fetch.ptr);
+      c2_valid_r <= fetch_fire && !flush_hits_split(i_flush, i_squash, i_fetch.ptr);
       c2_first_r <= 1'b1;
     end
   end
@@ -355,7 +357,7 @@ module knp_uc
     if (c2_trim_port) c2_trim_rec_r <= i_trim;
   end
 
-  assign c2_flushed = flush_hits(i_flush, c2_ptr_r);
+  assign c2_flushed = flush_hits_split(i_flush, i_squash, c2_ptr_r);
   assign c2_live = c2_valid_r && !c2_flushed;
   assign c3_accept = !c3_valid_r || i_ready;
   assign c2_move = c2_live && c2_result.hit && c3_accept;
@@ -412,7 +414,7 @@ module knp_uc
     if (!i_rst_n) begin
       c3_valid_r <= 1'b0;
       c3_fix_r   <= 1'b0;
-    end else if (c3_accept || flush_hits(i_flush, c3_ptr_r)) begin
+    end else if (c3_accept || flush_hits_split(i_flush, i_squash, c3_ptr_r)) begin
       c3_valid_r <= c2_move;
       c3_fix_r   <= c2_move && c2_result.fix;
     end else begin
@@ -436,8 +438,8 @@ module knp_uc
 
       // refused once, when the trim first meets the decision in c3
       trim_fail_r <= c3_valid_r && (c3_trim_port || c3_trim_new_r) && c3_trim_rec.taken &&
-          !c3_trim_at_end && !flush_hits(
-          i_flush, c3_ptr_r
+          !c3_trim_at_end && !flush_hits_split(
+          i_flush, i_squash, c3_ptr_r
       );
     end
   end
@@ -481,11 +483,12 @@ module knp_uc
       .i_trim_taken (c3_trim_rec.taken),
       .i_trim_target(c3_trim_rec.target),
       .o_trim_at_end(c3_trim_at_end),
-      .o_lane_valid (o_lane_valid),
+      .o_lane_valid (c3_lane_valid),
       .o_uop        (o_uop)
   );
 
   assign o_valid = i_rst_n && c3_valid_r;
+  assign o_lane_valid = o_valid ? c3_lane_valid : '0;
   assign o_last = 1'b1;
   assign o_redirect_valid = i_rst_n && c3_valid_r && c3_fix_r;
   assign o_redirect.ptr = c3_ptr_r;
@@ -579,6 +582,7 @@ module knp_uc
       .i_blk_idx       (i_blk.ptr[FTQ_IDX_W-1:0]),
       .i_blk_way       (i_blk.way),
       .i_flush         (i_flush),
+      .i_squash        (i_squash),
       .i_kill          (kill),
       .i_evict_valid   (i_evict_valid),
       .i_evict_set     (i_evict_set),
@@ -616,8 +620,8 @@ module knp_uc
   assert property (@(posedge i_clk) !i_rst_n |-> (!o_line_wr_valid && !o_miss && (o_served == '0)));
 
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready && !flush_hits(
-      i_flush, c3_ptr_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready && !flush_hits_split(
+      i_flush, i_squash, c3_ptr_r
   )) |=> (o_valid && (($stable(
       o_uop
   ) && $stable(
@@ -663,6 +667,11 @@ module knp_uc
 
   a_write_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_go |-> (!array_rd && !c2_valid_r));
+
+  // the flush carries the squash except under a back-end redirect
+  a_squash_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_flush.valid && i_flush.all) |-> (i_squash == i_flush));
 
 `endif
 

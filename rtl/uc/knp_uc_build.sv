@@ -26,6 +26,7 @@ module knp_uc_build
     input knp_ftq_idx_t              i_blk_idx,
     input logic           [1:0][1:0] i_blk_way,
     input knp_flush_t                i_flush,
+    input knp_flush_t                i_squash,
     input logic                      i_kill,
     input logic                      i_evict_valid,
     input logic           [7:0]      i_evict_set,
@@ -169,7 +170,7 @@ module knp_uc_build
   // collect the decoder groups of a block
   assign take = i_dec_valid && i_dec_ready;
   assign grp_ptr = i_dec_uop[0].ptr;
-  assign grp_flushed = flush_hits(i_flush, grp_ptr);
+  assign grp_flushed = flush_hits_split(i_flush, i_squash, grp_ptr);
   assign starting = !(col_valid_r && (col_ptr_r == grp_ptr));
   assign base = starting ? '0 : col_count_r;
   assign grp_window = starting ? i_dec_uop[0].pc[VA_W-1:5] : col_window_r;
@@ -239,7 +240,7 @@ module knp_uc_build
       col_valid_r <= 1'b0;
     end else if (take) begin
       col_valid_r <= !i_dec_last && !grp_flushed;
-    end else if (col_valid_r && flush_hits(i_flush, col_ptr_r)) begin
+    end else if (col_valid_r && flush_hits_split(i_flush, i_squash, col_ptr_r)) begin
       col_valid_r <= 1'b0;
     end
   end
@@ -288,8 +289,8 @@ module knp_uc_build
   logic                                      ln_ok_now;
   knp_uc_key_t                               key_r;
 
-  assign wb_ok_now = wb_ok_r && !i_kill && !flush_hits(
-      i_flush, wb_ptr_r
+  assign wb_ok_now = wb_ok_r && !i_kill && !flush_hits_split(
+      i_flush, i_squash, wb_ptr_r
   ) && !evict_hits(
       wb_window_r[8:0], 1'b1, wb_way_r
   );
@@ -409,8 +410,8 @@ module knp_uc_build
   // eviction rules as the write buffer, so a delayed write keeps the build conditions. The
   // write follows a request one cycle later and is not checked again, so a flush in the write
   // cycle itself leaves the line written.
-  assign ln_ok_now = !i_kill && !flush_hits(
-      i_flush, ln_ptr_r
+  assign ln_ok_now = !i_kill && !flush_hits_split(
+      i_flush, i_squash, ln_ptr_r
   ) && !evict_hits(
       ln_window_r, 1'b1, ln_way_r
   );

@@ -366,20 +366,76 @@ module knp_uc_lookup
   assign o_end = jump_fix ? jump_last[4:0] : block_end[4:0];
   assign o_fix = jump_fix || (!taken_ok && (pred.taken || (pred_end != fall)));
 
-  // micro-ops up to the end in each window
-  always_comb begin
-    o_count0 = '0;
-    o_count1 = '0;
-    for (int p = 0; p <= WINDOW_PARCELS; p++) begin
-      if ((6'(p) <= block_end) && head[0].ends[p]) o_count0 = o_count0 + 1'b1;
+  // Micro-ops up to each possible end, from the tags alone. The counts of a block are prefix sums
+  // of its end flags, taken at every end offset and at the fall-through end, so the prediction
+  // only selects among them.
+  typedef logic [WINDOW_PARCELS:0][4:0] prefix_t;
+  typedef logic [END_OFS-1:0][4:0] count_at_t;
+
+  function automatic prefix_t prefix_sums(logic [WINDOW_PARCELS:0] bits);
+    prefix_t sum;
+    prefix_t step;
+    for (int p = 0; p <= WINDOW_PARCELS; p++) sum[p] = 5'(bits[p]);
+    for (int d = 1; d <= WINDOW_PARCELS; d = d * 2) begin
+      step = sum;
+      for (int p = d; p <= WINDOW_PARCELS; p++) step[p] = sum[p] + sum[p-d];
+      sum = step;
     end
-    for (int p = 0; p < WINDOW_PARCELS; p++) begin
-      if (use1 && !(jump_fix && !jump_second) && (6'(p + WINDOW_PARCELS) <= block_end) &&
-          head[1].ends[p]) begin
-        o_count1 = o_count1 + 1'b1;
-      end
+    return sum;
+  endfunction
+
+  prefix_t         prefix0;
+  prefix_t         prefix1;
+  count_at_t       count0_at;
+  count_at_t       count1_at;
+  logic      [4:0] count0_fall;
+  logic      [4:0] count1_fall;
+
+  assign prefix0 = prefix_sums(head[0].ends);
+  assign prefix1 = prefix_sums({1'b0, head[1].ends[WINDOW_PARCELS-1:0]});
+
+  function automatic logic [4:0] count_upto(prefix_t sum0, prefix_t sum1, logic second,
+                                            logic [5:0] last, logic window);
+    if (!window) return (last >= 6'(WINDOW_PARCELS)) ? sum0[WINDOW_PARCELS] : sum0[last];
+    if (!second || (last < 6'(WINDOW_PARCELS))) return '0;
+    if (last >= 6'(2 * WINDOW_PARCELS - 1)) return sum1[WINDOW_PARCELS-1];
+    return sum1[last-6'(WINDOW_PARCELS)];
+  endfunction
+
+  always_comb begin
+    count0_at = '0;
+    count1_at = '0;
+    for (int o = 0; o < REACH; o++) begin
+      count0_at[o] = count_upto(prefix0, prefix1, use1, 6'(i_reach.entry) + 6'(o), 1'b0);
+      count1_at[o] = count_upto(prefix0, prefix1, use1, 6'(i_reach.entry) + 6'(o), 1'b1);
+    end
+    count0_fall = count_upto(prefix0, prefix1, use1, fall, 1'b0);
+    count1_fall = count_upto(prefix0, prefix1, use1, fall, 1'b1);
+  end
+
+  // the counts of each prediction, and a jump that ends the first window drops the second
+  knp_ofs_t [1:0]      src_end;
+  logic     [1:0]      src_predicted;
+  logic     [1:0]      src_taken;
+  logic     [1:0]      src_jump_fix;
+  logic     [1:0][4:0] src_count0;
+  logic     [1:0][4:0] src_count1;
+
+  assign src_end = {i_pred_s2.end_ofs, i_pred_rd.end_ofs};
+  assign src_predicted = {i_pred_s2.taken, i_pred_rd.taken};
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      src_taken[s] = src_predicted[s] && ofs_ok[src_end[s]];
+      src_jump_fix[s] = jump && (!src_predicted[s] || jump_at[src_end[s]]);
+      src_count0[s] = src_taken[s] ? count0_at[src_end[s]] : count0_fall;
+      src_count1[s] = (src_jump_fix[s] && !jump_second) ? '0 :
+          (src_taken[s] ? count1_at[src_end[s]] : count1_fall);
     end
   end
+
+  assign o_count0 = i_use_s2 ? src_count0[1] : src_count0[0];
+  assign o_count1 = i_use_s2 ? src_count1[1] : src_count1[0];
 
   // Jump target, the pc plus the immediate. Only the low 21 bits are added behind the way
   // select. The upper bits of both windows are incremented and decremented from the registered
@@ -441,7 +497,7 @@ module knp_uc_lookup
   logic unused;
   assign unused = ^{pred.target, pred.cfi, i_start[0], head, head1.straddle, head1.past15,
                     head1.end15, head1.wide15, head1.end16, head1.cfi16, head1.full, head1.len2,
-                    head1.len3, head0.end_next, head0.wide_next, head0.cfi0, head0.cfi_hi, head1.cfi_lo, head1.cfi16, any0[0], any1[0][0],
+                    head1.len3, head0.end_next, head0.wide_next, head0.cfi0, head0.cfi_hi, block_end[5], head1.cfi_lo, head1.cfi16, any0[0], any1[0][0],
                     any1[1][0], i_data};
 
 endmodule

@@ -262,8 +262,9 @@ module knp_uq
   assign uc_selected = i_uc_valid && (uc_ptr == expected_r);
   assign dec_take = i_dec_valid && dec_turn && dec_fits && !uc_selected;
 
-  assign o_uc_ready = i_rst_n && (uc_drop || (uc_turn && uc_fits));
-  assign o_dec_ready = i_rst_n && (dec_drop || (dec_turn && dec_fits && !uc_selected));
+  // an idle stream is ready, so the readies never read the pointer of an empty group
+  assign o_uc_ready = i_rst_n && (!i_uc_valid || uc_drop || (uc_turn && uc_fits));
+  assign o_dec_ready = i_rst_n && (!i_dec_valid || dec_drop || (dec_turn && dec_fits && !uc_selected));
 
   always_comb begin
     for (int unsigned k = 0; k < WR_LANES; k++) write_entry[k] = to_entry(i_uc_uop[k]);

@@ -128,6 +128,7 @@ module knp_uc_fv
       .i_fetch            (fetch),
       .o_fetch_ready      (fetch_ready),
       .i_flush            (i_flush),
+      .i_squash           (i_flush),
       .o_pred_rd_ptr      (pred_rd_ptr),
       .i_pred_rd          (i_pred_rd),
       .i_s2_valid         (i_s2_valid),

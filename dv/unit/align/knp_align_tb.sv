@@ -80,6 +80,7 @@ module knp_align_tb;
       .o_pred_rd_ptr      (pred_rd_ptr),
       .i_pred_rd          (pred_rd),
       .i_flush            (flush),
+      .i_squash           (flush),
       .i_trim_valid       (trim_valid),
       .i_trim             (trim),
       .o_trim_fail        (trim_fail),

@@ -38,6 +38,7 @@ module knp_tb_dec_group;
       .i_grp       (grp),
       .o_grp_ready (grp_ready),
       .i_flush     (flush),
+      .i_squash    (flush),
       .o_valid     (out_valid),
       .o_lane_valid(out_lane_valid),
       .o_uop       (out_uop),

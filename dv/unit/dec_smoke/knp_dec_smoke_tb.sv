@@ -165,6 +165,7 @@ module knp_dec_smoke_tb;
       .i_grp       (grp),
       .o_grp_ready (grp_ready),
       .i_flush     (flush),
+      .i_squash    (flush),
       .o_valid     (out_valid),
       .o_lane_valid(out_lane_valid),
       .o_uop       (out_uop),

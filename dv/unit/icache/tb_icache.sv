@@ -78,6 +78,7 @@ module tb_icache;
       .o_pf_ready      (pf_ready),
       .i_ftq_full      (ftq_full),
       .i_flush         (flush),
+      .i_squash        (flush),
       .i_fence_i       (fence_i),
       .i_invalidate    (1'b0),
       .i_uc_served     ('0),

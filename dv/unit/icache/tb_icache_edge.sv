@@ -67,6 +67,7 @@ module tb_icache_edge;
       .o_pf_ready      (pf_ready),
       .i_ftq_full      (1'b0),
       .i_flush         (flush),
+      .i_squash        (flush),
       .i_fence_i       (1'b0),
       .i_invalidate    (1'b0),
       .i_uc_served     ('0),

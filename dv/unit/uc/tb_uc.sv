@@ -84,6 +84,7 @@ module tb_uc;
       .i_fetch            (fetch),
       .o_fetch_ready      (fetch_ready),
       .i_flush            (flush),
+      .i_squash           (flush),
       .o_pred_rd_ptr      (pred_rd_ptr),
       .i_pred_rd          (pred_rd),
       .i_s2_valid         (s2_valid),
