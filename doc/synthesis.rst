@@ -2057,7 +2057,7 @@ of this revision with the present SDC are in the table after it. Each
 figure is printed by
 ``make pnr-UNIT`` for the unit in its row, and cells are standard cells
 without tap and filler cells. The RTL of each unit in the table is that of
-this revision, except ``knp_perc``, whose column offset and training step came later. The run time is the wall-clock time of ``make pnr-UNIT``,
+earlier revisions. The run time is the wall-clock time of ``make pnr-UNIT``,
 with ``PNR_CORES`` given in the row, on a machine shared with other layouts
 and a whole-design synthesis.
 
@@ -2126,17 +2126,23 @@ and a whole-design synthesis.
      - Fail, setup on ``o_uop``, stopped after global routing
 
 The table below gives the layouts with the present SDC and the budget table
-derived from the thirteenth whole-design run, by ``make pnr-UNIT
-PNR_CORES=2`` on a clone of the revision. The ``knp_perc`` row is of this
-revision, laid out with nothing else beside it but a whole-design synthesis
-and tests. ``knp_regs``, ``knp_dec``, ``knp_ind``, ``knp_align`` and
-``knp_bpu`` were laid out on the revision before, with up to five layouts at
-once on the 8-core machine with 24 GB, and again on this revision, three or
-two at a time, and each gave the same figures in both. The other rows are of
-the revision before; the RTL, the budget table, the SDC and the
-configuration of those units are those of this revision, and they were not
-laid out again on it. A run that the machine stopped for memory is given as
-stopped.
+derived from the thirteenth whole-design run, with the ``i_squash`` rows of
+the seventeenth (Unit constraints), by ``make pnr-UNIT PNR_CORES=2`` on a
+clone of the revision. The rows of ``knp_dec``, ``knp_align``, ``knp_bpu``,
+``knp_regs``, ``knp_perc``, ``knp_itlb`` and ``knp_uq`` are of this revision, laid out
+three or two at a time beside tests, ``knp_perc`` with 3 cores and
+``knp_itlb`` with 1.
+``knp_regs`` is unchanged and gave the figures of the revision before
+again. The ``knp_itlb`` layout passed global routing and was stopped by the
+machine for memory in detailed routing, beside the ``knp_perc`` layout, and
+``knp_uq``, run alone with 4 cores after the others, passed global routing
+and was stopped for memory in detailed routing at 24.4 GB. The rows of ``knp_ind``, ``knp_btb``, ``knp_uc``, ``knp_ftq``
+and ``knp_icache`` are of earlier revisions. ``knp_ind``, ``knp_btb`` and
+``knp_ftq`` are unchanged since, with the same budget rows, SDC and
+configuration. ``knp_uc`` and ``knp_icache`` changed on this revision and
+were not laid out on it, because each of their earlier layouts ran for
+hours and was stopped in routing. A run that the machine stopped for
+memory is given as stopped.
 
 .. list-table::
    :header-rows: 1
@@ -2152,15 +2158,15 @@ stopped.
      - Run time, peak memory
      - Result
    * - ``knp_dec``
-     - 12,308
+     - 12,461
      - 40%
-     - -4.4 ps
-     - 6.8 ps
-     - 118.1 ps
-     - 12.4 ps
+     - -7.1 ps
+     - 3.8 ps
+     - 112.7 ps
+     - 13.0 ps
      - 0
-     - 42 min, 4.8 GB
-     - Fail, setup from ``i_flush`` to ``o_valid`` through the unit
+     - 45 min, 5.1 GB
+     - Fail, setup from ``i_grp`` into the ``o_uop`` register
    * - ``knp_regs``
      - 7,421
      - 40%
@@ -2169,17 +2175,17 @@ stopped.
      - 17.7 ps
      - 18.6 ps
      - 0
-     - 18 min, 3.2 GB
+     - 17 min, 3.2 GB
      - Fail, setup on the event input ``i_itlb_miss``
    * - ``knp_align``
-     - 16,268
+     - 16,179
      - 30%
-     - -39.7 ps
-     - 8.1 ps
-     - 36.7 ps
-     - 34.0 ps
+     - -35.5 ps
+     - 6.9 ps
+     - 39.8 ps
+     - 32.4 ps
      - 0
-     - 46 min, 6.3 GB
+     - 46 min, 6.4 GB
      - Fail, setup on the registered output ``o_pd_redirect``
    * - ``knp_ind``
      - 17,968 and 1 macro
@@ -2192,27 +2198,29 @@ stopped.
      - 51 min, 7.5 GB
      - Fail, setup from ``i_ras_push_addr`` into the return stack
    * - ``knp_bpu``
-     - 14,815
+     - 14,654
      - 17%
-     - -209.9 ps
-     - -0.5 ps
-     - 22.7 ps
-     - 6.5 ps
+     - -302.7 ps
+     - -3.3 ps
+     - -23.1 ps
+     - 11.3 ps
      - 0
-     - 38 min, 7.5 GB
-     - Fail, setup from ``i_pd_restart_start`` to ``o_s0_pc`` through the
-       unit, and hold by 0.5 ps
+     - 47 min, 7.7 GB
+     - Fail, setup from ``i_l0_hit`` to ``o_s0_pc`` through the unit, hold
+       by 3.3 ps from ``i_perc_s1_idx`` to ``o_wr_perc_idx`` and setup at
+       the fast corner by 23.1 ps from ``i_restart_phist`` to
+       ``o_ind_s0_phist``
    * - ``knp_itlb``
-     - 36,347 after clock tree synthesis
-     - 40%, then 30%
-     - -271.2 ps after clock tree synthesis
-     - -4.9 ps after clock tree synthesis
-     - 7.8 ps after clock tree synthesis
-     - 2.8 ps after clock tree synthesis
+     - 36,287 after global routing
+     - 30%
+     - -253.5 ps after global routing
+     - 3.0 ps after global routing
+     - -29.4 ps after global routing
+     - 3.0 ps after global routing
      - not routed
-     - 24 min and 26 min, 1.3 GB
-     - Fail, global routing congested (``GRT-0116``) at 40% and 0.60 and
-       again at 30% and 0.50
+     - stopped at 79 min in detailed routing, 13.0 GB
+     - Fail, setup from ``i_req`` to ``c2_multi_r``, stopped for memory
+       beside the ``knp_perc`` layout
    * - ``knp_btb``
      - 55,673 and 16 macros after global routing
      - 40%
@@ -2225,15 +2233,15 @@ stopped.
      - Fail, setup from the L1 answer register to ``o_l1_hit``, stopped for
        memory
    * - ``knp_uq``
-     - 102,793 after global routing
+     - 101,660 after global routing
      - 40%
-     - -252.4 ps after global routing
-     - 4.6 ps after global routing
-     - 0.3 ps after global routing
-     - 15.0 ps after global routing
+     - -320.9 ps after global routing
+     - 12.0 ps after global routing
+     - -11.5 ps after global routing
+     - 26.5 ps after global routing
      - not routed
-     - stopped at 129 min and again at 17 min, 16.0 GB and 11.3 GB in
-       detailed routing
+     - stopped at 142 min in detailed routing, 24.4 GB, alone on the
+       machine with 4 cores
      - Fail, setup from ``i_uc_lane_valid`` to ``o_uc_ready`` through the
        unit, stopped for memory
    * - ``knp_uc``
@@ -2271,24 +2279,22 @@ stopped.
      - Fail, setup from ``i_fetch_valid`` into the prefetcher, stopped for
        memory and time
    * - ``knp_perc``
-     - 28,949 and 16 macros
+     - 29,387 and 16 macros
      - 40%
-     - -186.4 ps
-     - -7.4 ps
-     - 39.0 ps
-     - 36.7 ps
+     - -169.9 ps
+     - 2.1 ps
+     - 58.9 ps
+     - 46.8 ps
      - 0
-     - 97 min, 12.9 GB
-     - Fail, setup from ``i_s0_ghist`` to the macro address of table 15,
-       hold from the training write register to the data pins of the
-       table-10 macro
+     - 53 min with 3 cores, 14.1 GB
+     - Fail, setup from ``i_s0_ghist`` to the macro address of table 15
 
-``knp_dec`` fails on the path from ``i_flush`` through the flush mask to
-``o_valid``, which crosses the unit without a flop. The budgets leave it
-340 ps between the input at 1,507 ps and the output at 1,897 ps less the
-uncertainty, on a joined path (``port ftq dec uc``) with 421 ps of slack,
-and the placed path takes 344 ps. Its registered ``o_uop`` meets its budget
-of 273 ps.
+``knp_dec`` fails by 7.1 ps on the path from ``i_grp``, budgeted to arrive
+at 1,553 ps on the joined path ``ftq align dec`` with 826 ps of slack, into
+its ``o_uop`` register. The path from ``i_flush`` through the flush mask to
+``o_valid`` crosses the unit without a flop, and the budgets leave it 340 ps
+between the input at 1,507 ps and the output at 1,897 ps less the
+uncertainty.
 
 ``knp_regs`` fails on ``i_itlb_miss`` into its event counter (``inc_r[9]``),
 whose joined path (``btb bpu uc icache itlb regs``) has 365 ps of slack,
@@ -2297,9 +2303,8 @@ less than its five wires and six uncertainties, so the input arrives at
 
 ``knp_align`` fails on ``o_pd_redirect``, which leaves a flop. Its joined
 path (``align ftq bpu perc``) has 215 ps of slack, less than its three wires
-and four uncertainties, and the row gives the output 156 ps after the clock.
-The flop's clock-to-output into its two loads takes 114 ps and the output
-buffer 28 ps, against 106 ps once the uncertainty is counted.
+and four uncertainties, and the row gives the output 156 ps after the clock,
+106 ps once the uncertainty is counted.
 
 ``knp_ind`` fails on ``i_ras_push_addr`` into the return stack entries. The
 joined path (``btb bpu ind``) has 289 ps of slack, 89 ps more than its two
@@ -2307,27 +2312,32 @@ wires and three uncertainties, so the input arrives at 2,401 ps. The stack
 part of the path, which the joined netlist times at about 140 ps, takes
 226 ps placed, with a buffer for the fan-out to the 32 entries.
 
-``knp_bpu`` fails on ``i_pd_restart_start`` to ``o_s0_pc``, through the
-next-PC select without a flop, on a joined path (``uc ftq bpu perc``) with
-191 ps of slack, less than its three wires and four uncertainties. Hold at
-the fast corner fails by 0.5 ps, because the units without macros repair
-hold to no margin.
+``knp_bpu`` fails on ``i_l0_hit`` to ``o_s0_pc``, through the next-PC
+select without a flop. The budgets leave the path 742 ps between the input
+at 1,013 ps and the output at 1,805 ps less the uncertainty, and the placed
+path takes 1,045 ps. At the fast corner setup fails by 23.1 ps from
+``i_restart_phist`` to ``o_ind_s0_phist``, and hold by 3.3 ps from
+``i_perc_s1_idx`` to ``o_wr_perc_idx``, a wire through the unit without a
+cell, because the units without macros repair hold to no margin.
 
-The ITLB's global routing ended congested after the timing repair of that
-stage had buffered its lookup paths, first at 40% utilization and 0.60
-density and then at 30% and 0.50 (``syn/config.mk``), so it has no routed
-database. The figures are those of ``make pnr-stopped-knp_itlb
-PNR_STAGE=4_cts``. Its worst path runs from ``i_req`` into the lookup
+The ITLB's global routing ends at 30% utilization and 0.50 density
+(``syn/config.mk``) without congestion, in 19 minutes. Its detailed routing
+was stopped by the machine for memory at 13.0 GB after 44 minutes, beside
+the ``knp_perc`` layout, so the figures are those of ``make
+pnr-stopped-knp_itlb PNR_STAGE=5_1_grt``. Its worst path runs from ``i_req`` into the lookup
 register (``c2_multi_r``), on the joined path ``btb bpu ftq icache itlb``
 with 53 ps of slack, less than its four wires.
 
 ``knp_btb``, ``knp_uq`` and ``knp_uc`` were stopped when the machine ran
 short of memory or of time, and their figures are those of ``make
-pnr-stopped-UNIT`` at the stage named in the table. The BTB's worst path
+pnr-stopped-UNIT`` at the stage named in the table. The queue's global
+routing took 52 minutes and its detailed routing grew past the 24 GB of the
+machine within 21 minutes. The BTB's worst path
 leaves the L1 answer register for ``o_l1_hit`` (joined ``btb bpu ftq
 icache``, 22 ps of slack). The queue's worst path runs from
 ``i_uc_lane_valid`` to ``o_uc_ready`` through the unit (joined ``uc uq``,
-38 ps), and ``o_uop`` no longer fails, because its bits that reach only the
+38 ps), where the budgets leave 278 ps between the input at 1,276 ps and the
+output at 1,604 ps less the uncertainty, and ``o_uop`` no longer fails, because its bits that reach only the
 back end take that port's budget. The micro-op cache's worst path runs
 from ``i_trim_valid`` at 196 ps through the lane mask to ``o_uop``, due at
 807 ps, on the joined path ``ftq uc uq`` with 97 ps of slack, and takes
@@ -2344,13 +2354,12 @@ reference flop 650 ps after the clock port, and its detailed routing held
 21.2 GB at 30% of the first pass.
 
 ``knp_perc`` is the first unit with more than one macro routed to the end.
-Its router left 6,712 violations after the first pass, 649 after the
-second, 390 after the third and none after the fifth, in about 60 of its 97 minutes, at 12.9 GB
-with 2 threads. Its worst setup path runs from ``i_s0_ghist``, due at
-2,220 ps on the joined path ``port ftq bpu perc`` with 68 ps of slack,
-through the index hash to the address pins of the table-15 macro. Its worst
-hold path at the fast corner runs from the training write register to the
-data pins of the table-10 macro, which the hold repair left 7.4 ps short.
+Its router left 6,667 violations after the first pass, 704 after the
+second, 373 after the third and none after the fourth, in 34 of its 53
+minutes, at 14.1 GB with 3 threads. Its worst setup path runs from
+``i_s0_ghist``, due at 2,220 ps on the joined path ``port ftq bpu perc``
+with 68 ps of slack, through the index hash to the address pins of the
+table-15 macro. Hold passes at both corners.
 
 The paths of these failures have less joined slack than their wires, their
 uncertainties and what a layout adds to each segment, which the segment

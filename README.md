@@ -118,15 +118,15 @@ its row, with seed 1. Limits are the specification's.
 | Total negative slack after synthesis, slow corner | 0.0 ps (0 endpoints) | 0 ps | `make synth` |
 | Standard cells after synthesis, and macros | 681,704 and 360 | | `make synth` |
 | Micro-op queue synthesized alone, standard cells and worst setup slack against the unit port budgets of an earlier table and SDC | 94,994 and 13.7 ps | 0 ps | `make synth SYN_TOP=knp_uq` |
-| `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -4.4 ps and 6.8 ps | 0 ps | `make pnr-knp_dec` |
+| `knp_dec` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -7.1 ps and 3.8 ps | 0 ps | `make pnr-knp_dec` |
 | `knp_dec` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_dec` |
-| `knp_align` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -39.7 ps and 8.1 ps | 0 ps | `make pnr-knp_align` |
+| `knp_align` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -35.5 ps and 6.9 ps | 0 ps | `make pnr-knp_align` |
 | `knp_align` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_align` |
 | `knp_ind` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -109.9 ps and 6.1 ps | 0 ps | `make pnr-knp_ind` |
 | `knp_ind` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_ind` |
-| `knp_bpu` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -209.9 ps and -0.5 ps | 0 ps | `make pnr-knp_bpu` |
+| `knp_bpu` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -302.7 ps and -3.3 ps | 0 ps | `make pnr-knp_bpu` |
 | `knp_bpu` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_bpu` |
-| `knp_perc` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -186.4 ps and -7.4 ps | 0 ps | `make pnr-knp_perc` |
+| `knp_perc` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -169.9 ps and 2.1 ps | 0 ps | `make pnr-knp_perc` |
 | `knp_perc` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_perc` |
 | `knp_regs` laid out alone, setup slack at the slow corner and hold slack at the fast corner | -23.5 ps and 9.9 ps | 0 ps | `make pnr-knp_regs` |
 | `knp_regs` laid out alone, router DRC violations and unrouted nets | 0 and 0 | 0 | `make pnr-knp_regs` |
@@ -159,12 +159,11 @@ Reset check).
 
 The design is too large to lay out whole, so `make pnr` lays out each unit
 alone at its full size, from the configuration and SDC of `make synth`. With the
-present SDC `knp_perc`, `knp_dec`, `knp_regs`, `knp_align`, `knp_ind` and
-`knp_bpu` have been laid out to the end on the revision before this one,
-and each fails setup on a port budget of a path between units. The RTL of
-`knp_regs` and `knp_ind` is unchanged on this revision, and the other four
-have not been laid out on it. The layouts of `knp_itlb`, `knp_btb`,
-`knp_uq`, `knp_uc`, `knp_ftq` and `knp_icache`, on earlier revisions,
+present SDC `knp_perc`, `knp_dec`, `knp_regs`, `knp_align` and `knp_bpu`
+have been laid out to the end on this revision, and `knp_ind`, unchanged
+since, on an earlier one. Each fails setup on a port budget of a path
+between units. The layouts of `knp_itlb` and `knp_uq` on this revision, and
+of `knp_btb`, `knp_uc`, `knp_ftq` and `knp_icache` on earlier revisions,
 stopped before detailed routing had ended, and fail setup at the stage
 they reached (`doc/synthesis.rst`, Layout results).
 
@@ -250,7 +249,7 @@ checks are listed in `dv/known_failures`.
 | Perceptron little above the bimodal hint on large code | On the 2,048-branch program of `top_large` the perceptron measures 0.7098 on predictable executions after warm-up at seed 1 and the bimodal hint alone 0.7048 (`top_large_bim`), a lead of 124 of 24,768 predictions, and at seed 3 the lead is 0.0013. 8,361 of the 20,910 conditional mispredicts are of branches the L1 BTB did not hold, which also leave gaps in the global history, each table takes up to 16 patterns of each of the 2,048 branches into 1,024 weights of a bank, and each branch runs only 32 times. `doc/perc.rst` gives the figures |
 | Prefetch not always faster on the fast stream | `top_stream_pf_fast` measures 4.298 micro-ops per cycle with prefetch on and 4.258 off at seed 1, a margin of about 1%. With the follower rule of the hold register alone, before the retry list was shortened on a flush, the check failed at seeds 4 and 10 of 1 to 10 (0.5% and 0.3% slower). Earlier revisions failed it at seeds 1 and 2 or at seed 9, so the gap lies within the spread across seeds |
 | Unit syntheses alone predate the present budget table | The budget table was derived by `make synth-budgets` from the thirteenth `make synth`, of an earlier revision, and the `i_squash` rows of `knp_align`, `knp_dec`, `knp_icache` and `knp_uc` from the seventeenth, of this revision, which added those ports; the other rows are kept. The unit syntheses of `doc/synthesis.rst` (Units alone and Units measured with the budgets) were run with earlier tables and revisions; the unit layouts of this revision synthesize each unit again with the present table |
-| Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units and 50 ps of clock uncertainty for each unit on the path, and every I/O path of a unit is timed against a flop of the unit's own clock tree (`doc/synthesis.rst`, Unit constraints). Outputs that `i_rst_n` reaches through a unit's own logic are budgeted no earlier than the reset's arrival through its gate. The slack left after them is shared in proportion to the delay before each boundary plus 150 ps for each unit segment, which is shared but not reserved. 50 of the 352 timed rows lie on joined paths with less slack than their wires and uncertainties, 16 of them with less than the wires alone, so some unit on each of these paths must fail its layout (`doc/synthesis.rst`, Unit constraints, lists them). `knp_regs` (-23.5 ps on `i_itlb_miss`) and `knp_align` (-39.7 ps on `o_pd_redirect`) fail on such paths, and `knp_ind` (-109.9 ps on `i_ras_push_addr`) on a path whose 89 ps beyond its wires and uncertainties is less than its layout adds. A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time, and `knp_dec` fails on one by 4.4 ps (`i_flush` to `o_valid`). All bits of a port that face another unit share one time |
+| Unit port budgets leave narrow windows to paths that cross a unit | The ports that face another unit are budgeted from the joined timing of `make synth` with 50 ps for each wire between units and 50 ps of clock uncertainty for each unit on the path, and every I/O path of a unit is timed against a flop of the unit's own clock tree (`doc/synthesis.rst`, Unit constraints). Outputs that `i_rst_n` reaches through a unit's own logic are budgeted no earlier than the reset's arrival through its gate. The slack left after them is shared in proportion to the delay before each boundary plus 150 ps for each unit segment, which is shared but not reserved. 50 of the 352 timed rows lie on joined paths with less slack than their wires and uncertainties, 16 of them with less than the wires alone, so some unit on each of these paths must fail its layout (`doc/synthesis.rst`, Unit constraints, lists them). `knp_regs` (-23.5 ps on `i_itlb_miss`) and `knp_align` (-35.5 ps on `o_pd_redirect`) fail on such paths, and `knp_ind` (-109.9 ps on `i_ras_push_addr`) on a path whose 89 ps beyond its wires and uncertainties is less than its layout adds. A path that crosses a unit without a flop gets only the window between its input's arrival and its output's required time, and `knp_bpu` fails on one by 302.7 ps (`i_l0_hit` to `o_s0_pc`, 742 ps between the budgets) and `knp_uq` by 320.9 ps after global routing (`i_uc_lane_valid` to `o_uc_ready`, 278 ps). All bits of a port that face another unit share one time |
 | FTQ margin on paths through the unit | `knp_ftq` met the earlier budget of 40% on each port that faces another unit by 10.6 ps (`i_pd_redirect` through the 32-entry checkpoint reads to `o_pd_restart_ghist`). A run of the same storage one revision earlier gave -34.1 ps on these paths, so the margin lies within the spread of the mapping |
 | FTQ alone misses its unit budgets | `make synth SYN_TOP=knp_ftq` maps 56,603 cells and 7,317 flops against a budget of 60,000 cells (93,294 and 10,985 before the history rings, the fetch and prefetch start files and the shared restart read) and then stopped at the SDC, because the budget table of the seventh run had no row for nine ports that later changes added (`i_s3_full`, `i_s3_trim`, `i_wr_fetch_valid`, `i_trim_fail`, `i_trim_pred`, `o_s3_started`, `o_trim_valid`, `o_trim`, `o_trim_fail`). The table derived from the tenth run has rows for them, and the unit has not been synthesized with it. With those nine ports at the earlier 40% in a copy of the table, before the merge of the perceptron hint, the unit gives -238.6 ps worst (`i_commit` to `o_btb_train`) and -4,237.8 ps in total over 70 endpoints, against -238.6 ps and -4,255.1 ps over 85 on the revision before, all in groups that failed before. `i_redirect_valid` to `o_restart_valid` (-107.2 ps, -227.8 ps before) moved by up to 94 ps between variants of the change that differ only in the select of the restart read |
 | FTQ sums forward not reached in simulation | A commit in the cycle after its block's S3 takes the perceptron sums from their write register. No test commits that early (`c_sums_in_register` stays at 0 in `ftq_random` and `ftq_uq`), so that forward is checked by reading the design only |
@@ -265,7 +264,7 @@ checks are listed in `dv/known_failures`.
 | RAS checkpoint holds the top entry only | An entry below the top that a wrong path overwrote is not restored, so a later return can mispredict |
 | Coverage counts procedural code only | Verilator places no line or branch point in continuous assignments, instances or package functions |
 | Delivery progress proved at reduced sizes only | `make formal-delivery` proves, at 2 FTQ entries, a queue of 4 and blocks of at most 2 micro-ops, that a final block gets a step toward delivery at least every 6 cycles while no stall of the back end, a stream or fetch reaches 2 cycles or refused offers. The 61-cycle delivery bound follows from the step bound by counting steps and is checked directly only in simulation (`ftq_uq`, 4 entries, a queue of 8). The wait starts when a block becomes final, so how soon the BPU makes blocks final is not covered |
-| `make pnr` not passed | With the present SDC six units, laid out on the revision before this one, route with no DRC violation and fail setup. `knp_perc` fails by 186.4 ps (`i_s0_ghist` through the index hash to a macro address) and hold by 7.4 ps at the fast corner (training write register to a macro's data pins), and is the first unit with more than one macro routed to the end (16 macros, 97 minutes, 12.9 GB). `knp_dec`, `knp_regs`, `knp_align`, `knp_ind` and `knp_bpu`, laid out on the revision before it as well with the same figures, fail: `knp_dec` by 4.4 ps (`i_flush` to `o_valid` through the unit), `knp_regs` by 23.5 ps (`i_itlb_miss`), `knp_align` by 39.7 ps (registered `o_pd_redirect`), `knp_ind` by 109.9 ps (`i_ras_push_addr` into the return stack) and `knp_bpu` by 209.9 ps (`i_pd_restart_start` to `o_s0_pc`, and hold by 0.5 ps), all on paths between units whose joined slack does not cover their wires, uncertainties and layout growth. On this revision the RTL of `knp_regs`, `knp_ind`, `knp_btb` and `knp_ftq` and their rows of the budget table are unchanged, and `knp_align`, `knp_dec`, `knp_bpu`, `knp_perc`, `knp_itlb`, `knp_icache`, `knp_uc` and `knp_uq` changed and have not been laid out again. `knp_itlb`, `knp_btb`, `knp_uq`, `knp_uc`, `knp_ftq` and `knp_icache` were laid out on earlier revisions only. `knp_itlb` ended in congested global routing at 40% and again at 30% utilization (-271.2 ps after clock tree synthesis). `knp_btb` (-302.8 ps after global routing) and `knp_uq` (-252.4 ps) were stopped in detailed routing when the machine ran out of memory beside other layouts (16.9 GB and 16.0 GB), and `knp_uc` (-908.6 ps after clock tree synthesis, `i_trim_valid` to `o_uop`) was stopped in global routing after 279 minutes. `knp_ftq` (-312.3 ps after global routing, up to 19.1 GB) and `knp_icache` (-490.8 ps, 21.2 GB at 30% of the first pass) were stopped in detailed routing for memory and time; on this 24 GB machine each must run alone. `make gate` passes on this revision. Figures are in `doc/synthesis.rst` |
+| `make pnr` not passed | With the present SDC six units route with no DRC violation and fail setup, all on paths between units whose joined slack does not cover their wires, uncertainties and layout growth. Laid out on this revision: `knp_perc` by 169.9 ps (`i_s0_ghist` through the index hash to a macro address; hold passes), `knp_dec` by 7.1 ps (`i_grp` into the `o_uop` register), `knp_regs` by 23.5 ps (`i_itlb_miss`), `knp_align` by 35.5 ps (registered `o_pd_redirect`) and `knp_bpu` by 302.7 ps (`i_l0_hit` to `o_s0_pc` through the unit, hold by 3.3 ps on a wire from `i_perc_s1_idx` to `o_wr_perc_idx`); `knp_ind`, unchanged since an earlier revision, by 109.9 ps (`i_ras_push_addr` into the return stack). `knp_itlb` passed global routing on this revision (-253.5 ps after it) and was stopped for memory in detailed routing at 13.0 GB beside the `knp_perc` layout. `knp_uq`, laid out alone on this revision, passed global routing (-320.9 ps after it, `i_uc_lane_valid` to `o_uc_ready` through the unit) and was stopped for memory in detailed routing at 24.4 GB. `knp_btb` (-302.8 ps after global routing, stopped for memory at 16.9 GB), `knp_ftq` (-312.3 ps after global routing, up to 19.1 GB) and `knp_icache` (-490.8 ps, 21.2 GB at 30% of the first pass) were stopped in detailed routing on earlier revisions, and `knp_uc` (-908.6 ps after clock tree synthesis, `i_trim_valid` to `o_uop`) in global routing after 279 minutes; `knp_uc` and `knp_icache` changed on this revision and were not laid out on it. On this 24 GB machine each of the large units must run alone, and the detailed routing of `knp_uq` outgrows the machine even then. `make gate` passes on this revision. Figures are in `doc/synthesis.rst` |
 | Unit layouts made with the earlier SDC | The SDC now sets a clock uncertainty, a driving cell, an input transition and a load on the ports, minimum delays of 30 ps on inputs and -25 ps on outputs, and times unit ports against the unit's own clock tree. The figures of `knp_perc`, `knp_uq`, `knp_btb`, `knp_icache`, `knp_uc`, `knp_ftq`, `knp_bpu` and `knp_itlb` in the first table of `doc/synthesis.rst`, Layout results, were made with the earlier SDC (a virtual I/O clock 260 ps late, minimum delays of 130.2 ps on every port, no uncertainty, drive or load) and earlier revisions |
 | Unit layouts do not time the joined design | Each unit is timed against port budgets derived from the joined timing before layout, which leave 50 ps of wire at each boundary. The wires and clock trees of a joined layout are not known. `make synth` times the units joined on the hierarchical netlist before layout and groups its failing endpoints by the units that their worst path passes. On this revision no endpoint fails, so no path between units exceeds the period on the hierarchical netlist, but no joined timing after layout exists |
 | Control fields of data read from unreset storage | The prediction fields (`taken`, `br_valid`) of FTQ entries that the aligner and the micro-op cache read, the trim record, the override records of the aligner and the micro-op cache, the I-cache block and the micro-op payloads come from registers or register files that reset does not set. Each receiver reads them only under a valid of its own, and `make gate-top` finds every control output known after reset on this revision's netlist, but the mapping of a receiver could let an unknown value through. `o_commit_ready` reads the payload bit `empty` of the commit port without `i_commit_valid`, so a back end must drive a known payload while idle |
